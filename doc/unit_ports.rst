@@ -1,0 +1,193 @@
+=====================================
+Lacquer-TSN unit interfaces
+=====================================
+
+1 Conventions
+=============
+
+Every unit runs on the core clock ``clk`` with the synchronized core reset
+``rst_n`` unless stated. Records are flat vectors whose fields are addressed
+with the localparams of ``rtl/include/lq_defs.vh``
+(``rec[LQ_EREC_LEN_LSB +: LQ_LEN_W]``). Per-port buses are concatenated with
+port 0 in the least significant position, and per-queue buses with queue
+``q = port x 8 + class``. A pulse is high for exactly one core cycle. Byte 0 of
+a frame (the first destination address byte) is carried in bits [7:0] of a
+word or chunk.
+
+The connections are those of ``rtl/top/lq_top.v``. The rules below are the
+contract that each unit's bound checker asserts at its inputs and outputs.
+
+2 Receive stream (lq_mac and lq_csr to lq_buf, observed by lq_parse)
+======================================================================
+
+One stream per port, ports 0 to 9 from lq_mac and port 10 from lq_csr.
+
+.. list-table:: Receive stream signals
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``rx_valid``, ``rx_ready``
+     - A word moves when both are high. lq_buf drives ready.
+   * - ``rx_data[63:0]``
+     - Frame bytes without preamble, SFD and FCS.
+   * - ``rx_sof``, ``rx_eof``
+     - First and last word of a frame. A one-word frame has both.
+   * - ``rx_nbytes[3:0]``
+     - Valid bytes in the word, 8 except on the last word (1 to 8).
+   * - ``rx_status[2:0]``
+     - End status on the last word (``LQ_RXST_*``). Anything but OK drops the frame.
+   * - ``rx_stamp[109:0]``
+     - Compensated SFD stamp, valid with ``rx_sof``.
+   * - ``rx_meta[15:0]``
+     - Host port only, valid with ``rx_sof``: direct mask, class and direct flag.
+
+Every started frame ends with ``rx_eof``. A frame cut short by FIFO overflow
+or by a port reset ends with status OFLOW or ABORT. ``rx_sof`` never appears
+inside a frame. lq_parse sees ``rx_fire = rx_valid & rx_ready``.
+
+3 Header pipeline (lq_parse to lq_fwd to lq_psfp to lq_buf)
+=============================================================
+
+Each stage passes ``hdr_valid``/``out_valid`` with an ``LQ_PREC_W`` record and
+fills its own fields (parse, fwd, psfp groups in ``lq_defs.vh``). Valids are at
+least 4 cycles apart, which leaves each table two lookup and two update cycles
+per header. There is no back-pressure. lq_parse issues exactly one record per
+frame, in frame order per port, including frames that end before their header
+is complete (``SHORT`` set). A record is issued once 22 bytes or the frame end
+have been seen, whichever is first; the PTP fields need bytes up to offset
+14 + tags + 8. The stages take at most: lq_parse 6 cycles from arbitration,
+lq_fwd 10, lq_psfp 4, lq_buf admission 4, so 24 from arbitration to decision.
+
+``DROP`` holds the first reason found (``LQ_DROP_*``). A later stage never
+overwrites a non-zero reason. ``DMASK`` is the final destination set before
+admission, with the source port removed. ``UNTAG`` is the VLAN's untagged set.
+``LEARN`` asks for a learn or age refresh at commit.
+
+4 Commit requests from lq_buf
+=============================
+
+``learn_valid`` (pulse) with MAC, VID and port goes to lq_fwd for every frame
+whose record had ``LEARN`` set and which ends with status OK and is not
+dropped for a receive error. lq_fwd queues up to 16 requests and counts the
+ones it must refuse.
+
+``pcm_valid`` (pulse) goes to lq_psfp once per committed frame that carried a
+filter or a meter. ``pcm_drop`` is the reason decided so far (SDU, stream
+gate or none). Exactly ``LQ_PSFP_CM_LAT`` cycles later lq_psfp answers with
+``pcm_rsp_valid`` and ``pcm_rsp_drop`` (meter says drop). Two requests for the
+same meter are at least two cycles apart. lq_psfp counts the five stream
+filter counters from these requests.
+
+5 Enqueue (lq_buf to lq_oq)
+===========================
+
+``enq_valid`` (pulse), ``enq_mask[10:0]`` and an ``LQ_EREC_W`` record. Every
+output port in the mask appends one descriptor to queue ``CLASS`` in that
+cycle. Admission has reserved the descriptor, so an enqueue cannot fail
+(asserted). At most one enqueue per cycle. lq_oq derives the tag edit and the
+egress length from ``NTAGS`` and its own ``UNTAG`` bit: remove when the bit is
+set and the frame is tagged (length - 4), insert when the bit is clear and the
+frame is untagged (length + 4), keep otherwise.
+
+6 Descriptor release and discard (lq_oq to lq_buf)
+==================================================
+
+``free_valid[p]`` (pulse) with ``free_class`` returns one descriptor of port p
+to the admission count, at most one per port per cycle. It follows an accepted
+dequeue or a discard request taken by lq_buf.
+
+``disc_valid[p]``/``disc_ready[p]`` with an ``LQ_DISC_W`` record hands a copy
+removed by its residence bound to the discard walker. lq_oq keeps the copy on
+a per-port discard list, descriptor still allocated, until lq_buf takes it.
+
+7 Heads and dequeue (lq_oq and lq_tsel)
+=======================================
+
+``head_valid[q]`` and ``head_rec[q]`` (``LQ_DREC_W``, ``DESC`` names the
+descriptor) show the head of each queue every cycle, from flops.
+``lock[q]`` is high while lq_tsel has chosen the head of queue q and not yet
+had an answer; lq_oq never removes a locked head by residence.
+``deq_valid[p]`` (pulse) with class and descriptor asks to dequeue. Exactly one
+cycle later lq_oq answers ``deq_ack[p]`` (removed) or ``deq_nak[p]`` (head
+changed, nothing removed). The next head of that queue is shown from the
+cycle after the answer.
+
+8 Windows (lq_gate to lq_tsel)
+==============================
+
+For every queue, ``win_valid[q]`` and ``win_open[q]``, ``win_close[q]`` in the
+schedule count: the current or next open window of the class. When the gate is
+open now, ``win_open`` is not later than now. ``win_valid`` low means no open
+window within the scanned range. Times are compared by signed 64-bit
+difference. ``gate_state[q]`` is the operational gate state now.
+
+9 Selection hand-off (lq_tsel to lq_egr)
+========================================
+
+``sel_valid[p]``/``sel_ready[p]`` with the descriptor record, ``sel_start``
+(schedule count at which the preamble starts on the wire) and ``sel_hold``
+(the frame waits for its launch, because its window opens later than the
+frame could be presented).
+
+10 Frame reads (lq_egr and lq_buf)
+==================================
+
+``rreq_valid[p]``/``rreq_ready[p]`` with an ``LQ_RREQ_W`` record asks the
+port's read engine for a frame. The engine returns its ``CCNT`` chunks in
+order on the shared bus ``rd_valid``, ``rd_port``, ``rd_data[255:0]``,
+``rd_last`` (last chunk of the frame). lq_egr has ``LQ_RD_CREDITS`` chunk
+places per port and returns each place with a ``rd_credit[p]`` pulse; lq_buf
+starts from that many credits after reset. The engine never reads a chunk
+above the writer's written-up-to mark, starts a frame for a 10G port only when
+it is completely written, and releases every chunk after reading it.
+
+11 Transmit stream (lq_egr to lq_mac and lq_csr)
+=================================================
+
+Same word format as the receive stream, without status and stamp. Frames are
+not padded and carry no FCS. ``tx_hold`` on the first word marks a held
+frame, which the MAC starts on the port clock at which the next
+``tx_launch[p]`` pulse arrives. lq_egr fires ``tx_launch`` at the start time
+less the launch synchronizer delay. ``host_tuser`` is valid with the first
+word of port 10. ``ts_valid[p]`` pulses once per frame handed to a MAC, in
+order, with ``ts_ptp`` and ``ts_info`` ({message type[19:16], sequence
+id[15:0]}), for the transmit timestamp FIFOs.
+
+12 Time bus and stamps (lq_time)
+================================
+
+``time_sec``, ``time_ns`` (PTP time), ``time_sched`` (schedule count, the PTP
+time in ns modulo 2^64) and ``time_mono`` (never stepped) hold the current
+cycle's values. ``time_step`` pulses in the cycle in which a step or set is
+applied, and ``time_step_delta`` is the signed change of the schedule count.
+An SFD event ``rx_sfd[p]`` or ``tx_sfd[p]`` (pulse, with the XGMII lane)
+returns a compensated stamp ``*_stamp_valid`` / ``*_stamp`` exactly two
+cycles later, in ``LQ_STAMP_*`` layout.
+
+13 Register bus (lq_csr to every unit)
+======================================
+
+``rb_req`` (pulse, one bit per unit in the order CSR, MAC, PARSE, FWD, PSFP,
+BUF, OQ, TIME, GATE, TSEL, EGR) with ``rb_wr``, ``rb_addr[11:0]`` (offset in
+the unit's 4 KiB window) and ``rb_wdata`` held until the unit answers with an
+``rb_ack`` pulse, 1 to 16 cycles later, with ``rb_rdata`` and ``rb_err``
+(offset not mapped). lq_csr issues one request at a time. Table operations
+are started by a register write, which is acknowledged at once, and report
+completion through a busy bit.
+
+14 Interrupt causes and initialization
+======================================
+
+``irq_evt`` carries cause pulses at the bit positions ``LQ_IRQB_*``. A unit
+that sweeps a table after reset raises ``init_done`` when it has finished and
+keeps it high. lq_mac accepts frames, and lq_csr accepts host frames, only
+while ``core_ready`` (all ``init_done``) is high.
+
+15 Table hashes
+===============
+
+The MAC table set is ``lq_mac_hash(MAC, VID)`` and the stream table set is
+``lq_str_hash(MAC, VID, source)`` of ``rtl/include/lq_hash.vh``. An insert
+takes the lowest-numbered invalid way of the set and fails when all four are
+valid. A lookup matches a valid entry with an equal key.
