@@ -255,7 +255,8 @@ localparam integer LQ_DREC_DEI_BIT    = 95;
 localparam integer LQ_DREC_PTP_BIT    = 96;
 localparam integer LQ_DREC_ITIME_LSB  = 97;
 localparam integer LQ_DREC_DESC_LSB   = 129;
-localparam integer LQ_DREC_W          = 140;
+localparam integer LQ_DREC_NTAGS_LSB  = 140;
+localparam integer LQ_DREC_W          = 142;
 
 // ----------------------------------------------------------------------------
 // Read request, lq_egr to lq_buf, and discard request, lq_oq to lq_buf
