@@ -1,0 +1,175 @@
+// ============================================================================
+// lq_async_fifo.v : dual-clock FIFO with gray-coded pointers
+// ============================================================================
+
+// The storage is a flop array written in the write domain and read in the
+// read domain. A word is read only after its write pointer has crossed, so
+// the read mux never samples a word that is changing.
+//
+// Pointers cross through PTR_STAGES = FLAG_STAGES + 1 flops. A reset of one
+// side moves its pointer in several bits at once, and the extra stage makes
+// the other side see that side's hold no later than the disturbed pointer.
+//
+// A write while wr_full is high is dropped. wr_full stays high and rd_valid
+// low while either side is held (see lq_cdc_guard for the release timing).
+
+module lq_async_fifo #(
+    parameter integer DEPTH       = 16,
+    parameter integer WIDTH       = 8,
+    parameter integer HOLD_CYCLES = 16
+) (
+    input  wire             wr_clk,
+    input  wire             wr_rst_n,
+    input  wire             wr_en,
+    input  wire [WIDTH-1:0] wr_data,
+    output wire             wr_full,
+
+    input  wire             rd_clk,
+    input  wire             rd_rst_n,
+    output wire             rd_valid,
+    input  wire             rd_ready,
+    output wire [WIDTH-1:0] rd_data
+);
+
+  localparam integer ADDR_W = $clog2(DEPTH);
+  localparam integer PTR_W = ADDR_W + 1;
+  localparam integer FLAG_STAGES = 2;
+  localparam integer PTR_STAGES = FLAG_STAGES + 1;
+
+  // ==========================================================================
+  // Reset handshake
+  // ==========================================================================
+  wire wr_hold;
+  wire wr_ack;
+  wire wr_clear;
+  wire rd_hold;
+  wire rd_ack;
+  wire rd_clear;
+
+  lq_cdc_guard #(
+      .HOLD_CYCLES(HOLD_CYCLES),
+      .FLAG_STAGES(FLAG_STAGES)
+  ) u_wr_guard (
+      .clk           (wr_clk),
+      .rst_n         (wr_rst_n),
+      .peer_hold_in  (rd_hold),
+      .peer_ack_in   (rd_ack),
+      .hold_out      (wr_hold),
+      .ack_out       (wr_ack),
+      .crossing_clear(wr_clear)
+  );
+
+  lq_cdc_guard #(
+      .HOLD_CYCLES(HOLD_CYCLES),
+      .FLAG_STAGES(FLAG_STAGES)
+  ) u_rd_guard (
+      .clk           (rd_clk),
+      .rst_n         (rd_rst_n),
+      .peer_hold_in  (wr_hold),
+      .peer_ack_in   (wr_ack),
+      .hold_out      (rd_hold),
+      .ack_out       (rd_ack),
+      .crossing_clear(rd_clear)
+  );
+
+  // ==========================================================================
+  // Write side
+  // ==========================================================================
+  reg  [PTR_W-1:0] wr_ptr_bin_q;
+  reg  [PTR_W-1:0] wr_ptr_gray_q;
+  wire [PTR_W-1:0] wr_ptr_bin_next;
+  wire [PTR_W-1:0] wr_ptr_gray_next;
+  wire [PTR_W-1:0] rd_ptr_gray_wsync;
+  wire             wr_push;
+  wire             wr_at_limit;
+
+  assign wr_ptr_bin_next = wr_ptr_bin_q + 1'b1;
+  assign wr_ptr_gray_next = wr_ptr_bin_next ^ (wr_ptr_bin_next >> 1);
+
+  // Full when the pointers differ only in their top two gray bits
+  assign wr_at_limit = (wr_ptr_gray_q == {~rd_ptr_gray_wsync[PTR_W-1:PTR_W-2],
+                                          rd_ptr_gray_wsync[PTR_W-3:0]});
+  assign wr_full = wr_clear | wr_at_limit;
+  assign wr_push = wr_en & ~wr_full;
+
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_ptr_bin_q  <= {PTR_W{1'b0}};
+      wr_ptr_gray_q <= {PTR_W{1'b0}};
+    end else if (wr_clear) begin
+      wr_ptr_bin_q  <= {PTR_W{1'b0}};
+      wr_ptr_gray_q <= {PTR_W{1'b0}};
+    end else if (wr_push) begin
+      wr_ptr_bin_q  <= wr_ptr_bin_next;
+      wr_ptr_gray_q <= wr_ptr_gray_next;
+    end
+  end
+
+  // Storage
+  reg [WIDTH-1:0] storage_q[0:DEPTH-1];
+
+  always @(posedge wr_clk) begin
+    if (wr_push) begin
+      storage_q[wr_ptr_bin_q[ADDR_W-1:0]] <= wr_data;
+    end
+  end
+
+  // ==========================================================================
+  // Read side
+  // ==========================================================================
+  reg  [PTR_W-1:0] rd_ptr_bin_q;
+  reg  [PTR_W-1:0] rd_ptr_gray_q;
+  wire [PTR_W-1:0] rd_ptr_bin_next;
+  wire [PTR_W-1:0] rd_ptr_gray_next;
+  wire [PTR_W-1:0] wr_ptr_gray_rsync;
+  wire             rd_pop;
+
+  assign rd_ptr_bin_next = rd_ptr_bin_q + 1'b1;
+  assign rd_ptr_gray_next = rd_ptr_bin_next ^ (rd_ptr_bin_next >> 1);
+
+  assign rd_valid = ~rd_clear & (rd_ptr_gray_q != wr_ptr_gray_rsync);
+  assign rd_pop = rd_valid & rd_ready;
+  assign rd_data = storage_q[rd_ptr_bin_q[ADDR_W-1:0]];
+
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_ptr_bin_q  <= {PTR_W{1'b0}};
+      rd_ptr_gray_q <= {PTR_W{1'b0}};
+    end else if (rd_clear) begin
+      rd_ptr_bin_q  <= {PTR_W{1'b0}};
+      rd_ptr_gray_q <= {PTR_W{1'b0}};
+    end else if (rd_pop) begin
+      rd_ptr_bin_q  <= rd_ptr_bin_next;
+      rd_ptr_gray_q <= rd_ptr_gray_next;
+    end
+  end
+
+  // ==========================================================================
+  // Pointer crossings
+  // ==========================================================================
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < PTR_W; bit_index = bit_index + 1) begin : g_ptr_sync
+      lq_sync_bit #(
+          .STAGES     (PTR_STAGES),
+          .RESET_VALUE(1'b0)
+      ) u_rd_ptr_sync (
+          .clk  (wr_clk),
+          .rst_n(wr_rst_n),
+          .d    (rd_ptr_gray_q[bit_index]),
+          .q    (rd_ptr_gray_wsync[bit_index])
+      );
+
+      lq_sync_bit #(
+          .STAGES     (PTR_STAGES),
+          .RESET_VALUE(1'b0)
+      ) u_wr_ptr_sync (
+          .clk  (rd_clk),
+          .rst_n(rd_rst_n),
+          .d    (wr_ptr_gray_q[bit_index]),
+          .q    (wr_ptr_gray_rsync[bit_index])
+      );
+    end
+  endgenerate
+
+endmodule

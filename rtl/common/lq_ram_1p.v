@@ -1,0 +1,202 @@
+// ============================================================================
+// lq_ram_1p.v : single-port RAM wrapper
+// ============================================================================
+
+// One access per cycle. rdata is registered and valid only in the cycle
+// after an access. A write is read-first: rdata then shows the word's old
+// contents. After an idle cycle rdata is undefined, as on the macros.
+//
+// Arrays of up to FLOP_MAX_BITS bits are flops. Larger arrays, with
+// LQ_ASAP7_MACROS defined, are tiled from the platform's fakeram7 macros
+// (lq_ram_macro_tile). The macro is picked by the least estimated area,
+// counting each tile's own area plus TILE_OVERHEAD square microns for its
+// halo and routing. Without the define, every size is a flop array, as
+// simulation needs.
+
+module lq_ram_1p #(
+    parameter integer DEPTH  = 256,
+    parameter integer WIDTH  = 32,
+    parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  wire              clk,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
+);
+
+`ifdef LQ_ASAP7_MACROS
+  localparam integer FLOP_MAX_BITS = 4096;
+  localparam integer USE_MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS) ? 1 : 0;
+`else
+  localparam integer USE_MACROS = 0;
+`endif
+
+  generate
+    if (USE_MACROS == 0) begin : g_flops
+      // ======================================================================
+      // Flop array
+      // ======================================================================
+      reg [WIDTH-1:0] storage_q[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_q;
+
+      always @(posedge clk) begin
+        if (en) begin
+          rdata_q <= storage_q[addr];
+          if (we) begin
+            storage_q[addr] <= wdata;
+          end
+        end
+      end
+
+      assign rdata = rdata_q;
+
+    end else begin : g_macros
+      // ======================================================================
+      // Macro tiling
+      // ======================================================================
+      localparam integer KIND = lq_ram_pick_kind(DEPTH, WIDTH);
+      localparam integer TILE_DEPTH = lq_ram_kind_depth(KIND);
+      localparam integer TILE_WIDTH = lq_ram_kind_width(KIND);
+      localparam integer TILE_ADDR_W = $clog2(TILE_DEPTH);
+      localparam integer ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+      localparam integer COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+      localparam integer PADDED_WIDTH = COLUMNS * TILE_WIDTH;
+      localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+      wire [PADDED_WIDTH-1:0] wdata_padded;
+      wire [PADDED_WIDTH-1:0] row_rdata    [0:ROWS-1];
+      wire [       ROW_W-1:0] row_select;
+      reg  [       ROW_W-1:0] row_select_q;
+      wire [ TILE_ADDR_W-1:0] tile_addr;
+
+      if (PADDED_WIDTH > WIDTH) begin : g_pad
+        assign wdata_padded = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wdata};
+      end else begin : g_nopad
+        assign wdata_padded = wdata;
+      end
+
+      if (ROWS > 1) begin : g_rows
+        assign row_select = addr[ADDR_W-1:TILE_ADDR_W];
+      end else begin : g_one_row
+        assign row_select = 1'b0;
+      end
+
+      if (ADDR_W >= TILE_ADDR_W) begin : g_addr_full
+        assign tile_addr = addr[TILE_ADDR_W-1:0];
+      end else begin : g_addr_short
+        assign tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, addr};
+      end
+
+      // Read row select, held like the macro outputs
+      always @(posedge clk) begin
+        if (en) begin
+          row_select_q <= row_select;
+        end
+      end
+
+      genvar row;
+      genvar column;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+          lq_ram_macro_tile #(
+              .KIND  (KIND),
+              .ADDR_W(TILE_ADDR_W),
+              .WIDTH (TILE_WIDTH)
+          ) u_tile (
+              .clk  (clk),
+              .ce   (en && (row_select == row[ROW_W-1:0])),
+              .we   (we),
+              .addr (tile_addr),
+              .wdata(wdata_padded[column*TILE_WIDTH+:TILE_WIDTH]),
+              .rdata(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Padding columns of the last macro are never read
+      wire [PADDED_WIDTH-1:0] selected_rdata = row_rdata[row_select_q];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign rdata = selected_rdata[WIDTH-1:0];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Macro choice
+  // ==========================================================================
+  // Kinds: 0 256x256, 1 2048x39, 2 256x32, 3 256x34, 4 128x64, 5 64x256,
+  // 6 64x21, 7 64x25, 8 64x28. Areas in square microns from the LEF sizes.
+  localparam integer KIND_COUNT = 9;
+  localparam integer TILE_OVERHEAD = 200;
+
+  function integer lq_ram_kind_depth;
+    input integer kind;
+    begin
+      case (kind)
+        0, 2, 3: lq_ram_kind_depth = 256;
+        1:       lq_ram_kind_depth = 2048;
+        4:       lq_ram_kind_depth = 128;
+        default: lq_ram_kind_depth = 64;
+      endcase
+    end
+  endfunction
+
+  function integer lq_ram_kind_width;
+    input integer kind;
+    begin
+      case (kind)
+        0, 5:    lq_ram_kind_width = 256;
+        1:       lq_ram_kind_width = 39;
+        2:       lq_ram_kind_width = 32;
+        3:       lq_ram_kind_width = 34;
+        4:       lq_ram_kind_width = 64;
+        6:       lq_ram_kind_width = 21;
+        7:       lq_ram_kind_width = 25;
+        default: lq_ram_kind_width = 28;
+      endcase
+    end
+  endfunction
+
+  function integer lq_ram_kind_area;
+    input integer kind;
+    begin
+      case (kind)
+        0:       lq_ram_kind_area = 2793;
+        1:       lq_ram_kind_area = 3387;
+        2:       lq_ram_kind_area = 351;
+        3:       lq_ram_kind_area = 375;
+        4:       lq_ram_kind_area = 361;
+        5:       lq_ram_kind_area = 1556;
+        6:       lq_ram_kind_area = 62;
+        7:       lq_ram_kind_area = 79;
+        default: lq_ram_kind_area = 88;
+      endcase
+    end
+  endfunction
+
+  function integer lq_ram_pick_kind;
+    input integer depth;
+    input integer width;
+    integer kind;
+    integer tiles;
+    integer cost;
+    integer best_cost;
+    begin
+      lq_ram_pick_kind = 0;
+      best_cost        = 0;
+      for (kind = 0; kind < KIND_COUNT; kind = kind + 1) begin
+        tiles = ((depth + lq_ram_kind_depth(kind) - 1) / lq_ram_kind_depth(kind)) *
+            ((width + lq_ram_kind_width(kind) - 1) / lq_ram_kind_width(kind));
+        cost = tiles * (lq_ram_kind_area(kind) + TILE_OVERHEAD);
+        if (kind == 0 || cost < best_cost) begin
+          lq_ram_pick_kind = kind;
+          best_cost        = cost;
+        end
+      end
+    end
+  endfunction
+
+endmodule

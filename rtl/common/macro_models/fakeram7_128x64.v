@@ -1,0 +1,30 @@
+// ============================================================================
+// fakeram7_128x64.v : simulation model of the 128x64 macro
+// ============================================================================
+
+// Read-first on a write. The output goes unknown after a cycle without
+// ce_in, so that a user who relies on it holding fails in simulation.
+
+module fakeram7_128x64 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 6:0] addr_in,
+    input  wire [63:0] wd_in,
+    output reg  [63:0] rd_out
+);
+
+  reg [63:0] storage[0:127];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= storage[addr_in];
+      if (we_in) begin
+        storage[addr_in] <= wd_in;
+      end
+    end else begin
+      rd_out <= {64{1'bx}};
+    end
+  end
+
+endmodule

@@ -1,0 +1,30 @@
+// ============================================================================
+// fakeram7_2048x39.v : simulation model of the 2048x39 macro
+// ============================================================================
+
+// Read-first on a write. The output goes unknown after a cycle without
+// ce_in, so that a user who relies on it holding fails in simulation.
+
+module fakeram7_2048x39 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [10:0] addr_in,
+    input  wire [38:0] wd_in,
+    output reg  [38:0] rd_out
+);
+
+  reg [38:0] storage[0:2047];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= storage[addr_in];
+      if (we_in) begin
+        storage[addr_in] <= wd_in;
+      end
+    end else begin
+      rd_out <= {39{1'bx}};
+    end
+  end
+
+endmodule

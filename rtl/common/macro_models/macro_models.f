@@ -1,0 +1,12 @@
+// ============================================================================
+// macro_models.f : simulation models of the fakeram7 macros
+// ============================================================================
+rtl/common/macro_models/fakeram7_256x256.v
+rtl/common/macro_models/fakeram7_2048x39.v
+rtl/common/macro_models/fakeram7_256x32.v
+rtl/common/macro_models/fakeram7_256x34.v
+rtl/common/macro_models/fakeram7_128x64.v
+rtl/common/macro_models/fakeram7_64x256.v
+rtl/common/macro_models/fakeram7_64x21.v
+rtl/common/macro_models/fakeram7_64x25.v
+rtl/common/macro_models/fakeram7_64x28.v
