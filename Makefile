@@ -1,0 +1,31 @@
+# ============================================================================
+# Makefile : lint, test and elaboration of the switch
+# ============================================================================
+# The tool commands are in tools/*.mk.
+
+BUILD ?= build
+
+.PHONY: all lint test elab model coverage formal mutants clean
+
+all: lint test elab
+
+include tools/lint.mk
+include tools/sim.mk
+include tools/synth.mk
+
+# Protocol models, defined in model/model.mk
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@echo "model: model/model.mk is missing" >&2
+	@exit 1
+endif
+
+# Declared, not yet built
+coverage formal mutants:
+	@echo "$@: not yet available" >&2
+	@exit 1
+
+clean:
+	rm -rf $(BUILD)

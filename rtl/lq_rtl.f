@@ -1,0 +1,64 @@
+// ============================================================================
+// lq_rtl.f : every RTL source, common wrappers first
+// ============================================================================
++incdir+rtl/include
+
+// ----------------------------------------------------------------------------
+// Common wrappers
+// ----------------------------------------------------------------------------
+rtl/common/lq_sync_bit.v
+rtl/common/lq_rst_sync.v
+rtl/common/lq_cdc_guard.v
+rtl/common/lq_sync_toggle.v
+rtl/common/lq_async_fifo.v
+rtl/common/lq_ram_macro_tile.v
+rtl/common/lq_ram_1p.v
+
+// ----------------------------------------------------------------------------
+// lq_mac
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_parse
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_fwd
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_psfp
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_buf
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_oq
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_time
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_gate
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_tsel
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_egr
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// lq_csr
+// ----------------------------------------------------------------------------
+
+// ----------------------------------------------------------------------------
+// Top level
+// ----------------------------------------------------------------------------
+rtl/top/lq_top.v
