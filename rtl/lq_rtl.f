@@ -53,6 +53,8 @@ rtl/common/lq_ram_1p.v
 // ----------------------------------------------------------------------------
 // lq_egr
 // ----------------------------------------------------------------------------
+rtl/egr/lq_egr_port.v
+rtl/egr/lq_egr.v
 
 // ----------------------------------------------------------------------------
 // lq_csr

@@ -1,0 +1,219 @@
+// ============================================================================
+// tb_egr_port.sv : tag edits and chunk handling of one egress port
+// ============================================================================
+`timescale 1ns / 1ps
+
+module tb_egr_port;
+
+`include "lq_defs.vh"
+
+  localparam integer FRAMES = 400;
+
+  reg                       clk = 1'b0;
+  reg                       rst_n = 1'b0;
+  reg  [LQ_SCHED_W-1:0]     time_sched = 64'd1000;
+  reg                       sel_valid = 1'b0;
+  wire                      sel_ready;
+  reg  [LQ_DREC_W-1:0]      sel_rec = '0;
+  wire                      rreq_valid;
+  reg                       rreq_ready = 1'b0;
+  wire [LQ_RREQ_W-1:0]      rreq_rec;
+  reg                       rd_valid = 1'b0;
+  reg  [LQ_CHUNK_DW-1:0]    rd_data = '0;
+  wire                      rd_credit;
+  wire                      tx_valid;
+  reg                       tx_ready = 1'b0;
+  wire [LQ_WORD_W-1:0]      tx_data;
+  wire                      tx_sof;
+  wire                      tx_eof;
+  wire [LQ_NBYTES_W-1:0]    tx_nbytes;
+  wire                      tx_hold;
+  wire                      tx_launch;
+  wire [LQ_MTUSER_W-1:0]    host_tuser;
+  wire                      ts_valid;
+  wire                      ts_ptp;
+  wire [19:0]               ts_info;
+  wire [1:0]                step_drop;
+  wire                      cut_off;
+
+  always #1.5 clk = ~clk;
+  always @(posedge clk) time_sched <= time_sched + 64'd3;
+
+  lq_egr_port #(
+      .HOST(0)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .time_sched     (time_sched),
+      .time_step      (1'b0),
+      .tx_up          (1'b1),
+      .cfg_pcp_rewrite(1'b0),
+      .cfg_pcp_map    (24'hFAC688),
+      .sel_valid      (sel_valid),
+      .sel_ready      (sel_ready),
+      .sel_rec        (sel_rec),
+      .sel_start      (64'd0),
+      .sel_hold       (1'b0),
+      .rreq_valid     (rreq_valid),
+      .rreq_ready     (rreq_ready),
+      .rreq_rec       (rreq_rec),
+      .rd_valid       (rd_valid),
+      .rd_data        (rd_data),
+      .rd_credit      (rd_credit),
+      .tx_valid       (tx_valid),
+      .tx_ready       (tx_ready),
+      .tx_data        (tx_data),
+      .tx_sof         (tx_sof),
+      .tx_eof         (tx_eof),
+      .tx_nbytes      (tx_nbytes),
+      .tx_hold        (tx_hold),
+      .tx_launch      (tx_launch),
+      .host_tuser     (host_tuser),
+      .ts_valid       (ts_valid),
+      .ts_ptp         (ts_ptp),
+      .ts_info        (ts_info),
+      .step_drop      (step_drop),
+      .cut_off        (cut_off)
+  );
+
+  // --------------------------------------------------------------------------
+  // frames: source bytes and the expected edited bytes
+  // --------------------------------------------------------------------------
+  byte unsigned src_bytes[FRAMES][$];
+  byte unsigned exp_bytes[FRAMES][$];
+  int           frame_len[FRAMES];
+  int           errors = 0;
+  int           sent = 0;
+  int           checked = 0;
+  int           credits = LQ_RD_CREDITS;
+  int           cycles = 0;
+
+  function automatic void build(int n);
+    int len = 60 + $urandom_range(0, 200);
+    int edit = $urandom_range(0, 2);
+    int ntags = (edit == 1) ? 0 : (edit == 2) ? $urandom_range(1, 2) : $urandom_range(0, 2);
+    bit [11:0] vid = 12'($urandom);
+    bit [2:0] pcp = 3'($urandom);
+    int elen;
+    if (len < 18 + 4 * ntags) len = 18 + 4 * ntags;
+    src_bytes[n] = {};
+    for (int i = 0; i < len; i++) src_bytes[n].push_back(8'($urandom));
+    for (int t = 0; t < ntags; t++) begin
+      src_bytes[n][12 + 4 * t] = 8'h81;
+      src_bytes[n][13 + 4 * t] = 8'h00;
+    end
+    exp_bytes[n] = {};
+    if (edit == 1) begin
+      for (int i = 0; i < 12; i++) exp_bytes[n].push_back(src_bytes[n][i]);
+      exp_bytes[n].push_back(8'h81);
+      exp_bytes[n].push_back(8'h00);
+      exp_bytes[n].push_back({pcp, 1'b0, vid[11:8]});
+      exp_bytes[n].push_back(vid[7:0]);
+      for (int i = 12; i < len; i++) exp_bytes[n].push_back(src_bytes[n][i]);
+    end else if (edit == 2) begin
+      for (int i = 0; i < len; i++) if (i < 12 || i >= 16) exp_bytes[n].push_back(src_bytes[n][i]);
+    end else begin
+      for (int i = 0; i < len; i++) exp_bytes[n].push_back(src_bytes[n][i]);
+    end
+    elen = exp_bytes[n].size();
+    frame_len[n] = len;
+    sel_rec = '0;
+    sel_rec[LQ_DREC_LEN_LSB+:LQ_LEN_W] = LQ_LEN_W'(len);
+    sel_rec[LQ_DREC_ELEN_LSB+:LQ_LEN_W] = LQ_LEN_W'(elen);
+    sel_rec[LQ_DREC_CCNT_LSB+:LQ_CCNT_W] = LQ_CCNT_W'((len + 31) / 32);
+    sel_rec[LQ_DREC_EDIT_LSB+:LQ_EDIT_W] = LQ_EDIT_W'(edit);
+    sel_rec[LQ_DREC_NTAGS_LSB+:2] = 2'(ntags);
+    sel_rec[LQ_DREC_VID_LSB+:LQ_VID_W] = vid;
+    sel_rec[LQ_DREC_PCP_LSB+:3] = pcp;
+    sel_rec[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W] = LQ_CHUNK_W'(n);
+  endfunction
+
+  // read engine model: chunks of accepted requests, in order, under credit
+  int req_q[$];
+  int chunk_frame = -1;
+  int chunk_index = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    rreq_ready <= ($urandom_range(0, 3) != 0);
+    tx_ready   <= ($urandom_range(0, 4) != 0);
+    rd_valid   <= 1'b0;
+    if (rd_credit) credits = credits + 1;
+    if (rreq_valid && rreq_ready) req_q.push_back(int'(rreq_rec[LQ_RREQ_FIRST_LSB+:LQ_CHUNK_W]));
+    if (chunk_frame < 0 && req_q.size() != 0) begin
+      chunk_frame = req_q.pop_front();
+      chunk_index = 0;
+    end
+    if (chunk_frame >= 0 && credits > 0 && $urandom_range(0, 2) == 0) begin
+      logic [LQ_CHUNK_DW-1:0] chunk;
+      for (int b = 0; b < 32; b++) begin
+        int k;
+        k = chunk_index * 32 + b;
+        chunk[b*8+:8] = (k < frame_len[chunk_frame]) ? src_bytes[chunk_frame][k] : 8'hxx;
+      end
+      rd_data  <= chunk;
+      rd_valid <= 1'b1;
+      credits  = credits - 1;
+      chunk_index++;
+      if (chunk_index * 32 >= frame_len[chunk_frame]) chunk_frame = -1;
+    end
+    if (cycles > 400000) begin
+      $display("watchdog after %0d cycles, %0d frames checked", cycles, checked);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // transmit checker
+  int out_pos = 0;
+  always @(posedge clk) begin
+    if (rst_n && tx_valid && tx_ready) begin
+      if (tx_sof != (out_pos == 0)) begin
+        $display("ERROR frame %0d: sof %0d at byte %0d", checked, tx_sof, out_pos);
+        errors++;
+      end
+      for (int b = 0; b < int'(tx_nbytes); b++) begin
+        if (out_pos >= exp_bytes[checked].size() || tx_data[b*8+:8] !== exp_bytes[checked][out_pos]) begin
+          if (errors < 10) $display("ERROR frame %0d byte %0d: seen %02h expected %02h", checked, out_pos,
+                                    tx_data[b*8+:8], exp_bytes[checked][out_pos]);
+          errors++;
+        end
+        out_pos++;
+      end
+      if (tx_eof) begin
+        if (out_pos != exp_bytes[checked].size()) begin
+          $display("ERROR frame %0d: %0d bytes sent, %0d expected", checked, out_pos, exp_bytes[checked].size());
+          errors++;
+        end
+        out_pos = 0;
+        checked++;
+      end
+    end
+  end
+
+  initial begin
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (sent < FRAMES) begin
+      @(posedge clk);
+      if (sel_valid && sel_ready) begin
+        sent++;
+        sel_valid <= 1'b0;
+      end else if (!sel_valid && sent < FRAMES) begin
+        build(sent);
+        sel_valid <= 1'b1;
+      end
+    end
+    wait (checked == FRAMES);
+    repeat (20) @(posedge clk);
+    if (credits != LQ_RD_CREDITS) begin
+      $display("ERROR credits %0d at the end", credits);
+      errors++;
+    end
+    $display("%0d frames checked, %0d errors", checked, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
