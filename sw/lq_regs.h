@@ -1,8 +1,9 @@
 /* ============================================================================
  * lq_regs.h : Lacquer-TSN register map for software
  * ============================================================================
- * Byte offsets from the base of the AXI4-Lite slave. Every register is 32 bits
- * wide and word aligned. Offsets outside the map return SLVERR.
+ * Every register offset is relative to its unit window: the byte address on
+ * the AXI4-Lite slave is LQ_UNIT_<unit> plus the offset. Every register is 32
+ * bits wide and word aligned. Addresses outside the map return SLVERR.
  */
 #ifndef LQ_REGS_H
 #define LQ_REGS_H
@@ -53,7 +54,7 @@
 /* ---------------------------------------------------------------------------
  * MAC, ports 0 to 9, stride 0x100
  * ------------------------------------------------------------------------- */
-#define LQ_MAC_PORT(p)             (LQ_UNIT_MAC + 0x100u * (p))
+#define LQ_MAC_PORT(p)             (0x100u * (p))
 #define LQ_MAC_CTRL                0x000u   /* RW [0] rx enable [1] tx enable, reset 0x3 */
 #define LQ_MAC_MAXLEN              0x004u   /* RW [10:0] longest frame with FCS, reset 1522 */
 #define LQ_MAC_STATUS              0x008u   /* RO [0] rx domain up [1] tx domain up */
@@ -91,7 +92,7 @@
 /* ---------------------------------------------------------------------------
  * Parser and stream identification
  * ------------------------------------------------------------------------- */
-#define LQ_PARSE_PORT(p)           (LQ_UNIT_PARSE + 0x10u * (p))   /* ports 0 to 10 */
+#define LQ_PARSE_PORT(p)           (0x10u * (p))   /* ports 0 to 10 */
 #define LQ_PARSE_CFG               0x000u   /* RW [11:0] PVID [14:12] default PCP, reset PVID 1 PCP 0 */
 #define LQ_PARSE_PCP_MAP           0x004u   /* RW class of PCP i in [3i+2:3i], reset identity 0xFAC688 */
 #define LQ_PARSE_PTP_ETYPE         0x100u   /* RW [15:0] reset 0x88F7 */
@@ -233,7 +234,7 @@
 #define LQ_TIME_SLEW_RATE          0x044u   /* RW [15:0] largest change of the addend fraction */
 #define LQ_TIME_PPS_CTRL           0x050u   /* RW [0] enable [31:8] pulse width in core cycles */
 #define LQ_TIME_COMP_RX_1G         0x060u   /* RW ns subtracted from 1G receive stamps */
-#define LQ_TIME_COMP_TX_1G         0x064u   /* RW ns added to 1G transmit stamps */
+#define LQ_TIME_COMP_TX_1G         0x064u   /* RW ns subtracted from 1G transmit stamps */
 #define LQ_TIME_COMP_RX_10G        0x068u
 #define LQ_TIME_COMP_TX_10G        0x06Cu
 #define LQ_TIME_EVT(k)             (0x100u + 0x10u * (k))   /* events 0 to 3 */
@@ -248,7 +249,7 @@
 /* ---------------------------------------------------------------------------
  * Gate control lists, ports 0 to 10, stride 0x80
  * ------------------------------------------------------------------------- */
-#define LQ_GATE_PORT(p)            (LQ_UNIT_GATE + 0x80u * (p))
+#define LQ_GATE_PORT(p)            (0x80u * (p))
 #define LQ_GATE_CTRL               0x000u   /* RW [0] gates enabled [15:8] admin gate states when disabled, reset 0xFF00 */
 #define LQ_GATE_ADMIN_LEN          0x004u   /* RW [7:0] admin list length, 1 to 128 */
 #define LQ_GATE_ADMIN_BASE_LO      0x008u   /* RW base time in the schedule count [31:0] */
@@ -272,7 +273,7 @@
 /* ---------------------------------------------------------------------------
  * Transmission selection and credit shaper, ports 0 to 10, stride 0x100
  * ------------------------------------------------------------------------- */
-#define LQ_TSEL_PORT(p)            (LQ_UNIT_TSEL + 0x100u * (p))
+#define LQ_TSEL_PORT(p)            (0x100u * (p))
 #define LQ_TSEL_CTRL               0x000u   /* RW [7:0] shaper enable per class */
 #define LQ_TSEL_LEAD               0x004u   /* RW look-ahead L_lead, ns, reset 2000 */
 #define LQ_TSEL_SHAPER(c)          (0x010u + 0x10u * (c))
@@ -283,7 +284,7 @@
 /* ---------------------------------------------------------------------------
  * Egress, ports 0 to 10, stride 0x10
  * ------------------------------------------------------------------------- */
-#define LQ_EGR_PORT(p)             (LQ_UNIT_EGR + 0x10u * (p))
+#define LQ_EGR_PORT(p)             (0x10u * (p))
 #define LQ_EGR_CFG                 0x000u   /* RW [0] PCP rewrite enable */
 #define LQ_EGR_PCP_MAP             0x004u   /* RW PCP for class c in [3c+2:3c], reset identity 0xFAC688 */
 #define LQ_EGR_STEP_DROPS          0x008u   /* RO held frames discarded by a time step */

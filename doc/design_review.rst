@@ -1,0 +1,164 @@
+=======================================
+Lacquer-TSN design review
+=======================================
+
+1 Method
+========
+
+The plan was reviewed twice by reviewers who had no part in it and were given
+only the requirements and the plan. They worked concrete cases through it
+(operations meeting on one state, full queues, errors and resets in
+mid-operation) and recomputed its budgets. Every fault they could show is
+listed below with its fix and the test or run that covers it. A test named
+"not written yet" does not exist in the repository.
+
+2 Findings
+==========
+
+The findings of both reviews are listed in the table below.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 5 35 7 30 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - A 64-byte frame from port 0 to port 1 is stored in chunks A and B. The
+       link from A to B is written only in B's write slot, up to 41 cycles
+       after the frame end, but port 1 reads A after about 21 cycles, follows
+       a stale link, sends a foreign chunk with a valid FCS and frees it. B
+       leaks. The discard walker fails the same way.
+     - high
+     - A chunk's link is written in its own write slot, to the next chunk
+       number the write engine already holds (each engine holds two).
+     - not written yet
+   * - DR-2
+     - A 69-byte 1G frame leaves two chunks unwritten at its end, so its tail
+       can wait 83 cycles. A short host frame can even have chunk 0 unwritten
+       at commit, and a 1G reader would read it.
+     - high
+     - A written-up-to mark per write engine, checked by every reader and the
+       discard walker. A 10G egress starts a frame only when it is completely
+       written, a 1G or host egress once chunk 0 is written.
+     - not written yet
+   * - DR-3
+     - The tail of a frame was charged only when written, after enqueue. With
+       the shared pool exhausted in between, partial packet discard would hit
+       a frame already on the wire, or the charge would overdraw reserved
+       space.
+     - high
+     - At the last byte every unwritten chunk is allocated and charged. Commit
+       drops the frame if that fails. No discard after commit.
+     - not written yet
+   * - DR-4
+     - Selection picks head H. H then passes its residence bound and is
+       removed. The dequeue pops the next head H2, which is lost, while H is
+       released twice, or H2 leaves under H's fit check.
+     - high
+     - One head-removal arbiter per queue. A head under selection is locked
+       against residence removal, and a dequeue names its descriptor and is
+       refused if the head changed.
+     - not written yet
+   * - DR-5
+     - A 10G transmit clock at -100 ppm puts the wire 50 ns behind the plan
+       after 500 us of back-to-back frames, so the last best-effort frame
+       overruns its gate and the scheduled SFD is late.
+     - high
+     - The wire-free time is set again from every egress SFD stamp, and
+       frames not yet stamped are planned at +100 ppm plus 3 bytes of deficit
+       idle count.
+     - not written yet
+   * - DR-6
+     - A frame held for 100.0 us meets a step at 99.95 us. It launches while
+       every gate is closed, or after its window, and a wire-free time in the
+       wrong time scale silences the port.
+     - high
+     - The step shifts the wire-free time in the same cycle, start times are
+       in the schedule count, and held frames not yet launched are discarded
+       with reason TIME_STEP.
+     - not written yet
+   * - DR-7
+     - A transmit reset clears the MAC side of the launch toggle while the
+       core side is 1, so every later held frame launches one frame early. A
+       receive reset leaves a stale SFD stamp that pairs with the next frame.
+     - high
+     - Every crossing, including the core-side stamp queue and sequence
+       counter, is held in reset while either of its domains is in reset.
+     - not written yet
+   * - DR-8
+     - Each header needs two MAC table reads and two stream table reads, but
+       a two-cycle slot gives each table one lookup, so learning has no room.
+     - medium
+     - Four-cycle header slot, two lookup and two update cycles, 0.25 headers
+       per cycle against a worst load of 0.14. Age refresh writes only when
+       the age flag is clear.
+     - not written yet
+   * - DR-9
+     - With the host port last in the round-robin, a host frame's decision
+       comes 35 cycles after its last byte and host to 1G takes 128 cycles.
+     - high
+     - The host port is served with the 10G ports in header and commit
+       arbitration.
+     - not written yet
+   * - DR-10
+     - A metered commit reads and writes two arrival times in a single-port
+       RAM, and a same-meter bypass closes a loop of 2.9 ns against 3.0 ns.
+     - medium
+     - Two frames on one meter commit two cycles apart, with the length
+       product computed beforehand.
+     - not written yet
+   * - DR-11
+     - A 32-bit schedule count wraps every 4.29 s and a modular difference is
+       valid to 2.147 s. A list change requested 10 s ahead happens after
+       1.41 s, and a class closed for 2.2 s reads as open.
+     - high
+     - The schedule count and every base, change, open and close time compared
+       with it are 64 bits.
+     - not written yet
+   * - DR-12
+     - Back-to-back 10G frames are held to a start time padded by the deficit
+       idle allowance, so egress runs 3.4 % below line rate and the
+       descriptors fill within milliseconds.
+     - high
+     - A frame is held only until its window opens. The MAC's own gap logic
+       waits for the wire, and the padded wire-free time is used only in the
+       fit check.
+     - not written yet
+   * - DR-13
+     - Multicast copies expiring by residence need more releases than the
+       single discard walker can make, and the plan gave the backlog neither
+       storage nor back-pressure.
+     - high
+     - An expired copy stays on a per-port discard list, its descriptor still
+       allocated, until the walker takes it. Frames dropped at commit are
+       served first.
+     - not written yet
+   * - DR-14
+     - A port reset asynchronously clears core-side flops of its crossing,
+       whose outputs feed running core logic, which can capture a partial
+       update.
+     - high
+     - The running domain synchronizes the other domain's reset and clears
+       its side of the crossing synchronously, with the crossing's outputs
+       blocked until both sides have cleared.
+     - not written yet
+   * - DR-15
+     - The source address is learned in the header pipeline, before the FCS
+       check, so a corrupted frame can move a station to the wrong port.
+     - high
+     - The learn request travels with the frame and is issued at commit only
+       for a frame with good FCS, length and receive status.
+     - not written yet
+   * - DR-16
+     - Chunks held by write engines or written before a decision are charged
+       to no queue, so a full shared pool eats into the reserves and a
+       reserved class loses a frame.
+     - high
+     - The shared pool is smaller than the free space by 64 chunks, the worst
+       case of such chunks, and discarded chunks stay charged until they are
+       free again.
+     - not written yet

@@ -1,0 +1,966 @@
+===========================================
+Lacquer-TSN interface specification
+===========================================
+
+1 Overview
+==========
+
+Lacquer-TSN is an eleven-port, output-queued, store-and-forward Ethernet
+switch for time-sensitive networks. Ports 0 to 7 are 1 Gb/s GMII ports, ports
+8 and 9 are 10 Gb/s XGMII ports and port 10 is a 64-bit AXI4-Stream host port.
+All ports share one packet buffer of 16,384 chunks of 32 bytes. Every output
+port has eight queues, one per traffic class, with IEEE 802.1Qbv gate control
+lists and strict-priority transmission selection. Stream identification,
+per-stream filtering and policing and a credit shaper can be removed at build
+time. One time base drives gates, launch, timestamps and policing.
+
+This document states what is seen at the ports and registers of ``lq_top``.
+It is the reference for the testbench and the transaction-level model. The
+register offsets are those of the C header ``sw/lq_regs.h``, which is part of
+this specification. Where frames or requests meet on one resource, the
+outcome is stated, or the order is stated to be free.
+
+1.1 Terms
+---------
+
+The following terms are used throughout.
+
+.. list-table:: Terms
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Term
+     - Meaning
+   * - frame length
+     - Bytes from the first destination address byte to the last FCS byte.
+   * - stored length
+     - Frame length less the 4 FCS bytes. Frames are stored without FCS.
+   * - core cycle
+     - One period of ``clk``, nominally 3.003 ns (333 MHz).
+   * - schedule count
+     - The PTP time in nanoseconds, seconds x 10^9 + nanoseconds, modulo 2^64.
+   * - monotonic count
+     - A 32-bit nanosecond count advanced like the PTP time but never stepped.
+   * - queue
+     - One of 88 output queues, numbered q = port x 8 + class.
+   * - copy
+     - One admitted destination of a frame. A frame has one copy per port it is queued to.
+
+2 Ports
+=======
+
+2.1 Parameters
+--------------
+
+The top level has two build parameters.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LQ_HAS_PSFP``
+     - 1
+     - Stream identification, stream filters, stream gates and flow meters present.
+   * - ``LQ_HAS_CBS``
+     - 1
+     - Credit shaper present in front of every queue.
+
+The default build has both, the reduced build has neither. ``LQ_CAPABILITY``
+reports the build. In the reduced build the registers of the missing features
+answer SLVERR and no frame is filtered, policed or shaped.
+
+2.2 Signals
+-----------
+
+The signals of ``lq_top`` are listed below. Bus bit group i belongs to port i
+(GMII) or to port 8 + i (XGMII).
+
+.. list-table:: Top-level signals
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Signal
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 333 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Core reset, active low, asserted asynchronously.
+   * - ``gmii_rx_clk``, ``gmii_rx_rst_n``
+     - in
+     - 8, 8
+     - Receive clock (125 MHz) and reset of ports 0 to 7.
+   * - ``gmii_rxd``, ``gmii_rx_dv``, ``gmii_rx_er``
+     - in
+     - 64, 8, 8
+     - GMII receive data, valid and error.
+   * - ``gmii_tx_clk``, ``gmii_tx_rst_n``
+     - in
+     - 8, 8
+     - Transmit clock (125 MHz) and reset of ports 0 to 7.
+   * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er``
+     - out
+     - 64, 8, 8
+     - GMII transmit data, enable and error. ``gmii_tx_er`` is driven low.
+   * - ``xgmii_rx_clk``, ``xgmii_rx_rst_n``
+     - in
+     - 2, 2
+     - Receive clock (156.25 MHz) and reset of ports 8 and 9.
+   * - ``xgmii_rxd``, ``xgmii_rxc``
+     - in
+     - 128, 16
+     - XGMII receive data and control, 64 bits and 8 control bits per port.
+   * - ``xgmii_tx_clk``, ``xgmii_tx_rst_n``
+     - in
+     - 2, 2
+     - Transmit clock (156.25 MHz) and reset of ports 8 and 9.
+   * - ``xgmii_txd``, ``xgmii_txc``
+     - out
+     - 128, 16
+     - XGMII transmit data and control.
+   * - ``s_axis_*``
+     - in
+     - 64 data
+     - Host frames into the switch (section 14).
+   * - ``m_axis_*``
+     - out
+     - 64 data
+     - Frames to the host (section 14).
+   * - ``s_axil_*``
+     - in/out
+     - 32 data
+     - AXI4-Lite register slave, 16-bit byte address (section 15).
+   * - ``pps_out``
+     - out
+     - 1
+     - Pulse per second, core clock domain.
+   * - ``evt_in``
+     - in
+     - 4
+     - Asynchronous event inputs, stamped by the time base.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, high while any unmasked sticky cause is set.
+
+Every clock may run within ±100 ppm of nominal, and every clock is
+independent of every other. The XGMII lane k is data bits [8k+7:8k] with
+control bit k. A frame starts with the start character 0xFB in lane 0 or
+lane 4. The terminate character is 0xFD, idle is 0x07 and error is 0xFE.
+
+3 Clocks and resets
+===================
+
+The design has 21 clock domains: the core, and a receive and a transmit
+domain for each Ethernet port. Each domain has its own reset, asserted
+asynchronously and released through a synchronizer in that domain. A reset
+of one domain clears only that domain's state, and every crossing between
+two domains is held in reset while either of its two domains is in reset. A
+domain that keeps running sees the other domain's reset through a
+synchronizer and clears its side of the crossing synchronously, so no flop of
+a running domain is cleared asynchronously.
+
+The effect of each reset alone is given in the table below.
+
+.. list-table:: Reset of one domain
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reset
+     - Effect
+   * - core ``rst_n``
+     - All core state is cleared. The MAC table, VLAN table, group masks,
+       stream table, filters, counters and buffer bookkeeping are swept clear
+       after release, then ``LQ_STATUS[0]`` (init done) is set and the
+       INIT_DONE interrupt cause is raised. Until then receive MACs discard
+       whole frames, transmit MACs send idle, ``s_axis_tready`` is low and the
+       AXI4-Lite slave accepts no transfer for the first 16 cycles after
+       release. Register writes are accepted after those 16 cycles, and table
+       operations report busy until init done.
+   * - port receive reset
+     - The frame being received is lost. The core sees it end with status
+       ABORT, drops it with reason RX_ABORT and frees its chunks. Frames of
+       that port already received are not affected. After release the port
+       receives again from the next preamble.
+   * - port transmit reset
+     - The frame on the wire is cut off. The rest of that frame is read from
+       the buffer and discarded, and its chunks are released. The frame is
+       counted in ``LQ_EGR_ABORTS`` and ``LQ_RMON_TX_ABORT``. While the
+       transmit domain is in reset, the port's queues hold their frames, no
+       frame is selected, and residence-bound drops continue. Selection
+       resumes once the crossing is usable again.
+
+No port accepts a transfer while the logic behind it is in reset. A crossing
+is usable again within 8 cycles of each of its two clocks after the later of
+the two releases. A frame whose preamble starts on a GMII or XGMII port
+before the crossing is usable is discarded whole and counted as
+``LQ_RMON_RX_OVERFLOW``.
+
+4 Frame reception
+=================
+
+4.1 Receive MAC
+---------------
+
+A GMII frame is a preamble of 0x55 bytes ending with the SFD 0xD5 while
+``gmii_rx_dv`` is high, followed by the frame and its FCS. An XGMII frame
+starts with 0xFB, then six 0x55 bytes and the SFD 0xD5, and ends at the
+terminate character. The MAC checks and strips the FCS and gives every frame
+one end status, checked in the order of the table below. The first that
+applies is the frame's status.
+
+.. list-table:: Receive end status
+   :header-rows: 1
+   :widths: 15 45 20 20
+
+   * - Status
+     - Condition
+     - Drop reason
+     - RMON counter
+   * - OFLOW
+     - Receive FIFO full; the frame is truncated
+     - OVERFLOW
+     - ``RX_OVERFLOW``
+   * - ABORT
+     - Receive reset during the frame
+     - RX_ABORT
+     - none
+   * - PHY
+     - ``gmii_rx_er`` high, or an XGMII error character, inside the frame
+     - PHY
+     - ``RX_PHY``
+   * - OVER
+     - Frame length above ``LQ_MAC_MAXLEN`` (reset 1,522)
+     - OVERSIZE
+     - ``RX_OVERSIZE``
+   * - RUNT
+     - Frame length below 64
+     - RUNT
+     - ``RX_RUNT``
+   * - FCS
+     - FCS does not match
+     - FCS
+     - ``RX_FCS``
+   * - OK
+     - none of the above
+     - none
+     - ``RX_FRAMES``, ``RX_OCTETS``, size bin, broadcast or multicast
+
+A frame longer than the maximum is received to its end but stored only up to
+the maximum length. Every frame with a status other than OK is dropped at
+commit with the reason shown and counted once in ``LQ_BUF_DROP`` of its
+ingress port. ``RX_OCTETS`` counts the frame length of OK frames. The size
+bins count OK frames by frame length: 64, 65 to 127, 128 to 255, 256 to 511,
+512 to 1,023 and 1,024 to the maximum. A frame whose preamble is shorter than
+one byte before the SFD, or that has no SFD, is not received and is counted
+in ``RX_PREAMBLE``.
+
+``LQ_MAC_MAXLEN`` is read by the receive clock domain without a handshake.
+It must be changed only while the port's receive is disabled
+(``LQ_MAC_CTRL[0]`` = 0). A disabled receive discards whole frames.
+
+4.2 Line rate
+-------------
+
+Every Ethernet port receives at full line rate at every frame length from 64
+to 1,522 bytes with the minimum gap of 12 bytes (XGMII: an average of 12 with
+deficit idle count), on all ten ports at once, with no receive FIFO overflow.
+The receive FIFO of a port overflows only when the buffer cannot accept the
+port's frames, which this design never causes.
+
+5 Classification
+================
+
+5.1 Tags
+--------
+
+The parser reads the frame after the source address. A tag is recognized by
+its TPID: 0x8100 is a C-tag, and the value of ``LQ_PARSE_STAG_TPID`` (reset
+0x88A8) is an S-tag. The frame has zero, one or two tags. A second tag is
+recognized only as a C-tag following an outer tag. The outer tag, if any,
+gives the VID, PCP and DEI. An untagged frame, or one whose outer VID is 0
+(priority-tagged), takes the port's PVID (``LQ_PARSE_CFG[11:0]``, reset 1).
+An untagged frame takes the port's default PCP (``LQ_PARSE_CFG[14:12]``,
+reset 0). The EtherType is the two bytes after the last tag.
+
+5.2 Traffic class
+-----------------
+
+The class is ``LQ_PARSE_PCP_MAP`` of the ingress port indexed by PCP: the
+class of PCP i is bits [3i+2:3i]. The reset map is the identity. Class 7 has
+the highest priority. A host frame with the direct flag takes the class of
+its ``tuser``.
+
+5.3 PTP frames
+--------------
+
+A frame whose EtherType equals ``LQ_PARSE_PTP_ETYPE`` (reset 0x88F7) is a PTP
+frame. Its message type is the low nibble of the first byte after the
+EtherType and its sequence id is bytes 30 and 31 after the EtherType, most
+significant byte first. PTP frames of an Ethernet port enter the port's
+receive timestamp FIFO (section 12.4) and are marked PTP on the host stream.
+
+6 Forwarding
+============
+
+6.1 VLAN table
+--------------
+
+The VLAN table has 4,096 entries, one per VID, each with a member set and an
+untagged set of 11 ports. Reset clears every entry. A frame whose ingress
+port has ingress filtering enabled (``LQ_FWD_PORT(p)[2]``, reset 1) and is
+not a member of the frame's VID is dropped with reason VLAN. The untagged set
+decides the egress tag edit (section 11.2).
+
+6.2 Port forwarding state
+-------------------------
+
+A port whose forwarding bit (``LQ_FWD_PORT(p)[0]``, reset 1) is clear
+receives no frame into the buffer (reason PORT_OFF) and is removed from every
+destination set.
+
+6.3 MAC table
+-------------
+
+The MAC table holds 8,192 entries in 2,048 sets of four ways. The key is the
+MAC address and the VID. The set is ``lq_mac_hash`` of
+``rtl/include/lq_hash.vh``. An entry holds the key, a port or a group index,
+a group flag, a static flag, an age flag and a valid flag. A lookup matches a
+valid entry with an equal key. Software reaches the table through
+``LQ_MACT_*`` with the operations of the table below.
+
+.. list-table:: MAC table operations
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Operation
+     - Effect
+   * - insert
+     - Updates the entry with the key if present, else takes the lowest
+       invalid way of the set. Fails, with ``LQ_MACT_STATUS[2]``, when all
+       four ways are valid and none has the key.
+   * - delete
+     - Invalidates the entry with the key. Not found is reported, not an error.
+   * - lookup
+     - Returns the data and index of the entry with the key.
+   * - read
+     - Returns key and data of the entry at an index (set x 4 + way).
+   * - flush
+     - Invalidates every valid entry whose static flag is clear.
+
+6.4 Destination set
+-------------------
+
+The destination set of a frame is found as follows.
+
+1. A host frame with the direct flag takes the mask of its ``tuser``. No
+   lookup, learning or ingress filtering applies to it.
+2. A unicast destination found in the table goes to the entry's port. A
+   multicast destination found with the group flag goes to the group mask
+   (256 masks, ``LQ_GRP_*``). Any other destination (broadcast, unknown
+   unicast, unknown multicast) is flooded to the members of the frame's VLAN.
+3. The set is reduced to members of the VLAN (not for direct frames) and to
+   forwarding ports, and the ingress port is removed.
+4. An empty set drops the frame with reason NO_DEST.
+
+6.5 Learning and aging
+----------------------
+
+Learning is enabled by ``LQ_FWD_CTRL[0]`` and per port by
+``LQ_FWD_PORT(p)[1]``. A frame with a unicast source address asks to learn
+when its source is missing, is on another port, or has its age flag clear.
+The request is carried with the frame and issued at commit only if the frame
+passes its receive checks (status OK), so a frame with a bad FCS never
+changes the table. A frame dropped later for another reason (VLAN, no
+destination, admission, policing) still issues its request. A learn request
+re-reads the set, then moves a dynamic entry to the new port and sets its age
+flag, or inserts the key into the lowest invalid way. A static entry is never
+changed by learning. A full set refuses the request, counts
+``LQ_FWD_LEARN_FAIL`` and raises LEARN_FAIL. Learn requests wait in a queue
+of 16. A request that finds the queue full is refused and counted in
+``LQ_FWD_LEARN_FAIL`` too. Two frames with the same new source never insert
+it twice.
+
+The aging sweep, enabled by ``LQ_FWD_CTRL[1]``, visits one set every
+``LQ_FWD_AGE_STEP`` core cycles, so every entry is visited once every
+2,048 x AGE_STEP cycles. A dynamic entry with its age flag set has it
+cleared, and one with its age flag clear is removed and counted in
+``LQ_FWD_AGED``. An entry therefore lives between one and two sweep periods
+after its last refresh.
+
+A learn request and a register operation on the same set are served one
+after the other in the order they reach the table. Their order is free. Each
+sees the other's result.
+
+7 Stream identification, filtering and policing
+===============================================
+
+These functions exist in the default build only.
+
+7.1 Stream identification
+-------------------------
+
+The stream table holds 1,024 entries in 256 sets of four ways, keyed by MAC
+address, VID and a source flag, with the set ``lq_str_hash``. A frame is
+first looked up by its destination address and VID (source flag 0), then, on
+a miss, by its source address and VID (source flag 1). A hit gives the
+frame's stream handle (8 bits). A frame with no hit is unidentified and
+bypasses filtering and policing. Software uses ``LQ_STR_*`` with the
+operations of section 6.3 except flush.
+
+7.2 Stream filters
+------------------
+
+The stream handle selects one of 256 filters. Each filter has a maximum SDU
+(compared with the stored length, 0 = no limit), a meter enable and index, a
+stream gate enable and index, and a block-on-oversize flag. A frame over the
+maximum SDU is dropped with reason SDU. With block-on-oversize set, it also
+sets the filter's blocked flag, after which every frame of the filter is
+dropped with reason SDU until software clears the flag. Each filter counts
+matching frames, passing frames, SDU drops, stream gate drops and meter drops
+(``LQ_FLT_CNT_*``).
+
+7.3 Stream gates
+----------------
+
+Each of 128 stream gates runs a list from a shared pool of 1,024 entries
+(open or closed state, internal priority value and interval), with its own
+base time, cycle time and change time in the schedule count, and switches
+lists like the gates of section 10. A frame arriving while its stream gate is
+closed is dropped with reason SGATE. An open entry with a valid internal
+priority value sets the frame's class to that value. The gate state is taken
+at the frame's ingress time.
+
+7.4 Flow meters
+---------------
+
+Each of 256 meters is a dual leaky bucket in the generic cell rate
+algorithm's virtual-scheduling form, as in "Quality of service control in
+high-speed networks", chapter on usage parameter control. It keeps a
+committed and an excess theoretical arrival time in the monotonic count with
+16 fractional bits. A frame of stored length L at time t is green when it
+conforms to the committed bucket (rate CIR, burst CBS), yellow when it
+conforms only to the excess bucket (EIR, EBS), and red otherwise. A
+conforming frame advances that bucket's theoretical arrival time by
+L x 8 / rate. Red frames are dropped with reason METER. Yellow frames are
+dropped when drop-on-yellow is set. With coupling, committed credit that
+would overflow the committed bucket is added to the excess bucket. A meter
+idle for more than half the count range is treated as full, which is the
+book's handling of counter overflow. Meter updates happen at commit, one
+frame per cycle, with two commits on one meter two cycles apart.
+
+8 Admission
+===========
+
+8.1 Pools
+---------
+
+The buffer holds 16,384 chunks of 32 bytes. A frame occupies
+ceil(stored length / 32) chunks. Each queue has a reserved chunk count
+(``LQ_BUF_RES_CHUNK(q)``) and a reserved descriptor count
+(``LQ_BUF_RES_DESC(q)``), both reset to 0. The shared pool size S is
+16,384 less the sum of reserved chunks less 64 chunks held back for chunks
+that belong to no queue yet (the two numbers held by each of the eleven
+write engines and the chunks written before a frame's decision). Software
+must keep the reserves at or below 16,384 - 64 - 1,024 in total. U is the
+number of shared chunks in use.
+
+8.2 Decision
+------------
+
+Admission is decided once per frame when its destinations and class are
+known, before the frame occupies more than its first chunks. This is early
+packet discard. For each destination queue the frame is admitted when one of
+these holds:
+
+* the queue's charged chunks plus the frame's chunks stay within its
+  reserved chunk count, or
+* the queue's shared occupancy (charged chunks above the reserve) is below
+  T = 2^k x (S - U), with k = ``LQ_BUF_DT_SHIFT`` (signed, -8 to 7, reset 0).
+
+In addition a free descriptor must be available to the queue: within its
+reserved descriptor count, or from the port's unreserved descriptors (1,024
+per port, 2,048 for ports 8 and 9, less all reserves of the port). A copy
+refused by the threshold is counted in ``LQ_BUF_COPY_DROP(p, 0)`` and one
+refused for descriptors in ``LQ_BUF_COPY_DROP(p, 1)`` of its egress port. A
+frame with no admitted copy is dropped. Its reason, counted once against the
+ingress port, is THRESH or DESC, whichever refused the last destination.
+
+8.3 Charging and partial packet discard
+---------------------------------------
+
+Chunks are charged to every admitted queue as they are written, and to the
+physical pool once. At the frame's last byte every chunk not yet written is
+allocated and charged at once, so all charging ends before commit. When the
+shared pool cannot take a best-effort frame's remaining chunks, the frame is
+dropped at that point with reason PPD and counted in
+``LQ_BUF_COPY_DROP(p, 2)`` for each admitted copy. A frame is never dropped
+after commit. A queue within its reserve never loses a frame to other
+traffic. Chunks of a dropped frame stay charged until they are back in the
+free list.
+
+9 Commit, drops and queues
+==========================
+
+9.1 Commit
+----------
+
+At its last byte a frame is committed. One frame is committed per cycle, the
+host and 10G ports first, then the 1G ports round-robin. A committed frame is
+dropped, in this order of precedence, for its receive status, its header
+pipeline reason (PORT_OFF, VLAN, NO_DEST, SGATE), SDU, METER, its admission
+reason (THRESH, DESC) and PPD. A surviving frame is appended to the tail of
+the queue of its class at every admitted port in the same cycle.
+
+9.2 Drop reasons
+----------------
+
+Every dropped frame or copy increments exactly one counter. The reason codes
+are those of ``sw/lq_regs.h``.
+
+.. list-table:: Drop reasons
+   :header-rows: 1
+   :widths: 6 16 48 30
+
+   * - Code
+     - Name
+     - Cause
+     - Counter
+   * - 1
+     - FCS
+     - FCS error
+     - ``LQ_BUF_DROP(ingress, 1)``
+   * - 2
+     - RUNT
+     - frame shorter than 64 bytes
+     - ``LQ_BUF_DROP(ingress, 2)``
+   * - 3
+     - OVERSIZE
+     - frame longer than ``LQ_MAC_MAXLEN``
+     - ``LQ_BUF_DROP(ingress, 3)``
+   * - 4
+     - PHY
+     - receive error signalled by the PHY
+     - ``LQ_BUF_DROP(ingress, 4)``
+   * - 5
+     - OVERFLOW
+     - receive FIFO overflow
+     - ``LQ_BUF_DROP(ingress, 5)``
+   * - 6
+     - RX_ABORT
+     - receive reset during the frame
+     - ``LQ_BUF_DROP(ingress, 6)``
+   * - 7
+     - PORT_OFF
+     - ingress port not forwarding
+     - ``LQ_BUF_DROP(ingress, 7)``
+   * - 8
+     - VLAN
+     - ingress filtering
+     - ``LQ_BUF_DROP(ingress, 8)``
+   * - 9
+     - NO_DEST
+     - empty destination set
+     - ``LQ_BUF_DROP(ingress, 9)``
+   * - 10
+     - SDU
+     - maximum SDU exceeded or stream blocked
+     - ``LQ_BUF_DROP(ingress, 10)``, filter counter
+   * - 11
+     - SGATE
+     - stream gate closed
+     - ``LQ_BUF_DROP(ingress, 11)``, filter counter
+   * - 12
+     - METER
+     - flow meter red, or yellow with drop-on-yellow
+     - ``LQ_BUF_DROP(ingress, 12)``, filter counter
+   * - 13
+     - THRESH
+     - no copy admitted, last refusal by the threshold
+     - ``LQ_BUF_DROP(ingress, 13)``
+   * - 14
+     - DESC
+     - no copy admitted, last refusal for descriptors
+     - ``LQ_BUF_DROP(ingress, 14)``
+   * - 15
+     - PPD
+     - shared pool ran out before the last byte
+     - ``LQ_BUF_DROP(ingress, 15)``
+   * - 16
+     - RESIDENCE
+     - copy older than its queue's residence bound
+     - ``LQ_OQ_RES_DROPS(q)``
+   * - 17
+     - TIME_STEP
+     - held copy discarded by a time step
+     - ``LQ_EGR_STEP_DROPS`` of the egress port
+   * - 18
+     - TX_ABORT
+     - copy cut off by a transmit reset
+     - ``LQ_EGR_ABORTS`` of the egress port
+
+9.3 Order
+---------
+
+Frames of one queue leave in the order they were appended. Frames from one
+ingress port to one queue are appended in arrival order. Frames from
+different ingress ports that commit in the same cycle window are appended in
+commit order, which follows the arbitration of 9.1. Two frames whose last
+bytes arrive on different ports within 24 core cycles of each other may
+therefore be appended in either order, and the testbench treats that order
+as free. Queues of one port and different classes have no order between
+them.
+
+9.4 Residence bound
+-------------------
+
+Each queue has a residence bound (``LQ_OQ_BOUND(q)``, in units of 64 ns, 0 =
+none, at most 2^23 - 1 units, about 0.53 s). The arrival time of a frame is
+its ingress SFD stamp in the monotonic count. Every cycle each port compares
+the arrival time of the head of each of its queues with the monotonic count.
+A head older than its bound is removed from the queue, counted in
+``LQ_OQ_RES_DROPS(q)`` with reason RESIDENCE, raises the RESIDENCE cause, and
+its chunks are released. The next head is checked from the next cycle. A head
+that transmission selection has chosen is not removed. A frame is therefore
+either sent, or removed within 2 us after its age passes the bound. This is
+Active Drop Queue's removal of expired real-time packets, from "Supporting
+Excess Real-Time Traffic with Active Drop Queue". Arrival times are compared
+by modular difference, as the RAM-based search engine of "Quality of service
+control in high-speed networks" handles timestamp overflow.
+
+10 Gate control lists
+=====================
+
+10.1 Lists
+----------
+
+Each port has an operational and an administrative gate control list of up
+to 128 entries. An entry holds an 8-bit gate mask (bit c open for class c)
+and an interval in nanoseconds. A list runs in cycles of ``CYCLE`` ns that
+start at base + n x cycle for integer n, all in the schedule count. Within a
+cycle the entries apply one after the other for their intervals. When the
+intervals end before the cycle does, the last entry's state holds to the end
+of the cycle. When they run past the end of the cycle, the list is cut at
+the cycle end. An entry with interval 0 is skipped.
+
+While ``LQ_GATE_CTRL[0]`` is clear the port's gates take the fixed states of
+``LQ_GATE_CTRL[15:8]`` (reset all open) and no list runs.
+
+10.2 Change
+-----------
+
+Software writes the administrative list through ``LQ_GATE_LIST_*``, its
+length, base time, cycle time and cycle extension, and the change time, then
+sets ``LQ_GATE_CMD[0]``. ``LQ_GATE_STATUS[0]`` is set until the change is
+made. At the change time the administrative list becomes operational and
+starts from its first cycle start at or after the change time. Until then
+the old list runs. If the old list's cycle that contains the change time
+would end within the cycle extension after the change time, that cycle is
+extended to the change time, as in IEEE 802.1Qbv. Otherwise the old cycle is
+cut at the change time. A change time in the past is taken as now. The banks
+swap at the change, so the administrative list then holds the previous
+operational list. GATE_SWITCH is raised when the new list starts.
+
+If a list has a cycle time of 0, length 0, or a base time whose first cycle
+start lies more than 2^62 ns away, the change is refused, GATE_ERROR is
+raised, and the old list runs on.
+
+10.3 Time step
+--------------
+
+After a time step or set, every running list restarts from its first cycle
+start at or after the new time, and all gates of those ports stay closed
+until the restart is complete, at most 200 core cycles.
+
+10.4 Window rule
+----------------
+
+Transmission selection sees, for every class, the current or next window in
+which the gate is open, as an open and a close time. Where a class stays
+open beyond the range the hardware has scanned ahead, the close time is the
+end of that range, at least 2 us after now. A frame may then be refused that
+would have fitted, but none overruns its gate. A window never spans a list
+change.
+
+11 Transmission selection and egress
+====================================
+
+11.1 Selection
+--------------
+
+Each port selects one frame at a time. A queue is eligible when it has a
+head frame, its shaper allows it (section 13), its class window opens within
+``LQ_TSEL_LEAD`` ns (reset 2,000), and the frame's wire occupancy from its
+start time ends at or before the window's close. The wire occupancy of a
+frame is preamble and SFD (8 bytes), its egress length after tag edits but
+at least 60, the FCS (4) and the gap (12), planned at 8 ns per byte on a 1G
+port and 0.8 ns per byte on a 10G port, lengthened by 100 ppm, plus 3 bytes
+on a 10G port for the deficit idle count. The start time is the latest of
+the earliest time the egress can present the frame, the time the wire
+becomes free and the window's open time. Among the eligible queues the
+highest class wins. A frame that exactly fills the rest of its window is
+eligible.
+
+The wire-free time is advanced by each selected frame's planned occupancy
+and set again from every egress SFD stamp. So a transmit clock slower than
+nominal can never carry a frame past its gate's close.
+
+Frames of one queue are selected in order. No byte of a class is on the
+wire while its gate is closed.
+
+11.2 Tag edits
+--------------
+
+Each copy is edited for its egress port. When the egress port is in the
+untagged set of the frame's VID and the frame arrived tagged, the outer tag
+is removed. When the port is not in the untagged set and the frame arrived
+untagged, a C-tag (TPID 0x8100) with the frame's VID, PCP and DEI is
+inserted after the source address. Otherwise the tags are kept. With PCP
+rewrite enabled on the egress port (``LQ_EGR_CFG[0]``), the PCP of the
+outgoing outer tag is ``LQ_EGR_PCP_MAP`` indexed by the frame's class. The
+transmit MAC pads frames shorter than 60 bytes with zero bytes and appends a
+new FCS. Frames to the host port are edited the same way.
+
+11.3 Launch
+-----------
+
+A frame whose window opens later than the egress could present it is held
+and launched at its start time. A frame whose window is already open when it
+could be presented is not held. It follows the previous frame after the
+minimum gap. The time from a held frame's start time to its SFD at the pins
+is a fixed latency per port kind, given in section 12.3.
+
+A time step discards every held frame not yet launched, with reason
+TIME_STEP. Frames already on the wire complete.
+
+11.4 Latency
+------------
+
+With its gate open and its queue empty, a frame's SFD leaves the egress pins
+at most 120 core cycles after its last byte entered the ingress pins. This is
+measured by the testbench on every port pair.
+
+12 Timestamps
+=============
+
+12.1 Format
+-----------
+
+A timestamp is the PTP time of the SFD at the pins, in seconds and
+nanoseconds. It is taken in the core from the synchronized SFD event and
+compensated by fixed latencies, so it lands within ±3 ns of the true SFD
+instant with random clock phase and ±100 ppm port clocks.
+
+The true SFD instant of a GMII frame is the rising edge of the port clock at
+which the SFD byte is presented at the pins. On XGMII it is the rising edge
+at which the word holding the SFD is presented, plus 0.8 ns for every lane
+before the SFD's lane, because lane 0 is first on the wire.
+
+12.2 Compensation
+-----------------
+
+A receive stamp is the time base at the synchronized event less
+``LQ_TIME_COMP_RX_1G`` or ``LQ_TIME_COMP_RX_10G`` ns and, on XGMII, plus
+0.8 ns per lane before the SFD's lane. A transmit stamp is the time base at
+the synchronized event less ``LQ_TIME_COMP_TX_*`` ns, plus 0.8 ns per lane on
+XGMII likewise. The reset values are the measured mean latencies of the
+design, given in section 12.3.
+
+12.3 Fixed latencies
+--------------------
+
+The measured latencies are listed in the design document's budget section,
+with the make target that measured them.
+
+12.4 Timestamp FIFOs
+--------------------
+
+Each Ethernet port has a receive and a transmit timestamp FIFO of eight
+entries for PTP frames. An entry holds the seconds (low 32 bits), the
+nanoseconds, the message type and the sequence id. Reading ``LQ_TIME_TSF_ID``
+pops the entry. A full FIFO keeps its entries and drops the new one. PTP_TS
+is raised when an entry is added.
+
+13 Credit shaper
+================
+
+In the default build every queue has a credit shaper, enabled per class by
+``LQ_TSEL_CTRL``. It is the departure-event-driven shaper of "Quality of
+service control in high-speed networks". At each departure of a frame of L
+bytes the bucket level is drained by the elapsed time and raised by L x Ta.
+The next head conforms when the level is at most B = M x (Ta - Tp), where Ta
+and Tp are the average-rate and peak-rate intervals per byte
+(``LQ_TSEL_SH_TA``, ``LQ_TSEL_SH_TP``, ns x 2^-16) and M the burst in bytes
+(``LQ_TSEL_SH_M``). A queue idle for more than half the count range is
+treated as conforming.
+
+14 Host port
+============
+
+14.1 Host to switch
+-------------------
+
+``s_axis`` carries frames without FCS, one frame from ``tvalid`` of the first
+beat to ``tlast``, byte 0 in ``tdata[7:0]``. ``tkeep`` is all ones except on
+the last beat, where it is contiguous from bit 0. ``tuser`` is read on the
+first beat.
+
+.. list-table:: s_axis_tuser
+   :header-rows: 1
+
+   * - Bits
+     - Meaning
+   * - [9:0]
+     - destination port mask, used when direct is set
+   * - [12:10]
+     - class, used when direct is set
+   * - [14:13]
+     - reserved, 0
+   * - [15]
+     - direct: skip lookup, learning and VLAN filtering, keep admission and gates
+
+A host frame of fewer than 60 bytes is dropped with reason RUNT. A host
+frame longer than the maximum of port 0's ``LQ_MAC_MAXLEN`` less 4 is dropped
+with reason OVERSIZE. The ingress time of a host frame is the PTP time of the
+cycle its first beat is accepted. ``s_axis_tready`` is low while host receive
+is disabled (``LQ_HOST_CTRL[0]``) or the switch is not initialized, and drops
+only between frames.
+
+14.2 Switch to host
+-------------------
+
+``m_axis`` carries frames to the host without FCS, padded to 60 bytes. The
+host may hold ``m_axis_tready`` low at any time.
+
+.. list-table:: m_axis_tuser, first beat
+   :header-rows: 1
+
+   * - Bits
+     - Meaning
+   * - [31:0]
+     - ingress time: seconds [1:0] and nanoseconds [29:0]
+   * - [35:32]
+     - ingress port
+   * - [38:36]
+     - class
+   * - [39]
+     - PTP EtherType frame
+   * - [63:40]
+     - 0
+
+15 Registers
+============
+
+15.1 Access
+-----------
+
+The AXI4-Lite slave has one outstanding read and one outstanding write. AW
+and W may arrive in either order. Every register is 32 bits. Byte strobes
+are ignored, and a write with any strobe clear writes the whole word. An
+access to an offset outside the map (0xB000 to 0xFFFF, or an unused offset in
+a unit window) answers SLVERR, and a write there has no effect. When a read
+and a write are pending together, the write is served first. A write and a
+later read of the same register see the written value.
+
+The register map is given by ``sw/lq_regs.h``. Each define states the access
+(RO, RW, WO, W1C), the fields and the reset value. Reserved bits read as 0.
+Every register offset is relative to its unit window, so the byte address is
+``LQ_UNIT_<unit>`` plus the offset.
+
+15.2 Table operations
+---------------------
+
+Hashed tables (MAC table, stream table) are reached through a key, a data
+and a command register. A write of the command register starts the
+operation. The status register shows busy until it ends, then ok or found
+in bit 1, failed in bit 2 and the index. Direct tables (VLAN, groups,
+filters, meters, stream gates, gate lists) are reached through an address,
+data and command register. A command written while busy is ignored. An
+operation ends within 64 core cycles.
+
+15.3 Interrupts
+---------------
+
+``LQ_IRQ_STATUS`` holds sticky causes, cleared by writing one. A cause that
+arrives in the same cycle as its clear stays set. ``irq`` is high while any
+cause of ``LQ_IRQ_STATUS`` is set whose bit of ``LQ_IRQ_MASK`` is set.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Raised when
+   * - 0
+     - INIT_DONE
+     - the sweep after core reset has finished
+   * - 1
+     - LEARN_FAIL
+     - a learn request was refused
+   * - 2
+     - RX_OVERFLOW
+     - a receive FIFO truncated a frame
+   * - 3
+     - BUF_LOW
+     - the free chunk count fell below ``LQ_BUF_LOW_MARK``
+   * - 4
+     - RESIDENCE
+     - a copy was removed by its residence bound
+   * - 5
+     - TIME_STEP
+     - a step or set was applied
+   * - 6
+     - GATE_SWITCH
+     - a gate list change took effect
+   * - 7
+     - EVENT_TS
+     - an event input was stamped
+   * - 8
+     - PTP_TS
+     - a timestamp FIFO received an entry
+   * - 9
+     - PPS
+     - the seconds count advanced
+   * - 10
+     - SLEW_DONE
+     - a slew finished
+   * - 11
+     - PSFP_DROP
+     - a frame was dropped by a stream filter, gate or meter
+   * - 12
+     - GATE_ERROR
+     - a gate list change was refused
+
+16 Time base
+============
+
+The time base keeps the PTP time as 48-bit seconds, 30-bit nanoseconds and
+32 fractional bits. Every core cycle it adds the addend of
+``LQ_TIME_ADDEND_NS`` and ``LQ_TIME_ADDEND_FRAC`` (reset 3 ns and
+0x00C4CE08 / 2^32 ns, that is 3.003 ns). Nanoseconds roll over at exactly
+10^9 into the seconds. The schedule count and the monotonic count advance by
+the same addend.
+
+Writing ``LQ_TIME_CMD`` bit 0 captures the PTP time, the schedule count and
+the monotonic count in one cycle into ``LQ_TIME_CAP_*``. Bit 1 steps the PTP
+time and the schedule count by the signed offset of ``LQ_TIME_SET_*`` (bit
+31 of ``LQ_TIME_SET_NS`` set for a backward step) in one cycle. Bit 2 sets
+them to ``LQ_TIME_SET_*``. Both raise TIME_STEP. Bit 3 starts a slew of
+``LQ_TIME_SLEW_NS`` ns: the addend fraction is raised or lowered by at most
+``LQ_TIME_SLEW_RATE`` until the offset has been absorbed, then SLEW_DONE is
+raised. A slew never steps the time.
+
+``pps_out`` rises in the cycle the seconds count advances, when enabled by
+``LQ_TIME_PPS_CTRL[0]``, and stays high for ``LQ_TIME_PPS_CTRL[31:8]``
+cycles.
+
+Each event input, when enabled, is synchronized and stamped on the selected
+edge, less the synchronizer delay. Each has a FIFO of four entries, read
+through ``LQ_TIME_EVT``. Reading ``LQ_TIME_EVT_NS`` pops the entry.
