@@ -264,7 +264,10 @@ in ``RX_PREAMBLE``.
 
 ``LQ_MAC_MAXLEN`` is read by the receive clock domain without a handshake.
 It must be changed only while the port's receive is disabled
-(``LQ_MAC_CTRL[0]`` = 0). A disabled receive discards whole frames.
+(``LQ_MAC_CTRL[0]`` = 0). A disabled receive discards whole frames and
+counts them nowhere. A disabled transmit (``LQ_MAC_CTRL[1]`` = 0) takes no
+new frame, so the port's queues hold their frames as during a transmit
+reset. RMON offsets 27 to 31 read as 0.
 
 4.2 Line rate
 -------------
@@ -361,7 +364,8 @@ valid entry with an equal key. Software reaches the table through
 The destination set of a frame is found as follows.
 
 1. A host frame with the direct flag takes the mask of its ``tuser``. No
-   lookup, learning or ingress filtering applies to it.
+   MAC table lookup, learning, VLAN ingress filtering or stream
+   identification applies to it.
 2. A unicast destination found in the table goes to the entry's port. A
    multicast destination found with the group flag goes to the group mask
    (256 masks, ``LQ_GRP_*``). Any other destination (broadcast, unknown
@@ -374,12 +378,16 @@ The destination set of a frame is found as follows.
 ----------------------
 
 Learning is enabled by ``LQ_FWD_CTRL[0]`` and per port by
-``LQ_FWD_PORT(p)[1]``. A frame with a unicast source address asks to learn
+``LQ_FWD_PORT(p)[1]``, independently of the port's forwarding bit, so a port
+that does not forward can still learn. A frame with a unicast source address asks to learn
 when its source is missing, is on another port, or has its age flag clear.
 The request is carried with the frame and issued at commit only if the frame
 passes its receive checks (status OK), so a frame with a bad FCS never
-changes the table. A frame dropped later for another reason (VLAN, no
-destination, admission, policing) still issues its request. A learn request
+changes the table. A frame dropped later for another reason (port off, VLAN,
+no destination, admission, policing) still issues its request. A learn takes
+effect at most 1 us after the frame's last byte has entered the pins, so a
+frame whose first byte enters 1 us or more after another frame's last byte
+is forwarded with that frame's learn applied. A learn request
 re-reads the set, then moves a dynamic entry to the new port and sets its age
 flag, or inserts the key into the lowest invalid way. A static entry is never
 changed by learning. A full set refuses the request, counts
@@ -425,7 +433,8 @@ maximum SDU is dropped with reason SDU. With block-on-oversize set, it also
 sets the filter's blocked flag, after which every frame of the filter is
 dropped with reason SDU until software clears the flag. Each filter counts
 matching frames, passing frames, SDU drops, stream gate drops and meter drops
-(``LQ_FLT_CNT_*``).
+(``LQ_FLT_CNT_*``). The counters count only frames that reach the filter
+without an earlier drop reason (port off, VLAN, no destination).
 
 7.3 Stream gates
 ----------------
@@ -469,8 +478,15 @@ ceil(stored length / 32) chunks. Each queue has a reserved chunk count
 16,384 less the sum of reserved chunks less 64 chunks held back for chunks
 that belong to no queue yet (the two numbers held by each of the eleven
 write engines and the chunks written before a frame's decision). Software
-must keep the reserves at or below 16,384 - 64 - 1,024 in total. U is the
-number of shared chunks in use.
+must keep the reserves at or below 16,384 - 64 - 1,024 in total, and must
+change a queue's reserves only while the queue is empty.
+
+A charge of n chunks to a queue takes its unused reserve first and the rest
+as the queue's shared occupancy. A release gives back shared occupancy
+first. U is the sum of the shared occupancies of all queues, so a multicast
+frame counts once for every queue it is charged to, plus the chunks of frames
+that are being dropped and are not yet free again. The idle free count is
+16,362, because every write engine holds two chunk numbers.
 
 8.2 Decision
 ------------
@@ -480,18 +496,21 @@ known, before the frame occupies more than its first chunks. This is early
 packet discard. For each destination queue the frame is admitted when one of
 these holds:
 
-* the queue's charged chunks plus the frame's chunks stay within its
-  reserved chunk count, or
-* the queue's shared occupancy (charged chunks above the reserve) is below
-  T = 2^k x (S - U), with k = ``LQ_BUF_DT_SHIFT`` (signed, -8 to 7, reset 0).
+* the queue's charged chunks are below its reserved chunk count, or
+* the queue's shared occupancy is below T = 2^k x (S - U), with
+  k = ``LQ_BUF_DT_SHIFT`` (signed, -8 to 7, reset 0). For negative k,
+  S - U is shifted right and the fraction dropped. T is 0 while S - U is not
+  positive.
 
 In addition a free descriptor must be available to the queue: within its
 reserved descriptor count, or from the port's unreserved descriptors (1,024
 per port, 2,048 for ports 8 and 9, less all reserves of the port). A copy
-refused by the threshold is counted in ``LQ_BUF_COPY_DROP(p, 0)`` and one
-refused for descriptors in ``LQ_BUF_COPY_DROP(p, 1)`` of its egress port. A
-frame with no admitted copy is dropped. Its reason, counted once against the
-ingress port, is THRESH or DESC, whichever refused the last destination.
+refused by the threshold is counted in ``LQ_BUF_COPY_DROP(p, 0)`` of its
+egress port, and one admitted by the threshold but refused for descriptors
+in ``LQ_BUF_COPY_DROP(p, 1)``. A copy refused by both counts as refused by
+the threshold. A frame with no admitted copy is dropped. Its reason, counted
+once against the ingress port, is DESC if the highest-numbered destination
+port was refused for descriptors, and THRESH otherwise.
 
 8.3 Charging and partial packet discard
 ---------------------------------------

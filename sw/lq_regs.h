@@ -131,7 +131,7 @@
 #define LQ_GRP_CMD                 0x308u   /* WO [0] 1 = write, 0 = read */
 #define LQ_GRP_STATUS              0x30Cu   /* RO [0] busy */
 #define LQ_FWD_LEARNED             0x400u   /* RO entries inserted by learning */
-#define LQ_FWD_LEARN_FAIL          0x404u   /* RO learn requests refused, set full */
+#define LQ_FWD_LEARN_FAIL          0x404u   /* RO learn requests refused: set full or learn queue full */
 #define LQ_FWD_ENTRIES             0x408u   /* RO valid entries */
 #define LQ_FWD_AGED                0x40Cu   /* RO entries removed by aging */
 
