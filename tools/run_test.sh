@@ -3,7 +3,8 @@
 # run_test.sh : builds and runs one testbench on either simulator
 # ============================================================================
 # Usage: run_test.sh SIMULATOR TOP FILELIST SEED WORKDIR [PLUSARGS...]
-# SIMULATOR is "verilator" or "sim" (the project simulator, Poppy).
+# SIMULATOR is "verilator", "sim" (the project simulator, Poppy) or
+# "native" (a C program built from the file list).
 # Verilator models are cached per top and file list under $LQ_BUILD/verilator
 # (build/ if unset).
 set -euo pipefail
@@ -38,6 +39,12 @@ case "$simulator" in
   sim)
     exec poppy sim -f "$filelist" --top "$top" --seed "$seed" --timescale 1ps/1ps \
       --cache "$build/poppy" +seed="$seed" "$@"
+    ;;
+  native)
+    # a C program: the file list names its sources
+    cc -std=c99 -O1 -Wall -I"$(verilator --getenv VERILATOR_ROOT)/include/vltstd" \
+      $(grep -v -e '^//' -e '^#' -e '^$' "$filelist") -lz -o "$workdir/$top" || exit 3
+    exec "$workdir/$top" "$@"
     ;;
   *)
     echo "run_test.sh: unknown simulator '$simulator'" >&2
