@@ -2,37 +2,67 @@
 // lq_scoreboard.svh : reference model checks over DPI
 // ============================================================================
 // Include where lq_tb_pkg is visible (inside the package after
-// lq_axis_bfm.svh, or in a package that imports it). Build dv/model/lq_ref.c
-// with zlib alongside.
+// lq_axis_bfm.svh, or in a package that imports it), and add
+// dv/model/lq_ref.c to the file list.
 
-import "DPI-C" function void lq_ref_init(input int has_psfp, input int has_cbs);
-import "DPI-C" function void lq_ref_reg_write(input int addr, input int data);
+import "DPI-C" function void lq_ref_init(
+  input int has_psfp,
+  input int has_cbs
+);
+import "DPI-C" function void lq_ref_reg_write(
+  input int addr,
+  input int data
+);
 import "DPI-C" function int lq_ref_reg_known(input int addr);
 import "DPI-C" function int lq_ref_reg_expect(input int addr);
-import "DPI-C" function int lq_ref_reg_check(input int addr, input int value);
+import "DPI-C" function int lq_ref_reg_check(
+  input int addr,
+  input int value
+);
 import "DPI-C" function void lq_ref_time(input longint now_ps);
-import "DPI-C" function void lq_ref_rx_frame(input int port, input byte unsigned bytes[], input int nbytes,
-                                             input int phy_error, input longint sfd_ps, input longint end_ps,
-                                             input int host_tuser);
-import "DPI-C" function int lq_ref_tx_frame(input int port, input byte unsigned bytes[], input int nbytes,
-                                            input longint sfd_ps, input longint host_tuser);
+import "DPI-C" function void lq_ref_rx_frame(
+  input int port,
+  input byte unsigned bytes[],
+  input int nbytes,
+  input int phy_error,
+  input longint sfd_ps,
+  input longint end_ps,
+  input int host_tuser
+);
+import "DPI-C" function int lq_ref_tx_frame(
+  input int port,
+  input byte unsigned bytes[],
+  input int nbytes,
+  input longint sfd_ps,
+  input longint host_tuser
+);
 import "DPI-C" function string lq_ref_error();
 import "DPI-C" function int lq_ref_pending(input int port);
 import "DPI-C" function int lq_ref_drops(input int reason);
 import "DPI-C" function int lq_ref_status();
 import "DPI-C" function string lq_ref_status_text();
-import "DPI-C" function void lq_ref_rx_lost(input int port, input int kind);
-import "DPI-C" function void lq_ref_tx_hold(input int port, input int hold);
-import "DPI-C" function int lq_ref_tx_abort(input int port, input byte unsigned bytes[], input int nbytes);
+import "DPI-C" function void lq_ref_rx_lost(
+  input int port,
+  input int kind
+);
+import "DPI-C" function void lq_ref_tx_hold(
+  input int port,
+  input int hold
+);
+import "DPI-C" function int lq_ref_tx_abort(
+  input int port,
+  input byte unsigned bytes[],
+  input int nbytes
+);
 import "DPI-C" function int lq_ref_held(input int port);
 
 class lq_scoreboard;
-  localparam int PORTS         = 11;
-  localparam int HOST          = 10;
-  localparam int LOST_ABORT    = 0;
+  localparam int PORTS = 11;
+  localparam int HOST = 10;
+  localparam int LOST_ABORT = 0;
   localparam int LOST_PREAMBLE = 1;
-  localparam int LOST_RESTART  = 2;
-  localparam int MAX_BYTES     = 4096;
+  localparam int LOST_RESTART = 2;
+  localparam int MAX_BYTES = 4096;
 
   string         name;
   lq_axil_master bus;
@@ -43,12 +73,12 @@ class lq_scoreboard;
 
   // Frames cross to the model in a fixed array, which every simulator passes
   // as an open array; dynamic arrays are not accepted there by all of them.
-  byte unsigned  buffer[MAX_BYTES];
+  byte unsigned  buffer            [MAX_BYTES];
 
   function new(string name, lq_axil_master bus, bit has_psfp = 1, bit has_cbs = 1);
     this.name = name;
     this.bus  = bus;
-    lq_ref_init(has_psfp, has_cbs);
+    lq_ref_init(int'(has_psfp), int'(has_cbs));
   endfunction
 
   // ==========================================================================
@@ -102,7 +132,8 @@ class lq_scoreboard;
     int          length = frame.data.size() + 4;
     if (frame.cut_at >= 0 && frame.cut_at < length) length = frame.cut_at;
     if (length > MAX_BYTES) length = MAX_BYTES;
-    for (int i = 0; i < length; i++) buffer[i] = i < frame.data.size() ? frame.data[i] : fcs[8*(i-frame.data.size())+:8];
+    for (int i = 0; i < length; i++)
+    buffer[i] = i < frame.data.size() ? frame.data[i] : fcs[8*(i-frame.data.size())+:8];
     return length;
   endfunction
 
@@ -125,7 +156,7 @@ class lq_scoreboard;
       return;
     end
     length    = wire_bytes(frame);
-    phy_error = frame.error_at >= 0 && frame.error_at < length;
+    phy_error = int'(frame.error_at >= 0 && frame.error_at < length);
     lq_ref_rx_frame(frame.port, buffer, length, phy_error, to_ps(frame.sfd_time), to_ps(frame.end_time), 0);
     rx_frames++;
     check_status();
@@ -175,13 +206,13 @@ class lq_scoreboard;
   // Transmit domain of a port held in reset, or released.
   function void tx_hold(int port, bit hold);
     sync();
-    lq_ref_tx_hold(port, hold);
+    lq_ref_tx_hold(port, int'(hold));
   endfunction
 
   // ==========================================================================
   // Observers
   // ==========================================================================
-  task watch_rx(mailbox #(lq_frame) box);
+  task watch_rx(mailbox#(lq_frame) box);
     lq_frame frame;
     forever begin
       box.get(frame);
@@ -190,7 +221,7 @@ class lq_scoreboard;
     end
   endtask
 
-  task watch_tx(mailbox #(lq_frame) box);
+  task watch_tx(mailbox#(lq_frame) box);
     lq_frame frame;
     forever begin
       box.get(frame);
@@ -223,10 +254,11 @@ class lq_scoreboard;
     bit [31:0] value;
     drain(timeout);
     for (int port = 0; port < PORTS; port++)
-      void'(lq_tb_log::check(pending(port) == 0, name,
-                             $sformatf("port %0d: %0d frames expected but never seen", port, pending(port))));
+      void'(lq_tb_log::check(
+          pending(port) == 0, name, $sformatf("port %0d: %0d frames expected but never seen", port, pending(port))
+      ));
     for (int address = 0; address < 'h10000; address += 4) begin
-      if (!lq_ref_reg_known(address)) continue;
+      if (lq_ref_reg_known(address) == 0) continue;
       bus.read32(16'(address), value);
       sync();
       registers_checked++;
@@ -234,7 +266,7 @@ class lq_scoreboard;
     end
     void'(lq_tb_log::check(registers_checked > 0, name, "no register was compared"));
     void'(lq_tb_log::check(lq_ref_status() == 0, name, {"model cannot predict: ", lq_ref_status_text()}));
-    lq_tb_log::note(name, $sformatf("%0d frames in, %0d out, %0d registers compared", rx_frames, tx_frames,
-                                    registers_checked));
+    lq_tb_log::note(name, $sformatf(
+                    "%0d frames in, %0d out, %0d registers compared", rx_frames, tx_frames, registers_checked));
   endtask
 endclass

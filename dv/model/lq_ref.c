@@ -1,0 +1,2005 @@
+/* ============================================================================
+ * lq_ref.c : transaction-level reference model of the switch
+ * ============================================================================
+ */
+#include <dlfcn.h>
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "lq_ref.h"
+#include "../../sw/lq_regs.h"
+
+/* ============================================================================
+ * Assumptions where the interface specification is silent
+ * ============================================================================
+ * The reference model description, section 5, gives the question behind
+ * each switch.
+ */
+#ifndef LQ_REF_RESERVE_MAX_FRAME
+#define LQ_REF_RESERVE_MAX_FRAME 0 /* 1: reserve test uses a maximum-length frame's chunks */
+#endif
+#ifndef LQ_REF_SHIFT_EXACT
+#define LQ_REF_SHIFT_EXACT 0 /* 1: negative k compares o x 2^-k < S - U instead of o < (S - U) >> -k */
+#endif
+#ifndef LQ_REF_DESC_BEFORE_THRESH
+#define LQ_REF_DESC_BEFORE_THRESH 0 /* 1: a copy refused by both counts as DESC */
+#endif
+#ifndef LQ_REF_LEARN_WHEN_PORT_OFF
+#define LQ_REF_LEARN_WHEN_PORT_OFF 1 /* frames of a non-forwarding port still issue learn requests */
+#endif
+#ifndef LQ_REF_FILTER_COUNT_AFTER_HEADER
+#define LQ_REF_FILTER_COUNT_AFTER_HEADER 1 /* filter counters see only frames past PORT_OFF, VLAN, NO_DEST */
+#endif
+#ifndef LQ_REF_TX_DISABLE_HOLDS
+#define LQ_REF_TX_DISABLE_HOLDS 1 /* a disabled transmit MAC keeps its queues like a transmit reset */
+#endif
+
+/* ============================================================================
+ * Sizes and timing windows
+ * ============================================================================
+ */
+#define PORTS        11
+#define ETH_PORTS    10
+#define HOST         10
+#define CLASSES      8
+#define QUEUES       88
+#define CHUNKS       16384
+#define CHUNK_BYTES  32
+#define HELD_BACK    64
+#define MAC_SETS     2048
+#define MAC_WAYS     4
+#define STR_SETS     256
+#define STR_WAYS     4
+#define FILTERS      256
+#define GROUPS       256
+#define VIDS         4096
+#define REG_WORDS    0x4000
+#define MAX_BYTES    4096
+
+#define T_INF        ((int64_t)1 << 61)
+#define CORE_PS      3003
+#define PPM_TOL      2e-4
+#define ORDER_PS     (25 * CORE_PS)       /* 24 cycles and one for the sampling phase */
+#define COMMIT_PS    (80 * CORE_PS)       /* last byte to commit */
+#define LEARN_PS     2000000              /* commit to table update, learn queue included */
+#define HEADER_PS    (100 * CORE_PS)      /* header bytes to decision */
+#define CHARGE_PS    (24 * CORE_PS)       /* last byte to the last chunk charged */
+#define FREE_PS      (128 * CORE_PS)      /* dropped frame's chunks back in the free list, per 64 chunks */
+#define RES_GRACE_PS 2000000              /* removal after the age passes the bound */
+
+enum { ADM_NO, ADM_YES, ADM_MAYBE };
+enum { FATE_QUEUED, FATE_SENT, FATE_RESDROP, FATE_ABORTED, FATE_GONE };
+enum { TRI_NO = 0, TRI_YES = 1, TRI_MAYBE = 2 };
+enum { KIND_NONE, KIND_RW, KIND_CONST, KIND_COUNTER, KIND_STATE, KIND_WO };
+
+/* ============================================================================
+ * Records
+ * ============================================================================
+ */
+struct frame;
+
+typedef struct copy {
+  struct frame *frame;
+  int           port;
+  int           queue;
+  int           adm;
+  int           refuse_mask; /* bit 0 threshold, bit 1 descriptors */
+  int           fate;
+  int           res_optional;
+  int64_t       release_lo;
+  int64_t       release_hi;
+  uint8_t      *expect;
+  int           expect_len;
+  struct copy  *next; /* queue order */
+} copy_t;
+
+typedef struct {
+  uint32_t address;
+  int32_t  lo;
+  int32_t  hi;
+} contrib_t;
+
+typedef struct frame {
+  int       id;
+  int       port;
+  int64_t   sfd;
+  int64_t   end;
+  int64_t   commit_lo;
+  int64_t   commit_hi;
+  int64_t   decide_lo;
+  int64_t   decide_hi;
+  int       stored_len;
+  uint8_t  *stored;
+  int       tags;
+  int       vid;
+  int       pcp;
+  int       dei;
+  int       klass;
+  int       ptp;
+  int       chunks;
+  int       ppd;
+  int       copy_count;
+  copy_t   *copies[PORTS];
+  int       contrib_count;
+  contrib_t contrib[4 * PORTS + 4];
+} frame_t;
+
+typedef struct {
+  int      valid;
+  uint64_t mac;
+  int      vid;
+  int      data; /* [3:0] port [11:4] group [12] is group [13] static [14] age */
+  int64_t  last_refresh;
+  int64_t  change_lo;
+  int64_t  change_hi;
+  int      prev_valid;
+  int      prev_data;
+  int      learned;
+} mac_entry_t;
+
+typedef struct {
+  int      valid;
+  uint64_t mac;
+  int      vid;
+  int      source;
+  int      handle;
+} str_entry_t;
+
+typedef struct {
+  uint32_t data0;
+  uint32_t data1;
+  uint32_t count[5];
+} filter_t;
+
+typedef struct {
+  copy_t *head;
+  copy_t *tail;
+  int     held;
+} queue_t;
+
+/* ============================================================================
+ * State
+ * ============================================================================
+ */
+static int          has_psfp;
+static int          has_cbs;
+static uint32_t     regs[REG_WORDS];
+static uint32_t     dont_care[REG_WORDS];
+static uint8_t      unknown_now[REG_WORDS];
+static int64_t      count_lo[REG_WORDS];
+static int64_t      count_hi[REG_WORDS];
+static int64_t      now_ps;
+static int64_t      last_age_scan;
+static mac_entry_t  mac_table[MAC_SETS * MAC_WAYS];
+static str_entry_t  str_table[STR_SETS * STR_WAYS];
+static uint32_t     vlan_table[VIDS];
+static uint32_t     group_table[GROUPS];
+static filter_t     filters[FILTERS];
+static queue_t      queues[QUEUES];
+static int          tx_hold[PORTS];
+static int64_t      fwd_learned_lo, fwd_learned_hi;
+static int64_t      fwd_aged_lo, fwd_aged_hi;
+static int64_t      fwd_learn_fail;
+static int          step_unmodelled;
+static uint32_t     shaper_enable[PORTS];
+static frame_t    **frames;
+static int          frame_count;
+static int          frame_capacity;
+static copy_t     **live;
+static int          live_count;
+static int          live_capacity;
+static char         error_text[1024];
+static char         status_text[1024];
+static int          status_count;
+
+/* ============================================================================
+ * Helpers
+ * ============================================================================
+ */
+static void set_error(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  vsnprintf(error_text, sizeof error_text, format, args);
+  va_end(args);
+}
+
+/* A condition the model cannot predict is reported, never guessed. */
+static void unmodelled(const char *format, ...) {
+  va_list args;
+  status_count++;
+  if (status_count > 1) return;
+  va_start(args, format);
+  vsnprintf(status_text, sizeof status_text, format, args);
+  va_end(args);
+}
+
+static uint32_t reg(uint32_t address) { return regs[(address >> 2) & (REG_WORDS - 1)]; }
+
+static void count(uint32_t address, int lo, int hi) {
+  count_lo[address >> 2] += lo;
+  count_hi[address >> 2] += hi;
+}
+
+static int64_t max64(int64_t a, int64_t b) { return a > b ? a : b; }
+static int64_t min64(int64_t a, int64_t b) { return a < b ? a : b; }
+
+static int port_byte_ps(int port) {
+  if (port < 8) return 8000;
+  if (port < HOST) return 800;
+  return CORE_PS / 8;
+}
+
+static uint32_t mac_port_reg(int port, uint32_t offset) { return LQ_UNIT_MAC + LQ_MAC_PORT(port) + offset; }
+static uint32_t parse_reg(int port, uint32_t offset) { return LQ_UNIT_PARSE + LQ_PARSE_PORT(port) + offset; }
+static uint32_t fwd_port_cfg(int port) { return reg(LQ_UNIT_FWD + LQ_FWD_PORT(port)); }
+static uint32_t egr_reg(int port, uint32_t offset) { return LQ_UNIT_EGR + LQ_EGR_PORT(port) + offset; }
+
+/* zlib is loaded on first use, so a file list needs no linker option */
+typedef unsigned long (*crc32_function_t)(unsigned long crc, const unsigned char *buffer, unsigned int length);
+
+static uint32_t fcs_of(const uint8_t *bytes, int length) {
+  static crc32_function_t function;
+  if (function == NULL) {
+    void *library = dlopen("libz.so.1", RTLD_NOW | RTLD_GLOBAL);
+    if (library == NULL) library = dlopen("libz.so", RTLD_NOW | RTLD_GLOBAL);
+    if (library != NULL) function = (crc32_function_t)dlsym(library, "crc32");
+    if (function == NULL) {
+      fprintf(stderr, "lq_ref: zlib crc32 not found: %s\n", dlerror());
+      exit(2);
+    }
+  }
+  return (uint32_t)function(0, bytes, (unsigned int)length);
+}
+
+static uint64_t read_mac(const uint8_t *bytes) {
+  uint64_t value = 0;
+  for (int i = 0; i < 6; i++) value = value << 8 | bytes[i];
+  return value;
+}
+
+/* ============================================================================
+ * Table hashes, from the set hash definitions
+ * ============================================================================
+ */
+int lq_ref_mac_hash(uint64_t mac, int vid) {
+  uint64_t low = (mac & 0xFFFFFFFFFFFFull) | ((uint64_t)(vid & 0xFFF) << 48);
+  int      hash = 0;
+  for (int i = 0; i < 6; i++) hash ^= (int)((low >> (11 * i)) & 0x7FF);
+  return hash;
+}
+
+int lq_ref_str_hash(uint64_t mac, int vid, int source) {
+  uint64_t key = (mac & 0xFFFFFFFFFFFFull) | ((uint64_t)(vid & 0xFFF) << 48) | ((uint64_t)(source & 1) << 60);
+  int      hash = 0;
+  for (int i = 0; i < 8; i++) hash ^= (int)((key >> (8 * i)) & 0xFF);
+  return hash;
+}
+
+/* ============================================================================
+ * Register map
+ * ============================================================================
+ */
+typedef struct {
+  int      kind;
+  uint32_t mask;
+  uint32_t reset;
+} reg_info_t;
+
+static reg_info_t info(int kind, uint32_t mask, uint32_t reset) {
+  reg_info_t result = {kind, mask, reset};
+  return result;
+}
+
+static reg_info_t reg_lookup(uint32_t address) {
+  uint32_t unit   = address & 0xF000u;
+  uint32_t offset = address & 0x0FFFu;
+  if (address & 3u) return info(KIND_NONE, 0, 0);
+
+  switch (unit) {
+    case LQ_UNIT_CSR:
+      switch (offset) {
+        case LQ_ID:         return info(KIND_CONST, ~0u, LQ_ID_VALUE);
+        case LQ_CAPABILITY: return info(KIND_STATE, ~0u, 0);
+        case LQ_STATUS:     return info(KIND_CONST, 1u, 1u);
+        case LQ_SCRATCH:    return info(KIND_RW, ~0u, 0);
+        case LQ_IRQ_MASK:   return info(KIND_RW, 0x1FFFu, 0);
+        case LQ_HOST_CTRL:  return info(KIND_RW, 0x3u, 0x3u);
+        default:            return info(KIND_NONE, 0, 0);
+      }
+
+    case LQ_UNIT_MAC: {
+      int port = (int)(offset >> 8);
+      uint32_t local = offset & 0xFFu;
+      if (port >= ETH_PORTS) return info(KIND_NONE, 0, 0);
+      if (local == LQ_MAC_CTRL) return info(KIND_RW, 0x3u, 0x3u);
+      if (local == LQ_MAC_MAXLEN) return info(KIND_RW, 0x7FFu, 1522u);
+      if (local == LQ_MAC_STATUS) return info(KIND_STATE, 0x3u, 0);
+      if (local >= LQ_MAC_RMON && local < LQ_MAC_RMON + 4u * LQ_RMON_COUNT) {
+        int index = (int)(local - LQ_MAC_RMON) >> 2;
+        if (index == LQ_RMON_RX_OVERFLOW || index == LQ_RMON_RX_PREAMBLE || index <= LQ_RMON_TX_ABORT)
+          return info(KIND_COUNTER, ~0u, 0);
+      }
+      return info(KIND_NONE, 0, 0);
+    }
+
+    case LQ_UNIT_PARSE:
+      if (offset < 0x10u * PORTS) {
+        uint32_t local = offset & 0xFu;
+        if (local == LQ_PARSE_CFG) return info(KIND_RW, 0x7FFFu, 0x0001u);
+        if (local == LQ_PARSE_PCP_MAP) return info(KIND_RW, 0xFFFFFFu, 0xFAC688u);
+        return info(KIND_NONE, 0, 0);
+      }
+      switch (offset) {
+        case LQ_PARSE_PTP_ETYPE: return info(KIND_RW, 0xFFFFu, 0x88F7u);
+        case LQ_PARSE_STAG_TPID: return info(KIND_RW, 0xFFFFu, 0x88A8u);
+        default: break;
+      }
+      if (!has_psfp) return info(KIND_NONE, 0, 0);
+      switch (offset) {
+        case LQ_STR_KEY0:   return info(KIND_RW, ~0u, 0);
+        case LQ_STR_KEY1:   return info(KIND_RW, 0x1FFFFFFFu, 0);
+        case LQ_STR_DATA:   return info(KIND_RW, 0xFFu, 0);
+        case LQ_STR_CMD:    return info(KIND_WO, 0, 0);
+        case LQ_STR_STATUS: return info(KIND_STATE, 0x03FF0007u, 0);
+        default:            return info(KIND_NONE, 0, 0);
+      }
+
+    case LQ_UNIT_FWD:
+      if (offset >= LQ_FWD_PORT(0) && offset < LQ_FWD_PORT(PORTS)) return info(KIND_RW, 0x7u, 0x7u);
+      switch (offset) {
+        case LQ_FWD_CTRL:       return info(KIND_RW, 0x3u, 0x3u);
+        case LQ_FWD_AGE_STEP:   return info(KIND_RW, 0xFFFFFFu, 0x10000u);
+        case LQ_MACT_KEY0:      return info(KIND_RW, ~0u, 0);
+        case LQ_MACT_KEY1:      return info(KIND_RW, 0x0FFFFFFFu, 0);
+        case LQ_MACT_DATA:      return info(KIND_RW, 0xFFFFu, 0);
+        case LQ_MACT_CMD:       return info(KIND_WO, 0, 0);
+        case LQ_MACT_STATUS:    return info(KIND_STATE, 0x1FFF0007u, 0);
+        case LQ_VLAN_ADDR:      return info(KIND_RW, 0xFFFu, 0);
+        case LQ_VLAN_DATA:      return info(KIND_RW, 0x07FF07FFu, 0);
+        case LQ_VLAN_CMD:       return info(KIND_WO, 0, 0);
+        case LQ_VLAN_STATUS:    return info(KIND_CONST, 1u, 0);
+        case LQ_GRP_ADDR:       return info(KIND_RW, 0xFFu, 0);
+        case LQ_GRP_DATA:       return info(KIND_RW, 0x7FFu, 0);
+        case LQ_GRP_CMD:        return info(KIND_WO, 0, 0);
+        case LQ_GRP_STATUS:     return info(KIND_CONST, 1u, 0);
+        case LQ_FWD_LEARNED:    return info(KIND_STATE, ~0u, 0);
+        case LQ_FWD_LEARN_FAIL: return info(KIND_STATE, ~0u, 0);
+        case LQ_FWD_ENTRIES:    return info(KIND_STATE, ~0u, 0);
+        case LQ_FWD_AGED:       return info(KIND_STATE, ~0u, 0);
+        default:                return info(KIND_NONE, 0, 0);
+      }
+
+    case LQ_UNIT_PSFP:
+      /* meters and stream gates are not modelled */
+      if (!has_psfp) return info(KIND_NONE, 0, 0);
+      switch (offset) {
+        case LQ_FLT_ADDR:     return info(KIND_RW, 0xFFu, 0);
+        case LQ_FLT_DATA0:    return info(KIND_RW, 0xFF0107FFu, 0);
+        case LQ_FLT_DATA1:    return info(KIND_RW, 0x77Fu, 0);
+        case LQ_FLT_CMD:      return info(KIND_WO, 0, 0);
+        case LQ_FLT_STATUS:   return info(KIND_CONST, 1u, 0);
+        case LQ_FLT_CNT_ADDR: return info(KIND_RW, 0x7FFu, 0);
+        case LQ_FLT_CNT_DATA: return info(KIND_STATE, ~0u, 0);
+        default:              return info(KIND_NONE, 0, 0);
+      }
+
+    case LQ_UNIT_BUF:
+      if (offset >= LQ_BUF_RES_CHUNK(0) && offset < LQ_BUF_RES_CHUNK(QUEUES)) return info(KIND_RW, 0x7FFFu, 0);
+      if (offset >= LQ_BUF_RES_DESC(0) && offset < LQ_BUF_RES_DESC(QUEUES)) return info(KIND_RW, 0x7FFu, 0);
+      if (offset >= LQ_BUF_Q_CHUNKS(0) && offset < LQ_BUF_Q_CHUNKS(QUEUES)) return info(KIND_STATE, 0x7FFFu, 0);
+      if (offset >= LQ_BUF_DROP(0, 0) && offset < LQ_BUF_DROP(PORTS, 0)) {
+        int reason = (int)((offset - LQ_BUF_DROP(0, 0)) & 0x7Fu) >> 2;
+        if (reason >= (int)LQ_REASON_FCS && reason <= (int)LQ_REASON_PPD) return info(KIND_COUNTER, ~0u, 0);
+        return info(KIND_NONE, 0, 0);
+      }
+      if (offset >= LQ_BUF_COPY_DROP(0, 0) && offset < LQ_BUF_COPY_DROP(PORTS, 0)) {
+        int kind = (int)((offset - LQ_BUF_COPY_DROP(0, 0)) & 0xFu) >> 2;
+        return kind < 3 ? info(KIND_COUNTER, ~0u, 0) : info(KIND_NONE, 0, 0);
+      }
+      switch (offset) {
+        case LQ_BUF_SHARED_USED: return info(KIND_STATE, 0x7FFFu, 0);
+        case LQ_BUF_DT_SHIFT:    return info(KIND_RW, 0xFu, 0);
+        case LQ_BUF_LOW_MARK:    return info(KIND_RW, 0x7FFFu, 256u);
+        default:                 return info(KIND_NONE, 0, 0); /* LQ_BUF_FREE: prefetched chunks unknown */
+      }
+
+    case LQ_UNIT_OQ:
+      if (offset < LQ_OQ_BOUND(QUEUES)) return info(KIND_RW, 0xFFFFFFu, 0);
+      if (offset >= LQ_OQ_RES_DROPS(0) && offset < LQ_OQ_RES_DROPS(QUEUES)) return info(KIND_COUNTER, ~0u, 0);
+      if (offset >= LQ_OQ_DEPTH(0) && offset < LQ_OQ_DEPTH(QUEUES)) return info(KIND_STATE, 0xFFFu, 0);
+      return info(KIND_NONE, 0, 0);
+
+    case LQ_UNIT_GATE: {
+      /* gate lists are not modelled yet, only the fixed states */
+      int port = (int)(offset >> 7);
+      if (port < PORTS && (offset & 0x7Fu) == LQ_GATE_CTRL) return info(KIND_RW, 0xFF01u, 0xFF00u);
+      return info(KIND_NONE, 0, 0);
+    }
+
+    case LQ_UNIT_EGR: {
+      int port = (int)(offset >> 4);
+      uint32_t local = offset & 0xFu;
+      if (port >= PORTS) return info(KIND_NONE, 0, 0);
+      if (local == LQ_EGR_CFG) return info(KIND_RW, 0x1u, 0);
+      if (local == LQ_EGR_PCP_MAP) return info(KIND_RW, 0xFFFFFFu, 0xFAC688u);
+      if (local == LQ_EGR_STEP_DROPS) return info(KIND_COUNTER, ~0u, 0);
+      if (local == LQ_EGR_ABORTS) return info(KIND_COUNTER, ~0u, 0);
+      return info(KIND_NONE, 0, 0);
+    }
+
+    default:
+      /* time base and timestamps, shaper: not modelled */
+      return info(KIND_NONE, 0, 0);
+  }
+}
+
+/* ============================================================================
+ * Queues, copies and holding
+ * ============================================================================
+ */
+static int gate_fixed_closed(int port, int klass) {
+  uint32_t control = reg(LQ_UNIT_GATE + LQ_GATE_PORT(port) + LQ_GATE_CTRL);
+  if (control & 1u) return 0;
+  return ((control >> (8 + klass)) & 1u) == 0;
+}
+
+static int port_tx_held(int port) {
+  if (tx_hold[port]) return 1;
+  if (LQ_REF_TX_DISABLE_HOLDS) {
+    if (port == HOST) return (reg(LQ_HOST_CTRL) & 2u) == 0;
+    return (reg(mac_port_reg(port, LQ_MAC_CTRL)) & 2u) == 0;
+  }
+  return 0;
+}
+
+static int queue_held(int queue) { return port_tx_held(queue / CLASSES) || gate_fixed_closed(queue / CLASSES, queue % CLASSES); }
+
+static int copy_in_queue(const copy_t *copy) {
+  return copy->adm != ADM_NO && copy->fate == FATE_QUEUED && copy->frame->ppd != TRI_YES;
+}
+
+static int copy_optional(const copy_t *copy) {
+  return copy->adm == ADM_MAYBE || copy->frame->ppd == TRI_MAYBE || copy->res_optional;
+}
+
+/* Called after any register write or hold change: a queue that starts to
+ * drain lets its copies be released from now on. */
+static void update_holds(void) {
+  for (int queue = 0; queue < QUEUES; queue++) {
+    int held = queue_held(queue);
+    if (queues[queue].held && !held) {
+      for (copy_t *copy = queues[queue].head; copy != NULL; copy = copy->next)
+        if (copy->release_lo >= T_INF) copy->release_lo = now_ps;
+    }
+    queues[queue].held = held;
+  }
+}
+
+static void live_add(copy_t *copy) {
+  if (live_count == live_capacity) {
+    live_capacity = live_capacity ? 2 * live_capacity : 1024;
+    live = (copy_t **)realloc(live, sizeof *live * (size_t)live_capacity);
+  }
+  live[live_count++] = copy;
+}
+
+/* Insert in commit order, so a frame whose outcome became free later still
+ * sits where it would have been appended. */
+static void queue_insert(copy_t *copy) {
+  queue_t *queue = &queues[copy->queue];
+  copy->next = NULL;
+  if (queue->tail == NULL) {
+    queue->head = queue->tail = copy;
+    return;
+  }
+  if (queue->tail->frame->commit_lo <= copy->frame->commit_lo) {
+    queue->tail->next = copy;
+    queue->tail       = copy;
+    return;
+  }
+  copy_t **link = &queue->head;
+  while (*link != NULL && (*link)->frame->commit_lo <= copy->frame->commit_lo) link = &(*link)->next;
+  copy->next = *link;
+  *link      = copy;
+  if (copy->next == NULL) queue->tail = copy;
+}
+
+static void queue_remove(copy_t *copy) {
+  queue_t *queue = &queues[copy->queue];
+  copy_t **link  = &queue->head;
+  copy_t  *prev  = NULL;
+  while (*link != NULL && *link != copy) {
+    prev = *link;
+    link = &(*link)->next;
+  }
+  if (*link == NULL) return;
+  *link = copy->next;
+  if (queue->tail == copy) queue->tail = prev;
+  copy->next = NULL;
+}
+
+/* ============================================================================
+ * Counter contributions of one frame's outcome
+ * ============================================================================
+ * Outcomes that are still free widen only the upper bound. When an outcome is
+ * settled the frame's contributions are taken back and recomputed.
+ */
+static void contrib_add(frame_t *frame, uint32_t address, int lo, int hi) {
+  for (int i = 0; i < frame->contrib_count; i++) {
+    if (frame->contrib[i].address == address) {
+      frame->contrib[i].lo += lo;
+      frame->contrib[i].hi += hi;
+      return;
+    }
+  }
+  if (frame->contrib_count == (int)(sizeof frame->contrib / sizeof frame->contrib[0])) return;
+  frame->contrib[frame->contrib_count].address = address;
+  frame->contrib[frame->contrib_count].lo      = lo;
+  frame->contrib[frame->contrib_count].hi      = hi;
+  frame->contrib_count++;
+}
+
+static void frame_account(frame_t *frame) {
+  int      admitted = 0;
+  int      maybe    = 0;
+  int      last_sure_reason = 0;
+  int      maybe_reasons = 0;
+  uint32_t drop_base = LQ_UNIT_BUF + LQ_BUF_DROP(frame->port, 0);
+
+  for (int i = 0; i < frame->contrib_count; i++)
+    count(frame->contrib[i].address, -frame->contrib[i].lo, -frame->contrib[i].hi);
+  frame->contrib_count = 0;
+
+  for (int i = 0; i < frame->copy_count; i++) {
+    copy_t  *copy = frame->copies[i];
+    uint32_t copy_base = LQ_UNIT_BUF + LQ_BUF_COPY_DROP(copy->port, 0);
+    int      mask = copy->refuse_mask;
+    int      sure = copy->adm == ADM_NO;
+
+    if (copy->adm == ADM_YES) admitted = 1;
+    if (copy->adm == ADM_MAYBE) maybe = 1;
+    if (copy->adm != ADM_YES) {
+      int both = (mask & 3) == 3;
+      if (mask & 1) contrib_add(frame, copy_base + 0, sure && !both, 1);
+      if (mask & 2) contrib_add(frame, copy_base + 4, sure && !both, 1);
+      if (sure && !both) last_sure_reason = (mask & 1) ? LQ_REASON_THRESH : LQ_REASON_DESC;
+      if (sure && both) last_sure_reason = -1;
+      if (!sure) maybe_reasons |= mask;
+    }
+    if (copy->adm != ADM_NO && frame->ppd != TRI_NO)
+      contrib_add(frame, copy_base + 8, frame->ppd == TRI_YES && copy->adm == ADM_YES, 1);
+    if (copy->fate == FATE_RESDROP) contrib_add(frame, LQ_UNIT_OQ + LQ_OQ_RES_DROPS(copy->queue), 1, 1);
+    else if (copy->res_optional && copy->fate == FATE_QUEUED)
+      contrib_add(frame, LQ_UNIT_OQ + LQ_OQ_RES_DROPS(copy->queue), 0, 1);
+  }
+
+  /* frame drop: no copy admitted, reason of the last refused destination */
+  if (frame->copy_count > 0 && !admitted) {
+    if (!maybe && last_sure_reason > 0) {
+      contrib_add(frame, drop_base + 4u * (uint32_t)last_sure_reason, 1, 1);
+    } else {
+      int reasons = maybe_reasons | (last_sure_reason == LQ_REASON_THRESH ? 1 : 0) |
+                    (last_sure_reason == LQ_REASON_DESC ? 2 : 0) | (last_sure_reason < 0 ? 3 : 0);
+      if (reasons & 1) contrib_add(frame, drop_base + 4u * LQ_REASON_THRESH, 0, 1);
+      if (reasons & 2) contrib_add(frame, drop_base + 4u * LQ_REASON_DESC, 0, 1);
+    }
+  }
+  if ((admitted || maybe) && frame->ppd != TRI_NO)
+    contrib_add(frame, drop_base + 4u * LQ_REASON_PPD, frame->ppd == TRI_YES && admitted, 1);
+
+  for (int i = 0; i < frame->contrib_count; i++)
+    count(frame->contrib[i].address, frame->contrib[i].lo, frame->contrib[i].hi);
+}
+
+/* ============================================================================
+ * Buffer occupancy bounds at a time window
+ * ============================================================================
+ */
+typedef struct {
+  int64_t chunks_lo[QUEUES];
+  int64_t chunks_hi[QUEUES];
+  int64_t depth_lo[QUEUES];
+  int64_t depth_hi[QUEUES];
+} occupancy_t;
+
+static void prune_live(void) {
+  int kept = 0;
+  for (int i = 0; i < live_count; i++) {
+    copy_t *copy = live[i];
+    if (copy->release_hi < now_ps - 100000000) continue;
+    live[kept++] = copy;
+  }
+  live_count = kept;
+}
+
+static void occupancy_at(int64_t t_lo, int64_t t_hi, const frame_t *exclude, occupancy_t *occupancy) {
+  memset(occupancy, 0, sizeof *occupancy);
+  for (int i = 0; i < live_count; i++) {
+    copy_t *copy = live[i];
+    if (copy->frame == exclude || copy->adm == ADM_NO) continue;
+    /* charging starts at the decision and is complete shortly after the last byte */
+    int maybe_held = copy->frame->decide_lo <= t_hi && copy->release_hi >= t_lo;
+    int sure_held  = copy->adm == ADM_YES && copy->frame->ppd == TRI_NO &&
+                    copy->frame->end + CHARGE_PS < t_lo && copy->release_lo > t_hi;
+    if (maybe_held) {
+      occupancy->chunks_hi[copy->queue] += copy->frame->chunks;
+      occupancy->depth_hi[copy->queue]++;
+    }
+    if (sure_held) {
+      occupancy->chunks_lo[copy->queue] += copy->frame->chunks;
+      occupancy->depth_lo[copy->queue]++;
+    }
+  }
+}
+
+static int64_t reserve_chunks(int queue) { return reg(LQ_UNIT_BUF + LQ_BUF_RES_CHUNK(queue)) & 0x7FFFu; }
+static int64_t reserve_desc(int queue) { return reg(LQ_UNIT_BUF + LQ_BUF_RES_DESC(queue)) & 0x7FFu; }
+
+static int64_t shared_size(void) {
+  int64_t reserved = 0;
+  for (int queue = 0; queue < QUEUES; queue++) reserved += reserve_chunks(queue);
+  return CHUNKS - HELD_BACK - reserved;
+}
+
+static int64_t shared_used(const int64_t *chunks) {
+  int64_t used = 0;
+  for (int queue = 0; queue < QUEUES; queue++) used += max64(0, chunks[queue] - reserve_chunks(queue));
+  return used;
+}
+
+static int64_t port_desc_pool(int port) {
+  int64_t pool = (port == 8 || port == 9) ? 2048 : 1024;
+  for (int klass = 0; klass < CLASSES; klass++) pool -= reserve_desc(port * CLASSES + klass);
+  return pool;
+}
+
+static int64_t port_desc_used(int port, const int64_t *depth) {
+  int64_t used = 0;
+  for (int klass = 0; klass < CLASSES; klass++) {
+    int queue = port * CLASSES + klass;
+    used += max64(0, depth[queue] - reserve_desc(queue));
+  }
+  return used;
+}
+
+/* shared occupancy o against T = 2^k x (S - U) */
+static int below_threshold(int64_t occupancy, int64_t free_shared) {
+  int shift = (int)(reg(LQ_UNIT_BUF + LQ_BUF_DT_SHIFT) & 0xFu);
+  if (shift & 8) shift -= 16;
+  if (free_shared < 0) free_shared = 0;
+  if (shift >= 0) return occupancy < (free_shared << shift);
+  if (LQ_REF_SHIFT_EXACT) return (occupancy << -shift) < free_shared;
+  return occupancy < (free_shared >> -shift);
+}
+
+static int tri_or(int a, int b) {
+  if (a == TRI_YES || b == TRI_YES) return TRI_YES;
+  if (a == TRI_NO && b == TRI_NO) return TRI_NO;
+  return TRI_MAYBE;
+}
+
+static int tri_of(int sure_true, int sure_false) { return sure_true ? TRI_YES : sure_false ? TRI_NO : TRI_MAYBE; }
+
+/* ============================================================================
+ * Admission and partial packet discard
+ * ============================================================================
+ */
+static void admit(frame_t *frame) {
+  occupancy_t occupancy;
+  int64_t     S = shared_size();
+  int64_t     chunks = frame->chunks;
+
+  if (LQ_REF_RESERVE_MAX_FRAME) {
+    int maxlen = (int)(reg(mac_port_reg(frame->port < ETH_PORTS ? frame->port : 0, LQ_MAC_MAXLEN)) & 0x7FFu);
+    chunks = (maxlen - 4 + CHUNK_BYTES - 1) / CHUNK_BYTES;
+  }
+
+  occupancy_at(frame->decide_lo, frame->decide_hi, frame, &occupancy);
+  int64_t used_lo = shared_used(occupancy.chunks_lo);
+  int64_t used_hi = shared_used(occupancy.chunks_hi);
+
+  for (int i = 0; i < frame->copy_count; i++) {
+    copy_t *copy  = frame->copies[i];
+    int     queue = copy->queue;
+    int64_t R     = reserve_chunks(queue);
+    int64_t c_lo  = occupancy.chunks_lo[queue];
+    int64_t c_hi  = occupancy.chunks_hi[queue];
+
+    int in_reserve = tri_of(c_hi + chunks <= R, c_lo + chunks > R);
+    int threshold  = tri_of(below_threshold(max64(0, c_hi - R), S - used_hi),
+                            !below_threshold(max64(0, c_lo - R), S - used_lo));
+    int by_chunks  = tri_or(in_reserve, threshold);
+
+    int64_t RD = reserve_desc(queue);
+    int64_t pool = port_desc_pool(copy->port);
+    int own_desc  = tri_of(occupancy.depth_hi[queue] < RD, occupancy.depth_lo[queue] >= RD);
+    int pool_desc = tri_of(port_desc_used(copy->port, occupancy.depth_hi) < pool,
+                           port_desc_used(copy->port, occupancy.depth_lo) >= pool);
+    int by_desc   = tri_or(own_desc, pool_desc);
+
+    int first  = LQ_REF_DESC_BEFORE_THRESH ? by_desc : by_chunks;
+    int second = LQ_REF_DESC_BEFORE_THRESH ? by_chunks : by_desc;
+    int first_bit  = LQ_REF_DESC_BEFORE_THRESH ? 2 : 1;
+    int second_bit = LQ_REF_DESC_BEFORE_THRESH ? 1 : 2;
+
+    copy->refuse_mask = 0;
+    if (first == TRI_NO) {
+      copy->adm         = ADM_NO;
+      copy->refuse_mask = first_bit;
+    } else if (first == TRI_YES && second == TRI_YES) {
+      copy->adm = ADM_YES;
+    } else if (first == TRI_YES && second == TRI_NO) {
+      copy->adm         = ADM_NO;
+      copy->refuse_mask = second_bit;
+    } else {
+      copy->adm = ADM_MAYBE;
+      if (first == TRI_MAYBE) copy->refuse_mask |= first_bit;
+      if (second != TRI_YES) copy->refuse_mask |= second_bit;
+    }
+  }
+
+  /* partial packet discard at the last byte */
+  occupancy_at(frame->end, frame->end + CHARGE_PS, frame, &occupancy);
+  used_lo = shared_used(occupancy.chunks_lo);
+  used_hi = shared_used(occupancy.chunks_hi);
+  int64_t grow_lo = 0;
+  int64_t grow_hi = 0;
+  int     any = 0;
+  for (int i = 0; i < frame->copy_count; i++) {
+    copy_t *copy = frame->copies[i];
+    if (copy->adm == ADM_NO) continue;
+    any = 1;
+    int64_t R    = reserve_chunks(copy->queue);
+    int64_t c_lo = occupancy.chunks_lo[copy->queue];
+    int64_t c_hi = occupancy.chunks_hi[copy->queue];
+    int64_t g_lo = max64(0, c_lo + frame->chunks - R) - max64(0, c_lo - R);
+    int64_t g_hi = max64(0, c_hi + frame->chunks - R) - max64(0, c_hi - R);
+    if (copy->adm == ADM_YES) grow_lo += min64(g_lo, g_hi);
+    grow_hi += max64(g_lo, g_hi);
+  }
+  frame->ppd = TRI_NO;
+  if (any && grow_hi > 0) {
+    if (used_lo + grow_lo > S) frame->ppd = TRI_YES;
+    else if (used_hi + grow_hi > S) frame->ppd = TRI_MAYBE;
+  }
+}
+
+/* ============================================================================
+ * MAC table
+ * ============================================================================
+ */
+static int64_t age_period_ps(void) {
+  int64_t step = reg(LQ_UNIT_FWD + LQ_FWD_AGE_STEP) & 0xFFFFFFu;
+  if (!(reg(LQ_UNIT_FWD + LQ_FWD_CTRL) & 2u) || step == 0) return 0;
+  return (int64_t)MAC_SETS * step * CORE_PS;
+}
+
+/* 1 sure present, 0 sure gone, 2 either */
+static int entry_alive(const mac_entry_t *entry, int64_t t_lo, int64_t t_hi) {
+  int64_t period = age_period_ps();
+  if (!entry->valid) return 0;
+  if (period == 0 || (entry->data & (1 << 13))) return 1;
+  int64_t slack = (int64_t)(period * PPM_TOL) + (period / MAC_SETS) + LEARN_PS;
+  if (t_hi < entry->last_refresh + period - slack) return 1;
+  if (t_lo > entry->last_refresh + 2 * period + slack) return 0;
+  return 2;
+}
+
+static mac_entry_t *mac_find(uint64_t mac, int vid, int *index) {
+  int set = lq_ref_mac_hash(mac, vid);
+  for (int way = 0; way < MAC_WAYS; way++) {
+    mac_entry_t *entry = &mac_table[set * MAC_WAYS + way];
+    if (entry->valid && entry->mac == mac && entry->vid == vid) {
+      if (index) *index = set * MAC_WAYS + way;
+      return entry;
+    }
+  }
+  return NULL;
+}
+
+static mac_entry_t *mac_free_way(uint64_t mac, int vid, int *index) {
+  int set = lq_ref_mac_hash(mac, vid);
+  for (int way = 0; way < MAC_WAYS; way++) {
+    mac_entry_t *entry = &mac_table[set * MAC_WAYS + way];
+    if (!entry->valid) {
+      if (index) *index = set * MAC_WAYS + way;
+      return entry;
+    }
+  }
+  return NULL;
+}
+
+static int mac_valid_count(void) {
+  int total = 0;
+  for (int i = 0; i < MAC_SETS * MAC_WAYS; i++) total += mac_table[i].valid;
+  return total;
+}
+
+static void mac_mark_change(mac_entry_t *entry, int64_t lo, int64_t hi) {
+  entry->prev_valid = entry->valid;
+  entry->prev_data  = entry->data;
+  entry->change_lo  = lo;
+  entry->change_hi  = hi;
+}
+
+/* Aged entries leave the model once surely gone. */
+static void age_scan(void) {
+  if (age_period_ps() == 0) return;
+  for (int i = 0; i < MAC_SETS * MAC_WAYS; i++) {
+    mac_entry_t *entry = &mac_table[i];
+    if (entry->valid && entry_alive(entry, now_ps, now_ps) == 0) {
+      entry->valid = 0;
+      fwd_aged_lo++;
+      fwd_aged_hi++;
+    }
+  }
+}
+
+static int aging_undecided(void) {
+  int total = 0;
+  if (age_period_ps() == 0) return 0;
+  for (int i = 0; i < MAC_SETS * MAC_WAYS; i++)
+    if (mac_table[i].valid && entry_alive(&mac_table[i], now_ps, now_ps) == 2) total++;
+  return total;
+}
+
+static void learn(frame_t *frame, uint64_t source) {
+  int          index;
+  int64_t      lo = frame->commit_lo;
+  int64_t      hi = frame->commit_hi + LEARN_PS;
+  mac_entry_t *entry = mac_find(source, frame->vid, &index);
+
+  if (entry != NULL && entry_alive(entry, lo, hi) == 0) {
+    entry->valid = 0;
+    fwd_aged_lo++;
+    fwd_aged_hi++;
+    entry = NULL;
+  }
+  if (entry != NULL) {
+    int alive = entry_alive(entry, lo, hi);
+    if (entry->data & (1 << 13)) return;
+    if (alive == 2) {
+      /* may have aged and been learned again */
+      fwd_aged_hi++;
+      fwd_learned_hi++;
+    }
+    if ((entry->data & 0x100F) != frame->port) {
+      mac_mark_change(entry, lo, hi);
+      entry->data = (entry->data & ~0x1FFF) | frame->port;
+    }
+    entry->data |= 1 << 14;
+    entry->last_refresh = frame->commit_hi;
+    return;
+  }
+
+  entry = mac_free_way(source, frame->vid, &index);
+  if (entry == NULL) {
+    fwd_learn_fail++;
+    return;
+  }
+  mac_mark_change(entry, lo, hi);
+  entry->prev_valid   = 0;
+  entry->valid        = 1;
+  entry->mac          = source;
+  entry->vid          = frame->vid;
+  entry->data         = frame->port | (1 << 14);
+  entry->last_refresh = frame->commit_hi;
+  entry->learned      = 1;
+  fwd_learned_lo++;
+  fwd_learned_hi++;
+}
+
+/* Destination entry seen by a lookup in the window; -1 when timing decides. */
+static int lookup_data(uint64_t mac, int vid, int64_t t_lo, int64_t t_hi, int *found) {
+  mac_entry_t *entry = mac_find(mac, vid, NULL);
+  *found = 0;
+  if (entry == NULL) return 0;
+  int now_valid = 1;
+  int now_data  = entry->data;
+  if (t_hi < entry->change_lo) {
+    now_valid = entry->prev_valid;
+    now_data  = entry->prev_data;
+  } else if (t_lo <= entry->change_hi) {
+    if (entry->prev_valid != 1 || (entry->prev_data & 0x1FFF) != (entry->data & 0x1FFF)) return -1;
+  }
+  int alive = entry_alive(entry, t_lo, t_hi);
+  if (alive == 2) return -1;
+  *found = now_valid && alive;
+  return now_data;
+}
+
+/* ============================================================================
+ * Table operations through registers
+ * ============================================================================
+ */
+static void set_dont_care(uint32_t address, uint32_t mask) { dont_care[address >> 2] = mask; }
+
+static void mac_table_command(uint32_t command) {
+  uint32_t     op = command & 7u;
+  int          index = (int)((command >> 16) & 0x1FFFu);
+  uint64_t     mac = reg(LQ_UNIT_FWD + LQ_MACT_KEY0) | ((uint64_t)(reg(LQ_UNIT_FWD + LQ_MACT_KEY1) & 0xFFFFu) << 32);
+  int          vid = (int)((reg(LQ_UNIT_FWD + LQ_MACT_KEY1) >> 16) & 0xFFFu);
+  uint32_t     data = reg(LQ_UNIT_FWD + LQ_MACT_DATA);
+  uint32_t     status_address = LQ_UNIT_FWD + LQ_MACT_STATUS;
+  uint32_t     status = 0;
+  int          aging = age_period_ps() != 0;
+  mac_entry_t *entry;
+  int          where = 0;
+
+  set_dont_care(status_address, 0);
+  switch (op) {
+    case LQ_TBL_OP_INSERT:
+      entry = mac_find(mac, vid, &where);
+      if (entry != NULL && entry_alive(entry, now_ps, now_ps) == 2)
+        unmodelled("MAC table insert of an entry that may have aged");
+      if (entry == NULL) entry = mac_free_way(mac, vid, &where);
+      if (entry == NULL) {
+        status = 4u;
+        set_dont_care(status_address, 0x1FFF0000u);
+        break;
+      }
+      mac_mark_change(entry, now_ps, now_ps);
+      entry->valid        = 1;
+      entry->mac          = mac;
+      entry->vid          = vid;
+      entry->data         = (int)(data & 0x7FFFu);
+      entry->last_refresh = now_ps;
+      entry->learned      = 0;
+      status = 2u | (uint32_t)where << 16;
+      break;
+
+    case LQ_TBL_OP_DELETE:
+      entry = mac_find(mac, vid, &where);
+      if (entry != NULL && entry_alive(entry, now_ps, now_ps) == 2)
+        unmodelled("MAC table delete of an entry that may have aged");
+      if (entry != NULL) {
+        mac_mark_change(entry, now_ps, now_ps);
+        entry->valid = 0;
+        status = 2u | (uint32_t)where << 16;
+      } else {
+        set_dont_care(status_address, 0x1FFF0000u);
+      }
+      break;
+
+    case LQ_TBL_OP_LOOKUP:
+      entry = mac_find(mac, vid, &where);
+      if (entry != NULL && entry_alive(entry, now_ps, now_ps) == 2)
+        unmodelled("MAC table lookup of an entry that may have aged");
+      if (entry != NULL) {
+        regs[(LQ_UNIT_FWD + LQ_MACT_DATA) >> 2] = (uint32_t)entry->data | 0x8000u;
+        set_dont_care(LQ_UNIT_FWD + LQ_MACT_DATA, aging && !(entry->data & (1 << 13)) ? 0x4000u : 0);
+        status = 2u | (uint32_t)where << 16;
+      } else {
+        unknown_now[(LQ_UNIT_FWD + LQ_MACT_DATA) >> 2] = 1;
+        set_dont_care(status_address, 0x1FFF0000u);
+      }
+      break;
+
+    case LQ_TBL_OP_READ:
+      entry = &mac_table[index];
+      if (entry_alive(entry, now_ps, now_ps) == 2) unmodelled("MAC table read of an entry that may have aged");
+      if (entry->valid) {
+        regs[(LQ_UNIT_FWD + LQ_MACT_KEY0) >> 2] = (uint32_t)entry->mac;
+        regs[(LQ_UNIT_FWD + LQ_MACT_KEY1) >> 2] = (uint32_t)(entry->mac >> 32) | (uint32_t)entry->vid << 16;
+        regs[(LQ_UNIT_FWD + LQ_MACT_DATA) >> 2] = (uint32_t)entry->data | 0x8000u;
+        set_dont_care(LQ_UNIT_FWD + LQ_MACT_DATA, aging && !(entry->data & (1 << 13)) ? 0x4000u : 0);
+      } else {
+        /* an invalid way keeps whatever key it last held */
+        unknown_now[(LQ_UNIT_FWD + LQ_MACT_KEY0) >> 2] = 1;
+        unknown_now[(LQ_UNIT_FWD + LQ_MACT_KEY1) >> 2] = 1;
+        regs[(LQ_UNIT_FWD + LQ_MACT_DATA) >> 2] = 0;
+        set_dont_care(LQ_UNIT_FWD + LQ_MACT_DATA, 0x7FFFu);
+      }
+      status = 2u | (uint32_t)index << 16;
+      break;
+
+    case LQ_TBL_OP_FLUSH:
+      for (int i = 0; i < MAC_SETS * MAC_WAYS; i++) {
+        if (mac_table[i].valid && !(mac_table[i].data & (1 << 13))) {
+          mac_mark_change(&mac_table[i], now_ps, now_ps);
+          mac_table[i].valid = 0;
+        }
+      }
+      status = 2u;
+      set_dont_care(status_address, 0x1FFF0000u);
+      break;
+
+    default:
+      unknown_now[status_address >> 2] = 1;
+      return;
+  }
+  regs[status_address >> 2] = status;
+  unknown_now[status_address >> 2] = 0;
+}
+
+static str_entry_t *str_find(uint64_t mac, int vid, int source, int *index) {
+  int set = lq_ref_str_hash(mac, vid, source);
+  for (int way = 0; way < STR_WAYS; way++) {
+    str_entry_t *entry = &str_table[set * STR_WAYS + way];
+    if (entry->valid && entry->mac == mac && entry->vid == vid && entry->source == source) {
+      if (index) *index = set * STR_WAYS + way;
+      return entry;
+    }
+  }
+  return NULL;
+}
+
+static void str_table_command(uint32_t command) {
+  uint32_t     op = command & 7u;
+  int          index = (int)((command >> 16) & 0x3FFu);
+  uint32_t     key1 = reg(LQ_UNIT_PARSE + LQ_STR_KEY1);
+  uint64_t     mac = reg(LQ_UNIT_PARSE + LQ_STR_KEY0) | ((uint64_t)(key1 & 0xFFFFu) << 32);
+  int          vid = (int)((key1 >> 16) & 0xFFFu);
+  int          source = (int)((key1 >> 28) & 1u);
+  uint32_t     status_address = LQ_UNIT_PARSE + LQ_STR_STATUS;
+  uint32_t     status = 0;
+  int          where = 0;
+  str_entry_t *entry;
+
+  set_dont_care(status_address, 0);
+  switch (op) {
+    case LQ_TBL_OP_INSERT: {
+      entry = str_find(mac, vid, source, &where);
+      if (entry == NULL) {
+        int set = lq_ref_str_hash(mac, vid, source);
+        for (int way = 0; way < STR_WAYS && entry == NULL; way++) {
+          if (!str_table[set * STR_WAYS + way].valid) {
+            entry = &str_table[set * STR_WAYS + way];
+            where = set * STR_WAYS + way;
+          }
+        }
+      }
+      if (entry == NULL) {
+        status = 4u;
+        set_dont_care(status_address, 0x03FF0000u);
+        break;
+      }
+      entry->valid  = 1;
+      entry->mac    = mac;
+      entry->vid    = vid;
+      entry->source = source;
+      entry->handle = (int)(reg(LQ_UNIT_PARSE + LQ_STR_DATA) & 0xFFu);
+      status = 2u | (uint32_t)where << 16;
+      break;
+    }
+    case LQ_TBL_OP_DELETE:
+      entry = str_find(mac, vid, source, &where);
+      if (entry != NULL) {
+        entry->valid = 0;
+        status = 2u | (uint32_t)where << 16;
+      } else {
+        set_dont_care(status_address, 0x03FF0000u);
+      }
+      break;
+    case LQ_TBL_OP_LOOKUP:
+      entry = str_find(mac, vid, source, &where);
+      if (entry != NULL) {
+        regs[(LQ_UNIT_PARSE + LQ_STR_DATA) >> 2] = (uint32_t)entry->handle;
+        status = 2u | (uint32_t)where << 16;
+      } else {
+        unknown_now[(LQ_UNIT_PARSE + LQ_STR_DATA) >> 2] = 1;
+        set_dont_care(status_address, 0x03FF0000u);
+      }
+      break;
+    case LQ_TBL_OP_READ:
+      entry = &str_table[index];
+      if (entry->valid) {
+        regs[(LQ_UNIT_PARSE + LQ_STR_KEY0) >> 2] = (uint32_t)entry->mac;
+        regs[(LQ_UNIT_PARSE + LQ_STR_KEY1) >> 2] =
+            (uint32_t)(entry->mac >> 32) | (uint32_t)entry->vid << 16 | (uint32_t)entry->source << 28;
+        regs[(LQ_UNIT_PARSE + LQ_STR_DATA) >> 2] = (uint32_t)entry->handle;
+        status = 2u | (uint32_t)index << 16;
+      } else {
+        unknown_now[(LQ_UNIT_PARSE + LQ_STR_KEY0) >> 2] = 1;
+        unknown_now[(LQ_UNIT_PARSE + LQ_STR_KEY1) >> 2] = 1;
+        unknown_now[(LQ_UNIT_PARSE + LQ_STR_DATA) >> 2] = 1;
+        unknown_now[status_address >> 2] = 1;
+        return;
+      }
+      break;
+    default:
+      /* flush is not an operation of the stream table */
+      unknown_now[status_address >> 2] = 1;
+      return;
+  }
+  regs[status_address >> 2] = status;
+  unknown_now[status_address >> 2] = 0;
+}
+
+static void direct_table_command(uint32_t command_address, uint32_t data) {
+  int write = (int)(data & 1u);
+  switch (command_address) {
+    case LQ_UNIT_FWD + LQ_VLAN_CMD: {
+      int vid = (int)(reg(LQ_UNIT_FWD + LQ_VLAN_ADDR) & 0xFFFu);
+      if (write) vlan_table[vid] = reg(LQ_UNIT_FWD + LQ_VLAN_DATA) & 0x07FF07FFu;
+      else regs[(LQ_UNIT_FWD + LQ_VLAN_DATA) >> 2] = vlan_table[vid];
+      break;
+    }
+    case LQ_UNIT_FWD + LQ_GRP_CMD: {
+      int group = (int)(reg(LQ_UNIT_FWD + LQ_GRP_ADDR) & 0xFFu);
+      if (write) group_table[group] = reg(LQ_UNIT_FWD + LQ_GRP_DATA) & 0x7FFu;
+      else regs[(LQ_UNIT_FWD + LQ_GRP_DATA) >> 2] = group_table[group];
+      break;
+    }
+    case LQ_UNIT_PSFP + LQ_FLT_CMD: {
+      int index = (int)(reg(LQ_UNIT_PSFP + LQ_FLT_ADDR) & 0xFFu);
+      if (write) {
+        filters[index].data0 = reg(LQ_UNIT_PSFP + LQ_FLT_DATA0) & 0xFF0107FFu;
+        filters[index].data1 = reg(LQ_UNIT_PSFP + LQ_FLT_DATA1) & 0x77Fu;
+      } else {
+        regs[(LQ_UNIT_PSFP + LQ_FLT_DATA0) >> 2] = filters[index].data0;
+        regs[(LQ_UNIT_PSFP + LQ_FLT_DATA1) >> 2] = filters[index].data1;
+      }
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+/* ============================================================================
+ * Initialisation and register mirror
+ * ============================================================================
+ */
+static void free_frame(frame_t *frame) {
+  for (int i = 0; i < frame->copy_count; i++) {
+    free(frame->copies[i]->expect);
+    free(frame->copies[i]);
+  }
+  free(frame->stored);
+  free(frame);
+}
+
+void lq_ref_init(int psfp, int cbs) {
+  for (int i = 0; i < frame_count; i++) free_frame(frames[i]);
+  free(frames);
+  free(live);
+  frames = NULL;
+  live   = NULL;
+  frame_count = frame_capacity = live_count = live_capacity = 0;
+
+  has_psfp = psfp;
+  has_cbs  = cbs;
+  memset(regs, 0, sizeof regs);
+  memset(dont_care, 0, sizeof dont_care);
+  memset(unknown_now, 0, sizeof unknown_now);
+  memset(count_lo, 0, sizeof count_lo);
+  memset(count_hi, 0, sizeof count_hi);
+  memset(mac_table, 0, sizeof mac_table);
+  memset(str_table, 0, sizeof str_table);
+  memset(vlan_table, 0, sizeof vlan_table);
+  memset(group_table, 0, sizeof group_table);
+  memset(filters, 0, sizeof filters);
+  memset(queues, 0, sizeof queues);
+  memset(tx_hold, 0, sizeof tx_hold);
+  now_ps = last_age_scan = 0;
+  fwd_learned_lo = fwd_learned_hi = fwd_aged_lo = fwd_aged_hi = fwd_learn_fail = 0;
+  step_unmodelled = 0;
+  memset(shaper_enable, 0, sizeof shaper_enable);
+  error_text[0] = status_text[0] = '\0';
+  status_count = 0;
+
+  for (uint32_t address = 0; address < 0x10000u; address += 4) {
+    reg_info_t entry = reg_lookup(address);
+    if (entry.kind == KIND_RW) regs[address >> 2] = entry.reset & entry.mask;
+  }
+  for (int queue = 0; queue < QUEUES; queue++) queues[queue].held = queue_held(queue);
+}
+
+void lq_ref_reg_write(int address_in, int data_in) {
+  uint32_t   address = (uint32_t)address_in & 0xFFFFu;
+  uint32_t   data = (uint32_t)data_in;
+  reg_info_t entry = reg_lookup(address);
+
+  if (entry.kind == KIND_RW) {
+    uint32_t old = regs[address >> 2];
+    regs[address >> 2] = data & entry.mask;
+    unknown_now[address >> 2] = 0;
+    dont_care[address >> 2] = 0;
+
+    /* aging switched on: entries start their lifetime from now */
+    if (address == LQ_UNIT_FWD + LQ_FWD_CTRL && !(old & 2u) && (data & 2u)) {
+      int64_t period = age_period_ps();
+      for (int i = 0; i < MAC_SETS * MAC_WAYS; i++)
+        if (mac_table[i].valid) mac_table[i].last_refresh = min64(mac_table[i].last_refresh, now_ps - period);
+    }
+    if (address == LQ_UNIT_FWD + LQ_FWD_AGE_STEP && old != regs[address >> 2] && mac_valid_count() != 0)
+      unmodelled("aging step changed while entries age");
+    if ((address & 0xF000u) == LQ_UNIT_GATE && (data & 1u))
+      unmodelled("gate control lists are not modelled (port gate enabled)");
+    update_holds();
+    return;
+  }
+
+  switch (address) {
+    case LQ_UNIT_FWD + LQ_MACT_CMD:
+      mac_table_command(data);
+      return;
+    case LQ_UNIT_PARSE + LQ_STR_CMD:
+      if (has_psfp) str_table_command(data);
+      return;
+    case LQ_UNIT_FWD + LQ_VLAN_CMD:
+    case LQ_UNIT_FWD + LQ_GRP_CMD:
+      direct_table_command(address, data);
+      return;
+    case LQ_UNIT_PSFP + LQ_FLT_CMD:
+      if (has_psfp) direct_table_command(address, data);
+      return;
+    case LQ_UNIT_TIME + LQ_TIME_CMD:
+      if (data & 6u) step_unmodelled = 1;
+      return;
+    default:
+      break;
+  }
+
+  /* the shaper changes only when a queue may send, which the model leaves
+   * free except for the residence bound */
+  if (has_cbs && (address & 0xF000u) == LQ_UNIT_TSEL && (address & 0xFFu) == LQ_TSEL_CTRL) {
+    int port = (int)((address & 0xFFFu) >> 8);
+    if (port < PORTS) shaper_enable[port] = data & 0xFFu;
+  }
+}
+
+/* ============================================================================
+ * Stubs: flow meters, stream gates, credit shaper, timestamps, gate lists
+ * ============================================================================
+ * None of these is predicted. Their registers are unknown to the model, a
+ * frame that reaches a meter or a stream gate is reported as unmodelled, and
+ * so is a running gate list.
+ */
+static int shaper_active(int queue) { return (int)((shaper_enable[queue / CLASSES] >> (queue % CLASSES)) & 1u); }
+
+/* Launch window of a held frame: gate open time plus the fixed latency of its
+ * port kind, within one port clock. Under fixed gate states no frame is held,
+ * so a window exists only while a list runs, and lists are not modelled. */
+static void launch_window(const copy_t *copy) {
+  uint32_t control = reg(LQ_UNIT_GATE + LQ_GATE_PORT(copy->port) + LQ_GATE_CTRL);
+  if (control & 1u)
+    unmodelled("launch window of frame %d on port %d: gate lists are not modelled", copy->frame->id, copy->port);
+}
+
+int lq_ref_reg_known(int address_in) {
+  uint32_t   address = (uint32_t)address_in & 0xFFFFu;
+  reg_info_t entry = reg_lookup(address);
+  if (entry.kind == KIND_NONE || entry.kind == KIND_WO) return 0;
+  if (unknown_now[address >> 2]) return 0;
+  if ((address & 0xF00Fu) == LQ_UNIT_EGR + LQ_EGR_STEP_DROPS && step_unmodelled) return 0;
+  return 1;
+}
+
+/* Expected value and its range for counters; dont care bits are masked. */
+static void expect_range(uint32_t address, int64_t *lo, int64_t *hi, uint32_t *mask) {
+  reg_info_t entry = reg_lookup(address);
+  *mask = entry.mask & ~dont_care[address >> 2];
+  *lo = *hi = 0;
+
+  switch (entry.kind) {
+    case KIND_RW:
+      *lo = *hi = regs[address >> 2];
+      return;
+    case KIND_CONST:
+      *lo = *hi = entry.reset;
+      return;
+    case KIND_COUNTER:
+      *lo = count_lo[address >> 2];
+      *hi = count_hi[address >> 2];
+      return;
+    default:
+      break;
+  }
+
+  /* computed state */
+  if (address == LQ_CAPABILITY) {
+    *lo = *hi = (has_psfp ? 1 : 0) | (has_cbs ? 2 : 0) | (PORTS << 8) | (CLASSES << 16);
+    return;
+  }
+  if ((address & 0xF000u) == LQ_UNIT_MAC) {
+    int port = (int)((address >> 8) & 0xFu);
+    *lo = *hi = tx_hold[port] ? 1 : 3;
+    return;
+  }
+  switch (address) {
+    case LQ_UNIT_FWD + LQ_FWD_LEARNED:
+      *lo = fwd_learned_lo;
+      *hi = fwd_learned_hi;
+      return;
+    case LQ_UNIT_FWD + LQ_FWD_LEARN_FAIL:
+      *lo = *hi = fwd_learn_fail;
+      return;
+    case LQ_UNIT_FWD + LQ_FWD_ENTRIES: {
+      int valid = mac_valid_count();
+      *hi = valid;
+      *lo = valid - aging_undecided();
+      return;
+    }
+    case LQ_UNIT_FWD + LQ_FWD_AGED:
+      *lo = fwd_aged_lo;
+      *hi = fwd_aged_hi + aging_undecided();
+      return;
+    case LQ_UNIT_FWD + LQ_MACT_STATUS:
+    case LQ_UNIT_PARSE + LQ_STR_STATUS:
+      *lo = *hi = regs[address >> 2];
+      return;
+    case LQ_UNIT_PSFP + LQ_FLT_CNT_DATA: {
+      uint32_t select = reg(LQ_UNIT_PSFP + LQ_FLT_CNT_ADDR);
+      int      which = (int)((select >> 8) & 7u);
+      *lo = *hi = which < 5 ? filters[select & 0xFFu].count[which] : 0;
+      return;
+    }
+    default:
+      break;
+  }
+
+  if ((address & 0xF000u) == LQ_UNIT_BUF || (address & 0xF000u) == LQ_UNIT_OQ) {
+    occupancy_t occupancy;
+    occupancy_at(now_ps, now_ps, NULL, &occupancy);
+    if (address == LQ_UNIT_BUF + LQ_BUF_SHARED_USED) {
+      *lo = shared_used(occupancy.chunks_lo);
+      *hi = shared_used(occupancy.chunks_hi);
+      return;
+    }
+    if (address >= LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(0) && address < LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(QUEUES)) {
+      int queue = (int)(address - (LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(0))) >> 2;
+      *lo = occupancy.chunks_lo[queue];
+      *hi = occupancy.chunks_hi[queue];
+      return;
+    }
+    if (address >= LQ_UNIT_OQ + LQ_OQ_DEPTH(0) && address < LQ_UNIT_OQ + LQ_OQ_DEPTH(QUEUES)) {
+      int queue = (int)(address - (LQ_UNIT_OQ + LQ_OQ_DEPTH(0))) >> 2;
+      *lo = occupancy.depth_lo[queue];
+      *hi = occupancy.depth_hi[queue];
+      return;
+    }
+  }
+}
+
+int lq_ref_reg_expect(int address) {
+  int64_t  lo, hi;
+  uint32_t mask;
+  expect_range((uint32_t)address & 0xFFFFu, &lo, &hi, &mask);
+  return (int)((uint32_t)lo & mask);
+}
+
+int lq_ref_reg_check(int address_in, int value_in) {
+  uint32_t address = (uint32_t)address_in & 0xFFFFu;
+  uint32_t value = (uint32_t)value_in;
+  int64_t  lo, hi;
+  uint32_t mask;
+  if (!lq_ref_reg_known(address_in)) return 1;
+  expect_range(address, &lo, &hi, &mask);
+  if (lo == hi || mask != reg_lookup(address).mask) {
+    if ((value & mask) == ((uint32_t)lo & mask)) return 1;
+    set_error("register 0x%04x read 0x%08x, expected 0x%08x under mask 0x%08x", address, value, (uint32_t)lo,
+              mask);
+    return 0;
+  }
+  if ((int64_t)(value & mask) >= lo && (int64_t)(value & mask) <= hi) return 1;
+  set_error("register 0x%04x read %u, expected %lld to %lld", address, value, (long long)lo, (long long)hi);
+  return 0;
+}
+
+/* ============================================================================
+ * Time: residence bound and aging
+ * ============================================================================
+ */
+static int64_t selection_slack_ps(int port) {
+  int64_t lead = 2000000;
+  if (port == HOST) return T_INF;
+  return lead + (int64_t)(2047 + 24) * port_byte_ps(port) + 1000000;
+}
+
+static void resolve_residence(copy_t *copy) {
+  copy->fate         = FATE_RESDROP;
+  copy->release_hi   = now_ps;
+  queue_remove(copy);
+  frame_account(copy->frame);
+}
+
+void lq_ref_time(int64_t t) {
+  if (t < now_ps) return;
+  now_ps = t;
+
+  for (int queue = 0; queue < QUEUES; queue++) {
+    int64_t bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(queue)) & 0xFFFFFFu) * 64000;
+    if (bound == 0) continue;
+    int64_t tolerance = (int64_t)(bound * PPM_TOL) + 10000;
+    int64_t slack = queues[queue].held ? 1000000 : selection_slack_ps(queue / CLASSES);
+    if (shaper_active(queue) && queues[queue].head != NULL) {
+      unmodelled("residence bound on queue %d behind an enabled credit shaper", queue);
+      continue;
+    }
+    copy_t *copy = queues[queue].head;
+    while (copy != NULL) {
+      copy_t *next = copy->next;
+      int64_t arrival = copy->frame->sfd;
+      if (arrival + bound - tolerance > now_ps) {
+        if (arrival > now_ps - bound + 50000000) break;
+        copy = next;
+        continue;
+      }
+      if (copy->fate == FATE_QUEUED && copy_in_queue(copy)) {
+        if (!copy->res_optional) {
+          copy->res_optional = 1;
+          copy->release_lo   = min64(copy->release_lo, arrival + bound - tolerance);
+          frame_account(copy->frame);
+        }
+        if (slack < T_INF && now_ps > arrival + bound + tolerance + RES_GRACE_PS + slack) resolve_residence(copy);
+      }
+      copy = next;
+    }
+  }
+
+  if (now_ps - last_age_scan > 1000000) {
+    last_age_scan = now_ps;
+    age_scan();
+  }
+  prune_live();
+}
+
+/* ============================================================================
+ * Receive: checks, classification, forwarding, commit
+ * ============================================================================
+ */
+static const uint8_t *dpi_bytes(const svOpenArrayHandle handle, int count, uint8_t *scratch) {
+  uint8_t *direct = (uint8_t *)svGetArrayPtr(handle);
+  if (direct != NULL) return direct;
+  int low = svLow(handle, 1);
+  for (int i = 0; i < count && i < MAX_BYTES; i++) scratch[i] = *(uint8_t *)svGetArrElemPtr1(handle, low + i);
+  return scratch;
+}
+
+static void rmon(int port, int index, int amount) {
+  if (port < ETH_PORTS) count(mac_port_reg(port, LQ_MAC_RMON + 4u * (uint32_t)index), amount, amount);
+}
+
+static void drop_frame(int port, int reason) { count(LQ_UNIT_BUF + LQ_BUF_DROP(port, (uint32_t)reason), 1, 1); }
+
+static int size_bin(int length, int base) {
+  if (length <= 64) return base;
+  if (length <= 127) return base + 1;
+  if (length <= 255) return base + 2;
+  if (length <= 511) return base + 3;
+  if (length <= 1023) return base + 4;
+  return base + 5;
+}
+
+static void classify(frame_t *frame) {
+  const uint8_t *bytes = frame->stored;
+  uint32_t       stag = reg(LQ_UNIT_PARSE + LQ_PARSE_STAG_TPID) & 0xFFFFu;
+  uint32_t       config = reg(parse_reg(frame->port, LQ_PARSE_CFG));
+  int            tpid = bytes[12] << 8 | bytes[13];
+  int            offset = 12;
+
+  frame->tags = 0;
+  frame->vid  = (int)(config & 0xFFFu);
+  frame->pcp  = (int)((config >> 12) & 7u);
+  frame->dei  = 0;
+  if (frame->stored_len >= 18 && (tpid == 0x8100 || (uint32_t)tpid == stag)) {
+    int vid = (bytes[14] & 0xF) << 8 | bytes[15];
+    frame->tags = 1;
+    frame->pcp  = bytes[14] >> 5;
+    frame->dei  = (bytes[14] >> 4) & 1;
+    if (vid != 0) frame->vid = vid;
+    offset = 16;
+    if (frame->stored_len >= 22 && (bytes[16] << 8 | bytes[17]) == 0x8100) {
+      frame->tags = 2;
+      offset      = 20;
+    }
+  }
+  int ethertype = bytes[offset] << 8 | bytes[offset + 1];
+  frame->ptp    = (uint32_t)ethertype == (reg(LQ_UNIT_PARSE + LQ_PARSE_PTP_ETYPE) & 0xFFFFu);
+  frame->klass  = (int)((reg(parse_reg(frame->port, LQ_PARSE_PCP_MAP)) >> (3 * frame->pcp)) & 7u);
+}
+
+/* Bytes a copy carries on its egress port. */
+static void edit_for_port(const frame_t *frame, int port, copy_t *copy) {
+  uint8_t  buffer[MAX_BYTES + 8];
+  int      length = frame->stored_len;
+  uint32_t untagged = (vlan_table[frame->vid] >> 16) & 0x7FFu;
+  int      out_tags = frame->tags;
+
+  memcpy(buffer, frame->stored, (size_t)length);
+  if (((untagged >> port) & 1u) && frame->tags > 0) {
+    memmove(buffer + 12, buffer + 16, (size_t)(length - 16));
+    length -= 4;
+    out_tags--;
+  } else if (!((untagged >> port) & 1u) && frame->tags == 0) {
+    memmove(buffer + 16, buffer + 12, (size_t)(length - 12));
+    buffer[12] = 0x81;
+    buffer[13] = 0x00;
+    buffer[14] = (uint8_t)(frame->pcp << 5 | frame->dei << 4 | (frame->vid >> 8));
+    buffer[15] = (uint8_t)(frame->vid & 0xFF);
+    length += 4;
+    out_tags = 1;
+  }
+  if (out_tags > 0 && (reg(egr_reg(port, LQ_EGR_CFG)) & 1u)) {
+    int pcp = (int)((reg(egr_reg(port, LQ_EGR_PCP_MAP)) >> (3 * frame->klass)) & 7u);
+    buffer[14] = (uint8_t)((buffer[14] & 0x1F) | pcp << 5);
+  }
+  while (length < 60) buffer[length++] = 0;
+  if (port != HOST) {
+    uint32_t fcs = fcs_of(buffer, length);
+    for (int i = 0; i < 4; i++) buffer[length++] = (uint8_t)(fcs >> (8 * i));
+  }
+  copy->expect = (uint8_t *)malloc((size_t)length);
+  memcpy(copy->expect, buffer, (size_t)length);
+  copy->expect_len = length;
+}
+
+/* Stream filter: 0 pass or unidentified, else the drop reason. */
+static int stream_filter(frame_t *frame, int count_only) {
+  const uint8_t *bytes = frame->stored;
+  str_entry_t   *entry = str_find(read_mac(bytes), frame->vid, 0, NULL);
+  if (entry == NULL) entry = str_find(read_mac(bytes + 6), frame->vid, 1, NULL);
+  if (entry == NULL) return 0;
+
+  filter_t *filter = &filters[entry->handle];
+  int       max_sdu = (int)(filter->data0 & 0x7FFu);
+  filter->count[LQ_FLT_CNT_MATCH]++;
+  if (count_only) return 0;
+  if ((filter->data1 >> 8) & 1u) {
+    unmodelled("frame %d reaches stream gate %u, not modelled", frame->id, filter->data1 & 0x7Fu);
+    return -1;
+  }
+  if ((filter->data1 >> 10) & 1u) {
+    filter->count[LQ_FLT_CNT_SDU]++;
+    return LQ_REASON_SDU;
+  }
+  if (max_sdu != 0 && frame->stored_len > max_sdu) {
+    filter->count[LQ_FLT_CNT_SDU]++;
+    if ((filter->data1 >> 9) & 1u) filter->data1 |= 1u << 10;
+    return LQ_REASON_SDU;
+  }
+  if ((filter->data0 >> 16) & 1u) {
+    unmodelled("frame %d reaches flow meter %u, not modelled", frame->id, filter->data0 >> 24);
+    return -1;
+  }
+  filter->count[LQ_FLT_CNT_PASS]++;
+  return 0;
+}
+
+static frame_t *new_frame(int port, const uint8_t *bytes, int stored_len, int64_t sfd, int64_t end) {
+  frame_t *frame = (frame_t *)calloc(1, sizeof *frame);
+  frame->id         = frame_count;
+  frame->port       = port;
+  frame->sfd        = sfd;
+  frame->end        = end;
+  frame->commit_lo  = end;
+  frame->commit_hi  = end + COMMIT_PS;
+  frame->stored_len = stored_len;
+  frame->stored     = (uint8_t *)malloc((size_t)stored_len + 1);
+  memcpy(frame->stored, bytes, (size_t)stored_len);
+  frame->chunks     = (stored_len + CHUNK_BYTES - 1) / CHUNK_BYTES;
+  int64_t header_end = sfd + (int64_t)min64(stored_len, 96) * port_byte_ps(port) + HEADER_PS;
+  frame->decide_lo  = sfd + 14LL * port_byte_ps(port);
+  frame->decide_hi  = min64(header_end, frame->commit_hi);
+  if (frame_count == frame_capacity) {
+    frame_capacity = frame_capacity ? 2 * frame_capacity : 1024;
+    frames = (frame_t **)realloc(frames, sizeof *frames * (size_t)frame_capacity);
+  }
+  frames[frame_count++] = frame;
+  return frame;
+}
+
+/* A frame reported now may have been charging while an earlier-reported frame
+ * of another port was decided. Outcomes of that earlier frame which the new
+ * charges could change become free. */
+static void reconsider(const frame_t *later) {
+  for (int i = frame_count - 2; i >= 0; i--) {
+    frame_t *frame = frames[i];
+    int      old_adm[PORTS];
+    int      old_mask[PORTS];
+    int      old_ppd = frame->ppd;
+    if (frame->end + COMMIT_PS < later->decide_lo) break;
+    if (frame->port == later->port || frame->copy_count == 0 || frame->decide_hi < later->decide_lo) continue;
+
+    for (int k = 0; k < frame->copy_count; k++) {
+      old_adm[k]  = frame->copies[k]->adm;
+      old_mask[k] = frame->copies[k]->refuse_mask;
+    }
+    admit(frame);
+    int changed = frame->ppd != old_ppd;
+    frame->ppd = frame->ppd == old_ppd ? old_ppd : TRI_MAYBE;
+    if (old_ppd == TRI_NO && changed) {
+      for (int k = 0; k < frame->copy_count; k++)
+        if (frame->copies[k]->fate == FATE_SENT) frame->ppd = TRI_NO;
+    }
+
+    /* a frame taken for dropped at its last byte may have been kept after all */
+    if (old_ppd == TRI_YES && frame->ppd == TRI_MAYBE) {
+      for (int k = 0; k < frame->copy_count; k++) {
+        copy_t *copy = frame->copies[k];
+        if (old_adm[k] == ADM_NO) continue;
+        copy->release_hi = T_INF;
+        copy->release_lo = queues[copy->queue].held ? T_INF : frame->commit_lo;
+        queue_insert(copy);
+      }
+    }
+    for (int k = 0; k < frame->copy_count; k++) {
+      copy_t *copy = frame->copies[k];
+      int     fresh = copy->adm;
+      copy->adm         = old_adm[k];
+      copy->refuse_mask = old_mask[k] | copy->refuse_mask;
+      if (copy->fate != FATE_QUEUED || fresh == old_adm[k]) {
+        copy->refuse_mask = old_mask[k];
+        continue;
+      }
+      changed = 1;
+      if (old_adm[k] == ADM_NO) {
+        copy->release_hi = T_INF;
+        copy->release_lo = queues[copy->queue].held ? T_INF : frame->commit_lo;
+        queue_insert(copy);
+        live_add(copy);
+      }
+      copy->adm = ADM_MAYBE;
+    }
+    if (changed) frame_account(frame);
+  }
+}
+
+static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, int64_t sfd, int64_t end, int tuser) {
+  int reason = 0;
+  int stored_len;
+
+  if (nbytes > MAX_BYTES) nbytes = MAX_BYTES;
+  if (port < 0 || port >= PORTS) {
+    unmodelled("frame reported on port %d", port);
+    return;
+  }
+  if (end > now_ps) lq_ref_time(end);
+
+  /* receive checks */
+  if (port < ETH_PORTS) {
+    int      maxlen = (int)(reg(mac_port_reg(port, LQ_MAC_MAXLEN)) & 0x7FFu);
+    uint32_t fcs = nbytes >= 4 ? fcs_of(bytes, nbytes - 4) : 0;
+    uint32_t seen = nbytes >= 4 ? (uint32_t)bytes[nbytes - 4] | (uint32_t)bytes[nbytes - 3] << 8 |
+                                      (uint32_t)bytes[nbytes - 2] << 16 | (uint32_t)bytes[nbytes - 1] << 24
+                                : ~fcs;
+    if (!(reg(mac_port_reg(port, LQ_MAC_CTRL)) & 1u)) return;
+    if (phy_error) {
+      reason = LQ_REASON_PHY;
+      rmon(port, LQ_RMON_RX_PHY, 1);
+    } else if (nbytes > maxlen) {
+      reason = LQ_REASON_OVERSIZE;
+      rmon(port, LQ_RMON_RX_OVERSIZE, 1);
+    } else if (nbytes < 64) {
+      reason = LQ_REASON_RUNT;
+      rmon(port, LQ_RMON_RX_RUNT, 1);
+    } else if (fcs != seen) {
+      reason = LQ_REASON_FCS;
+      rmon(port, LQ_RMON_RX_FCS, 1);
+    } else {
+      rmon(port, LQ_RMON_RX_FRAMES, 1);
+      rmon(port, LQ_RMON_RX_OCTETS, nbytes);
+      rmon(port, size_bin(nbytes, LQ_RMON_RX_64), 1);
+      if (read_mac(bytes) == 0xFFFFFFFFFFFFull) rmon(port, LQ_RMON_RX_BCAST, 1);
+      else if (bytes[0] & 1) rmon(port, LQ_RMON_RX_MCAST, 1);
+    }
+    stored_len = nbytes - 4;
+  } else {
+    int maxlen = (int)(reg(mac_port_reg(0, LQ_MAC_MAXLEN)) & 0x7FFu);
+    if (nbytes < 60) reason = LQ_REASON_RUNT;
+    else if (nbytes > maxlen - 4) reason = LQ_REASON_OVERSIZE;
+    stored_len = nbytes;
+  }
+  if (reason) {
+    drop_frame(port, reason);
+    return;
+  }
+
+  frame_t *frame = new_frame(port, bytes, stored_len, sfd, end);
+  int      direct = port == HOST && ((tuser >> 15) & 1);
+  uint32_t forwarding = 0;
+  for (int p = 0; p < PORTS; p++) forwarding |= (fwd_port_cfg(p) & 1u) << p;
+  classify(frame);
+  if (direct) frame->klass = (tuser >> 10) & 7;
+
+  /* learning, issued at commit for every good frame */
+  uint64_t source = read_mac(frame->stored + 6);
+  uint32_t port_cfg = fwd_port_cfg(port);
+  if (!direct && !(frame->stored[6] & 1) && (reg(LQ_UNIT_FWD + LQ_FWD_CTRL) & 1u) && (port_cfg & 2u) &&
+      (LQ_REF_LEARN_WHEN_PORT_OFF || (port_cfg & 1u)))
+    learn(frame, source);
+
+  /* header pipeline */
+  uint32_t members = vlan_table[frame->vid] & 0x7FFu;
+  uint32_t set = 0;
+  if (!(port_cfg & 1u)) {
+    reason = LQ_REASON_PORT_OFF;
+  } else if (!direct && (port_cfg & 4u) && !((members >> port) & 1u)) {
+    reason = LQ_REASON_VLAN;
+  } else if (direct) {
+    set = (uint32_t)tuser & 0x3FFu & forwarding;
+  } else {
+    uint64_t destination = read_mac(frame->stored);
+    int      found;
+    int      data = lookup_data(destination, frame->vid, frame->decide_lo, frame->decide_hi, &found);
+    if (data < 0) {
+      unmodelled("frame %d: destination lookup races a learn or an aging visit", frame->id);
+      data  = 0;
+      found = 0;
+    }
+    int multicast = frame->stored[0] & 1;
+    if (found && !multicast) {
+      set = (1u << (data & 0xF)) & members;
+    } else if (found && multicast && (data & (1 << 12))) {
+      set = group_table[(data >> 4) & 0xFF] & members;
+    } else {
+      set = members;
+    }
+    set &= forwarding;
+  }
+  set &= ~(1u << port);
+  if (!reason && set == 0) reason = LQ_REASON_NO_DEST;
+
+  /* stream filtering */
+  if (!reason && has_psfp && !direct) {
+    int filtered = stream_filter(frame, 0);
+    if (filtered < 0) return;
+    reason = filtered;
+  } else if (has_psfp && !direct && !LQ_REF_FILTER_COUNT_AFTER_HEADER) {
+    (void)stream_filter(frame, 1);
+  }
+  if (reason) {
+    drop_frame(port, reason);
+    return;
+  }
+
+  /* copies, admission, append */
+  for (int p = 0; p < PORTS; p++) {
+    if (!((set >> p) & 1u)) continue;
+    copy_t *copy = (copy_t *)calloc(1, sizeof *copy);
+    copy->frame      = frame;
+    copy->port       = p;
+    copy->queue      = p * CLASSES + frame->klass;
+    copy->fate       = FATE_QUEUED;
+    copy->release_hi = T_INF;
+    copy->release_lo = queues[copy->queue].held ? T_INF : frame->commit_lo;
+    edit_for_port(frame, p, copy);
+    frame->copies[frame->copy_count++] = copy;
+  }
+  admit(frame);
+  for (int i = 0; i < frame->copy_count; i++) {
+    copy_t *copy = frame->copies[i];
+    if (copy->adm == ADM_NO) {
+      copy->release_hi = -T_INF;
+      continue;
+    }
+    if (frame->ppd == TRI_YES) {
+      /* dropped at the last byte, charged until its chunks are freed */
+      copy->release_hi = frame->end + CHARGE_PS + FREE_PS * (1 + frame->chunks / 64);
+      live_add(copy);
+      continue;
+    }
+    queue_insert(copy);
+    live_add(copy);
+  }
+  frame_account(frame);
+  reconsider(frame);
+}
+
+void lq_ref_rx_frame(int port, const svOpenArrayHandle bytes, int nbytes, int phy_error, int64_t sfd_ps,
+                     int64_t end_ps, int host_tuser) {
+  static uint8_t scratch[MAX_BYTES];
+  receive(port, dpi_bytes(bytes, nbytes, scratch), nbytes, phy_error, sfd_ps, end_ps, host_tuser);
+}
+
+void lq_ref_rx_lost(int port, int kind) {
+  if (port < 0 || port >= PORTS) return;
+  switch (kind) {
+    case LQ_REF_LOST_ABORT:    drop_frame(port, LQ_REASON_RX_ABORT); break;
+    case LQ_REF_LOST_PREAMBLE: rmon(port, LQ_RMON_RX_PREAMBLE, 1); break;
+    case LQ_REF_LOST_RESTART:  rmon(port, LQ_RMON_RX_OVERFLOW, 1); break;
+    default: break;
+  }
+}
+
+/* ============================================================================
+ * Transmit: matching against the queues
+ * ============================================================================
+ */
+static int swappable(const copy_t *earlier, const copy_t *later) {
+  if (earlier->frame->port == later->frame->port) return 0;
+  return later->frame->end - earlier->frame->end <= ORDER_PS;
+}
+
+/* Settles a copy skipped by a later frame of its queue: it was not sent. */
+static int settle_skipped(copy_t *copy) {
+  frame_t *frame = copy->frame;
+  if (copy->adm == ADM_MAYBE) {
+    copy->adm  = ADM_NO;
+    copy->fate = FATE_GONE;
+    copy->release_hi = -T_INF;
+  } else if (frame->ppd == TRI_MAYBE) {
+    for (int i = 0; i < frame->copy_count; i++)
+      if (frame->copies[i]->fate == FATE_SENT) return 0;
+    frame->ppd = TRI_YES;
+    for (int i = 0; i < frame->copy_count; i++) {
+      copy_t *other = frame->copies[i];
+      if (other->adm == ADM_NO) continue;
+      other->release_hi = frame->end + CHARGE_PS + FREE_PS * (1 + frame->chunks / 64);
+      if (other != copy) queue_remove(other);
+    }
+  } else if (copy->res_optional) {
+    copy->fate       = FATE_RESDROP;
+    copy->release_hi = now_ps;
+  } else {
+    return 0;
+  }
+  queue_remove(copy);
+  frame_account(frame);
+  return 1;
+}
+
+static copy_t *find_match(int port, const uint8_t *bytes, int nbytes, int prefix, char *heads, size_t heads_size) {
+  size_t used = 0;
+  heads[0] = '\0';
+  for (int klass = CLASSES - 1; klass >= 0; klass--) {
+    copy_t *first_mandatory = NULL;
+    int     shown = 0;
+    for (copy_t *copy = queues[port * CLASSES + klass].head; copy != NULL; copy = copy->next) {
+      if (first_mandatory != NULL && copy->frame->end - first_mandatory->frame->end > ORDER_PS) break;
+
+      /* every earlier mandatory copy must be free to follow this one */
+      int allowed = 1;
+      for (copy_t *earlier = queues[port * CLASSES + klass].head; earlier != copy; earlier = earlier->next)
+        if (!copy_optional(earlier) && !swappable(earlier, copy)) allowed = 0;
+
+      if (allowed) {
+        int same = prefix ? nbytes <= copy->expect_len && memcmp(bytes, copy->expect, (size_t)nbytes) == 0
+                          : nbytes == copy->expect_len && memcmp(bytes, copy->expect, (size_t)nbytes) == 0;
+        if (same) return copy;
+        if (shown++ < 3 && used + 64 < heads_size)
+          used += (size_t)snprintf(heads + used, heads_size - used, " [class %d frame %d len %d]", klass,
+                                   copy->frame->id, copy->expect_len);
+      }
+      if (first_mandatory == NULL && !copy_optional(copy)) first_mandatory = copy;
+    }
+  }
+  return NULL;
+}
+
+static void take(copy_t *copy, int sent, int64_t end) {
+  queue_t *queue = &queues[copy->queue];
+  frame_t *frame = copy->frame;
+
+  /* earlier copies that this one overtook without the freedom to */
+  for (copy_t *earlier = queue->head; earlier != NULL && earlier != copy;) {
+    copy_t *next = earlier->next;
+    if (!swappable(earlier, copy)) settle_skipped(earlier);
+    earlier = next;
+  }
+  copy->adm        = ADM_YES;
+  copy->fate       = sent ? FATE_SENT : FATE_ABORTED;
+  copy->release_hi = end;
+  copy->res_optional = 0;
+  if (frame->ppd == TRI_MAYBE) frame->ppd = TRI_NO;
+  queue_remove(copy);
+  frame_account(frame);
+}
+
+int lq_ref_tx_frame(int port, const svOpenArrayHandle bytes_handle, int nbytes, int64_t sfd_ps, int64_t host_tuser) {
+  static uint8_t scratch[MAX_BYTES];
+  const uint8_t *bytes = dpi_bytes(bytes_handle, nbytes, scratch);
+  return lq_ref_tx_bytes(port, bytes, nbytes, sfd_ps, host_tuser);
+}
+
+int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, int64_t host_tuser) {
+  char    heads[512];
+  int64_t end = sfd_ps + (int64_t)nbytes * port_byte_ps(port);
+
+  if (port < 0 || port >= PORTS) {
+    set_error("frame seen on port %d", port);
+    return 1;
+  }
+  if (end > now_ps) lq_ref_time(end);
+  if (nbytes > MAX_BYTES) nbytes = MAX_BYTES;
+
+  copy_t *copy = find_match(port, bytes, nbytes, 0, heads, sizeof heads);
+  if (copy == NULL) {
+    set_error("port %d: unexpected frame of %d bytes at %lld ps (dst %02x%02x%02x%02x%02x%02x); may leave now:%s",
+              port, nbytes, (long long)sfd_ps, bytes[0], bytes[1], bytes[2], bytes[3], bytes[4], bytes[5],
+              heads[0] ? heads : " nothing");
+    return 1;
+  }
+
+  frame_t *frame = copy->frame;
+  int64_t  bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
+  launch_window(copy);
+  if (bound != 0 && port != HOST) {
+    int64_t limit = frame->sfd + bound + (int64_t)(bound * PPM_TOL) + 10000 + RES_GRACE_PS + selection_slack_ps(port);
+    if (sfd_ps > limit) {
+      set_error("port %d: frame %d sent %lld ps after arrival, past its residence bound of %lld ps", port, frame->id,
+                (long long)(sfd_ps - frame->sfd), (long long)bound);
+      take(copy, 1, end);
+      return 2;
+    }
+  }
+
+  if (port == HOST) {
+    uint64_t tuser = (uint64_t)host_tuser;
+    uint64_t want = (uint64_t)frame->port << 32 | (uint64_t)frame->klass << 36 | (uint64_t)frame->ptp << 39;
+    if ((tuser & ~0xFFFFFFFFull) != want) {
+      set_error("port 10: frame %d tuser[63:32] 0x%08llx, expected 0x%08llx", frame->id,
+                (unsigned long long)(tuser >> 32), (unsigned long long)(want >> 32));
+      take(copy, 1, end);
+      return 3;
+    }
+  } else {
+    rmon(port, LQ_RMON_TX_FRAMES, 1);
+    rmon(port, LQ_RMON_TX_OCTETS, nbytes);
+    rmon(port, size_bin(nbytes, LQ_RMON_TX_64), 1);
+    if (read_mac(bytes) == 0xFFFFFFFFFFFFull) rmon(port, LQ_RMON_TX_BCAST, 1);
+    else if (bytes[0] & 1) rmon(port, LQ_RMON_TX_MCAST, 1);
+  }
+  take(copy, 1, end);
+  return 0;
+}
+
+/* A frame cut off by a transmit reset: the bytes seen before the cut. */
+int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes_handle, int nbytes) {
+  static uint8_t scratch[MAX_BYTES];
+  char           heads[512];
+  const uint8_t *bytes = dpi_bytes(bytes_handle, nbytes, scratch);
+  if (port < 0 || port >= PORTS) return 1;
+  copy_t *copy = find_match(port, bytes, nbytes, 1, heads, sizeof heads);
+  if (copy == NULL) {
+    set_error("port %d: cut-off frame of %d bytes matches no frame that may leave:%s", port, nbytes,
+              heads[0] ? heads : " nothing");
+    return 1;
+  }
+  count(egr_reg(port, LQ_EGR_ABORTS), 1, 1);
+  rmon(port, LQ_RMON_TX_ABORT, 1);
+  take(copy, 0, now_ps);
+  return 0;
+}
+
+void lq_ref_tx_hold(int port, int hold) {
+  if (port < 0 || port >= PORTS) return;
+  tx_hold[port] = hold != 0;
+  update_holds();
+}
+
+const char *lq_ref_error(void) { return error_text; }
+
+int lq_ref_status(void) { return status_count; }
+
+const char *lq_ref_status_text(void) { return status_text; }
+
+/* Frames that must still leave the port. Held queues and free outcomes do not count. */
+int lq_ref_pending(int port) {
+  int total = 0;
+  if (port < 0 || port >= PORTS) return 0;
+  for (int klass = 0; klass < CLASSES; klass++) {
+    int queue = port * CLASSES + klass;
+    if (queues[queue].held) continue;
+    for (copy_t *copy = queues[queue].head; copy != NULL; copy = copy->next)
+      if (copy_in_queue(copy) && !copy_optional(copy)) total++;
+  }
+  return total;
+}
+
+int lq_ref_held(int port) {
+  int total = 0;
+  if (port < 0 || port >= PORTS) return 0;
+  for (int klass = 0; klass < CLASSES; klass++)
+    for (copy_t *copy = queues[port * CLASSES + klass].head; copy != NULL; copy = copy->next)
+      if (copy_in_queue(copy)) total++;
+  return total;
+}
+
+/* Sure drops of a reason over all ports, or all copies for the egress reasons. */
+int lq_ref_drops(int reason) {
+  int64_t total = 0;
+  if (reason >= (int)LQ_REASON_FCS && reason <= (int)LQ_REASON_PPD) {
+    for (int port = 0; port < PORTS; port++) total += count_lo[(LQ_UNIT_BUF + LQ_BUF_DROP(port, (uint32_t)reason)) >> 2];
+  } else if (reason == (int)LQ_REASON_RESIDENCE) {
+    for (int queue = 0; queue < QUEUES; queue++) total += count_lo[(LQ_UNIT_OQ + LQ_OQ_RES_DROPS(queue)) >> 2];
+  } else if (reason == (int)LQ_REASON_TX_ABORT) {
+    for (int port = 0; port < PORTS; port++) total += count_lo[egr_reg(port, LQ_EGR_ABORTS) >> 2];
+  }
+  return (int)total;
+}

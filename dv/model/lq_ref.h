@@ -1,0 +1,88 @@
+/* ============================================================================
+ * lq_ref.h : DPI interface of the transaction-level reference model
+ * ============================================================================
+ * The testbench mirrors every register write into the model, reports every
+ * frame it drives into a port when the frame's last byte has entered the
+ * pins, advances the model's time, and hands over every frame it sees leave
+ * a port. The model answers whether that frame was expected there, in that
+ * order and window, and predicts the counters.
+ *
+ * Times are in picoseconds of simulation time. Frames are byte arrays as on
+ * the wire from the first destination address byte: with FCS for the
+ * Ethernet ports, without FCS for the host port.
+ */
+#ifndef LQ_REF_H
+#define LQ_REF_H
+
+#include <stdint.h>
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* build and reset: clears all state, registers take their reset values */
+void lq_ref_init(int has_psfp, int has_cbs);
+
+/* register mirror and register expectations */
+void lq_ref_reg_write(int addr, int data);
+int lq_ref_reg_known(int addr);     /* 1 when the model predicts the register's value */
+int lq_ref_reg_expect(int addr);    /* predicted value of a readable register */
+
+/* time: called with non-decreasing times; runs aging and residence */
+void lq_ref_time(int64_t now_ps);
+
+/* a frame whose last byte has entered port's pins at end_ps;
+ * phy_error: 1 when the PHY signalled an error inside the frame;
+ * host_tuser: s_axis_tuser of the first beat, 0 for Ethernet ports */
+void lq_ref_rx_frame(int port, const svOpenArrayHandle bytes, int nbytes, int phy_error,
+                     int64_t sfd_ps, int64_t end_ps, int host_tuser);
+
+/* a frame seen leaving port; returns 0 when it matches the model's
+ * expectation, otherwise an error code with the text in lq_ref_error() */
+int lq_ref_tx_frame(int port, const svOpenArrayHandle bytes, int nbytes, int64_t sfd_ps,
+                    int64_t host_tuser);
+const char *lq_ref_error(void);
+
+/* frames the model still expects on a port, and its drop tally by reason */
+int lq_ref_pending(int port);
+int lq_ref_drops(int reason);
+
+/* ---------------------------------------------------------------------------
+ * Additions for the scoreboard and the self-test
+ * ------------------------------------------------------------------------- */
+
+/* 1 when a read value is acceptable: counters whose outcome is still free
+ * give a range, and some fields are left free (MAC table age flag) */
+int lq_ref_reg_check(int addr, int value);
+
+/* count of conditions the model met but does not predict, first one's text */
+int lq_ref_status(void);
+const char *lq_ref_status_text(void);
+
+/* frames lost before the core saw them; kind: */
+#define LQ_REF_LOST_ABORT    0 /* receive reset during the frame */
+#define LQ_REF_LOST_PREAMBLE 1 /* short preamble or no SFD */
+#define LQ_REF_LOST_RESTART  2 /* preamble before the crossing was usable */
+void lq_ref_rx_lost(int port, int kind);
+
+/* transmit domain of port held in reset (1) or released (0); a frame cut off
+ * by the reset is reported with the bytes seen before the cut */
+void lq_ref_tx_hold(int port, int hold);
+int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes, int nbytes);
+
+/* frames queued to port, including held queues and free outcomes */
+int lq_ref_held(int port);
+
+/* set index hashes of the MAC and stream tables */
+int lq_ref_mac_hash(uint64_t mac, int vid);
+int lq_ref_str_hash(uint64_t mac, int vid, int source);
+
+/* lq_ref_tx_frame on a plain byte array, for C callers */
+int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, int64_t host_tuser);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* LQ_REF_H */

@@ -1,0 +1,862 @@
+/* ============================================================================
+ * lq_ref_selftest.c : hand-checked cases for the reference model
+ * ============================================================================
+ */
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "lq_ref.h"
+#include "../../sw/lq_regs.h"
+
+/* ============================================================================
+ * Open array access without a simulator
+ * ============================================================================
+ * The self-test passes a plain byte pointer as the handle.
+ */
+void *svGetArrayPtr(const svOpenArrayHandle handle) { return (void *)handle; }
+int svLow(const svOpenArrayHandle handle, int dimension) {
+  (void)handle;
+  (void)dimension;
+  return 0;
+}
+void *svGetArrElemPtr1(const svOpenArrayHandle handle, int index) { return (uint8_t *)handle + index; }
+
+/* ============================================================================
+ * Checks
+ * ============================================================================
+ */
+static int checks;
+static int failures;
+
+static void check(int ok, const char *what) {
+  checks++;
+  if (!ok) {
+    failures++;
+    printf("FAIL: %s\n", what);
+  }
+}
+
+static void check_value(long long got, long long want, const char *what) {
+  char text[256];
+  snprintf(text, sizeof text, "%s: got %lld, expected %lld", what, got, want);
+  check(got == want, text);
+}
+
+static void check_reg(uint32_t address, uint32_t want, const char *what) {
+  char text[256];
+  check(lq_ref_reg_known((int)address) == 1, what);
+  snprintf(text, sizeof text, "%s (0x%04x): model expects 0x%x, hand value 0x%x", what, address,
+           (uint32_t)lq_ref_reg_expect((int)address), want);
+  check((uint32_t)lq_ref_reg_expect((int)address) == want && lq_ref_reg_check((int)address, (int)want), text);
+}
+
+static void check_clean(const char *what) {
+  char text[1200];
+  snprintf(text, sizeof text, "%s: model met an unmodelled condition: %s", what, lq_ref_status_text());
+  check(lq_ref_status() == 0, text);
+}
+
+/* ============================================================================
+ * Frames
+ * ============================================================================
+ */
+typedef struct {
+  uint8_t bytes[2100];
+  int     length;
+} frame_t;
+
+static int64_t now;
+
+static void put_mac(frame_t *frame, uint64_t mac) {
+  for (int i = 5; i >= 0; i--) frame->bytes[frame->length++] = (uint8_t)(mac >> (8 * i));
+}
+
+static void put16(frame_t *frame, int value) {
+  frame->bytes[frame->length++] = (uint8_t)(value >> 8);
+  frame->bytes[frame->length++] = (uint8_t)value;
+}
+
+/* Header, tags given as TPID and TCI pairs, then a numbered payload up to the
+ * stored length. */
+static frame_t make(uint64_t destination, uint64_t source, int tag_count, const int *tags, int stored, int seed) {
+  frame_t frame;
+  memset(&frame, 0, sizeof frame);
+  put_mac(&frame, destination);
+  put_mac(&frame, source);
+  for (int i = 0; i < tag_count; i++) {
+    put16(&frame, tags[2 * i]);
+    put16(&frame, tags[2 * i + 1]);
+  }
+  put16(&frame, 0x88B5);
+  for (int i = 0; frame.length < stored; i++) frame.bytes[frame.length++] = (uint8_t)(seed * 7 + i);
+  return frame;
+}
+
+static frame_t with_fcs(frame_t frame) {
+  uint32_t fcs = (uint32_t)crc32(0L, frame.bytes, (uInt)frame.length);
+  for (int i = 0; i < 4; i++) frame.bytes[frame.length++] = (uint8_t)(fcs >> (8 * i));
+  return frame;
+}
+
+/* Drives a frame into a 1G port and advances time past it. */
+static void rx(int port, const frame_t *frame, int phy_error) {
+  int64_t sfd = now;
+  int64_t end = sfd + (int64_t)frame->length * 8000;
+  lq_ref_time(end);
+  lq_ref_rx_frame(port, (svOpenArrayHandle)frame->bytes, frame->length, phy_error, sfd, end, 0);
+  now = end + 20 * 8000;
+  lq_ref_time(now);
+}
+
+static int tx(int port, const frame_t *frame) {
+  int result = lq_ref_tx_bytes(port, frame->bytes, frame->length, now, 0);
+  now += (int64_t)(frame->length + 20) * 8000;
+  return result;
+}
+
+static void tx_expect(int port, const frame_t *frame, const char *what) {
+  char text[1400];
+  int  result = tx(port, frame);
+  snprintf(text, sizeof text, "%s on port %d: %s", what, port, result ? lq_ref_error() : "");
+  check(result == 0, text);
+}
+
+static void wait_us(int us) {
+  now += (int64_t)us * 1000000;
+  lq_ref_time(now);
+}
+
+static void reg_write(uint32_t address, uint32_t data) { lq_ref_reg_write((int)address, (int)data); }
+
+static void vlan_write(int vid, uint32_t members, uint32_t untagged) {
+  reg_write(LQ_UNIT_FWD + LQ_VLAN_ADDR, (uint32_t)vid);
+  reg_write(LQ_UNIT_FWD + LQ_VLAN_DATA, members | untagged << 16);
+  reg_write(LQ_UNIT_FWD + LQ_VLAN_CMD, 1);
+}
+
+static void mac_insert(uint64_t mac, int vid, uint32_t data) {
+  reg_write(LQ_UNIT_FWD + LQ_MACT_KEY0, (uint32_t)mac);
+  reg_write(LQ_UNIT_FWD + LQ_MACT_KEY1, (uint32_t)(mac >> 32) | (uint32_t)vid << 16);
+  reg_write(LQ_UNIT_FWD + LQ_MACT_DATA, data);
+  reg_write(LQ_UNIT_FWD + LQ_MACT_CMD, LQ_TBL_OP_INSERT);
+}
+
+static uint32_t rmon_reg(int port, int index) { return LQ_UNIT_MAC + LQ_MAC_PORT(port) + LQ_MAC_RMON + 4u * (uint32_t)index; }
+
+static void start(void) {
+  lq_ref_init(1, 1);
+  now = 1000000;
+  lq_ref_time(now);
+}
+
+/* ============================================================================
+ * MAC table set hash, bit by bit from the key layout
+ * ============================================================================
+ * Key bit i of {6'd0, vid, mac} goes to hash bit i mod 11.
+ */
+static int set_of(uint64_t mac, int vid) {
+  int hash = 0;
+  for (int bit = 0; bit < 66; bit++) {
+    int value;
+    if (bit < 48) value = (int)((mac >> bit) & 1);
+    else if (bit < 60) value = (vid >> (bit - 48)) & 1;
+    else value = 0;
+    hash ^= value << (bit % 11);
+  }
+  return hash;
+}
+
+/* ============================================================================
+ * Cases
+ * ============================================================================
+ */
+#define MAC_A 0x020000000A0Aull
+#define MAC_B 0x020000000B0Bull
+#define MAC_C 0x020000000C0Cull
+
+static void case_flood_learn_unicast(void) {
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+
+  /* unknown destination floods to the other members */
+  frame_t a_to_b = with_fcs(make(MAC_B, MAC_A, 0, NULL, 60, 1));
+  rx(0, &a_to_b, 0);
+  check_value(lq_ref_pending(0), 0, "flood: nothing back to the ingress port");
+  check_value(lq_ref_pending(1), 1, "flood: port 1");
+  check_value(lq_ref_pending(2), 1, "flood: port 2");
+  check_value(lq_ref_pending(3), 1, "flood: port 3");
+  check_value(lq_ref_pending(4), 0, "flood: non-member port 4");
+  tx_expect(2, &a_to_b, "flooded copy");
+  tx_expect(1, &a_to_b, "flooded copy");
+  tx_expect(3, &a_to_b, "flooded copy");
+  frame_t stray = with_fcs(make(MAC_B, MAC_A, 0, NULL, 60, 9));
+  check(tx(1, &stray) != 0, "a frame nobody sent is refused");
+  wait_us(10);
+
+  /* reply is unicast to the learned port */
+  frame_t b_to_a = with_fcs(make(MAC_A, MAC_B, 0, NULL, 100, 2));
+  rx(2, &b_to_a, 0);
+  check_value(lq_ref_pending(0), 1, "unicast: port 0");
+  check_value(lq_ref_pending(1) + lq_ref_pending(3), 0, "unicast: no flood");
+  check(tx(1, &b_to_a) != 0, "unicast frame on a wrong port is refused");
+  tx_expect(0, &b_to_a, "unicast reply");
+  wait_us(10);
+
+  frame_t a_to_b2 = with_fcs(make(MAC_B, MAC_A, 0, NULL, 200, 3));
+  rx(0, &a_to_b2, 0);
+  check_value(lq_ref_pending(2), 1, "unicast: port 2");
+  check_value(lq_ref_pending(1) + lq_ref_pending(3), 0, "unicast after learning: no flood");
+  tx_expect(2, &a_to_b2, "unicast");
+
+  /* a source that moves is learned on its new port */
+  wait_us(10);
+  frame_t a_moved = with_fcs(make(MAC_C, MAC_A, 0, NULL, 60, 4));
+  rx(3, &a_moved, 0);
+  tx_expect(0, &a_moved, "flood after move");
+  tx_expect(1, &a_moved, "flood after move");
+  tx_expect(2, &a_moved, "flood after move");
+  wait_us(10);
+  rx(2, &b_to_a, 0);
+  check_value(lq_ref_pending(3), 1, "unicast follows the move");
+  tx_expect(3, &b_to_a, "unicast after move");
+
+  /* destination on the ingress port: no destination left */
+  wait_us(10);
+  frame_t hairpin = with_fcs(make(MAC_B, MAC_C, 0, NULL, 60, 5));
+  rx(2, &hairpin, 0);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(2, LQ_REASON_NO_DEST), 1, "NO_DEST drop");
+
+  /* a group source address is never learned */
+  frame_t group_source = with_fcs(make(MAC_B, 0x030000000D0Dull, 0, NULL, 60, 6));
+  rx(0, &group_source, 0);
+  tx_expect(2, &group_source, "unicast from a group source");
+
+  check_reg(LQ_UNIT_FWD + LQ_FWD_LEARNED, 3, "three sources learned");
+  check_reg(LQ_UNIT_FWD + LQ_FWD_ENTRIES, 3, "three entries");
+  check_reg(rmon_reg(0, LQ_RMON_RX_FRAMES), 3, "port 0 rx frames");
+  check_reg(rmon_reg(0, LQ_RMON_RX_OCTETS), 64 + 204 + 64, "port 0 rx octets");
+  check_reg(rmon_reg(0, LQ_RMON_RX_64), 2, "port 0 64-byte bin");
+  check_reg(rmon_reg(0, LQ_RMON_RX_128_255), 1, "port 0 128 to 255 bin");
+  check_reg(rmon_reg(2, LQ_RMON_TX_FRAMES), 4, "port 2 tx frames");
+  check_reg(rmon_reg(2, LQ_RMON_TX_OCTETS), 64 + 204 + 64 + 64, "port 2 tx octets");
+  check_reg(rmon_reg(0, LQ_RMON_TX_FRAMES), 2, "port 0 tx frames");
+  for (int port = 0; port < 11; port++) check_value(lq_ref_pending(port), 0, "flood/learn: all sent");
+  check_clean("flood/learn");
+}
+
+static void case_vlan_drop(void) {
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  vlan_write(7, 0x003, 0x000);
+
+  frame_t untagged = with_fcs(make(MAC_B, MAC_A, 0, NULL, 60, 5));
+  rx(5, &untagged, 0);
+  int tag7[2] = {0x8100, 7};
+  frame_t tagged = with_fcs(make(MAC_B, MAC_A, 1, tag7, 64, 6));
+  rx(2, &tagged, 0);
+  for (int port = 0; port < 11; port++) check_value(lq_ref_pending(port), 0, "vlan: nothing forwarded");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(5, LQ_REASON_VLAN), 1, "port 5 VLAN drop");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(2, LQ_REASON_VLAN), 1, "port 2 VLAN drop");
+  check_value(lq_ref_drops(LQ_REASON_VLAN), 2, "VLAN drop tally");
+
+  /* ingress filtering off: port 5 floods into VLAN 1 */
+  reg_write(LQ_UNIT_FWD + LQ_FWD_PORT(5), 0x3);
+  rx(5, &untagged, 0);
+  check_value(lq_ref_pending(0) + lq_ref_pending(1) + lq_ref_pending(2) + lq_ref_pending(3), 4,
+              "filtering off: flooded to VLAN 1");
+  check_value(lq_ref_pending(5), 0, "filtering off: not to itself");
+
+  /* a member port that is not forwarding is left out */
+  reg_write(LQ_UNIT_FWD + LQ_FWD_PORT(3), 0x6);
+  frame_t second = with_fcs(make(MAC_C, MAC_A, 0, NULL, 60, 7));
+  rx(0, &second, 0);
+  check_value(lq_ref_pending(3), 1, "non-forwarding port gets no new copy");
+  frame_t from_off = with_fcs(make(MAC_B, MAC_C, 0, NULL, 60, 8));
+  rx(3, &from_off, 0);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(3, LQ_REASON_PORT_OFF), 1, "port 3 PORT_OFF drop");
+  check_clean("vlan");
+}
+
+static void case_receive_checks(void) {
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+
+  frame_t runt = with_fcs(make(MAC_B, MAC_A, 0, NULL, 59, 1));
+  rx(1, &runt, 0);
+  frame_t bad = with_fcs(make(MAC_B, MAC_A, 0, NULL, 60, 2));
+  bad.bytes[20] ^= 0x40;
+  rx(1, &bad, 0);
+  frame_t bad_runt = with_fcs(make(MAC_B, MAC_A, 0, NULL, 40, 3));
+  bad_runt.bytes[bad_runt.length - 1] ^= 1;
+  rx(1, &bad_runt, 0);
+  frame_t long_frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 1519, 4));
+  rx(1, &long_frame, 0);
+  frame_t longest = with_fcs(make(MAC_B, MAC_A, 0, NULL, 1518, 5));
+  frame_t phy = with_fcs(make(MAC_B, MAC_A, 0, NULL, 100, 6));
+  rx(1, &phy, 1);
+
+  for (int port = 0; port < 11; port++) check_value(lq_ref_pending(port), 0, "receive checks: nothing forwarded");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(1, LQ_REASON_RUNT), 2, "runt drops, bad FCS runt counts as runt");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(1, LQ_REASON_FCS), 1, "FCS drops");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(1, LQ_REASON_OVERSIZE), 1, "oversize drops");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(1, LQ_REASON_PHY), 1, "PHY drops");
+  check_reg(rmon_reg(1, LQ_RMON_RX_RUNT), 2, "RMON runt");
+  check_reg(rmon_reg(1, LQ_RMON_RX_FCS), 1, "RMON FCS");
+  check_reg(rmon_reg(1, LQ_RMON_RX_OVERSIZE), 1, "RMON oversize");
+  check_reg(rmon_reg(1, LQ_RMON_RX_PHY), 1, "RMON PHY");
+  check_reg(rmon_reg(1, LQ_RMON_RX_FRAMES), 0, "RMON good frames");
+
+  /* bad frames never learn: A is still unknown, 1,522 bytes is accepted */
+  wait_us(10);
+  frame_t to_a = with_fcs(make(MAC_A, MAC_C, 0, NULL, 60, 7));
+  rx(2, &to_a, 0);
+  check_value(lq_ref_pending(0) + lq_ref_pending(1) + lq_ref_pending(3), 3, "A unknown after bad frames: flood");
+  rx(1, &longest, 0);
+  check_value(lq_ref_pending(0), 2, "1,522-byte frame is forwarded");
+  check_reg(rmon_reg(1, LQ_RMON_RX_1024_MAX), 1, "RMON 1024 to max bin");
+  check_reg(LQ_UNIT_FWD + LQ_FWD_LEARNED, 2, "only the good frames learned");
+  check_clean("receive checks");
+}
+
+static void case_tag_edits(void) {
+  start();
+  vlan_write(100, 0x003, 0x002);
+  reg_write(LQ_UNIT_PARSE + LQ_PARSE_PORT(1) + LQ_PARSE_CFG, 100 | 2 << 12);
+
+  /* double tagged in on port 0, outer S-tag removed towards port 1 */
+  int two_tags[4] = {0x88A8, 3 << 13 | 100, 0x8100, 5};
+  frame_t in = with_fcs(make(MAC_B, MAC_A, 2, two_tags, 80, 1));
+  rx(0, &in, 0);
+  frame_t built;
+  memset(&built, 0, sizeof built);
+  memcpy(built.bytes, in.bytes, 12);
+  memcpy(built.bytes + 12, in.bytes + 16, 80 - 16);
+  built.length = 76;
+  built = with_fcs(built);
+  check_value(lq_ref_pending(1), 1, "double tagged: one copy");
+  tx_expect(1, &built, "outer tag removed, FCS recomputed");
+  check_value(built.bytes[12] << 8 | built.bytes[13], 0x8100, "inner C-tag now outermost");
+  check_value(built.length, 80, "four bytes shorter on the wire");
+
+  /* untagged in on port 1, C-tag with the PVID and default PCP inserted */
+  wait_us(10);
+  frame_t plain = with_fcs(make(MAC_A, MAC_B, 0, NULL, 64, 2));
+  rx(1, &plain, 0);
+  frame_t tagged;
+  memset(&tagged, 0, sizeof tagged);
+  memcpy(tagged.bytes, plain.bytes, 12);
+  tagged.bytes[12] = 0x81;
+  tagged.bytes[13] = 0x00;
+  tagged.bytes[14] = (uint8_t)(2 << 5);
+  tagged.bytes[15] = 100;
+  memcpy(tagged.bytes + 16, plain.bytes + 12, 64 - 12);
+  tagged.length = 68;
+  tagged = with_fcs(tagged);
+  tx_expect(0, &tagged, "C-tag inserted");
+
+  /* PCP rewrite: class 2 maps to PCP 6 on port 0 */
+  reg_write(LQ_UNIT_EGR + LQ_EGR_PORT(0) + LQ_EGR_CFG, 1);
+  reg_write(LQ_UNIT_EGR + LQ_EGR_PORT(0) + LQ_EGR_PCP_MAP, (0xFAC688u & ~(7u << 6)) | 6u << 6);
+  wait_us(10);
+  rx(1, &plain, 0);
+  tagged.length = 68;
+  tagged.bytes[14] = (uint8_t)(6 << 5);
+  tagged = with_fcs(tagged);
+  tx_expect(0, &tagged, "C-tag inserted with rewritten PCP");
+
+  /* short frame with its tag removed is padded to 60 before the FCS */
+  int one_tag[2] = {0x8100, 100};
+  frame_t short_tagged = with_fcs(make(MAC_B, MAC_A, 1, one_tag, 60, 3));
+  wait_us(10);
+  rx(0, &short_tagged, 0);
+  frame_t padded;
+  memset(&padded, 0, sizeof padded);
+  memcpy(padded.bytes, short_tagged.bytes, 12);
+  memcpy(padded.bytes + 12, short_tagged.bytes + 16, 60 - 16);
+  padded.length = 60;
+  padded = with_fcs(padded);
+  tx_expect(1, &padded, "tag removed and padded");
+  check_clean("tag edits");
+}
+
+static void case_set_full(void) {
+  uint64_t keys[6];
+  int      found = 0;
+  int      set = set_of(0x020000000001ull, 1);
+
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+
+  /* hand check of the fold: MAC 00:..:01 in VID 1 is set 0x011 */
+  check_value(set_of(0x000000000001ull, 1), 0x011, "hand hash of MAC 1, VID 1");
+  check_value(lq_ref_mac_hash(0x000000000001ull, 1), 0x011, "model hash of MAC 1, VID 1");
+  check_value(set_of(0xFFFFFFFFFFFFull, 0xFFF), 0x7E0, "hand hash of all ones");
+  check_value(lq_ref_mac_hash(0xFFFFFFFFFFFFull, 0xFFF), 0x7E0, "model hash of all ones");
+  check_value(lq_ref_mac_hash(0x800000000000ull, 0x800), 0x018, "model hash of the two top key bits");
+
+  for (uint64_t mac = 0x020000000001ull; found < 6; mac++)
+    if (set_of(mac, 1) == set) keys[found++] = mac;
+  for (int i = 0; i < 6; i++) check_value(lq_ref_mac_hash(keys[i], 1), set, "keys share one set");
+
+  for (int i = 0; i < 5; i++) {
+    frame_t frame = with_fcs(make(0xFFFFFFFFFFFFull, keys[i], 0, NULL, 60, i));
+    rx(0, &frame, 0);
+    wait_us(5);
+  }
+  check_reg(LQ_UNIT_FWD + LQ_FWD_LEARNED, 4, "four ways learned");
+  check_reg(LQ_UNIT_FWD + LQ_FWD_LEARN_FAIL, 1, "fifth source refused");
+  check_reg(LQ_UNIT_FWD + LQ_FWD_ENTRIES, 4, "four entries");
+
+  /* read back way 3 of the set */
+  reg_write(LQ_UNIT_FWD + LQ_MACT_CMD, LQ_TBL_OP_READ | (uint32_t)(set * 4 + 3) << 16);
+  check_reg(LQ_UNIT_FWD + LQ_MACT_KEY0, (uint32_t)keys[3], "way 3 key");
+  check_reg(LQ_UNIT_FWD + LQ_MACT_STATUS, 2u | (uint32_t)(set * 4 + 3) << 16, "read status");
+
+  /* software insert into the full set fails, a static one after a delete sticks */
+  mac_insert(keys[5], 1, 0x2000 | 2);
+  check(lq_ref_reg_check(LQ_UNIT_FWD + LQ_MACT_STATUS, 4) == 1, "insert into a full set fails");
+  reg_write(LQ_UNIT_FWD + LQ_MACT_KEY0, (uint32_t)keys[1]);
+  reg_write(LQ_UNIT_FWD + LQ_MACT_KEY1, (uint32_t)(keys[1] >> 32) | 1u << 16);
+  reg_write(LQ_UNIT_FWD + LQ_MACT_CMD, LQ_TBL_OP_DELETE);
+  check_reg(LQ_UNIT_FWD + LQ_MACT_STATUS, 2u | (uint32_t)(set * 4 + 1) << 16, "delete way 1");
+  mac_insert(keys[5], 1, 0x2000 | 2);
+  check_reg(LQ_UNIT_FWD + LQ_MACT_STATUS, 2u | (uint32_t)(set * 4 + 1) << 16, "insert takes the lowest free way");
+
+  /* a static entry is not moved by learning */
+  wait_us(5);
+  frame_t moved = with_fcs(make(0xFFFFFFFFFFFFull, keys[5], 0, NULL, 60, 9));
+  rx(1, &moved, 0);
+  wait_us(5);
+  int before[4];
+  for (int port = 0; port < 4; port++) before[port] = lq_ref_pending(port);
+  frame_t to_static = with_fcs(make(keys[5], keys[0], 0, NULL, 60, 10));
+  rx(0, &to_static, 0);
+  check_value(lq_ref_pending(2) - before[2], 1, "frame to the static entry goes to port 2");
+  check_value(lq_ref_pending(1) - before[1] + lq_ref_pending(3) - before[3], 0, "and nowhere else");
+  check_reg(LQ_UNIT_FWD + LQ_FWD_LEARN_FAIL, 1, "a static hit is no learn failure");
+
+  /* flush keeps static entries */
+  reg_write(LQ_UNIT_FWD + LQ_MACT_CMD, LQ_TBL_OP_FLUSH);
+  check_reg(LQ_UNIT_FWD + LQ_FWD_ENTRIES, 1, "flush leaves the static entry");
+  check_clean("set full");
+}
+
+static void case_reserve_threshold(void) {
+  const int stored = 2016; /* 63 chunks */
+  int       class1[2] = {0x8100, 1 << 13 | 1};
+  char      text[128];
+
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  reg_write(LQ_UNIT_MAC + LQ_MAC_PORT(0) + LQ_MAC_MAXLEN, 2047);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_RES_CHUNK(25), 126);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_DT_SHIFT, 7);
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFC00);
+  wait_us(1);
+
+  /* S = 16384 - 64 - 126 = 16194 and T = 128 x (S - U): class 0 takes 256
+   * frames, the 257th finds 16128 >= 128 x 66 */
+  for (int i = 0; i < 257; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, i));
+    rx(0, &frame, 0);
+  }
+  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 256, "class 0 depth");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(24), 256 * 63, "class 0 chunks");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 16128, "shared in use");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1, "one copy refused by the threshold");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_THRESH), 1, "one THRESH drop");
+
+  /* class 1: two frames inside the reserve, a third by the threshold
+   * (0 < 128 x 66), a fourth admitted (63 < 128 x 3) but 16191 + 63 > 16194 */
+  for (int i = 0; i < 4; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 1, class1, stored, 1000 + i));
+    rx(0, &frame, 0);
+  }
+  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(25), 3, "class 1 depth");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(25), 189, "class 1 chunks");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 16191, "shared in use after class 1");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 1, "one PPD drop");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 2), 1, "one PPD copy");
+
+  /* once the PPD frame's chunks are free again, a 3-chunk frame fills the
+   * shared pool exactly: 16191 + 3 = S is no PPD */
+  wait_us(2);
+  frame_t last = with_fcs(make(MAC_B, MAC_A, 1, class1, 96, 1003));
+  rx(0, &last, 0);
+  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(25), 4, "class 1 depth with the exact fit");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 16194, "shared pool exactly full");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 1, "still one PPD drop");
+  check_value(lq_ref_pending(3), 0, "gates closed: nothing must leave");
+  check_value(lq_ref_held(3), 260, "260 frames held");
+
+  /* open the gates and drain, class 1 first as strict priority allows any mix */
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFF00);
+  check_value(lq_ref_pending(3), 260, "gates open: all must leave");
+  for (int i = 0; i < 4; i++) {
+    int     length = i < 3 ? stored : 96;
+    frame_t frame = make(MAC_B, MAC_A, 1, class1, length, 1000 + i);
+    frame_t out;
+    memset(&out, 0, sizeof out);
+    memcpy(out.bytes, frame.bytes, 12);
+    memcpy(out.bytes + 12, frame.bytes + 16, (size_t)(length - 16));
+    out.length = length - 4;
+    out = with_fcs(out);
+    snprintf(text, sizeof text, "class 1 frame %d", i);
+    tx_expect(3, &out, text);
+  }
+  frame_t skipped = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 1));
+  check(tx(3, &skipped) != 0, "class 0 frame 1 cannot overtake frame 0 of its own port");
+  for (int i = 0; i < 256; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, i));
+    snprintf(text, sizeof text, "class 0 frame %d", i);
+    tx_expect(3, &frame, text);
+  }
+  check_value(lq_ref_pending(3), 0, "drained");
+  lq_ref_time(now + 1000000);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 0, "shared pool empty");
+  check_reg(rmon_reg(3, LQ_RMON_TX_FRAMES), 260, "tx frames");
+  check_clean("reserve/threshold");
+}
+
+static void case_descriptors(void) {
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFE00);
+
+  /* port 3 keeps 1,024 - 1,000 = 24 unreserved descriptors, 1,000 for class 7 */
+  reg_write(LQ_UNIT_BUF + LQ_BUF_RES_DESC(31), 1000);
+  wait_us(1);
+  for (int i = 0; i < 26; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 60, i));
+    rx(0, &frame, 0);
+  }
+  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 24, "24 descriptors for class 0");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 1), 2, "two refused for descriptors");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_DESC), 2, "two DESC drops");
+
+  /* class 7 still has its own reserved descriptors */
+  int pcp7[2] = {0x8100, 7 << 13 | 1};
+  frame_t urgent = with_fcs(make(MAC_B, MAC_A, 1, pcp7, 60, 99));
+  rx(0, &urgent, 0);
+  check_value(lq_ref_pending(3), 1, "class 7 admitted from its reserve, gate open");
+  frame_t urgent_out;
+  memset(&urgent_out, 0, sizeof urgent_out);
+  memcpy(urgent_out.bytes, urgent.bytes, 12);
+  memcpy(urgent_out.bytes + 12, urgent.bytes + 16, 60 - 16);
+  urgent_out.length = 60;
+  urgent_out = with_fcs(urgent_out);
+  tx_expect(3, &urgent_out, "class 7 frame");
+  check_clean("descriptors");
+}
+
+static void case_threshold_boundary(void) {
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  reg_write(LQ_UNIT_MAC + LQ_MAC_PORT(0) + LQ_MAC_MAXLEN, 2047);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0x0000);
+  wait_us(1);
+
+  /* 60-chunk frames, k = 0, S = 16,320: the 137th finds o = 8,160 = S - U */
+  for (int i = 0; i < 137; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 1920, i));
+    rx(0, &frame, 0);
+  }
+  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 136, "136 admitted below T");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1, "o equal to T is refused");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_THRESH), 1, "THRESH drop at the boundary");
+  check_clean("threshold boundary");
+
+  /* same start, but frames 136 and 137 overlap on ports 0 and 1: the second
+   * one was charging while the first was decided, so either may be refused */
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  reg_write(LQ_UNIT_MAC + LQ_MAC_PORT(0) + LQ_MAC_MAXLEN, 2047);
+  reg_write(LQ_UNIT_MAC + LQ_MAC_PORT(1) + LQ_MAC_MAXLEN, 2047);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0x0000);
+  wait_us(1);
+  for (int i = 0; i < 135; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 1920, i));
+    rx(0, &frame, 0);
+  }
+  frame_t first = with_fcs(make(MAC_B, MAC_A, 0, NULL, 1920, 500));
+  frame_t second = with_fcs(make(MAC_B, MAC_C, 0, NULL, 1920, 501));
+  int64_t base = now;
+  lq_ref_rx_frame(0, (svOpenArrayHandle)first.bytes, first.length, 0, base + 1000000, base + 1000000 + 1924 * 8000, 0);
+  lq_ref_rx_frame(1, (svOpenArrayHandle)second.bytes, second.length, 0, base, base + 1924 * 8000 + 2000000, 0);
+  now = base + 1924 * 8000 + 3000000;
+  check_value(lq_ref_held(3), 137, "both overlapping frames may be queued");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 0) && lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1),
+        "overlap: zero or one refused copy");
+  check(lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 135) && lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 137) &&
+            !lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 134),
+        "overlap: depth 135 to 137");
+  check_clean("threshold overlap");
+}
+
+static void case_aging(void) {
+  /* AGE_STEP 16: sweep period 2,048 x 16 cycles = 98.4 us */
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  reg_write(LQ_UNIT_FWD + LQ_FWD_AGE_STEP, 16);
+  wait_us(1);
+  frame_t from_a = with_fcs(make(MAC_B, MAC_A, 0, NULL, 60, 1));
+  rx(0, &from_a, 0);
+  tx_expect(1, &from_a, "flood");
+  tx_expect(2, &from_a, "flood");
+  tx_expect(3, &from_a, "flood");
+
+  wait_us(50);
+  frame_t to_a = with_fcs(make(MAC_A, MAC_B, 0, NULL, 60, 2));
+  rx(2, &to_a, 0);
+  check_value(lq_ref_pending(0), 1, "within one period: unicast");
+  check_value(lq_ref_pending(1) + lq_ref_pending(3), 0, "within one period: no flood");
+  tx_expect(0, &to_a, "unicast");
+
+  /* A learned at 0, B at 52 us; 2 x 98.4 us plus the learn and sweep slack is under 199 us */
+  wait_us(100);
+  check(lq_ref_reg_check(LQ_UNIT_FWD + LQ_FWD_AGED, 0) && lq_ref_reg_check(LQ_UNIT_FWD + LQ_FWD_AGED, 1),
+        "A between one and two periods: either count");
+  wait_us(50);
+  check(!lq_ref_reg_check(LQ_UNIT_FWD + LQ_FWD_AGED, 0), "A gone after two periods");
+  check(lq_ref_reg_check(LQ_UNIT_FWD + LQ_FWD_AGED, 1) && lq_ref_reg_check(LQ_UNIT_FWD + LQ_FWD_AGED, 2),
+        "B may be gone");
+  check(lq_ref_reg_check(LQ_UNIT_FWD + LQ_FWD_ENTRIES, 0) && lq_ref_reg_check(LQ_UNIT_FWD + LQ_FWD_ENTRIES, 1) &&
+            !lq_ref_reg_check(LQ_UNIT_FWD + LQ_FWD_ENTRIES, 2),
+        "zero or one entry");
+  frame_t to_a_again = with_fcs(make(MAC_A, MAC_C, 0, NULL, 60, 3));
+  rx(3, &to_a_again, 0);
+  check_value(lq_ref_pending(0) + lq_ref_pending(1) + lq_ref_pending(2), 3, "A unknown again: flood");
+  wait_us(300);
+  check_reg(LQ_UNIT_FWD + LQ_FWD_ENTRIES, 0, "all aged");
+  check_reg(LQ_UNIT_FWD + LQ_FWD_AGED, 3, "three aged");
+  check_clean("aging");
+}
+
+static uint32_t filter_count(int filter, int which) {
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_CNT_ADDR, (uint32_t)filter | (uint32_t)which << 8);
+  return (uint32_t)lq_ref_reg_expect(LQ_UNIT_PSFP + LQ_FLT_CNT_DATA);
+}
+
+static void case_stream_filter(void) {
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+
+  /* destination B in VID 1 is stream 5, source C in VID 1 is stream 6 */
+  reg_write(LQ_UNIT_PARSE + LQ_STR_KEY0, (uint32_t)MAC_B);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_KEY1, (uint32_t)(MAC_B >> 32) | 1u << 16);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_DATA, 5);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_CMD, LQ_TBL_OP_INSERT);
+  int set = lq_ref_str_hash(MAC_B, 1, 0);
+  check(lq_ref_reg_check(LQ_UNIT_PARSE + LQ_STR_STATUS, (int)(2u | (uint32_t)(set * 4) << 16)), "stream insert");
+  reg_write(LQ_UNIT_PARSE + LQ_STR_KEY0, (uint32_t)MAC_C);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_KEY1, (uint32_t)(MAC_C >> 32) | 1u << 16 | 1u << 28);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_DATA, 6);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_CMD, LQ_TBL_OP_INSERT);
+
+  /* hand fold of the stream key: MAC B bytes 02 00 00 00 0B 0B, VID 1 at bit 48 */
+  check_value(lq_ref_str_hash(MAC_B, 1, 0), 0x02 ^ 0x0B ^ 0x0B ^ 0x01, "stream hash of B");
+  check_value(lq_ref_str_hash(MAC_C, 1, 1), 0x02 ^ 0x0C ^ 0x0C ^ 0x01 ^ 0x10, "stream hash of C as source");
+
+  /* filter 5: maximum SDU 100, block on oversize; filter 6: SDU 200 */
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_ADDR, 5);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_DATA0, 100);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_DATA1, 1u << 9);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_CMD, 1);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_ADDR, 6);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_DATA0, 200);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_DATA1, 0);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_CMD, 1);
+  wait_us(1);
+
+  frame_t fits = with_fcs(make(MAC_B, MAC_A, 0, NULL, 100, 1));
+  rx(0, &fits, 0);
+  tx_expect(3, &fits, "stored length 100 passes SDU 100");
+  frame_t over = with_fcs(make(MAC_B, MAC_A, 0, NULL, 101, 2));
+  rx(0, &over, 0);
+  rx(0, &fits, 0);
+  check_value(lq_ref_pending(3), 0, "oversize dropped, then the stream is blocked");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_SDU), 2, "two SDU drops");
+  check_value(filter_count(5, LQ_FLT_CNT_MATCH), 3, "filter 5 matched");
+  check_value(filter_count(5, LQ_FLT_CNT_PASS), 1, "filter 5 passed");
+  check_value(filter_count(5, LQ_FLT_CNT_SDU), 2, "filter 5 SDU drops");
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_ADDR, 5);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_CMD, 0);
+  check_reg(LQ_UNIT_PSFP + LQ_FLT_DATA1, 1u << 9 | 1u << 10, "blocked flag set");
+
+  /* software clears the flag; the source stream applies on a destination miss */
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_DATA1, 1u << 9);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_CMD, 1);
+  rx(0, &fits, 0);
+  tx_expect(3, &fits, "stream unblocked");
+  frame_t from_c = with_fcs(make(MAC_A, MAC_C, 0, NULL, 150, 3));
+  rx(2, &from_c, 0);
+  check_value(filter_count(6, LQ_FLT_CNT_PASS), 1, "source stream identified and passed");
+  check_value(filter_count(5, LQ_FLT_CNT_MATCH), 4, "destination stream not hit by C");
+  check_clean("stream filter");
+}
+
+static void case_order_and_residence(void) {
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  wait_us(1);
+
+  /* two ports ending 30 ns apart: either order */
+  frame_t x = with_fcs(make(MAC_B, MAC_A, 0, NULL, 60, 1));
+  frame_t y = with_fcs(make(MAC_B, MAC_C, 0, NULL, 60, 2));
+  int64_t base = now;
+  lq_ref_rx_frame(0, (svOpenArrayHandle)x.bytes, x.length, 0, base, base + 512000, 0);
+  lq_ref_rx_frame(1, (svOpenArrayHandle)y.bytes, y.length, 0, base + 30000, base + 542000, 0);
+  now = base + 600000;
+  tx_expect(3, &y, "later frame of another port first");
+  tx_expect(3, &x, "then the earlier one");
+
+  /* same two ports 1 us apart: strict */
+  base = now + 1000000;
+  lq_ref_rx_frame(0, (svOpenArrayHandle)x.bytes, x.length, 0, base, base + 512000, 0);
+  lq_ref_rx_frame(1, (svOpenArrayHandle)y.bytes, y.length, 0, base + 1000000, base + 1512000, 0);
+  now = base + 1600000;
+  check(tx(3, &y) != 0, "frames 1 us apart keep their order");
+  tx_expect(3, &x, "first frame");
+  tx_expect(3, &y, "second frame");
+
+  /* back-to-back 64-byte frames of one 10G port end 67.2 ns apart: strict */
+  vlan_write(1, 0x10F, 0x10F);
+  wait_us(1);
+  base = now;
+  lq_ref_rx_frame(8, (svOpenArrayHandle)x.bytes, x.length, 0, base, base + 51200, 0);
+  lq_ref_rx_frame(8, (svOpenArrayHandle)y.bytes, y.length, 0, base + 67200, base + 118400, 0);
+  now = base + 600000;
+  check(tx(3, &y) != 0, "one port's frames never swap");
+  tx_expect(3, &x, "first 10G frame");
+  tx_expect(3, &y, "second 10G frame");
+  vlan_write(1, 0x00F, 0x00F);
+
+  /* residence bound of 10 x 64 ns on class 0 of port 3, gate closed */
+  reg_write(LQ_UNIT_OQ + LQ_OQ_BOUND(24), 10);
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFE00);
+  wait_us(5);
+  rx(0, &x, 0);
+  check_value(lq_ref_held(3), 1, "held");
+  wait_us(5);
+  check_reg(LQ_UNIT_OQ + LQ_OQ_RES_DROPS(24), 1, "removed past bound and grace");
+  check_value(lq_ref_held(3), 0, "queue empty");
+  check_value(lq_ref_drops(LQ_REASON_RESIDENCE), 1, "residence tally");
+
+  /* gate open: sent 200 ns after the bound is still fine, and settles the count */
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFF00);
+  wait_us(5);
+  rx(1, &y, 0);
+  int64_t arrival = now - 20 * 8000 - (int64_t)y.length * 8000;
+  lq_ref_time(arrival + 640000 + 200000);
+  check(lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_RES_DROPS(24), 1) && lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_RES_DROPS(24), 2),
+        "inside the tolerance either count is accepted");
+  now = arrival + 640000 + 200000;
+  tx_expect(3, &y, "sent inside the tolerance");
+  check_reg(LQ_UNIT_OQ + LQ_OQ_RES_DROPS(24), 1, "count settled by the send");
+  check_clean("order/residence");
+}
+
+static void case_host_port(void) {
+  start();
+  vlan_write(1, 0x40F, 0x40F);
+
+  /* flood reaches the host without FCS, with its tuser */
+  frame_t frame = with_fcs(make(0xFFFFFFFFFFFFull, MAC_A, 0, NULL, 60, 1));
+  rx(0, &frame, 0);
+  frame_t host = make(0xFFFFFFFFFFFFull, MAC_A, 0, NULL, 60, 1);
+  check_value(lq_ref_tx_bytes(10, host.bytes, host.length, now, (int64_t)0 << 32), 0, "host copy with port 0, class 0");
+  check_value(lq_ref_pending(1) + lq_ref_pending(2) + lq_ref_pending(3), 3, "broadcast to the other members");
+  check_reg(rmon_reg(0, LQ_RMON_RX_BCAST), 1, "broadcast counted");
+
+  /* double-tagged PTP frame: EtherType after the inner tag, flagged on tuser */
+  int stag_ctag[4] = {0x88A8, 1, 0x8100, 9};
+  frame_t ptp = make(0xFFFFFFFFFFFFull, MAC_C, 2, stag_ctag, 70, 4);
+  ptp.bytes[20] = 0x88;
+  ptp.bytes[21] = 0xF7;
+  frame_t ptp_wire = with_fcs(ptp);
+  wait_us(5);
+  rx(1, &ptp_wire, 0);
+  rx(1, &ptp_wire, 0);
+  frame_t ptp_host;
+  memset(&ptp_host, 0, sizeof ptp_host);
+  memcpy(ptp_host.bytes, ptp.bytes, 12);
+  memcpy(ptp_host.bytes + 12, ptp.bytes + 16, 70 - 16);
+  ptp_host.length = 66;
+  check(lq_ref_tx_bytes(10, ptp_host.bytes, ptp_host.length, now, (int64_t)1 << 32) != 0,
+        "PTP flag missing on tuser is refused");
+  check_value(lq_ref_tx_bytes(10, ptp_host.bytes, ptp_host.length, now, (int64_t)1 << 32 | (int64_t)1 << 39), 0,
+              "PTP frame to the host, outer tag removed, PTP flag set");
+
+  /* direct host frame to port 5, class 6, not a VLAN member */
+  frame_t direct = make(MAC_C, MAC_B, 0, NULL, 64, 2);
+  int     tuser = 1 << 15 | 6 << 10 | 1 << 5;
+  lq_ref_rx_frame(10, (svOpenArrayHandle)direct.bytes, direct.length, 0, now, now + 30000, tuser);
+  check_value(lq_ref_pending(5), 1, "direct frame to port 5");
+  frame_t direct_out;
+  memset(&direct_out, 0, sizeof direct_out);
+  memcpy(direct_out.bytes, direct.bytes, 12);
+  direct_out.bytes[12] = 0x81;
+  direct_out.bytes[13] = 0x00;
+  direct_out.bytes[14] = 0x00;
+  direct_out.bytes[15] = 0x01;
+  memcpy(direct_out.bytes + 16, direct.bytes + 12, 64 - 12);
+  direct_out.length = 68;
+  direct_out = with_fcs(direct_out);
+  now += 100000;
+  tx_expect(5, &direct_out, "direct frame tagged for a port outside the untagged set");
+
+  /* short host frame is a runt */
+  frame_t tiny = make(MAC_C, MAC_B, 0, NULL, 59, 3);
+  lq_ref_rx_frame(10, (svOpenArrayHandle)tiny.bytes, tiny.length, 0, now, now + 30000, 0);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(10, LQ_REASON_RUNT), 1, "host runt");
+  check_clean("host port");
+}
+
+static void case_registers(void) {
+  start();
+  check_reg(LQ_ID, LQ_ID_VALUE, "ID");
+  check_reg(LQ_CAPABILITY, 0x3 | 11 << 8 | 8 << 16, "capability");
+  check_reg(LQ_UNIT_MAC + LQ_MAC_PORT(4) + LQ_MAC_MAXLEN, 1522, "MAXLEN reset");
+  check_reg(LQ_UNIT_PARSE + LQ_PARSE_PORT(2) + LQ_PARSE_PCP_MAP, 0xFAC688, "PCP map reset");
+  reg_write(LQ_SCRATCH, 0xDEADBEEF);
+  check_reg(LQ_SCRATCH, 0xDEADBEEF, "scratch");
+  reg_write(LQ_UNIT_FWD + LQ_FWD_PORT(4), 0xFFFFFFFF);
+  check_reg(LQ_UNIT_FWD + LQ_FWD_PORT(4), 0x7, "reserved bits read 0");
+  check_value(lq_ref_reg_known(LQ_UNIT_PSFP + LQ_MTR_CIR), 0, "meters not predicted");
+  check_value(lq_ref_reg_known(LQ_UNIT_TSEL + LQ_TSEL_CTRL), 0, "shaper not predicted");
+  check_value(lq_ref_reg_known(LQ_UNIT_TIME + LQ_TIME_CAP_NS), 0, "time base not predicted");
+  lq_ref_init(0, 0);
+  check_value(lq_ref_reg_known(LQ_UNIT_PSFP + LQ_FLT_ADDR), 0, "reduced build: no filter registers");
+  check_reg(LQ_CAPABILITY, 11 << 8 | 8 << 16, "reduced capability");
+}
+
+/* ============================================================================
+ * Main
+ * ============================================================================
+ */
+int main(void) {
+  case_registers();
+  case_flood_learn_unicast();
+  case_vlan_drop();
+  case_receive_checks();
+  case_tag_edits();
+  case_set_full();
+  case_reserve_threshold();
+  case_descriptors();
+  case_threshold_boundary();
+  case_aging();
+  case_stream_filter();
+  case_order_and_residence();
+  case_host_port();
+  printf("summary: %d checks, %d failures\n", checks, failures);
+  printf(failures == 0 && checks > 0 ? "TEST PASSED\n" : "TEST FAILED\n");
+  return failures == 0 ? 0 : 1;
+}
