@@ -180,10 +180,11 @@ The effect of each reset alone is given in the table below.
        stream table, filters, counters and buffer bookkeeping are swept clear
        after release, then ``LQ_STATUS[0]`` (init done) is set and the
        INIT_DONE interrupt cause is raised. Until then receive MACs discard
-       whole frames, transmit MACs send idle, ``s_axis_tready`` is low and the
-       AXI4-Lite slave accepts no transfer for the first 16 cycles after
-       release. Register writes are accepted after those 16 cycles, and table
-       operations report busy until init done.
+       whole frames, transmit MACs send idle and ``s_axis_tready`` is low. The
+       AXI4-Lite slave accepts no transfer during reset and accepts
+       transfers from the second cycle after release, so software can poll
+       ``LQ_STATUS``. Software must wait for init done before it starts a
+       table operation or sends frames.
    * - port receive reset
      - The frame being received is lost. The core sees it end with status
        ABORT, drops it with reason RX_ABORT and frees its chunks. Frames of
@@ -846,8 +847,8 @@ first beat.
      - direct: skip lookup, learning and VLAN filtering, keep admission and gates
 
 A host frame of fewer than 60 bytes is dropped with reason RUNT. A host
-frame longer than the maximum of port 0's ``LQ_MAC_MAXLEN`` less 4 is dropped
-with reason OVERSIZE. The ingress time of a host frame is the PTP time of the
+frame longer than 1,518 bytes is dropped with reason OVERSIZE, and its bytes
+after the 1,518th are discarded. The ingress time of a host frame is the PTP time of the
 cycle its first beat is accepted. ``s_axis_tready`` is low while host receive
 is disabled (``LQ_HOST_CTRL[0]``) or the switch is not initialized, and drops
 only between frames.
@@ -971,7 +972,10 @@ Writing ``LQ_TIME_CMD`` bit 0 captures the PTP time, the schedule count and
 the monotonic count in one cycle into ``LQ_TIME_CAP_*``. Bit 1 steps the PTP
 time and the schedule count by the signed offset of ``LQ_TIME_SET_*`` (bit
 31 of ``LQ_TIME_SET_NS`` set for a backward step) in one cycle. Bit 2 sets
-them to ``LQ_TIME_SET_*``. Both raise TIME_STEP. Bit 3 starts a slew of
+them to ``LQ_TIME_SET_*``, where a set makes the time equal to the operand
+as of the cycle the command was written. Both take effect within 40 core
+cycles of the command write and raise TIME_STEP. ``LQ_TIME_STATUS[0]`` is
+set until then. Bit 3 starts a slew of
 ``LQ_TIME_SLEW_NS`` ns: the addend fraction is raised or lowered by at most
 ``LQ_TIME_SLEW_RATE`` until the offset has been absorbed, then SLEW_DONE is
 raised. A slew never steps the time.

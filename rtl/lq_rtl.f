@@ -41,6 +41,12 @@ rtl/common/lq_ram_1p.v
 // ----------------------------------------------------------------------------
 // lq_time
 // ----------------------------------------------------------------------------
+rtl/time/lq_time_fifo.v
+rtl/time/lq_time_base.v
+rtl/time/lq_time_sfd.v
+rtl/time/lq_time_evt.v
+rtl/time/lq_time_tsf.v
+rtl/time/lq_time.v
 
 // ----------------------------------------------------------------------------
 // lq_gate
@@ -59,6 +65,10 @@ rtl/egr/lq_egr.v
 // ----------------------------------------------------------------------------
 // lq_csr
 // ----------------------------------------------------------------------------
+rtl/csr/lq_csr_skid.v
+rtl/csr/lq_csr_host_rx.v
+rtl/csr/lq_csr_host_tx.v
+rtl/csr/lq_csr.v
 
 // ----------------------------------------------------------------------------
 // Top level

@@ -1,0 +1,384 @@
+==============================================
+Time base and register slave (lq_time, lq_csr)
+==============================================
+
+1 Time base
+===========
+
+1.1 Counts
+----------
+
+lq_time keeps one fraction register and three counts, all advanced in every
+core cycle by the same effective addend. The effective addend is the
+programmed ``{ADDEND_NS, ADDEND_FRAC}`` plus the slew adjustment of
+section 1.4. ``ADDEND_NS`` must be at least 1.
+
+The counts on the time bus are listed below.
+
+=================  ======  =====================================================
+Signal             Width   Content
+=================  ======  =====================================================
+``time_sec``       48      PTP seconds
+``time_ns``        30      PTP nanoseconds, 0 to 999,999,999
+``time_sched``     64      schedule count, PTP time in ns modulo 2^64
+``time_mono``      32      monotonic ns count, never stepped or set
+(internal)         32      fraction of a nanosecond, shared by every count
+=================  ======  =====================================================
+
+The schedule count is advanced by the addend, never computed by a multiply,
+and equals ``time_sec x 10^9 + time_ns`` modulo 2^64 in every cycle (checked
+by an assertion). A step shifts the PTP time and the schedule count by the
+same amount and leaves the monotonic count alone, so in every cycle without
+``time_step`` the schedule and monotonic counts advance by the same number of
+nanoseconds.
+
+1.2 Pipeline
+------------
+
+The addend passes two register stages before it reaches the counts: the
+effective addend (programmed value plus slew adjustment) and the increment
+registers. The increment registers hold the nanosecond increment in three
+forms, less 0, less 10^9 and less 2 x 10^9, so that the count stage adds the
+fraction (32 bits), then adds each form to the nanoseconds with the fraction
+carry (32 bits) and keeps the largest non-negative result. The seconds take
+the matching increment of 0, 1 or 2 from three 48-bit adders that run in
+parallel. The schedule count is a carry-select pair of 64-bit adders chosen by
+the fraction carry. The longest path is thus two 32-bit additions and a
+select.
+
+The latencies that a verifier needs are the following.
+
+===============================================  ==================================================
+Event                                            Effect
+===============================================  ==================================================
+core reset released                              counts are zero and first advance at the 3rd edge
+write to ``ADDEND_NS`` or ``ADDEND_FRAC``         first used at the 3rd edge after the write's edge
+``CMD[1]`` step or ``CMD[2]`` set written         applied in the 36th cycle after the request cycle
+``CMD[0]`` capture written                        time bus of the request cycle is captured
+PPS, step, slew and stamp causes                 on ``irq_evt`` one cycle after the event
+===============================================  ==================================================
+
+Here the write's edge is the clock edge that ends the register request cycle.
+
+1.3 Step and set
+----------------
+
+A step adds the signed offset ``{SET_SEC, SET_NS[29:0]}``, negative when
+``SET_NS[31]`` is set, to the PTP time and the schedule count. A set makes the
+PTP time equal to ``{SET_SEC, SET_NS}`` as of the request cycle of the command
+write. The unit turns a set into a step by the difference between the operand
+and the time it snapshots in that cycle, so the time read afterwards is the
+set value plus the time elapsed since the command. The fraction is never
+changed.
+
+Both run a sequence of 34 cycles. An operand with ``SET_NS`` of 10^9 or
+more is reduced by 10^9 with a carry into the seconds, the seconds are
+multiplied by 10^9 one constant bit per cycle (30 cycles of one 64-bit
+addition each), the nanoseconds are added, and the offset is brought into the
+form of whole seconds (modulo 2^48) and nanoseconds below 10^9. The offset
+then enters the increment registers for one cycle, so the counts move in one
+step in the 36th cycle after the request cycle. In that cycle ``time_step``
+pulses and ``time_step_delta`` holds the signed change of the schedule count
+in nanoseconds (exactly the offset), and the TIME_STEP cause follows one cycle
+later. No PPS pulse is started by a step or a set, even one that changes the
+seconds.
+
+``STATUS[0]`` is set from the command until the cycle in which the new time
+appears. A step or set command written while it is set is ignored. When
+``CMD[1]`` and ``CMD[2]`` are written together, the set is done.
+
+1.4 Bounded slew
+----------------
+
+``CMD[3]`` loads the remaining offset with ``SLEW_NS`` (signed, ns) in units
+of 2^-32 ns, replacing any offset still left. In every cycle the adjustment is
+the remaining offset limited to ``±SLEW_RATE``, and it is added to the addend
+fraction and taken off the remaining offset. The advance per cycle therefore
+never differs from the programmed addend by more than ``SLEW_RATE`` x 2^-32 ns,
+the time is never stepped, and the offset is absorbed exactly after
+``ceil(|SLEW_NS| x 2^32 / SLEW_RATE)`` cycles. ``STATUS[1]`` is set while an
+offset remains, and SLEW_DONE is raised when it reaches zero. A slew of 0 ns
+raises no cause, and a ``SLEW_RATE`` of 0 never ends. The monotonic count uses
+the same effective addend, so durations follow the slewed rate.
+
+1.5 Pulse per second
+--------------------
+
+While ``PPS_CTRL[0]`` is set, ``pps_out`` rises in the cycle in which the
+seconds count increments by counting through 10^9, and stays high for
+``PPS_CTRL[31:8]`` core cycles (a width of 0 gives one cycle). A new second
+restarts the pulse. Clearing the enable drops the output in the next cycle.
+The PPS cause is raised for each such second while enabled.
+
+1.6 SFD stamps
+--------------
+
+An ``rx_sfd[p]`` or ``tx_sfd[p]`` pulse in cycle t gives ``*_stamp_valid[p]``
+and the stamp in ``LQ_STAMP`` layout in cycle t + 2. The stamp is the time bus
+of cycle t, moved by the fixed latency of the port kind and, on ports 8 and 9
+only, by 0.8 ns per lane of the SFD position. The lane input of ports 0 to 7
+is ignored.
+
+The stamps are computed as follows.
+
+=========  ===================================================================
+Stamp      Value
+=========  ===================================================================
+receive    time - ``COMP_RX_1G`` or ``COMP_RX_10G`` - 0.8 ns x lane
+transmit   time + ``COMP_TX_1G`` or ``COMP_TX_10G`` + 0.8 ns x lane
+=========  ===================================================================
+
+The time is taken to 1/16 ns (nanoseconds and the top four fraction bits,
+truncated), the lane term is 0.8 ns x lane rounded to 1/16 ns (0, 13, 26, 38,
+51, 64, 77 and 90 sixteenths), and the result is rounded to the nearest
+nanosecond, halves upward. The stamp is thus within 0.59 ns of the exact
+value. A result below zero borrows a second, one of 10^9 or more carries one.
+The monotonic part of the stamp is moved and rounded the same way, modulo
+2^32.
+
+The compensation registers hold ns in bits [15:0]; bits [31:16] read as zero.
+They include the synchronizer delay of lq_mac. Their reset values are 0 until
+the fixed MAC latencies are measured, after which they become the documented
+latencies.
+
+1.7 Event inputs
+----------------
+
+Each of the four ``evt_in`` inputs passes a two-flop ``lq_sync_bit`` and an
+edge detector (rising, or falling when ``EVT_CTRL[1]`` is set, only while
+``EVT_CTRL[0]`` is set). An edge is seen between one and two cycles after it
+happened, so the stamp is the time bus of the detect cycle less 1.5 times the
+effective addend, rounded to the nearest nanosecond with a borrow across the
+second where needed. The stamp is within half a core cycle plus 0.5 ns (2.0 ns
+at the default addend) of the true instant. Stamps enter a FIFO of four
+entries (seconds [31:0] and ns). An edge that finds the FIFO full is dropped,
+and the EVENT_TS cause is raised for every stamped edge, also a dropped one.
+``EVT_SEC`` and ``EVT_NS`` show the oldest entry, ``EVT_NS[31]`` is its valid
+bit, and a read of ``EVT_NS`` removes it. Both read 0 when the FIFO is empty.
+
+1.8 PTP timestamp FIFOs
+-----------------------
+
+Each Ethernet port has a receive and a transmit FIFO of eight entries of
+seconds [31:0], nanoseconds, message type and sequence id. A receive record
+from lq_parse (``rx_ts_valid``) is written to the FIFO of ``rx_ts_port``.
+Records for port 10 are ignored.
+
+Every frame handed to a MAC (``tx_ts_valid[p]``, PTP or not) enters a pending
+queue of eight entries of the port. Each transmit SFD stamp of the port takes
+the oldest pending entry and, when that frame is a PTP frame
+(``tx_ts_ptp``), writes the stamp with its message type and sequence id to the
+transmit FIFO. A stamp that finds no pending entry is not recorded.
+
+A record that finds its FIFO full is dropped. The PTP_TS cause is raised for
+every record, also a dropped one. ``TSF_SEC``, ``TSF_NS`` and ``TSF_ID`` show
+the oldest entry, ``TSF_ID[31]`` is its valid bit, and a read of ``TSF_ID``
+removes it. All three read 0 when the FIFO is empty.
+
+1.9 Register window
+-------------------
+
+Every request is acknowledged in the cycle after ``rb_req``. Reads of
+``CMD`` return 0. Writes to read-only registers are ignored and acknowledged
+without error. Offsets not in the map, including offset 0xC of each event and
+each timestamp FIFO window, answer ``rb_err``. Reads that remove an entry do
+so at the clock edge that ends the request cycle.
+
+2 Register slave
+================
+
+2.1 AXI4-Lite
+-------------
+
+lq_csr holds one write and one read. AW and W are accepted in either order or
+together, each into its own slot, and the write starts once both are held.
+``awready`` and ``wready`` are low while their slot is full or a write
+response waits, and ``arready`` is low while a read is held or its response
+waits. ``bvalid`` and ``rvalid`` rise in the cycle after the access ends.
+Write strobes and the protection bits are ignored, so every write stores all
+32 bits.
+
+The address selects a 4 KiB window by bits [15:12]. Window 0 holds the global
+registers inside lq_csr, windows 1 to 10 are the units in the order MAC,
+PARSE, FWD, PSFP, BUF, OQ, TIME, GATE, TSEL, EGR, and windows 11 to 15
+(0xB000 to 0xFFFF) answer SLVERR without a register bus request. Read data
+is 0 with SLVERR.
+
+2.2 Register bus
+----------------
+
+One request is open at a time. ``rb_req[unit]`` pulses in the cycle after the
+request is issued, and ``rb_wr``, ``rb_addr`` (address bits [11:0]) and
+``rb_wdata`` are held until the answer. ``rb_ack`` of that unit ends the
+access, with SLVERR when ``rb_err`` is set. ``rb_req[0]`` is never raised.
+
+When a read and a write both wait to be issued, the one that was not issued
+last goes first, and after reset the write goes first. A read and a write to
+one offset are thus done in that order, and either result is allowed to the
+host.
+
+A watchdog ends a request that gets no ``rb_ack`` with SLVERR in the 64th
+cycle of the request, counting the ``rb_req`` cycle as the first. An ack in
+that cycle still counts. Note that an ack that comes later is ignored only
+while no new request to the same unit is open, because the register bus has
+no request tag.
+
+2.3 Global registers
+--------------------
+
+The registers of window 0 are listed below. Other offsets of the window
+answer SLVERR.
+
+===========  =======  ====  =========  =================================================
+Register     Offset   Kind  Reset      Content
+===========  =======  ====  =========  =================================================
+ID           0x000    RO    4C510100   fixed
+CAPABILITY   0x004    RO    build      [0] filtering and policing, [1] credit shaper,
+                                       [15:8] 11 ports, [23:16] 8 classes
+STATUS       0x008    RO    0          [0] ``core_ready``
+SCRATCH      0x00C    RW    0          any value
+IRQ_STATUS   0x010    W1C   0          [15:0] sticky causes
+IRQ_MASK     0x014    RW    0          [15:0] 1 = cause drives ``irq``
+IRQ_RAW      0x018    RO    0          [15:0] causes in the cycle the read is done
+HOST_CTRL    0x020    RW    3          [0] host receive enable, [1] host transmit enable
+===========  =======  ====  =========  =================================================
+
+2.4 Interrupts
+--------------
+
+The causes are ``irq_evt`` together with the INIT_DONE cause, which lq_csr
+raises itself in the cycle after ``core_ready`` rises. A cause sets its
+``IRQ_STATUS`` bit at the next edge. A write of ones to ``IRQ_STATUS`` clears
+those bits at the edge of the cycle in which the write is done, and a cause
+that arrives in that same cycle leaves its bit set. ``irq`` is a flop that
+holds the OR of ``IRQ_STATUS & IRQ_MASK`` of the cycle before.
+
+2.5 Host receive
+----------------
+
+Beats of ``s_axis`` become words of the port 10 receive stream through a
+two-entry register slice, so a word can leave in the cycle after its beat is
+accepted. ``s_axis_tready`` is high when the slice has room and either a frame
+is in progress or ``core_ready`` and ``HOST_CTRL[0]`` are both set. A frame in
+progress is thus always finished, and the port closes only between frames.
+
+Each word carries the following.
+
+=============  ==============================================================
+Field          Value
+=============  ==============================================================
+``rx_sof``     first beat of a frame
+``rx_eof``     ``tlast``, or the word that makes the frame longer than 1,518 bytes
+``rx_nbytes``  8, or on the last word the position of the highest ``tkeep`` bit plus 1
+``rx_status``  RUNT for a frame of 1 to 59 bytes, OVER for one longer than 1,518, else OK
+``rx_stamp``   time bus (seconds, ns, monotonic) of the cycle the first beat is accepted
+``rx_meta``    ``tuser`` of the first beat
+=============  ==============================================================
+
+Host frames carry no FCS, so 1,518 bytes is the default maximum of 1,522
+less the FCS and 60 bytes is the smallest frame that is stored. Frames shorter
+than 60 bytes are not padded. They end with RUNT and are dropped like runts
+from a MAC, because the schedule and fit checks take the stored length as the
+wire length. Software pads them. A frame longer than 1,518 bytes is ended with
+OVER at the word that crosses the limit, and its remaining beats are accepted
+and discarded up to ``tlast``. ``tkeep`` must be contiguous from bit 0 on the
+last beat and is ignored on other beats.
+
+2.6 Host transmit
+-----------------
+
+Words of the port 10 transmit stream pass a two-entry register slice to
+``m_axis``. ``m_axis_tkeep`` has the low ``tx_nbytes`` bits set,
+``m_axis_tlast`` is ``tx_eof``, and ``m_axis_tuser`` carries the
+``tx_tuser`` of the frame's first word on every beat of the frame.
+``m_axis_tready`` back-pressures ``tx_ready``. ``HOST_CTRL[1]`` is sampled at
+each first word, and a frame that starts while it is clear is taken from
+egress and dropped whole, so egress never stalls on a disabled host.
+
+2.7 Reset
+---------
+
+In core reset and in the first cycle after it, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready`` and ``tx_ready`` are low, and a
+transfer can be accepted from the second cycle. Register accesses are thus
+served while the units sweep their tables, so software can poll
+``STATUS[0]``. ``s_axis_tready`` stays low until ``core_ready``. A reset drops
+the words held in both register slices and any open register access.
+
+3 Verification
+==============
+
+Two unit testbenches in ``dv/unit/timecsr`` run on Verilator and on the
+simulator with the bound checkers of ``dv/checkers`` enabled.
+
+``tb_lq_time`` compares the time bus in every cycle with an exact model that
+keeps the time as an integer count of 2^-32 ns and derives seconds,
+nanoseconds and the schedule count by division. It covers register reset
+values, unmapped offsets, capture, 34 rollovers at 10^9 under random
+fractional addends of 100 to 255 ns, 42 steps forward and back (zero ns,
+operands of 10^9 ns or more, across the second), sets, two slews (per-cycle
+bound, exact absorbed offset, duration), PPS width and timing including a
+step across a second, 200 rounds of random SFD pulses on all 20 stamp
+channels with random compensation and lanes (within 0.6 ns of the exact
+value), event edges at random points inside a cycle (within 2.05 ns) with
+FIFO overflow, and the receive and transmit timestamp FIFOs with pairing and
+overflow.
+
+``tb_lq_csr`` drives AXI4-Lite with random delays and the three AW and W
+orders against unit models with ack delays of 1 to 16 cycles. It covers every
+global register, SLVERR for unmapped offsets and windows (with no bus
+request), overlapping reads and writes, the order of a read and a write that
+wait together, the watchdog, sticky interrupts with a cause in the clear
+cycle, the irq output, host frames both ways with
+random back-pressure including the length limits, the receive and transmit
+enables (also changed during a frame), and a core reset in mid-traffic
+followed by a read accepted in the first ready cycle. ``tb_lq_time`` also
+resets the unit during a slew and reads a register in the first cycle after
+the reset.
+
+The results are given below.
+
+=========================  ======================  =============================
+Test                       Simulator, seeds        Result
+=========================  ======================  =============================
+``tb_lq_time``             Verilator, 1 2 41       passed
+``tb_lq_time``             simulator, 42           passed
+``tb_lq_csr``              Verilator, 1 to 5, 43   passed
+``tb_lq_csr``              simulator, 44           passed
+=========================  ======================  =============================
+
+Ten one-line faults, each applied to a copy of the RTL, were caught by these
+tests (seed 1). They are listed below with the failing test.
+
+==========================================  =====================================
+Fault                                        Failing test
+==========================================  =====================================
+clear taking precedence over a new cause     ``tb_lq_csr``
+stamp rounding removed                       ``tb_lq_time``
+nanosecond wrap select ignoring the carry    ``tb_lq_time`` (``a_ns_range``)
+runt limit at 58 bytes                       ``tb_lq_csr``
+watchdog after 41 cycles                     ``tb_lq_csr``
+event delay of one cycle                     ``tb_lq_time``
+non-PTP frames written to the FIFO           ``tb_lq_time``
+slew limit applied with the wrong sign       ``tb_lq_time``
+write always issued first                    ``tb_lq_csr``
+host transmit enable not sampled per frame   ``tb_lq_csr``
+==========================================  =====================================
+
+Both units are free of lint warnings (Verilator ``-Wall`` and slang, lq_csr in
+both builds) and pass the synthesis lint. Synthesized alone against the
+slow-corner RVT cells at a 3.0 ns clock, lq_time (61,400 cells, 22,700 of them
+flops) met the clock by 58 ps at area-optimized sizing and lq_csr (3,400
+cells) by 692 ps, both by the synthesis estimate of the layout. No layout was
+run. Most of the flops of lq_time are the 20 timestamp FIFOs (13,100 bits) and
+the 20 stamp channels (4,500 bits).
+
+4 Deviations and limits
+=======================
+
+- The compensation registers implement bits [15:0] only.
+- The transmit pairing assumes that every frame handed to a MAC yields one
+  transmit SFD. A frame lost in a transmit reset before its SFD shifts the
+  pairing of that port by one frame until the next core reset, because
+  lq_time has no input that tells it of a transmit reset.
+- Host frames shorter than 60 bytes are dropped, not padded.

@@ -1,0 +1,417 @@
+// ============================================================================
+// lq_time_base.v : PTP, schedule and monotonic counts with step and slew
+// ============================================================================
+
+module lq_time_base (
+    input wire clk,
+    input wire rst_n,
+
+    // configuration
+    input wire [ 7:0] addend_ns,
+    input wire [31:0] addend_frac,
+    input wire [47:0] set_sec,
+    input wire [29:0] set_ns,
+    input wire        set_back,
+    input wire [31:0] slew_ns,
+    input wire [15:0] slew_rate,
+    input wire        pps_enable,
+    input wire [23:0] pps_width,
+
+    // commands
+    input wire cmd_capture,
+    input wire cmd_step,
+    input wire cmd_set,
+    input wire cmd_slew,
+
+    // time bus
+    output wire [47:0] time_sec,
+    output wire [29:0] time_ns,
+    output wire [31:0] time_frac,
+    output wire [63:0] time_sched,
+    output wire [31:0] time_mono,
+    output wire        time_step,
+    output wire [63:0] time_step_delta,
+    output wire [40:0] addend_eff,
+
+    // capture and status
+    output reg  [47:0] cap_sec,
+    output reg  [29:0] cap_ns,
+    output reg  [63:0] cap_sched,
+    output reg  [31:0] cap_mono,
+    output wire        step_busy,
+    output wire        slew_busy,
+
+    // pulse per second and events
+    output wire pps_out,
+    output wire pps_evt,
+    output wire slew_done_evt
+);
+
+  localparam [31:0] NS_PER_SEC = 32'd1000000000;
+  localparam [29:0] NS_PER_SEC_30 = 30'd1000000000;
+
+  // step sequencer states
+  localparam [2:0] SEQ_IDLE = 3'd0;
+  localparam [2:0] SEQ_NORM = 3'd1;
+  localparam [2:0] SEQ_MUL = 3'd2;
+  localparam [2:0] SEQ_ADDNS = 3'd3;
+  localparam [2:0] SEQ_FINAL = 3'd4;
+  localparam [2:0] SEQ_APPLY = 3'd5;
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  reg  [47:0] sec_q;
+  reg  [29:0] ns_q;
+  reg  [31:0] frac_q;
+  reg  [63:0] sched_q;
+  reg  [31:0] mono_q;
+
+  // increment registers, one stage ahead of the counters
+  reg  [31:0] inc_frac_q;
+  reg  [31:0] inc_ns0_q;
+  reg  [31:0] inc_ns1_q;
+  reg  [31:0] inc_ns2_q;
+  reg  [47:0] inc_sec0_q;
+  reg  [47:0] inc_sec1_q;
+  reg  [47:0] inc_sec2_q;
+  reg  [63:0] inc_sched_q;
+  reg  [ 8:0] inc_mono_q;
+  reg         inc_step_q;
+
+  // fraction carry shared by every count
+  wire [32:0] frac_sum = {1'b0, frac_q} + {1'b0, inc_frac_q};
+  wire        frac_carry = frac_sum[32];
+
+  // Each wrap candidate is one 32-bit add after the fraction add. The
+  // third candidate is needed only in a step cycle, where the offset can
+  // push the sum past 2 x 10^9.
+  // Bit 31 is the sign, and bit 30 is never set in a kept result
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] ns_cand0 = {2'b00, ns_q} + inc_ns0_q + {31'd0, frac_carry};
+  wire [31:0] ns_cand1 = {2'b00, ns_q} + inc_ns1_q + {31'd0, frac_carry};
+  wire [31:0] ns_cand2 = {2'b00, ns_q} + inc_ns2_q + {31'd0, frac_carry};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        wrap_two = ~ns_cand2[31];
+  wire        wrap_one = ~ns_cand1[31] & ~wrap_two;
+
+  wire [47:0] sec_cand0 = sec_q + inc_sec0_q;
+  wire [47:0] sec_cand1 = sec_q + inc_sec1_q;
+  wire [47:0] sec_cand2 = sec_q + inc_sec2_q;
+
+  // schedule count carry select
+  wire [63:0] sched_cand0 = sched_q + inc_sched_q;
+  wire [63:0] sched_cand1 = sched_q + inc_sched_q + 64'd1;
+
+  wire [29:0] ns_next = wrap_two ? ns_cand2[29:0] : wrap_one ? ns_cand1[29:0] : ns_cand0[29:0];
+  wire [47:0] sec_next = wrap_two ? sec_cand2 : wrap_one ? sec_cand1 : sec_cand0;
+  wire        rollover = (wrap_two | wrap_one) & ~inc_step_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_q   <= 48'd0;
+      ns_q    <= 30'd0;
+      frac_q  <= 32'd0;
+      sched_q <= 64'd0;
+      mono_q  <= 32'd0;
+    end else begin
+      sec_q   <= sec_next;
+      ns_q    <= ns_next;
+      frac_q  <= frac_sum[31:0];
+      sched_q <= frac_carry ? sched_cand1 : sched_cand0;
+      mono_q  <= mono_q + {23'd0, inc_mono_q} + {31'd0, frac_carry};
+    end
+  end
+
+  // ==========================================================================
+  // Effective addend with slew adjustment
+  // ==========================================================================
+  reg signed [16:0] slew_adj_q;
+  reg        [40:0] addend_eff_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addend_eff_q <= 41'd0;
+    end else begin
+      addend_eff_q <= {1'b0, addend_ns, addend_frac} + {{24{slew_adj_q[16]}}, slew_adj_q};
+    end
+  end
+
+  // ==========================================================================
+  // Step and set sequencer
+  // ==========================================================================
+  reg  [ 2:0] seq_state_q;
+  reg  [ 4:0] seq_bit_q;
+  reg         op_set_q;
+  reg         op_back_q;
+  reg  [47:0] op_sec_q;
+  reg  [29:0] op_ns_q;
+  reg  [47:0] snap_sec_q;
+  reg  [29:0] snap_ns_q;
+  reg  [63:0] snap_sched_q;
+  reg  [63:0] acc_q;
+  reg  [47:0] sec_diff_q;
+  reg  [31:0] ns_diff_q;
+  reg  [47:0] off_sec_q;
+  reg  [29:0] off_ns_q;
+  reg  [63:0] off_sched_q;
+
+  wire        seq_start = (seq_state_q == SEQ_IDLE) & (cmd_step | cmd_set);
+  wire        seq_apply = (seq_state_q == SEQ_APPLY);
+  wire        ns_bit = NS_PER_SEC[seq_bit_q];
+  // The sum lies below 10^9 whenever it is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] ns_diff_fixed = ns_diff_q + NS_PER_SEC;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state_q  <= SEQ_IDLE;
+      seq_bit_q    <= 5'd0;
+      op_set_q     <= 1'b0;
+      op_back_q    <= 1'b0;
+      op_sec_q     <= 48'd0;
+      op_ns_q      <= 30'd0;
+      snap_sec_q   <= 48'd0;
+      snap_ns_q    <= 30'd0;
+      snap_sched_q <= 64'd0;
+      acc_q        <= 64'd0;
+      sec_diff_q   <= 48'd0;
+      ns_diff_q    <= 32'd0;
+      off_sec_q    <= 48'd0;
+      off_ns_q     <= 30'd0;
+      off_sched_q  <= 64'd0;
+    end else begin
+      case (seq_state_q)
+        SEQ_IDLE: begin
+          if (seq_start) begin
+            seq_state_q  <= SEQ_NORM;
+            op_set_q     <= cmd_set;
+            op_back_q    <= set_back & ~cmd_set;
+            op_sec_q     <= set_sec;
+            op_ns_q      <= set_ns;
+            snap_sec_q   <= sec_q;
+            snap_ns_q    <= ns_q;
+            snap_sched_q <= sched_q;
+          end
+        end
+
+        // operand nanoseconds of 10^9 or more carry one second
+        SEQ_NORM: begin
+          if (op_ns_q >= NS_PER_SEC_30) begin
+            op_ns_q  <= op_ns_q - NS_PER_SEC_30;
+            op_sec_q <= op_sec_q + 48'd1;
+          end
+          acc_q       <= 64'd0;
+          seq_bit_q   <= 5'd29;
+          seq_state_q <= SEQ_MUL;
+        end
+
+        // seconds x 10^9, one constant bit per cycle
+        SEQ_MUL: begin
+          acc_q <= {acc_q[62:0], 1'b0} + (ns_bit ? {16'd0, op_sec_q} : 64'd0);
+          if (seq_bit_q == 5'd0) begin
+            seq_state_q <= SEQ_ADDNS;
+          end else begin
+            seq_bit_q <= seq_bit_q - 5'd1;
+          end
+        end
+
+        SEQ_ADDNS: begin
+          acc_q       <= acc_q + {34'd0, op_ns_q};
+          sec_diff_q  <= op_sec_q - snap_sec_q;
+          ns_diff_q   <= {2'b00, op_ns_q} - {2'b00, snap_ns_q};
+          seq_state_q <= SEQ_FINAL;
+        end
+
+        SEQ_FINAL: begin
+          if (op_set_q) begin
+            off_sched_q <= acc_q - snap_sched_q;
+            if (ns_diff_q[31]) begin
+              off_sec_q <= sec_diff_q - 48'd1;
+              off_ns_q  <= ns_diff_fixed[29:0];
+            end else begin
+              off_sec_q <= sec_diff_q;
+              off_ns_q  <= ns_diff_q[29:0];
+            end
+          end else if (op_back_q) begin
+            off_sched_q <= 64'd0 - acc_q;
+            if (op_ns_q == 30'd0) begin
+              off_sec_q <= 48'd0 - op_sec_q;
+              off_ns_q  <= 30'd0;
+            end else begin
+              off_sec_q <= ~op_sec_q;
+              off_ns_q  <= NS_PER_SEC_30 - op_ns_q;
+            end
+          end else begin
+            off_sched_q <= acc_q;
+            off_sec_q   <= op_sec_q;
+            off_ns_q    <= op_ns_q;
+          end
+          seq_state_q <= SEQ_APPLY;
+        end
+
+        default: begin
+          seq_state_q <= SEQ_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign step_busy = (seq_state_q != SEQ_IDLE) | inc_step_q;
+
+  // ==========================================================================
+  // Increment registers
+  // ==========================================================================
+  wire [31:0] step_ns = seq_apply ? {2'b00, off_ns_q} : 32'd0;
+  wire [47:0] step_sec = seq_apply ? off_sec_q : 48'd0;
+  wire [31:0] inc_ns_base = {23'd0, addend_eff_q[40:32]} + step_ns;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_frac_q  <= 32'd0;
+      inc_ns0_q   <= 32'd0;
+      inc_ns1_q   <= 32'd0;
+      inc_ns2_q   <= 32'd0;
+      inc_sec0_q  <= 48'd0;
+      inc_sec1_q  <= 48'd0;
+      inc_sec2_q  <= 48'd0;
+      inc_sched_q <= 64'd0;
+      inc_mono_q  <= 9'd0;
+      inc_step_q  <= 1'b0;
+    end else begin
+      inc_frac_q  <= addend_eff_q[31:0];
+      inc_ns0_q   <= inc_ns_base;
+      inc_ns1_q   <= inc_ns_base - NS_PER_SEC;
+      inc_ns2_q   <= inc_ns_base - {NS_PER_SEC[30:0], 1'b0};
+      inc_sec0_q  <= step_sec;
+      inc_sec1_q  <= step_sec + 48'd1;
+      inc_sec2_q  <= step_sec + 48'd2;
+      inc_sched_q <= {55'd0, addend_eff_q[40:32]} + (seq_apply ? off_sched_q : 64'd0);
+      inc_mono_q  <= addend_eff_q[40:32];
+      inc_step_q  <= seq_apply;
+    end
+  end
+
+  // ==========================================================================
+  // Step event
+  // ==========================================================================
+  reg        step_q;
+  reg [63:0] step_delta_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q       <= 1'b0;
+      step_delta_q <= 64'd0;
+    end else begin
+      step_q <= inc_step_q;
+      if (inc_step_q) begin
+        step_delta_q <= off_sched_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Capture
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_sec   <= 48'd0;
+      cap_ns    <= 30'd0;
+      cap_sched <= 64'd0;
+      cap_mono  <= 32'd0;
+    end else if (cmd_capture) begin
+      cap_sec   <= sec_q;
+      cap_ns    <= ns_q;
+      cap_sched <= sched_q;
+      cap_mono  <= mono_q;
+    end
+  end
+
+  // ==========================================================================
+  // Bounded slew
+  // ==========================================================================
+  // The remaining offset is kept in units of 2^-32 ns and drained by at most
+  // slew_rate per cycle through the addend fraction.
+  reg [63:0] slew_rem_q;
+  reg slew_busy_q;
+  reg slew_done_q;
+
+  // Both limited results are formed in parallel, so one 64-bit add and a
+  // select decide the next remaining offset.
+  wire rem_neg = slew_rem_q[63];
+  wire [63:0] rem_less_rate = slew_rem_q - {48'd0, slew_rate};
+  wire [63:0] rem_more_rate = slew_rem_q + {48'd0, slew_rate};
+  wire rem_big = rem_neg ? rem_more_rate[63] : (~rem_less_rate[63] & (rem_less_rate != 64'd0));
+  wire [16:0] rate_pos = {1'b0, slew_rate};
+  wire [16:0] rate_neg = 17'd0 - rate_pos;
+  wire [16:0] adj_next = rem_big ? (rem_neg ? rate_neg : rate_pos) : slew_rem_q[16:0];
+  wire [63:0] rem_next = rem_big ? (rem_neg ? rem_more_rate : rem_less_rate) : 64'd0;
+  wire rem_zero = (slew_rem_q == 64'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_rem_q  <= 64'd0;
+      slew_adj_q  <= 17'sd0;
+      slew_busy_q <= 1'b0;
+      slew_done_q <= 1'b0;
+    end else begin
+      if (cmd_slew) begin
+        slew_rem_q <= {slew_ns, 32'd0};
+        slew_adj_q <= 17'sd0;
+      end else begin
+        slew_rem_q <= rem_next;
+        slew_adj_q <= adj_next;
+      end
+      slew_busy_q <= cmd_slew ? (slew_ns != 32'd0) : ~rem_zero;
+      slew_done_q <= slew_busy_q & rem_zero & ~cmd_slew;
+    end
+  end
+
+  assign slew_busy     = slew_busy_q;
+  assign slew_done_evt = slew_done_q;
+
+  // ==========================================================================
+  // Pulse per second
+  // ==========================================================================
+  reg        pps_q;
+  reg        pps_evt_q;
+  reg [23:0] pps_left_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pps_q      <= 1'b0;
+      pps_evt_q  <= 1'b0;
+      pps_left_q <= 24'd0;
+    end else begin
+      pps_evt_q <= rollover & pps_enable;
+      if (!pps_enable) begin
+        pps_q      <= 1'b0;
+        pps_left_q <= 24'd0;
+      end else if (rollover) begin
+        pps_q      <= 1'b1;
+        pps_left_q <= (pps_width == 24'd0) ? 24'd0 : pps_width - 24'd1;
+      end else if (pps_left_q != 24'd0) begin
+        pps_left_q <= pps_left_q - 24'd1;
+      end else begin
+        pps_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pps_out         = pps_q;
+  assign pps_evt         = pps_evt_q;
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign time_sec        = sec_q;
+  assign time_ns         = ns_q;
+  assign time_frac       = frac_q;
+  assign time_sched      = sched_q;
+  assign time_mono       = mono_q;
+  assign time_step       = step_q;
+  assign time_step_delta = step_delta_q;
+  assign addend_eff      = addend_eff_q;
+
+endmodule
