@@ -365,8 +365,8 @@ valid entry with an equal key. Software reaches the table through
 The destination set of a frame is found as follows.
 
 1. A host frame with the direct flag takes the mask of its ``tuser``. No
-   MAC table lookup, learning, VLAN ingress filtering or stream
-   identification applies to it.
+   MAC table lookup, learning or VLAN ingress filtering applies to it.
+   Stream identification, filtering and policing still apply.
 2. A unicast destination found in the table goes to the entry's port. A
    multicast destination found with the group flag goes to the group mask
    (256 masks, ``LQ_GRP_*``). Any other destination (broadcast, unknown

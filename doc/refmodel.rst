@@ -226,7 +226,7 @@ compile switch of the model, so a different answer is a rebuild.
      - The windows of section 3.
      - constants
    * - Does a direct host frame pass stream identification?
-     - No.
+     - Yes. The specification settles it in section 6.4.
      - none
    * - Is a disabled receive's frame counted anywhere?
      - No.

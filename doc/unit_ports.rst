@@ -55,8 +55,8 @@ least 4 cycles apart, which leaves each table two lookup and two update cycles
 per header. There is no back-pressure. lq_parse issues exactly one record per
 frame, in frame order per port, including frames that end before their header
 is complete (``SHORT`` set). A record is issued once 22 bytes or the frame end
-have been seen, whichever is first; the PTP fields need bytes up to offset
-14 + tags + 8. The stages take at most: lq_parse 6 cycles from arbitration,
+have been seen, whichever is first. A PTP frame's record waits for its
+sequence id, up to byte 14 + 4 x tags + 32. The stages take at most: lq_parse 6 cycles from arbitration,
 lq_fwd 10, lq_psfp 4, lq_buf admission 4, so 24 from arbitration to decision.
 
 ``DROP`` holds the first reason found (``LQ_DROP_*``). A later stage never

@@ -21,14 +21,21 @@ rtl/common/lq_ram_1p.v
 // ----------------------------------------------------------------------------
 // lq_parse
 // ----------------------------------------------------------------------------
+rtl/parse/lq_parse_capture.v
+rtl/parse/lq_parse_str.v
+rtl/parse/lq_parse.v
 
 // ----------------------------------------------------------------------------
 // lq_fwd
 // ----------------------------------------------------------------------------
+rtl/fwd/lq_fwd_mact.v
+rtl/fwd/lq_fwd.v
 
 // ----------------------------------------------------------------------------
 // lq_psfp
 // ----------------------------------------------------------------------------
+rtl/psfp/lq_psfp_count.v
+rtl/psfp/lq_psfp.v
 
 // ----------------------------------------------------------------------------
 // lq_buf

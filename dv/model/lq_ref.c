@@ -1736,11 +1736,11 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
   if (!reason && set == 0) reason = LQ_REASON_NO_DEST;
 
   /* stream filtering */
-  if (!reason && has_psfp && !direct) {
+  if (!reason && has_psfp) {
     int filtered = stream_filter(frame, 0);
     if (filtered < 0) return;
     reason = filtered;
-  } else if (has_psfp && !direct && !LQ_REF_FILTER_COUNT_AFTER_HEADER) {
+  } else if (has_psfp && !LQ_REF_FILTER_COUNT_AFTER_HEADER) {
     (void)stream_filter(frame, 1);
   }
   if (reason) {

@@ -58,6 +58,7 @@ localparam [2:0]   LQ_RXST_ABORT  = 3'd6;
 // host stream side information on the first beat
 localparam integer LQ_META_W      = 16;
 localparam integer LQ_META_MASK_LSB   = 0;
+localparam integer LQ_META_MASK_W     = 10;
 localparam integer LQ_META_CLASS_LSB  = 10;
 localparam integer LQ_META_DIRECT_BIT = 15;
 localparam integer LQ_MTUSER_W    = 64;

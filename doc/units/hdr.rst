@@ -1,0 +1,447 @@
+=====================================================
+Header pipeline (lq_parse, lq_fwd, lq_psfp)
+=====================================================
+
+1 Design
+========
+
+Every frame gets exactly one header record. Each port's capture copies the
+first bytes of a frame as the words fly past on the receive stream and queues
+them in a small header FIFO. One arbiter hands the shared classifier one
+header every fourth cycle. The record then passes lq_fwd (VLAN, MAC table,
+destination set) and lq_psfp (stream filter) on its way to admission in
+lq_buf. Records of one port leave in frame order. There is no back-pressure
+anywhere on the path.
+
+Each unit keeps its own free-running slot phase (0 to 3), started by the core
+reset, so the phases of the three units are equal at all times. Every table
+is one single-port RAM whose cycles are shared out by phase, which is what
+makes the order of reads and writes on a table fixed and known.
+
+The latencies are listed below.
+
+=================================================  ======================================
+Step                                               Cycles
+=================================================  ======================================
+arbitration (parse phase 0) to ``hdr_valid``       exactly 6, ``hdr_valid`` in phase 2
+``in_valid`` to ``out_valid`` in lq_fwd            6 to 9, 7 behind lq_parse
+``in_valid`` to ``out_valid`` in lq_psfp           exactly 2, in both builds
+arbitration to the lq_psfp record                  15 in the top level
+``cm_valid`` to ``cm_rsp_valid``                   exactly ``LQ_PSFP_CM_LAT`` (3)
+=================================================  ======================================
+
+MAC addresses are held with the first byte on the wire in bits [47:40], so the
+I/G bit is bit 40. ``LQ_MACT_KEY0`` and ``LQ_STR_KEY0`` carry bits [31:0] and
+the low half of ``KEY1`` carries bits [47:32]. The record fields DA and SA use
+the same order.
+
+2 Parser (lq_parse)
+===================
+
+2.1 Capture
+-----------
+
+A capture keeps bytes 0 to 23 of the frame and, for PTP frames, the sequence
+id. Bytes past the frame end read as zero. It pushes one entry per frame into
+its header FIFO, in the cycle of the first of these words:
+
+* the word holding bytes 16 to 23 (word 2), when the frame is not PTP,
+* the word holding bytes 48 to 55 (word 6), when it is PTP,
+* the last word of the frame, if neither came first.
+
+The FIFO holds 2 entries on the 1G ports and 4 on the 10G and host ports. The
+capture accepts one word per cycle on every port at once.
+
+2.2 Arbiter
+-----------
+
+In phase 0 the arbiter takes one header. Ports 8, 9 and 10 go first, round
+robin among themselves. When none of them waits, the 1G ports are served round
+robin. The pipeline serves 0.25 headers per cycle, so a port that delivers
+headers faster than its share for long (a stream of runts on both 10G ports,
+say) overflows its FIFO. The bound checker asserts that no FIFO overflows.
+Minimum-size frames at line rate on every port load the pipeline to about
+0.14 headers per cycle.
+
+2.3 Classification
+------------------
+
+The rules below decide every parse field. L is the frame length in bytes
+(counted up to 63), and b[i] is byte i of the frame, zero past the end.
+
+1. The outer tag is present when L >= 14 and {b[12], b[13]} is 0x8100 or
+   ``LQ_PARSE_STAG_TPID``. The inner tag is present when the outer one is,
+   L >= 18 and {b[16], b[17]} is 0x8100. ``NTAGS`` (n) counts them, so an
+   S-tag followed by a second S-tag counts as one tag.
+2. ``ETYPE`` is {b[12+4n], b[13+4n]}.
+3. ``SHORT`` is set when L < 14 + 4n, or when ``ETYPE`` equals
+   ``LQ_PARSE_PTP_ETYPE`` and L < 46 + 4n.
+4. ``PTP`` is set when ``ETYPE`` equals ``LQ_PARSE_PTP_ETYPE`` and ``SHORT``
+   is clear. ``PTPMSG`` is b[14+4n] bits [3:0] and ``PTPSEQ`` is
+   {b[44+4n], b[45+4n]}. Both are defined only when ``PTP`` is set.
+5. ``VID`` is the outer tag's VID, or the port's PVID when the frame is
+   untagged or the outer VID is 0. ``PCP`` is the outer tag's PCP, or the
+   port's default PCP when untagged. ``DEI`` is the outer tag's DEI, else 0.
+6. ``CLASS`` is ``LQ_PARSE_PCP_MAP`` of the port at ``PCP``.
+7. A host frame (port 10) whose ``rx_meta[15]`` is set is ``DIRECT``. Its
+   ``CLASS`` is ``rx_meta[12:10]`` and its ``DMASK`` is ``rx_meta[9:0]`` (bit
+   10 clear). Every other record has ``DMASK`` zero.
+8. ``STAMP`` is ``rx_stamp`` of the frame's first word.
+
+A frame that leaves ``SHORT`` set still gets its record with the fields above
+taken from the zero-filled bytes. Fields of the later stages are zero.
+
+2.4 Timestamp records
+---------------------
+
+For every record with ``PTP`` set from ports 0 to 9, ``ts_valid`` pulses in
+the cycle of ``hdr_valid`` with the port, message type, sequence id and stamp
+of that record. Host frames give no timestamp record.
+
+2.5 Stream identification
+-------------------------
+
+The stream table has 256 sets of four ways. A way holds a valid flag, the key
+{source flag, VID, MAC} and an 8-bit handle, and the set is
+``lq_str_hash(MAC, VID, source)``. Each header is looked up by {0, ``VID``,
+DA}, and on a miss by {1, ``VID``, SA}, with the classified ``VID``. A hit sets
+``STRV`` and ``STRH``. Direct frames are looked up like any other.
+
+The RAM port is shared out as follows.
+
+=======  ===============================================================
+Phase    Access
+=======  ===============================================================
+0        table operation: read of the set, or the write three cycles later
+1        free
+2        DA read of the header arbitrated in the same slot
+3        SA read of that header
+=======  ===============================================================
+
+An operation reads its set in phase 0, decides in phase 2 and writes in the
+next phase 0, so it takes 5 to 8 cycles and a lookup never waits. A header
+read in phase 2 or 3 sees every operation written before it. Operations
+follow the table operations of section 3.5 without flush. An insert with the
+key present only changes the handle. A code other than insert, delete,
+lookup or read completes at once with ``failed``. A write to ``LQ_STR_CMD``
+while an operation runs is ignored. Lookup returns the handle in
+``LQ_STR_DATA``, and read by index (set x 4 + way) returns the key in
+``LQ_STR_KEY0``/``KEY1`` and the handle in ``LQ_STR_DATA``, with ``ok`` equal
+to the way's valid flag.
+
+2.6 Registers
+-------------
+
+The unit answers every register access in the cycle after ``rb_req``. The
+window is listed below. Offsets not listed answer ``rb_err``.
+
+====================  ===================================================
+Offset                Register
+====================  ===================================================
+0x10 x p              ``LQ_PARSE_CFG`` of port p (0 to 10)
+0x10 x p + 4          ``LQ_PARSE_PCP_MAP`` of port p
+0x100, 0x104          ``LQ_PARSE_PTP_ETYPE``, ``LQ_PARSE_STAG_TPID``
+0x200 to 0x210        ``LQ_STR_*``, default build only
+====================  ===================================================
+
+``LQ_STR_STATUS[0]`` reads busy from the write of ``LQ_STR_CMD`` up to and
+including the cycle in which the result lands. ``ok`` and ``failed`` clear
+when an operation starts. ``LQ_STR_CMD`` reads as zero.
+
+3 Forwarding (lq_fwd)
+=====================
+
+3.1 Slot
+--------
+
+A record waits for the next phase 0 and then uses the MAC table, the VLAN
+table and the group masks in fixed phases. The MAC table's other two phases
+belong to the update engine, which serves learn requests, aging visits and
+table operations.
+
+=======  ==============================  ==================  ===================
+Phase    MAC table                       VLAN table          group masks
+=======  ==============================  ==================  ===================
+0        DA read                         header read         free
+1        SA read                         free                table operation
+2        update engine read              table operation     free
+3        update engine write             free                header read
+=======  ==============================  ==================  ===================
+
+The result is formed in the phase 0 that follows and ``out_valid`` is raised
+in phase 1.
+
+3.2 MAC table
+-------------
+
+The table has 2,048 sets of four ways, one 304-bit RAM row per set. A way
+holds the key {VID, MAC} and the 16-bit data word of ``LQ_MACT_DATA``
+([3:0] port, [11:4] group, [12] group flag, [13] static, [14] age, [15]
+valid). The set is ``lq_mac_hash(MAC, VID)``. A lookup matches a valid way
+with an equal key.
+
+3.3 Destination set
+-------------------
+
+The record's ``DMASK``, ``DROP``, ``UNTAG`` and ``LEARN`` are decided as
+follows. M is the member set and U the untagged set of the record's ``VID``,
+F the set of ports whose ``LQ_FWD_PORT(p)[0]`` is set and s the ingress port.
+
+1. A ``DIRECT`` record takes its own ``DMASK`` as the base set B. No lookup is
+   made.
+2. Otherwise, a DA with the I/G bit clear that hits an entry without the group
+   flag gives B = {entry port}. A DA with the I/G bit set that hits an entry
+   with the group flag gives B = group mask of the entry's group. Anything
+   else, including broadcast without a group entry, gives B = M. A port field
+   of 11 or more gives an empty set.
+3. The set is B & M & F for other frames and B & F for direct ones, less s.
+4. ``DROP`` keeps a non-zero reason of the record. Else it is PORT_OFF when s
+   is not in F, VLAN when the record is not direct, s has ingress filtering
+   (``LQ_FWD_PORT(s)[2]``) and s is not in M, NO_DEST when the set is empty,
+   and NONE otherwise.
+5. ``DMASK`` is the set when ``DROP`` is NONE and zero otherwise. ``UNTAG`` is
+   U, for direct frames too.
+6. ``LEARN`` is set when the record is neither ``DIRECT`` nor ``SHORT``, the
+   SA has the I/G bit clear, ``LQ_FWD_CTRL[0]`` and ``LQ_FWD_PORT(s)[1]`` are
+   set, and the SA misses or hits a non-static entry whose port differs from
+   s or whose age flag is clear. ``LEARN`` does not depend on ``DROP``.
+
+A header reads the table as it stands in its phase 0 and 1, that is, with
+every update written in an earlier phase 3. Whether a learn or operation
+still in the queue is seen is therefore a matter of timing, and the order is
+free.
+
+3.4 Learning and aging
+----------------------
+
+``learn_valid`` requests enter a queue of 16. A request that finds the queue
+full is refused, counted in ``LQ_FWD_LEARN_FAIL`` and pulses the LEARN_FAIL
+cause. The engine takes one request per slot. Each request re-reads its set,
+which includes the write of the update issued one slot earlier (bypass), and
+then does this:
+
+* key found in a static entry: nothing,
+* key found in a dynamic entry: the entry becomes port = request port, age
+  set, group flag and group cleared. That covers a move to a new port and an
+  age refresh. Nothing is written when the entry already holds exactly that.
+* key not found: inserted in the lowest invalid way with the age flag set,
+  counted in ``LQ_FWD_LEARNED`` and ``LQ_FWD_ENTRIES``,
+* key not found and the set full: refused, counted in ``LQ_FWD_LEARN_FAIL``,
+  LEARN_FAIL pulses.
+
+Two requests for the same new key insert it once. The second finds the entry.
+
+With ``LQ_FWD_CTRL[1]`` set, a timer counts ``LQ_FWD_AGE_STEP`` cycles (0
+acts as 1), then asks for one set visit and stops until the visit is issued.
+Visits go through the sets in order, 0 to 2,047 and around, at least
+``AGE_STEP`` and at most ``AGE_STEP`` + 8 cycles apart. A visit clears the
+age flag of every dynamic entry that has it set and removes every dynamic
+entry that has it clear, counting each in ``LQ_FWD_AGED``. Static entries are
+never changed by a visit.
+
+In each slot the engine serves, in this order, a waiting register operation,
+then the aging visit and the learn queue in turn when both wait, then the
+next step of a flush. Learning therefore keeps at least one slot in two even
+with ``AGE_STEP`` at 1.
+
+3.5 Table operations
+--------------------
+
+A write of ``LQ_MACT_CMD`` starts an operation with the key and data
+registers as they are at that moment. It is ignored while an operation runs.
+
+=========  ====================================================================
+Operation  Effect
+=========  ====================================================================
+insert     An entry with the key gets the written data word with the valid flag
+           forced on, static or not. Else the key takes the lowest invalid way,
+           counted in ``LQ_FWD_ENTRIES``. A full set sets ``failed``.
+delete     The entry with the key is invalidated, static or not. Not found
+           leaves ``ok`` and ``failed`` clear.
+lookup     ``ok`` when found. The data word goes to ``LQ_MACT_DATA``.
+read       Index (set x 4 + way) in ``CMD[28:16]``. Key to ``KEY0``/``KEY1``,
+           data word to ``LQ_MACT_DATA``, ``ok`` = valid flag.
+flush      Every set is visited once (2,048 slots, at least 8,192 cycles) and
+           every valid non-static entry invalidated. ``ok`` at the end.
+other      ``failed`` at once.
+=========  ====================================================================
+
+``LQ_MACT_STATUS[28:16]`` gives the index of the entry found, inserted or
+read. For a miss it names way 0 of the set, which has no meaning.
+
+A register operation and a learn request on one set are served one after
+the other, each seeing the other's result. The operation goes first when
+both wait in the same slot. Their order is otherwise free, and the outcomes
+for one key K are these.
+
+=================================  ===========================================
+Requests                           Outcome
+=================================  ===========================================
+insert K, learn K (K new)          one entry. Insert first: the learn moves it
+                                   to the learned port with age set (unless
+                                   static). Learn first: the insert's data.
+delete K, learn K                  K present (learn last) or absent
+flush, learn K                     K present or absent, never twice
+=================================  ===========================================
+
+3.6 VLAN table and group masks
+------------------------------
+
+The VLAN table (4,096 x 22 bits, member set [10:0] and untagged set [21:11])
+and the 256 group masks are read and written through ``LQ_VLAN_*`` and
+``LQ_GRP_*``. A command write starts the access, which completes within 5
+cycles and is reported by ``STATUS[0]``. A read returns the entry in the data
+register. Reset clears both tables, so every frame is dropped with reason
+VLAN until the table is written.
+
+3.7 Registers
+-------------
+
+Every register is answered in the cycle after ``rb_req``.
+
+=================  ===========================================================
+Offset             Register
+=================  ===========================================================
+0x000, 0x004       ``LQ_FWD_CTRL`` (reset 0x3), ``LQ_FWD_AGE_STEP`` (0x10000)
+0x010 + 4 x p      ``LQ_FWD_PORT(p)``, p 0 to 10, reset 0x7
+0x100 to 0x110     ``LQ_MACT_KEY0``, ``KEY1``, ``DATA``, ``CMD``, ``STATUS``
+0x200 to 0x20C     ``LQ_VLAN_ADDR``, ``DATA``, ``CMD``, ``STATUS``
+0x300 to 0x30C     ``LQ_GRP_ADDR``, ``DATA``, ``CMD``, ``STATUS``
+0x400 to 0x40C     ``LQ_FWD_LEARNED``, ``LEARN_FAIL``, ``ENTRIES``, ``AGED``
+=================  ===========================================================
+
+``LQ_MACT_STATUS[0]`` reads busy up to and including the cycle in which the
+result lands. The counters are 32 bits, wrap, and clear only on reset.
+
+4 Stream filter (lq_psfp)
+=========================
+
+4.1 Header stage
+----------------
+
+A record with ``STRV`` set reads filter ``STRH`` and leaves with ``FILTV``
+set, ``FILTER`` = ``STRH`` and ``MAXSDU``, ``METV`` and ``METER`` from the
+filter. When the filter's blocked flag is set and ``DROP`` is NONE, ``DROP``
+becomes SDU and ``DMASK`` zero. A record without ``STRV`` passes with these
+fields zero. All other fields pass unchanged. The maximum SDU itself is
+compared with the length by lq_buf at commit.
+
+4.2 Commit side
+---------------
+
+Every ``cm_valid`` is answered ``LQ_PSFP_CM_LAT`` cycles later with
+``cm_rsp_valid`` and ``cm_rsp_drop`` low. A request with ``cm_filtv`` counts
+the filter's MATCH counter and one more by ``cm_drop``: PASS for NONE, SDU for
+SDU, GATE for SGATE, none for other reasons. A request with ``cm_drop`` SDU on
+a filter with block-on-oversize sets the filter's blocked flag, and it also
+pulses the PSFP_DROP cause, as does SGATE. A commit that sets the flag in the
+same cycle as a register write of that filter wins.
+
+Counts wait in a queue of 16 and are applied at one per 3 cycles, so a burst
+of more than about 24 filtered commits in 24 cycles would lose counts (the
+bound checker asserts that none is lost). A write of ``LQ_FLT_CNT_ADDR`` fetches
+one counter into ``LQ_FLT_CNT_DATA``, with ``LQ_FLT_STATUS[0]`` busy until it
+is there. Counts still queued are not in the value.
+
+4.3 Registers
+-------------
+
+``LQ_FLT_*`` and ``LQ_FLT_CNT_*`` are built. A filter access started by
+``LQ_FLT_CMD`` waits for a cycle without a header read. The meter and stream
+gate registers (``LQ_MTR_*``, ``LQ_SG_*``, ``LQ_SGP_*``) answer ``rb_err``.
+
+5 RAMs
+======
+
+Each table is one ``lq_ram_1p``. The sweep after reset writes zero to every
+row, one row per cycle, and ``init_done`` rises when the last table is done.
+
+==================  ============  ===========================  ===============
+Table               Rows x bits   Port use                     Sweep (cycles)
+==================  ============  ===========================  ===============
+stream table        256 x 280     section 2.5                  256
+MAC table           2,048 x 304   section 3.1                  2,048
+VLAN table          4,096 x 22    section 3.1                  4,096
+group masks         256 x 11      section 3.1 (flops)          256
+filters             256 x 29      header read first, then ops  256
+filter counters     256 x 160     read, hold, write per count  256
+==================  ============  ===========================  ===============
+
+6 Build without per-stream filtering
+====================================
+
+With ``LQ_HAS_PSFP`` = 0, lq_parse has no stream table, ``STRV`` is always
+clear and ``LQ_STR_*`` answer ``rb_err``. lq_psfp passes records through in
+2 cycles, answers every commit request after ``LQ_PSFP_CM_LAT`` cycles with no
+drop and answers every register access with ``rb_err``. Both raise
+``init_done`` in the first cycle after reset.
+
+7 Not built and limits
+======================
+
+* The 128 stream gates and their list pool are not built. The gate enable and
+  index of a filter are stored and read back but have no effect, and no frame
+  is dropped with reason SGATE by this unit.
+* The 256 flow meters are not built. ``cm_rsp_drop`` is always low, ``METV``
+  and ``METER`` only carry the filter's setting, and the METER counter stays
+  zero. A meter as planned reads and writes its arrival times for every
+  metered commit, which is two accesses per commit on a single-port RAM, so
+  one commit per cycle on different meters cannot be served. The state needs
+  flops or a RAM with a separate write port before the meters can be built.
+* The header FIFOs overflow under sustained runts beyond the rate of
+  section 2.2 (asserted, not handled).
+
+8 Verification
+==============
+
+The unit tests are in ``dv/unit/hdr``, each with its bound checker and each
+run on both simulators. Expected values come from the testbench's own model of
+the rules above.
+
+=====================  =========================================================
+Test                   Content
+=====================  =========================================================
+``tb_lq_parse``        every tag variant, PTP on 0 to 2 tags, PTP cut before the
+                       sequence id, frames of 1 to 23 bytes, direct and plain
+                       host frames, changed PVID, PCP maps, S-tag TPID and PTP
+                       EtherType, stream table operations (insert, update,
+                       lookup, read, full set, delete, bad code) and DA-then-SA
+                       identification, all ports at once near line rate, one
+                       word per cycle on a 10G port, core reset in mid-frame
+``tb_lq_fwd``          learning, moves, static entries, duplicate learns, full
+                       set with its interrupt, read by index, delete, update in
+                       place, unknown operation, a register insert and learns on
+                       one set at once, flooding, groups, VLAN filtering, port
+                       states, source pruning, direct and short records, a
+                       reason set upstream, 400 headers at one per 4 cycles with
+                       learn traffic, learn queue refusals, flush, aging, core
+                       reset in mid-traffic
+``tb_lq_psfp``         filter writes and reads, 300 headers and 300 commits with
+                       counters checked, answer latency, blocking and clearing,
+                       unbuilt registers answering with an error, core reset in
+                       mid-traffic
+=====================  =========================================================
+
+Each reset test makes a register access in the first cycle after the reset
+ends and checks that every table reads as cleared once ``init_done`` is back.
+
+Synthesis of each unit alone at the slow corner, with the RAMs on the
+platform's macros, gives the results below (estimated layout, 3.0 ns clock).
+The small margins reflect synthesis trading spare time for area.
+
+==========  ========  ==========  ==========
+Unit        Cells     Registers   Slack (ps)
+==========  ========  ==========  ==========
+lq_parse    47,259    15,125      49
+lq_fwd      23,172    7,155       29
+lq_psfp     5,555     1,652       353
+==========  ========  ==========  ==========
+
+All three tests pass on both simulators, also from a random start state of the
+unit. Line coverage of the unit RTL is complete except the unreachable
+``default`` arm of the stream operation state machine. The testbenches catch
+a missing source prune and a missing learn bypass (both tried on a copy of
+the RTL). ``tb_lq_parse`` and ``tb_lq_psfp`` also run on the build without
+per-stream filtering (file lists ``*_reduced.f``), where they check that no
+record is identified, that records pass unchanged and that the stream and
+filter registers answer ``rb_err``.

@@ -1,0 +1,10 @@
+// ============================================================================
+// tb_lq_psfp.f : sources of the stream filter stage unit test
+// ============================================================================
++incdir+rtl/include
+rtl/common/lq_ram_macro_tile.v
+rtl/common/lq_ram_1p.v
+rtl/psfp/lq_psfp_count.v
+rtl/psfp/lq_psfp.v
+dv/checkers/lq_psfp_chk.sv
+dv/unit/hdr/tb_lq_psfp.sv

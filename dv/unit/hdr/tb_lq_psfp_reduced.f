@@ -1,0 +1,11 @@
+// ============================================================================
+// tb_lq_psfp_reduced.f : filter stage test, build without filtering
+// ============================================================================
++incdir+rtl/include
++define+LQ_TB_REDUCED
+rtl/common/lq_ram_macro_tile.v
+rtl/common/lq_ram_1p.v
+rtl/psfp/lq_psfp_count.v
+rtl/psfp/lq_psfp.v
+dv/checkers/lq_psfp_chk.sv
+dv/unit/hdr/tb_lq_psfp.sv

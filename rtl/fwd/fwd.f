@@ -1,0 +1,5 @@
+// ============================================================================
+// fwd.f : forwarding stage sources
+// ============================================================================
+rtl/fwd/lq_fwd_mact.v
+rtl/fwd/lq_fwd.v

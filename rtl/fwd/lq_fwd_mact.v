@@ -1,0 +1,688 @@
+// ============================================================================
+// lq_fwd_mact.v : MAC table, learn queue, aging and table operations
+// ============================================================================
+
+module lq_fwd_mact (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 1:0] phase,
+    // header lookups: DA key in phase 0, SA key in phase 1
+    input  wire        look_da_valid,
+    input  wire [47:0] look_da,
+    input  wire [11:0] look_da_vid,
+    input  wire        look_sa_valid,
+    input  wire [47:0] look_sa,
+    input  wire [11:0] look_sa_vid,
+    output reg         da_hit,
+    output reg  [15:0] da_data,
+    output reg         sa_hit,
+    output reg  [15:0] sa_data,
+    // learn requests from commit
+    input  wire        learn_valid,
+    input  wire [47:0] learn_mac,
+    input  wire [11:0] learn_vid,
+    input  wire [ 3:0] learn_port,
+    // aging
+    input  wire        age_enable,
+    input  wire [23:0] age_step,
+    // table operation
+    input  wire        op_start,
+    input  wire [ 2:0] op_code,
+    input  wire [12:0] op_index,
+    input  wire [47:0] op_mac,
+    input  wire [11:0] op_vid,
+    input  wire [15:0] op_data,
+    output reg         op_busy,
+    output reg         op_done,
+    output reg         op_ok,
+    output reg         op_fail,
+    output reg  [12:0] op_res_index,
+    output reg  [47:0] op_res_mac,
+    output reg  [11:0] op_res_vid,
+    output reg  [15:0] op_res_data,
+    // counters and events
+    output reg  [31:0] cnt_learned,
+    output reg  [31:0] cnt_learn_fail,
+    output reg  [31:0] cnt_entries,
+    output reg  [31:0] cnt_aged,
+    output reg         learn_fail_evt,
+    output reg         init_done
+);
+
+  `include "lq_defs.vh"
+  `include "lq_hash.vh"
+  `include "lq_regs.vh"
+
+  // Way layout: key {VID, MAC}, then the data word of LQ_MACT_DATA
+  localparam integer KEY_W = 60;
+  localparam integer WAY_DATA_LSB = 60;
+  localparam integer WAY_W = 76;
+  localparam integer ROW_W = WAY_W * LQ_MAC_WAYS;
+  localparam integer D_STATIC_BIT = 13;
+  localparam integer D_AGE_BIT = 14;
+  localparam integer D_VALID_BIT = 15;
+
+  localparam [1:0] PH_DA = 2'd0;
+  localparam [1:0] PH_SA = 2'd1;
+  localparam [1:0] PH_READ = 2'd2;
+  localparam [1:0] PH_WRITE = 2'd3;
+
+  // engine operations
+  localparam [2:0] K_LEARN = 3'd0;
+  localparam [2:0] K_INSERT = 3'd1;
+  localparam [2:0] K_DELETE = 3'd2;
+  localparam [2:0] K_LOOKUP = 3'd3;
+  localparam [2:0] K_READ = 3'd4;
+  localparam [2:0] K_FLUSH = 3'd5;
+  localparam [2:0] K_AGE = 3'd6;
+  localparam [2:0] K_BAD = 3'd7;
+
+  localparam integer LQ_DEPTH = 16;
+  localparam integer LQ_PTR_W = 4;
+
+  // ==========================================================================
+  // Learn queue
+  // ==========================================================================
+  reg  [        63:0] lq_fifo_q                                         [0:LQ_DEPTH-1];
+  reg  [LQ_PTR_W-1:0] lq_wr_q;
+  reg  [LQ_PTR_W-1:0] lq_rd_q;
+  reg  [  LQ_PTR_W:0] lq_fill_q;
+  wire                lq_empty = (lq_fill_q == {(LQ_PTR_W + 1) {1'b0}});
+  wire                lq_full = (lq_fill_q == LQ_DEPTH[LQ_PTR_W:0]);
+  wire                lq_pop;
+  wire                lq_push = learn_valid && !lq_full;
+  wire                lq_refuse = learn_valid && lq_full;
+  wire [        63:0] lq_head = lq_fifo_q[lq_rd_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lq_wr_q   <= {LQ_PTR_W{1'b0}};
+      lq_rd_q   <= {LQ_PTR_W{1'b0}};
+      lq_fill_q <= {(LQ_PTR_W + 1) {1'b0}};
+    end else begin
+      if (lq_push) begin
+        lq_wr_q <= lq_wr_q + 1'b1;
+      end
+      if (lq_pop) begin
+        lq_rd_q <= lq_rd_q + 1'b1;
+      end
+      if (lq_push && !lq_pop) begin
+        lq_fill_q <= lq_fill_q + 1'b1;
+      end else if (lq_pop && !lq_push) begin
+        lq_fill_q <= lq_fill_q - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lq_push) begin
+      lq_fifo_q[lq_wr_q] <= {learn_port, learn_vid, learn_mac};
+    end
+  end
+
+  // ==========================================================================
+  // Aging timer
+  // ==========================================================================
+  reg  [            23:0] age_timer_q;
+  reg                     age_pending_q;
+  reg  [LQ_MAC_SET_W-1:0] age_set_q;
+  wire                    age_take;
+  wire [            23:0] age_limit = (age_step == 24'd0) ? 24'd0 : age_step - 24'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_timer_q   <= 24'd0;
+      age_pending_q <= 1'b0;
+      age_set_q     <= {LQ_MAC_SET_W{1'b0}};
+    end else begin
+      if (age_take) begin
+        age_pending_q <= 1'b0;
+        age_set_q     <= age_set_q + 1'b1;
+      end else if (age_enable && init_done && !age_pending_q) begin
+        if (age_timer_q >= age_limit) begin
+          age_timer_q   <= 24'd0;
+          age_pending_q <= 1'b1;
+        end else begin
+          age_timer_q <= age_timer_q + 24'd1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Register operation requests
+  // ==========================================================================
+  reg                     req_pending_q;
+  reg  [             2:0] req_kind_q;
+  reg  [            12:0] req_index_q;
+  reg  [       KEY_W-1:0] req_key_q;
+  reg  [            15:0] req_data_q;
+  reg                     flush_active_q;
+  reg  [LQ_MAC_SET_W-1:0] flush_set_q;
+  reg                     flush_issued_q;
+  wire                    req_take;
+  wire                    flush_take;
+
+  // ==========================================================================
+  // Issue, phase 2
+  // ==========================================================================
+  reg                     issue;
+  reg  [             2:0] issue_kind;
+  reg  [LQ_MAC_SET_W-1:0] issue_set;
+  reg  [       KEY_W-1:0] issue_key;
+  reg  [            15:0] issue_data;
+  reg  [             1:0] issue_way;
+
+  wire [       KEY_W-1:0] learn_key = lq_head[KEY_W-1:0];
+  reg                     age_turn_q;
+
+  always @(*) begin
+    issue      = 1'b0;
+    issue_kind = K_LEARN;
+    issue_set  = lq_mac_hash(learn_key[47:0], learn_key[59:48]);
+    issue_key  = learn_key;
+    issue_data = {12'd0, lq_head[63:60]};
+    issue_way  = 2'd0;
+    if (init_done && phase == PH_READ) begin
+      if (req_pending_q) begin
+        issue = 1'b1;
+        issue_kind = req_kind_q;
+        issue_set = (req_kind_q == K_READ) ? req_index_q[12:2] :
+            lq_mac_hash(req_key_q[47:0], req_key_q[59:48]);
+        issue_key = req_key_q;
+        issue_data = req_data_q;
+        issue_way = req_index_q[1:0];
+      end else if (age_pending_q && (age_turn_q || lq_empty)) begin
+        issue      = 1'b1;
+        issue_kind = K_AGE;
+        issue_set  = age_set_q;
+      end else if (!lq_empty) begin
+        issue = 1'b1;
+      end else if (flush_active_q && !flush_issued_q) begin
+        issue      = 1'b1;
+        issue_kind = K_FLUSH;
+        issue_set  = flush_set_q;
+      end
+    end
+  end
+
+  assign req_take   = issue && req_pending_q;
+  assign age_take   = issue && issue_kind == K_AGE;
+  assign lq_pop     = issue && !req_pending_q && !age_take && !lq_empty;
+  assign flush_take = issue && issue_kind == K_FLUSH;
+
+  // Aging and learning alternate while both wait, so neither starves.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_turn_q <= 1'b0;
+    end else if (age_take) begin
+      age_turn_q <= 1'b0;
+    end else if (lq_pop) begin
+      age_turn_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // RAM
+  // ==========================================================================
+  reg  [LQ_MAC_SET_W-1:0] sweep_q;
+  reg                     w_valid_q;
+  reg                     w_write_q;
+  reg  [LQ_MAC_SET_W-1:0] w_set_q;
+  reg  [       ROW_W-1:0] w_new_row_q;
+
+  reg                     ram_en;
+  reg                     ram_we;
+  reg  [LQ_MAC_SET_W-1:0] ram_addr;
+  reg  [       ROW_W-1:0] ram_wdata;
+  wire [       ROW_W-1:0] ram_rdata;
+
+  always @(*) begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = issue_set;
+    ram_wdata = w_new_row_q;
+    if (!init_done) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = sweep_q;
+      ram_wdata = {ROW_W{1'b0}};
+    end else begin
+      case (phase)
+        PH_DA: begin
+          ram_en   = look_da_valid;
+          ram_addr = lq_mac_hash(look_da, look_da_vid);
+        end
+        PH_SA: begin
+          ram_en   = look_sa_valid;
+          ram_addr = lq_mac_hash(look_sa, look_sa_vid);
+        end
+        PH_READ: begin
+          ram_en = issue;
+        end
+        default: begin
+          ram_en   = w_valid_q && w_write_q;
+          ram_we   = 1'b1;
+          ram_addr = w_set_q;
+        end
+      endcase
+    end
+  end
+
+  lq_ram_1p #(
+      .DEPTH(LQ_MAC_SETS),
+      .WIDTH(ROW_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q   <= {LQ_MAC_SET_W{1'b0}};
+      init_done <= 1'b0;
+    end else if (!init_done) begin
+      sweep_q <= sweep_q + 1'b1;
+      if (sweep_q == {LQ_MAC_SET_W{1'b1}}) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Row matching
+  // ==========================================================================
+  function [LQ_MAC_WAYS-1:0] row_match;
+    input [ROW_W-1:0] row;
+    input [KEY_W-1:0] key;
+    integer way;
+    begin
+      for (way = 0; way < LQ_MAC_WAYS; way = way + 1) begin
+        row_match[way] = row[way*WAY_W+WAY_DATA_LSB+D_VALID_BIT] && (row[way*WAY_W+:KEY_W] == key);
+      end
+    end
+  endfunction
+
+  function [1:0] lowest;
+    input [LQ_MAC_WAYS-1:0] bits;
+    integer way;
+    begin
+      lowest = 2'd0;
+      for (way = LQ_MAC_WAYS - 1; way >= 0; way = way - 1) begin
+        if (bits[way]) begin
+          lowest = way[1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Header lookups
+  // ==========================================================================
+  reg [ROW_W-1:0] da_row_q;
+  reg [ROW_W-1:0] sa_row_q;
+  reg [KEY_W-1:0] da_key_q;
+  reg [KEY_W-1:0] da_key_d;
+  reg [KEY_W-1:0] sa_key_q;
+  reg [KEY_W-1:0] sa_key_d;
+
+  wire [LQ_MAC_WAYS-1:0] da_match = row_match(da_row_q, da_key_d);
+  wire [LQ_MAC_WAYS-1:0] sa_match = row_match(sa_row_q, sa_key_d);
+  wire [1:0] da_way = lowest(da_match);
+  wire [1:0] sa_way = lowest(sa_match);
+
+  always @(posedge clk) begin
+    if (phase == PH_DA) begin
+      da_key_q <= {look_da_vid, look_da};
+    end
+    if (phase == PH_SA) begin
+      sa_key_q <= {look_sa_vid, look_sa};
+      da_row_q <= ram_rdata;
+      da_key_d <= da_key_q;
+    end
+    if (phase == PH_READ) begin
+      sa_row_q <= ram_rdata;
+      sa_key_d <= sa_key_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      da_hit  <= 1'b0;
+      da_data <= 16'd0;
+      sa_hit  <= 1'b0;
+      sa_data <= 16'd0;
+    end else begin
+      if (phase == PH_READ) begin
+        da_hit  <= |da_match;
+        da_data <= da_row_q[da_way*WAY_W+WAY_DATA_LSB+:16];
+      end
+      if (phase == PH_WRITE) begin
+        sa_hit  <= |sa_match;
+        sa_data <= sa_row_q[sa_way*WAY_W+WAY_DATA_LSB+:16];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Engine: read stage (phase 2 to 3)
+  // ==========================================================================
+  reg                    r_valid_q;
+  reg [             2:0] r_kind_q;
+  reg [LQ_MAC_SET_W-1:0] r_set_q;
+  reg [       KEY_W-1:0] r_key_q;
+  reg [            15:0] r_data_q;
+  reg [             1:0] r_way_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_kind_q  <= K_LEARN;
+      r_set_q   <= {LQ_MAC_SET_W{1'b0}};
+      r_key_q   <= {KEY_W{1'b0}};
+      r_data_q  <= 16'd0;
+      r_way_q   <= 2'd0;
+    end else if (phase == PH_READ) begin
+      r_valid_q <= issue;
+      r_kind_q  <= issue_kind;
+      r_set_q   <= issue_set;
+      r_key_q   <= issue_key;
+      r_data_q  <= issue_data;
+      r_way_q   <= issue_way;
+    end
+  end
+
+  // A write of the previous operation lands in the same phase 3 in which
+  // this operation's row arrives, so the written row is forwarded.
+  wire                   bypass = w_valid_q && w_write_q && (w_set_q == r_set_q);
+  wire [      ROW_W-1:0] r_row = bypass ? w_new_row_q : ram_rdata;
+
+  // ==========================================================================
+  // Engine: decide and write stage (phase 3 to the next phase 3)
+  // ==========================================================================
+  reg  [            2:0] w_kind_q;
+  reg  [      KEY_W-1:0] w_key_q;
+  reg  [           15:0] w_data_q;
+  reg  [            1:0] w_way_q;
+  reg  [      ROW_W-1:0] w_row_q;
+  reg  [LQ_MAC_WAYS-1:0] w_match_q;
+  reg  [LQ_MAC_WAYS-1:0] w_free_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      w_kind_q  <= K_LEARN;
+      w_set_q   <= {LQ_MAC_SET_W{1'b0}};
+      w_key_q   <= {KEY_W{1'b0}};
+      w_data_q  <= 16'd0;
+      w_way_q   <= 2'd0;
+    end else if (phase == PH_WRITE) begin
+      w_valid_q <= r_valid_q;
+      w_kind_q  <= r_kind_q;
+      w_set_q   <= r_set_q;
+      w_key_q   <= r_key_q;
+      w_data_q  <= r_data_q;
+      w_way_q   <= r_way_q;
+    end
+  end
+
+  reg [LQ_MAC_WAYS-1:0] row_free;
+  integer free_index;
+  always @(*) begin
+    for (free_index = 0; free_index < LQ_MAC_WAYS; free_index = free_index + 1) begin
+      row_free[free_index] = !w_row_q[free_index*WAY_W+WAY_DATA_LSB+D_VALID_BIT];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase == PH_WRITE) begin
+      w_row_q <= r_row;
+    end
+    if (phase == PH_DA) begin
+      w_match_q <= row_match(w_row_q, w_key_q);
+      w_free_q  <= row_free;
+    end
+  end
+
+  // outcome, computed in phase 1 from the registered match
+  wire    [      1:0] match_way = lowest(w_match_q);
+  wire    [      1:0] free_way = lowest(w_free_q);
+  wire                hit = |w_match_q;
+  wire                has_free = |w_free_q;
+  wire    [     15:0] hit_data = w_row_q[match_way*WAY_W+WAY_DATA_LSB+:16];
+  wire    [WAY_W-1:0] read_way = w_row_q[w_way_q*WAY_W+:WAY_W];
+  wire    [     15:0] learned_data = {1'b1, 1'b1, 1'b0, 1'b0, 8'd0, w_data_q[3:0]};
+  wire    [     15:0] set_data = w_data_q | 16'h8000;
+
+  reg     [ROW_W-1:0] new_row;
+  reg                 new_write;
+  reg                 res_ok;
+  reg                 res_fail;
+  reg     [      1:0] res_way;
+  reg     [      2:0] removed;
+  reg                 added;
+  reg                 learned;
+  reg     [     15:0] way_data;
+  integer             way;
+
+  always @(*) begin
+    new_row   = w_row_q;
+    new_write = 1'b0;
+    res_ok    = 1'b0;
+    res_fail  = 1'b0;
+    res_way   = match_way;
+    removed   = 3'd0;
+    added     = 1'b0;
+    way_data  = 16'd0;
+    learned   = 1'b0;
+    case (w_kind_q)
+      K_LEARN: begin
+        if (hit) begin
+          if (!hit_data[D_STATIC_BIT] && hit_data != learned_data) begin
+            new_row[match_way*WAY_W+WAY_DATA_LSB+:16] = learned_data;
+            new_write = 1'b1;
+          end
+          res_ok = 1'b1;
+        end else if (has_free) begin
+          new_row[free_way*WAY_W+:WAY_W] = {learned_data, w_key_q};
+          new_write                      = 1'b1;
+          added                          = 1'b1;
+          learned                        = 1'b1;
+          res_ok                         = 1'b1;
+        end else begin
+          res_fail = 1'b1;
+        end
+      end
+      K_INSERT: begin
+        if (hit) begin
+          new_row[match_way*WAY_W+WAY_DATA_LSB+:16] = set_data;
+          new_write = 1'b1;
+          res_ok    = 1'b1;
+        end else if (has_free) begin
+          new_row[free_way*WAY_W+:WAY_W] = {set_data, w_key_q};
+          new_write                      = 1'b1;
+          added                          = 1'b1;
+          res_ok                         = 1'b1;
+          res_way                        = free_way;
+        end else begin
+          res_fail = 1'b1;
+        end
+      end
+      K_DELETE: begin
+        if (hit) begin
+          new_row[match_way*WAY_W+WAY_DATA_LSB+D_VALID_BIT] = 1'b0;
+          new_write = 1'b1;
+          removed   = 3'd1;
+          res_ok    = 1'b1;
+        end
+      end
+      K_LOOKUP: begin
+        res_ok = hit;
+      end
+      K_READ: begin
+        res_ok  = read_way[WAY_DATA_LSB+D_VALID_BIT];
+        res_way = w_way_q;
+      end
+      K_FLUSH, K_AGE: begin
+        for (way = 0; way < LQ_MAC_WAYS; way = way + 1) begin
+          way_data = w_row_q[way*WAY_W+WAY_DATA_LSB+:16];
+          if (way_data[D_VALID_BIT] && !way_data[D_STATIC_BIT]) begin
+            new_write = 1'b1;
+            if (w_kind_q == K_AGE && way_data[D_AGE_BIT]) begin
+              new_row[way*WAY_W+WAY_DATA_LSB+D_AGE_BIT] = 1'b0;
+            end else begin
+              new_row[way*WAY_W+WAY_DATA_LSB+D_VALID_BIT] = 1'b0;
+              removed = removed + 3'd1;
+            end
+          end
+        end
+        res_ok = 1'b1;
+      end
+      default: begin
+        res_fail = 1'b1;
+      end
+    endcase
+  end
+
+  reg [2:0] d_removed_q;
+  reg       d_added_q;
+  reg       d_learned_q;
+  reg       d_ok_q;
+  reg       d_fail_q;
+  reg [1:0] d_way_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_write_q   <= 1'b0;
+      d_removed_q <= 3'd0;
+      d_added_q   <= 1'b0;
+      d_learned_q <= 1'b0;
+      d_ok_q      <= 1'b0;
+      d_fail_q    <= 1'b0;
+      d_way_q     <= 2'd0;
+    end else if (phase == PH_SA) begin
+      w_write_q   <= new_write;
+      d_removed_q <= removed;
+      d_added_q   <= added;
+      d_learned_q <= learned;
+      d_ok_q      <= res_ok;
+      d_fail_q    <= res_fail;
+      d_way_q     <= res_way;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase == PH_SA) begin
+      w_new_row_q <= new_row;
+    end
+  end
+
+  // ==========================================================================
+  // Completion, phase 3
+  // ==========================================================================
+  wire complete = (phase == PH_WRITE) && w_valid_q;
+  wire is_reg_op = (w_kind_q != K_LEARN) && (w_kind_q != K_AGE) && (w_kind_q != K_FLUSH);
+  wire [WAY_W-1:0] result_way = w_row_q[d_way_q*WAY_W+:WAY_W];
+  wire flush_last = (flush_set_q == {LQ_MAC_SET_W{1'b1}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_pending_q  <= 1'b0;
+      req_kind_q     <= K_LEARN;
+      req_index_q    <= 13'd0;
+      req_key_q      <= {KEY_W{1'b0}};
+      req_data_q     <= 16'd0;
+      flush_active_q <= 1'b0;
+      flush_set_q    <= {LQ_MAC_SET_W{1'b0}};
+      flush_issued_q <= 1'b0;
+      op_busy        <= 1'b0;
+      op_done        <= 1'b0;
+      op_ok          <= 1'b0;
+      op_fail        <= 1'b0;
+      op_res_index   <= 13'd0;
+      op_res_mac     <= 48'd0;
+      op_res_vid     <= 12'd0;
+      op_res_data    <= 16'd0;
+      cnt_learned    <= 32'd0;
+      cnt_learn_fail <= 32'd0;
+      cnt_entries    <= 32'd0;
+      cnt_aged       <= 32'd0;
+      learn_fail_evt <= 1'b0;
+    end else begin
+      op_done        <= 1'b0;
+      learn_fail_evt <= 1'b0;
+
+      // start
+      if (op_start && !op_busy) begin
+        op_busy <= 1'b1;
+        op_ok   <= 1'b0;
+        op_fail <= 1'b0;
+        if (op_code == LQ_TBL_OP_FLUSH[2:0]) begin
+          flush_active_q <= 1'b1;
+          flush_set_q    <= {LQ_MAC_SET_W{1'b0}};
+          flush_issued_q <= 1'b0;
+        end else begin
+          req_pending_q <= 1'b1;
+          req_kind_q    <= (op_code >= K_INSERT && op_code <= K_READ) ? op_code : K_BAD;
+          req_index_q   <= op_index;
+          req_key_q     <= {op_vid, op_mac};
+          req_data_q    <= op_data;
+        end
+      end
+      if (req_take) begin
+        req_pending_q <= 1'b0;
+      end
+      if (flush_take) begin
+        if (flush_last) begin
+          flush_issued_q <= 1'b1;
+        end else begin
+          flush_set_q <= flush_set_q + 1'b1;
+        end
+      end
+
+      // completion
+      if (complete) begin
+        cnt_entries <= cnt_entries + {31'd0, d_added_q} - {29'd0, d_removed_q};
+        if (d_learned_q) begin
+          cnt_learned <= cnt_learned + 32'd1;
+        end
+        if (w_kind_q == K_AGE) begin
+          cnt_aged <= cnt_aged + {29'd0, d_removed_q};
+        end
+        if (is_reg_op) begin
+          op_busy      <= 1'b0;
+          op_done      <= 1'b1;
+          op_ok        <= d_ok_q;
+          op_fail      <= d_fail_q;
+          op_res_index <= {w_set_q, d_way_q};
+          if (w_kind_q == K_LOOKUP || w_kind_q == K_READ) begin
+            op_res_data <= result_way[WAY_DATA_LSB+:16];
+          end
+          if (w_kind_q == K_READ) begin
+            op_res_mac <= result_way[47:0];
+            op_res_vid <= result_way[59:48];
+          end
+        end
+        if (w_kind_q == K_FLUSH && flush_issued_q && w_set_q == {LQ_MAC_SET_W{1'b1}}) begin
+          flush_active_q <= 1'b0;
+          flush_issued_q <= 1'b0;
+          op_busy        <= 1'b0;
+          op_done        <= 1'b1;
+          op_ok          <= 1'b1;
+        end
+      end
+
+      // refusals: set full at the engine, queue full at the input
+      if ((complete && w_kind_q == K_LEARN && d_fail_q) || lq_refuse) begin
+        cnt_learn_fail <= cnt_learn_fail + 32'd1 +
+                          {31'd0, complete && w_kind_q == K_LEARN && d_fail_q && lq_refuse};
+        learn_fail_evt <= 1'b1;
+      end
+    end
+  end
+
+endmodule

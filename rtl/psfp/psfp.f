@@ -1,0 +1,5 @@
+// ============================================================================
+// psfp.f : stream filter stage sources
+// ============================================================================
+rtl/psfp/lq_psfp_count.v
+rtl/psfp/lq_psfp.v
