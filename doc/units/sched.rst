@@ -1,0 +1,442 @@
+============================
+lq_gate and lq_tsel as built
+============================
+
+1 Function
+==========
+
+lq_gate runs the IEEE 802.1Qbv gate control list of every port and shows
+lq_tsel, for every queue, the current or next open window of its class as
+absolute open and close times in the schedule count. lq_tsel picks at most
+one frame at a time per port: the highest class whose head fits its window,
+with its start time, and hands it to lq_egr. Both units run on the core clock
+and hold eleven per-port instances.
+
+The units are split into these modules.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lq_gate``
+     - eleven ports, register decode, interrupt causes
+   * - ``lq_gate_port``
+     - registers, change and restart sequencer, look-ahead walker
+   * - ``lq_gate_fetch``
+     - list banks, the walker's reads ahead and its three-entry queue
+   * - ``lq_gate_win``
+     - current and next window per class
+   * - ``lq_gate_rem``
+     - shared cycle-start engine, one quotient bit per cycle
+   * - ``lq_tsel``
+     - eleven ports, registers
+   * - ``lq_tsel_port``
+     - strict priority, dequeue handshake, hand-off, wire plan and re-anchor
+   * - ``lq_tsel_queue``
+     - per queue: window lead, occupancy, fit check, hold decision
+   * - ``lq_tsel_shaper``
+     - per port: departure-event-driven shaper of the eight queues
+
+All times in both units are in the schedule count (``time_sched``, the PTP
+time in ns modulo 2^64) unless stated, and two times are compared by the sign
+of their 64-bit difference.
+
+2 Gate lists
+============
+
+Each port has two banks of 128 entries (eight-bit gate mask, 32-bit interval
+in ns), each an ``lq_ram_1p`` of 128 x 40 bits. One bank is operational and
+the other administrative. A change request installs the administrative list
+by swapping the banks, so after a switchover the administrative bank holds
+the previous operational list and software rewrites it before the next
+change.
+
+A cycle runs the entries in order from the cycle start. The rules below
+decide the gate state inside one cycle.
+
+.. list-table:: Cycle rules
+   :header-rows: 1
+
+   * - Case
+     - Gate state
+   * - entry of interval 0
+     - skipped, its mask never applies (the last entry is the exception)
+   * - last entry of the list
+     - holds until the end of the cycle, whatever its interval
+   * - intervals sum to more than the cycle time
+     - the entry that crosses the cycle end is cut there, later entries are
+       not used in that cycle
+   * - intervals sum to less than the cycle time
+     - the last entry's mask holds to the cycle end
+
+``GATE_CTRL[0] = 0`` shows the static states of ``GATE_CTRL[15:8]``
+immediately: a class with its bit set gets a window opening at the
+previous cycle's time and closing ``HORIZON`` ahead, which moves with the
+time. The list keeps running in the background, so setting ``GATE_CTRL[0]``
+switches to the list windows in the next cycle. This bit is not a scheduled
+change. After reset the gates are disabled and all open. With the gates
+enabled and no list ever installed, every gate is closed.
+
+3 Look-ahead walker and windows
+===============================
+
+The walker reads the operational bank one entry per cycle into a three-entry
+queue and turns each entry into a segment (start, end, mask) of the schedule
+count. The entry read, the offset arithmetic within the cycle (one 33-bit add
+and compare), the conversion to absolute times (two 64-bit adds) and the
+window update are separate pipeline stages. At every cycle end the walker
+restarts its reads at entry 0, which costs three cycles per list cycle, and
+spends three cycles on the next cycle start.
+
+For every class ``lq_gate_win`` keeps a current and a next window. A segment
+with the class's bit set extends the window that is growing, or opens a new
+one in the first free slot. A segment without it ends the growing window. The
+output is the current window. It is retired, and the next one takes its
+place, one cycle after the time reaches its close (two cycles after the
+close at most). The walker stops in these cases:
+
+* its last segment end is ``HORIZON`` (32,768 ns) or more ahead of the time,
+* a class needs a third window while its current and next are both held,
+* a change request is being computed (section 4).
+
+A window that is still growing closes at the end of the scanned range, so an
+always-open class has a close at least about ``HORIZON`` ahead. A frame whose
+occupancy plus ``LQ_TSEL_LEAD`` exceeds ``HORIZON`` can never fit an
+always-open class, so ``LQ_TSEL_LEAD`` must stay below about 16 us. The
+two-slot stop limits the scan on short cycles: with every class opening once
+per cycle the walker is about two cycles ahead, which can only refuse frames.
+
+``gate_state`` is the registered state of the current or next window at the
+previous cycle's time, so it lags the time by two cycles.
+
+A class's next window is shown only when its current window has closed. A
+frame for the next window is therefore chosen after the close, and starts on
+time only if the closed gap between the two windows is at least the
+presentation time of section 8 (about 340 ns).
+
+4 Switchover
+============
+
+A write of ``GATE_CMD[0]`` with a valid configuration samples the
+administrative length, base, cycle time, extension and change time and marks
+the change pending. The sequencer then freezes the walker at the end of the
+range it has scanned (``P0``), and computes
+
+* ``T = max(change time, P0, now + SETTLE)``, with ``SETTLE`` = 8,192 ns,
+* ``S = base`` if ``base >= T``, else the first ``base + n x cycle`` at or
+  after ``T``.
+
+``S`` is found by the shared remainder engine, which takes 68 cycles per
+request and serves the eleven ports round robin, so a request waits at most
+about 2.3 us. The walker then resumes and treats ``S`` as the switchover.
+
+When the walker reaches the last cycle start ``B`` of the old list at or
+before ``S``, and ``0 < S - B < extension`` of the old list (the
+operational extension, taken from the request that installed it) and the
+old list has already run a full cycle, the previous cycle is extended: its
+final gate state holds from ``B`` to ``S``. Otherwise the cycle starting at
+``B`` is cut at ``S``. At ``S`` the banks swap and the new list starts its
+first cycle, and a window never spans ``S``: a class open on both sides gets
+one window ending at ``S`` and a new one starting there.
+
+A change time in the past, or any change time nearer than ``P0``, therefore
+takes effect at the first new-list cycle start at or after ``P0``, which lies
+at most ``HORIZON`` plus one segment ahead of the time. If the walker was
+already inside the last old cycle when ``S`` became known, that cycle is cut
+at ``S`` and not extended.
+
+``GATE_IRQ_SWITCH`` (``LQ_IRQB_GATE_SWITCH``) pulses when the time reaches
+``S``. The operational registers and banks change earlier, when the walker
+reaches ``S``, up to ``HORIZON`` ahead. ``GATE_STATUS[0]`` stays set until the
+interrupt. A new request while one is pending replaces it.
+
+5 Time step
+===========
+
+In the cycle of ``time_step`` every window is cleared, so all gates close,
+and the walker stops. If a list is running, the sequencer computes
+``R = first operational cycle start at or after now + SETTLE`` and the walker
+restarts the list at ``R``. A pending change is recomputed after the restart
+with the same rule as section 4 and starts at its ``S`` if ``S <= R``. Gates
+stay closed from the step until ``R``, which is at most one cycle time plus
+about 8.2 us (with every port restarting at once, up to 11 us) later.
+
+6 Configuration errors
+======================
+
+``GATE_ERROR`` (``LQ_IRQB_GATE_ERROR``) pulses in these cases.
+
+.. list-table:: Gate errors
+   :header-rows: 1
+
+   * - Check
+     - Action
+   * - change request with list length 0 or above 128, or cycle time 0
+     - request refused, nothing pending
+   * - walker falls behind the time (its scanned end is before now), for
+       example intervals too short for one entry per cycle
+     - windows stay conservative (a growing window closes at the scanned
+       end, so nothing fits), raised once per episode
+
+The walker needs about one core cycle (3 ns) per entry plus six cycles per
+list cycle, so a list whose cycle time is below ``3 ns x (entries + 6)`` can
+fall behind.
+
+7 Registers
+===========
+
+The gate window is ``LQ_GATE_PORT(p)`` of ``lq_regs.h``. Every register there
+is implemented. The points below are not visible from the header.
+
+* ``GATE_LIST_CMD`` starts a bank access and is acknowledged at once.
+  ``GATE_LIST_STATUS[0]`` is busy for at most 3 cycles. A write command naming the
+  operational bank (``GATE_LIST_ADDR[8] = 1``) is ignored. Writes to
+  ``LIST_ADDR``, ``LIST_MASK`` and ``LIST_IVL`` while busy are ignored.
+* An operational-bank read takes the bank from the walker for one cycle.
+* ``GATE_CMD`` and ``GATE_LIST_CMD`` read as 0. Writes to read-only registers
+  are ignored. Unmapped offsets and ports 11 to 31 answer ``rb_err``.
+* Every register access is answered in the second cycle after ``rb_req``
+  (one cycle in the port, one in the unit).
+
+The selection window is ``LQ_TSEL_PORT(p)``. ``TSEL_LEAD`` resets to 2,000
+ns. ``TSEL_CTRL`` and ``TSEL_SHAPER(c)`` exist only with ``LQ_HAS_CBS = 1``
+and answer ``rb_err`` in the build without the shaper. Accesses are answered
+one cycle after ``rb_req``.
+
+8 Transmission selection
+========================
+
+A queue is eligible when its head is valid, its shaper allows it, its window
+is valid, the window opens at most ``TSEL_LEAD`` after now, and
+
+``max(EPT, wire_free, open) + occupancy <= close``
+
+where every time is taken relative to the time at which the queue's pipeline
+sampled its inputs. The occupancy of a frame of ``ELEN`` bytes after tag edit
+is planned with the constants below, each rounded up to 2^-16 ns, and the
+product is rounded up to a whole ns.
+
+.. list-table:: Occupancy
+   :header-rows: 1
+
+   * - Port
+     - Bytes
+     - ns per byte
+   * - 1G (0 to 7)
+     - ``max(ELEN, 60) + 24``
+     - 524,341 / 65,536 (8 ns at +100 ppm)
+   * - 10G (8, 9)
+     - ``max(ELEN, 60) + 27`` (3 bytes of DIC)
+     - 52,435 / 65,536 (0.8 ns at +100 ppm)
+   * - host (10)
+     - ``max(ELEN, 60)`` rounded up to 8, plus 8 (one idle beat)
+     - 24,601 / 65,536 (64 bits per 3.003 ns core cycle)
+
+The 24 bytes are preamble and SFD (8), FCS (4) and gap (12). The earliest
+presentation time ``EPT`` is a constant per port kind, the worst case of the
+latency budget: selection and hand-off (10 cycles, including the pipeline
+lag), chunk-write wait, read-slot wait, read and edit and tx FIFO (4) and tx
+CDC.
+
+.. list-table:: Earliest presentation
+   :header-rows: 1
+
+   * - Port
+     - Cycles counted
+     - EPT
+   * - 1G
+     - 10 + 41 + 41 + 4 + 8
+     - 328 ns
+   * - 10G
+     - 10 + 83 + 6 + 4 + 7
+     - 344 ns
+   * - host
+     - 10 + 41 + 41 + 4
+     - 304 ns
+
+The calendar position of the read slot is not used, so a frame may be chosen
+up to about 41 cycles later than necessary.
+
+A chosen frame is held (``sel_hold``) exactly when its window opens later
+than ``EPT``. A held frame's ``sel_start`` is the window's open time and the
+MAC's own gap logic decides if the wire is still busy then. An unheld frame's
+``sel_start`` is ``max(EPT, wire_free)``, for information. The padded
+``wire_free`` is used only in the fit check, so back-to-back best-effort
+frames are never held and leave at line rate.
+
+Among eligible queues the highest class wins. A queue's eligibility is
+computed in four pipeline stages from the head, window and wire plan. The
+choice is made only when the port is idle, ``tx_up`` is high, ``sel_ready`` is
+high and the wire plan has been stable for 7 cycles.
+
+9 Dequeue and hand-off
+======================
+
+The cycle after the choice ``deq_valid`` names the class and descriptor, and
+``lock`` of that queue is high in this cycle and the answer cycle. On
+``deq_ack`` the frame is offered on ``sel_valid`` with the record captured at
+the choice, and on ``deq_nak`` the port goes back to choosing after 7 cycles.
+A head that changed between the choice and the dequeue is caught by the
+descriptor check in lq_oq. A choice is made only while ``sel_ready`` is high,
+because the presentation budget counts from the choice, so lq_egr must keep
+``sel_ready`` high until it takes the offer (3 cycles later).
+
+10 Wire plan
+============
+
+``wire_free`` is the planned end (including the gap) of the last chosen
+frame. On an acknowledged choice it becomes the frame's planned end, and the
+frame is queued in an eight-entry plan queue with its floor, the later of
+``EPT`` and its window open.
+
+On every transmit SFD stamp the stamp's monotonic count is turned into the
+schedule count as ``time_sched - (time_mono - stamp_mono)``. The oldest
+planned frame is taken as the stamped one, its end becomes the stamp less the
+preamble and SFD (64 ns at 1G, 6 ns at 10G) plus its planned occupancy, and
+the frames planned after it are replayed from that end, each starting at the
+later of its floor and the previous end. This takes two cycles per frame and
+blocks new choices meanwhile.
+
+A time step shifts ``wire_free`` and any start being handed off by
+``time_step_delta`` in the step cycle. A step, ``tx_up`` low, a plan queue
+overflow or two stamps waiting at once clear the plan queue and suspend the
+pairing of stamps until the plan has ended at least 2,048 ns before now and
+no frame is in flight. Until then the plan is only advanced by planned
+occupancies. The host port has no stamps and is planned only.
+
+11 Credit shaper
+================
+
+With ``LQ_HAS_CBS = 1`` each port has the departure-event-driven shaper of
+*Quality of service control in high-speed networks*, section 3.2.2, per
+queue, with a sustainable bucket (interval ``TSEL_SH_TA`` per byte) and a peak
+bucket (``TSEL_SH_TP``), both in ns x 2^-16. A departure is the dequeue
+acknowledge, at the monotonic count of that cycle, and counts
+``max(ELEN, 60) + 24`` bytes. On a departure of ``L`` bytes both levels
+drain by the time since the last departure, never below 0, and rise by
+``L x TA`` and ``L x TP``. The head may leave again at
+
+``due = now + ceil(max(0, X_TA - B, X_TP))``
+
+with the bucket size ``B = M x (TA - TP)`` (0 when ``TP >= TA``), computed in
+hardware for one class per cycle from ``TSEL_SH_M`` (saturated at 65,535
+bytes) and the two intervals. The peak bucket has no tolerance, so
+consecutive frames keep the peak spacing. A queue is blocked from the
+acknowledge until its new due time is written, 5 cycles later.
+
+Levels, departure times and due times are in 32-bit monotonic ns. As in
+section 3.2.4 of the same book, a background sweep visits one queue per
+cycle and marks a queue idle for 2^30 ns or more as expired. An expired
+queue is eligible at once and its next departure starts from empty buckets.
+The mark is set at a quarter of the range, so that the eight-cycle sweep
+always comes before the half range at which the modular comparison breaks.
+``TSEL_CTRL[c]`` enables the shaper of class c. A disabled class is never
+held by it.
+
+12 Numbers for verification
+===========================
+
+.. list-table:: Constants
+   :header-rows: 1
+
+   * - Name
+     - Value
+   * - ``HORIZON``, scan range and static close
+     - 32,768 ns
+   * - ``SETTLE``, earliest computed start after a request or step
+     - 8,192 ns
+   * - remainder engine, cycles per request
+     - 68
+   * - window retire after its close
+     - 1 to 2 cycles
+   * - ``gate_state`` lag
+     - 2 cycles
+   * - selection pipeline, inputs to choice
+     - 4 cycles
+   * - choice to ``deq_valid``, to answer, to ``sel_valid``
+     - 1, 2, 3 cycles
+   * - quiet time before stamps pair again
+     - 2,048 ns
+   * - plan queue
+     - 8 frames
+
+13 Deviations from the architecture
+===================================
+
+* The change time is taken no earlier than the end of the range already
+  scanned (section 4), because the walker never rewinds. A change time in the
+  past starts at the first new cycle start at or after that point, not at or
+  after now.
+* A restart after a step starts at the first operational cycle start at or
+  after now plus ``SETTLE``, not at the current position within the cycle.
+* Banks are swapped, not copied, at a switchover.
+* ``EPT`` is a constant per port kind, not computed from the calendar.
+* The shaper's expiry mark is set at a quarter of the count range, not half.
+
+14 Not built and known weaknesses
+=================================
+
+* A frame in hand-off when a step arrives keeps its shifted start. If it is
+  held, it is lq_egr's step discard that must drop it, or it launches while
+  the restarted list keeps the gates closed.
+* A new change request while the walker has already cut or extended the old
+  cycle for the previous request leaves that shortened cycle in place.
+* The calendar-exact presentation time is not built.
+* The look-ahead sees only the current window of a class while it is open,
+  so a frame that does not fit the rest of it waits for the close (section 3).
+* With the static states (gates disabled), an open class's close moves with
+  the time, so a switch from disabled to enabled is not protected against
+  frames already chosen.
+* The remainder engine is shared, so eleven simultaneous restarts take up to
+  about 4.6 us, within ``SETTLE``.
+
+15 Verification
+===============
+
+Both testbenches are in ``dv/unit/sched`` and check against models written in
+the testbench. The gate testbench runs a behavioral gate-list model
+(``lq_gate_model.svh``) of two ports through random lists (1 to 8 entries,
+10% of intervals 0, cycle times above, below and equal to the interval sum),
+eleven switchovers per port with the extension and cut cases, a change time
+in the past, backward and forward steps and a step with a change pending. It
+checks every new or grown window against the model (open throughout, opens
+on an opening edge, no window skipped, closes on a closing edge or a
+switchover), ``gate_state`` against the model every cycle, the computed start
+times against the cycle-start rule, static states, read-back of both banks
+and the error cases. The selection testbench checks strict priority, line
+rate at 10G without holds, exact fill (a held frame whose window is exactly
+its occupancy long is sent, one ns shorter is refused) on a 1G, a 10G and the
+host port, the hold rule, re-anchoring with a late and an early wire, no
+choice while ``tx_up`` is low, the shaper against a dual-bucket model, and
+random traffic on three ports with residence removals racing the dequeues.
+Its MAC model starts every frame on a wire at -100 to +100 ppm and fails the
+test if any frame starts outside its window or ends after its close.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Test
+     - Simulator and seeds
+     - Result
+   * - ``gate_lists_vlt``
+     - Verilator, seeds 1 to 5 and 111
+     - pass, 7.6 to 9.0 million checks each, 10 to 13 extensions and cuts
+   * - ``gate_lists_sim``
+     - the simulator, seed 112
+     - pass, 9.0 million checks
+   * - ``tsel_select_vlt``
+     - Verilator, seeds 1, 3 and 113
+     - pass, about 5,500 checks each, 1 to 7 refused dequeues per run
+   * - ``tsel_select_sim``
+     - the simulator, seed 114
+     - pass, 5,666 checks
+
+The gate test takes about 35 s in Verilator and simulates 2.2 ms. Seeds 2 to
+5 of the gate test ran before ``lq_gate_fetch`` was split out of
+``lq_gate_port``; seeds 1, 111 and 112 ran on the final RTL.
+
+Mutants of the fit compare, priority, hold, look-ahead, re-anchor,
+extension, window growth, shaper burst and shaper drain were each caught by
+these tests. Both units lint clean with Verilator ``-Wall`` and slang, the
+selection unit in both builds.

@@ -1,0 +1,91 @@
+// ============================================================================
+// lq_gate_chk.sv : gate port register, window and walker assertions
+// ============================================================================
+
+module lq_gate_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         time_step,
+    input logic         rb_req,
+    input logic         rb_ack,
+    input logic         rb_err,
+    input logic [  7:0] win_valid,
+    input logic [511:0] win_open,
+    input logic [511:0] win_close,
+    input logic [  7:0] gate_state,
+    input logic         ctrl_en,
+    input logic [  1:0] fb_cnt,
+    input logic [  2:0] c_state,
+    input logic [ 31:0] st_off,
+    input logic [ 31:0] st_len,
+    input logic         freeze,
+    input logic         d_valid,
+    input logic         chg_pending,
+    input logic         s_valid,
+    input logic         sw_wait,
+    input logic         evt_switch
+);
+
+  localparam logic [2:0] C_RUN = 3'd2;
+
+  // register bus: one answer per request, in the next cycle
+  a_rb_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_req |=> rb_ack);
+  a_rb_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_ack |-> $past(rb_req));
+  a_rb_err_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_err |-> rb_ack);
+
+  // windows are never empty, and an open gate has its window
+  for (genvar c = 0; c < 8; c++) begin : g_class
+    a_window_order :
+    assert property (@(posedge clk) disable iff (!rst_n) win_valid[c] |-> $signed(
+        win_close[c*64+:64] - win_open[c*64+:64]
+    ) > 0);
+    a_state_has_window :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_state[c] |-> win_valid[c]);
+    a_step_closes :
+    assert property (@(posedge clk) disable iff (!rst_n) ctrl_en && time_step |=> !gate_state[c]);
+  end
+
+  // walker invariants
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_cnt <= 2'd3);
+  a_offset_in_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) c_state == C_RUN |-> st_off <= st_len);
+  a_switch_needs_change :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_switch |-> $past(sw_wait));
+  a_install_needs_change :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      sw_wait
+  ) |-> $past(
+      chg_pending && s_valid
+  ));
+  a_freeze_holds_walker :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze && c_state == C_RUN && !d_valid |=> !d_valid);
+
+endmodule
+
+bind lq_gate_port lq_gate_chk u_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .time_step  (time_step),
+    .rb_req     (rb_req),
+    .rb_ack     (rb_ack),
+    .rb_err     (rb_err),
+    .win_valid  (win_valid),
+    .win_open   (win_open),
+    .win_close  (win_close),
+    .gate_state (gate_state),
+    .ctrl_en    (ctrl_en_q),
+    .fb_cnt     (u_fetch.fb_cnt_q),
+    .c_state    (c_state_q),
+    .st_off     (st_off_q),
+    .st_len     (st_len_q),
+    .freeze     (freeze_q),
+    .d_valid    (d_valid_q),
+    .chg_pending(chg_pending_q),
+    .s_valid    (s_valid_q),
+    .sw_wait    (sw_wait_q),
+    .evt_switch (evt_switch)
+);

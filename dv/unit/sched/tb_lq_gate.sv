@@ -1,0 +1,609 @@
+// ============================================================================
+// tb_lq_gate.sv : gate list windows against a behavioral model
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_lq_gate;
+
+  `include "lq_defs.vh"
+  `include "lq_regs.vh"
+  `include "lq_tb_log.svh"
+  `include "lq_gate_model.svh"
+
+  localparam int NP = 11;
+  localparam int HORIZON = 32768;
+  localparam int SETTLE = 8192;
+  localparam int TP0 = 0;
+  localparam int TP1 = 10;
+
+  // ==========================================================================
+  // Clock, time base and DUT
+  // ==========================================================================
+  logic               clk = 1'b0;
+  logic               rst_n = 1'b0;
+  logic   [     63:0] time_sched;
+  logic               time_step;
+  logic   [     31:0] frac;
+  logic   [     87:0] win_valid;
+  logic   [88*64-1:0] win_open;
+  logic   [88*64-1:0] win_close;
+  logic   [     87:0] gate_state;
+  logic               rb_req;
+  logic               rb_wr;
+  logic   [     11:0] rb_addr;
+  logic   [     31:0] rb_wdata;
+  logic               rb_ack;
+  logic               rb_err;
+  logic   [     31:0] rb_rdata;
+  logic   [     15:0] irq_evt;
+
+  longint             step_request;
+  bit                 step_pending;
+
+  always #1.5015 clk = !clk;
+
+  // 333 MHz addend: 3 ns plus 0x00C4CE08 / 2^32
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_sched <= 64'd1_000_000_000_000;
+      frac       <= 32'd0;
+      time_step  <= 1'b0;
+    end else begin
+      {time_sched, frac} <= {time_sched, frac} + {64'd3, 32'h00C4CE08};
+      time_step          <= 1'b0;
+      if (step_pending) begin
+        {time_sched, frac} <= {time_sched + 64'(step_request), frac};
+        time_step          <= 1'b1;
+        step_pending       <= 1'b0;
+      end
+    end
+  end
+
+  lq_gate dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .time_sched(time_sched),
+      .time_step (time_step),
+      .win_valid (win_valid),
+      .win_open  (win_open),
+      .win_close (win_close),
+      .gate_state(gate_state),
+      .rb_req    (rb_req),
+      .rb_wr     (rb_wr),
+      .rb_addr   (rb_addr),
+      .rb_wdata  (rb_wdata),
+      .rb_ack    (rb_ack),
+      .rb_err    (rb_err),
+      .rb_rdata  (rb_rdata),
+      .irq_evt   (irq_evt)
+  );
+
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+  task automatic rb_access(input bit wr, input int port, input int off, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output bit err);
+    @(posedge clk);
+    rb_req   <= 1'b1;
+    rb_wr    <= wr;
+    rb_addr  <= 12'(port * LQ_GATE_PORT_STRIDE + off);
+    rb_wdata <= wdata;
+    @(posedge clk);
+    rb_req <= 1'b0;
+    while (!rb_ack) @(posedge clk);
+    rdata = rb_rdata;
+    err   = rb_err;
+  endtask
+
+  task automatic wr(input int port, input int off, input logic [31:0] data);
+    logic [31:0] unused_rdata;
+    bit err;
+    rb_access(1, port, off, data, unused_rdata, err);
+    void'(lq_tb_log::check(
+        !err, "rb", $sformatf("write error at port %0d offset 0x%0h", port, off)
+    ));
+  endtask
+
+  task automatic rd(input int port, input int off, output logic [31:0] data);
+    bit err;
+    rb_access(0, port, off, 32'd0, data, err);
+    void'(lq_tb_log::check(
+        !err, "rb", $sformatf("read error at port %0d offset 0x%0h", port, off)
+    ));
+  endtask
+
+  task automatic wait_list_idle(input int port);
+    logic [31:0] s;
+    do rd(port, LQ_GATE_LIST_STATUS, s); while (s[0]);
+  endtask
+
+  task automatic load_admin(input int port, lq_gate_list l);
+    for (int i = 0; i < l.len; i++) begin
+      wr(port, LQ_GATE_LIST_ADDR, i);
+      wr(port, LQ_GATE_LIST_MASK, l.mask[i]);
+      wr(port, LQ_GATE_LIST_IVL, l.ivl[i]);
+      wr(port, LQ_GATE_LIST_CMD, 1);
+      wait_list_idle(port);
+    end
+    wr(port, LQ_GATE_ADMIN_LEN, l.len);
+    wr(port, LQ_GATE_ADMIN_BASE_LO, l.base[31:0]);
+    wr(port, LQ_GATE_ADMIN_BASE_HI, l.base[63:32]);
+    wr(port, LQ_GATE_ADMIN_CYCLE, l.cycle);
+    wr(port, LQ_GATE_ADMIN_EXT, l.ext);
+  endtask
+
+  // ==========================================================================
+  // Per-port checking
+  // ==========================================================================
+  lq_gate_model        model           [NP];
+  lq_gate_list         pend_list       [NP];
+  lq_gate_list         oper_list       [NP];
+  bit                  checking        [NP];
+  bit                  past_change     [NP];
+  bit                  verbose;
+  longint              req_now         [NP];
+  longint              pend_change     [NP];
+  logic         [63:0] seen_open       [NP] [8];
+  logic         [63:0] seen_close      [NP] [8];
+  bit                  seen_valid      [NP] [8];
+  longint              time_hist       [ 8];
+  int unsigned         state_checks;
+  int unsigned         state_tolerated;
+  int unsigned         window_checks;
+  int unsigned         switches        [NP];
+  int unsigned         restarts        [NP];
+
+  function automatic longint sched_now();
+    return longint'(time_sched);
+  endfunction
+
+  // A restart or switchover time computed by the DUT is checked against the
+  // rule, then handed to the model
+  function automatic void on_start(int p, longint s, bit restart);
+    lq_gate_list l = restart ? oper_list[p] : pend_list[p];
+    longint lo, hi;
+    bit aligned;
+    aligned = (s == l.base) || ((s > l.base) && ((s - l.base) % l.cycle == 0));
+    void'(lq_tb_log::check(
+        aligned, "start", $sformatf("port %0d start %0d not a cycle start", p, s)
+    ));
+    if (restart) begin
+      lo = req_now[p] + SETTLE - 2000;
+      hi = req_now[p] + SETTLE + l.cycle + 20000;
+      void'(lq_tb_log::check(
+          s >= lo && s <= hi,
+          "restart",
+          $sformatf(
+              "port %0d restart %0d outside [%0d, %0d]", p, s, lo, hi)
+      ));
+      restarts[p]++;
+    end else if (past_change[p]) begin
+      lo = req_now[p];
+      hi = req_now[p] + HORIZON + 20000 + l.cycle + SETTLE + 20000;
+      void'(lq_tb_log::check(
+          s >= lo && s <= hi && s == lq_gate_model::first_start(
+              l.base, l.cycle, s
+          ),
+          "change",
+          $sformatf(
+              "port %0d past change start %0d outside [%0d, %0d]", p, s, lo, hi)
+      ));
+    end else begin
+      void'(lq_tb_log::check(
+          s == lq_gate_model::first_start(
+              l.base, l.cycle, pend_change[p]
+          ),
+          "change",
+          $sformatf(
+              "port %0d change start %0d, model %0d",
+              p,
+              s,
+              lq_gate_model::first_start(
+                  l.base, l.cycle, pend_change[p]
+              ))
+      ));
+    end
+    if (verbose)
+      $display("[%0d] port %0d %s start %0d", sched_now(), p, restart ? "restart" : "change", s);
+    model[p].add(l, s);
+  endfunction
+
+  bit dumped;
+
+  function automatic void dump_once(int p);
+    if (dumped) return;
+    dumped = 1;
+    $display("model of port %0d at %0d", p, sched_now());
+    model[p].dump();
+  endfunction
+
+  // Window and state checks of one port
+  function automatic void check_port(int p);
+    for (int c = 0; c < 8; c++) begin
+      automatic int q = p * 8 + c;
+      automatic bit v = win_valid[q];
+      automatic longint o = longint'(win_open[q*64+:64]);
+      automatic longint e = longint'(win_close[q*64+:64]);
+      automatic longint now = sched_now();
+      bit mstate;
+      bit hit;
+
+      // window record
+      if (v) begin
+        if (!lq_tb_log::check(
+                o < e, "window", $sformatf("port %0d class %0d empty window [%0d, %0d)", p, c, o, e)
+            ))
+          continue;
+      end
+      if (v && (!seen_valid[p][c] || o != seen_open[p][c] || e != seen_close[p][c])) begin
+        window_checks++;
+        if (seen_valid[p][c] && o == seen_open[p][c]) begin
+          // grown window
+          void'(lq_tb_log::check(
+              e > seen_close[p][c] && model[p].holds(
+                  c, 1, seen_close[p][c], e
+              ),
+              "window",
+              $sformatf(
+                  "port %0d class %0d bad growth [%0d, %0d) to %0d", p, c, o, seen_close[p][c], e)
+          ));
+        end else begin
+          // new window: open throughout, starts at an opening edge
+          if (!lq_tb_log::check(
+                  model[p].holds(
+                      c, 1, o, e
+                  ),
+                  "window",
+                  $sformatf(
+                      "port %0d class %0d window [%0d, %0d) not open throughout", p, c, o, e)
+              ))
+            dump_once(p);
+          void'(lq_tb_log::check(
+              model[p].state_at(
+                  o - 1
+              ) [c] == 0 || model[p].is_boundary(
+                  o
+              ),
+              "window",
+              $sformatf(
+                  "port %0d class %0d window [%0d, %0d) opens late", p, c, o, e)
+          ));
+          if (seen_valid[p][c]) begin
+            // the retired window ended at a closing edge and nothing was skipped
+            void'(lq_tb_log::check(
+                model[p].state_at(
+                    seen_close[p][c]
+                ) [c] == 0 || model[p].is_boundary(
+                    seen_close[p][c]
+                ),
+                "window",
+                $sformatf(
+                    "port %0d class %0d window closed early at %0d", p, c, seen_close[p][c])
+            ));
+            void'(lq_tb_log::check(
+                model[p].holds(
+                    c, 0, seen_close[p][c], o
+                ),
+                "window",
+                $sformatf(
+                    "port %0d class %0d window skipped in [%0d, %0d)", p, c, seen_close[p][c], o)
+            ));
+          end
+        end
+        seen_valid[p][c] = 1;
+        seen_open[p][c]  = o;
+        seen_close[p][c] = e;
+      end
+
+      // gate state two cycles behind the time
+      mstate = model[p].state_at(time_hist[2]) [c];
+      state_checks++;
+      if (gate_state[q] != mstate) begin
+        hit = 0;
+        for (int k = 0; k < 8; k++) if (model[p].state_at(time_hist[k]) [c] != mstate) hit = 1;
+        if (model[p].state_at(now + 12) [c] != mstate) hit = 1;
+        if (hit) state_tolerated++;
+        else
+          void'(lq_tb_log::check(
+              0,
+              "state",
+              $sformatf(
+                  "port %0d class %0d state %0b, model %0b at %0d",
+                  p,
+                  c,
+                  gate_state[q],
+                  mstate,
+                  time_hist[2])
+          ));
+      end
+
+      // an open class always has its window
+      if (mstate && !v) begin
+        hit = 0;
+        for (int k = 0; k < 8; k++) if (model[p].state_at(time_hist[k]) [c] != mstate) hit = 1;
+        void'(lq_tb_log::check(
+            hit,
+            "window",
+            $sformatf(
+                "port %0d class %0d open with no window at %0d", p, c, time_hist[2])
+        ));
+      end
+    end
+  endfunction
+
+  logic [63:0] last_s_valid;
+  logic [63:0] last_r_valid;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int k = 7; k > 0; k--) time_hist[k] = time_hist[k-1];
+      time_hist[0] = sched_now();
+      for (int p = 0; p < NP; p++) begin
+        if (p != TP0 && p != TP1) continue;
+        if (switch_seen(p)) begin
+          oper_list[p] = pend_list[p];
+          switches[p]++;
+        end
+        if (checking[p] && time_hist[7] != 0) check_port(p);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // DUT probes for the computed start times
+  // ==========================================================================
+  function automatic bit switch_seen(int p);
+    case (p)
+      TP0: return dut.g_port[TP0].u_port.evt_switch;
+      default: return dut.g_port[TP1].u_port.evt_switch;
+    endcase
+  endfunction
+
+  bit s_valid_d[NP];
+  bit r_valid_d[NP];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      probe(TP0, dut.g_port[TP0].u_port.s_valid_q, dut.g_port[TP0].u_port.s_time_q,
+            dut.g_port[TP0].u_port.r_valid_q, dut.g_port[TP0].u_port.r_time_q);
+      probe(TP1, dut.g_port[TP1].u_port.s_valid_q, dut.g_port[TP1].u_port.s_time_q,
+            dut.g_port[TP1].u_port.r_valid_q, dut.g_port[TP1].u_port.r_time_q);
+    end
+  end
+
+  function automatic void probe(int p, bit sv, logic [63:0] st, bit rv, logic [63:0] rt);
+    if (sv && !s_valid_d[p]) on_start(p, longint'(st), 0);
+    if (rv && !r_valid_d[p]) on_start(p, longint'(rt), 1);
+    s_valid_d[p] = sv;
+    r_valid_d[p] = rv;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  function automatic lq_gate_list random_list(longint now);
+    lq_gate_list l = new();
+    automatic int unsigned sum = 0;
+    l.len = $urandom_range(1, 8);
+    for (int i = 0; i < l.len; i++) begin
+      l.mask[i] = 8'($urandom);
+      l.ivl[i]  = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(150, 3000);
+      sum += l.ivl[i];
+    end
+    case ($urandom_range(
+        0, 2
+    ))
+      0: l.cycle = sum + $urandom_range(0, 2000);
+      1: l.cycle = (sum > 1200) ? sum - $urandom_range(0, 1000) : sum + 200;
+      default: l.cycle = sum;
+    endcase
+    if (l.cycle < 400) l.cycle = 400;
+    l.base = now - longint'($urandom_range(0, 1000000)) + longint'($urandom_range(0, 60000));
+    case ($urandom_range(
+        0, 2
+    ))
+      0: l.ext = 0;
+      1: l.ext = l.cycle;
+      default: l.ext = $urandom_range(0, l.cycle);
+    endcase
+    return l;
+  endfunction
+
+  task automatic request_change(int p, lq_gate_list l, longint t, bit past);
+    logic [31:0] data;
+    load_admin(p, l);
+    wr(p, LQ_GATE_LIST_ADDR, l.len - 1);
+    wr(p, LQ_GATE_LIST_CMD, 0);
+    wait_list_idle(p);
+    rd(p, LQ_GATE_LIST_IVL, data);
+    void'(lq_tb_log::check(
+        data == l.ivl[l.len-1],
+        "list",
+        $sformatf(
+            "admin read back %0d, written %0d", data, l.ivl[l.len-1])
+    ));
+    rd(p, LQ_GATE_LIST_MASK, data);
+    void'(lq_tb_log::check(data == l.mask[l.len-1], "list", "admin mask read back"));
+    wr(p, LQ_GATE_CHANGE_LO, t[31:0]);
+    wr(p, LQ_GATE_CHANGE_HI, t[63:32]);
+    pend_list[p]   = l.copy();
+    pend_change[p] = t;
+    past_change[p] = past;
+    req_now[p]     = sched_now();
+    wr(p, LQ_GATE_CMD, 1);
+    if (verbose)
+      $display(
+          "[%0d] port %0d change request for %0d, base %0d cycle %0d",
+          sched_now(),
+          p,
+          t,
+          l.base,
+          l.cycle
+      );
+  endtask
+
+  task automatic run_ns(longint ns);
+    automatic longint stop_at = sched_now() + ns;
+    while (sched_now() < stop_at) @(posedge clk);
+  endtask
+
+  // Checks pause for eight cycles across the step, and the model starts
+  // empty in the new time scale
+  task automatic do_step(longint delta);
+    @(negedge clk);
+    step_request = delta;
+    step_pending = 1;
+    for (int k = 0; k < 8; k++) time_hist[k] = 0;
+    for (int p = 0; p < NP; p++) begin
+      if (p != TP0 && p != TP1) continue;
+      model[p].clear();
+      req_now[p] = sched_now() + delta;
+      for (int c = 0; c < 8; c++) seen_valid[p][c] = 0;
+    end
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    bit err;
+    lq_gate_list l;
+    int seed;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    for (int p = 0; p < NP; p++) begin
+      model[p] = new();
+    end
+    rb_req = 0;
+    rb_wr = 0;
+    rb_addr = 0;
+    rb_wdata = 0;
+    repeat (5) @(posedge clk);
+    rst_n = 1;
+    repeat (5) @(posedge clk);
+
+    // reset values
+    rd(TP0, LQ_GATE_CTRL, data);
+    void'(lq_tb_log::check(data == 32'hFF00, "reset", $sformatf("CTRL reset 0x%0h", data)));
+    void'(lq_tb_log::check(
+        win_valid == {88{1'b1}} && gate_state == {88{1'b1}},
+        "reset",
+        "gates not all open after reset"
+    ));
+    rb_access(0, TP0, 12'h060, 0, data, err);
+    void'(lq_tb_log::check(err, "rb", "unmapped offset answered without error"));
+    rb_access(0, 11, 12'h000, 0, data, err);
+    void'(lq_tb_log::check(err, "rb", "unmapped port answered without error"));
+
+    // static states while disabled
+    wr(TP0, LQ_GATE_CTRL, 32'h0000A500);
+    repeat (3) @(posedge clk);
+    void'(lq_tb_log::check(
+        win_valid[7:0] == 8'hA5 && gate_state[7:0] == 8'hA5, "static", "static states not applied"
+    ));
+    void'(lq_tb_log::check(
+        win_close[63:0] - time_sched > 64'(HORIZON - 100), "static", "static close not ahead"
+    ));
+
+    // bad configuration
+    wr(TP0, LQ_GATE_ADMIN_LEN, 0);
+    wr(TP0, LQ_GATE_ADMIN_CYCLE, 1000);
+    fork
+      begin
+        automatic bit seen = 0;
+        repeat (6) begin
+          @(posedge clk);
+          if (irq_evt[LQ_IRQB_GATE_ERROR]) seen = 1;
+        end
+        void'(lq_tb_log::check(seen, "error", "GATE_ERROR missing for an empty list"));
+      end
+      wr(TP0, LQ_GATE_CMD, 1);
+    join
+    rd(TP0, LQ_GATE_STATUS, data);
+    void'(lq_tb_log::check(data[0] == 0, "error", "bad change left pending"));
+
+    // first lists on two ports, enabled
+    wr(TP0, LQ_GATE_CTRL, 32'h1);
+    wr(TP1, LQ_GATE_CTRL, 32'h1);
+    for (int p = 0; p < NP; p++) begin
+      if (p != TP0 && p != TP1) continue;
+      l = random_list(sched_now());
+      checking[p] = 1;
+      request_change(p, l, sched_now() + 20000, 0);
+    end
+
+    run_ns(120000);
+    rd(TP0, LQ_GATE_STATUS, data);
+    void'(lq_tb_log::check(
+        data[1] == 1 && data[0] == 0, "status", $sformatf("STATUS 0x%0h after first list", data)
+    ));
+    wr(TP0, LQ_GATE_LIST_ADDR, 32'h100);
+    wr(TP0, LQ_GATE_LIST_CMD, 0);
+    wait_list_idle(TP0);
+    rd(TP0, LQ_GATE_LIST_MASK, data);
+    void'(lq_tb_log::check(data[7:0] == oper_list[TP0].mask[0], "list", "operational read back"));
+
+    // future changes, with and without extension
+    for (int n = 0; n < 10; n++) begin
+      int unsigned before0;
+      int unsigned before1;
+      before0 = switches[TP0];
+      before1 = switches[TP1];
+      for (int p = 0; p < NP; p++) begin
+        if (p != TP0 && p != TP1) continue;
+        l = random_list(sched_now());
+        request_change(p, l, sched_now() + HORIZON + 3 * 6000 + SETTLE + $urandom_range(0, 60000),
+                       0);
+      end
+      while (switches[TP0] == before0 || switches[TP1] == before1) @(posedge clk);
+      run_ns($urandom_range(1000, 30000));
+    end
+
+    // change time in the past
+    l = random_list(sched_now());
+    l.ext = 0;
+    request_change(TP0, l, sched_now() - 50000, 1);
+    run_ns(150000);
+
+    // time steps, backward and forward, then a step with a change pending
+    do_step(-5000);
+    run_ns(100000);
+    do_step(70000);
+    run_ns(100000);
+    l = random_list(sched_now());
+    request_change(TP0, l, sched_now() + HORIZON + 3 * 6000 + SETTLE + 50000, 0);
+    run_ns(5000);
+    do_step(-20000);
+    run_ns(200000);
+
+    $display("switches %0d/%0d restarts %0d/%0d extensions %0d truncations %0d", switches[TP0],
+             switches[TP1], restarts[TP0], restarts[TP1],
+             model[TP0].extensions + model[TP1].extensions,
+             model[TP0].truncations + model[TP1].truncations);
+    $display("window checks %0d, state checks %0d, tolerated at edges %0d", window_checks,
+             state_checks, state_tolerated);
+    void'(lq_tb_log::check(
+        switches[TP0] >= 12 && switches[TP1] >= 11, "coverage", "too few switchovers"
+    ));
+    void'(lq_tb_log::check(restarts[TP0] >= 3, "coverage", "too few restarts"));
+    void'(lq_tb_log::check(
+        model[TP0].extensions + model[TP1].extensions > 0, "coverage", "no extension case"
+    ));
+    void'(lq_tb_log::check(
+        model[TP0].truncations + model[TP1].truncations > 0, "coverage", "no truncation case"
+    ));
+    void'(lq_tb_log::check(window_checks > 1000, "coverage", "too few window checks"));
+    lq_tb_log::finish();
+  end
+
+  initial begin
+    #50ms;
+    lq_tb_log::error("tb", "timeout");
+    lq_tb_log::finish();
+  end
+
+endmodule

@@ -1,0 +1,765 @@
+// ============================================================================
+// tb_lq_tsel.sv : selection, fit, hold and wire plan against a model
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_lq_tsel;
+
+  `include "lq_defs.vh"
+  `include "lq_regs.vh"
+  `include "lq_tb_log.svh"
+
+  localparam int NP = 11;
+  localparam int DW = 142;
+  localparam int P1G = 0;
+  localparam int P10G = 8;
+  localparam int PH = 10;
+
+  // ==========================================================================
+  // Clock, time and DUT
+  // ==========================================================================
+  logic              clk = 1'b0;
+  logic              rst_n = 1'b0;
+  logic [      63:0] time_sched;
+  logic [      31:0] time_mono;
+  logic [      31:0] frac;
+  logic              time_step;
+  logic [      63:0] time_step_delta;
+  logic [      87:0] head_valid;
+  logic [ 88*DW-1:0] head_rec;
+  logic [      87:0] lock;
+  logic [      10:0] deq_valid;
+  logic [      32:0] deq_class;
+  logic [     120:0] deq_desc;
+  logic [      10:0] deq_ack;
+  logic [      10:0] deq_nak;
+  logic [      87:0] win_valid;
+  logic [ 88*64-1:0] win_open;
+  logic [ 88*64-1:0] win_close;
+  logic [       9:0] tx_stamp_valid;
+  logic [10*110-1:0] tx_stamp;
+  logic [       9:0] tx_up;
+  logic [      10:0] sel_valid;
+  logic [      10:0] sel_ready;
+  logic [ 11*DW-1:0] sel_rec;
+  logic [ 11*64-1:0] sel_start;
+  logic [      10:0] sel_hold;
+  logic              rb_req;
+  logic              rb_wr;
+  logic [      11:0] rb_addr;
+  logic [      31:0] rb_wdata;
+  logic              rb_ack;
+  logic              rb_err;
+  logic [      31:0] rb_rdata;
+
+  always #1.5015 clk = !clk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_sched <= 64'd5_000_000_000_000;
+      time_mono  <= 32'hFFF0_0000;
+      frac       <= 32'd0;
+    end else begin
+      {time_sched, frac} <= {time_sched, frac} + {64'd3, 32'h00C4CE08};
+      time_mono          <= time_mono + 32'd3 + 32'(({1'b0, frac} + 33'h00C4CE08) >> 32);
+    end
+  end
+
+  assign time_step       = 1'b0;
+  assign time_step_delta = 64'd0;
+
+  lq_tsel dut (.*);
+
+  function automatic longint now();
+    return longint'(time_sched);
+  endfunction
+
+  // ==========================================================================
+  // Per-kind numbers from the datasheet rules
+  // ==========================================================================
+  function automatic int kind_of(int p);
+    if (p < 8) return 0;
+    if (p < 10) return 1;
+    return 2;
+  endfunction
+
+  function automatic longint ept_of(int p);
+    case (kind_of(
+        p
+    ))
+      0: return 328;
+      1: return 344;
+      default: return 304;
+    endcase
+  endfunction
+
+  // planned occupancy: ceil(bytes x ceil(rate x 2^16) / 2^16)
+  function automatic longint occ_plan(int p, int elen);
+    longint bytes, k;
+    automatic int e = (elen < 60) ? 60 : elen;
+    case (kind_of(
+        p
+    ))
+      0: begin
+        bytes = e + 24;
+        k = 524341;  // ceil(8 ns x 1.0001 x 65536)
+      end
+      1: begin
+        bytes = e + 24 + 3;
+        k = 52435;  // ceil(0.8 ns x 1.0001 x 65536)
+      end
+      default: begin
+        bytes = ((e + 7) / 8) * 8 + 8;
+        k = 24601;  // ceil(3.003 ns / 8 x 65536)
+      end
+    endcase
+    return (bytes * k + 65535) / 65536;
+  endfunction
+
+  // ==========================================================================
+  // Queue model and dequeue answers
+  // ==========================================================================
+  typedef struct {
+    int desc;
+    int elen;
+    int id;
+  } frame_t;
+
+  frame_t      queue_q    [NP]  [8][$];
+  int          next_desc  [NP];
+  int          next_id;
+  real         drop_rate;
+  int unsigned drops;
+  int unsigned naks;
+  int unsigned acks;
+  bit          pop_pending[NP];
+  int          pop_class  [NP];
+  bit          handed     [int];
+
+  function automatic void push_frame(int p, int c, int elen);
+    frame_t f;
+    f.desc = next_desc[p];
+    f.elen = elen;
+    f.id = next_id++;
+    next_desc[p] = (next_desc[p] + 1) % 2048;
+    queue_q[p][c].push_back(f);
+  endfunction
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        automatic int q = p * 8 + c;
+        automatic logic [DW-1:0] r = '0;
+        head_valid[q] = queue_q[p][c].size() > 0;
+        if (head_valid[q]) begin
+          r[LQ_DREC_ELEN_LSB+:LQ_LEN_W]  = 11'(queue_q[p][c][0].elen);
+          r[LQ_DREC_DESC_LSB+:LQ_DESC_W] = 11'(queue_q[p][c][0].desc);
+          r[LQ_DREC_CLASS_LSB+:3]        = 3'(c);
+          r[LQ_DREC_ARRIVAL_LSB+:24]     = 24'(queue_q[p][c][0].id);
+        end
+        head_rec[q*DW+:DW] = r;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      deq_ack <= '0;
+      deq_nak <= '0;
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        deq_ack[p] <= 1'b0;
+        deq_nak[p] <= 1'b0;
+        if (pop_pending[p]) begin
+          void'(queue_q[p][pop_class[p]].pop_front());
+          pop_pending[p] = 0;
+        end
+        if (deq_valid[p]) begin
+          automatic int c = deq_class[p*3+:3];
+          if (queue_q[p][c].size() > 0 && queue_q[p][c][0].desc == deq_desc[p*11+:11]) begin
+            deq_ack[p] <= 1'b1;
+            pop_pending[p] = 1;
+            pop_class[p]   = c;
+            acks++;
+          end else begin
+            deq_nak[p] <= 1'b1;
+            naks++;
+          end
+        end
+        // residence removal of unlocked heads
+        for (int c = 0; c < 8; c++) begin
+          if (!lock[p*8+c] && !(pop_pending[p] && pop_class[p] == c) && queue_q[p][c].size() > 0 &&
+              drop_rate > 0.0 && ($urandom_range(
+                  0, 999999
+              ) < int'(drop_rate * 1000000.0))) begin
+            void'(queue_q[p][c].pop_front());
+            drops++;
+          end
+        end
+      end
+    end
+  end
+
+  // departures of shaped queues, monotonic count during the answer cycle
+  bit     shaped      [NP] [8];
+  longint departs     [ $];
+  int     depart_class[ $];
+
+  always @(posedge clk) begin
+    if (rst_n && deq_ack[P10G] && shaped[P10G][deq_class[P10G*3+:3]]) begin
+      departs.push_back(longint'(time_mono));
+      depart_class.push_back(deq_class[P10G*3+:3]);
+    end
+  end
+
+  // ==========================================================================
+  // Window model: pregenerated windows per queue
+  // ==========================================================================
+  typedef struct {
+    longint open;
+    longint close;
+  } window_t;
+
+  window_t windows    [NP][8] [$];
+  bit      always_open[NP][8];
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        automatic int q = p * 8 + c;
+        while (windows[p][c].size() > 0 && windows[p][c][0].close <= now())
+        void'(windows[p][c].pop_front());
+        if (always_open[p][c]) begin
+          win_valid[q] = 1'b1;
+          win_open[q*64+:64] = 64'(now() - 3);
+          win_close[q*64+:64] = 64'(now() + 32768);
+        end else if (windows[p][c].size() > 0) begin
+          win_valid[q] = 1'b1;
+          win_open[q*64+:64] = 64'(windows[p][c][0].open);
+          win_close[q*64+:64] = 64'(windows[p][c][0].close);
+        end else begin
+          win_valid[q] = 1'b0;
+          win_open[q*64+:64] = '0;
+          win_close[q*64+:64] = '0;
+        end
+      end
+    end
+  end
+
+  // The window of a queue holding time t, as the gate would have shown it
+  function automatic bit window_at(int p, int c, longint t, output longint o, output longint e);
+    if (always_open[p][c]) begin
+      o = t - 1;
+      e = t + 1000000000;
+      return 1;
+    end
+    for (int i = 0; i < windows[p][c].size(); i++) begin
+      if (windows[p][c][i].open <= t && t < windows[p][c][i].close) begin
+        o = windows[p][c][i].open;
+        e = windows[p][c][i].close;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // Egress and MAC model with stamps
+  // ==========================================================================
+  typedef struct {
+    int     p;
+    int     c;
+    int     elen;
+    int     id;
+    longint start;
+    longint stop;
+    longint sfd;
+    bit     hold;
+  } wire_t;
+
+  longint      wire_free  [NP];
+  int          ppm        [NP];
+  longint      extra_delay[NP];
+  longint      min_present[NP];
+  int          staged     [NP];
+  wire_t       on_wire    [NP] [$];
+  wire_t       sent       [ $];
+  int unsigned holds;
+  int unsigned stamps;
+
+  function automatic longint wire_ns(int p, int elen);
+    real bytes, rate;
+    automatic int e = (elen < 60) ? 60 : elen;
+    case (kind_of(
+        p
+    ))
+      0: begin
+        bytes = e + 24;
+        rate  = 8.0;
+      end
+      1: begin
+        bytes = e + 24 + $urandom_range(0, 3);
+        rate  = 0.8;
+      end
+      default: begin
+        bytes = ((e + 7) / 8) * 8 + 8;
+        rate  = 3.003 / 8.0;
+      end
+    endcase
+    return longint'($ceil(bytes * rate * (1.0 + ppm[p] * 1.0e-6)));
+  endfunction
+
+  function automatic longint pre_ns(int p);
+    automatic real pre_rate = (kind_of(p) == 0) ? 8.0 : 0.8;
+    return longint'(8.0 * pre_rate * (1.0 + ppm[p] * 1.0e-6));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        if (sel_valid[p] && sel_ready[p]) begin
+          wire_t w;
+          automatic logic [DW-1:0] r = sel_rec[p*DW+:DW];
+          longint present, o, e;
+          w.p    = p;
+          w.c    = r[LQ_DREC_CLASS_LSB+:3];
+          w.elen = r[LQ_DREC_ELEN_LSB+:LQ_LEN_W];
+          w.id   = r[LQ_DREC_ARRIVAL_LSB+:24];
+          w.hold = sel_hold[p];
+          void'(lq_tb_log::check(
+              !handed.exists(w.id), "handoff", $sformatf("frame %0d handed twice", w.id)
+          ));
+          handed[w.id] = 1;
+          present = now() + min_present[p] + $urandom_range(0, 30) + extra_delay[p];
+          if (w.hold) begin
+            holds++;
+            present = longint'(sel_start[p*64+:64]) > present ? longint'(sel_start[p*64+:64]) : present;
+          end
+          w.start = present > wire_free[p] ? present : wire_free[p];
+          w.stop = w.start + wire_ns(p, w.elen);
+          w.sfd = w.start + pre_ns(p);
+          wire_free[p] = w.stop;
+          // no byte outside the window, nothing overruns the close
+          if (lq_tb_log::check(
+                  window_at(
+                      p, w.c, w.start, o, e
+                  ),
+                  "wire",
+                  $sformatf(
+                      "port %0d class %0d frame starts at %0d outside any window", p, w.c, w.start)
+              ))
+            void'(lq_tb_log::check(
+                w.stop <= e,
+                "wire",
+                $sformatf(
+                    "port %0d class %0d frame [%0d, %0d) overruns close %0d",
+                    p,
+                    w.c,
+                    w.start,
+                    w.stop,
+                    e)
+            ));
+          on_wire[p].push_back(w);
+          sent.push_back(w);
+        end
+      end
+    end
+  end
+
+  // SFD stamps, two cycles after the SFD passes
+  always @(posedge clk) begin
+    tx_stamp_valid <= '0;
+    if (rst_n) begin
+      for (int p = 0; p < 10; p++) begin
+        if (on_wire[p].size() > 0 && on_wire[p][0].sfd + 6 <= now()) begin
+          automatic wire_t w = on_wire[p].pop_front();
+          tx_stamp_valid[p] <= 1'b1;
+          tx_stamp[p*110+:110] <= '0;
+          tx_stamp[p*110+LQ_STAMP_MONO_LSB+:32] <= time_mono - 32'(now() - w.sfd);
+          stamps++;
+        end
+      end
+      on_wire[PH].delete();
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      automatic int busy = 0;
+      for (int i = 0; i < on_wire[p].size(); i++) if (on_wire[p][i].start > now() - 400) busy++;
+      sel_ready[p] = busy < 2;
+    end
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+  task automatic rb_access(input bit wr, input int addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output bit err);
+    @(posedge clk);
+    rb_req   <= 1'b1;
+    rb_wr    <= wr;
+    rb_addr  <= 12'(addr);
+    rb_wdata <= wdata;
+    @(posedge clk);
+    rb_req <= 1'b0;
+    while (!rb_ack) @(posedge clk);
+    rdata = rb_rdata;
+    err   = rb_err;
+  endtask
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  task automatic run_ns(longint ns);
+    automatic longint stop_at = now() + ns;
+    while (now() < stop_at) @(posedge clk);
+  endtask
+
+  function automatic void clear_all();
+    for (int p = 0; p < NP; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        queue_q[p][c].delete();
+        windows[p][c].delete();
+        always_open[p][c] = 0;
+      end
+    end
+  endfunction
+
+  function automatic int sent_index(int id);
+    foreach (sent[i]) if (sent[i].id == id) return i;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  initial begin
+    logic [31:0] data;
+    bit err;
+    int seed;
+    int id;
+    longint t0, o, occ;
+    int count;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rb_req = 0;
+    rb_wr = 0;
+    rb_addr = 0;
+    rb_wdata = 0;
+    tx_up = '1;
+    drop_rate = 0.0;
+    for (int p = 0; p < NP; p++) begin
+      min_present[p] = 30;
+      extra_delay[p] = 0;
+      ppm[p] = 0;
+    end
+    clear_all();
+    repeat (5) @(posedge clk);
+    rst_n = 1;
+    repeat (20) @(posedge clk);
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    rb_access(0, P10G * 256 + LQ_TSEL_LEAD, 0, data, err);
+    void'(lq_tb_log::check(!err && data == 2000, "rb", $sformatf("LEAD reset %0d", data)));
+    rb_access(1, P10G * 256 + LQ_TSEL_LEAD, 1500, data, err);
+    rb_access(0, P10G * 256 + LQ_TSEL_LEAD, 0, data, err);
+    void'(lq_tb_log::check(!err && data == 1500, "rb", "LEAD write"));
+    rb_access(1, P10G * 256 + LQ_TSEL_LEAD, 2000, data, err);
+    rb_access(0, 11 * 256, 0, data, err);
+    void'(lq_tb_log::check(err, "rb", "unmapped port without error"));
+    rb_access(0, P1G * 256 + 12'h0FC, 0, data, err);
+    void'(lq_tb_log::check(err, "rb", "unmapped offset without error"));
+
+    // ------------------------------------------------------------------------
+    // Strict priority: every class loaded, every window open
+    // ------------------------------------------------------------------------
+    for (int c = 0; c < 8; c++) begin
+      always_open[P10G][c] = 1;
+      for (int n = 0; n < 4; n++) push_frame(P10G, c, $urandom_range(60, 300));
+    end
+    sent.delete();
+    run_ns(20000);
+    void'(lq_tb_log::check(
+        sent.size() == 32, "priority", $sformatf("%0d of 32 frames sent", sent.size())
+    ));
+    for (int i = 1; i < sent.size(); i++)
+    void'(lq_tb_log::check(
+        sent[i].c <= sent[i-1].c,
+        "priority",
+        $sformatf(
+            "class %0d sent after class %0d", sent[i].c, sent[i-1].c)
+    ));
+    clear_all();
+    run_ns(5000);
+
+    // ------------------------------------------------------------------------
+    // Line rate: back-to-back 10G best effort, none held
+    // ------------------------------------------------------------------------
+    always_open[P10G][0] = 1;
+    for (int n = 0; n < 300; n++) push_frame(P10G, 0, 60);
+    sent.delete();
+    holds = 0;
+    run_ns(40000);
+    void'(lq_tb_log::check(
+        sent.size() == 300 && holds == 0,
+        "rate",
+        $sformatf(
+            "%0d sent, %0d held", sent.size(), holds)
+    ));
+    count = 0;
+    for (int i = 1; i < sent.size(); i++) if (sent[i].start > sent[i-1].stop) count++;
+    void'(lq_tb_log::check(
+        count <= 1, "rate", $sformatf("%0d idle gaps between back-to-back frames", count)
+    ));
+    clear_all();
+    run_ns(5000);
+
+    // ------------------------------------------------------------------------
+    // Exact fill: a held frame fits exactly, one ns less refuses it
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < 2; k++) begin
+      for (int pi = 0; pi < 3; pi++) begin
+        automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
+        automatic int elen = $urandom_range(60, 1500);
+        run_ns(3000);
+        sent.delete();
+        t0  = now() + 1200;
+        occ = occ_plan(p, elen);
+        windows[p][7].push_back('{t0, t0 + occ - k});
+        push_frame(p, 7, elen);
+        id = queue_q[p][7][0].id;
+        run_ns(1200 + occ + 500);
+        if (k == 0) begin
+          automatic int i = sent_index(id);
+          if (lq_tb_log::check(
+                  i >= 0,
+                  "fill",
+                  $sformatf(
+                      "port %0d exactly fitting frame (%0d ns) not sent", p, occ)
+              )) begin
+            void'(lq_tb_log::check(
+                sent[i].hold && sent[i].start == t0,
+                "hold",
+                $sformatf(
+                    "port %0d held start %0d, open %0d", p, sent[i].start, t0)
+            ));
+          end
+        end else begin
+          void'(lq_tb_log::check(sent_index(id) < 0, "fill",
+                                 $sformatf("port %0d frame 1 ns too long was sent", p)));
+        end
+        clear_all();
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Hold rule: a window open now is not held, one opening after the
+    // presentation time is held until exactly its open
+    // ------------------------------------------------------------------------
+    run_ns(3000);
+    sent.delete();
+    windows[P1G][5].push_back('{now() - 100, now() + 50000});
+    push_frame(P1G, 5, 100);
+    id = queue_q[P1G][5][0].id;
+    run_ns(2000);
+    if (lq_tb_log::check(sent_index(id) >= 0, "hold", "open-window frame not sent"))
+      void'(lq_tb_log::check(
+          !sent[sent_index(id)].hold, "hold", "frame held although its window is open"
+      ));
+    clear_all();
+
+    // ------------------------------------------------------------------------
+    // Wire-free re-anchor, late wire: the first frame starts 4 us after its
+    // plan, and a class 7 window opening 1 us into it must be refused once
+    // the stamp is in (the look-ahead is cut to 400 ns so that the choice
+    // comes after the stamp)
+    // ------------------------------------------------------------------------
+    rb_access(1, P1G * 256 + LQ_TSEL_LEAD, 400, data, err);
+    run_ns(3000);
+    sent.delete();
+    always_open[P1G][0] = 1;
+    extra_delay[P1G] = 4000;
+    push_frame(P1G, 0, 200);
+    while (sent.size() == 0) @(posedge clk);
+    extra_delay[P1G] = 0;
+    always_open[P1G][0] = 0;
+    t0 = sent[0].start + 1000;
+    windows[P1G][7].push_back('{t0, t0 + occ_plan(P1G, 100) + 100});
+    push_frame(P1G, 7, 100);
+    id = queue_q[P1G][7][0].id;
+    run_ns(t0 - now() + 3000);
+    void'(lq_tb_log::check(sent_index(id) < 0, "anchor", "frame planned on a busy wire was sent"));
+    rb_access(1, P1G * 256 + LQ_TSEL_LEAD, 2000, data, err);
+    clear_all();
+
+    // ------------------------------------------------------------------------
+    // Re-anchor, early wire: presented 250 ns before the planned time, so a
+    // window that the plan alone would refuse is used after the stamp
+    // ------------------------------------------------------------------------
+    run_ns(3000);
+    sent.delete();
+    always_open[P1G][0] = 1;
+    min_present[P1G] = 20;
+    push_frame(P1G, 0, 1500);
+    run_ns(100);
+    always_open[P1G][0] = 0;
+    begin
+      wire_t w;
+      longint plan_end, real_end;
+      while (sent.size() == 0) @(posedge clk);
+      w = sent[0];
+      real_end = w.sfd - 64 + occ_plan(P1G, 1500);
+      plan_end = real_end + 250;
+      // window between the anchored end and the planned end
+      windows[P1G][7].push_back('{real_end + 1, real_end + 1 + occ_plan(P1G, 80)});
+      push_frame(P1G, 7, 80);
+      id = queue_q[P1G][7][0].id;
+      run_ns(real_end + 3000 - now());
+      void'(lq_tb_log::check(
+          sent_index(
+              id
+          ) >= 0,
+          "anchor",
+          $sformatf(
+              "frame fitting the stamped wire refused (end %0d, plan %0d)", real_end, plan_end)
+      ));
+    end
+    min_present[P1G] = 30;
+    clear_all();
+
+    // ------------------------------------------------------------------------
+    // Transmit down: no selection
+    // ------------------------------------------------------------------------
+    run_ns(3000);
+    @(negedge clk);
+    tx_up[P1G] = 1'b0;
+    always_open[P1G][3] = 1;
+    push_frame(P1G, 3, 100);
+    sent.delete();
+    run_ns(5000);
+    void'(lq_tb_log::check(
+        sent.size() == 0, "txup", "frame selected while the transmit side is down"
+    ));
+    @(negedge clk);
+    tx_up[P1G] = 1'b1;
+    run_ns(3000);
+    void'(lq_tb_log::check(
+        sent.size() == 1, "txup", "frame not sent after the transmit side came up"
+    ));
+    clear_all();
+
+    // ------------------------------------------------------------------------
+    // Credit shaper: dual bucket in ns x 2^16, checked against its model
+    // ------------------------------------------------------------------------
+    begin
+      longint ta, tp, m, b, xs, xp, tl, due, t, lbytes, prev_t;
+      int sustained;
+      bit fresh;
+      ta = 20 * 65536 + 1234;
+      tp = 65536 + 77;
+      m  = 300;
+      b  = m * (ta - tp);
+      rb_access(1, P10G * 256 + 16 + 16 * 2 + 0, 32'(ta), data, err);
+      rb_access(1, P10G * 256 + 16 + 16 * 2 + 4, 32'(tp), data, err);
+      rb_access(1, P10G * 256 + 16 + 16 * 2 + 8, 32'(m), data, err);
+      rb_access(1, P10G * 256 + 0, 32'h4, data, err);
+      rb_access(0, P10G * 256 + 16 + 16 * 2 + 0, 0, data, err);
+      void'(lq_tb_log::check(!err && data == 32'(ta), "rb", "shaper rate read back"));
+      shaped[P10G][2] = 1;
+      always_open[P10G][2] = 1;
+      departs.delete();
+      for (int n = 0; n < 16; n++) push_frame(P10G, 2, 100);
+      run_ns(16 * 2600 + 20000);
+      void'(lq_tb_log::check(
+          departs.size() == 16, "shaper", $sformatf("%0d of 16 shaped frames left", departs.size())
+      ));
+      fresh  = 1;
+      sustained = 0;
+      lbytes = 100 + 24;
+      due    = 0;
+      prev_t = 0;
+      foreach (departs[i]) begin
+        t = departs[i];
+        if (i > 0) begin
+          void'(lq_tb_log::check(
+              t >= due, "shaper", $sformatf("departure %0d at %0d before its due %0d", i, t, due)
+          ));
+          // where the shaper alone holds the queue back, it leaves within
+          // the selection latency of its due time
+          if (due > prev_t + 1000) sustained++;
+          if (due > prev_t + 1000)
+            void'(lq_tb_log::check(
+                t <= due + 30, "shaper", $sformatf("departure %0d at %0d, due %0d", i, t, due)
+            ));
+        end
+        if (fresh) begin
+          xs = 0;
+          xp = 0;
+        end else begin
+          xs = (xs > (t - tl) * 65536) ? xs - (t - tl) * 65536 : 0;
+          xp = (xp > (t - tl) * 65536) ? xp - (t - tl) * 65536 : 0;
+        end
+        fresh = 0;
+        xs += lbytes * ta;
+        xp += lbytes * tp;
+        tl = t;
+        due = t + (((xs - b > xp) ? xs - b : xp) + 65535) / 65536;
+        prev_t = t;
+      end
+      void'(lq_tb_log::check(
+          sustained >= 8,
+          "shaper",
+          $sformatf(
+              "only %0d departures at the sustained rate", sustained)
+      ));
+      shaped[P10G][2] = 0;
+      rb_access(1, P10G * 256 + 0, 32'h0, data, err);
+      clear_all();
+    end
+
+    // ------------------------------------------------------------------------
+    // Random traffic with residence removals racing the dequeues
+    // ------------------------------------------------------------------------
+    run_ns(3000);
+    drop_rate = 0.002;
+    for (int pi = 0; pi < 3; pi++) begin
+      automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
+      ppm[p] = (p == PH) ? 0 : $urandom_range(0, 200) - 100;
+      always_open[p][0] = 1;
+      for (int c = 1; c < 8; c++) begin
+        automatic longint t = now() + $urandom_range(0, 3000);
+        for (int n = 0; n < 40; n++) begin
+          automatic longint len = $urandom_range(2000, 20000);
+          windows[p][c].push_back('{t, t + len});
+          t += len + $urandom_range(500, 10000);
+        end
+      end
+    end
+    for (int n = 0; n < 4000; n++) begin
+      automatic int pi = $urandom_range(0, 2);
+      automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
+      automatic int c = $urandom_range(0, 7);
+      push_frame(p, c, $urandom_range(60, (p == P10G) ? 1500 : 400));
+      if ($urandom_range(0, 3) == 0) @(posedge clk);
+      if (n % 200 == 0) run_ns(3000);
+    end
+    run_ns(300000);
+    drop_rate = 0.0;
+    $display("acks %0d naks %0d drops %0d stamps %0d holds %0d", acks, naks, drops, stamps, holds);
+    void'(lq_tb_log::check(naks > 0, "coverage", "no dequeue refused"));
+    void'(lq_tb_log::check(stamps > 100, "coverage", "few stamps"));
+    lq_tb_log::finish();
+  end
+
+  initial begin
+    #20ms;
+    lq_tb_log::error("tb", "timeout");
+    lq_tb_log::finish();
+  end
+
+endmodule

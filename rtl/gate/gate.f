@@ -1,0 +1,8 @@
+// ============================================================================
+// gate.f : lq_gate sources
+// ============================================================================
+rtl/gate/lq_gate_rem.v
+rtl/gate/lq_gate_win.v
+rtl/gate/lq_gate_fetch.v
+rtl/gate/lq_gate_port.v
+rtl/gate/lq_gate.v

@@ -1,0 +1,178 @@
+// ============================================================================
+// lq_tsel.v : transmission selection of all ports
+// ============================================================================
+
+module lq_tsel #(
+    parameter integer LQ_HAS_CBS = 1
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire [      63:0] time_sched,
+    input  wire [      31:0] time_mono,
+    input  wire              time_step,
+    input  wire [      63:0] time_step_delta,
+    input  wire [      87:0] head_valid,
+    input  wire [88*142-1:0] head_rec,
+    output wire [      87:0] lock,
+    output wire [      10:0] deq_valid,
+    output wire [      32:0] deq_class,
+    output wire [     120:0] deq_desc,
+    input  wire [      10:0] deq_ack,
+    input  wire [      10:0] deq_nak,
+    input  wire [      87:0] win_valid,
+    input  wire [ 88*64-1:0] win_open,
+    input  wire [ 88*64-1:0] win_close,
+    input  wire [       9:0] tx_stamp_valid,
+    input  wire [10*110-1:0] tx_stamp,
+    input  wire [       9:0] tx_up,
+    output wire [      10:0] sel_valid,
+    input  wire [      10:0] sel_ready,
+    output wire [11*142-1:0] sel_rec,
+    output wire [ 11*64-1:0] sel_start,
+    output wire [      10:0] sel_hold,
+    input  wire              rb_req,
+    input  wire              rb_wr,
+    input  wire [      11:0] rb_addr,
+    input  wire [      31:0] rb_wdata,
+    output reg               rb_ack,
+    output reg               rb_err,
+    output reg  [      31:0] rb_rdata
+);
+
+  `include "lq_defs.vh"
+  `include "lq_regs.vh"
+
+  localparam integer NP = LQ_NPORT;
+
+  // The PTP fields of the stamps are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10*110-1:0] stamp_all = tx_stamp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  localparam [31:0] LEAD_RESET = 32'd2000;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  // Without the shaper its control and rate registers answer as unmapped
+  reg [31:0] lead_q[0:NP-1];
+  reg [7:0] sh_en_q[0:NP-1];
+  reg [31:0] sh_avg_q[0:NP*8-1];
+  reg [31:0] sh_peak_q[0:NP*8-1];
+  reg [31:0] sh_burst_q[0:NP*8-1];
+
+  wire [3:0] rb_port = rb_addr[11:8];
+  wire [7:0] rb_off = rb_addr[7:0];
+  wire port_ok = (rb_port < NP[3:0]);
+  wire hit_lead = port_ok && (rb_off == LQ_TSEL_LEAD[7:0]);
+  wire hit_ctrl = port_ok && (LQ_HAS_CBS != 0) && (rb_off == LQ_TSEL_CTRL[7:0]);
+  wire [2:0] sh_class = rb_off[6:4] - 3'd1;
+  wire [6:0] sh_index = {rb_port, sh_class};
+  wire        hit_sh = port_ok && (LQ_HAS_CBS != 0) && (rb_off >= 8'h10) && (rb_off < 8'h90) &&
+                       (rb_off[3:0] == 4'h0 || rb_off[3:0] == 4'h4 || rb_off[3:0] == 4'h8);
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < NP; k = k + 1) begin
+        lead_q[k]  <= LEAD_RESET;
+        sh_en_q[k] <= 8'd0;
+      end
+      for (k = 0; k < NP * 8; k = k + 1) begin
+        sh_avg_q[k]   <= 32'd0;
+        sh_peak_q[k]  <= 32'd0;
+        sh_burst_q[k] <= 32'd0;
+      end
+      rb_ack   <= 1'b0;
+      rb_err   <= 1'b0;
+      rb_rdata <= 32'd0;
+    end else begin
+      rb_ack   <= rb_req;
+      rb_err   <= rb_req && !(hit_lead || hit_ctrl || hit_sh);
+      rb_rdata <= 32'd0;
+      if (rb_req && rb_wr) begin
+        if (hit_lead) lead_q[rb_port] <= rb_wdata;
+        if (hit_ctrl) sh_en_q[rb_port] <= rb_wdata[7:0];
+        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TA[3:0]) sh_avg_q[sh_index] <= rb_wdata;
+        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TP[3:0]) sh_peak_q[sh_index] <= rb_wdata;
+        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_M[3:0]) sh_burst_q[sh_index] <= rb_wdata;
+      end
+      if (rb_req && !rb_wr) begin
+        if (hit_lead) rb_rdata <= lead_q[rb_port];
+        if (hit_ctrl) rb_rdata <= {24'd0, sh_en_q[rb_port]};
+        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TA[3:0]) rb_rdata <= sh_avg_q[sh_index];
+        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TP[3:0]) rb_rdata <= sh_peak_q[sh_index];
+        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_M[3:0]) rb_rdata <= sh_burst_q[sh_index];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  genvar p;
+  genvar c;
+  generate
+    for (p = 0; p < NP; p = p + 1) begin : g_port
+      wire        stamp_valid;
+      wire [31:0] stamp_mono;
+      wire        up;
+
+      if (p < LQ_NETH) begin : g_eth
+        assign stamp_valid = tx_stamp_valid[p];
+        assign stamp_mono  = tx_stamp[p*LQ_STAMP_W+LQ_STAMP_MONO_LSB+:LQ_MONO_W];
+        assign up          = tx_up[p];
+      end else begin : g_host
+        assign stamp_valid = 1'b0;
+        assign stamp_mono  = 32'd0;
+        assign up          = 1'b1;
+      end
+
+      wire [255:0] sh_avg;
+      wire [255:0] sh_peak;
+      wire [255:0] sh_burst;
+
+      for (c = 0; c < 8; c = c + 1) begin : g_class
+        assign sh_avg[c*32+:32]   = sh_avg_q[p*8+c];
+        assign sh_peak[c*32+:32]  = sh_peak_q[p*8+c];
+        assign sh_burst[c*32+:32] = sh_burst_q[p*8+c];
+      end
+
+      lq_tsel_port #(
+          .PORT   (p),
+          .HAS_CBS(LQ_HAS_CBS)
+      ) u_port (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .time_sched     (time_sched),
+          .time_mono      (time_mono),
+          .time_step      (time_step),
+          .time_step_delta(time_step_delta),
+          .head_valid     (head_valid[p*8+:8]),
+          .head_rec       (head_rec[p*8*LQ_DREC_W+:8*LQ_DREC_W]),
+          .lock           (lock[p*8+:8]),
+          .deq_valid      (deq_valid[p]),
+          .deq_class      (deq_class[p*3+:3]),
+          .deq_desc       (deq_desc[p*11+:11]),
+          .deq_ack        (deq_ack[p]),
+          .deq_nak        (deq_nak[p]),
+          .win_valid      (win_valid[p*8+:8]),
+          .win_open       (win_open[p*512+:512]),
+          .win_close      (win_close[p*512+:512]),
+          .stamp_valid    (stamp_valid),
+          .stamp_mono     (stamp_mono),
+          .tx_up          (up),
+          .sel_valid      (sel_valid[p]),
+          .sel_ready      (sel_ready[p]),
+          .sel_rec        (sel_rec[p*LQ_DREC_W+:LQ_DREC_W]),
+          .sel_start      (sel_start[p*64+:64]),
+          .sel_hold       (sel_hold[p]),
+          .lead           (lead_q[p]),
+          .shaper_enable  (sh_en_q[p]),
+          .shaper_avg     (sh_avg),
+          .shaper_peak    (sh_peak),
+          .shaper_burst   (sh_burst)
+      );
+    end
+  endgenerate
+
+endmodule

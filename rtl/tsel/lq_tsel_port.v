@@ -1,0 +1,454 @@
+// ============================================================================
+// lq_tsel_port.v : strict-priority selection and wire plan of one port
+// ============================================================================
+
+module lq_tsel_port #(
+    parameter integer PORT    = 0,
+    parameter integer HAS_CBS = 1
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire [     63:0] time_sched,
+    input  wire [     31:0] time_mono,
+    input  wire             time_step,
+    input  wire [     63:0] time_step_delta,
+    input  wire [      7:0] head_valid,
+    input  wire [8*142-1:0] head_rec,
+    output wire [      7:0] lock,
+    output wire             deq_valid,
+    output wire [      2:0] deq_class,
+    output wire [     10:0] deq_desc,
+    input  wire             deq_ack,
+    input  wire             deq_nak,
+    input  wire [      7:0] win_valid,
+    input  wire [    511:0] win_open,
+    input  wire [    511:0] win_close,
+    input  wire             stamp_valid,
+    input  wire [     31:0] stamp_mono,
+    input  wire             tx_up,
+    output reg              sel_valid,
+    input  wire             sel_ready,
+    output reg  [    141:0] sel_rec,
+    output reg  [     63:0] sel_start,
+    output reg              sel_hold,
+    input  wire [     31:0] lead,
+    input  wire [      7:0] shaper_enable,
+    input  wire [    255:0] shaper_avg,
+    input  wire [    255:0] shaper_peak,
+    input  wire [    255:0] shaper_burst
+);
+
+  `include "lq_defs.vh"
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam [1:0] KIND = (PORT < LQ_PORT_10G0) ? LQ_KIND_1G :
+                          (PORT < LQ_PORT_HOST) ? LQ_KIND_10G : LQ_KIND_HOST;
+
+  // Earliest presentation, ns from the sampled time: selection pipeline and
+  // hand-off (10 cycles), chunk-write wait, read-slot wait, read and edit,
+  // tx CDC, all worst case from the latency budget
+  localparam [31:0] EPT = (KIND == LQ_KIND_1G) ? 32'd328 :
+                          (KIND == LQ_KIND_10G) ? 32'd344 : 32'd304;
+
+  // Preamble and SFD ahead of the stamp point, rounded down
+  localparam [15:0] PRE = (KIND == LQ_KIND_1G) ? 16'd64 : (KIND == LQ_KIND_10G) ? 16'd6 : 16'd0;
+  localparam HAS_STAMP = (KIND != LQ_KIND_HOST);
+
+  localparam [31:0] REL_MAX = 32'h7FFF_FFFF;
+  localparam [63:0] QUIET = 64'd2048;
+  localparam [3:0] SETTLE_PLAN = 4'd7;
+  localparam [3:0] SETTLE_STEP = 4'd10;
+  localparam integer FIFO_DEPTH = 8;
+
+  localparam [1:0] T_IDLE = 2'd0;
+  localparam [1:0] T_DEQ = 2'd1;
+  localparam [1:0] T_ANS = 2'd2;
+  localparam [1:0] T_HAND = 2'd3;
+
+  localparam [1:0] W_IDLE = 2'd0;
+  localparam [1:0] W_CMP = 2'd1;
+  localparam [1:0] W_ADD = 2'd2;
+
+  function automatic sched_before;
+    input [63:0] a;
+    input [63:0] b;
+    begin
+      sched_before = $signed(a - b) < 64'sd0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Queue eligibility
+  // ==========================================================================
+  reg  [ 63:0] wire_free_q;
+  reg  [ 63:0] p1_dwire;
+  reg  [ 31:0] p2_base;
+
+  wire [  7:0] q_elig;
+  wire [ 87:0] q_desc;
+  wire [  7:0] q_hold;
+  wire [255:0] q_open;
+  wire [255:0] q_fit;
+  wire [127:0] q_occ;
+  wire [  7:0] shaper_ok;
+
+  genvar c;
+  generate
+    for (c = 0; c < LQ_NCLASS; c = c + 1) begin : g_queue
+      lq_tsel_queue #(
+          .KIND(KIND),
+          .EPT (EPT)
+      ) u_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .time_sched(time_sched),
+          .head_valid(head_valid[c]),
+          .head_elen (head_rec[c*LQ_DREC_W+LQ_DREC_ELEN_LSB+:LQ_LEN_W]),
+          .head_desc (head_rec[c*LQ_DREC_W+LQ_DREC_DESC_LSB+:LQ_DESC_W]),
+          .win_valid (win_valid[c]),
+          .win_open  (win_open[c*64+:64]),
+          .win_close (win_close[c*64+:64]),
+          .lead      (lead),
+          .base_rel  (p2_base),
+          .shaper_ok (shaper_ok[c]),
+          .elig      (q_elig[c]),
+          .desc      (q_desc[c*11+:11]),
+          .hold      (q_hold[c]),
+          .open_rel  (q_open[c*32+:32]),
+          .fit_rel   (q_fit[c*32+:32]),
+          .occ       (q_occ[c*16+:16])
+      );
+    end
+  endgenerate
+
+  // Wire-free distance, sampled with the queues' stage 1
+  wire        dwire_neg = p1_dwire[63];
+  wire        dwire_big = !p1_dwire[63] && (p1_dwire[62:31] != 32'd0);
+  wire [31:0] dwire_rel = dwire_neg ? 32'd0 : (dwire_big ? REL_MAX : p1_dwire[31:0]);
+
+  // Time of the queues' stage 1, aligned with their results
+  reg  [63:0] now_d1;
+  reg  [63:0] now_d2;
+  reg  [63:0] now_d3;
+  reg  [63:0] now_d4;
+
+  // ==========================================================================
+  // Choice
+  // ==========================================================================
+  reg  [ 1:0] t_state_q;
+  reg  [ 3:0] settle_q;
+  reg  [ 2:0] ch_class_q;
+  reg  [10:0] ch_desc_q;
+  reg         ch_hold_q;
+  reg  [31:0] ch_start_rel_q;
+  reg  [31:0] ch_floor_rel_q;
+  reg  [32:0] ch_end_rel_q;
+  reg  [15:0] ch_occ_q;
+  reg  [63:0] ch_now_q;
+  reg  [63:0] floor_abs_q;
+  reg  [63:0] end_abs_q;
+  reg  [63:0] step_acc_q;
+
+  reg  [ 1:0] w_state_q;
+
+  wire [ 7:0] head_match;
+  generate
+    for (c = 0; c < LQ_NCLASS; c = c + 1) begin : g_match
+      assign head_match[c] = head_valid[c] &&
+                             (q_desc[c*11+:11] == head_rec[c*LQ_DREC_W+LQ_DREC_DESC_LSB+:LQ_DESC_W]);
+    end
+  endgenerate
+
+  wire [7:0] ready_q = q_elig & head_match;
+
+  reg [2:0] pick;
+  integer k;
+  always @(*) begin
+    pick = 3'd0;
+    for (k = 0; k < LQ_NCLASS; k = k + 1) begin
+      if (ready_q[k]) begin
+        pick = k[2:0];
+      end
+    end
+  end
+
+  reg stamp_pend_q;
+  reg resync_q;
+
+  // A choice needs the egress ready now, because the presentation budget
+  // counts from the choice
+  wire choose = (t_state_q == T_IDLE) && (settle_q == 4'd0) && tx_up && !sel_valid && sel_ready &&
+                (w_state_q == W_IDLE) && !stamp_pend_q && (ready_q != 8'd0) && !time_step;
+
+  wire [63:0] acc_now = step_acc_q + (time_step ? time_step_delta : 64'd0);
+
+  assign deq_valid = (t_state_q == T_DEQ);
+  assign deq_class = ch_class_q;
+  assign deq_desc  = ch_desc_q;
+
+  generate
+    for (c = 0; c < LQ_NCLASS; c = c + 1) begin : g_lock
+      assign lock[c] = ((t_state_q == T_DEQ) || (t_state_q == T_ANS)) && (ch_class_q == c);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Credit shaper
+  // ==========================================================================
+  generate
+    if (HAS_CBS != 0) begin : g_shaper
+      wire [10:0] dep_elen = sel_rec[LQ_DREC_ELEN_LSB+:LQ_LEN_W];
+      wire [11:0] dep_bytes = ((dep_elen < 11'd60) ? 12'd60 : {1'b0, dep_elen}) + 12'd24;
+
+      lq_tsel_shaper u_shaper (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .time_mono(time_mono),
+          .enable   (shaper_enable),
+          .rate_avg (shaper_avg),
+          .rate_peak(shaper_peak),
+          .burst    (shaper_burst),
+          .dep_valid((t_state_q == T_ANS) && deq_ack),
+          .dep_class(ch_class_q),
+          .dep_bytes(dep_bytes),
+          .ok       (shaper_ok)
+      );
+    end else begin : g_no_shaper
+      // Unused without the shaper
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [775:0] shaper_unused = {shaper_enable, shaper_avg, shaper_peak, shaper_burst};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign shaper_ok = 8'hFF;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Wire plan FIFO and stamps
+  // ==========================================================================
+  reg [63:0] fifo_floor_q[0:FIFO_DEPTH-1];
+  reg [15:0] fifo_occ_q[0:FIFO_DEPTH-1];
+  reg [2:0] fifo_rd_q;
+  reg [2:0] fifo_wr_q;
+  reg [3:0] fifo_cnt_q;
+  reg [2:0] w_idx_q;
+  reg [63:0] w_end_q;
+  reg [63:0] w_start_q;
+
+  reg stamp_r1_q;
+  reg [31:0] stamp_age_q;
+  reg [63:0] stamp_now_q;
+  reg [63:0] stamp_end_q;
+
+  wire quiet = !sched_before(time_sched, wire_free_q + QUIET);
+  wire ack_push = (t_state_q == T_ANS) && deq_ack && !resync_q && !time_step;
+  wire fifo_full = (fifo_cnt_q == FIFO_DEPTH[3:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_free_q    <= 64'd0;
+      p1_dwire       <= 64'd0;
+      p2_base        <= 32'd0;
+      now_d1         <= 64'd0;
+      now_d2         <= 64'd0;
+      now_d3         <= 64'd0;
+      now_d4         <= 64'd0;
+      t_state_q      <= T_IDLE;
+      settle_q       <= SETTLE_STEP;
+      ch_class_q     <= 3'd0;
+      ch_desc_q      <= 11'd0;
+      ch_hold_q      <= 1'b0;
+      ch_start_rel_q <= 32'd0;
+      ch_floor_rel_q <= 32'd0;
+      ch_end_rel_q   <= 33'd0;
+      ch_occ_q       <= 16'd0;
+      ch_now_q       <= 64'd0;
+      floor_abs_q    <= 64'd0;
+      end_abs_q      <= 64'd0;
+      step_acc_q     <= 64'd0;
+      sel_valid      <= 1'b0;
+      sel_rec        <= {LQ_DREC_W{1'b0}};
+      sel_start      <= 64'd0;
+      sel_hold       <= 1'b0;
+      w_state_q      <= W_IDLE;
+      fifo_rd_q      <= 3'd0;
+      fifo_wr_q      <= 3'd0;
+      fifo_cnt_q     <= 4'd0;
+      w_idx_q        <= 3'd0;
+      w_end_q        <= 64'd0;
+      w_start_q      <= 64'd0;
+      stamp_r1_q     <= 1'b0;
+      stamp_age_q    <= 32'd0;
+      stamp_now_q    <= 64'd0;
+      stamp_end_q    <= 64'd0;
+      stamp_pend_q   <= 1'b0;
+      resync_q       <= 1'b1;
+    end else begin
+      // ----------------------------------------------------------------------
+      // Base of the fit start: presentation or wire, whichever is later
+      // ----------------------------------------------------------------------
+      p1_dwire <= wire_free_q - time_sched;
+      p2_base  <= (dwire_rel > EPT) ? dwire_rel : EPT;
+      now_d1   <= time_sched;
+      now_d2   <= now_d1;
+      now_d3   <= now_d2;
+      now_d4   <= now_d3;
+
+      if (settle_q != 4'd0) begin
+        settle_q <= settle_q - 4'd1;
+      end
+
+      // ----------------------------------------------------------------------
+      // Selection and dequeue
+      // ----------------------------------------------------------------------
+      case (t_state_q)
+        T_IDLE: begin
+          if (choose) begin
+            ch_class_q     <= pick;
+            ch_desc_q      <= q_desc[pick*11+:11];
+            ch_hold_q      <= q_hold[pick];
+            ch_start_rel_q <= q_hold[pick] ? q_open[pick*32+:32] : q_fit[pick*32+:32];
+            ch_floor_rel_q <= q_hold[pick] ? q_open[pick*32+:32] : EPT;
+            ch_end_rel_q   <= {1'b0, q_fit[pick*32+:32]} + {17'd0, q_occ[pick*16+:16]};
+            ch_occ_q       <= q_occ[pick*16+:16];
+            ch_now_q       <= now_d4;
+            sel_rec        <= head_rec[pick*LQ_DREC_W+:LQ_DREC_W];
+            step_acc_q     <= 64'd0;
+            t_state_q      <= T_DEQ;
+          end
+        end
+
+        T_DEQ: begin
+          sel_start   <= ch_now_q + {32'd0, ch_start_rel_q};
+          floor_abs_q <= ch_now_q + {32'd0, ch_floor_rel_q};
+          end_abs_q   <= ch_now_q + {31'd0, ch_end_rel_q};
+          t_state_q   <= T_ANS;
+        end
+
+        T_ANS: begin
+          if (deq_ack) begin
+            sel_valid   <= 1'b1;
+            sel_hold    <= ch_hold_q;
+            sel_start   <= sel_start + acc_now;
+            wire_free_q <= end_abs_q + acc_now;
+            settle_q    <= SETTLE_PLAN;
+            t_state_q   <= T_HAND;
+          end else if (deq_nak) begin
+            settle_q  <= SETTLE_PLAN;
+            t_state_q <= T_IDLE;
+          end
+        end
+
+        default: begin
+          if (sel_ready) begin
+            sel_valid <= 1'b0;
+            t_state_q <= T_IDLE;
+          end
+        end
+      endcase
+
+      if (time_step && t_state_q != T_IDLE) begin
+        step_acc_q <= step_acc_q + time_step_delta;
+      end
+
+      // ----------------------------------------------------------------------
+      // Stamp in the schedule count, time_sched - (time_mono - stamp_mono)
+      // ----------------------------------------------------------------------
+      stamp_r1_q  <= HAS_STAMP && stamp_valid;
+      stamp_age_q <= time_mono - stamp_mono;
+      stamp_now_q <= time_sched;
+      if (stamp_r1_q) begin
+        stamp_end_q <= stamp_now_q - {32'd0, stamp_age_q} - {48'd0, PRE};
+        if (stamp_pend_q) begin
+          // A second stamp before the first is used loses the pairing
+          resync_q <= 1'b1;
+        end
+        stamp_pend_q <= 1'b1;
+      end
+
+      // ----------------------------------------------------------------------
+      // Re-anchor by replaying the unstamped frames from the stamped one's end
+      // ----------------------------------------------------------------------
+      case (w_state_q)
+        W_IDLE: begin
+          // Plan writes happen only on a dequeue answer, so the replay may
+          // run while idle or while the hand-off waits
+          if (stamp_pend_q && (t_state_q == T_IDLE || t_state_q == T_HAND)) begin
+            stamp_pend_q <= 1'b0;
+            if (!resync_q && fifo_cnt_q != 4'd0) begin
+              w_end_q    <= stamp_end_q + {48'd0, fifo_occ_q[fifo_rd_q]};
+              w_idx_q    <= fifo_rd_q + 3'd1;
+              fifo_rd_q  <= fifo_rd_q + 3'd1;
+              fifo_cnt_q <= fifo_cnt_q - 4'd1;
+              w_state_q  <= W_CMP;
+            end
+          end
+        end
+
+        W_CMP: begin
+          if (w_idx_q == fifo_wr_q) begin
+            wire_free_q <= w_end_q;
+            settle_q    <= SETTLE_PLAN;
+            w_state_q   <= W_IDLE;
+          end else begin
+            w_start_q <= sched_before(
+                w_end_q, fifo_floor_q[w_idx_q]
+            ) ? fifo_floor_q[w_idx_q] : w_end_q;
+            w_state_q <= W_ADD;
+          end
+        end
+
+        default: begin
+          w_end_q   <= w_start_q + {48'd0, fifo_occ_q[w_idx_q]};
+          w_idx_q   <= w_idx_q + 3'd1;
+          w_state_q <= W_CMP;
+        end
+      endcase
+
+      // ----------------------------------------------------------------------
+      // Plan append
+      // ----------------------------------------------------------------------
+      if (ack_push) begin
+        if (fifo_full) begin
+          resync_q <= 1'b1;
+        end else begin
+          fifo_floor_q[fifo_wr_q] <= floor_abs_q + acc_now;
+          fifo_occ_q[fifo_wr_q]   <= ch_occ_q;
+          fifo_wr_q               <= fifo_wr_q + 3'd1;
+          fifo_cnt_q              <= fifo_cnt_q + 4'd1;
+        end
+      end
+
+      // Pairing resumes once everything planned has long left the wire
+      if (resync_q && t_state_q == T_IDLE && !sel_valid && quiet && !stamp_pend_q &&
+          w_state_q == W_IDLE) begin
+        resync_q <= 1'b0;
+      end
+
+      // ----------------------------------------------------------------------
+      // Losing the plan: time step, transmit down, FIFO overrun
+      // ----------------------------------------------------------------------
+      if (resync_q || !tx_up || time_step) begin
+        fifo_rd_q  <= 3'd0;
+        fifo_wr_q  <= 3'd0;
+        fifo_cnt_q <= 4'd0;
+        w_state_q  <= W_IDLE;
+      end
+      if (!tx_up || time_step) begin
+        resync_q     <= 1'b1;
+        stamp_pend_q <= 1'b0;
+      end
+      if (time_step) begin
+        settle_q <= SETTLE_STEP;
+        if (!(t_state_q == T_ANS && deq_ack)) begin
+          wire_free_q <= wire_free_q + time_step_delta;
+        end
+        if (t_state_q == T_HAND) begin
+          sel_start <= sel_start + time_step_delta;
+        end
+      end
+    end
+  end
+
+endmodule

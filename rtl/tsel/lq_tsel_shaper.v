@@ -1,0 +1,193 @@
+// ============================================================================
+// lq_tsel_shaper.v : departure-event-driven credit shaper of one port
+// ============================================================================
+
+module lq_tsel_shaper (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 31:0] time_mono,
+    input  wire [  7:0] enable,
+    input  wire [255:0] rate_avg,
+    input  wire [255:0] rate_peak,
+    input  wire [255:0] burst,
+    input  wire         dep_valid,
+    input  wire [  2:0] dep_class,
+    input  wire [ 11:0] dep_bytes,
+    output wire [  7:0] ok
+);
+
+  `include "lq_defs.vh"
+
+  // Levels and intervals are ns with 16 fractional bits
+  localparam integer LVL_W = 48;
+  localparam [LVL_W-1:0] LVL_MAX = {1'b0, {(LVL_W - 1) {1'b1}}};
+
+  function automatic mono_before;
+    input [31:0] a;
+    input [31:0] b;
+    begin
+      mono_before = $signed(a - b) < 32'sd0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Per-class state
+  // ==========================================================================
+  reg     [LVL_W-1:0] level_avg_q                                                    [0:7];
+  reg     [LVL_W-1:0] level_peak_q                                                   [0:7];
+  reg     [LVL_W-1:0] bucket_q                                                       [0:7];
+  reg     [     31:0] last_q                                                         [0:7];
+  reg     [     31:0] due_q                                                          [0:7];
+  reg     [      7:0] expired_q;
+  reg     [      7:0] busy_q;
+
+  // ==========================================================================
+  // Bucket size B = M x (Ta - Tp), one class per cycle
+  // ==========================================================================
+  reg     [      2:0] b_idx_q;
+  reg     [      2:0] b_idx_d_q;
+  reg                 b_valid_q;
+  reg     [     15:0] b_burst_q;
+  reg     [     31:0] b_diff_q;
+  wire    [     31:0] ta_sel = rate_avg[b_idx_q*32+:32];
+  wire    [     31:0] tp_sel = rate_peak[b_idx_q*32+:32];
+  wire    [     31:0] burst_sel = burst[b_idx_q*32+:32];
+
+  // ==========================================================================
+  // Departure pipeline
+  // ==========================================================================
+  reg     [      4:0] stage_q;
+  reg     [      2:0] d_class_q;
+  reg     [     11:0] d_bytes_q;
+  reg     [     31:0] d_now_q;
+  reg     [     31:0] d_elapsed_q;
+  reg                 d_fresh_q;
+  reg     [LVL_W-1:0] d_add_avg_q;
+  reg     [LVL_W-1:0] d_add_peak_q;
+  reg     [LVL_W-1:0] d_avg_q;
+  reg     [LVL_W-1:0] d_peak_q;
+  reg     [LVL_W-1:0] d_wait_q;
+
+  wire    [LVL_W-1:0] elapsed_fx = {d_elapsed_q, 16'd0};
+  wire    [LVL_W-1:0] avg_now = level_avg_q[d_class_q];
+  wire    [LVL_W-1:0] peak_now = level_peak_q[d_class_q];
+  wire    [  LVL_W:0] avg_sum = {1'b0, d_avg_q} + {1'b0, d_add_avg_q};
+  wire    [  LVL_W:0] peak_sum = {1'b0, d_peak_q} + {1'b0, d_add_peak_q};
+  wire    [LVL_W-1:0] b_now = bucket_q[d_class_q];
+  wire    [  LVL_W:0] over_avg = {1'b0, d_avg_q} - {1'b0, b_now};
+  wire    [     31:0] wait_ns = d_wait_q[47:16] + {31'd0, (d_wait_q[15:0] != 16'd0)};
+
+  // background expiry sweep
+  reg     [      2:0] sweep_q;
+  wire    [     31:0] idle_for = time_mono - last_q[sweep_q];
+  wire                idle_long = (idle_for >= 32'h4000_0000);
+
+  integer             k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < 8; k = k + 1) begin
+        level_avg_q[k]  <= {LVL_W{1'b0}};
+        level_peak_q[k] <= {LVL_W{1'b0}};
+        bucket_q[k]     <= {LVL_W{1'b0}};
+        last_q[k]       <= 32'd0;
+        due_q[k]        <= 32'd0;
+      end
+      expired_q    <= 8'hFF;
+      busy_q       <= 8'h00;
+      b_idx_q      <= 3'd0;
+      b_idx_d_q    <= 3'd0;
+      b_valid_q    <= 1'b0;
+      b_burst_q    <= 16'd0;
+      b_diff_q     <= 32'd0;
+      stage_q      <= 5'd0;
+      d_class_q    <= 3'd0;
+      d_bytes_q    <= 12'd0;
+      d_now_q      <= 32'd0;
+      d_elapsed_q  <= 32'd0;
+      d_fresh_q    <= 1'b0;
+      d_add_avg_q  <= {LVL_W{1'b0}};
+      d_add_peak_q <= {LVL_W{1'b0}};
+      d_avg_q      <= {LVL_W{1'b0}};
+      d_peak_q     <= {LVL_W{1'b0}};
+      d_wait_q     <= {LVL_W{1'b0}};
+      sweep_q      <= 3'd0;
+    end else begin
+      // ----------------------------------------------------------------------
+      // Bucket size
+      // ----------------------------------------------------------------------
+      // A peak interval at or above the average one leaves no burst
+      b_idx_q   <= b_idx_q + 3'd1;
+      b_idx_d_q <= b_idx_q;
+      b_valid_q <= 1'b1;
+      b_burst_q <= (burst_sel[31:16] != 16'd0) ? 16'hFFFF : burst_sel[15:0];
+      b_diff_q  <= (ta_sel > tp_sel) ? ta_sel - tp_sel : 32'd0;
+      if (b_valid_q) begin
+        bucket_q[b_idx_d_q] <= b_burst_q * b_diff_q;
+      end
+
+      // ----------------------------------------------------------------------
+      // Departure: drain by the elapsed time, add L x T, find the next due
+      // ----------------------------------------------------------------------
+      stage_q <= {stage_q[3:0], 1'b0};
+      if (dep_valid && enable[dep_class]) begin
+        stage_q[0]        <= 1'b1;
+        d_class_q         <= dep_class;
+        d_bytes_q         <= dep_bytes;
+        d_now_q           <= time_mono;
+        busy_q[dep_class] <= 1'b1;
+      end
+      if (stage_q[0]) begin
+        d_elapsed_q  <= d_now_q - last_q[d_class_q];
+        d_fresh_q    <= expired_q[d_class_q];
+        d_add_avg_q  <= d_bytes_q * rate_avg[d_class_q*32+:32];
+        d_add_peak_q <= d_bytes_q * rate_peak[d_class_q*32+:32];
+      end
+      if (stage_q[1]) begin
+        d_avg_q  <= (d_fresh_q || elapsed_fx >= avg_now) ? {LVL_W{1'b0}} : avg_now - elapsed_fx;
+        d_peak_q <= (d_fresh_q || elapsed_fx >= peak_now) ? {LVL_W{1'b0}} : peak_now - elapsed_fx;
+      end
+      if (stage_q[2]) begin
+        d_avg_q  <= avg_sum[LVL_W] || avg_sum[LVL_W-1] ? LVL_MAX : avg_sum[LVL_W-1:0];
+        d_peak_q <= peak_sum[LVL_W] || peak_sum[LVL_W-1] ? LVL_MAX : peak_sum[LVL_W-1:0];
+      end
+      if (stage_q[3]) begin
+        // wait = max(0, X_avg - B, X_peak), the peak bucket having no slack
+        if (!over_avg[LVL_W] && over_avg[LVL_W-1:0] > d_peak_q) begin
+          d_wait_q <= over_avg[LVL_W-1:0];
+        end else begin
+          d_wait_q <= d_peak_q;
+        end
+      end
+      if (stage_q[4]) begin
+        level_avg_q[d_class_q]  <= d_avg_q;
+        level_peak_q[d_class_q] <= d_peak_q;
+        last_q[d_class_q]       <= d_now_q;
+        due_q[d_class_q]        <= d_now_q + wait_ns;
+        expired_q[d_class_q]    <= 1'b0;
+        busy_q[d_class_q]       <= 1'b0;
+      end
+
+      // ----------------------------------------------------------------------
+      // Expiry sweep
+      // ----------------------------------------------------------------------
+      // Marked after a quarter of the 32-bit range, so every queue is
+      // visited long before its differences reach half the range, where the
+      // modular comparison would turn
+      sweep_q <= sweep_q + 3'd1;
+      if (!busy_q[sweep_q] && idle_long && !(stage_q[4] && d_class_q == sweep_q)) begin
+        expired_q[sweep_q] <= 1'b1;
+      end
+    end
+  end
+
+  genvar c;
+  generate
+    for (c = 0; c < 8; c = c + 1) begin : g_ok
+      assign ok[c] = !enable[c] || (!busy_q[c] && (expired_q[c] || !mono_before(
+          time_mono, due_q[c]
+      )));
+    end
+  endgenerate
+
+endmodule
