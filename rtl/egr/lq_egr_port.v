@@ -142,7 +142,7 @@ module lq_egr_port #(
         next_start_q    <= sel_start;
         next_hold_q     <= sel_hold;
         next_req_done_q <= 1'b0;
-        next_drop_q     <= sel_hold & time_step;
+        next_drop_q     <= sel_hold & step_recent_s0;
       end else if (head_take_s0) begin
         next_valid_q    <= 1'b0;
         next_req_done_q <= 1'b0;
@@ -158,9 +158,40 @@ module lq_egr_port #(
     end
   end
 
-  // a time step discards every held frame that has not started
-  assign next_step_s0 = time_step & ((next_valid_q & next_hold_q & ~next_drop_q) |
-                                     (sel_valid & sel_ready & sel_hold));
+  // A time step discards every held frame that has not started. A held
+  // frame chosen before the step can still be on its way from selection, so
+  // held frames taken in the next microsecond are discarded too. No frame is
+  // held in that time for any other reason, because every running gate list
+  // keeps its gates closed for longer than that after a step.
+  localparam [8:0] STEP_WINDOW = 9'd333;
+
+  reg  [8:0] step_window_q;
+  reg        step_offer_q;
+  wire       step_recent_s0 = time_step | (step_window_q != 9'd0) | step_offer_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_window_q <= 9'd0;
+    end else if (time_step) begin
+      step_window_q <= STEP_WINDOW;
+    end else if (step_window_q != 9'd0) begin
+      step_window_q <= step_window_q - 9'd1;
+    end
+  end
+
+  // an offer made within the window stays marked until it is taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_offer_q <= 1'b0;
+    end else if (sel_valid & sel_ready) begin
+      step_offer_q <= 1'b0;
+    end else if (step_recent_s0 & sel_valid) begin
+      step_offer_q <= 1'b1;
+    end
+  end
+
+  assign next_step_s0 = (time_step & next_valid_q & next_hold_q & ~next_drop_q) |
+                        (step_recent_s0 & sel_valid & sel_ready & sel_hold);
 
   // ==========================================================================
   // Head frame geometry
