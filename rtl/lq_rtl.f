@@ -2,6 +2,7 @@
 // lq_rtl.f : every RTL source, common wrappers first
 // ============================================================================
 +incdir+rtl/include
++incdir+rtl/buf
 
 // ----------------------------------------------------------------------------
 // Common wrappers
@@ -40,6 +41,16 @@ rtl/psfp/lq_psfp.v
 // ----------------------------------------------------------------------------
 // lq_buf
 // ----------------------------------------------------------------------------
+rtl/buf/lq_buf_cal.v
+rtl/buf/lq_buf_wreng.v
+rtl/buf/lq_buf_rdeng.v
+rtl/buf/lq_buf_free.v
+rtl/buf/lq_buf_walker.v
+rtl/buf/lq_buf_admit.v
+rtl/buf/lq_buf_charge.v
+rtl/buf/lq_buf_commit.v
+rtl/buf/lq_buf_regs.v
+rtl/buf/lq_buf.v
 
 // ----------------------------------------------------------------------------
 // lq_oq
@@ -58,10 +69,19 @@ rtl/time/lq_time.v
 // ----------------------------------------------------------------------------
 // lq_gate
 // ----------------------------------------------------------------------------
+rtl/gate/lq_gate_rem.v
+rtl/gate/lq_gate_win.v
+rtl/gate/lq_gate_fetch.v
+rtl/gate/lq_gate_port.v
+rtl/gate/lq_gate.v
 
 // ----------------------------------------------------------------------------
 // lq_tsel
 // ----------------------------------------------------------------------------
+rtl/tsel/lq_tsel_queue.v
+rtl/tsel/lq_tsel_shaper.v
+rtl/tsel/lq_tsel_port.v
+rtl/tsel/lq_tsel.v
 
 // ----------------------------------------------------------------------------
 // lq_egr

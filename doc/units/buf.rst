@@ -1,0 +1,594 @@
+====================
+lq_buf as built
+====================
+
+1 Function
+==========
+
+lq_buf holds the shared packet buffer and everything that moves chunks in
+and out of it: the 42-slot calendar, the packet, link, free chunk FIFO and
+done-count RAMs, eleven write engines, eleven read engines, the discard
+walker, admission with the dynamic threshold, the commit pipeline and the
+unit's registers. Every RAM is single-ported and does at most one access per
+cycle, and the calendar decides who uses each cycle.
+
+The unit is split into these modules.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lq_buf``
+     - slot pipeline, packet and link RAMs, written-up-to checks, wiring
+   * - ``lq_buf_cal``
+     - calendar counter and its two-slot look-ahead
+   * - ``lq_buf_wreng``
+     - per port: staging, held chunk numbers, frame queue, charge requests
+   * - ``lq_buf_rdeng``
+     - per port: frame request, chunk walk, read credit
+   * - ``lq_buf_free``
+     - free chunk FIFO, bump counter, done-count RAM, release
+   * - ``lq_buf_walker``
+     - commit-drop queue and the discard walker
+   * - ``lq_buf_admit``
+     - decision pipeline and descriptor accounting
+   * - ``lq_buf_charge``
+     - queue chunk charges, shared pool, threshold, partial packet discard
+   * - ``lq_buf_commit``
+     - commit arbitration, drop decision, policing request, enqueue
+   * - ``lq_buf_regs``
+     - register window, drop counters, BUF_LOW
+
+2 Calendar and slot pipeline
+============================
+
+The calendar counter runs two slots ahead of the bus. Each slot s is
+handled in four stages.
+
+.. list-table:: Slot stages
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - s - 2
+     - check
+     - the read slot owner's next chunk is compared with every held chunk
+       number and, for a 10G frame start, with every open frame's first chunk
+   * - s - 1
+     - grant
+     - the owner is granted if it has work, otherwise the walker may take the
+       slot; RAM commands are registered
+   * - s
+     - access
+     - packet, link, FIFO and done-count RAMs are accessed
+   * - s + 1
+     - answer
+     - read data on ``rd_data`` with ``rd_valid``, link and done count back,
+       release decided, popped number back to its engine
+
+The RAM accesses of one slot are fixed by its kind, as the next table shows.
+Because a slot has one owner, the calendar alone makes bus ownership
+exclusive. The walker only takes a slot that its owner leaves unused.
+
+.. list-table:: RAM use per slot
+   :header-rows: 1
+
+   * - RAM
+     - Write slot, chunk written
+     - Read slot, chunk read
+     - Slot taken by the walker
+   * - packet 16,384 x 256
+     - write chunk X
+     - read chunk C
+     - none
+   * - link 16,384 x 14
+     - write link of X (the engine's next held number)
+     - read link of C
+     - read link of C
+   * - free FIFO 16,384 x 14
+     - pop, when the engine holds fewer than two numbers
+     - none
+     - none
+   * - done count 16,384 x 4
+     - none
+     - read done count of C when the copy count is above one
+     - as read slot
+
+A write slot can pop even when its engine writes nothing. Released chunks
+and done-count write-backs wait in queues (section 5), which are written to
+the free FIFO and the done-count RAM in any cycle that has no pop and no
+done-count read respectively.
+
+3 Write engines
+===============
+
+3.1 Staging and held numbers
+----------------------------
+
+Each engine packs 64-bit words into a two-chunk staging buffer and holds two
+chunk numbers from the free FIFO. The filling chunk takes the held number
+after the staged chunks. A word is accepted while a staging place and a
+number for it exist (``rx_ready``). In its write slot the engine writes the
+oldest full chunk with its link set to the other held number, then refills
+from the free FIFO in the same slot. A chunk's link is therefore written in
+the chunk's own slot, before any reader can reach it. The last chunk of a
+frame needs no next number and is written even when the engine holds only
+its own, so a frame never waits for a pop. Its link is not meaningful, and
+readers never follow it because they count chunks.
+
+When a new chunk finds no held number while the engine's last pop found the
+free FIFO empty, the frame stops storing, is received to its end and is
+dropped at commit with reason PPD. A frame therefore never holds its port
+waiting for a free chunk. A pop that is only in flight makes the port wait
+for at most two cycles instead.
+
+After reset every engine takes two numbers within one calendar turn and keeps
+two from then on, so the idle free count is 16,384 - 22 = 16,362.
+
+3.2 Written-up-to marks
+-----------------------
+
+Every chunk of a frame that is not yet written is one of its engine's two
+held numbers. Each engine therefore publishes its held numbers, and for each
+full staged chunk the first chunk of its frame (the open marks). A read or
+walker access is allowed only for a chunk that no engine holds. A 10G read
+engine starts a frame only when no open mark names the frame's first chunk,
+which means the whole frame is written. A 1G or host read engine checks each
+chunk, so it starts as soon as chunk 0 is written and leaves a slot unused
+when it reaches a chunk still staged. The checks are made two cycles before
+the slot. Both sets only lose members that belong to frames, so an early
+check can only leave a slot unused.
+
+3.3 Frame queue and decisions
+-----------------------------
+
+An engine keeps a frame queue, four entries for ports 8 and 9 and two for
+the others. An entry is taken at the first word and holds the end record
+(first chunk, chunks, length, status) and the decision. Decisions arrive in
+frame order and fill the oldest undecided entry. A decision that refuses the
+frame (no admitted copy, or a header drop reason) while it is still arriving
+stops storing: the chunks already full stay in the frame, the partial chunk
+is abandoned and the rest of the frame is received and discarded. This is
+early packet discard. A frame longer than 64 chunks stops storing in the same
+way and is dropped as OVERSIZE. A frame that stops storing marks its newest
+full chunk as its last, so that chunk is written without a next number and
+the frame is complete for the walker even while the free FIFO is empty.
+
+3.4 Charging
+------------
+
+A chunk is charged when it is full (closed), not when it is written. An
+engine has one charge request outstanding at a time, served by
+``lq_buf_charge``.
+
+* Before its end, an admitted frame charges its closed chunks in batches.
+* At the end of an admitted frame the rest (normally one or two chunks,
+  including the unwritten ones) is charged with the partial packet discard
+  check. All charging thus ends before commit.
+* A frame that will be dropped (refused, or partially discarded) charges its
+  remaining chunks to the shared pool alone, without a check, so they stay
+  counted until the walker returns them.
+
+A frame is ready for commit when it has ended, has its decision and its last
+charge has been answered.
+
+4 Read engines
+==============
+
+Each read engine holds one frame being read and one waiting request, so a
+request is taken while the previous frame is still being read
+(``rreq_ready`` is low only while the waiting place is full). It reads one
+chunk per read slot while it has a credit, starting from ``LQ_RD_CREDITS``
+after reset. ``rd_valid``, ``rd_port``, ``rd_data`` and ``rd_last`` appear in
+the cycle after the read slot. Every chunk is released right after its read
+and its queue (port, class of the request) is uncharged by one chunk.
+
+5 Release and free FIFO
+=======================
+
+The free FIFO hands out the bump counter's numbers 0 to 16,383 first, then
+numbers from its RAM. A pop answers in the cycle after the access. A release
+with a copy count of one pushes the chunk. A release of a multicast chunk
+reads its done count, adds one, and either writes the result back or, when it
+reaches the copy count, pushes the chunk and writes zero. Write-backs wait in
+an eight-entry queue and every done-count read is answered from the newest
+queued write-back of the same chunk when there is one. A queued write-back
+is drained only in a cycle without a done-count read, so no read can miss
+one. Pushes wait in an eight-entry queue. A reader or the walker is granted
+only while the push queue, and for a multicast chunk the write-back queue,
+has three free places, which covers the two releases already in flight.
+
+The done-count RAM is cleared after reset by a sweep of 16,384 cycles, and
+``init_done`` rises when it ends. No other RAM content is assumed.
+
+6 Discard walker
+================
+
+The walker takes one frame at a time. Frames dropped at commit come first,
+from a 16-entry commit-drop queue. Copies removed by their residence bound
+come next, taken from ``disc_valid`` round-robin over the ports. A frame is
+walked only after no open mark names its first chunk, so every chunk it reads
+is written. In each slot that its owner leaves unused the walker reads the
+link of its current chunk and releases the chunk by the rules of section 5.
+It can use every second cycle, because the next chunk number comes from the
+link one cycle after the access.
+
+A copy removed by residence releases each chunk with the frame's copy count
+and uncharges its queue. A frame dropped at commit is released with a copy
+count of one. Its first chunks, up to the frame's queue charge, uncharge every
+admitted queue, and the rest return their pool charge.
+
+The commit pipeline takes a frame only while the commit-drop queue has more
+free places than there are frames in the commit pipeline, so a full queue
+stalls commit and never loses a chain. Residence copies that the walker has
+not taken stay on lq_oq's discard list with their descriptor still
+allocated, so admission refuses new copies to that queue once its
+descriptors run out.
+
+7 Admission
+===========
+
+``hdr_valid`` is registered, the per-destination checks are made in the next
+cycle and the decision reaches the engine three cycles after ``hdr_valid``.
+For a frame without a header drop reason, each destination queue q (port x 8
++ class) is admitted when both hold:
+
+* chunks: the queue has unused reserve (charged chunks below
+  ``LQ_BUF_RES_CHUNK(q)``), or its shared occupancy is below
+  T = 2^k x (S - U), with k = ``LQ_BUF_DT_SHIFT`` as a signed 4-bit value;
+* descriptors: the queue has unused reserved descriptors, or the port's
+  shared descriptors in use are below the port's unreserved descriptors.
+
+S is 16,384 - 288 - the sum of reserved chunks. T is computed every cycle by
+shifting S - U left by k or right by -k, and is 0 while S - U is not positive.
+A descriptor is counted from admission until ``free_valid`` of its port and
+class, or until commit drops the frame. An admitted copy takes a reserved
+descriptor first and a shared one otherwise, and a returned descriptor goes
+back to the shared count first. Refused copies are counted in
+``LQ_BUF_COPY_DROP(p, 0)`` (threshold) or ``(p, 1)`` (descriptors). When no
+copy is admitted the frame reason is DESC if the highest-numbered refused
+port was refused for descriptors, THRESH otherwise. An empty destination set
+without a reason gives NO_DEST.
+
+8 Charging and partial packet discard
+=====================================
+
+Each queue keeps its unused reserve and its shared occupancy. A charge of n
+chunks takes the unused reserve first and the rest as shared occupancy. U is
+the sum of all shared occupancies plus the pool charges of frames to be
+dropped. A release takes back shared occupancy first. The charge unit
+serves one request every two cycles, ends of frames before batches, and
+answers four cycles after the request. When the shared part of a frame's
+charge is larger than S - U, nothing is charged and the frame is marked for
+partial packet discard. It stops storing, is dropped at commit with reason
+PPD and its admitted ports count ``LQ_BUF_COPY_DROP(p, 2)``. A charge without
+a shared part is never refused, even while pool charges hold U above S, so a
+queue that stays within its reserve never meets this check.
+
+The 288 chunks held back from S cover chunks that belong to no queue yet (48 at most) and chunks charged unchecked to frames being dropped (234 at most). Per
+engine these are at most its two held numbers plus the chunks written while
+uncharged, that is before the decision or while a charge request waits. The
+decision comes at most 46 cycles after a frame's first word (6 cycles for 22
+bytes at 10G, 12 of header arbitration behind the other fast ports, 24 of the
+header pipeline and 4 of admission), and a charge waits at most 27 cycles.
+
+.. list-table:: Chunks charged to no queue
+   :header-rows: 1
+
+   * - Ports
+     - Uncharged window
+     - Bytes in the window
+     - Chunks per port
+     - Total
+   * - 8, 9 (10G, 3.75 bytes a cycle)
+     - 73 cycles
+     - 274
+     - 2 held + 8
+     - 20
+   * - 0 to 7 (1G, 0.375 bytes a cycle)
+     - 158 cycles (131 to the decision)
+     - 59
+     - 2 held + 1
+     - 24
+   * - 10 (host, one write slot in 42 cycles)
+     - 70 cycles
+     - not limiting
+     - 2 held + 2
+     - 4
+   * - all
+     -
+     -
+     -
+     - 48
+
+So 48 chunks at most belong to no queue. Chunks of
+a frame dropped at commit stay charged to its queues, and those of a refused
+or partially discarded frame are charged to the pool, until the walker
+returns each one to the free FIFO. A reserved queue therefore keeps its
+reserve however much best-effort traffic fills the pool, with one limit that
+section 14 states.
+
+Software must change ``LQ_BUF_RES_CHUNK(q)`` and ``LQ_BUF_RES_DESC(q)`` only
+while queue q holds nothing. A write moves the queue's unused reserve by the
+difference and S with it.
+
+9 Commit
+========
+
+A frame is picked when its engine's head entry is ready. Ports 8, 9 and 10
+are served first, round-robin among them, then ports 0 to 7 round-robin. A
+frame on the same meter as the frame picked in the previous cycle waits one
+cycle. The pipeline takes one frame per cycle. The reason so far (receive
+status, truncated write, header reason, maximum SDU, that is a stored length
+above a non-zero maximum SDU) is computed for every engine's head in
+parallel with the arbitration.
+
+.. list-table:: Commit pipeline
+   :header-rows: 1
+
+   * - Cycle after the pick
+     - Work
+   * - 1
+     - ``pcm_valid`` for a frame with a filter or a meter that has no reason
+       so far other than SDU or SGATE, with that reason in ``pcm_drop``
+   * - 4
+     - ``pcm_rsp_valid``, final reason
+   * - 5
+     - ``enq_valid``, ``learn_valid``, drop counting, commit-drop queue entry
+
+The final reason is taken in this order: receive status (codes 1 to 6 as
+given, 7 as RX_ABORT), a truncated write (OVERSIZE), the header reason,
+SDU, METER, THRESH or DESC, PPD. A surviving frame is enqueued to every
+admitted port in one cycle with ``COPIES`` equal to the number of admitted
+ports. ``learn_valid`` is sent for every frame whose record had ``LEARN`` set
+and whose receive status is OK, whatever else drops it. A dropped frame
+counts one ``LQ_BUF_DROP(ingress, reason)``, returns its reserved
+descriptors and, if it stored chunks, goes to the commit-drop queue.
+
+10 Registers
+============
+
+The window implements every register of the map. Accesses are answered
+four cycles after ``rb_req``, a drop counter read at most one cycle later. A write
+to a read-only register is acknowledged and ignored. Any other offset,
+and an offset not a multiple of 4, answers ``rb_err``.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Notes
+   * - 0x000
+     - ``LQ_BUF_FREE``
+     - free FIFO, push queue and never used numbers; 16,362 when idle
+   * - 0x004
+     - ``LQ_BUF_SHARED_USED``
+     - U of section 8
+   * - 0x008
+     - ``LQ_BUF_DT_SHIFT``
+     - k, reset 0
+   * - 0x00C
+     - ``LQ_BUF_LOW_MARK``
+     - reset 256
+   * - 0x100 + 4q
+     - ``LQ_BUF_RES_CHUNK(q)``
+     - q 0 to 87, reset 0
+   * - 0x300 + 4q
+     - ``LQ_BUF_RES_DESC(q)``
+     - q 0 to 87, reset 0
+   * - 0x500 + 4q
+     - ``LQ_BUF_Q_CHUNKS(q)``
+     - chunks charged to the queue
+   * - 0x800 + 0x80p + 4r
+     - ``LQ_BUF_DROP(p, r)``
+     - p 0 to 10, r 0 to 18, 32-bit wrapping
+   * - 0xE00 + 0x10p + 4k
+     - ``LQ_BUF_COPY_DROP(p, k)``
+     - p 0 to 10, k 0 to 2, 32-bit wrapping
+
+The ingress drop counters live in a 352 x 32 RAM cleared at reset. Each drop
+waits in a 16-entry queue for a three-cycle read-modify-write, so a counter
+shows its drop within about 50 cycles. The copy counters are flops. BUF_LOW
+pulses in ``irq_evt`` when the free count falls below ``LQ_BUF_LOW_MARK``.
+
+11 Latencies
+============
+
+The latencies below were measured in the bring-up test or follow from the
+pipeline.
+
+.. list-table:: Latencies in core cycles
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - reset release
+     - ``init_done``
+     - 16,384
+   * - ``hdr_valid``
+     - decision at the engine
+     - 3
+   * - charge request
+     - answer
+     - 4, plus 2 per request served before it
+   * - last word, decision already made
+     - ``enq_valid``
+     - 11 (measured), more while other charges or commits wait
+   * - commit pick
+     - ``enq_valid``
+     - 5
+   * - read slot
+     - ``rd_valid``
+     - 1
+
+12 Deviations from the architecture
+===================================
+
+* The written-up-to mark is kept as the set of held numbers and the open
+  marks of section 3.2, which says the same thing per chunk and per frame.
+* Multicast copies are charged per queue, so U counts a chunk once for every
+  copy that holds it above its reserve, rather than once for the physical
+  pool. This is conservative and needs no state per chunk.
+* The reserve test at the decision is "charged below the reserve", because
+  the frame's length is usually not known yet.
+* Chunks are charged when full rather than when written.
+* The free count reads 16,362 when idle, because the engines' 22 held
+  numbers are not in the free FIFO.
+* From last word to enqueue takes 11 cycles, 1 more than the budget's 10 for
+  10G and host ingress.
+* ``LQ_BUF_DROP(p, r)`` answers for every r from 0 to 18. Codes 0 and 16 to
+  18 stay 0.
+* ``pcm_valid`` is sent only for a frame with a filter or a meter whose
+  reason so far is none, SDU or SGATE. A frame dropped for its receive status
+  or an earlier header reason makes no policing request and is not counted
+  by the stream filter.
+* A frame that cannot get a chunk number is dropped with reason PPD, and one
+  longer than 64 chunks with reason OVERSIZE. The reason list has no code for
+  a truncated write.
+
+13 Protocol rules
+=================
+
+The chunk life cycle logic was written from the architecture before the
+protocol models had passed, and then checked against the rules of the buffer
+protocol document (section 4 there). The next table gives how each rule is
+built.
+
+.. list-table:: Protocol rules in the RTL
+   :header-rows: 1
+
+   * - Rule
+     - As built
+   * - 1, link in the chunk's own slot, last chunk needs no next number
+     - as stated (section 3.1)
+   * - 2, unwritten chunks hold numbers at the last byte, else drop
+     - a chunk is never filled without a number, so every unwritten chunk
+       holds one. A frame that cannot get a number is dropped with reason
+       PPD (the reason list has no code for a truncated write)
+   * - 3, written-up-to mark per engine
+     - held numbers and open marks (section 3.2). They need neither the
+       ingress port, which the read request does not carry, nor a count.
+       CE-1 is covered because chunk 0 is a held number until written
+   * - 4, a commit drop hands the walker its written chunks only
+     - the walker gets every full chunk of the frame and starts only after
+       the last of them is written (section 6). The engine writes its staged
+       chunks as usual, so no number stays behind
+   * - 5, one commit-drop register per engine
+     - one 16-entry commit-drop queue for all engines, served first. A full
+       queue stalls commit
+   * - 6, removed copy keeps its descriptor until the walker takes it
+     - as stated; lq_oq frees it after ``disc_ready``
+   * - 7, walker in idle read slots only
+     - the walker also takes idle write slots. Write-backs wait in a queue
+       that drains in any cycle without a done-count read, so the walker never
+       meets a write-back in its slot
+   * - 8, bypass of one pending write-back
+     - every queued write-back is bypassed, the newest for the chunk winning
+   * - 9, push in the next read slot, zero written back before any pop
+     - pushes and write-backs drain through their queues. A chunk can be
+       popped before its zero is in the RAM, and its next done-count read
+       then takes the zero from the bypass
+   * - 10, 11, head-removal arbiter
+     - in lq_oq
+   * - 12, held numbers subtracted from the shared pool
+     - within the 288 chunks held back (section 8)
+
+14 Limits and what is not built
+===============================
+
+* Pool charges of frames waiting for the walker are not checked, so U can
+  exceed S. 22 frames in the commit-drop path (16 queued, one walked, five
+  in the commit pipeline) and 26 settled in the frame queues hold at most
+  234 such chunks, which the 288 chunks held back cover together with the
+  48 that belong to no queue.
+* The walker walks one frame at a time, one chunk every second cycle at
+  most, and only in slots left unused.
+* CSR access to the packet RAM in idle slots is not built (the map has no
+  register for it).
+
+15 Bring-up tests
+=================
+
+The bring-up testbench (``dv/unit/buf/smoke_buf_tb.sv``) drives the unit's
+ports directly, with the bound checker of section 16, and takes its expected
+values from the frames it sends. Its default run sends a unicast frame, a
+multicast frame of two copies, a frame with a bad FCS, a frame refused while
+arriving, a 10G to 10G frame, a multicast frame with one copy removed by
+residence and a multicast frame whose two copies are read in adjacent slots,
+so that the second done-count read takes the first write-back from the
+bypass, and two metered frames, of which the policing answer drops one. It
+checks data, enqueue records, counters and the idle free count after each. With ``+load`` every port sends random frames (60 to 260
+bytes, or ``+maxlen``), to one to three ports, one in eight with a bad FCS,
+and one copy in six is discarded instead of read. With ``+pool`` a reserve of
+16,000 chunks on an unused queue leaves a shared pool of 320 chunks and slow
+readers (``+sinkdelay``) fill it, so frames are refused and partially
+discarded. With ``+starve`` every queue reserves 1,000 chunks, far above the
+allowed total, so the free FIFO runs empty and engines drop frames for want
+of a number. With ``+reset`` the core reset is applied in mid-traffic, a
+register is read in the first cycle after it, and the unit must come back
+idle with its registers and counters at their reset values before a second
+load runs. Every mode ends with the free count at 16,362, U at 0 and every
+queue charge at 0.
+
+.. list-table:: Runs
+   :header-rows: 1
+
+   * - Test
+     - Arguments
+     - Result
+   * - ``buf_smoke_vlt``, ``buf_smoke_sim``
+     - default
+     - pass on both simulators
+   * - ``buf_smoke_load_vlt``
+     - ``+load``, seeds 63 to 66 and 101 to 108
+     - pass
+   * - ``buf_smoke_load_sim``
+     - ``+load``
+     - pass
+   * - none
+     - ``+load +frames=30 +maxlen=1518 +gap=0``
+     - pass, 583 copies
+   * - ``buf_smoke_pool_vlt``
+     - ``+load +pool +frames=20 +maxlen=1000 +gap=0 +sinkdelay=300``
+     - pass, seeds 65 and 111 to 113, about 100 partial discards each
+   * - ``buf_smoke_starve_vlt``
+     - ``+load +starve +frames=100 +maxlen=1500 +gap=0 +sinkhold=600000``
+     - pass, free count reached 0, 282 partial discards
+   * - ``buf_smoke_reset_vlt``, ``buf_smoke_reset_sim``
+     - ``+load +reset +frames=20``
+     - pass on both simulators
+   * - none, the simulator from a random start state of ``lq_buf``
+     - default and ``+load``, seeds 7 to 11
+     - pass
+
+16 Checker
+==========
+
+``dv/checkers/lq_buf_chk.sv`` is bound into ``lq_buf``. It asserts the
+interface rules at the unit's ports (header spacing, policing answer
+latency and meter spacing, request and discard hold, read credit range) and
+these invariants:
+
+* free chunks plus held numbers plus chunks in frames equal 16,384, with
+  chunks in frames counted by the checker from writes and pushes;
+* one slot owner per cycle, and the write or read owner is the calendar's;
+* no read or walker access to a chunk still held by a write engine;
+* no 10G frame start while an open mark names the frame;
+* no push of a chunk that is already free, and no pop of one that is not;
+* every enqueued copy has a reserved descriptor, and no port has more
+  descriptors out than lq_oq holds;
+* no drop counter increment is lost and the commit-drop queue never
+  overflows.
+
+17 Synthesis
+============
+
+Synthesis of ``lq_buf`` alone at the slow corner (RVT, SS libraries) with a
+3,000 ps period, ports constrained to a fifth of it and the RAMs built from
+fakeram7 macros gives 119,029 cells, 26,031 of them flops. The period is met
+by the tool's layout estimate, and its guess for a build for speed leaves
+about 1,500 ps to spare. No latch, loop or multiple driver is reported.

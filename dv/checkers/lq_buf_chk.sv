@@ -1,0 +1,310 @@
+// ============================================================================
+// lq_buf_chk.sv : bound assertions of the shared buffer
+// ============================================================================
+
+module lq_buf_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         run,
+    // header and commit interfaces
+    input logic         hdr_valid,
+    input logic         pcm_valid,
+    input logic         pcm_metv,
+    input logic [  7:0] pcm_meter,
+    input logic         pcm_rsp_valid,
+    input logic         enq_valid,
+    input logic [ 10:0] enq_mask,
+    input logic [128:0] enq_rec,
+    input logic [ 10:0] free_valid,
+    input logic [ 32:0] free_class,
+    input logic [ 10:0] disc_valid,
+    input logic [ 10:0] disc_ready,
+    input logic [307:0] disc_rec,
+    input logic [ 10:0] rreq_valid,
+    input logic [ 10:0] rreq_ready,
+    input logic [428:0] rreq_rec,
+    input logic         rd_valid,
+    input logic [  3:0] rd_port,
+    input logic [ 10:0] rd_credit,
+    // decisions
+    input logic         dec_valid,
+    input logic [ 10:0] dec_mask,
+    input logic [  2:0] dec_class,
+    input logic         desc_rel_valid,
+    input logic [ 10:0] desc_rel_mask,
+    input logic [  2:0] desc_rel_class,
+    // slot pipeline
+    input logic [  3:0] cal_b_port,
+    input logic         cal_b_write,
+    input logic         b_write,
+    input logic         b_read,
+    input logic         b_walk,
+    input logic [ 10:0] wr_grant,
+    input logic [ 10:0] rd_grant,
+    input logic [ 10:0] rd_cand_start,
+    input logic [153:0] rd_cand_chunk,
+    input logic         c_pkt_we_q,
+    input logic         c_rel_q,
+    input logic [ 13:0] c_pkt_addr_q,
+    input logic         c_pop_q,
+    input logic [ 21:0] hold_valid,
+    input logic [307:0] hold_chunk,
+    input logic [ 21:0] open_valid,
+    input logic [307:0] open_first,
+    // chunk accounting
+    input logic [ 14:0] free_count,
+    input logic         pop_valid,
+    input logic         pop_ok,
+    input logic [ 13:0] pop_chunk,
+    input logic         push_valid,
+    input logic [ 13:0] push_chunk,
+    input logic         cd_valid,
+    input logic [  4:0] cd_free,
+    input logic         count_overflow
+);
+
+  localparam int NP = 11;
+  localparam int NCHUNK = 16384;
+  localparam int CW = 14;
+  localparam int DESC_1G = 1024;
+  localparam int DESC_10G = 2048;
+  localparam int CREDITS = 2;
+  localparam int CM_LAT = 3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Interface rules
+  // ==========================================================================
+  a_hdr_spacing :
+  assert property (hdr_valid |=> !hdr_valid [* 3]);
+  a_pcm_answer :
+  assert property (pcm_valid |-> ##CM_LAT pcm_rsp_valid);
+  a_pcm_meter_spacing :
+  assert property (pcm_valid && pcm_metv |=> !(pcm_valid && pcm_metv && (pcm_meter == $past(
+      pcm_meter
+  ))));
+  a_enq_mask :
+  assert property (enq_valid |-> enq_mask != 11'd0);
+  a_one_read_port :
+  assert property (rd_valid |-> rd_port < NP);
+  a_no_count_loss :
+  assert property (!count_overflow);
+  a_cdq_room :
+  assert property (cd_valid |-> cd_free != 5'd0);
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < NP; gp++) begin : g_port
+      a_rreq_hold :
+      assert property (rreq_valid[gp] && !rreq_ready[gp] |=> rreq_valid[gp] && $stable(
+          rreq_rec[gp*39+:39]
+      ));
+      a_disc_hold :
+      assert property (disc_valid[gp] && !disc_ready[gp] |=> disc_valid[gp] && $stable(
+          disc_rec[gp*28+:28]
+      ));
+      a_disc_ready :
+      assert property (disc_ready[gp] |-> disc_valid[gp]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Exclusive bus ownership per slot
+  // ==========================================================================
+  a_one_owner :
+  assert property ($onehot0({b_write, b_read, b_walk}));
+  a_write_slot :
+  assert property (b_write |-> cal_b_write && wr_grant == (11'd1 << cal_b_port));
+  a_read_slot :
+  assert property (b_read |-> !cal_b_write && rd_grant == (11'd1 << cal_b_port));
+  a_grant_owner :
+  assert property ($onehot0(wr_grant) && $onehot0(rd_grant));
+
+  // ==========================================================================
+  // Written-up-to marks
+  // ==========================================================================
+  function automatic logic held_hit(input logic [13:0] chunk);
+    held_hit = 1'b0;
+    for (int m = 0; m < 2 * NP; m++) begin
+      if (hold_valid[m] && hold_chunk[m*CW+:CW] == chunk) held_hit = 1'b1;
+    end
+  endfunction
+
+  function automatic logic open_hit(input logic [13:0] chunk);
+    open_hit = 1'b0;
+    for (int m = 0; m < 2 * NP; m++) begin
+      if (open_valid[m] && open_first[m*CW+:CW] == chunk) open_hit = 1'b1;
+    end
+  endfunction
+
+  // every read and every walk touches a chunk that is already written
+  a_no_read_above_mark :
+  assert property (c_rel_q |-> !held_hit(c_pkt_addr_q));
+
+  // a 10G read engine starts only a completely written frame
+  a_fast_start_complete :
+  assert property (b_read && (cal_b_port == 4'd8 || cal_b_port == 4'd9) &&
+      rd_cand_start[cal_b_port] |-> !open_hit(
+      rd_cand_chunk[cal_b_port*CW+:CW]
+  ));
+
+  // ==========================================================================
+  // Chunk conservation and single release
+  // ==========================================================================
+  logic [NCHUNK-1:0] is_free;
+  int                in_frames;
+  int                held;
+
+  always_comb begin
+    held = 0;
+    for (int m = 0; m < 2 * NP; m++) held += hold_valid[m];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      is_free   <= '1;
+      in_frames <= 0;
+    end else begin
+      in_frames <= in_frames + c_pkt_we_q - push_valid;
+      if (pop_valid && pop_ok) is_free[pop_chunk] <= 1'b0;
+      if (push_valid) is_free[push_chunk] <= 1'b1;
+    end
+  end
+
+  a_pop_free :
+  assert property (pop_valid && pop_ok |-> is_free[pop_chunk]);
+  a_no_double_release :
+  assert property (push_valid |-> !is_free[push_chunk]);
+
+  // A chunk write is counted in frames from the access cycle, a pop is in
+  // flight for one cycle, and a push is in the free count one cycle early.
+  a_conservation :
+  assert property (run |->
+      int'(free_count) + held + in_frames + int'(c_pkt_we_q) + int'(pop_valid && pop_ok) -
+      int'(push_valid) == NCHUNK);
+
+  // ==========================================================================
+  // Descriptors
+  // ==========================================================================
+  int reserved[NP][8];
+  int outstanding[NP];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        outstanding[p] <= 0;
+        for (int c = 0; c < 8; c++) reserved[p][c] <= 0;
+      end
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        int delta_out;
+        delta_out = 0;
+        for (int c = 0; c < 8; c++) begin
+          int delta;
+          delta = 0;
+          if (dec_valid && dec_mask[p] && dec_class == c) delta++;
+          if (enq_valid && enq_mask[p] && enq_rec[36+:3] == c) delta--;
+          if (desc_rel_valid && desc_rel_mask[p] && desc_rel_class == c) delta--;
+          reserved[p][c] <= reserved[p][c] + delta;
+        end
+        if (dec_valid && dec_mask[p]) delta_out++;
+        if (free_valid[p]) delta_out--;
+        if (desc_rel_valid && desc_rel_mask[p]) delta_out--;
+        outstanding[p] <= outstanding[p] + delta_out;
+      end
+    end
+  end
+
+  generate
+    for (gp = 0; gp < NP; gp++) begin : g_desc
+      a_enq_reserved :
+      assert property (enq_valid && enq_mask[gp] |-> reserved[gp][enq_rec[36+:3]] > 0);
+      a_desc_limit :
+      assert property (outstanding[gp] <= ((gp == 8 || gp == 9) ? DESC_10G : DESC_1G));
+      a_desc_nonneg :
+      assert property (outstanding[gp] >= 0);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Read credit
+  // ==========================================================================
+  int credit[NP];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP; p++) credit[p] <= CREDITS;
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        credit[p] <= credit[p] - int'(rd_valid && rd_port == p) + int'(rd_credit[p]);
+      end
+    end
+  end
+
+  generate
+    for (gp = 0; gp < NP; gp++) begin : g_credit
+      a_credit_range :
+      assert property (credit[gp] >= 0 && credit[gp] <= CREDITS);
+    end
+  endgenerate
+
+endmodule
+
+bind lq_buf lq_buf_chk u_lq_buf_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run           (run),
+    .hdr_valid     (hdr_valid),
+    .pcm_valid     (pcm_valid),
+    .pcm_metv      (pcm_metv),
+    .pcm_meter     (pcm_meter),
+    .pcm_rsp_valid (pcm_rsp_valid),
+    .enq_valid     (enq_valid),
+    .enq_mask      (enq_mask),
+    .enq_rec       (enq_rec),
+    .free_valid    (free_valid),
+    .free_class    (free_class),
+    .disc_valid    (disc_valid),
+    .disc_ready    (disc_ready),
+    .disc_rec      (disc_rec),
+    .rreq_valid    (rreq_valid),
+    .rreq_ready    (rreq_ready),
+    .rreq_rec      (rreq_rec),
+    .rd_valid      (rd_valid),
+    .rd_port       (rd_port),
+    .rd_credit     (rd_credit),
+    .dec_valid     (dec_valid),
+    .dec_mask      (dec_mask),
+    .dec_class     (dec_class),
+    .desc_rel_valid(desc_rel_valid),
+    .desc_rel_mask (desc_rel_mask),
+    .desc_rel_class(desc_rel_class),
+    .cal_b_port    (cal_b_port),
+    .cal_b_write   (cal_b_write),
+    .b_write       (b_write),
+    .b_read        (b_read),
+    .b_walk        (b_walk),
+    .wr_grant      (wr_grant),
+    .rd_grant      (rd_grant),
+    .rd_cand_start (rd_cand_start),
+    .rd_cand_chunk (rd_cand_chunk),
+    .c_pkt_we_q    (c_pkt_we_q),
+    .c_rel_q       (c_rel_q),
+    .c_pkt_addr_q  (c_pkt_addr_q),
+    .c_pop_q       (c_pop_q),
+    .hold_valid    (hold_valid),
+    .hold_chunk    (hold_chunk),
+    .open_valid    (open_valid),
+    .open_first    (open_first),
+    .free_count    (free_count),
+    .pop_valid     (pop_valid),
+    .pop_ok        (pop_ok),
+    .pop_chunk     (pop_chunk),
+    .push_valid    (push_valid),
+    .push_chunk    (push_chunk),
+    .cd_valid      (cd_valid),
+    .cd_free       (cd_free),
+    .count_overflow(count_overflow)
+);

@@ -1,0 +1,14 @@
+// ============================================================================
+// buf.f : sources of the shared buffer unit
+// ============================================================================
++incdir+rtl/buf
+rtl/buf/lq_buf_cal.v
+rtl/buf/lq_buf_wreng.v
+rtl/buf/lq_buf_rdeng.v
+rtl/buf/lq_buf_free.v
+rtl/buf/lq_buf_walker.v
+rtl/buf/lq_buf_admit.v
+rtl/buf/lq_buf_charge.v
+rtl/buf/lq_buf_commit.v
+rtl/buf/lq_buf_regs.v
+rtl/buf/lq_buf.v

@@ -1,0 +1,414 @@
+// ============================================================================
+// lq_buf_commit.v : commit arbitration, drop decision and enqueue
+// ============================================================================
+
+module lq_buf_commit (
+    clk,
+    rst_n,
+    cm_ready,
+    cm_first,
+    cm_ccnt,
+    cm_len,
+    cm_status,
+    cm_trunc,
+    cm_ppd,
+    cm_mask,
+    cm_drop,
+    cm_class,
+    cm_charged,
+    cm_info,
+    cm_pop,
+    cd_free,
+    learn_valid,
+    learn_mac,
+    learn_vid,
+    learn_port,
+    pcm_valid,
+    pcm_filtv,
+    pcm_filter,
+    pcm_metv,
+    pcm_meter,
+    pcm_len,
+    pcm_drop,
+    pcm_rsp_valid,
+    pcm_rsp_drop,
+    enq_valid,
+    enq_mask,
+    enq_rec,
+    drop_valid,
+    drop_port,
+    drop_reason,
+    copy_ppd,
+    cd_valid,
+    cd_first,
+    cd_ccnt,
+    cd_mask,
+    cd_class,
+    cd_charged,
+    desc_rel_valid,
+    desc_rel_mask,
+    desc_rel_class
+);
+
+  `include "lq_defs.vh"
+  `include "lq_buf_info.vh"
+
+  localparam integer NP = LQ_NPORT;
+  localparam integer STAGES = 5;
+  localparam integer CDQ_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [NP-1:0] cm_ready;
+  input wire [NP*LQ_CHUNK_W-1:0] cm_first;
+  input wire [NP*LQ_CCNT_W-1:0] cm_ccnt;
+  input wire [NP*LQ_LEN_W-1:0] cm_len;
+  input wire [NP*LQ_RXST_W-1:0] cm_status;
+  input wire [NP-1:0] cm_trunc;
+  input wire [NP-1:0] cm_ppd;
+  input wire [NP*LQ_PMASK_W-1:0] cm_mask;
+  input wire [NP*LQ_DROP_W-1:0] cm_drop;
+  input wire [NP*LQ_CLASS_W-1:0] cm_class;
+  input wire [NP*LQ_CCNT_W-1:0] cm_charged;
+  input wire [NP*LQ_BINFO_W-1:0] cm_info;
+  output wire [NP-1:0] cm_pop;
+  input wire [CDQ_W-1:0] cd_free;
+
+  output reg learn_valid;
+  output reg [47:0] learn_mac;
+  output reg [LQ_VID_W-1:0] learn_vid;
+  output reg [LQ_PORT_W-1:0] learn_port;
+
+  output reg pcm_valid;
+  output reg pcm_filtv;
+  output reg [LQ_FILTER_W-1:0] pcm_filter;
+  output reg pcm_metv;
+  output reg [LQ_METER_W-1:0] pcm_meter;
+  output reg [LQ_LEN_W-1:0] pcm_len;
+  output reg [LQ_DROP_W-1:0] pcm_drop;
+  input wire pcm_rsp_valid;
+  input wire pcm_rsp_drop;
+
+  output reg enq_valid;
+  output reg [LQ_PMASK_W-1:0] enq_mask;
+  output reg [LQ_EREC_W-1:0] enq_rec;
+
+  output reg drop_valid;
+  output reg [LQ_PORT_W-1:0] drop_port;
+  output reg [LQ_DROP_W-1:0] drop_reason;
+  output reg [NP-1:0] copy_ppd;
+
+  output reg cd_valid;
+  output reg [LQ_CHUNK_W-1:0] cd_first;
+  output reg [LQ_CCNT_W-1:0] cd_ccnt;
+  output reg [LQ_PMASK_W-1:0] cd_mask;
+  output reg [LQ_CLASS_W-1:0] cd_class;
+  output reg [LQ_CCNT_W-1:0] cd_charged;
+
+  output reg desc_rel_valid;
+  output reg [LQ_PMASK_W-1:0] desc_rel_mask;
+  output reg [LQ_CLASS_W-1:0] desc_rel_class;
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+  reg     [    STAGES-1:0] stage_valid;
+  reg                      last_metv_q;
+  reg     [LQ_METER_W-1:0] last_meter_q;
+  reg     [           2:0] fast_rr_q;
+  reg     [    LQ_N1G-1:0] slow_rr_q;
+
+  reg     [        NP-1:0] eligible;
+  integer                  p;
+  always @(*) begin
+    for (p = 0; p < NP; p = p + 1) begin
+      eligible[p] = cm_ready[p] && !(last_metv_q &&
+          cm_info[p*LQ_BINFO_W+LQ_BINFO_METV_BIT] &&
+          (cm_info[p*LQ_BINFO_W+LQ_BINFO_METER_LSB+:LQ_METER_W] == last_meter_q));
+    end
+  end
+
+  reg [2:0] inflight;
+  always @(*) begin
+    inflight = 3'd0;
+    for (p = 0; p < STAGES; p = p + 1) begin
+      inflight = inflight + {2'd0, stage_valid[p]};
+    end
+  end
+  wire room = (cd_free > {{(CDQ_W - 3) {1'b0}}, inflight});
+
+  // host and 10G ports first, round-robin among them, then the 1G ports
+  wire [2:0] fast_req = eligible[LQ_PORT_HOST:LQ_PORT_10G0];
+  wire [LQ_N1G-1:0] slow_req = eligible[LQ_N1G-1:0];
+  wire [5:0] fast_dbl = {fast_req, fast_req} & ~({3'd0, fast_rr_q} - 1'b1);
+  wire [5:0] fast_hot = fast_dbl & ~(fast_dbl - 1'b1);
+  wire [2:0] fast_pick = fast_hot[2:0] | fast_hot[5:3];
+  wire [2*LQ_N1G-1:0] slow_dbl = {slow_req, slow_req} & ~({{LQ_N1G{1'b0}}, slow_rr_q} - 1'b1);
+  wire [2*LQ_N1G-1:0] slow_hot = slow_dbl & ~(slow_dbl - 1'b1);
+  wire [LQ_N1G-1:0] slow_pick = slow_hot[LQ_N1G-1:0] | slow_hot[2*LQ_N1G-1:LQ_N1G];
+  wire [NP-1:0] pick = !room ? {NP{1'b0}} :
+      (fast_req != 3'd0) ? {fast_pick, {LQ_N1G{1'b0}}} : {3'd0, slow_pick};
+  wire pick_any = (pick != {NP{1'b0}});
+
+  assign cm_pop = pick;
+
+  // Reason so far for every head, in parallel with the arbitration: receive
+  // status, truncated write, header reason, maximum SDU
+  reg [LQ_DROP_W-1:0] head_pre    [0:NP-1];
+  reg [       NP-1:0] head_pcm;
+  reg [ LQ_LEN_W-1:0] head_maxsdu;
+  reg [LQ_DROP_W-1:0] head_drop;
+  always @(*) begin
+    for (p = 0; p < NP; p = p + 1) begin
+      head_maxsdu = cm_info[p*LQ_BINFO_W+LQ_BINFO_MAXSDU_LSB+:LQ_LEN_W];
+      head_drop   = cm_drop[p*LQ_DROP_W+:LQ_DROP_W];
+      if (cm_status[p*LQ_RXST_W+:LQ_RXST_W] != LQ_RXST_OK) begin
+        head_pre[p] = (cm_status[p*LQ_RXST_W+:LQ_RXST_W] == 3'd7) ? LQ_DROP_RX_ABORT :
+            {2'b00, cm_status[p*LQ_RXST_W+:LQ_RXST_W]};
+      end else if (cm_trunc[p]) begin
+        head_pre[p] = LQ_DROP_OVERSIZE;
+      end else if ((head_drop != LQ_DROP_NONE) && (head_drop != LQ_DROP_THRESH) &&
+                   (head_drop != LQ_DROP_DESC)) begin
+        head_pre[p] = head_drop;
+      end else if ((head_maxsdu != {LQ_LEN_W{1'b0}}) &&
+                   (cm_len[p*LQ_LEN_W+:LQ_LEN_W] > head_maxsdu)) begin
+        head_pre[p] = LQ_DROP_SDU;
+      end else begin
+        head_pre[p] = LQ_DROP_NONE;
+      end
+      head_pcm[p] = (cm_info[p*LQ_BINFO_W+LQ_BINFO_METV_BIT] ||
+                     cm_info[p*LQ_BINFO_W+LQ_BINFO_FILTV_BIT]) &&
+          ((head_pre[p] == LQ_DROP_NONE) || (head_pre[p] == LQ_DROP_SDU) ||
+           (head_pre[p] == LQ_DROP_SGATE));
+    end
+  end
+
+  // picked fields
+  reg [ LQ_PORT_W-1:0] sel_port;
+  reg [LQ_CHUNK_W-1:0] sel_first;
+  reg [ LQ_CCNT_W-1:0] sel_ccnt;
+  reg [  LQ_LEN_W-1:0] sel_len;
+  reg [ LQ_RXST_W-1:0] sel_status;
+  reg                  sel_ppd;
+  reg [LQ_PMASK_W-1:0] sel_mask;
+  reg [ LQ_DROP_W-1:0] sel_drop;
+  reg [LQ_CLASS_W-1:0] sel_class;
+  reg [ LQ_CCNT_W-1:0] sel_charged;
+  reg [LQ_BINFO_W-1:0] sel_info;
+  reg [ LQ_DROP_W-1:0] sel_pre;
+  reg                  sel_pcm;
+  always @(*) begin
+    sel_port    = {LQ_PORT_W{1'b0}};
+    sel_first   = {LQ_CHUNK_W{1'b0}};
+    sel_ccnt    = {LQ_CCNT_W{1'b0}};
+    sel_len     = {LQ_LEN_W{1'b0}};
+    sel_status  = {LQ_RXST_W{1'b0}};
+    sel_ppd     = 1'b0;
+    sel_mask    = {LQ_PMASK_W{1'b0}};
+    sel_drop    = {LQ_DROP_W{1'b0}};
+    sel_class   = {LQ_CLASS_W{1'b0}};
+    sel_charged = {LQ_CCNT_W{1'b0}};
+    sel_info    = {LQ_BINFO_W{1'b0}};
+    sel_pre     = {LQ_DROP_W{1'b0}};
+    sel_pcm     = 1'b0;
+    for (p = 0; p < NP; p = p + 1) begin
+      if (pick[p]) begin
+        sel_pre     = sel_pre | head_pre[p];
+        sel_pcm     = sel_pcm | head_pcm[p];
+        sel_port    = sel_port | p[LQ_PORT_W-1:0];
+        sel_first   = sel_first | cm_first[p*LQ_CHUNK_W+:LQ_CHUNK_W];
+        sel_ccnt    = sel_ccnt | cm_ccnt[p*LQ_CCNT_W+:LQ_CCNT_W];
+        sel_len     = sel_len | cm_len[p*LQ_LEN_W+:LQ_LEN_W];
+        sel_status  = sel_status | cm_status[p*LQ_RXST_W+:LQ_RXST_W];
+        sel_ppd     = sel_ppd | cm_ppd[p];
+        sel_mask    = sel_mask | cm_mask[p*LQ_PMASK_W+:LQ_PMASK_W];
+        sel_drop    = sel_drop | cm_drop[p*LQ_DROP_W+:LQ_DROP_W];
+        sel_class   = sel_class | cm_class[p*LQ_CLASS_W+:LQ_CLASS_W];
+        sel_charged = sel_charged | cm_charged[p*LQ_CCNT_W+:LQ_CCNT_W];
+        sel_info    = sel_info | cm_info[p*LQ_BINFO_W+:LQ_BINFO_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_metv_q  <= 1'b0;
+      last_meter_q <= {LQ_METER_W{1'b0}};
+      fast_rr_q    <= 3'd1;
+      slow_rr_q    <= {{(LQ_N1G - 1) {1'b0}}, 1'b1};
+    end else begin
+      last_metv_q  <= pick_any && sel_info[LQ_BINFO_METV_BIT];
+      last_meter_q <= sel_info[LQ_BINFO_METER_LSB+:LQ_METER_W];
+      if (pick_any && (fast_req != 3'd0)) begin
+        fast_rr_q <= {fast_pick[1:0], fast_pick[2]};
+      end
+      if (pick_any && (fast_req == 3'd0)) begin
+        slow_rr_q <= {slow_pick[LQ_N1G-2:0], slow_pick[LQ_N1G-1]};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+  reg [LQ_PORT_W-1:0] st_port[0:STAGES-1];
+  reg [LQ_CHUNK_W-1:0] st_first[0:STAGES-1];
+  reg [LQ_CCNT_W-1:0] st_ccnt[0:STAGES-1];
+  reg [LQ_LEN_W-1:0] st_len[0:STAGES-1];
+  reg [LQ_RXST_W-1:0] st_status[0:STAGES-1];
+  reg [LQ_PMASK_W-1:0] st_mask[0:STAGES-1];
+  reg [LQ_DROP_W-1:0] st_adm[0:STAGES-1];
+  reg [LQ_DROP_W-1:0] st_pre[0:STAGES-1];
+  reg st_ppd[0:STAGES-1];
+  reg st_pcm[0:STAGES-1];
+  reg [LQ_CLASS_W-1:0] st_class[0:STAGES-1];
+  reg [LQ_CCNT_W-1:0] st_charged[0:STAGES-1];
+  reg [LQ_BINFO_W-1:0] st_info[0:STAGES-1];
+
+  integer s;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= {STAGES{1'b0}};
+    end else begin
+      stage_valid <= {stage_valid[STAGES-2:0], pick_any};
+    end
+  end
+
+  always @(posedge clk) begin
+    st_port[0]    <= sel_port;
+    st_first[0]   <= sel_first;
+    st_ccnt[0]    <= sel_ccnt;
+    st_len[0]     <= sel_len;
+    st_status[0]  <= sel_status;
+    st_mask[0]    <= sel_mask;
+    st_adm[0]     <= sel_drop;
+    st_pre[0]     <= sel_pre;
+    st_ppd[0]     <= sel_ppd;
+    st_pcm[0]     <= pick_any && sel_pcm;
+    st_class[0]   <= sel_class;
+    st_charged[0] <= sel_charged;
+    st_info[0]    <= sel_info;
+    for (s = 1; s < STAGES; s = s + 1) begin
+      st_port[s]    <= st_port[s-1];
+      st_first[s]   <= st_first[s-1];
+      st_ccnt[s]    <= st_ccnt[s-1];
+      st_len[s]     <= st_len[s-1];
+      st_status[s]  <= st_status[s-1];
+      st_mask[s]    <= st_mask[s-1];
+      st_adm[s]     <= st_adm[s-1];
+      st_pre[s]     <= st_pre[s-1];
+      st_ppd[s]     <= st_ppd[s-1];
+      st_pcm[s]     <= st_pcm[s-1];
+      st_class[s]   <= st_class[s-1];
+      st_charged[s] <= st_charged[s-1];
+      st_info[s]    <= st_info[s-1];
+    end
+  end
+
+  // ==========================================================================
+  // Policing request
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcm_valid <= 1'b0;
+    end else begin
+      pcm_valid <= pick_any && sel_pcm;
+    end
+  end
+
+  always @(posedge clk) begin
+    pcm_filtv  <= sel_info[LQ_BINFO_FILTV_BIT];
+    pcm_filter <= sel_info[LQ_BINFO_FILTER_LSB+:LQ_FILTER_W];
+    pcm_metv   <= sel_info[LQ_BINFO_METV_BIT];
+    pcm_meter  <= sel_info[LQ_BINFO_METER_LSB+:LQ_METER_W];
+    pcm_len    <= sel_len;
+    pcm_drop   <= sel_pre;
+  end
+
+  // ==========================================================================
+  // Final decision, LQ_PSFP_CM_LAT cycles after the request
+  // ==========================================================================
+  localparam integer FIN = LQ_PSFP_CM_LAT;
+  wire fin_valid = stage_valid[FIN];
+  wire fin_meter = st_pcm[FIN] && pcm_rsp_valid && pcm_rsp_drop;
+  wire fin_adm = (st_adm[FIN] == LQ_DROP_THRESH) || (st_adm[FIN] == LQ_DROP_DESC);
+  reg [LQ_DROP_W-1:0] fin_drop;
+  always @(*) begin
+    if (st_pre[FIN] != LQ_DROP_NONE) begin
+      fin_drop = st_pre[FIN];
+    end else if (fin_meter) begin
+      fin_drop = LQ_DROP_METER;
+    end else if (fin_adm) begin
+      fin_drop = st_adm[FIN];
+    end else if (st_ppd[FIN]) begin
+      fin_drop = LQ_DROP_PPD;
+    end else begin
+      fin_drop = LQ_DROP_NONE;
+    end
+  end
+
+  wire fin_pass = fin_valid && (fin_drop == LQ_DROP_NONE);
+  wire fin_fail = fin_valid && (fin_drop != LQ_DROP_NONE);
+  wire [LQ_BINFO_W-1:0] fin_info = st_info[FIN];
+
+  reg [LQ_COPIES_W-1:0] copies;
+  always @(*) begin
+    copies = {LQ_COPIES_W{1'b0}};
+    for (p = 0; p < NP; p = p + 1) begin
+      copies = copies + {{(LQ_COPIES_W - 1) {1'b0}}, st_mask[FIN][p]};
+    end
+  end
+
+  wire [LQ_EREC_W-1:0] rec;
+  assign rec[LQ_EREC_FIRST_LSB+:LQ_CHUNK_W] = st_first[FIN];
+  assign rec[LQ_EREC_CCNT_LSB+:LQ_CCNT_W] = st_ccnt[FIN];
+  assign rec[LQ_EREC_LEN_LSB+:LQ_LEN_W] = st_len[FIN];
+  assign rec[LQ_EREC_COPIES_LSB+:LQ_COPIES_W] = copies;
+  assign rec[LQ_EREC_CLASS_LSB+:LQ_CLASS_W] = st_class[FIN];
+  assign rec[LQ_EREC_INPORT_LSB+:LQ_PORT_W] = st_port[FIN];
+  assign rec[LQ_EREC_ARRIVAL_LSB+:LQ_ARRIVAL_W] = fin_info[LQ_BINFO_ARRIVAL_LSB+:LQ_ARRIVAL_W];
+  assign rec[LQ_EREC_NTAGS_LSB+:2] = fin_info[LQ_BINFO_NTAGS_LSB+:2];
+  assign rec[LQ_EREC_VID_LSB+:LQ_VID_W] = fin_info[LQ_BINFO_VID_LSB+:LQ_VID_W];
+  assign rec[LQ_EREC_PCP_LSB+:3] = fin_info[LQ_BINFO_PCP_LSB+:3];
+  assign rec[LQ_EREC_DEI_BIT] = fin_info[LQ_BINFO_DEI_BIT];
+  assign rec[LQ_EREC_PTP_BIT] = fin_info[LQ_BINFO_PTP_BIT];
+  assign rec[LQ_EREC_ITIME_LSB+:LQ_ITIME_W] = fin_info[LQ_BINFO_ITIME_LSB+:LQ_ITIME_W];
+  assign rec[LQ_EREC_UNTAG_LSB+:LQ_PMASK_W] = fin_info[LQ_BINFO_UNTAG_LSB+:LQ_PMASK_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_valid      <= 1'b0;
+      learn_valid    <= 1'b0;
+      drop_valid     <= 1'b0;
+      copy_ppd       <= {NP{1'b0}};
+      cd_valid       <= 1'b0;
+      desc_rel_valid <= 1'b0;
+    end else begin
+      enq_valid      <= fin_pass;
+      learn_valid    <= fin_valid && fin_info[LQ_BINFO_LEARN_BIT] && (st_status[FIN] == LQ_RXST_OK);
+      drop_valid     <= fin_fail;
+      copy_ppd       <= (fin_fail && (fin_drop == LQ_DROP_PPD)) ? st_mask[FIN] : {NP{1'b0}};
+      cd_valid       <= fin_fail && (st_ccnt[FIN] != {LQ_CCNT_W{1'b0}});
+      desc_rel_valid <= fin_fail && (st_mask[FIN] != {LQ_PMASK_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    enq_mask       <= st_mask[FIN];
+    enq_rec        <= rec;
+    learn_mac      <= fin_info[LQ_BINFO_SA_LSB+:48];
+    learn_vid      <= fin_info[LQ_BINFO_VID_LSB+:LQ_VID_W];
+    learn_port     <= st_port[FIN];
+    drop_port      <= st_port[FIN];
+    drop_reason    <= fin_drop;
+    cd_first       <= st_first[FIN];
+    cd_ccnt        <= st_ccnt[FIN];
+    cd_mask        <= st_mask[FIN];
+    cd_class       <= st_class[FIN];
+    cd_charged     <= st_charged[FIN];
+    desc_rel_mask  <= st_mask[FIN];
+    desc_rel_class <= st_class[FIN];
+  end
+
+endmodule
