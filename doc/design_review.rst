@@ -158,7 +158,8 @@ The findings of both reviews are listed in the table below.
        to no queue, so a full shared pool eats into the reserves and a
        reserved class loses a frame.
      - high
-     - The shared pool is smaller than the free space by 64 chunks, the worst
-       case of such chunks, and discarded chunks stay charged until they are
+     - The shared pool is smaller than the buffer by 288 chunks: at most 48
+       chunks belong to no queue, and at most 234 chunks of dropped frames
+       wait for the walker. Discarded chunks stay charged until they are
        free again.
      - not written yet

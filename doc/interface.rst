@@ -476,10 +476,11 @@ The buffer holds 16,384 chunks of 32 bytes. A frame occupies
 ceil(stored length / 32) chunks. Each queue has a reserved chunk count
 (``LQ_BUF_RES_CHUNK(q)``) and a reserved descriptor count
 (``LQ_BUF_RES_DESC(q)``), both reset to 0. The shared pool size S is
-16,384 less the sum of reserved chunks less 64 chunks held back for chunks
+16,384 less the sum of reserved chunks less 288 chunks held back for chunks
 that belong to no queue yet (the two numbers held by each of the eleven
-write engines and the chunks written before a frame's decision). Software
-must keep the reserves at or below 16,384 - 64 - 1,024 in total, and must
+write engines and the chunks written before a frame's decision) and for
+chunks of dropped frames not yet free again. Software must keep the
+reserves at or below 16,384 - 288 - 1,024 in total, and must
 change a queue's reserves only while the queue is empty.
 
 A charge of n chunks to a queue takes its unused reserve first and the rest

@@ -48,7 +48,7 @@
 #define QUEUES       88
 #define CHUNKS       16384
 #define CHUNK_BYTES  32
-#define HELD_BACK    64
+#define HELD_BACK    288
 #define MAC_SETS     2048
 #define MAC_WAYS     4
 #define STR_SETS     256

@@ -457,46 +457,46 @@ static void case_reserve_threshold(void) {
   reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFC00);
   wait_us(1);
 
-  /* S = 16384 - 64 - 126 = 16194 and T = 128 x (S - U): class 0 takes 256
-   * frames, the 257th finds 16128 >= 128 x 66 */
-  for (int i = 0; i < 257; i++) {
+  /* S = 16384 - 288 - 126 = 15970 and T = 128 x (S - U): class 0 takes 252
+   * frames, the 253rd finds 15876 >= 128 x 94 */
+  for (int i = 0; i < 253; i++) {
     frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, i));
     rx(0, &frame, 0);
   }
-  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 256, "class 0 depth");
-  check_reg(LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(24), 256 * 63, "class 0 chunks");
-  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 16128, "shared in use");
+  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 252, "class 0 depth");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(24), 252 * 63, "class 0 chunks");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 15876, "shared in use");
   check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1, "one copy refused by the threshold");
   check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_THRESH), 1, "one THRESH drop");
 
   /* class 1: two frames inside the reserve, a third by the threshold
-   * (0 < 128 x 66), a fourth admitted (63 < 128 x 3) but 16191 + 63 > 16194 */
+   * (0 < 128 x 94), a fourth admitted (63 < 128 x 31) but 15939 + 63 > 15970 */
   for (int i = 0; i < 4; i++) {
     frame_t frame = with_fcs(make(MAC_B, MAC_A, 1, class1, stored, 1000 + i));
     rx(0, &frame, 0);
   }
   check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(25), 3, "class 1 depth");
   check_reg(LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(25), 189, "class 1 chunks");
-  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 16191, "shared in use after class 1");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 15939, "shared in use after class 1");
   check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 1, "one PPD drop");
   check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 2), 1, "one PPD copy");
 
-  /* once the PPD frame's chunks are free again, a 3-chunk frame fills the
-   * shared pool exactly: 16191 + 3 = S is no PPD */
+  /* once the PPD frame's chunks are free again, a 31-chunk frame fills the
+   * shared pool exactly: 15939 + 31 = S is no PPD */
   wait_us(2);
-  frame_t last = with_fcs(make(MAC_B, MAC_A, 1, class1, 96, 1003));
+  frame_t last = with_fcs(make(MAC_B, MAC_A, 1, class1, 992, 1003));
   rx(0, &last, 0);
   check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(25), 4, "class 1 depth with the exact fit");
-  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 16194, "shared pool exactly full");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 15970, "shared pool exactly full");
   check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 1, "still one PPD drop");
   check_value(lq_ref_pending(3), 0, "gates closed: nothing must leave");
-  check_value(lq_ref_held(3), 260, "260 frames held");
+  check_value(lq_ref_held(3), 256, "256 frames held");
 
   /* open the gates and drain, class 1 first as strict priority allows any mix */
   reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFF00);
-  check_value(lq_ref_pending(3), 260, "gates open: all must leave");
+  check_value(lq_ref_pending(3), 256, "gates open: all must leave");
   for (int i = 0; i < 4; i++) {
-    int     length = i < 3 ? stored : 96;
+    int     length = i < 3 ? stored : 992;
     frame_t frame = make(MAC_B, MAC_A, 1, class1, length, 1000 + i);
     frame_t out;
     memset(&out, 0, sizeof out);
@@ -509,7 +509,7 @@ static void case_reserve_threshold(void) {
   }
   frame_t skipped = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 1));
   check(tx(3, &skipped) != 0, "class 0 frame 1 cannot overtake frame 0 of its own port");
-  for (int i = 0; i < 256; i++) {
+  for (int i = 0; i < 252; i++) {
     frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, i));
     snprintf(text, sizeof text, "class 0 frame %d", i);
     tx_expect(3, &frame, text);
@@ -517,7 +517,7 @@ static void case_reserve_threshold(void) {
   check_value(lq_ref_pending(3), 0, "drained");
   lq_ref_time(now + 1000000);
   check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 0, "shared pool empty");
-  check_reg(rmon_reg(3, LQ_RMON_TX_FRAMES), 260, "tx frames");
+  check_reg(rmon_reg(3, LQ_RMON_TX_FRAMES), 256, "tx frames");
   check_clean("reserve/threshold");
 }
 
@@ -561,17 +561,17 @@ static void case_threshold_boundary(void) {
   reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0x0000);
   wait_us(1);
 
-  /* 60-chunk frames, k = 0, S = 16,320: the 137th finds o = 8,160 = S - U */
-  for (int i = 0; i < 137; i++) {
-    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 1920, i));
+  /* 16-chunk frames, k = 0, S = 16,096: the 504th finds o = 8,048 = S - U */
+  for (int i = 0; i < 504; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 512, i));
     rx(0, &frame, 0);
   }
-  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 136, "136 admitted below T");
+  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 503, "503 admitted below T");
   check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1, "o equal to T is refused");
   check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_THRESH), 1, "THRESH drop at the boundary");
   check_clean("threshold boundary");
 
-  /* same start, but frames 136 and 137 overlap on ports 0 and 1: the second
+  /* same start, but frames 503 and 504 overlap on ports 0 and 1: the second
    * one was charging while the first was decided, so either may be refused */
   start();
   vlan_write(1, 0x00F, 0x00F);
@@ -580,22 +580,22 @@ static void case_threshold_boundary(void) {
   mac_insert(MAC_B, 1, 0x2000 | 3);
   reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0x0000);
   wait_us(1);
-  for (int i = 0; i < 135; i++) {
-    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 1920, i));
+  for (int i = 0; i < 502; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 512, i));
     rx(0, &frame, 0);
   }
-  frame_t first = with_fcs(make(MAC_B, MAC_A, 0, NULL, 1920, 500));
-  frame_t second = with_fcs(make(MAC_B, MAC_C, 0, NULL, 1920, 501));
+  frame_t first = with_fcs(make(MAC_B, MAC_A, 0, NULL, 512, 1500));
+  frame_t second = with_fcs(make(MAC_B, MAC_C, 0, NULL, 512, 1501));
   int64_t base = now;
-  lq_ref_rx_frame(0, (svOpenArrayHandle)first.bytes, first.length, 0, base + 1000000, base + 1000000 + 1924 * 8000, 0);
-  lq_ref_rx_frame(1, (svOpenArrayHandle)second.bytes, second.length, 0, base, base + 1924 * 8000 + 2000000, 0);
-  now = base + 1924 * 8000 + 3000000;
-  check_value(lq_ref_held(3), 137, "both overlapping frames may be queued");
+  lq_ref_rx_frame(0, (svOpenArrayHandle)first.bytes, first.length, 0, base + 1000000, base + 1000000 + 516 * 8000, 0);
+  lq_ref_rx_frame(1, (svOpenArrayHandle)second.bytes, second.length, 0, base, base + 516 * 8000 + 2000000, 0);
+  now = base + 516 * 8000 + 3000000;
+  check_value(lq_ref_held(3), 504, "both overlapping frames may be queued");
   check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 0) && lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1),
         "overlap: zero or one refused copy");
-  check(lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 135) && lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 137) &&
-            !lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 134),
-        "overlap: depth 135 to 137");
+  check(lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 502) && lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 504) &&
+            !lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 501),
+        "overlap: depth 502 to 504");
   check_clean("threshold overlap");
 }
 
