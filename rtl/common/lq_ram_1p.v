@@ -33,6 +33,81 @@ module lq_ram_1p #(
   localparam integer USE_MACROS = 0;
 `endif
 
+  // ==========================================================================
+  // Macro choice
+  // ==========================================================================
+  // Kinds: 0 256x256, 1 2048x39, 2 256x32, 3 256x34, 4 128x64, 5 64x256,
+  // 6 64x21, 7 64x25, 8 64x28. Areas in square microns from the LEF sizes.
+  localparam integer KIND_COUNT = 9;
+  localparam integer TILE_OVERHEAD = 200;
+
+  function integer lq_ram_kind_depth;
+    input integer kind;
+    begin
+      case (kind)
+        0, 2, 3: lq_ram_kind_depth = 256;
+        1:       lq_ram_kind_depth = 2048;
+        4:       lq_ram_kind_depth = 128;
+        default: lq_ram_kind_depth = 64;
+      endcase
+    end
+  endfunction
+
+  function integer lq_ram_kind_width;
+    input integer kind;
+    begin
+      case (kind)
+        0, 5:    lq_ram_kind_width = 256;
+        1:       lq_ram_kind_width = 39;
+        2:       lq_ram_kind_width = 32;
+        3:       lq_ram_kind_width = 34;
+        4:       lq_ram_kind_width = 64;
+        6:       lq_ram_kind_width = 21;
+        7:       lq_ram_kind_width = 25;
+        default: lq_ram_kind_width = 28;
+      endcase
+    end
+  endfunction
+
+  function integer lq_ram_kind_area;
+    input integer kind;
+    begin
+      case (kind)
+        0:       lq_ram_kind_area = 2793;
+        1:       lq_ram_kind_area = 3387;
+        2:       lq_ram_kind_area = 351;
+        3:       lq_ram_kind_area = 375;
+        4:       lq_ram_kind_area = 361;
+        5:       lq_ram_kind_area = 1556;
+        6:       lq_ram_kind_area = 62;
+        7:       lq_ram_kind_area = 79;
+        default: lq_ram_kind_area = 88;
+      endcase
+    end
+  endfunction
+
+  function integer lq_ram_pick_kind;
+    input integer depth;
+    input integer width;
+    integer kind;
+    integer tiles;
+    integer cost;
+    integer best_cost;
+    begin
+      lq_ram_pick_kind = 0;
+      best_cost        = 0;
+      for (kind = 0; kind < KIND_COUNT; kind = kind + 1) begin
+        tiles = ((depth + lq_ram_kind_depth(kind) - 1) / lq_ram_kind_depth(kind)) *
+            ((width + lq_ram_kind_width(kind) - 1) / lq_ram_kind_width(kind));
+        cost = tiles * (lq_ram_kind_area(kind) + TILE_OVERHEAD);
+        if (kind == 0 || cost < best_cost) begin
+          lq_ram_pick_kind = kind;
+          best_cost        = cost;
+        end
+      end
+    end
+  endfunction
+
   generate
     if (USE_MACROS == 0) begin : g_flops
       // ======================================================================
@@ -123,80 +198,5 @@ module lq_ram_1p #(
       assign rdata = selected_rdata[WIDTH-1:0];
     end
   endgenerate
-
-  // ==========================================================================
-  // Macro choice
-  // ==========================================================================
-  // Kinds: 0 256x256, 1 2048x39, 2 256x32, 3 256x34, 4 128x64, 5 64x256,
-  // 6 64x21, 7 64x25, 8 64x28. Areas in square microns from the LEF sizes.
-  localparam integer KIND_COUNT = 9;
-  localparam integer TILE_OVERHEAD = 200;
-
-  function integer lq_ram_kind_depth;
-    input integer kind;
-    begin
-      case (kind)
-        0, 2, 3: lq_ram_kind_depth = 256;
-        1:       lq_ram_kind_depth = 2048;
-        4:       lq_ram_kind_depth = 128;
-        default: lq_ram_kind_depth = 64;
-      endcase
-    end
-  endfunction
-
-  function integer lq_ram_kind_width;
-    input integer kind;
-    begin
-      case (kind)
-        0, 5:    lq_ram_kind_width = 256;
-        1:       lq_ram_kind_width = 39;
-        2:       lq_ram_kind_width = 32;
-        3:       lq_ram_kind_width = 34;
-        4:       lq_ram_kind_width = 64;
-        6:       lq_ram_kind_width = 21;
-        7:       lq_ram_kind_width = 25;
-        default: lq_ram_kind_width = 28;
-      endcase
-    end
-  endfunction
-
-  function integer lq_ram_kind_area;
-    input integer kind;
-    begin
-      case (kind)
-        0:       lq_ram_kind_area = 2793;
-        1:       lq_ram_kind_area = 3387;
-        2:       lq_ram_kind_area = 351;
-        3:       lq_ram_kind_area = 375;
-        4:       lq_ram_kind_area = 361;
-        5:       lq_ram_kind_area = 1556;
-        6:       lq_ram_kind_area = 62;
-        7:       lq_ram_kind_area = 79;
-        default: lq_ram_kind_area = 88;
-      endcase
-    end
-  endfunction
-
-  function integer lq_ram_pick_kind;
-    input integer depth;
-    input integer width;
-    integer kind;
-    integer tiles;
-    integer cost;
-    integer best_cost;
-    begin
-      lq_ram_pick_kind = 0;
-      best_cost        = 0;
-      for (kind = 0; kind < KIND_COUNT; kind = kind + 1) begin
-        tiles = ((depth + lq_ram_kind_depth(kind) - 1) / lq_ram_kind_depth(kind)) *
-            ((width + lq_ram_kind_width(kind) - 1) / lq_ram_kind_width(kind));
-        cost = tiles * (lq_ram_kind_area(kind) + TILE_OVERHEAD);
-        if (kind == 0 || cost < best_cost) begin
-          lq_ram_pick_kind = kind;
-          best_cost        = cost;
-        end
-      end
-    end
-  endfunction
 
 endmodule
