@@ -268,7 +268,9 @@ It must be changed only while the port's receive is disabled
 (``LQ_MAC_CTRL[0]`` = 0). A disabled receive discards whole frames and
 counts them nowhere. A disabled transmit (``LQ_MAC_CTRL[1]`` = 0) takes no
 new frame, so the port's queues hold their frames as during a transmit
-reset. RMON offsets 27 to 31 read as 0.
+reset. RMON counter 27 counts frames passed on without a stamp, because
+their SFD event was lost, and counter 28 frames cut off by a receive reset.
+Counters 29 to 31 read as 0.
 
 4.2 Line rate
 -------------
@@ -697,8 +699,8 @@ raised, and the old list runs on.
 --------------
 
 After a time step or set, every running list restarts from its first cycle
-start at or after the new time, and all gates of those ports stay closed
-until the restart is complete, at most 200 core cycles.
+start at or after the new time plus 8,192 ns, and all gates of those ports
+stay closed until then.
 
 10.4 Window rule
 ----------------
@@ -756,10 +758,17 @@ A frame whose window opens later than the egress could present it is held
 and launched at its start time. A frame whose window is already open when it
 could be presented is not held. It follows the previous frame after the
 minimum gap. The time from a held frame's start time to its SFD at the pins
-is a fixed latency per port kind, given in section 12.3.
+is a fixed latency per port kind, given in section 12.3. Gate windows apply
+at the pins delayed by the same latency, so a frame that fits its window in
+the schedule count leaves within its window plus that latency.
 
-A time step discards every held frame not yet launched, with reason
-TIME_STEP. Frames already on the wire complete.
+A held frame whose first words have reached the transmit MAC, from 96 ns
+before its start time, counts as launched. A time step in that interval
+moves its start time with the step, so it leaves at the planned instant.
+
+A time step discards every other held frame not yet launched, with reason
+TIME_STEP, including frames chosen by selection before the step and handed
+to the egress up to 1 us after it. Frames already on the wire complete.
 
 11.4 Latency
 ------------
@@ -904,7 +913,8 @@ operation. The status register shows busy until it ends, then ok or found
 in bit 1, failed in bit 2 and the index. Direct tables (VLAN, groups,
 filters, meters, stream gates, gate lists) are reached through an address,
 data and command register. A command written while busy is ignored. An
-operation ends within 64 core cycles.
+operation ends within 64 core cycles, except a MAC table flush, which visits
+every set and ends within 16,384 core cycles.
 
 15.3 Interrupts
 ---------------

@@ -87,6 +87,8 @@
 #define LQ_RMON_TX_1024_MAX        24
 #define LQ_RMON_TX_ABORT           25
 #define LQ_RMON_RX_PREAMBLE        26
+#define LQ_RMON_RX_NOSTAMP         27
+#define LQ_RMON_RX_ABORT           28
 #define LQ_RMON_COUNT              32
 
 /* ---------------------------------------------------------------------------
@@ -114,7 +116,7 @@
  * Forwarding: MAC table, VLAN table, group masks
  * ------------------------------------------------------------------------- */
 #define LQ_FWD_CTRL                0x000u   /* RW [0] learning [1] aging, reset 0x3 */
-#define LQ_FWD_AGE_STEP            0x004u   /* RW [23:0] core cycles between two entry visits of the sweep, reset 0x10000 */
+#define LQ_FWD_AGE_STEP            0x004u   /* RW [23:0] core cycles between two set visits of the sweep, reset 0x10000 */
 #define LQ_FWD_PORT(p)             (0x010u + 4u * (p))   /* ports 0 to 10 */
                                             /* RW [0] forwarding [1] learning [2] ingress filtering, reset 0x7 */
 #define LQ_MACT_KEY0               0x100u   /* RW MAC [31:0] */

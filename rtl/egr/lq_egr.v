@@ -7,6 +7,7 @@ module lq_egr (
     rst_n,
     time_sched,
     time_step,
+    time_step_delta,
     tx_up,
     sel_valid,
     sel_ready,
@@ -50,6 +51,7 @@ module lq_egr (
 
   input  wire [LQ_SCHED_W-1:0]           time_sched;
   input  wire                            time_step;
+  input  wire [LQ_SCHED_W-1:0]           time_step_delta;
   input  wire [LQ_NETH-1:0]              tx_up;
 
   input  wire [LQ_NPORT-1:0]             sel_valid;
@@ -121,6 +123,7 @@ module lq_egr (
           .rst_n          (rst_n),
           .time_sched     (time_sched),
           .time_step      (time_step),
+          .time_step_delta(time_step_delta),
           .tx_up          (port_tx_up),
           .cfg_pcp_rewrite(cfg_rewrite_q[p]),
           .cfg_pcp_map    (cfg_pcp_map_q[p*24+:24]),

@@ -9,6 +9,7 @@ module lq_egr_port #(
     rst_n,
     time_sched,
     time_step,
+    time_step_delta,
     tx_up,
     cfg_pcp_rewrite,
     cfg_pcp_map,
@@ -47,6 +48,7 @@ module lq_egr_port #(
   // time
   input  wire [LQ_SCHED_W-1:0]   time_sched;
   input  wire                    time_step;
+  input  wire [LQ_SCHED_W-1:0]   time_step_delta;
   input  wire                    tx_up;
 
   // settings
@@ -122,6 +124,38 @@ module lq_egr_port #(
                        next_rec_q[LQ_DREC_CCNT_LSB+:LQ_CCNT_W],
                        next_rec_q[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W]};
 
+  // A time step discards every held frame that has not started. A held
+  // frame chosen before the step can still be on its way from selection, so
+  // held frames taken in the next microsecond are discarded too. No frame is
+  // held in that time for any other reason, because every running gate list
+  // keeps its gates closed for longer than that after a step.
+  localparam [8:0] STEP_WINDOW = 9'd333;
+
+  reg  [8:0] step_window_q;
+  reg        step_offer_q;
+  wire       step_recent_s0 = time_step | (step_window_q != 9'd0) | step_offer_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_window_q <= 9'd0;
+    end else if (time_step) begin
+      step_window_q <= STEP_WINDOW;
+    end else if (step_window_q != 9'd0) begin
+      step_window_q <= step_window_q - 9'd1;
+    end
+  end
+
+  // an offer made within the window stays marked until it is taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_offer_q <= 1'b0;
+    end else if (sel_valid & sel_ready) begin
+      step_offer_q <= 1'b0;
+    end else if (step_recent_s0 & sel_valid) begin
+      step_offer_q <= 1'b1;
+    end
+  end
+
   // the next context moves to the head once the head has finished and the
   // next frame's read request has been taken
   assign head_take_s0 = next_valid_q & (next_req_done_q | (rreq_valid & rreq_ready)) &
@@ -155,38 +189,6 @@ module lq_egr_port #(
           next_drop_q <= 1'b1;
         end
       end
-    end
-  end
-
-  // A time step discards every held frame that has not started. A held
-  // frame chosen before the step can still be on its way from selection, so
-  // held frames taken in the next microsecond are discarded too. No frame is
-  // held in that time for any other reason, because every running gate list
-  // keeps its gates closed for longer than that after a step.
-  localparam [8:0] STEP_WINDOW = 9'd333;
-
-  reg  [8:0] step_window_q;
-  reg        step_offer_q;
-  wire       step_recent_s0 = time_step | (step_window_q != 9'd0) | step_offer_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_window_q <= 9'd0;
-    end else if (time_step) begin
-      step_window_q <= STEP_WINDOW;
-    end else if (step_window_q != 9'd0) begin
-      step_window_q <= step_window_q - 9'd1;
-    end
-  end
-
-  // an offer made within the window stays marked until it is taken
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_offer_q <= 1'b0;
-    end else if (sel_valid & sel_ready) begin
-      step_offer_q <= 1'b0;
-    end else if (step_recent_s0 & sel_valid) begin
-      step_offer_q <= 1'b1;
     end
   end
 
@@ -332,6 +334,12 @@ module lq_egr_port #(
         end
         if (tx_launch) begin
           head_launched_q <= 1'b1;
+        end
+        // A held frame whose first words are already in the transmit FIFO
+        // counts as launched. A step moves its start time with the time
+        // base, so it leaves at the instant that was planned.
+        if (head_valid_q & head_hold_q & head_started_q & ~head_launched_q & time_step) begin
+          head_start_q <= head_start_q + time_step_delta;
         end
         // a time step discards a held frame not yet started, a transmit
         // reset cuts off the frame in progress

@@ -614,6 +614,7 @@ module lq_top #(
       .rst_n           (core_rst_n),
       .time_sched      (time_sched),
       .time_step       (time_step),
+      .time_step_delta (time_step_delta),
       .tx_up           (mac_tx_up),
       .sel_valid       (tsel_sel_valid),
       .sel_ready       (egr_sel_ready),

@@ -46,6 +46,7 @@ module tb_egr_port;
       .rst_n          (rst_n),
       .time_sched     (time_sched),
       .time_step      (1'b0),
+      .time_step_delta(64'd0),
       .tx_up          (1'b1),
       .cfg_pcp_rewrite(1'b0),
       .cfg_pcp_map    (24'hFAC688),
