@@ -1,0 +1,388 @@
+==========================
+lq_mac: Ethernet MACs
+==========================
+
+1 Design
+========
+
+lq_mac holds ten MACs, eight GMII (ports 0 to 7) and two XGMII (ports 8 and
+9). Each port is split into a PHY-clock part and a core-clock part, joined
+only by common wrappers: an ``lq_async_fifo`` for receive words, one for
+transmit words, and ``lq_sync_toggle`` crossings for the receive SFD, the
+preamble error count, the launch and the transmit SFD. Each domain has its
+own ``lq_rst_sync``. The core part of every port keeps its RMON counters in
+one ``lq_ram_1p`` of 32 words of 32 bits.
+
+The modules are listed in the table below.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Clock
+     - Function
+   * - ``lq_mac``
+     - core
+     - ten ports, register window, ``irq_evt``, ``init_done``
+   * - ``lq_mac_port``
+     - all three
+     - resets, crossings, PHY part by port kind, core parts, counters
+   * - ``lq_mac_gmii_rx``, ``lq_mac_xgmii_rx``
+     - rx
+     - preamble and SFD, FCS check and strip, length checks, packing, truncation
+   * - ``lq_mac_gmii_tx``, ``lq_mac_xgmii_tx``
+     - tx
+     - prefetch, launch, preamble, padding, FCS, gap, deficit idle count
+   * - ``lq_mac_rx_core``
+     - core
+     - stamp queue and pairing, frame gating, abort, receive stream
+   * - ``lq_mac_tx_core``
+     - core
+     - transmit stream into the crossing, cut-off after a tx reset
+   * - ``lq_mac_rmon``
+     - core
+     - counter RAM, update schedule, reset sweep
+   * - ``lq_mac_crc8``
+     - none
+     - CRC-32 of one byte, chained eight times on XGMII
+
+2 Receive
+=========
+
+2.1 Framing
+-----------
+
+A GMII frame starts after zero or more 0x55 bytes and 0xD5. An XGMII frame
+starts with /S/ (0xFB, control) in lane 0 or lane 4, six 0x55 and 0xD5, so
+the SFD is in lane 7 or lane 3. A byte other than 0x55 before the SFD, or
+carrier that ends before it, is a preamble error: the frame is not received
+and RX_PREAMBLE counts it. A GMII frame ends when rx_dv falls. An XGMII frame
+ends at the first control character other than /E/. The last four bytes are
+the FCS and are never stored. After a reset of the rx domain the MAC waits for
+the end of a frame already on the wire.
+
+The end status is the first that applies, in the order given in the table.
+
+.. list-table:: Receive end status
+   :header-rows: 1
+
+   * - Status
+     - Condition
+   * - OFLOW
+     - the frame's words did not fit the rx FIFO
+   * - PHY
+     - rx_er during the frame (GMII), /E/ or an end character other than /T/ (XGMII)
+   * - OVER
+     - length with FCS above MAXLEN
+   * - RUNT
+     - length with FCS below 64
+   * - FCS
+     - CRC residue is not 0xDEBB20E3
+   * - OK
+     - none of the above
+
+Bytes past MAXLEN are dropped on GMII, and whole words past MAXLEN on XGMII,
+so an oversize record holds at most MAXLEN bytes on GMII and MAXLEN + 4 on
+XGMII. A frame of four bytes or fewer after the SFD is stored as one zero
+byte. Frames with any status go out on the receive stream, and lq_buf drops
+and counts every status other than OK.
+
+2.2 FIFO and truncation
+-----------------------
+
+The rx FIFO is 16 words of 79 bits: data, sof, eof, byte count, status, the
+2-bit SFD sequence number and a 4-bit lost count. A frame's words are written
+as they fill, the last word once the end status is known. When a word meets a
+full FIFO, it becomes the frame's end word with status OFLOW, is held in the
+MAC and is written as soon as there is room. The rest of the frame is
+dropped. An SFD that arrives while such an end word still waits is not
+received (no toggle and no record), and is counted in the lost field of that
+end word, saturating at 15. RX_OVERFLOW adds one for the truncated frame and
+the lost count. Every other SFD yields exactly one record.
+
+2.3 SFD event and stamp pairing
+-------------------------------
+
+At a received SFD the MAC flips the SFD toggle and numbers the frame with a
+2-bit count that travels in its words. ``rx_sfd[p]`` pulses in the core for
+every toggle, and ``rx_sfd_lane`` (0 on GMII, 7 or 3 on XGMII) is held from
+two core cycles before the pulse until the next SFD. The core numbers the
+stamps of ``rx_stamp_in_valid`` in arrival order and keeps up to four.
+
+At a frame's first word the stamp queue is resolved as follows:
+
+- a stamp with the frame's number is taken and sent with ``rx_sof``;
+- a stamp with another number is stale and is dropped, one a cycle;
+- with no stamp, the first word waits up to 16 cycles, then goes with a
+  stamp of zero and RMON counter 27 counts it.
+
+The stamp normally arrives at least 60 ns before the first word, because the
+first word needs 12 bytes after the SFD on GMII and two port clocks and the
+FIFO crossing on XGMII. Both sequence counts restart while the crossing is
+held in reset, so a stamp never pairs across a reset.
+
+2.4 Gating
+----------
+
+Before ``core_ready`` and while MAC_CTRL[0] is clear, frames are discarded
+whole at the core side. The decision is taken at the first word, so a frame
+is never cut by a change of either. Discarded frames are not counted. Words
+that arrive without a started frame (left over from a reset) are dropped.
+
+3 Transmit
+==========
+
+3.1 Core side
+-------------
+
+Words enter the 16-word tx FIFO with sof, eof, byte count and hold while
+``tx_up`` is high. ``tx_ready`` never depends on ``tx_valid`` or the word.
+It falls while the FIFO is full, and while the counter event of the previous
+frame still waits for the counters (up to 20 cycles after an end word, only
+when two frames end within that time). While MAC_CTRL[1] is clear, whole
+frames are taken and discarded. When ``tx_up`` falls in mid-frame, the rest
+of that frame is taken and discarded, so lq_egr can finish and release it,
+and TX_ABORT counts it.
+
+3.2 Start rule
+--------------
+
+The PHY part reads the FIFO into a prefetch queue of four words on GMII and
+eight on XGMII. A frame starts only when the queue is full or holds the
+frame's end word. That covers 40 byte times on GMII and 9 XGMII clocks
+(57.6 ns) before the next word is due, against a crossing delay of three
+port clocks. Once a frame has started,
+the next word must be in the FIFO before the queue runs dry. lq_egr writes a
+frame at core rate once it has started, which is far above the line rate, so
+a 1G egress may start after its first chunk. The bound checker asserts that
+no frame runs dry. If one does, the MAC ends it with an error (tx_er on GMII,
+/E/ and /T/ on XGMII) and drops the rest of the frame.
+
+An unheld frame starts as soon as its gap has passed and it is ready. A held
+frame (``tx_hold`` on its first word) starts at the port clock at which the
+launch toggle arrives, once the gap has passed and the frame is ready. For
+the launch latency of section 5 to hold, the held frame's first four words
+on GMII or eight on XGMII (or the whole frame if shorter) must be in the
+FIFO 12 core cycles before
+``tx_launch``, and pulses must be at least seven core cycles apart. A launch
+that arrives before its frame is kept until the next held frame.
+
+3.3 Framing and gap
+-------------------
+
+The MAC sends seven 0x55 and 0xD5 (XGMII: /S/ in lane 0, six 0x55, 0xD5),
+the data, zero padding up to 60 bytes, and the FCS. GMII keeps 12 idle bytes
+between frames. XGMII starts frames in lane 0 or lane 4 and uses the deficit
+idle count: the start goes 12 bytes after /T/, moved back to a four-byte
+boundary while the deficit stays at or below 3, or forward otherwise. Gaps are
+9 to 15 bytes and average 12 over back-to-back frames. A frame that starts
+later than its earliest position clears the deficit.
+
+``tx_sfd[p]`` pulses in the core for every SFD on the pins, with
+``tx_sfd_lane`` 0 on GMII and 7 or 3 on XGMII, held as on receive.
+
+4 Resets
+========
+
+Each of the 21 domains is reset through its own ``lq_rst_sync``. The crossings
+are held in reset while either side is in reset. ``rx_up`` (STATUS[0]) and
+``tx_up`` (STATUS[1]) are the synchronized domain-up flags, and ``tx_up`` also
+requires the launch crossing to be out of its hold.
+
+The effect of each reset is given in the table below.
+
+.. list-table:: Resets
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - core ``rst_n``
+     - counters swept (32 cycles, then ``init_done``), settings to reset values, every crossing cleared. rx frames are discarded whole until ``core_ready``. A frame on the tx wire is ended with an error and the MAC sends idle until words arrive again.
+   * - port rx reset
+     - the frame on the wire is lost. If its first word had reached the core, the core ends it with an extra end word of status ABORT (one zero byte), which counter 28 counts. Stamps and sequence counts restart.
+   * - port tx reset
+     - the frame on the wire is cut off. The core takes and discards the rest of that frame (TX_ABORT). Frames already in the tx FIFO are lost, and were counted in TX_FRAMES when handed in.
+
+5 Latencies
+===========
+
+The latencies below are fixed by the structure and were measured in the unit
+test with random clock phases and clocks 100 ppm apart. An rx SFD instant is
+the rx clock edge at which the MAC samples the SFD (GMII) or the word holding
+it (XGMII, where the SFD byte itself is in lane 3 or 7 of that word). A core
+event time is the core clock edge at which the pulse is sampled. A tx SFD
+instant is the tx clock edge at which the SFD (or its word) leaves the output
+flops. The spread of each row is one clock of the receiving side of the
+crossing, set by the phase between the clocks.
+
+.. list-table:: Fixed latencies, measured over seeds 11, 41 and 42
+   :header-rows: 1
+
+   * - Path
+     - Structure
+     - Measured range
+     - Measured mean
+   * - GMII rx SFD to ``rx_sfd``
+     - 1 rx clock + 3 to 4 core cycles
+     - 17.00 to 20.00 ns
+     - 18.5 ns
+   * - XGMII rx SFD word to ``rx_sfd``
+     - 1 rx clock + 3 to 4 core cycles
+     - 15.41 to 18.40 ns
+     - 16.9 ns
+   * - ``tx_launch`` to GMII SFD on the pins
+     - 10 to 11 tx clocks
+     - 80.13 to 87.92 ns
+     - 84.0 ns
+   * - ``tx_launch`` to XGMII SFD word on the pins (lane 7)
+     - 4 to 5 tx clocks
+     - 25.69 to 31.92 ns
+     - 28.6 ns
+   * - tx SFD on the pins to ``tx_sfd``
+     - 3 to 4 core cycles
+     - 9.00 to 12.00 ns
+     - 10.5 ns
+
+The means of the structure column are 18.5, 16.9, 84.0, 28.8 and 10.5 ns;
+the XGMII launch row has only 28 samples in all.
+The stamps themselves are taken by lq_time from ``rx_sfd`` and ``tx_sfd``.
+The values lq_time subtracts must be the means of this table, plus 0.8 ns per
+lane for the SFD's position within an XGMII word.
+
+6 Counters
+==========
+
+6.1 Events
+----------
+
+Counters are kept in the core clock from the end word of every received
+frame that was passed on, and from the transmit words handed in. The counter
+set of each event is given below. Lengths include the FCS. The size bins count
+OK frames only. A transmit length is the length on the wire, padded to 60
+bytes before the FCS.
+
+.. list-table:: Counter events
+   :header-rows: 1
+
+   * - Event
+     - Counters
+   * - receive, status OK
+     - RX_FRAMES, RX_OCTETS (+length), RX_BCAST or RX_MCAST, one of RX_64 to RX_1024_MAX
+   * - receive, other status
+     - RX_FCS, RX_RUNT, RX_OVERSIZE, RX_PHY, RX_OVERFLOW (+1 + lost) or counter 28 (ABORT)
+   * - receive, no stamp
+     - counter 27, in addition
+   * - preamble error
+     - RX_PREAMBLE
+   * - transmit, whole frame
+     - TX_FRAMES, TX_OCTETS (+length), TX_BCAST or TX_MCAST, one of TX_64 to TX_1024_MAX
+   * - transmit, cut after a tx reset
+     - TX_ABORT
+
+6.2 RAM port schedule
+---------------------
+
+Each update reads the counter in one cycle and writes it back, plus its
+increment, in the next. One receive event and one transmit event are being
+counted at a time, as a bit mask of their counters served lowest counter
+first, and one more of each waits in the event register of its core part.
+A register read takes the RAM port ahead of the next update and answers
+within 6 cycles of its request (within 16 of ``rb_req`` in all). A third
+receive end word waits, and the receive stream with it, until the event
+register is free; a third transmit end word does the same to ``tx_ready``.
+The worst case is a 10G port with 64-byte frames in both
+directions: 5 receive and 4 transmit updates, 18 cycles, plus a 2-cycle
+register read, against 22.4 cycles per frame. A preamble error arriving while
+the previous one is still pending is lost.
+
+The RAM is swept to zero after a core reset. Reads during the sweep return
+zero. Counters are 32 bits and wrap.
+
+7 Registers
+===========
+
+The window holds one block of 0x100 bytes per port, at ``0x100 x port``.
+Offsets outside the blocks of ports 0 to 9, unaligned offsets, and offsets
+between 0x00C and 0x07C answer ``rb_err``. Writes to read-only registers are
+acknowledged and ignored.
+
+.. list-table:: MAC registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - MAC_CTRL
+     - RW
+     - 0x3
+     - [0] rx enable, [1] tx enable
+   * - 0x004
+     - MAC_MAXLEN
+     - RW
+     - 1522
+     - [10:0] longest frame with FCS
+   * - 0x008
+     - MAC_STATUS
+     - RO
+     - 0
+     - [0] rx domain up, [1] tx domain up
+   * - 0x080 to 0x0FC
+     - MAC_RMON
+     - RO
+     - 0
+     - 32 counters, index x 4
+
+MAXLEN crosses into the rx clock bit by bit without a handshake. It must be
+changed only while rx is disabled (MAC_CTRL[0] clear), when every frame is
+discarded at the core side, and rx may be enabled again 4 rx clocks later.
+``irq_evt`` pulses RX_OVERFLOW for every end word of status OFLOW read from
+an rx FIFO.
+
+8 Verification
+==============
+
+The unit test (dv/unit/mac) drives ports 0 to 3, 8 and 9 with its own PHY
+models, each on a clock of random phase, ports 0, 1, 8 and 9 at +100 and
+-100 ppm. Its CRC is table driven and checked against the standard check
+value. It checks every receive record (data, status, stamp pairing through a
+time-base model that returns the core cycle number), every frame on the tx
+pins (preamble, data, padding, FCS, gap, start lane), the counters against its
+own count, and the registers. The bound checker lq_mac_chk asserts the stream
+rules, FIFO writes, underrun, gap and start lane, stamp queue room, counter
+events and register answers.
+
+The phases of the test are listed below.
+
+.. list-table:: Unit test phases
+   :header-rows: 1
+
+   * - Phase
+     - Content
+   * - 1
+     - mixed traffic both ways on six ports: FCS, PHY, runt, oversize, exact MAXLEN (600 on port 3, set while rx is off), preamble errors, held frames with launches, rx_ready at 80 percent
+   * - 2
+     - rx_ready held low on port 1 through a burst: truncation, lost frames, RX_OVERFLOW and the cause count
+   * - 3
+     - rx reset of port 2 and tx reset of port 3 in mid-frame, then 20 frames each right after
+   * - counters
+     - all 32 counters of the six ports read and compared
+   * - 4
+     - core reset under rx traffic on ports 0 and 1: whole frames only, then normal frames
+
+9 Not built and known limits
+============================
+
+- Counters 27 (receive without stamp) and 28 (receive abort) have no names in
+  the register map yet.
+- An XGMII start in the same column as the previous /T/ is not detected.
+  Such a gap is below the 5 bytes a receiver must accept.
+- Frames discarded while rx or tx is disabled or before ``core_ready`` are
+  not counted.
+- The unit test does not reset an XGMII domain and does not overflow an XGMII
+  rx FIFO. Resets and overflow run on GMII ports only.
+- The unit test never produces a stale or a late stamp, so the pairing by
+  sequence number and the 16-cycle wait are not exercised. A fault that
+  ignores the sequence number passes the test.

@@ -1,0 +1,311 @@
+// ============================================================================
+// lq_mac_rx_core.v : receive stream, stamp pairing and frame gating
+// ============================================================================
+
+module lq_mac_rx_core #(
+    parameter integer FIFO_W = 79
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              core_ready,
+    input  wire              rx_enable,
+    input  wire              rx_up,
+    // rx FIFO read side
+    input  wire              fifo_rd_valid,
+    input  wire [FIFO_W-1:0] fifo_rd_data,
+    output wire              fifo_rd_ready,
+    // stamps from the time base
+    input  wire              stamp_in_valid,
+    input  wire [     109:0] stamp_in,
+    // receive stream
+    output reg               rx_valid,
+    input  wire              rx_ready,
+    output reg  [      63:0] rx_data,
+    output reg               rx_sof,
+    output reg               rx_eof,
+    output reg  [       3:0] rx_nbytes,
+    output reg  [       2:0] rx_status,
+    output reg  [     109:0] rx_stamp,
+    // counter event at every end word sent
+    output reg               ev_valid,
+    input  wire              ev_ready,
+    output reg  [       2:0] ev_status,
+    output reg  [      11:0] ev_len,
+    output reg               ev_bcast,
+    output reg               ev_mcast,
+    output reg  [       3:0] ev_lost,
+    output reg               ev_nostamp,
+    output reg               overflow
+);
+
+  `include "lq_defs.vh"
+
+  localparam integer W_SOF = 64;
+  localparam integer W_EOF = 65;
+  localparam integer W_NBYTES = 66;
+  localparam integer W_STATUS = 70;
+  localparam integer W_SEQ = 73;
+  localparam integer W_LOST = 75;
+  localparam integer SEQ_W = 2;
+  localparam integer LOST_W = 4;
+
+  localparam integer SQ_DEPTH = 4;
+  localparam integer SQ_PTR_W = 2;
+  localparam integer WAIT_W = 5;
+  localparam [WAIT_W-1:0] STAMP_WAIT = 5'd16;
+
+  // ==========================================================================
+  // Stamp queue
+  // ==========================================================================
+  // Stamps are numbered in arrival order, as the MAC numbers its SFDs. Both
+  // counts restart while the port's rx domain is down.
+  reg     [LQ_STAMP_W-1:0] sq_stamp_q                                     [0:SQ_DEPTH-1];
+  reg     [     SEQ_W-1:0] sq_seq_q                                       [0:SQ_DEPTH-1];
+  reg     [  SQ_PTR_W-1:0] sq_wr_q;
+  reg     [  SQ_PTR_W-1:0] sq_rd_q;
+  reg     [    SQ_PTR_W:0] sq_count_q;
+  reg     [     SEQ_W-1:0] stamp_seq_q;
+  wire                     sq_empty = (sq_count_q == 3'd0);
+  wire                     sq_full = (sq_count_q == SQ_DEPTH[SQ_PTR_W:0]);
+  wire                     sq_push = stamp_in_valid && rx_up && !sq_full;
+  reg                      sq_pop;
+  wire    [LQ_STAMP_W-1:0] sq_head_stamp = sq_stamp_q[sq_rd_q];
+  wire    [     SEQ_W-1:0] sq_head_seq = sq_seq_q[sq_rd_q];
+
+  integer                  entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_wr_q     <= {SQ_PTR_W{1'b0}};
+      sq_rd_q     <= {SQ_PTR_W{1'b0}};
+      sq_count_q  <= {(SQ_PTR_W + 1) {1'b0}};
+      stamp_seq_q <= {SEQ_W{1'b0}};
+      for (entry = 0; entry < SQ_DEPTH; entry = entry + 1) begin
+        sq_stamp_q[entry] <= {LQ_STAMP_W{1'b0}};
+        sq_seq_q[entry]   <= {SEQ_W{1'b0}};
+      end
+    end else if (!rx_up) begin
+      sq_wr_q     <= {SQ_PTR_W{1'b0}};
+      sq_rd_q     <= {SQ_PTR_W{1'b0}};
+      sq_count_q  <= {(SQ_PTR_W + 1) {1'b0}};
+      stamp_seq_q <= {SEQ_W{1'b0}};
+    end else begin
+      if (stamp_in_valid) begin
+        stamp_seq_q <= stamp_seq_q + 1'b1;
+      end
+      if (sq_push) begin
+        sq_stamp_q[sq_wr_q] <= stamp_in;
+        sq_seq_q[sq_wr_q]   <= stamp_seq_q;
+        sq_wr_q             <= sq_wr_q + 1'b1;
+      end
+      if (sq_pop) begin
+        sq_rd_q <= sq_rd_q + 1'b1;
+      end
+      case ({
+        sq_push, sq_pop
+      })
+        2'b10:   sq_count_q <= sq_count_q + 1'b1;
+        2'b01:   sq_count_q <= sq_count_q - 1'b1;
+        default: sq_count_q <= sq_count_q;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Head word
+  // ==========================================================================
+  wire [  LQ_WORD_W-1:0] head_data = fifo_rd_data[63:0];
+  wire                   head_sof = fifo_rd_data[W_SOF];
+  wire                   head_eof = fifo_rd_data[W_EOF];
+  wire [LQ_NBYTES_W-1:0] head_nbytes = fifo_rd_data[W_NBYTES+:LQ_NBYTES_W];
+  wire [  LQ_RXST_W-1:0] head_status = fifo_rd_data[W_STATUS+:LQ_RXST_W];
+  wire [      SEQ_W-1:0] head_seq = fifo_rd_data[W_SEQ+:SEQ_W];
+  wire [     LOST_W-1:0] head_lost = fifo_rd_data[W_LOST+:LOST_W];
+  wire                   head_bcast = &head_data[47:0];
+  wire                   head_mcast = head_data[0] && !head_bcast;
+
+  // ==========================================================================
+  // Frame gating
+  // ==========================================================================
+  reg                    pass_q;
+  reg                    drop_q;
+  reg  [     WAIT_W-1:0] wait_q;
+  reg  [           11:0] len_q;
+  reg                    bcast_q;
+  reg                    mcast_q;
+  reg                    nostamp_q;
+
+  wire                   out_free = !rx_valid || rx_ready;
+  wire                   stamp_match = !sq_empty && (sq_head_seq == head_seq);
+  wire                   stamp_stale = !sq_empty && (sq_head_seq != head_seq);
+  wire                   stamp_gaveup = sq_empty && (wait_q == STAMP_WAIT);
+  wire                   accept_frame = core_ready && rx_enable;
+
+  // The event register holds one event until the counters take it. A
+  // second end word waits while it is still full.
+  wire                   ev_ok = !ev_valid || ev_ready;
+
+  reg                    pop;
+  reg                    emit;
+  reg                    emit_abort;
+  reg                    start_pass;
+  reg                    start_drop;
+
+  always @(*) begin
+    pop        = 1'b0;
+    emit       = 1'b0;
+    emit_abort = 1'b0;
+    start_pass = 1'b0;
+    start_drop = 1'b0;
+    sq_pop     = 1'b0;
+    if (pass_q && !rx_up) begin
+      // rx reset in mid-frame
+      emit_abort = out_free && ev_ok;
+    end else if (fifo_rd_valid) begin
+      if (pass_q) begin
+        if (head_sof) begin
+          emit_abort = out_free && ev_ok;
+        end else begin
+          emit = out_free && (ev_ok || !head_eof);
+          pop  = emit;
+        end
+      end else if (drop_q) begin
+        pop = !head_sof;
+      end else if (!head_sof) begin
+        pop = 1'b1;
+      end else if (stamp_stale) begin
+        sq_pop = 1'b1;
+      end else if (stamp_match || stamp_gaveup) begin
+        if (accept_frame) begin
+          emit       = out_free && (ev_ok || !head_eof);
+          pop        = emit;
+          start_pass = emit;
+          sq_pop     = emit && stamp_match;
+        end else begin
+          pop        = 1'b1;
+          start_drop = 1'b1;
+          sq_pop     = stamp_match;
+        end
+      end
+    end
+  end
+
+  assign fifo_rd_ready = pop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_q    <= 1'b0;
+      drop_q    <= 1'b0;
+      wait_q    <= {WAIT_W{1'b0}};
+      len_q     <= 12'd0;
+      bcast_q   <= 1'b0;
+      mcast_q   <= 1'b0;
+      nostamp_q <= 1'b0;
+    end else begin
+      // stamp wait
+      if (fifo_rd_valid && head_sof && !pass_q && !drop_q && sq_empty &&
+          (wait_q != STAMP_WAIT)) begin
+        wait_q <= wait_q + 1'b1;
+      end else if (pop && head_sof) begin
+        wait_q <= {WAIT_W{1'b0}};
+      end
+
+      if (start_pass) begin
+        pass_q    <= !head_eof;
+        len_q     <= {8'd0, head_nbytes};
+        bcast_q   <= head_bcast;
+        mcast_q   <= head_mcast;
+        nostamp_q <= !stamp_match;
+      end else if (emit) begin
+        len_q <= len_q + {8'd0, head_nbytes};
+        if (head_eof) begin
+          pass_q <= 1'b0;
+        end
+      end else if (emit_abort) begin
+        pass_q <= 1'b0;
+      end
+
+      if (start_drop) begin
+        drop_q <= !head_eof;
+      end else if (drop_q && (!rx_up || (fifo_rd_valid && head_sof))) begin
+        drop_q <= 1'b0;
+      end else if (pop && head_eof) begin
+        drop_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output word
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_valid  <= 1'b0;
+      rx_data   <= {LQ_WORD_W{1'b0}};
+      rx_sof    <= 1'b0;
+      rx_eof    <= 1'b0;
+      rx_nbytes <= {LQ_NBYTES_W{1'b0}};
+      rx_status <= {LQ_RXST_W{1'b0}};
+      rx_stamp  <= {LQ_STAMP_W{1'b0}};
+    end else if (emit) begin
+      rx_valid  <= 1'b1;
+      rx_data   <= head_data;
+      rx_sof    <= start_pass;
+      rx_eof    <= head_eof;
+      rx_nbytes <= head_nbytes;
+      rx_status <= head_eof ? head_status : LQ_RXST_OK;
+      rx_stamp  <= (start_pass && stamp_match) ? sq_head_stamp : {LQ_STAMP_W{1'b0}};
+    end else if (emit_abort) begin
+      rx_valid  <= 1'b1;
+      rx_data   <= {LQ_WORD_W{1'b0}};
+      rx_sof    <= 1'b0;
+      rx_eof    <= 1'b1;
+      rx_nbytes <= 4'd1;
+      rx_status <= LQ_RXST_ABORT;
+      rx_stamp  <= {LQ_STAMP_W{1'b0}};
+    end else if (rx_ready) begin
+      rx_valid <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Counter event and overflow cause
+  // ==========================================================================
+  wire emit_end = emit && head_eof;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_valid   <= 1'b0;
+      ev_status  <= {LQ_RXST_W{1'b0}};
+      ev_len     <= 12'd0;
+      ev_bcast   <= 1'b0;
+      ev_mcast   <= 1'b0;
+      ev_lost    <= {LOST_W{1'b0}};
+      ev_nostamp <= 1'b0;
+      overflow   <= 1'b0;
+    end else begin
+      if (emit_end || emit_abort) begin
+        ev_valid <= 1'b1;
+      end else if (ev_ready) begin
+        ev_valid <= 1'b0;
+      end
+      if (emit_end) begin
+        ev_status  <= head_status;
+        ev_len     <= (start_pass ? 12'd0 : len_q) + {8'd0, head_nbytes} + LQ_FCS_BYTES[11:0];
+        ev_bcast   <= start_pass ? head_bcast : bcast_q;
+        ev_mcast   <= start_pass ? head_mcast : mcast_q;
+        ev_lost    <= head_lost;
+        ev_nostamp <= start_pass ? !stamp_match : nostamp_q;
+      end else if (emit_abort) begin
+        ev_status  <= LQ_RXST_ABORT;
+        ev_len     <= 12'd0;
+        ev_bcast   <= 1'b0;
+        ev_mcast   <= 1'b0;
+        ev_lost    <= {LOST_W{1'b0}};
+        ev_nostamp <= nostamp_q;
+      end
+      overflow <= pop && head_eof && (head_status == LQ_RXST_OFLOW);
+    end
+  end
+
+endmodule
