@@ -1,0 +1,3 @@
+rtl/oq/lq_oq_free.v
+rtl/oq/lq_oq_port.v
+rtl/oq/lq_oq.v
