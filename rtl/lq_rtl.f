@@ -18,6 +18,16 @@ rtl/common/lq_ram_1p.v
 // ----------------------------------------------------------------------------
 // lq_mac
 // ----------------------------------------------------------------------------
+rtl/mac/lq_mac_crc8.v
+rtl/mac/lq_mac_gmii_rx.v
+rtl/mac/lq_mac_gmii_tx.v
+rtl/mac/lq_mac_xgmii_rx.v
+rtl/mac/lq_mac_xgmii_tx.v
+rtl/mac/lq_mac_rx_core.v
+rtl/mac/lq_mac_tx_core.v
+rtl/mac/lq_mac_rmon.v
+rtl/mac/lq_mac_port.v
+rtl/mac/lq_mac.v
 
 // ----------------------------------------------------------------------------
 // lq_parse
@@ -55,6 +65,9 @@ rtl/buf/lq_buf.v
 // ----------------------------------------------------------------------------
 // lq_oq
 // ----------------------------------------------------------------------------
+rtl/oq/lq_oq_free.v
+rtl/oq/lq_oq_port.v
+rtl/oq/lq_oq.v
 
 // ----------------------------------------------------------------------------
 // lq_time
