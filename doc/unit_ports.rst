@@ -73,8 +73,8 @@ dropped for a receive error. lq_fwd queues up to 16 requests and counts the
 ones it must refuse.
 
 ``pcm_valid`` (pulse) goes to lq_psfp once per committed frame that carried a
-filter or a meter. ``pcm_drop`` is the reason decided so far (SDU, stream
-gate or none). Exactly ``LQ_PSFP_CM_LAT`` cycles later lq_psfp answers with
+filter or a meter and has no drop reason so far other than SDU or stream
+gate. ``pcm_drop`` is that reason (SDU, stream gate or none). Exactly ``LQ_PSFP_CM_LAT`` cycles later lq_psfp answers with
 ``pcm_rsp_valid`` and ``pcm_rsp_drop`` (meter says drop). Two requests for the
 same meter are at least two cycles apart. lq_psfp counts the five stream
 filter counters from these requests.
