@@ -117,10 +117,28 @@ module lq_ram_1p #(
       reg [WIDTH-1:0] rdata_q;
 
       always @(posedge clk) begin
-        if (en) begin
-          rdata_q <= storage_q[addr];
-          if (we) begin
-            storage_q[addr] <= wdata;
+        if (en && we) begin
+          storage_q[addr] <= wdata;
+        end
+      end
+
+      // Below a power-of-two depth the address can pass the last word. Such
+      // a read is skipped and leaves rdata unchanged.
+      if (DEPTH < (1 << ADDR_W)) begin : g_partial
+        localparam integer LAST = DEPTH - 1;
+        localparam [ADDR_W-1:0] LAST_ADDR = LAST[ADDR_W-1:0];
+
+        always @(posedge clk) begin
+          if (en) begin
+            if (addr <= LAST_ADDR) begin
+              rdata_q <= storage_q[addr];
+            end
+          end
+        end
+      end else begin : g_whole
+        always @(posedge clk) begin
+          if (en) begin
+            rdata_q <= storage_q[addr];
           end
         end
       end

@@ -169,6 +169,15 @@ module lq_egr (
   wire [1:0] rb_reg    = rb_addr[3:2];
   wire       rb_mapped = (rb_addr[11:8] == 4'd0) && (rb_port < 4'd11) && (rb_addr[1:0] == 2'd0);
 
+  // The 4-bit port field can name ports 11 to 15, so the read vectors are
+  // padded with zeros to 16 ports to keep every read inside them.
+  localparam integer PORT_SLOTS = 16;
+  localparam integer PAD_PORTS  = PORT_SLOTS - LQ_NPORT;
+  wire [PORT_SLOTS-1:0]    rewrite_slots    = {{PAD_PORTS{1'b0}}, cfg_rewrite_q};
+  wire [PORT_SLOTS*24-1:0] pcp_map_slots    = {{(PAD_PORTS * 24){1'b0}}, cfg_pcp_map_q};
+  wire [PORT_SLOTS*32-1:0] step_drops_slots = {{(PAD_PORTS * 32){1'b0}}, step_drops_q};
+  wire [PORT_SLOTS*32-1:0] aborts_slots     = {{(PAD_PORTS * 32){1'b0}}, aborts_q};
+
   integer i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,10 +200,10 @@ module lq_egr (
       rb_rdata <= {LQ_RB_DATA_W{1'b0}};
       if (rb_req && rb_mapped) begin
         case (rb_reg)
-          2'd0: rb_rdata <= {31'd0, cfg_rewrite_q[rb_port]};
-          2'd1: rb_rdata <= {8'd0, cfg_pcp_map_q[rb_port*24+:24]};
-          2'd2: rb_rdata <= step_drops_q[rb_port*32+:32];
-          default: rb_rdata <= aborts_q[rb_port*32+:32];
+          2'd0: rb_rdata <= {31'd0, rewrite_slots[rb_port]};
+          2'd1: rb_rdata <= {8'd0, pcp_map_slots[rb_port*24+:24]};
+          2'd2: rb_rdata <= step_drops_slots[rb_port*32+:32];
+          default: rb_rdata <= aborts_slots[rb_port*32+:32];
         endcase
         if (rb_wr) begin
           case (rb_reg)

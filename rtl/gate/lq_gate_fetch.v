@@ -82,10 +82,11 @@ module lq_gate_fetch (
   // Reads ahead and entry FIFO
   // ==========================================================================
   assign head_valid = (fb_cnt_q != 2'd0);
-  assign head_gen   = fb_gen_q[fb_rd_q];
-  assign head_last  = fb_last_q[fb_rd_q];
-  assign head_mask  = fb_mask_q[fb_rd_q];
-  assign head_ivl   = fb_ivl_q[fb_rd_q];
+  // The read pointer counts 0 to 2, so bit 1 alone selects entry 2
+  assign head_gen   = fb_rd_q[1] ? fb_gen_q[2] : fb_gen_q[{1'b0, fb_rd_q[0]}];
+  assign head_last  = fb_rd_q[1] ? fb_last_q[2] : fb_last_q[{1'b0, fb_rd_q[0]}];
+  assign head_mask  = fb_rd_q[1] ? fb_mask_q[2] : fb_mask_q[{1'b0, fb_rd_q[0]}];
+  assign head_ivl   = fb_rd_q[1] ? fb_ivl_q[2] : fb_ivl_q[{1'b0, fb_rd_q[0]}];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

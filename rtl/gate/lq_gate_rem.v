@@ -19,6 +19,7 @@ module lq_gate_rem #(
   `include "lq_defs.vh"
 
   localparam integer IDX_W = 4;
+  localparam integer SLOTS = 1 << IDX_W;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_DIFF = 3'd1;
@@ -26,22 +27,29 @@ module lq_gate_rem #(
   localparam [2:0] ST_FIX = 3'd3;
   localparam [2:0] ST_ADD = 3'd4;
 
-  reg     [      2:0] state_q;
-  reg     [IDX_W-1:0] owner_q;
-  reg     [IDX_W-1:0] rr_q;
-  reg     [     63:0] time_q;
-  reg     [     63:0] base_q;
-  reg     [     31:0] cycle_q;
-  reg     [     63:0] dividend_q;
-  reg     [     32:0] rem_q;
-  reg     [      6:0] count_q;
-  reg     [     31:0] add_q;
+  reg     [         2:0] state_q;
+  reg     [   IDX_W-1:0] owner_q;
+  reg     [   IDX_W-1:0] rr_q;
+  reg     [        63:0] time_q;
+  reg     [        63:0] base_q;
+  reg     [        31:0] cycle_q;
+  reg     [        63:0] dividend_q;
+  reg     [        32:0] rem_q;
+  reg     [         6:0] count_q;
+  reg     [        31:0] add_q;
+
+  // The 4-bit pick and round-robin pointer can name requesters past NREQ, so
+  // the request vectors are padded with zeros to keep every read inside them.
+  wire    [   SLOTS-1:0] req_slots = {{(SLOTS - NREQ) {1'b0}}, req};
+  wire    [SLOTS*64-1:0] time_slots = {{((SLOTS - NREQ) * 64) {1'b0}}, req_time};
+  wire    [SLOTS*64-1:0] base_slots = {{((SLOTS - NREQ) * 64) {1'b0}}, req_base};
+  wire    [SLOTS*32-1:0] cycle_slots = {{((SLOTS - NREQ) * 32) {1'b0}}, req_cycle};
 
   // Round-robin pick
-  reg                 pick_valid;
-  reg     [IDX_W-1:0] pick;
-  integer             k;
-  integer             idx;
+  reg                    pick_valid;
+  reg     [   IDX_W-1:0] pick;
+  integer                k;
+  integer                idx;
 
   always @(*) begin
     pick_valid = 1'b0;
@@ -51,7 +59,7 @@ module lq_gate_rem #(
       if (idx >= NREQ) begin
         idx = idx - NREQ;
       end
-      if (req[idx]) begin
+      if (req_slots[idx[IDX_W-1:0]]) begin
         pick_valid = 1'b1;
         pick       = idx[IDX_W-1:0];
       end
@@ -85,9 +93,9 @@ module lq_gate_rem #(
           if (pick_valid) begin
             owner_q   <= pick;
             rr_q      <= pick;
-            time_q    <= req_time[pick*64+:64];
-            base_q    <= req_base[pick*64+:64];
-            cycle_q   <= req_cycle[pick*32+:32];
+            time_q    <= time_slots[pick*64+:64];
+            base_q    <= base_slots[pick*64+:64];
+            cycle_q   <= cycle_slots[pick*32+:32];
             gnt[pick] <= 1'b1;
             state_q   <= ST_DIFF;
           end

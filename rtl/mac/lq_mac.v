@@ -184,23 +184,23 @@ module lq_mac (
   // ==========================================================================
   // Register window
   // ==========================================================================
-  wire [ 3:0] rb_port = rb_addr[11:8];
-  wire [ 7:0] rb_offset = rb_addr[7:0];
-  wire        port_valid = (rb_port < LQ_NETH[3:0]) && (rb_addr[1:0] == 2'b00);
-  wire        is_ctrl = (rb_offset == LQ_MAC_CTRL[7:0]);
-  wire        is_maxlen = (rb_offset == LQ_MAC_MAXLEN[7:0]);
-  wire        is_status = (rb_offset == LQ_MAC_STATUS[7:0]);
-  wire        is_rmon = (rb_offset >= LQ_MAC_RMON[7:0]);
-  wire        rmon_read = rb_req && port_valid && is_rmon && !rb_wr;
-  wire [31:0] rmon_data_sel;
+  wire [              3:0] rb_port = rb_addr[11:8];
+  wire [              7:0] rb_offset = rb_addr[7:0];
+  wire                     port_valid = (rb_port < LQ_NETH[3:0]) && (rb_addr[1:0] == 2'b00);
+  wire                     is_ctrl = (rb_offset == LQ_MAC_CTRL[7:0]);
+  wire                     is_maxlen = (rb_offset == LQ_MAC_MAXLEN[7:0]);
+  wire                     is_status = (rb_offset == LQ_MAC_STATUS[7:0]);
+  wire                     is_rmon = (rb_offset >= LQ_MAC_RMON[7:0]);
+  wire                     rmon_read = rb_req && port_valid && is_rmon && !rb_wr;
+  wire [             31:0] rmon_data_sel;
 
   // The 4-bit port field can name ports 10 to 15, so every read vector is
   // padded with zeros to 16 ports to keep its reads inside the vector.
-  wire [  PORT_SLOTS*2-1:0] ctrl_slots = {{((PORT_SLOTS - LQ_NETH) * 2) {1'b0}}, ctrl_q};
-  wire [ PORT_SLOTS*11-1:0] maxlen_slots = {{((PORT_SLOTS - LQ_NETH) * 11) {1'b0}}, maxlen_q};
-  wire [    PORT_SLOTS-1:0] rx_up_slots = {{(PORT_SLOTS - LQ_NETH) {1'b0}}, rx_up};
-  wire [    PORT_SLOTS-1:0] tx_up_slots = {{(PORT_SLOTS - LQ_NETH) {1'b0}}, tx_up};
-  wire [ PORT_SLOTS*32-1:0] rmon_slots = {{((PORT_SLOTS - LQ_NETH) * 32) {1'b0}}, rmon_rd_data};
+  wire [ PORT_SLOTS*2-1:0] ctrl_slots = {{((PORT_SLOTS - LQ_NETH) * 2) {1'b0}}, ctrl_q};
+  wire [PORT_SLOTS*11-1:0] maxlen_slots = {{((PORT_SLOTS - LQ_NETH) * 11) {1'b0}}, maxlen_q};
+  wire [   PORT_SLOTS-1:0] rx_up_slots = {{(PORT_SLOTS - LQ_NETH) {1'b0}}, rx_up};
+  wire [   PORT_SLOTS-1:0] tx_up_slots = {{(PORT_SLOTS - LQ_NETH) {1'b0}}, tx_up};
+  wire [PORT_SLOTS*32-1:0] rmon_slots = {{((PORT_SLOTS - LQ_NETH) * 32) {1'b0}}, rmon_rd_data};
 
   assign rmon_data_sel = rmon_slots[rb_port*32+:32];
 

@@ -43,6 +43,7 @@ module lq_tsel #(
   `include "lq_regs.vh"
 
   localparam integer NP = LQ_NPORT;
+  localparam integer SH_COUNT = NP * 8;
 
   // The PTP fields of the stamps are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -96,12 +97,19 @@ module lq_tsel #(
         if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TP[3:0]) sh_peak_q[sh_index] <= rb_wdata;
         if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_M[3:0]) sh_burst_q[sh_index] <= rb_wdata;
       end
+      // The port field can name ports 11 to 15. Every hit already requires
+      // port_ok, and the range checks are repeated around the reads to keep
+      // the indexes visibly inside the arrays.
       if (rb_req && !rb_wr) begin
-        if (hit_lead) rb_rdata <= lead_q[rb_port];
-        if (hit_ctrl) rb_rdata <= {24'd0, sh_en_q[rb_port]};
-        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TA[3:0]) rb_rdata <= sh_avg_q[sh_index];
-        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TP[3:0]) rb_rdata <= sh_peak_q[sh_index];
-        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_M[3:0]) rb_rdata <= sh_burst_q[sh_index];
+        if (rb_port < NP[3:0]) begin
+          if (hit_lead) rb_rdata <= lead_q[rb_port];
+          if (hit_ctrl) rb_rdata <= {24'd0, sh_en_q[rb_port]};
+        end
+        if (sh_index < SH_COUNT[6:0]) begin
+          if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TA[3:0]) rb_rdata <= sh_avg_q[sh_index];
+          if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TP[3:0]) rb_rdata <= sh_peak_q[sh_index];
+          if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_M[3:0]) rb_rdata <= sh_burst_q[sh_index];
+        end
       end
     end
   end
