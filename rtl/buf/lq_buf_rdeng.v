@@ -69,7 +69,18 @@ module lq_buf_rdeng (
   wire                   last_grant = grant && cand_last;
   wire                   load = pend_valid_q && (!active_q || last_grant);
 
-  assign rreq_ready  = !pend_valid_q;
+  // no request is taken while the engine is in reset
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign rreq_ready  = live_q && !pend_valid_q;
   assign cand_valid  = active_q && known_q && (credit_q != {CREDIT_W{1'b0}});
   assign cand_chunk  = chunk_q;
   assign cand_start  = (index_q == {LQ_CCNT_W{1'b0}});
