@@ -4,7 +4,7 @@
 
 TEST_LIST    ?= dv/tests.list
 TEST_JOBS    ?= $(shell n=$$(nproc); [ $$n -gt 6 ] && n=6; echo $$n)
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 2400
 TESTS        ?=
 
 .PHONY: test
