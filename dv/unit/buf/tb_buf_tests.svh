@@ -1,0 +1,454 @@
+// ============================================================================
+// tb_buf_tests.svh : lq_buf unit test scenarios
+// ============================================================================
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  int frames_target = 1500;
+  int mc_pct = 20;
+  int err_pct = 6;
+  int filt_pct = 25;
+  int short_pct = 25;
+
+  function automatic logic [10:0] rand_mask(int src, int copies);
+    logic [10:0] m = '0;
+    int n = 0;
+    while (n < copies) begin
+      int d = rnd(NP);
+      if (d != src && !m[d]) begin
+        m[d] = 1;
+        n++;
+      end
+    end
+    return m;
+  endfunction
+
+  function automatic int rand_len();
+    if (rnd(100) < short_pct) return urange(60, 70);
+    return urange(60, 1518);
+  endfunction
+
+  // filter, meter, maximum SDU and error fields, then the expected result
+  function automatic void finish_frame(int id);
+    fr[id].fixed_reason = fixed_reason_of(id);
+    fr[id].pcm_exp = (fr[id].filtv || fr[id].metv) && fr[id].status == 0 && fr[id].ccnt <= 64 &&
+        (fr[id].hdrop == 0 ? fr[id].dmask != 0 : fr[id].hdrop == LQ_DROP_SGATE);
+    if (fr[id].hdrop == LQ_DROP_SGATE) fr[id].pcm_drop_exp = LQ_DROP_SGATE;
+    else if (fr[id].maxsdu != 0 && fr[id].len > fr[id].maxsdu) fr[id].pcm_drop_exp = LQ_DROP_SDU;
+    else fr[id].pcm_drop_exp = 0;
+  endfunction
+
+  function automatic void decorate(int id);
+    if (rnd(100) < filt_pct) begin
+      fr[id].filtv = 1;
+      fr[id].filter = id & 255;
+      fr[id].metv = rnd(2);
+      fr[id].meter = rnd(4);
+      if (rnd(5) == 0) fr[id].maxsdu = urange(60, 1518);
+    end
+    if (rnd(100) < err_pct) begin
+      case (rnd(6))
+        0: fr[id].status = urange(1, 7);
+        1: fr[id].hdrop = LQ_DROP_PORT_OFF;
+        2: fr[id].hdrop = LQ_DROP_VLAN;
+        3: fr[id].hdrop = LQ_DROP_SGATE;
+        4: fr[id].dmask = '0;
+        default: fr[id].hdrop = LQ_DROP_NO_DEST;
+      endcase
+    end
+    finish_frame(id);
+  endfunction
+
+  function automatic int send(int port, int len, logic [10:0] dmask, int cls);
+    int id = new_frame(port, len, dmask, cls);
+    finish_frame(id);
+    rxq[port].push_back(id);
+    return id;
+  endfunction
+
+  function automatic int load_chunks();
+    int n = pool_pend;
+    for (int q = 0; q < NQ; q++) n += m_charge[q] + m_infl[q] + m_pend[q];
+    return n;
+  endfunction
+
+  function automatic bit port_busy(int d);
+    int n = 0;
+    for (int c = 0; c < 8; c++) n += m_desc[d*8+c];
+    return n > 600;
+  endfunction
+
+  // one random frame per port whose stream queue has room
+  function automatic int offer_random(int ports_mask, int max_load);
+    int made = 0;
+    for (int p = 0; p < NP; p++) begin
+      if (ports_mask[p] && rxq[p].size() < 2 && load_chunks() < max_load) begin
+        int copies = rnd(100) < mc_pct ? urange(2, 10) : 1;
+        logic [10:0] m = rand_mask(p, copies);
+        bit busy = 0;
+        for (int d = 0; d < NP; d++) if (m[d] && port_busy(d)) busy = 1;
+        if (!busy) begin
+          int id = new_frame(p, rand_len(), m, rnd(8));
+          decorate(id);
+          rxq[p].push_back(id);
+          made++;
+        end
+      end
+    end
+    return made;
+  endfunction
+
+  bit stop_traffic = 0;
+
+  task automatic random_traffic(int nframes, int max_load);
+    int made = 0;
+    int guard = 0;
+    while (made < nframes && guard < 4000000 && !stop_traffic) begin
+      made += offer_random(11'h7FF, max_load);
+      cycles(1);
+      guard++;
+    end
+  endtask
+
+  task automatic random_setup();
+    int v;
+    hdr_lat = urange(6, 24);
+    if ($value$plusargs("frames=%d", v)) frames_target = v;
+    if ($value$plusargs("mc_pct=%d", v)) mc_pct = v;
+    if ($value$plusargs("res_ppm=%d", v)) res_ppm = v;
+    if ($value$plusargs("meter_pct=%d", v)) meter_pct = v;
+    for (int p = 0; p < NP; p++) eg_gap[p] = rnd(3) == 0 ? urange(50, 400) : rnd(8);
+    cr_slow = 300;
+    note($sformatf("header latency %0d, multicast %0d %%, residence %0d ppm", hdr_lat, mc_pct,
+                   res_ppm));
+  endtask
+
+  // ==========================================================================
+  // Random traffic on every port
+  // ==========================================================================
+  task automatic test_random(bit multicast);
+    mc_pct = multicast ? 70 : 20;
+    res_ppm = multicast ? 400 : 60;
+    random_setup();
+    random_traffic(frames_target, 6000);
+    drain(400000);
+    final_checks();
+    if (n_enq == 0 || n_copies_read == 0) fail("no frame went through");
+    if (multicast && n_disc == 0) fail("no residence discard was made");
+    if (cal_off < 0) fail("calendar offset never fixed");
+    if (n_fast_checks == 0) fail("no 10G frame start was checked");
+  endtask
+
+  // ==========================================================================
+  // Short frames over every calendar phase
+  // ==========================================================================
+  task automatic test_phase();
+    longint base;
+    int v;
+    hdr_lat = 24;
+    meter_pct = 0;
+    for (int phase = 0; phase < LQ_CAL_SLOTS; phase++) begin
+      for (int variant = 0; variant < 2; variant++) begin
+        base = cyc + 100;
+        base = base - base % LQ_CAL_SLOTS + LQ_CAL_SLOTS;
+        for (int p = 0; p < NP; p++) begin
+          rx_nb[p] = base + phase + (variant ? p : 0);
+          rx_tok[p] = 8000;
+        end
+        // 1G to 1G, host to 1G, 1G to 10G, 10G to 1G and 10G
+        void'(send(0, 60 + (phase + variant) % 11, 11'h002, 0));
+        void'(send(10, 60 + (phase * 3 + variant) % 11, 11'h004, 1));
+        void'(send(3, 65 + (phase + variant) % 6, 11'h100, 2));
+        void'(send(9, 60 + (phase * 5 + variant) % 11, 11'h110, 3));
+        void'(send(5, 60 + (phase * 7 + variant) % 11, 11'h040, 4));
+        void'(send(8, 64 + (phase + variant) % 7, 11'h200, 5));
+        v = 0;
+        while ((!rx_idle() || !read_idle()) && v < 20000) begin
+          cycles(5);
+          v += 5;
+        end
+        if (v >= 20000) fail($sformatf("phase %0d did not finish", phase));
+      end
+    end
+    for (int p = 0; p < NP; p++) rx_nb[p] = 0;
+    drain(20000);
+    final_checks();
+    if (n_enq != 12 * LQ_CAL_SLOTS) fail($sformatf("%0d frames enqueued, expected %0d", n_enq,
+                                                   12 * LQ_CAL_SLOTS));
+    if (n_fast_checks < 2 * LQ_CAL_SLOTS) fail($sformatf("only %0d 10G starts checked",
+                                                        n_fast_checks));
+  endtask
+
+  // ==========================================================================
+  // Admission, deterministic
+  // ==========================================================================
+  // hand every held copy of a port to the discard walker
+  function automatic void discard_held(int p);
+    for (int c = 0; c < 8; c++) begin
+      while (oq[p][c].size() > 0) begin
+        dl_id[p].push_back(oq[p][c].pop_front());
+        dl_cls[p].push_back(c);
+      end
+    end
+  endfunction
+
+  task automatic expect_free_held();
+    int stored = 0;
+    for (int q = 0; q < NQ; q++) stored += m_charge[q];
+    expect_reg(LQ_BUF_FREE, IDLE_FREE - stored, "LQ_BUF_FREE with unicast frames held");
+  endtask
+
+  // frames of one source to one queue, one at a time, until refusals
+  task automatic fill_queue(int src, int dst, int cls, int len, int refusals, int limit,
+                            int reason);
+    int seen = 0;
+    int start_count = cnt_drop[src][reason];
+    for (int i = 0; i < limit && seen < refusals; i++) begin
+      void'(send(src, len, 11'(1) << dst, cls));
+      settle(30000);
+      seen = cnt_drop[src][reason] - start_count;
+      expect_reg(LQ_BUF_Q_CHUNKS_BASE + 4 * (dst * 8 + cls), m_charge[dst*8+cls],
+                 $sformatf("LQ_BUF_Q_CHUNKS(%0d)", dst * 8 + cls));
+    end
+    if (seen < refusals)
+      fail($sformatf("queue %0d: %0d refusals with reason %0d after %0d frames, expected %0d",
+                     dst * 8 + cls, seen, reason, limit, refusals));
+    note($sformatf("queue %0d holds %0d chunks, %0d refusals", dst * 8 + cls,
+                   m_charge[dst*8+cls], seen));
+  endtask
+
+  task automatic test_admission();
+    int v;
+    bit err;
+    hdr_lat = 20;
+    meter_pct = 0;
+
+    // register window
+    expect_reg(LQ_BUF_DT_SHIFT, 0, "LQ_BUF_DT_SHIFT reset value");
+    expect_reg(LQ_BUF_LOW_MARK, 256, "LQ_BUF_LOW_MARK reset value");
+    expect_reg(LQ_BUF_FREE, IDLE_FREE, "LQ_BUF_FREE when idle");
+    rb_access(0, 12'h010, 0, v, err);
+    if (!err) fail("offset 0x010 answered without rb_err");
+    rb_access(0, 12'h002, 0, v, err);
+    if (!err) fail("offset 0x002 answered without rb_err");
+    rb_access(1, LQ_BUF_FREE, 5, v, err);
+    if (err) fail("write to LQ_BUF_FREE answered rb_err");
+    expect_reg(LQ_BUF_FREE, IDLE_FREE, "LQ_BUF_FREE after a write to it");
+
+    // threshold with k = -2, early packet discard of the refused frames
+    eg_hold[9] = 1;
+    set_shift(-2);
+    fill_queue(8, 9, 0, 1518, 3, 100, LQ_DROP_THRESH);
+    expect_free_held();
+    drain(400000);
+    expect_reg(LQ_BUF_FREE, IDLE_FREE, "LQ_BUF_FREE after the threshold step");
+
+    // reserve first, then the threshold, k = -3
+    eg_hold[8] = 1;
+    set_shift(-3);
+    set_res(8 * 8 + 5, 500, 0);
+    fill_queue(9, 8, 5, 1518, 3, 100, LQ_DROP_THRESH);
+    expect_free_held();
+    drain(400000);
+    set_res(8 * 8 + 5, 0, 0);
+
+    // partial packet discard of a 10-copy frame, k = 7, then residence
+    // discards of every held copy
+    set_shift(7);
+    for (int d = 0; d < NP; d++) eg_hold[d] = d != 8;
+    begin
+      int ppd0 = cnt_drop[8][LQ_DROP_PPD];
+      for (int i = 0; i < 60 && cnt_drop[8][LQ_DROP_PPD] == ppd0; i++) begin
+        void'(send(8, 1500, 11'h6FF, 1));
+        settle(30000);
+      end
+      if (cnt_drop[8][LQ_DROP_PPD] == ppd0) fail("no partial packet discard after 60 frames");
+      // a small frame still fits, a large one does not
+      void'(send(8, 60, 11'h6FF, 1));
+      settle(30000);
+      void'(send(8, 1518, 11'h6FF, 1));
+      settle(30000);
+    end
+    for (int d = 0; d < NP; d++) discard_held(d);
+    drain(400000);
+    expect_reg(LQ_BUF_FREE, IDLE_FREE, "LQ_BUF_FREE after the PPD step");
+
+    // descriptors: 10 reserved plus the port's 1,014 shared
+    set_shift(0);
+    set_res(4 * 8 + 2, 0, 10);
+    eg_hold[4] = 1;
+    for (int i = 0; i < 1030; i++) void'(send(9, 60, 11'h010, 2));
+    settle(100000);
+    if (cnt_drop[9][LQ_DROP_DESC] != 6)
+      fail($sformatf("model expects %0d DESC drops, the step needs 6", cnt_drop[9][LQ_DROP_DESC]));
+    discard_held(4);
+    drain(400000);
+    set_res(4 * 8 + 2, 0, 0);
+    final_checks();
+  endtask
+
+  // ==========================================================================
+  // Reserved class while best effort fills the pool
+  // ==========================================================================
+  task automatic test_reserve();
+    int v, umax, reserved_sent, be_drops;
+    int be_ports[6] = '{3, 4, 6, 8, 9, 10};
+    hdr_lat = 24;
+    meter_pct = 0;
+    err_pct = 0;
+    filt_pct = 0;
+    set_shift(7);
+    set_res(1 * 8 + 7, 600, 50);
+    eg_hold[2] = 1;
+    eg_hold[5] = 1;
+    umax = 0;
+    reserved_sent = 0;
+    for (int t = 0; t < 90000; t++) begin
+      if (t % 2000 == 0 && t > 0) begin
+        rb_read(LQ_BUF_SHARED_USED, v);
+        if (v > umax) umax = v;
+      end
+      foreach (be_ports[i]) begin
+        int p = be_ports[i];
+        if (rxq[p].size() < 2) begin
+          logic [10:0] m = rnd(3) == 0 ? 11'h024 : (rnd(2) ? 11'h004 : 11'h020);
+          void'(send(p, rnd(4) == 0 ? urange(60, 70) : urange(1000, 1518), m, rnd(4)));
+        end
+      end
+      if (rxq[0].size() < 1) begin
+        void'(send(0, rand_len(), 11'h002, 7));
+        reserved_sent++;
+      end
+      cycles(1);
+    end
+    note($sformatf("largest SHARED_USED %0d of S = %0d, %0d reserved frames", umax, pool_s(),
+                   reserved_sent));
+    drain(400000);
+    final_checks();
+    be_drops = 0;
+    foreach (be_ports[i]) begin
+      for (int r = LQ_DROP_THRESH; r <= LQ_DROP_PPD; r++) begin
+        rb_read(LQ_BUF_DROP_BASE + LQ_BUF_DROP_STRIDE * be_ports[i] + 4 * r, v);
+        be_drops += v;
+      end
+    end
+    if (be_drops == 0) fail("best effort never ran out of shared pool");
+    for (int r = 1; r < LQ_NDROP; r++) begin
+      rb_read(LQ_BUF_DROP_BASE + 4 * r, v);
+      if (v != 0) fail($sformatf("reserved class lost %0d frames with reason %0d (DR-3, DR-16)", v, r));
+    end
+    if (reserved_sent < 20) fail("too few reserved frames");
+  endtask
+
+  // ==========================================================================
+  // Core reset in mid-traffic, then clean operation
+  // ==========================================================================
+  task automatic test_reset();
+    int v;
+    bit err;
+    random_setup();
+    res_ppm = 200;
+    mc_pct = 40;
+    set_shift(2);
+    set_res(3 * 8 + 1, 100, 4);
+    fork
+      random_traffic(100000, 6000);
+      begin
+        cycles(30000);
+        stop_traffic = 1;
+      end
+    join
+    stop_traffic = 0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    cycles(3);
+    if (init_done) fail("init_done high during reset");
+    cycles(20);
+    rst_n = 1'b1;
+    // access in the first cycle after reset
+    rb_access(0, LQ_BUF_DT_SHIFT, 0, v, err);
+    if (err || v != 0) fail($sformatf("LQ_BUF_DT_SHIFT = %0d (err %0d) after reset", v, err));
+    expect_reg(LQ_BUF_RES_CHUNK_BASE + 4 * 25, 0, "LQ_BUF_RES_CHUNK(25) after reset");
+    expect_reg(LQ_BUF_LOW_MARK, 256, "LQ_BUF_LOW_MARK after reset");
+    wait_init();
+    for (int p = 0; p < NP; p++) begin
+      for (int r = 0; r < LQ_NDROP; r++) begin
+        rb_read(LQ_BUF_DROP_BASE + LQ_BUF_DROP_STRIDE * p + 4 * r, v);
+        if (v != 0) fail($sformatf("LQ_BUF_DROP(%0d, %0d) = %0d after reset", p, r, v));
+      end
+    end
+    expect_reg(LQ_BUF_FREE, IDLE_FREE, "LQ_BUF_FREE after reset");
+    n_enq = 0;
+    n_drop = 0;
+    random_traffic(frames_target, 6000);
+    drain(400000);
+    final_checks();
+    if (n_enq == 0) fail("no frame went through after reset");
+  endtask
+
+  // ==========================================================================
+  // Drop reasons, one of each, and learning
+  // ==========================================================================
+  task automatic test_errors();
+    int srcs[3] = '{0, 8, 10};
+    hdr_lat = 12;
+    meter_pct = 50;
+    foreach (srcs[i]) begin
+      int p = srcs[i];
+      int id;
+      for (int st = 1; st <= 7; st++) begin
+        id = new_frame(p, rand_len(), 11'h002 << i, i);
+        fr[id].status = st;
+        finish_frame(id);
+        rxq[p].push_back(id);
+        void'(send(p, rand_len(), 11'h020, 3));
+      end
+      for (int h = 0; h < 5; h++) begin
+        id = new_frame(p, rand_len(), h == 4 ? 11'h000 : 11'h0C0, 2);
+        fr[id].hdrop = h == 0 ? LQ_DROP_PORT_OFF : h == 1 ? LQ_DROP_VLAN :
+            h == 2 ? LQ_DROP_NO_DEST : h == 3 ? LQ_DROP_SGATE : 0;
+        fr[id].filtv = h == 3;
+        fr[id].filter = id & 255;
+        finish_frame(id);
+        rxq[p].push_back(id);
+      end
+      for (int k = 0; k < 12; k++) begin
+        id = new_frame(p, urange(100, 1518), 11'h030, 4);
+        fr[id].filtv = 1;
+        fr[id].filter = id & 255;
+        fr[id].metv = 1;
+        fr[id].meter = k;
+        fr[id].maxsdu = k % 3 == 0 ? fr[id].len - 1 : (k % 3 == 1 ? fr[id].len : 0);
+        finish_frame(id);
+        rxq[p].push_back(id);
+      end
+      id = new_frame(p, 2100, 11'h002, 0);
+      fr[id].learn = 0;
+      finish_frame(id);
+      rxq[p].push_back(id);
+      void'(send(p, 1518, 11'h004, 0));
+    end
+    drain(400000);
+    final_checks();
+    for (int i = 0; i < 3; i++) begin
+      int p = srcs[i];
+      if (cnt_drop[p][LQ_DROP_SDU] == 0 || cnt_drop[p][LQ_DROP_OVERSIZE] != 2)
+        fail($sformatf("port %0d: %0d SDU and %0d OVERSIZE drops, expected some and two (status and length)", p,
+                       cnt_drop[p][LQ_DROP_SDU], cnt_drop[p][LQ_DROP_OVERSIZE]));
+    end
+  endtask
+
+  task automatic run_test();
+    case (test_name)
+      "random": test_random(0);
+      "multicast": test_random(1);
+      "phase": test_phase();
+      "admission": test_admission();
+      "reserve": test_reserve();
+      "reset": test_reset();
+      "errors": test_errors();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+  endtask
