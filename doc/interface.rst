@@ -796,7 +796,8 @@ before the SFD's lane, because lane 0 is first on the wire.
 12.2 Compensation
 -----------------
 
-A receive stamp is the time base at the synchronized event less
+The synchronized event is the core clock edge that samples the
+synchronized SFD pulse. A receive stamp is the time base at that edge less
 ``LQ_TIME_COMP_RX_1G`` or ``LQ_TIME_COMP_RX_10G`` ns and, on XGMII, plus
 0.8 ns per lane before the SFD's lane. A transmit stamp is the time base at
 the synchronized event less ``LQ_TIME_COMP_TX_*`` ns, plus 0.8 ns per lane on

@@ -108,38 +108,60 @@ While ``PPS_CTRL[0]`` is set, ``pps_out`` rises in the cycle in which the
 seconds count increments by counting through 10^9, and stays high for
 ``PPS_CTRL[31:8]`` core cycles (a width of 0 gives one cycle). A new second
 restarts the pulse. Clearing the enable drops the output in the next cycle.
-The PPS cause is raised for each such second while enabled.
+The PPS cause is raised for each such second, also while the output is
+disabled, so software can count seconds without driving the pin.
 
 1.6 SFD stamps
 --------------
 
 An ``rx_sfd[p]`` or ``tx_sfd[p]`` pulse in cycle t gives ``*_stamp_valid[p]``
-and the stamp in ``LQ_STAMP`` layout in cycle t + 2. The stamp is the time bus
-of cycle t, moved by the fixed latency of the port kind and, on ports 8 and 9
-only, by 0.8 ns per lane of the SFD position. The lane input of ports 0 to 7
-is ignored.
+and the stamp in ``LQ_STAMP`` layout in cycle t + 2. The stamp is the time of
+the edge that ends cycle t, at which lq_time samples the pulse, less the
+compensation of the port kind and, on ports 8 and 9 only, plus 0.8 ns per
+lane before the SFD's lane. The lane input of ports 0 to 7 is ignored.
+Receive and transmit stamps are formed the same way.
+
+The stamp channels see the time bus of cycle t, which is one effective addend
+older than the sampling edge, so the addend is added back. The edge is where
+lq_mac measured its latencies (lq_mac unit document, section 5), so the
+compensation registers hold those latencies without a correction.
 
 The stamps are computed as follows.
 
 =========  ===================================================================
 Stamp      Value
 =========  ===================================================================
-receive    time - ``COMP_RX_1G`` or ``COMP_RX_10G`` - 0.8 ns x lane
-transmit   time + ``COMP_TX_1G`` or ``COMP_TX_10G`` + 0.8 ns x lane
+receive    time + addend - ``COMP_RX_1G`` or ``COMP_RX_10G`` + 0.8 ns x lane
+transmit   time + addend - ``COMP_TX_1G`` or ``COMP_TX_10G`` + 0.8 ns x lane
 =========  ===================================================================
 
 The time is taken to 1/16 ns (nanoseconds and the top four fraction bits,
-truncated), the lane term is 0.8 ns x lane rounded to 1/16 ns (0, 13, 26, 38,
-51, 64, 77 and 90 sixteenths), and the result is rounded to the nearest
-nanosecond, halves upward. The stamp is thus within 0.59 ns of the exact
-value. A result below zero borrows a second, one of 10^9 or more carries one.
-The monotonic part of the stamp is moved and rounded the same way, modulo
-2^32.
+truncated). The effective addend less the compensation plus half a
+nanosecond is kept in one register per stamp kind, with the addend rounded to
+1/16 ns, and is one cycle behind a register write. The lane term is
+0.8 ns x lane rounded to 1/16 ns (0, 13, 26, 38, 51, 64, 77 and 90
+sixteenths), and the result is rounded to the nearest nanosecond, halves
+upward. The stamp is thus within 0.62 ns of the exact value. A result below
+zero borrows a second, one of 10^9 or more carries one. The monotonic part of
+the stamp is moved and rounded the same way, modulo 2^32.
 
-The compensation registers hold ns in bits [15:0]; bits [31:16] read as zero.
-They include the synchronizer delay of lq_mac. Their reset values are 0 until
-the fixed MAC latencies are measured, after which they become the documented
-latencies.
+The compensation registers hold ns in bits [15:0], and bits [31:16] read as
+zero. They include the synchronizer delay of lq_mac. Their reset values are
+the measured mean latencies from the SFD at the pins to the core event,
+rounded to whole nanoseconds, as listed below.
+
+===============  ============  =====
+Register         Mean latency  Reset
+===============  ============  =====
+``COMP_RX_1G``   18.5 ns       18
+``COMP_RX_10G``  16.9 ns       17
+``COMP_TX_1G``   10.5 ns       10
+``COMP_TX_10G``  10.5 ns       10
+===============  ============  =====
+
+Over the measured latency ranges of lq_mac, which span one core cycle per
+path, the reset values give stamp errors of -1.6 to +2.6 ns on GMII receive
+and on transmit, and -2.2 to +2.0 ns on XGMII receive.
 
 1.7 Event inputs
 ----------------
@@ -152,7 +174,7 @@ effective addend, rounded to the nearest nanosecond with a borrow across the
 second where needed. The stamp is within half a core cycle plus 0.5 ns (2.0 ns
 at the default addend) of the true instant. Stamps enter a FIFO of four
 entries (seconds [31:0] and ns). An edge that finds the FIFO full is dropped,
-and the EVENT_TS cause is raised for every stamped edge, also a dropped one.
+and the EVENT_TS cause is raised only for an edge whose stamp was stored.
 ``EVT_SEC`` and ``EVT_NS`` show the oldest entry, ``EVT_NS[31]`` is its valid
 bit, and a read of ``EVT_NS`` removes it. Both read 0 when the FIFO is empty.
 
@@ -165,15 +187,21 @@ from lq_parse (``rx_ts_valid``) is written to the FIFO of ``rx_ts_port``.
 Records for port 10 are ignored.
 
 Every frame handed to a MAC (``tx_ts_valid[p]``, PTP or not) enters a pending
-queue of eight entries of the port. Each transmit SFD stamp of the port takes
-the oldest pending entry and, when that frame is a PTP frame
-(``tx_ts_ptp``), writes the stamp with its message type and sequence id to the
-transmit FIFO. A stamp that finds no pending entry is not recorded.
+FIFO of eight entries of the port, and every transmit SFD stamp of the port
+enters a stamp FIFO of eight entries beside it. lq_egr hands a frame over
+with its last word, so a frame's stamp can come before or after its entry.
+Whenever both FIFOs hold an entry, the two oldest leave together, and when
+that frame is a PTP frame (``tx_ts_ptp``), the stamp with its message type
+and sequence id is written to the transmit FIFO. A pair leaves in the cycle
+after its later half arrives. While ``tx_up[p]`` is low, both FIFOs of the
+port are held empty, so a frame cut by a transmit reset cannot shift the
+pairing. An entry that finds its pending or stamp FIFO full is dropped.
 
 A record that finds its FIFO full is dropped. The PTP_TS cause is raised for
-every record, also a dropped one. ``TSF_SEC``, ``TSF_NS`` and ``TSF_ID`` show
-the oldest entry, ``TSF_ID[31]`` is its valid bit, and a read of ``TSF_ID``
-removes it. All three read 0 when the FIFO is empty.
+every record that is stored, never for a dropped one. ``TSF_SEC``,
+``TSF_NS`` and ``TSF_ID`` show the oldest entry, ``TSF_ID[31]`` is its valid
+bit, and a read of ``TSF_ID`` removes it. All three read 0 when the FIFO is
+empty.
 
 1.9 Register window
 -------------------
@@ -212,10 +240,10 @@ request is issued, and ``rb_wr``, ``rb_addr`` (address bits [11:0]) and
 ``rb_wdata`` are held until the answer. ``rb_ack`` of that unit ends the
 access, with SLVERR when ``rb_err`` is set. ``rb_req[0]`` is never raised.
 
-When a read and a write both wait to be issued, the one that was not issued
-last goes first, and after reset the write goes first. A read and a write to
-one offset are thus done in that order, and either result is allowed to the
-host.
+When a read and a write both wait to be issued, the write goes first. A
+read that waits together with a write to the same offset thus returns the
+written value. A master that issues writes without a gap can hold a read back
+for as long as it does so.
 
 A watchdog ends a request that gets no ``rb_ack`` with SLVERR in the 64th
 cycle of the request, counting the ``rb_req`` cycle as the first. An ack in
@@ -295,6 +323,13 @@ Words of the port 10 transmit stream pass a two-entry register slice to
 each first word, and a frame that starts while it is clear is taken from
 egress and dropped whole, so egress never stalls on a disabled host.
 
+Frames shorter than 60 bytes are padded with zero bytes to 60. The end word
+is filled with zeros (bytes beyond ``tx_nbytes`` are cleared), and zero beats
+follow up to the eighth beat, which carries 4 bytes and ``m_axis_tlast``.
+``tx_ready`` is low while the zero beats are sent. Bytes beyond ``tx_nbytes``
+of the end word of a frame of 60 bytes or more are passed unchanged and
+lie outside ``m_axis_tkeep``.
+
 2.7 Reset
 ---------
 
@@ -314,23 +349,29 @@ simulator with the bound checkers of ``dv/checkers`` enabled.
 ``tb_lq_time`` compares the time bus in every cycle with an exact model that
 keeps the time as an integer count of 2^-32 ns and derives seconds,
 nanoseconds and the schedule count by division. It covers register reset
-values, unmapped offsets, capture, 34 rollovers at 10^9 under random
+values (the compensation resets taken from the mean latencies of the lq_mac
+unit document), unmapped offsets, capture, 34 rollovers at 10^9 under random
 fractional addends of 100 to 255 ns, 42 steps forward and back (zero ns,
 operands of 10^9 ns or more, across the second), sets, two slews (per-cycle
 bound, exact absorbed offset, duration), PPS width and timing including a
-step across a second, 200 rounds of random SFD pulses on all 20 stamp
-channels with random compensation and lanes (within 0.6 ns of the exact
-value), event edges at random points inside a cycle (within 2.05 ns) with
-FIFO overflow, and the receive and transmit timestamp FIFOs with pairing and
-overflow.
+step across a second and the PPS cause with the output disabled, 200 rounds
+of random SFD pulses on all 20 stamp channels with random compensation and
+lanes against the model time of the sampling edge (within 0.62 ns), event
+edges at random points inside a cycle (within 2.05 ns) with FIFO overflow,
+and the receive and transmit timestamp FIFOs with overflow. The transmit
+pairing is checked with stamps both before and after their frames, with a
+lone stamp lost in a ``tx_up`` low period, and after the stamps left over by
+the SFD test are cleared the same way. The EVENT_TS and PTP_TS causes are
+counted against the entries the model stores, also for a full receive FIFO.
 
 ``tb_lq_csr`` drives AXI4-Lite with random delays and the three AW and W
 orders against unit models with ack delays of 1 to 16 cycles. It covers every
 global register, SLVERR for unmapped offsets and windows (with no bus
-request), overlapping reads and writes, the order of a read and a write that
-wait together, the watchdog, sticky interrupts with a cause in the clear
-cycle, the irq output, host frames both ways with
-random back-pressure including the length limits, the receive and transmit
+request), overlapping reads and writes, a write served ahead of a read that
+waits together with it (after a read and after a write), the watchdog,
+sticky interrupts with a cause in the clear cycle, the irq output, host
+frames both ways with random back-pressure including the length limits and
+the padding of frames of 1 to 59 bytes to 60, the receive and transmit
 enables (also changed during a frame), and a core reset in mid-traffic
 followed by a read accepted in the first ready cycle. ``tb_lq_time`` also
 resets the unit during a slew and reads a register in the first cycle after
@@ -341,13 +382,22 @@ The results are given below.
 =========================  ======================  =============================
 Test                       Simulator, seeds        Result
 =========================  ======================  =============================
-``tb_lq_time``             Verilator, 1 2 41       passed
+``tb_lq_time``             Verilator, 41           passed
 ``tb_lq_time``             simulator, 42           passed
-``tb_lq_csr``              Verilator, 1 to 5, 43   passed
+``tb_lq_csr``              Verilator, 43           passed
 ``tb_lq_csr``              simulator, 44           passed
 =========================  ======================  =============================
 
-Ten one-line faults, each applied to a copy of the RTL, were caught by these
+The same testbenches were run (seeds 41 and 43) against the RTL without the
+stamp, pairing, cause, order and padding rules of sections 1.5 to 1.8, 2.2
+and 2.6, and failed on each of them: compensation reset values, receive stamps
+off by the addend and the lane sign, transmit stamps off by twice the
+compensation, transmit entries missing where the stamp came first, PTP_TS and
+EVENT_TS counts above the stored entries, no PPS cause with the output
+disabled, the read served ahead of the waiting write, and unpadded short
+frames.
+
+One-line faults, each applied to a copy of the RTL, were caught by these
 tests (seed 1). They are listed below with the failing test.
 
 ==========================================  =====================================
@@ -361,7 +411,6 @@ watchdog after 41 cycles                     ``tb_lq_csr``
 event delay of one cycle                     ``tb_lq_time``
 non-PTP frames written to the FIFO           ``tb_lq_time``
 slew limit applied with the wrong sign       ``tb_lq_time``
-write always issued first                    ``tb_lq_csr``
 host transmit enable not sampled per frame   ``tb_lq_csr``
 ==========================================  =====================================
 
@@ -377,8 +426,10 @@ the 20 stamp channels (4,500 bits).
 =======================
 
 - The compensation registers implement bits [15:0] only.
-- The transmit pairing assumes that every frame handed to a MAC yields one
-  transmit SFD. A frame lost in a transmit reset before its SFD shifts the
-  pairing of that port by one frame until the next core reset, because
-  lq_time has no input that tells it of a transmit reset.
-- Host frames shorter than 60 bytes are dropped, not padded.
+- The transmit pairing assumes that every frame handed to a MAC while
+  ``tx_up`` is high yields one transmit SFD, and the reverse. A frame that
+  the MAC discards whole while its transmit is disabled (``MAC_CTRL[1]``
+  clear) sends no SFD, and shifts the pairing of that port until ``tx_up``
+  falls or the core is reset.
+- The compensation registers take whole nanoseconds, so the rounding of the
+  18.5 ns and 10.5 ns latencies leaves a bias of 0.5 ns.

@@ -74,8 +74,10 @@ module lq_time_fifo_chk #(
     input wire             clk,
     input wire             rst_n,
     input wire [CNT_W-1:0] count,
+    input wire             clear,
     input wire             push,
     input wire             pop,
+    input wire             pushed,
     input wire             full,
     input wire             head_valid
 );
@@ -87,11 +89,45 @@ module lq_time_fifo_chk #(
   a_head_valid :
   assert property (head_valid == (count != 0));
   a_full_drop :
-  assert property (full && push && !pop |=> count == DEPTH);
+  assert property (full && push && !pop && !clear |=> count == DEPTH);
   a_pop_empty :
-  assert property (!head_valid && pop && !push |=> count == 0);
+  assert property (!head_valid && pop && !push && !clear |=> count == 0);
+  a_clear :
+  assert property (clear |=> count == 0);
+  a_pushed :
+  assert property (pushed == (push && !clear && (!full || pop)));
 
 endmodule
+
+module lq_time_tsf_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire tx_up,
+    input wire pend_valid,
+    input wire stamp_valid,
+    input wire pair
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Pairs leave at once, and a port whose transmit side is down holds none
+  a_pair_at_once :
+  assert property (tx_up && pend_valid && stamp_valid |-> pair);
+  a_down_empty :
+  assert property (!tx_up |=> !pend_valid && !stamp_valid);
+
+endmodule
+
+bind lq_time_tsf lq_time_tsf_chk u_lq_time_tsf_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .tx_up      (tx_up),
+    .pend_valid (pend_valid),
+    .stamp_valid(stamp_valid),
+    .pair       (pair)
+);
 
 bind lq_time lq_time_chk u_lq_time_chk (
     .clk           (clk),
@@ -118,8 +154,10 @@ bind lq_time_fifo lq_time_fifo_chk #(
     .clk       (clk),
     .rst_n     (rst_n),
     .count     (count),
+    .clear     (clear),
     .push      (push),
     .pop       (pop),
+    .pushed    (pushed),
     .full      (full),
     .head_valid(head_valid)
 );

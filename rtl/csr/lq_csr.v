@@ -152,13 +152,12 @@ module lq_csr #(
   reg     [31:0] bus_wdata_q;
   reg     [10:0] bus_req_q;
   reg     [ 5:0] bus_wait_q;
-  reg            last_write_q;
   reg            wr_issued_q;
   reg            rd_issued_q;
 
   wire           wr_waiting = aw_full_q & w_full_q & ~wr_issued_q;
   wire           rd_waiting = ar_full_q & ~rd_issued_q;
-  wire           pick_write = wr_waiting & (~rd_waiting | ~last_write_q);
+  wire           pick_write = wr_waiting;
   wire           issue = ~bus_busy_q & (wr_waiting | rd_waiting);
   wire    [15:0] issue_addr = pick_write ? aw_addr_q : ar_addr_q;
   wire    [ 3:0] issue_unit = issue_addr[15:12];
@@ -189,14 +188,13 @@ module lq_csr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bus_busy_q   <= 1'b0;
-      bus_wr_q     <= 1'b0;
-      bus_addr_q   <= 12'd0;
-      bus_wdata_q  <= 32'd0;
-      bus_req_q    <= 11'd0;
-      bus_wait_q   <= 6'd0;
-      req_pulse_q  <= 1'b0;
-      last_write_q <= 1'b0;
+      bus_busy_q  <= 1'b0;
+      bus_wr_q    <= 1'b0;
+      bus_addr_q  <= 12'd0;
+      bus_wdata_q <= 32'd0;
+      bus_req_q   <= 11'd0;
+      bus_wait_q  <= 6'd0;
+      req_pulse_q <= 1'b0;
     end else begin
       req_pulse_q <= issue_bus;
       if (issue_bus) begin
@@ -211,9 +209,6 @@ module lq_csr #(
         bus_req_q  <= 11'd0;
       end else if (bus_busy_q) begin
         bus_wait_q <= bus_wait_q + 6'd1;
-      end
-      if (issue) begin
-        last_write_q <= pick_write;
       end
     end
   end

@@ -23,6 +23,7 @@ module lq_time (
     input wire [29:0] tx_sfd_lane,
     output wire [9:0] tx_stamp_valid,
     output wire [1099:0] tx_stamp,
+    input wire [9:0] tx_up,
 
     // PTP records
     input wire         rx_ts_valid,
@@ -57,11 +58,12 @@ module lq_time (
   localparam [7:0] ADDEND_NS_RESET = 8'd3;
   localparam [31:0] ADDEND_FRAC_RESET = 32'h00C4CE08;
 
-  // Fixed latency compensation, ns. Zero until the MAC latencies are measured.
-  localparam [15:0] COMP_RX_1G_RESET = 16'd0;
-  localparam [15:0] COMP_TX_1G_RESET = 16'd0;
-  localparam [15:0] COMP_RX_10G_RESET = 16'd0;
-  localparam [15:0] COMP_TX_10G_RESET = 16'd0;
+  // Mean MAC latencies from the SFD at the pins to the core event, ns
+  localparam [15:0] COMP_RX_1G_RESET = 16'd18;
+  localparam [15:0] COMP_TX_1G_RESET = 16'd10;
+  localparam [15:0] COMP_RX_10G_RESET = 16'd17;
+  localparam [15:0] COMP_TX_10G_RESET = 16'd10;
+  localparam [35:0] HALF_NS = 36'd8;
 
   // ==========================================================================
   // Configuration registers
@@ -188,20 +190,43 @@ module lq_time (
   // ==========================================================================
   // SFD stamps
   // ==========================================================================
+  // The stamp channels see the time bus one cycle before the edge that
+  // samples the SFD pulse, so each move adds the addend back. The moves are
+  // registered because the addend and the compensation change rarely.
+  wire [12:0] addend_sixteenths = addend_eff[40:28] + {12'd0, addend_eff[27]};
+  wire [35:0] addend_move = {23'd0, addend_sixteenths} + HALF_NS;
+  reg  [35:0] move_rx_1g_q;
+  reg  [35:0] move_tx_1g_q;
+  reg  [35:0] move_rx_10g_q;
+  reg  [35:0] move_tx_10g_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_rx_1g_q  <= HALF_NS;
+      move_tx_1g_q  <= HALF_NS;
+      move_rx_10g_q <= HALF_NS;
+      move_tx_10g_q <= HALF_NS;
+    end else begin
+      move_rx_1g_q  <= addend_move - {16'd0, comp_rx_1g_q, 4'd0};
+      move_tx_1g_q  <= addend_move - {16'd0, comp_tx_1g_q, 4'd0};
+      move_rx_10g_q <= addend_move - {16'd0, comp_rx_10g_q, 4'd0};
+      move_tx_10g_q <= addend_move - {16'd0, comp_tx_10g_q, 4'd0};
+    end
+  end
+
   genvar p;
   generate
     for (p = 0; p < LQ_NETH; p = p + 1) begin : g_sfd
       localparam integer IS_10G = (p >= LQ_PORT_10G0) ? 1 : 0;
 
       lq_time_sfd #(
-          .TX      (0),
           .USE_LANE(IS_10G)
       ) u_rx (
           .clk         (clk),
           .rst_n       (rst_n),
           .sfd         (rx_sfd[p]),
           .lane        (rx_sfd_lane[p*3+:3]),
-          .comp_ns     ((IS_10G != 0) ? comp_rx_10g_q : comp_rx_1g_q),
+          .move        ((IS_10G != 0) ? move_rx_10g_q : move_rx_1g_q),
           .time_sec    (time_sec),
           .time_ns     (time_ns),
           .time_frac_hi(time_frac[31:28]),
@@ -211,14 +236,13 @@ module lq_time (
       );
 
       lq_time_sfd #(
-          .TX      (1),
           .USE_LANE(IS_10G)
       ) u_tx (
           .clk         (clk),
           .rst_n       (rst_n),
           .sfd         (tx_sfd[p]),
           .lane        (tx_sfd_lane[p*3+:3]),
-          .comp_ns     ((IS_10G != 0) ? comp_tx_10g_q : comp_tx_1g_q),
+          .move        ((IS_10G != 0) ? move_tx_10g_q : move_tx_1g_q),
           .time_sec    (time_sec),
           .time_ns     (time_ns),
           .time_frac_hi(time_frac[31:28]),
@@ -291,6 +315,7 @@ module lq_time (
           .rx_seq        (rx_ts_seq),
           .rx_sec        (rx_ts_stamp_used[LQ_STAMP_SEC_LSB+:32]),
           .rx_ns         (rx_ts_stamp_used[LQ_STAMP_NS_LSB+:LQ_NS_W]),
+          .tx_up         (tx_up[p]),
           .tx_frame      (tx_ts_valid[p]),
           .tx_ptp        (tx_ts_ptp[p]),
           .tx_info       (tx_ts_info[p*20+:20]),

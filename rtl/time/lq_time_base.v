@@ -384,7 +384,7 @@ module lq_time_base (
       pps_evt_q  <= 1'b0;
       pps_left_q <= 24'd0;
     end else begin
-      pps_evt_q <= rollover & pps_enable;
+      pps_evt_q <= rollover;
       if (!pps_enable) begin
         pps_q      <= 1'b0;
         pps_left_q <= 24'd0;

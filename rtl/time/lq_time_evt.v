@@ -135,6 +135,7 @@ module lq_time_evt (
   // FIFO
   // ==========================================================================
   wire [ENTRY_W-1:0] head_data;
+  wire               stored;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Fill level and full flag are not needed for events
@@ -145,11 +146,13 @@ module lq_time_evt (
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push      (s2_valid_q),
       .push_data ({s2_sec_q, s2_ns_q}),
       .pop       (pop),
       .head_valid(head_valid),
       .head_data (head_data),
+      .pushed    (stored),
       .full      (),
       .count     ()
   );
@@ -157,6 +160,6 @@ module lq_time_evt (
 
   assign head_sec  = head_data[61:30];
   assign head_ns   = head_data[29:0];
-  assign stamp_evt = s2_valid_q;
+  assign stamp_evt = stored;
 
 endmodule

@@ -3,7 +3,7 @@
 // ============================================================================
 
 // A push into a full FIFO is dropped. A pop and a push in the same cycle are
-// both taken.
+// both taken. A clear empties the FIFO and takes no push or pop.
 
 module lq_time_fifo #(
     parameter integer DEPTH = 8,
@@ -13,12 +13,14 @@ module lq_time_fifo #(
     input wire clk,
     input wire rst_n,
 
+    input wire             clear,
     input wire             push,
     input wire [WIDTH-1:0] push_data,
     input wire             pop,
 
     output wire             head_valid,
     output wire [WIDTH-1:0] head_data,
+    output wire             pushed,
     output wire             full,
     output wire [CNT_W-1:0] count
 );
@@ -28,8 +30,8 @@ module lq_time_fifo #(
 
   wire                      empty = (count_q == {CNT_W{1'b0}});
   wire                      is_full = (count_q == DEPTH[CNT_W-1:0]);
-  wire                      do_pop = pop & ~empty;
-  wire                      do_push = push & (~is_full | do_pop);
+  wire                      do_pop = pop & ~empty & ~clear;
+  wire                      do_push = push & (~is_full | do_pop) & ~clear;
   wire    [      CNT_W-1:0] write_index = do_pop ? count_q - {{(CNT_W - 1) {1'b0}}, 1'b1} : count_q;
 
   integer                   i;
@@ -51,12 +53,17 @@ module lq_time_fifo #(
           end
         end
       end
-      count_q <= count_q + {{(CNT_W - 1) {1'b0}}, do_push} - {{(CNT_W - 1) {1'b0}}, do_pop};
+      if (clear) begin
+        count_q <= {CNT_W{1'b0}};
+      end else begin
+        count_q <= count_q + {{(CNT_W - 1) {1'b0}}, do_push} - {{(CNT_W - 1) {1'b0}}, do_pop};
+      end
     end
   end
 
   assign head_valid = ~empty;
   assign head_data  = entry_q[0+:WIDTH];
+  assign pushed     = do_push;
   assign full       = is_full;
   assign count      = count_q;
 

@@ -3,7 +3,6 @@
 // ============================================================================
 
 module lq_time_sfd #(
-    parameter integer TX       = 0,
     parameter integer USE_LANE = 0
 ) (
     input wire clk,
@@ -11,7 +10,7 @@ module lq_time_sfd #(
 
     input wire        sfd,
     input wire [ 2:0] lane,
-    input wire [15:0] comp_ns,
+    input wire [35:0] move,
 
     input wire [47:0] time_sec,
     input wire [29:0] time_ns,
@@ -25,7 +24,6 @@ module lq_time_sfd #(
   `include "lq_defs.vh"
 
   localparam [35:0] NS_PER_SEC_36 = 36'd1000000000;
-  localparam [35:0] HALF_NS = 36'd8;
 
   // 0.8 ns per lane in sixteenths of a nanosecond, rounded
   function [6:0] lane_sixteenths;
@@ -45,17 +43,17 @@ module lq_time_sfd #(
   endfunction
 
   // ==========================================================================
-  // Stage 1: offset in sixteenths, rounded to nearest
+  // Stage 1: move in sixteenths, rounded to nearest
   // ==========================================================================
+  // The move holds the addend less the compensation plus half a nanosecond,
+  // so the sum is the rounded time of the sampling edge.
   wire [ 6:0] lane_part = (USE_LANE != 0) ? lane_sixteenths(lane) : 7'd0;
-  wire [35:0] offset = {16'd0, comp_ns, 4'd0} + {29'd0, lane_part};
   wire [35:0] ns_fine = {2'b00, time_ns, time_frac_hi};
   wire [35:0] mono_fine = {time_mono, time_frac_hi};
   // The low four bits are dropped by the rounding
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [35:0] ns_moved = (TX != 0) ? ns_fine + offset + HALF_NS : ns_fine - offset + HALF_NS;
-  wire [35:0] mono_moved = (TX != 0) ? mono_fine + offset + HALF_NS : mono_fine - offset + HALF_NS;
-
+  wire [35:0] ns_moved = ns_fine + move + {29'd0, lane_part};
+  wire [35:0] mono_moved = mono_fine + move + {29'd0, lane_part};
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg         s1_valid_q;

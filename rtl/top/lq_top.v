@@ -538,6 +538,7 @@ module lq_top #(
       .tx_ts_valid       (egr_ts_valid),
       .tx_ts_ptp         (egr_ts_ptp),
       .tx_ts_info        (egr_ts_info),
+      .tx_up             (mac_tx_up),
       .pps_out           (pps_out),
       .evt_in            (evt_in),
       .rb_req            (csr_rb_req[7]),

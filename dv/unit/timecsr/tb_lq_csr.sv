@@ -404,8 +404,7 @@ module tb_lq_csr;
     end
   endtask
 
-  // A read and a write that wait together go in turn: the write first after
-  // a read, the read first after a write.
+  // A write that waits together with a read goes first, whatever went last.
   task automatic present_both(input bit [15:0] addr, input bit [31:0] data,
                               output bit [31:0] read_data);
     @(posedge clk);
@@ -448,8 +447,8 @@ module tb_lq_csr;
     write_ok({4'd3, 12'h048}, 32'h3);
     expect_mem[3][12'h048] = 32'h3;
     present_both(addr, 32'h3333_0000, data);
-    check(data == 32'h2222_0000, $sformatf("after a write the read must go first, read 0x%08h", data
-          ));
+    check(data == 32'h3333_0000, $sformatf(
+          "after a write the write must go first, read 0x%08h", data));
     expect_mem[3][12'h040] = 32'h3333_0000;
     read_expect(addr, 32'h3333_0000, 2'b00, "order final value");
     max_delay = 3;
@@ -732,8 +731,13 @@ module tb_lq_csr;
     end
   end
 
+  // Frames below 60 bytes leave padded with zero bytes to 60.
+  localparam int HOST_MIN_FRAME = 60;
+
   task automatic send_tx_frame(input int length, input bit expected);
     int words = (length + 7) / 8;
+    int padded = (length < HOST_MIN_FRAME) ? HOST_MIN_FRAME : length;
+    int padded_words = (padded + 7) / 8;
     bit [63:0] user = {$urandom, $urandom};
     for (int w = 0; w < words; w++) begin
       m_word_t e;
@@ -757,7 +761,19 @@ module tb_lq_csr;
       e.last = (w == words - 1);
       e.user = user;
       while (!tx_ready) @(negedge clk);
-      if (expected) m_expect.push_back(e);
+      if (expected && padded == length) m_expect.push_back(e);
+      if (expected && padded != length && w == words - 1) begin
+        for (int k = w; k < padded_words; k++) begin
+          int bytes = (padded - 8 * k < 8) ? padded - 8 * k : 8;
+          e.data = 64'd0;
+          if (k == w) for (int b = 0; b < nb; b++) e.data[8*b+:8] = tx_data[8*b+:8];
+          e.keep = 8'(16'h00FF >> (8 - bytes));
+          e.last = (k == padded_words - 1);
+          m_expect.push_back(e);
+        end
+      end else if (expected && padded != length) begin
+        m_expect.push_back(e);
+      end
     end
     @(posedge clk);
     tx_valid <= 1'b0;

@@ -7,6 +7,14 @@ module tb_lq_time;
   localparam int PERIOD_PS = 3003;
   localparam longint NS_PER_SEC = 64'd1000000000;
   localparam int STEP_LATENCY = 36;
+  // mean MAC latencies from the SFD at the pins to the sampling core edge,
+  // in tenths of a nanosecond, and the reset compensation they give
+  localparam int LAT_RX_1G_TENTHS = 185;
+  localparam int LAT_RX_10G_TENTHS = 169;
+  localparam int LAT_TX_TENTHS = 105;
+  // stamp error bound: the final rounding plus the 1/16 ns time and addend
+  // resolution and the lane rounding
+  localparam real STAMP_BOUND_NS = 0.62;
 
   // register offsets
   localparam bit [11:0] A_ADDEND_NS = 12'h000;
@@ -57,6 +65,7 @@ module tb_lq_time;
   logic [  29:0] tx_sfd_lane;
   wire  [   9:0] tx_stamp_valid;
   wire  [1099:0] tx_stamp;
+  logic [   9:0] tx_up;
   logic          rx_ts_valid;
   logic [   3:0] rx_ts_port;
   logic [   3:0] rx_ts_msg;
@@ -93,6 +102,7 @@ module tb_lq_time;
       .tx_sfd_lane    (tx_sfd_lane),
       .tx_stamp_valid (tx_stamp_valid),
       .tx_stamp       (tx_stamp),
+      .tx_up          (tx_up),
       .rx_ts_valid    (rx_ts_valid),
       .rx_ts_port     (rx_ts_port),
       .rx_ts_msg      (rx_ts_msg),
@@ -351,6 +361,14 @@ module tb_lq_time;
     rb_write(A_ADDEND_FRAC, frac);
   endtask
 
+  // nearest whole nanosecond, halves to even
+  function automatic int comp_reset(input int tenths);
+    int whole = tenths / 10;
+    int rest = tenths % 10;
+    if (rest > 5 || (rest == 5 && whole % 2 == 1)) whole++;
+    return whole;
+  endfunction
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -363,7 +381,10 @@ module tb_lq_time;
     expect_read(A_STATUS, 32'd0, "STATUS reset");
     expect_read(A_PPS_CTRL, 32'd0, "PPS_CTRL reset");
     expect_read(A_SLEW_RATE, 32'd0, "SLEW_RATE reset");
-    expect_read(A_COMP_RX_1G, 32'd0, "COMP_RX_1G reset");
+    expect_read(A_COMP_RX_1G, 32'(comp_reset(LAT_RX_1G_TENTHS)), "COMP_RX_1G reset");
+    expect_read(A_COMP_TX_1G, 32'(comp_reset(LAT_TX_TENTHS)), "COMP_TX_1G reset");
+    expect_read(A_COMP_RX_10G, 32'(comp_reset(LAT_RX_10G_TENTHS)), "COMP_RX_10G reset");
+    expect_read(A_COMP_TX_10G, 32'(comp_reset(LAT_TX_TENTHS)), "COMP_TX_10G reset");
     expect_read(12'h100, 32'd0, "EVT0 CTRL reset");
     expect_read(12'h408, 32'd0, "TSF 0 rx ID empty");
     foreach (bad_offsets[i]) begin
@@ -523,6 +544,26 @@ module tb_lq_time;
           "PPS high %0d cycles, width %0d", high_cycles, width));
   endtask
 
+  // The cause comes every second, also with the output disabled.
+  task automatic test_pps_off();
+    bit [47:0] sec_before;
+    bit rose;
+    rb_write(A_PPS_CTRL, {24'd5, 8'h00});
+    do_set(48'd60, 30'(NS_PER_SEC - 600));
+    rose = 0;
+    for (int i = 0; i < 400 && !rose; i++) begin
+      sec_before = time_sec;
+      @(negedge clk);
+      check(pps_out === 1'b0, "PPS output while disabled");
+      if (time_sec != sec_before) rose = 1;
+      else check(irq_evt[9] === 1'b0, "PPS cause before the second");
+    end
+    check(rose, "no second increment seen");
+    @(negedge clk);
+    check(irq_evt[9] === 1'b1, "PPS cause missing with the output disabled");
+    check(pps_out === 1'b0, "PPS output while disabled");
+  endtask
+
   task automatic test_pps_step();
     int pulses = 0;
     rb_write(A_PPS_CTRL, {24'd3, 8'h01});
@@ -552,17 +593,18 @@ module tb_lq_time;
     real diff;
     bit [63:0] mono_diff;
     int c = comp[(port>=8?2 : 0)+(tx?1 : 0)];
-    // 0.8 ns per lane on the 10G ports, in 2^-32 ns units, rounded
-    move = ns_units(c) + ((port >= 8) ? wide_t'(lane) * 128'd3435973837 : 0);
-    expect_units = tx ? ptp_units + move : ptp_units - move;
+    // less the compensation, plus 0.8 ns per lane on the 10G ports, in
+    // 2^-32 ns units, rounded
+    move = ((port >= 8) ? wide_t'(lane) * 128'd3435973837 : 0) - ns_units(c);
+    expect_units = ptp_units + move;
     got_units = ns_units(wide_t'(stamp[109:62]) * NS_PER_SEC + wide_t'(stamp[61:32]));
     diff = real'(got_units - expect_units) / 4294967296.0;
     check(stamp[61:32] < NS_PER_SEC, "stamp ns out of range");
-    check(diff <= 0.6 && diff >= -0.6, $sformatf(
+    check(diff <= STAMP_BOUND_NS && diff >= -STAMP_BOUND_NS, $sformatf(
           "%s stamp port %0d lane %0d off by %f ns", tx ? "tx" : "rx", port, lane, diff));
-    mono_diff = 64'(ns_units(wide_t'(stamp[31:0])) - (tx ? mono_units + move : mono_units - move));
+    mono_diff = 64'(ns_units(wide_t'(stamp[31:0])) - (mono_units + move));
     diff = real'($signed(mono_diff)) / 4294967296.0;
-    check(diff <= 0.6 && diff >= -0.6, $sformatf(
+    check(diff <= STAMP_BOUND_NS && diff >= -STAMP_BOUND_NS, $sformatf(
           "%s stamp monotonic part port %0d off by %f ns", tx ? "tx" : "rx", port, diff));
     stamps_checked++;
   endtask
@@ -588,9 +630,10 @@ module tb_lq_time;
       rx_sfd_lane <= rx_lanes;
       tx_sfd <= tx_pick;
       tx_sfd_lane <= tx_lanes;
+      // model time at the edge that samples the pulses
       @(negedge clk);
-      ptp  = model_ptp;
-      mono = model_mono;
+      ptp  = model_ptp + model_d2;
+      mono = model_mono + model_d2;
       @(posedge clk);
       rx_sfd <= 10'd0;
       tx_sfd <= 10'd0;
@@ -639,7 +682,10 @@ module tb_lq_time;
       entry.exact = real'(at_edge - ns_units(whole)) / 4294967296.0 +
           real'(offset_ps) / real'(PERIOD_PS) * real'(addend) / 4294967296.0;
       entry.exact = entry.exact + real'(entry.ns);
-      if (evt_queue[k].size() < 4) evt_queue[k].push_back(entry);
+      if (evt_queue[k].size() < 4) begin
+        evt_queue[k].push_back(entry);
+        evt_irq_expected++;
+      end
     end
     wait_cycles($urandom_range(12, 4));
   endtask
@@ -661,6 +707,8 @@ module tb_lq_time;
   endtask
 
   task automatic test_events(input int rounds);
+    evt_irq_expected = 0;
+    evt_irq_seen = 0;
     rb_write(12'h100, 32'h1);
     rb_write(12'h110, 32'h3);
     rb_write(12'h120, 32'h0);
@@ -668,7 +716,8 @@ module tb_lq_time;
     wait_cycles(5);
     for (int r = 0; r < rounds; r++) begin
       int k = $urandom_range(3);
-      int n = $urandom_range(6, 1);
+      // up to six stamped edges, beyond the FIFO depth
+      int n = $urandom_range(11, 1);
       if (r % 8 == 0) do_set(48'(r + 3), 30'(NS_PER_SEC - $urandom_range(60)));
       for (int i = 0; i < n; i++) begin
         drive_event(k, k == 1, k != 2);
@@ -676,6 +725,8 @@ module tb_lq_time;
       wait_cycles(8);
       drain_events(k);
     end
+    check(evt_irq_seen == evt_irq_expected, $sformatf(
+          "EVENT_TS raised %0d times for %0d stored entries", evt_irq_seen, evt_irq_expected));
   endtask
 
   // ==========================================================================
@@ -688,23 +739,44 @@ module tb_lq_time;
   } tsf_entry_t;
   tsf_entry_t tsf_model[20][$];
   bit [20:0] pend_model[10][$];
+  bit [61:0] stamp_model[10][$];
   int tsf_checked;
+  int ptp_irq_expected;
+  int ptp_irq_seen;
+  int evt_irq_expected;
+  int evt_irq_seen;
 
+  // Frames and transmit stamps of a port pair in order, whichever comes
+  // first, and both are forgotten while the port's transmit side is down.
   always @(negedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < 10; p++) begin
-        if (tx_stamp_valid[p] && pend_model[p].size() > 0) begin
-          bit [20:0] head;
-          head = pend_model[p].pop_front();
-          if (head[20] && tsf_model[10+p].size() < 8) begin
-            tsf_entry_t e;
-            e.sec = tx_stamp[p*110+62+:32];
-            e.ns  = tx_stamp[p*110+32+:30];
-            e.id  = head[19:0];
-            tsf_model[10+p].push_back(e);
+        if (!tx_up[p]) begin
+          pend_model[p].delete();
+          stamp_model[p].delete();
+        end else begin
+          if (tx_ts_valid[p] && pend_model[p].size() < 8)
+            pend_model[p].push_back({tx_ts_ptp[p], tx_ts_info[p*20+:20]});
+          if (tx_stamp_valid[p] && stamp_model[p].size() < 8)
+            stamp_model[p].push_back({tx_stamp[p*110+62+:32], tx_stamp[p*110+32+:30]});
+          while (pend_model[p].size() > 0 && stamp_model[p].size() > 0) begin
+            bit [20:0] head;
+            bit [61:0] when;
+            head = pend_model[p].pop_front();
+            when = stamp_model[p].pop_front();
+            if (head[20] && tsf_model[10+p].size() < 8) begin
+              tsf_entry_t e;
+              e.sec = when[61:30];
+              e.ns  = when[29:0];
+              e.id  = head[19:0];
+              tsf_model[10+p].push_back(e);
+              ptp_irq_expected++;
+            end
           end
         end
       end
+      if (irq_evt[8]) ptp_irq_seen++;
+      if (irq_evt[7]) evt_irq_seen++;
     end
   end
 
@@ -734,7 +806,33 @@ module tb_lq_time;
     check(!id[31], $sformatf("%s TSF port %0d: extra entry", tx ? "tx" : "rx", p));
   endtask
 
+  task automatic send_frame(input int p, input bit ptp, input bit [19:0] info);
+    @(posedge clk);
+    tx_ts_valid[p] <= 1'b1;
+    tx_ts_ptp[p] <= ptp;
+    tx_ts_info[p*20+:20] <= info;
+    @(posedge clk);
+    tx_ts_valid <= 10'd0;
+  endtask
+
+  task automatic send_sfd(input int p);
+    @(posedge clk);
+    tx_sfd[p]   <= 1'b1;
+    tx_sfd_lane <= 30'($urandom);
+    @(posedge clk);
+    tx_sfd[p] <= 1'b0;
+    wait_cycles($urandom_range(4, 1));
+  endtask
+
   task automatic test_tsf(input int rounds);
+    int frames[10];
+    // forget the stamps left by the SFD test
+    @(posedge clk);
+    tx_up <= 10'd0;
+    wait_cycles(2);
+    tx_up <= 10'h3FF;
+    ptp_irq_expected = 0;
+    ptp_irq_seen = 0;
     for (int r = 0; r < rounds; r++) begin
       // receive records, some beyond the FIFO depth
       int n = $urandom_range(11, 1);
@@ -750,41 +848,121 @@ module tb_lq_time;
         rx_ts_msg   <= e.id[19:16];
         rx_ts_seq   <= e.id[15:0];
         rx_ts_stamp <= {16'($urandom), e.sec, e.ns, 32'($urandom)};
-        if (p < 10 && tsf_model[p].size() < 8) tsf_model[p].push_back(e);
+        if (p < 10 && tsf_model[p].size() < 8) begin
+          tsf_model[p].push_back(e);
+          ptp_irq_expected++;
+        end
         @(posedge clk);
         rx_ts_valid <= 1'b0;
       end
-      // transmit frames, then their SFDs in order
+      // transmit frames and their SFDs in order, the SFD before the hand-off
+      // in odd rounds
+      foreach (frames[p]) frames[p] = 0;
       for (int i = 0; i < n; i++) begin
         int p = $urandom_range(9);
-        bit ptp = $urandom_range(1);
-        bit [19:0] info = 20'($urandom);
-        if (pend_model[p].size() < 8) begin
-          @(posedge clk);
-          tx_ts_valid[p] <= 1'b1;
-          tx_ts_ptp[p] <= ptp;
-          tx_ts_info[p*20+:20] <= info;
-          pend_model[p].push_back({ptp, info});
-          @(posedge clk);
-          tx_ts_valid <= 10'd0;
+        if (frames[p] < 8) begin
+          frames[p]++;
+          if (r % 2 == 1) send_sfd(p);
+          send_frame(p, $urandom_range(1), 20'($urandom));
         end
       end
-      for (int p = 0; p < 10; p++) begin
-        while (pend_model[p].size() > 0) begin
-          @(posedge clk);
-          tx_sfd[p]   <= 1'b1;
-          tx_sfd_lane <= 30'd0;
-          @(posedge clk);
-          tx_sfd[p] <= 1'b0;
-          wait_cycles(3);
+      if (r % 2 == 0) begin
+        for (int p = 0; p < 10; p++) begin
+          repeat (frames[p]) send_sfd(p);
         end
       end
       wait_cycles(4);
       for (int p = 0; p < 10; p++) begin
+        check(pend_model[p].size() == 0 && stamp_model[p].size() == 0, $sformatf(
+              "tx port %0d: unpaired frames left in the model", p));
         drain_tsf(p, 0);
         drain_tsf(p, 1);
       end
     end
+    check(ptp_irq_seen == ptp_irq_expected, $sformatf(
+          "PTP_TS raised %0d times for %0d stored entries", ptp_irq_seen, ptp_irq_expected));
+  endtask
+
+  // A long frame sends its SFD before it is handed over, and a short PTP
+  // frame follows. Then transmit resets lose a stamp whose frame was never
+  // handed over and a frame whose SFD was never sent, and the pairing after
+  // each must still be in order.
+  task automatic test_tsf_order();
+    ptp_irq_expected = 0;
+    ptp_irq_seen = 0;
+    send_sfd(0);
+    wait_cycles(20);
+    send_frame(0, 1'b0, 20'h1_1111);
+    send_sfd(0);
+    send_frame(0, 1'b1, 20'h0_BEEF);
+    send_frame(0, 1'b1, 20'h0_CAFE);
+    send_sfd(0);
+    wait_cycles(4);
+    check(tsf_model[10].size() == 2, "model pairing of the ordered case");
+    drain_tsf(0, 1);
+    // stamp of a frame cut by a transmit reset
+    send_sfd(3);
+    wait_cycles(2);
+    @(posedge clk);
+    tx_up[3] <= 1'b0;
+    wait_cycles(10);
+    tx_up[3] <= 1'b1;
+    wait_cycles(2);
+    send_frame(3, 1'b1, 20'h2_0001);
+    send_sfd(3);
+    send_sfd(3);
+    send_frame(3, 1'b1, 20'h2_0002);
+    wait_cycles(4);
+    check(tsf_model[13].size() == 2, "model pairing after a transmit reset");
+    drain_tsf(3, 1);
+    // frame handed over whose SFD was lost in a transmit reset
+    send_frame(3, 1'b1, 20'h2_0003);
+    wait_cycles(2);
+    @(posedge clk);
+    tx_up[3] <= 1'b0;
+    wait_cycles(10);
+    tx_up[3] <= 1'b1;
+    wait_cycles(2);
+    send_sfd(3);
+    send_frame(3, 1'b1, 20'h2_0004);
+    wait_cycles(4);
+    check(tsf_model[13].size() == 1, "model pairing after a lost SFD");
+    drain_tsf(3, 1);
+    check(ptp_irq_seen == ptp_irq_expected, $sformatf(
+          "PTP_TS raised %0d times for %0d stored entries", ptp_irq_seen, ptp_irq_expected));
+  endtask
+
+  // The ninth record of a full FIFO is dropped and raises no cause.
+  task automatic test_tsf_full();
+    bit [31:0] id;
+    ptp_irq_expected = 0;
+    ptp_irq_seen = 0;
+    for (int i = 0; i < 9; i++) begin
+      tsf_entry_t e;
+      e.sec = 32'(i + 100);
+      e.ns  = 30'(i * 1000);
+      e.id  = 20'(i);
+      @(posedge clk);
+      rx_ts_valid <= 1'b1;
+      rx_ts_port  <= 4'd5;
+      rx_ts_msg   <= e.id[19:16];
+      rx_ts_seq   <= e.id[15:0];
+      rx_ts_stamp <= {16'd0, e.sec, e.ns, 32'd0};
+      if (tsf_model[5].size() < 8) begin
+        tsf_model[5].push_back(e);
+        ptp_irq_expected++;
+      end
+      @(posedge clk);
+      rx_ts_valid <= 1'b0;
+      wait_cycles(3);
+    end
+    wait_cycles(4);
+    check(ptp_irq_seen == ptp_irq_expected, $sformatf(
+          "PTP_TS raised %0d times for %0d stored entries of a full FIFO",
+          ptp_irq_seen,
+          ptp_irq_expected
+          ));
+    drain_tsf(5, 0);
   endtask
 
   // ==========================================================================
@@ -816,6 +994,11 @@ module tb_lq_time;
     step_expected = 1'b0;
     slew_pending = 1'b0;
     evt_queue[0].delete();
+    for (int p = 0; p < 20; p++) tsf_model[p].delete();
+    for (int p = 0; p < 10; p++) begin
+      pend_model[p].delete();
+      stamp_model[p].delete();
+    end
     repeat (3) @(negedge clk);
     check(time_sec === 48'd0 && time_ns === 30'd0 && time_mono === 32'd0,
           "counts not cleared in reset");
@@ -859,6 +1042,7 @@ module tb_lq_time;
     rx_ts_stamp = 0;
     tx_ts_valid = 0;
     tx_ts_ptp = 0;
+    tx_up = 10'h3FF;
     tx_ts_info = 0;
     evt_in = 0;
     repeat (5) @(posedge clk);
@@ -888,6 +1072,8 @@ module tb_lq_time;
     $display("%0t ps cycle %0d: test_pps(0) done", $time, cyc);
     test_pps(1);
     $display("%0t ps cycle %0d: test_pps(1) done", $time, cyc);
+    test_pps_off();
+    $display("%0t ps cycle %0d: test_pps_off() done", $time, cyc);
     test_pps_step();
     $display("%0t ps cycle %0d: test_pps_step() done", $time, cyc);
     test_sfd(200);
@@ -896,6 +1082,10 @@ module tb_lq_time;
     $display("%0t ps cycle %0d: test_events(40) done", $time, cyc);
     test_tsf(6);
     $display("%0t ps cycle %0d: test_tsf(6) done", $time, cyc);
+    test_tsf_order();
+    $display("%0t ps cycle %0d: test_tsf_order() done", $time, cyc);
+    test_tsf_full();
+    $display("%0t ps cycle %0d: test_tsf_full() done", $time, cyc);
     test_reset_mid_run();
     $display("%0t ps cycle %0d: test_reset_mid_run() done", $time, cyc);
     test_capture();
