@@ -80,6 +80,7 @@ module lq_mac (
   reg  [   LQ_NETH*2-1:0] ctrl_q;
   reg  [  LQ_NETH*11-1:0] maxlen_q;
   wire [     LQ_NETH-1:0] rx_up;
+  wire [     LQ_NETH-1:0] tx_domain_up;
   wire [     LQ_NETH-1:0] rmon_rd_ack;
   wire [  LQ_NETH*32-1:0] rmon_rd_data;
   wire [     LQ_NETH-1:0] rmon_done;
@@ -170,7 +171,7 @@ module lq_mac (
           .tx_sfd           (tx_sfd[port]),
           .tx_sfd_lane      (tx_sfd_lane[port*3+:3]),
           .rx_up            (rx_up[port]),
-          .tx_up            (tx_up[port]),
+          .tx_up            (tx_domain_up[port]),
           .rmon_rd_req      (rmon_rd_req[port]),
           .rmon_rd_index    (rmon_rd_index),
           .rmon_rd_ack      (rmon_rd_ack[port]),
@@ -178,6 +179,15 @@ module lq_mac (
           .rmon_done        (rmon_done[port]),
           .overflow         (overflow[port])
       );
+    end
+  endgenerate
+
+  // A disabled transmit takes no new frame, so the core sees the port as
+  // down and its queues hold their frames.
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < LQ_NETH; bit_index = bit_index + 1) begin : g_tx_up
+      assign tx_up[bit_index] = tx_domain_up[bit_index] & ctrl_q[bit_index*2+1];
     end
   endgenerate
 
@@ -199,7 +209,7 @@ module lq_mac (
   wire [ PORT_SLOTS*2-1:0] ctrl_slots = {{((PORT_SLOTS - LQ_NETH) * 2) {1'b0}}, ctrl_q};
   wire [PORT_SLOTS*11-1:0] maxlen_slots = {{((PORT_SLOTS - LQ_NETH) * 11) {1'b0}}, maxlen_q};
   wire [   PORT_SLOTS-1:0] rx_up_slots = {{(PORT_SLOTS - LQ_NETH) {1'b0}}, rx_up};
-  wire [   PORT_SLOTS-1:0] tx_up_slots = {{(PORT_SLOTS - LQ_NETH) {1'b0}}, tx_up};
+  wire [   PORT_SLOTS-1:0] tx_up_slots = {{(PORT_SLOTS - LQ_NETH) {1'b0}}, tx_domain_up};
   wire [PORT_SLOTS*32-1:0] rmon_slots = {{((PORT_SLOTS - LQ_NETH) * 32) {1'b0}}, rmon_rd_data};
 
   assign rmon_data_sel = rmon_slots[rb_port*32+:32];
