@@ -22,8 +22,12 @@ model:
 	@exit 1
 endif
 
+# One-line RTL faults of dv/mutants/mutants.tsv, each run against its test
+mutants:
+	@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(TEST_JOBS)
+
 # Declared, not yet built
-coverage formal mutants:
+coverage formal:
 	@echo "$@: not yet available" >&2
 	@exit 1
 
