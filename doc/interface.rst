@@ -201,8 +201,8 @@ The effect of each reset alone is given in the table below.
 No port accepts a transfer while the logic behind it is in reset. A crossing
 is usable again within 8 cycles of each of its two clocks after the later of
 the two releases. A frame whose preamble starts on a GMII or XGMII port
-before the crossing is usable is discarded whole and counted as
-``LQ_RMON_RX_OVERFLOW``.
+before the crossing is usable is discarded whole and is not counted, because
+the counters are in the core domain.
 
 4 Frame reception
 =================
@@ -259,9 +259,10 @@ the maximum length. Every frame with a status other than OK is dropped at
 commit with the reason shown and counted once in ``LQ_BUF_DROP`` of its
 ingress port. ``RX_OCTETS`` counts the frame length of OK frames. The size
 bins count OK frames by frame length: 64, 65 to 127, 128 to 255, 256 to 511,
-512 to 1,023 and 1,024 to the maximum. A frame whose preamble is shorter than
-one byte before the SFD, or that has no SFD, is not received and is counted
-in ``RX_PREAMBLE``.
+512 to 1,023 and 1,024 to the maximum. A GMII frame starts after zero or
+more 0x55 bytes and the SFD. A frame with any other byte before the SFD, or
+whose carrier ends before an SFD, is not received and is counted in
+``RX_PREAMBLE``.
 
 ``LQ_MAC_MAXLEN`` is read by the receive clock domain without a handshake.
 It must be changed only while the port's receive is disabled

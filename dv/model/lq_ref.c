@@ -1792,7 +1792,7 @@ void lq_ref_rx_lost(int port, int kind) {
   switch (kind) {
     case LQ_REF_LOST_ABORT:    drop_frame(port, LQ_REASON_RX_ABORT); break;
     case LQ_REF_LOST_PREAMBLE: rmon(port, LQ_RMON_RX_PREAMBLE, 1); break;
-    case LQ_REF_LOST_RESTART:  rmon(port, LQ_RMON_RX_OVERFLOW, 1); break;
+    case LQ_REF_LOST_RESTART:  break; /* discarded before the crossing is usable, not counted */
     default: break;
   }
 }

@@ -151,7 +151,9 @@ class lq_scoreboard;
     int length;
     int phy_error;
     sync();
-    if (frame.no_sfd || frame.preamble_len < 1) begin
+    // a byte other than 0x55 before the SFD, or no SFD, loses the frame;
+    // a frame with no preamble byte at all is received
+    if (frame.no_sfd || (frame.bad_preamble && frame.preamble_len > 2)) begin
       lq_ref_rx_lost(frame.port, LOST_PREAMBLE);
       return;
     end
