@@ -181,9 +181,9 @@ The effect of each reset alone is given in the table below.
        after release, then ``LQ_STATUS[0]`` (init done) is set and the
        INIT_DONE interrupt cause is raised. Until then receive MACs discard
        whole frames, transmit MACs send idle and ``s_axis_tready`` is low. The
-       AXI4-Lite slave accepts no transfer during reset and accepts
-       transfers from the second cycle after release, so software can poll
-       ``LQ_STATUS``. Software must wait for init done before it starts a
+       AXI4-Lite slave accepts no transfer during reset or in the first two
+       cycles after its release, and accepts transfers after that, so
+       software can poll ``LQ_STATUS``. Software must wait for init done before it starts a
        table operation or sends frames.
    * - port receive reset
      - The frame being received is lost. The core sees it end with status

@@ -1,0 +1,664 @@
+==================================
+Lacquer-TSN top-level test plan
+==================================
+
+1 Testbench
+===========
+
+The top-level testbench ``tb_lq_top`` drives ``lq_top`` at its pins. Eight
+GMII PHY models and two XGMII PHY models sit on their own receive and
+transmit clocks, each with a random phase and an offset that wanders within
+±100 ppm. The core clock runs at 333 MHz with its own drift. The AXI4-Lite
+master programs the switch, and the AXI4-Stream source and sink carry host
+frames with random stalls on both sides. The bound assertion checkers of
+``dv/checkers`` are compiled into every run.
+
+The C reference model runs over DPI behind the scoreboard class. Every
+register write is mirrored into the model once the bus has answered it.
+Every frame driven into a port is reported when its last byte has entered
+the pins, and every frame seen at a transmit pin or on ``m_axis`` is handed
+to the model, which decides whether it was expected there, in that order
+and in that window. Expected values come only from the model and from the
+interface specification, never from the design.
+
+A test is chosen with ``+test=NAME``. The seed of ``+seed=N`` fixes every
+random choice of the testbench. The clock phases and offsets are fixed by
+the generators' own seeds. A watchdog ends a hung run as a failure after
+four million core cycles (``+lq_watchdog=N`` overrides). The last line of
+every run is ``TEST PASSED`` or ``TEST FAILED``.
+
+1.1 End-of-test check
+---------------------
+
+Every test ends with the same check, in this order.
+
+1. The receive models and the host source are idle and the model expects no
+   more frames on any port, waiting at most 400 us.
+2. Every register whose value the model predicts (counters, table state,
+   read-write registers) is read over AXI4-Lite and compared with the
+   prediction.
+3. Each drop reason that the test sets out to cause has been counted both by
+   the model and by the switch.
+4. No receive overflow was counted, and no transmit model saw a fault.
+5. ``LQ_BUF_FREE`` reads 16,362 once the switch is idle (every write engine
+   holds two chunk numbers), so no chunk leaked.
+
+1.2 Resets
+----------
+
+A reset of one domain is asserted at an arbitrary instant and released at
+an edge of that domain's clock. The testbench reports to the model what the
+specification says the reset does. A frame cut by a receive reset is
+reported as lost with status ABORT, and a frame whose preamble starts in
+the first three clocks after the release as lost before the crossing is
+usable. A transmit reset cuts the frame on the wire, and its bytes seen so
+far are handed to the model as an aborted frame while the port's queues
+are held. A core reset starts the model again from reset at the release,
+and frames that overlap the reset and the reconfiguration after it are left
+out of the comparison. Any frame that leaves a port after the core reset is
+released and before the switch is set up again fails the test.
+
+After every reset a register access and a frame start in the first cycle
+after the release. The testbench fails a register transfer that the slave
+accepts within 16 core cycles after the core reset, and ``s_axis_tready``
+high while the core is in reset.
+
+2 Tests
+=======
+
+The tests are listed in ``dv/tests.list`` under the top level. The table
+gives what each checks, the requirement or review case it covers, and its
+status. The review cases are those of the design review document.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 16 52 16 16
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``unicast_flood``
+     - Unknown unicast, broadcast and unknown multicast flood to the VLAN
+       members including the host, then 300 random unicast frames of 64 to
+       1,522 bytes between all 1G ports and the host, with host
+       backpressure.
+     - forwarding, learning
+     - fails (6.1, 6.2)
+   * - ``unicast_flood_10g``
+     - The same with both XGMII ports in the VLAN.
+     - 10G ports
+     - fails (6.1, 6.2)
+   * - ``learn_age``
+     - Learning, a station moving between ports, a static entry that
+       learning never moves, aging with ``LQ_FWD_AGE_STEP`` = 8 (a sweep
+       every 16,384 cycles) over three sweep periods, and flush keeping the
+       static entry.
+     - learning, aging
+     - fails (6.1, 6.2, 6.3)
+   * - ``vlan_tags``
+     - Untagged, priority-tagged, 802.1Q and double-tagged frames through
+       VLANs with tagged and untagged members: tag removal, insertion with
+       the port's PVID and default PCP, keeping, PCP rewrite by class, an
+       ingress PCP map, and ingress filtering on and off. Frames of 64 bytes
+       whose tag is removed are padded.
+     - tag edits, VLAN drop
+     - fails (6.1, 6.2)
+   * - ``drop_rx``
+     - Every frame of the error case file (runts, oversize, bad FCS,
+       receive errors, cut frames, preamble faults) between good frames, and
+       a shorter ``LQ_MAC_MAXLEN`` set while receive is disabled.
+     - FCS, RUNT, OVERSIZE, PHY
+     - fails (6.1, 6.2, 6.4)
+   * - ``drop_fwd``
+     - Destination on the ingress port, a frame outside its VLAN, and a
+       port with forwarding off, which is also left out of every
+       destination set until it forwards again.
+     - NO_DEST, VLAN, PORT_OFF
+     - fails (6.1, 6.2)
+   * - ``drop_sdu``
+     - Stream filters keyed by destination and by source with a maximum
+       SDU, one blocking its stream on oversize until software clears the
+       flag. Default build only.
+     - SDU
+     - fails (6.1, 6.2)
+   * - ``drop_admission``
+     - Threshold refusals with ``LQ_BUF_DT_SHIFT`` = -8 while port 1's
+       class 0 gate is held closed by its fixed state, then descriptor
+       refusals with 980 descriptors reserved on port 2's other classes
+       while its transmit domain is in reset. Both queues drain completely
+       afterwards.
+     - THRESH, DESC, held queues
+     - fails (6.1, 6.2)
+   * - ``residence``
+     - Ten frames held behind a closed gate expire after a bound of
+       1.024 us and are removed, then a new frame passes.
+     - RESIDENCE
+     - fails (6.1, 6.2)
+   * - ``line_rate``
+     - All eight 1G ports at full line rate at once with the minimum gap,
+       port p to port p + 1, at 64, 65, 66, 127, 128, 1,518 and 1,522 bytes.
+       Every frame is delivered and no drop or receive FIFO overflow is
+       counted.
+     - full line rate
+     - fails (6.1, 6.2)
+   * - ``host_stream``
+     - Host frames by lookup and with the direct flag (mask and class),
+       1G frames to the host, ``m_axis`` ready on 40 % of the cycles,
+       ``s_axis`` stalls, and host frames of 40, 59, 60, 1,518 and 1,519
+       bytes.
+     - host port, RUNT, OVERSIZE
+     - fails (6.1, 6.2)
+   * - ``reset_core``
+     - Core reset in mid-traffic, a register access and a frame in the
+       first cycle after release, init done, reconfiguration, and 150
+       random frames afterwards.
+     - core reset
+     - fails (6.1, 6.2)
+   * - ``reset_rx``
+     - Receive reset of port 2 inside its fourth frame, after three whole
+       frames, with traffic on other ports, a register access and a frame
+       in the first cycle after release, then forwarding from port 2 again.
+     - port receive reset, DR-7, DR-14
+     - fails (6.1, 6.2, 6.5)
+   * - ``reset_tx``
+     - Transmit reset of port 4 inside its fourth frame, after three whole
+       frames, with its queues held for 3 us and traffic on other ports, a
+       register access and a frame in the first cycle after release.
+     - port transmit reset, DR-7, DR-14
+     - fails (6.1, 6.2, 6.6)
+   * - ``latency``
+     - One frame at a time with the gate open and the queue empty, over all
+       56 ordered 1G pairs and with the last byte at every one of the 42
+       calendar phases. Prints the worst latency in core cycles and fails
+       above 120.
+     - latency target
+     - fails (6.1, 6.2, 6.7)
+   * - ``pcap``
+     - The size and PTP case frames from port 0 to port 1 with tags kept
+       and all classes mapped to one queue, captured and decoded by tshark
+       through ``dv/scripts/check_pcap.py`` (bytes, VLAN and PCP fields, PTP
+       message type and sequence id).
+     - egress capture
+     - fails (6.1, 6.2)
+   * - ``dr1_short``
+     - 480 frames of 60 to 70 bytes between all 1G ports at full load, runts
+       among them, payload compared by the model, free count at the end.
+     - DR-1
+     - fails (6.1, 6.2)
+   * - ``dr2_phases``
+     - 65 to 70-byte frames 1G to 1G with the last byte at every calendar
+       phase, and host frames of 60 to 64 bytes to 1G ports at 42
+       successive cycle offsets.
+     - DR-2
+     - fails (6.1, 6.2)
+   * - ``dr2_phases_10g``
+     - The same with two of the pairs ending on the XGMII ports.
+     - DR-2
+     - fails (6.1, 6.2)
+   * - ``dr3_shared``
+     - A shared pool shrunk to 2,020 chunks by a reserve on an unused queue
+       is exhausted by best-effort 1518-byte frames held behind a closed
+       gate, while six frames of a class with a reserve of 300 chunks arrive
+       behind their own closed gate. All six are delivered, and threshold or
+       partial packet discard refusals are counted.
+     - DR-3, DR-16, PPD
+     - fails (6.1, 6.2, 6.8)
+   * - ``dr4_race``
+     - A head frame and a second frame behind a closed gate with a
+       residence bound of 2.048 us. The gate opens from 180 ns before to
+       2.3 us after the head's bound, in 3 ns steps near the bound. Each
+       frame is sent once or removed once, never both, and the second frame
+       is never lost.
+     - DR-4, RESIDENCE
+     - fails (6.1, 6.2)
+   * - ``dr8_aligned``
+     - Thirty rounds of frames starting together on all 1G ports, each with
+       a new source address, then unicast to the learned addresses.
+     - DR-8
+     - fails (6.1, 6.2)
+   * - ``dr15_bad_fcs``
+     - Frames with a bad FCS, a receive error and a runt length carrying a
+       known station's address from other ports leave it in place, and an
+       unknown source with a bad FCS is not learned.
+     - DR-15
+     - fails (6.1, 6.2)
+   * - ``reduced_regs``
+     - Reduced build: capability bits, SLVERR for filter, meter, stream
+       table and shaper registers, then random unicast and flooding.
+     - reduced build
+     - fails (6.1, 6.2)
+   * - ``random_init``
+     - A short ``unicast_flood`` run to be started with the design in a
+       random two-state initial state.
+     - reset from random state
+     - not in the list, the runner has no option column yet. Run by hand:
+       fails (6.1, 6.2, 6.9)
+
+3 Cover points
+==============
+
+The following events must occur for the tests above to pass. Each is
+checked by the test named, which fails if the event is missing.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Event
+     - Measured by
+     - Test
+   * - Last ingress byte in each of the 42 calendar phases
+     - core cycle count at the frame end, modulo 42
+     - ``latency``, ``dr2_phases``
+   * - Every ordered pair of 1G ports measured for latency
+     - worst figure per pair
+     - ``latency``
+   * - Each drop reason of section 9.2 that exists in the build
+     - model and switch counters both above zero
+     - drop tests, ``reset_rx``, ``reset_tx``, ``dr3_shared``
+   * - Tag removed, inserted, kept and PCP rewritten
+     - model comparison of every egress frame
+     - ``vlan_tags``
+   * - Frame cut by a receive reset and by a transmit reset
+     - testbench note and RX_ABORT or TX_ABORT counted
+     - ``reset_rx``, ``reset_tx``
+   * - Register access and frame in the first cycle after each reset
+     - access issued with no bus delay, transfer monitor
+     - ``reset_core``, ``reset_rx``, ``reset_tx``
+   * - Shared pool exhausted while a reserved class receives
+     - PPD or THRESH counted, reserved frames all delivered
+     - ``dr3_shared``
+
+4 Not written
+=============
+
+The following tests need features that the current build does not have or
+that the reference model does not predict. They are not written.
+
+.. list-table:: Tests not written
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - Gate control lists with real schedules, list change with cycle
+       extension, a frame that exactly fills its window
+     - the model predicts only fixed gate states
+   * - Scheduled frame SFD within one port clock of gate opening, DR-5, DR-12
+     - needs gate lists and launch in the model
+   * - Timestamps within ±3 ns, timestamp FIFOs, DR-7 timestamp check
+     - the model does not predict timestamps
+   * - Time step and set, slew, nanosecond rollover, DR-6, DR-11
+     - time base is not modelled
+   * - Stream gates and flow meters, DR-10
+     - not modelled
+   * - Credit shaper
+     - not modelled
+   * - Full line rate on both XGMII ports, 65-byte uplink frames while the
+       1G ports flood multicast to one port
+     - not written. The XGMII ports carry traffic only in
+       ``unicast_flood_10g`` and ``dr2_phases_10g``
+   * - Latency on every port pair including the host and the XGMII ports,
+       DR-9
+     - the latency test covers the 1G pairs only
+   * - DR-13 multicast residence backlog
+     - not written
+
+5 Runs
+======
+
+Every test of section 2 was run on the simulator with the design as
+integrated for the first top-level build, with the bound checkers on, and
+``random_init`` from a random two-state initial state of ``lq_top``.
+``unicast_flood`` and ``reduced_regs`` were also run through ``make test``.
+The Verilator runs of the list did not complete, because building the
+testbench with the whole design takes about 630 s, longer than the runner's
+limit of 600 s for build and run together. A model built by hand ran
+``unicast_flood`` in 132 s with the same result as the simulator. No test
+passes yet. The failures are listed in section 6. Apart from those, every
+frame of every run was matched by the model at its port, in order, and every
+predicted register read back as predicted.
+
+The following figures were measured.
+
+.. list-table:: Measured figures
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Value
+     - Test
+   * - Worst latency, last ingress byte to egress SFD, 1G to 1G
+     - 119.3 to 120.2 core cycles over three seeds
+     - ``latency``
+   * - Frames at full line rate on eight 1G ports, no drop
+     - 2,056 in, 2,104 out
+     - ``line_rate``
+   * - Residence drops in the selection race, 81 gate openings
+     - 67
+     - ``dr4_race``
+   * - Init done after the core reset
+     - about 16,400 core cycles
+     - every test
+
+6 Open failures
+===============
+
+Each failure is given with its stimulus, the expected outcome and the
+outcome seen.
+
+6.1 Register access right after the core reset
+----------------------------------------------
+
+The register slave accepts a read 3 cycles after the core reset is
+released, and a write or read issued in the first cycle after release is
+accepted after 8 or 9 cycles. Section 3 of the interface specification allows no
+transfer in the first 16 cycles after release.
+
+6.2 Free chunk count when idle
+------------------------------
+
+``LQ_BUF_FREE`` reads 16,362 after initialization and again at the end of
+every test, when no frame is held. The test expects 16,384. The difference
+is the two chunk numbers held by each of the eleven write engines. The
+specification does not state the idle value of ``LQ_BUF_FREE``, so either
+the register or the specification must change.
+
+6.3 MAC table operation never ends
+----------------------------------
+
+With ``LQ_FWD_AGE_STEP`` = 8, an insert of a static entry through
+``LQ_MACT_CMD`` leaves ``LQ_MACT_STATUS`` busy (0x1DF40001) for more than
+200 reads and until the end of the test. The entry itself takes effect.
+Section 15.2 requires every operation to end within 64 core cycles.
+
+6.4 Preamble faults
+-------------------
+
+A frame with no preamble byte before the SFD is forwarded and port 3's
+``RX_PREAMBLE`` stays 0. Section 4.1 says such a frame is not received and
+is counted there. A frame whose third preamble byte is 0x5D is not received
+and is counted in port 0's ``RX_PREAMBLE``, where the model receives and
+forwards it. The specification does not say what a preamble byte other
+than 0x55 does, so that outcome must be stated. Each difference blocks the model's queue order,
+and the later frames and transmit counters of the test differ too.
+
+6.5 Frame at the release of a receive reset
+-------------------------------------------
+
+A frame whose preamble starts in the first receive clock after port 2's
+receive reset is released is discarded, as expected, but
+``LQ_RMON_RX_OVERFLOW`` of port 2 stays 0 where section 3 requires it to
+count the frame.
+
+6.6 Frame at the release of a transmit reset
+--------------------------------------------
+
+Port 4's transmit reset cuts its fourth frame, which is counted as an abort
+as expected. A 64-byte frame to port 4 that arrives in the first cycles
+after the release never leaves, while the later frames to port 4 do. The
+egress checker ``a_tx_sof_first`` fails at the reset.
+
+6.7 Latency
+-----------
+
+One run measured 120.2 core cycles from port 3 to port 1 with the last
+byte in calendar phase 3, over the limit of 120 of section 11.4. Another
+seed gave a worst figure of 119.9.
+
+6.8 Shared pool boundary
+------------------------
+
+Best-effort frames from four ports fill a shared pool of 2,020 chunks
+behind a closed gate, with ``LQ_BUF_DT_SHIFT`` = 7. The switch admits
+frames that the model refuses by the threshold and drops them later by
+partial packet discard. On port 6 it counted 6 threshold and 8 PPD copy
+refusals where the model allows 11 to 14 and 0 to 3. With another seed one
+1,518-byte frame that the model counts as admitted never left. The
+reserved class loses no frame in either run.
+
+7 lq_buf unit testbench
+=======================
+
+The unit testbench ``tb_buf`` drives every port of lq_buf directly. The
+units around it are replaced by models written from the interface
+specification and the unit interface contract, and the bound checker of
+lq_buf is compiled into every run. All stimulus comes from the testbench's
+own xorshift generator seeded by ``+seed=N``, so both simulators see the same
+frames. A test is chosen with ``+test=NAME``. A cycle watchdog
+(``+max_cycles=N``, 3,000,000 by default) ends a hung run as a failure, and
+the last line of every run is ``TEST PASSED`` or ``TEST FAILED``.
+
+7.1 Models
+----------
+
+The models that stand in for the neighbouring units are given in the
+following table.
+
+.. list-table:: Neighbour models
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Model
+     - Behaviour
+   * - Receive streams
+     - One per port. Frames of 60 to 1,518 bytes, a quarter of them 60 to
+       70 bytes, paced at line rate (0.375 bytes a cycle on ports 0 to 7,
+       3.75 on ports 8 and 9, one word a cycle on port 10) with 24 bytes of
+       preamble, gap and FCS between frames. Each payload byte is a hash of
+       the frame number and the byte offset, so a chunk of any other frame
+       or a stale chunk cannot match.
+   * - Header pipeline
+     - One record per frame once its third word is accepted. A record is
+       granted every fourth cycle, ports 8 to 10 first and ports 0 to 7
+       round-robin, and reaches ``hdr_valid`` after a fixed latency of 6 to
+       24 cycles drawn per run.
+   * - Commit answer
+     - ``pcm_rsp_valid`` exactly ``LQ_PSFP_CM_LAT`` cycles after
+       ``pcm_valid``, with a meter drop drawn at random. A frame with a
+       filter carries a filter number unique among the frames in flight.
+   * - Output queues
+     - Every enqueued copy is kept per port and class. A descriptor is
+       returned with ``free_valid`` at each dequeue and at each discard that
+       the unit accepts. Random heads are removed by residence and offered
+       on ``disc_valid``.
+   * - Egress read side
+     - A frame is requested from a random non-empty class. The model keeps
+       ``LQ_RD_CREDITS`` chunk places per port and returns each one 0 to 3
+       cycles after its chunk, with a 3 % chance of a stall of up to 300
+       cycles. A port can be held so that its queues fill.
+   * - Register bus
+     - One request at a time, ``rb_ack`` expected within 20 cycles.
+
+7.2 Reference model
+-------------------
+
+Admission is predicted from the rules of the interface specification,
+section 8. The model keeps each queue's charged chunks, reserves and
+descriptors, and S and U. Charges, releases and the walker's returns are not
+seen at the ports, so every decision is evaluated twice: on the committed
+state alone, and with every admitted frame not yet committed, every copy
+handed to the walker and every frame that may still be dropped charged in
+addition. A copy admitted in both is expected, a copy refused in both is an
+expected refusal, and any other copy may go either way and is counted as
+uncertain. Partial packet discard is predicted against the state at the
+decision, and is taken as uncertain whenever another port has a frame in
+flight, because the check is made at the frame end. The deterministic
+admission steps send one frame at a time and wait until
+``LQ_BUF_SHARED_USED`` equals the model's U, so there both evaluations agree
+and every outcome is exact.
+
+The checks are given in the following table. The source column names a
+section of the interface specification, of the unit interfaces, of lq_buf
+as built, or a case of the design review.
+
+.. list-table:: Checks
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Check
+     - Rule
+     - Source
+   * - Enqueue
+     - Frames of one ingress port are enqueued in arrival order. A frame
+       skipped by the enqueue stream must have a drop reason. The mask and
+       every record field except FIRST are compared with the frame.
+     - interface 8.2, 9.1, 9.3
+   * - Drop reasons
+     - Reason by commit precedence. ``LQ_BUF_DROP`` and
+       ``LQ_BUF_COPY_DROP`` are read at the end and must equal the model,
+       or lie within its uncertain count.
+     - interface 8.2, 8.3, 9.2
+   * - Commit requests
+     - ``pcm_valid`` for every frame with a filter or meter and no reason
+       before SDU, with length, meter and ``pcm_drop``. No two requests for
+       one meter in consecutive cycles. ``learn_valid`` per port in order,
+       with source address and VID, for every frame with LEARN and good
+       status.
+     - unit interfaces 4
+   * - Read data
+     - Every chunk byte for byte against the frame, ``rd_last`` on the last
+       chunk, no chunk beyond the port's credits, copies of a queue in
+       enqueue order.
+     - unit interfaces 10, DR-1, DR-2
+   * - Bus ownership
+     - ``rd_valid`` of port p only in the cycle after one of p's read slots.
+       The calendar offset is narrowed at every ``rd_valid`` and must never
+       become empty.
+     - lq_buf as built 2
+   * - 10G start
+     - The first chunk of a copy to port 8 or 9 is read in a slot after the
+       ingress port's first write slot at or after the frame's last word.
+     - unit interfaces 10
+   * - Idle state
+     - After drain ``LQ_BUF_FREE`` reads 16,362, ``LQ_BUF_SHARED_USED`` 0
+       and every ``LQ_BUF_Q_CHUNKS`` 0.
+     - interface 8.1
+   * - Reset
+     - ``rx_ready``, ``rreq_ready`` and ``disc_ready`` low in reset, a
+       register access in the first cycle after release returns reset
+       values, counters read 0.
+     - interface 3
+
+7.3 Tests
+---------
+
+The tests of ``dv/tests.list`` named ``buf_tb_*`` run each of the following
+on Verilator and on the simulator, with their own seeds.
+
+.. list-table:: lq_buf unit tests
+   :header-rows: 1
+   :widths: 15 65 20
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``random``
+     - 1,500 frames on all eleven ports (800 on the simulator), 20 % with 2
+       to 10 copies, header and receive errors, filters and meters, slow
+       readers, a few residence discards.
+     - payload, order, counters
+   * - ``multicast``
+     - The same with 70 % multicast and frequent residence discards, so
+       copies of one frame are read in different orders and some are walked.
+     - done counts, walker
+   * - ``phase``
+     - Frames of 60 to 70 bytes started in each of the 42 slot phases, in
+       two variants: 1G to 1G, host to 1G, 1G to 10G, 10G to 1G and 10G,
+       10G to 10G, each read as early as the egress allows.
+     - DR-1, DR-2, 10G start
+   * - ``admission``
+     - Register window, reset values and ``rb_err``. With a held egress
+       port: the threshold at k = -2, a 500-chunk reserve then the
+       threshold at k = -3, partial packet discard of 10-copy frames at
+       k = 7 followed by residence discards of every held copy, and 1,030
+       frames against 10 reserved and 1,014 shared descriptors. Refused
+       1,518-byte frames are refused while they arrive (early packet
+       discard).
+     - interface 8, DESC, THRESH, PPD
+   * - ``reserve``
+     - Queue 15 has 600 reserved chunks. Six ports flood two held ports at
+       k = 7 for 90,000 cycles while port 0 sends to queue 15, which is
+       read at full rate. Every reserved frame must arrive and best effort
+       must be refused.
+     - DR-3, DR-16
+   * - ``reset``
+     - Core reset after 30,000 cycles of random traffic, then 800 frames of
+       clean traffic.
+     - interface 3
+   * - ``errors``
+     - Every receive status, every header reason, an empty destination
+       set, SDU, meter drops and a 2,100-byte frame on ports 0, 8 and 10.
+     - drop reasons
+
+7.4 Results
+-----------
+
+The fourteen ``buf_tb_*`` lines were run through the test runner on both
+simulators. The results are given in the following table.
+
+.. list-table:: lq_buf unit test results
+   :header-rows: 1
+   :widths: 20 15 15 50
+
+   * - Test
+     - Verilator
+     - Simulator
+     - Failure
+   * - ``random``
+     - pass
+     - pass
+     - none
+   * - ``multicast``
+     - pass
+     - pass
+     - none
+   * - ``phase``
+     - pass
+     - pass
+     - none
+   * - ``admission``
+     - fail
+     - fail
+     - With a 500-chunk reserve on queue 69 and k = -3, the 48th held
+       1,518-byte frame is refused by the threshold at a quiescent shared
+       occupancy of 1,756 against T = 1,758. The later steps pass.
+   * - ``reserve``
+     - pass
+     - pass
+     - none
+   * - ``reset``
+     - fail
+     - fail
+     - ``rreq_ready`` is high on every port during core reset. Operation
+       after the reset passes every check.
+   * - ``errors``
+     - pass
+     - pass
+     - none
+
+7.5 Limits
+----------
+
+* Write slots are not observable at the ports, so the 10G start check only
+  requires the first read to follow the ingress port's first write slot at
+  or after the last word. A 1G or host egress is checked through the
+  content of every chunk.
+* Partial packet discard is predicted exactly only for a frame that is alone
+  in the unit. Under concurrent traffic it may go either way, and the
+  reserve test then checks only that the reserved class loses nothing and
+  that the counters agree with the frames missing.
+* Copy refusals of uncertain frames are checked against a range only.
+* ``BUF_LOW`` in ``irq_evt`` and ``LQ_BUF_LOW_MARK`` above its reset value
+  are not exercised.
+* No run starts from a random initial state.
+
+6.9 Host input ready from a random initial state
+------------------------------------------------
+
+Started from a random two-state value, with ``rst_n`` falling 1 ps after
+time zero, ``s_axis_tready`` is high at the first core clock edge, and the
+checker of the buffer's counter RAM sees an enable with an address past
+its depth at the same edge. Section 3 allows no transfer while the core is
+in reset, so these outputs must be cleared by the asynchronous reset itself.

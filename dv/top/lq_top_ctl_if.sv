@@ -1,0 +1,35 @@
+// ============================================================================
+// lq_top_ctl_if.sv : clocks and resets of the switch for the tests
+// ============================================================================
+`timescale 1ns / 1fs
+
+interface lq_top_ctl_if (
+    input logic       clk,
+    input logic [7:0] gmii_rx_clk,
+    input logic [7:0] gmii_tx_clk,
+    input logic [1:0] xgmii_rx_clk,
+    input logic [1:0] xgmii_tx_clk
+);
+  logic       rst_n;
+  logic [7:0] gmii_rx_rst_n;
+  logic [7:0] gmii_tx_rst_n;
+  logic [1:0] xgmii_rx_rst_n;
+  logic [1:0] xgmii_tx_rst_n;
+
+  // High at time zero and low shortly after, so that the asynchronous
+  // resets see a falling edge before the first clock edge, also when the
+  // design starts from a random two-state value drawn at time zero.
+  initial begin
+    rst_n          = 1'b1;
+    gmii_rx_rst_n  = '1;
+    gmii_tx_rst_n  = '1;
+    xgmii_rx_rst_n = '1;
+    xgmii_tx_rst_n = '1;
+    #10ps;
+    rst_n          = 1'b0;
+    gmii_rx_rst_n  = '0;
+    gmii_tx_rst_n  = '0;
+    xgmii_rx_rst_n = '0;
+    xgmii_tx_rst_n = '0;
+  end
+endinterface

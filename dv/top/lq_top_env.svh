@@ -1,0 +1,515 @@
+// ============================================================================
+// lq_top_env.svh : models, scoreboard routing and tasks of the top-level bench
+// ============================================================================
+
+class lq_top_env;
+  localparam int GMII_PORTS = 8;
+  localparam int XGMII_PORTS = 2;
+  localparam int ETH_PORTS = 10;
+  localparam int HOST = 10;
+  localparam int PORTS = 11;
+  localparam int CHUNKS = 16384;
+  // idle free count: every write engine holds two chunk numbers (spec 8.1)
+  localparam int IDLE_FREE = CHUNKS - 22;
+  localparam int CALENDAR_SLOTS = 42;
+  localparam real CORE_PERIOD_NS = 1000.0 / 333.0;
+  localparam int LATENCY_LIMIT = 120;
+  localparam bit [47:0] BROADCAST = 48'hFFFF_FFFF_FFFF;
+
+  virtual lq_top_ctl_if ctl;
+  int                   has_psfp;
+  int                   has_cbs;
+
+  lq_gmii_rx_phy        gmii_rx          [GMII_PORTS];
+  lq_gmii_tx_phy        gmii_tx          [GMII_PORTS];
+  lq_xgmii_rx_phy       xgmii_rx         [XGMII_PORTS];
+  lq_xgmii_tx_phy       xgmii_tx         [XGMII_PORTS];
+  lq_axil_master        bus;
+  lq_axis_source        host_source;
+  lq_axis_sink          host_sink;
+  lq_scoreboard         board;
+  lq_pcap_writer        capture;
+
+  mailbox #(lq_frame)   rx_seen          [PORTS];
+  mailbox #(lq_frame)   tx_seen          [PORTS];
+  mailbox #(lq_frame)   host_queue;
+  int                   host_busy;
+  int unsigned          tx_count         [PORTS];
+  int unsigned          ignored_rx;
+  int unsigned          ignored_tx;
+  longint               core_cycle;
+  bit                   init_seen;
+  int unsigned          frame_serial;
+
+  // Frames that overlap a core reset, from its assertion to the end of the
+  // reconfiguration, are left out because the model starts again from reset.
+  realtime              core_blind_from  = -1;
+  realtime              core_blind_to    = -1;
+  realtime              core_release_at  = -1;
+  realtime              rx_reset_at      [PORTS];
+  realtime              rx_release_at    [PORTS];
+
+  // Bytes after the SFD of the frame on each GMII transmit pin, kept for a
+  // frame that a transmit reset cuts off.
+  byte unsigned         tx_partial       [GMII_PORTS][$];
+  bit                   tx_after_sfd     [GMII_PORTS];
+
+  function new(virtual lq_top_ctl_if ctl, lq_axil_master bus, lq_axis_source host_source, lq_axis_sink host_sink,
+               int has_psfp, int has_cbs);
+    this.ctl         = ctl;
+    this.bus         = bus;
+    this.host_source = host_source;
+    this.host_sink   = host_sink;
+    this.has_psfp    = has_psfp;
+    this.has_cbs     = has_cbs;
+    host_queue       = new();
+    board            = new("scoreboard", bus, has_psfp, has_cbs);
+    for (int port = 0; port < PORTS; port++) begin
+      rx_seen[port]       = new();
+      tx_seen[port]       = new();
+      rx_reset_at[port]   = -1;
+      rx_release_at[port] = -1;
+    end
+  endfunction
+
+  // Connects the observers of the PHY models built by the testbench.
+  function void attach();
+    for (int port = 0; port < GMII_PORTS; port++) begin
+      gmii_rx[port].observer = rx_seen[port];
+      gmii_tx[port].observer = tx_seen[port];
+    end
+    for (int port = 0; port < XGMII_PORTS; port++) begin
+      xgmii_rx[port].observer = rx_seen[GMII_PORTS+port];
+      xgmii_tx[port].observer = tx_seen[GMII_PORTS+port];
+    end
+    host_sink.observer = tx_seen[HOST];
+  endfunction
+
+  // ==========================================================================
+  // Scoreboard routing
+  // ==========================================================================
+  function bit core_blind(lq_frame frame);
+    if (core_blind_from < 0) return 0;
+    if (frame.end_time < core_blind_from) return 0;
+    if (core_blind_to >= 0 && frame.start_time > core_blind_to) return 0;
+    return 1;
+  endfunction
+
+  // A frame cut by its port's receive reset is lost with status ABORT, and one
+  // whose preamble starts within three clocks of the release is lost before
+  // the crossing is usable.
+  function int rx_reset_kind(int port, lq_frame frame);
+    realtime period = port < GMII_PORTS ? 8.0 : 6.4;
+    if (rx_reset_at[port] < 0) return -1;
+    if (frame.start_time < rx_reset_at[port] && frame.end_time >= rx_reset_at[port])
+      return lq_scoreboard::LOST_ABORT;
+    if (frame.start_time >= rx_reset_at[port] && rx_release_at[port] < 0) return lq_scoreboard::LOST_RESTART;
+    if (frame.start_time >= rx_reset_at[port] && frame.start_time <= rx_release_at[port] + 3 * period)
+      return lq_scoreboard::LOST_RESTART;
+    return -1;
+  endfunction
+
+  task forward_rx(int port);
+    lq_frame frame;
+    int      kind;
+    forever begin
+      rx_seen[port].get(frame);
+      if (core_blind(frame)) begin
+        ignored_rx++;
+        continue;
+      end
+      kind = rx_reset_kind(port, frame);
+      if (kind >= 0) begin
+        lq_tb_log::note("tb", $sformatf("port %0d: frame %s lost to the receive reset (kind %0d)", port,
+                                        frame.name, kind));
+        board.rx_lost(port, kind);
+        continue;
+      end
+      board.rx(frame);
+    end
+  endtask
+
+  task forward_tx(int port);
+    lq_frame frame;
+    forever begin
+      tx_seen[port].get(frame);
+      if (core_blind(frame)) begin
+        ignored_tx++;
+        if (core_release_at >= 0 && frame.start_time > core_release_at)
+          lq_tb_log::error("tb", $sformatf("port %0d: frame %s sent before the switch was set up again", port,
+                                           frame.name));
+        continue;
+      end
+      tx_count[port]++;
+      board.tx(frame);
+    end
+  endtask
+
+  // Host frames are reported once the last beat is accepted.
+  task run_host();
+    lq_frame frame;
+    forever begin
+      host_queue.get(frame);
+      host_busy = 1;
+      host_source.send(frame);
+      if (!core_blind(frame)) board.rx_host(frame);
+      else ignored_rx++;
+      host_busy = 0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+  task count_cycles();
+    forever begin
+      @(posedge ctl.clk or negedge ctl.rst_n);
+      if (ctl.rst_n !== 1'b1) core_cycle = 0;
+      else core_cycle++;
+    end
+  endtask
+
+  task watch_tx_partial(int port);
+    virtual lq_gmii_if vif = gmii_tx[port].vif;
+    bit                in_frame;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1 || vif.valid !== 1'b1) begin
+        in_frame           = 0;
+        tx_after_sfd[port] = 0;
+      end else begin
+        if (!in_frame) begin
+          in_frame           = 1;
+          tx_after_sfd[port] = 0;
+          tx_partial[port].delete();
+        end
+        if (tx_after_sfd[port]) tx_partial[port].push_back(vif.data);
+        else if (vif.data == SFD_BYTE) tx_after_sfd[port] = 1;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Models
+  // ==========================================================================
+  task start_models();
+    for (int port = 0; port < GMII_PORTS; port++) begin
+      automatic int index = port;
+      fork
+        gmii_rx[index].run();
+        gmii_tx[index].run();
+      join_none
+    end
+    for (int port = 0; port < XGMII_PORTS; port++) begin
+      automatic int index = port;
+      fork
+        xgmii_rx[index].run();
+        xgmii_tx[index].run();
+      join_none
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      automatic int index = port;
+      fork
+        forward_rx(index);
+        forward_tx(index);
+      join_none
+    end
+    fork
+      host_sink.run();
+      run_host();
+      count_cycles();
+    join_none
+    for (int port = 0; port < GMII_PORTS; port++) begin
+      automatic int index = port;
+      fork
+        watch_tx_partial(index);
+      join_none
+    end
+  endtask
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  function bit [15:0] address_of(string expression);
+    return 16'(lq_regs::get(expression));
+  endfunction
+
+  task reg_write(string expression, bit [31:0] data, bit [1:0] expected = AXI_OKAY);
+    board.write_reg(expression, data, expected);
+  endtask
+
+  task reg_read(string expression, output bit [31:0] data, input bit [1:0] expected = AXI_OKAY);
+    bus.read_reg(expression, data, expected);
+  endtask
+
+  // Polls a status register until bit 0 (busy) clears.
+  task wait_not_busy(string expression, output bit [31:0] status);
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      reg_read(expression, status);
+      if (!status[0]) return;
+    end
+    lq_tb_log::error("tb", {expression, " still busy after 200 reads"});
+  endtask
+
+  task vlan_set(int vid, bit [10:0] members, bit [10:0] untagged);
+    bit [31:0] status;
+    reg_write("LQ_UNIT_FWD + LQ_VLAN_ADDR", 32'(vid));
+    reg_write("LQ_UNIT_FWD + LQ_VLAN_DATA", {5'd0, untagged, 5'd0, members});
+    reg_write("LQ_UNIT_FWD + LQ_VLAN_CMD", 32'd1);
+    wait_not_busy("LQ_UNIT_FWD + LQ_VLAN_STATUS", status);
+  endtask
+
+  task mac_table(int operation, bit [47:0] mac, int vid, bit [15:0] data, output bit [31:0] status);
+    reg_write("LQ_UNIT_FWD + LQ_MACT_KEY0", mac[31:0]);
+    reg_write("LQ_UNIT_FWD + LQ_MACT_KEY1", {4'd0, 12'(vid), mac[47:32]});
+    reg_write("LQ_UNIT_FWD + LQ_MACT_DATA", 32'(data));
+    reg_write("LQ_UNIT_FWD + LQ_MACT_CMD", 32'(operation));
+    wait_not_busy("LQ_UNIT_FWD + LQ_MACT_STATUS", status);
+  endtask
+
+  // Static unicast entry: port, static and valid flags.
+  task mac_static(bit [47:0] mac, int vid, int port);
+    bit [31:0] status;
+    mac_table(lq_regs::get("LQ_TBL_OP_INSERT"), mac, vid, 16'(port) | 16'h2000 | 16'h8000, status);
+    void'(lq_tb_log::check(status[1] && !status[2], "tb", $sformatf("static entry insert status 0x%08x", status)));
+  endtask
+
+  task stream_insert(bit [47:0] mac, int vid, bit source, int handle);
+    bit [31:0] status;
+    reg_write("LQ_UNIT_PARSE + LQ_STR_KEY0", mac[31:0]);
+    reg_write("LQ_UNIT_PARSE + LQ_STR_KEY1", {3'd0, source, 12'(vid), mac[47:32]});
+    reg_write("LQ_UNIT_PARSE + LQ_STR_DATA", 32'(handle));
+    reg_write("LQ_UNIT_PARSE + LQ_STR_CMD", lq_regs::get("LQ_TBL_OP_INSERT"));
+    wait_not_busy("LQ_UNIT_PARSE + LQ_STR_STATUS", status);
+    void'(lq_tb_log::check(status[1] && !status[2], "tb", $sformatf("stream insert status 0x%08x", status)));
+  endtask
+
+  task filter_set(int index, bit [31:0] data0, bit [31:0] data1);
+    bit [31:0] status;
+    reg_write("LQ_UNIT_PSFP + LQ_FLT_ADDR", 32'(index));
+    reg_write("LQ_UNIT_PSFP + LQ_FLT_DATA0", data0);
+    reg_write("LQ_UNIT_PSFP + LQ_FLT_DATA1", data1);
+    reg_write("LQ_UNIT_PSFP + LQ_FLT_CMD", 32'd1);
+    wait_not_busy("LQ_UNIT_PSFP + LQ_FLT_STATUS", status);
+  endtask
+
+  // Gates disabled with fixed states, bit c open for class c.
+  task gate_fixed(int port, bit [7:0] open);
+    reg_write($sformatf("LQ_UNIT_GATE + LQ_GATE_PORT(%0d) + LQ_GATE_CTRL", port), {16'd0, open, 8'd0});
+  endtask
+
+  function string q_reg(string name, int queue);
+    return $sformatf("%s(%0d)", name, queue);
+  endfunction
+
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+  // Each port domain is released at an edge of its own clock, in random order,
+  // then the core.
+  task power_up();
+    bit [31:0] data;
+    ctl.rst_n          = 1'b0;
+    ctl.gmii_rx_rst_n  = '0;
+    ctl.gmii_tx_rst_n  = '0;
+    ctl.xgmii_rx_rst_n = '0;
+    ctl.xgmii_tx_rst_n = '0;
+    #(100ns + $urandom_range(1000) * 1ps);
+    fork
+      for (int port = 0; port < GMII_PORTS; port++) begin
+        automatic int index = port;
+        fork
+          begin
+            repeat ($urandom_range(1, 6)) @(posedge ctl.gmii_rx_clk[index]);
+            ctl.gmii_rx_rst_n[index] <= 1'b1;
+          end
+          begin
+            repeat ($urandom_range(1, 6)) @(posedge ctl.gmii_tx_clk[index]);
+            ctl.gmii_tx_rst_n[index] <= 1'b1;
+          end
+        join_none
+      end
+      for (int port = 0; port < XGMII_PORTS; port++) begin
+        automatic int index = port;
+        fork
+          begin
+            repeat ($urandom_range(1, 6)) @(posedge ctl.xgmii_rx_clk[index]);
+            ctl.xgmii_rx_rst_n[index] <= 1'b1;
+          end
+          begin
+            repeat ($urandom_range(1, 6)) @(posedge ctl.xgmii_tx_clk[index]);
+            ctl.xgmii_tx_rst_n[index] <= 1'b1;
+          end
+        join_none
+      end
+    join
+    @(posedge ctl.clk);
+    ctl.rst_n <= 1'b1;
+    wait_init_done();
+
+    // identification and build
+    bus.read_check(address_of("LQ_UNIT_CSR + LQ_ID"), lq_regs::get("LQ_ID_VALUE"));
+    bus.read_check(address_of("LQ_UNIT_CSR + LQ_CAPABILITY"), {8'd0, 8'd8, 8'd11, 6'd0, 1'(has_cbs), 1'(has_psfp)},
+                   32'h00FF_FF03);
+    check_free_idle("after initialization");
+  endtask
+
+  task wait_init_done();
+    bit [31:0] data;
+    for (int attempt = 0; attempt < 2000; attempt++) begin
+      bus.read_reg("LQ_UNIT_CSR + LQ_STATUS", data);
+      if (data[0]) begin
+        init_seen = 1;
+        lq_tb_log::note("tb", $sformatf("init done %0d cycles after the core reset", core_cycle));
+        return;
+      end
+      repeat (50) @(posedge ctl.clk);
+    end
+    lq_tb_log::error("tb", "init done never set");
+    lq_tb_log::finish();
+  endtask
+
+  // Every chunk is back in the free list once the switch is idle.
+  task check_free_idle(string when);
+    bit [31:0] data;
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      bus.read_reg("LQ_UNIT_BUF + LQ_BUF_FREE", data);
+      if (data == IDLE_FREE) break;
+      repeat (200) @(posedge ctl.clk);
+    end
+    void'(lq_tb_log::check(data == IDLE_FREE, "tb", $sformatf(
+                           "free chunks %s: %0d, expected %0d", when, data, IDLE_FREE)));
+  endtask
+
+  // ==========================================================================
+  // Frames
+  // ==========================================================================
+  function bit [47:0] station(int port, int index = 0);
+    return {8'h02, 8'h00, 8'h5A, 8'(index >> 8), 8'(index), 8'(port)};
+  endfunction
+
+  // Frame of the given length with FCS, with an optional S-tag (outer_vid) and
+  // C-tag (vid). The payload starts with a serial number.
+  function lq_frame make_frame(int length, bit [47:0] destination, bit [47:0] source, int vid = -1,
+                                         int pcp = 0, int outer_vid = -1, int outer_pcp = 0,
+                                         bit [15:0] ethertype = 16'h88B5);
+    lq_frame frame = new($sformatf("f%0d", frame_serial));
+    bit [15:0] stag = 16'h88A8;
+    for (int i = 5; i >= 0; i--) frame.data.push_back(destination[8*i+:8]);
+    for (int i = 5; i >= 0; i--) frame.data.push_back(source[8*i+:8]);
+    if (outer_vid >= 0) begin
+      frame.data.push_back(stag[15:8]);
+      frame.data.push_back(stag[7:0]);
+      frame.data.push_back({3'(outer_pcp), 1'b0, 4'(outer_vid >> 8)});
+      frame.data.push_back(8'(outer_vid));
+    end
+    if (vid >= 0) begin
+      frame.data.push_back(8'h81);
+      frame.data.push_back(8'h00);
+      frame.data.push_back({3'(pcp), 1'b0, 4'(vid >> 8)});
+      frame.data.push_back(8'(vid));
+    end
+    frame.data.push_back(ethertype[15:8]);
+    frame.data.push_back(ethertype[7:0]);
+    for (int i = 3; i >= 0; i--) frame.data.push_back(8'(frame_serial >> (8 * i)));
+    while (frame.data.size() < length - 4) frame.data.push_back(8'($urandom));
+    while (frame.data.size() > length - 4 && length >= 4) void'(frame.data.pop_back());
+    frame_serial++;
+    return frame;
+  endfunction
+
+  task send(int port, lq_frame frame);
+    if (port < GMII_PORTS) gmii_rx[port].post(frame);
+    else if (port < ETH_PORTS) xgmii_rx[port-GMII_PORTS].post(frame);
+    else void'(host_queue.try_put(frame));
+  endtask
+
+  function bit rx_idle(int port);
+    if (port < GMII_PORTS) return gmii_rx[port].pending.num() == 0 && gmii_rx[port].busy == 0;
+    if (port < ETH_PORTS) return xgmii_rx[port-GMII_PORTS].pending.num() == 0 && xgmii_rx[port-GMII_PORTS].busy == 0;
+    return host_queue.num() == 0 && host_busy == 0;
+  endfunction
+
+  task wait_rx_idle();
+    bit idle;
+    do begin
+      #(50ns);
+      idle = 1;
+      for (int port = 0; port < PORTS; port++) idle &= rx_idle(port);
+    end while (!idle);
+    #(20ns);
+  endtask
+
+  // Waits until every frame the model expects has left, then lets the last
+  // learn requests reach the table. The specification bounds no learn
+  // latency and the model allows 2 us from commit, so a lookup of a station
+  // learned just before would be a race the model cannot predict.
+  task wait_quiet(realtime timeout = 200us);
+    wait_rx_idle();
+    board.drain(timeout);
+    #(2500ns);
+  endtask
+
+  // A broadcast from the first station of each listed port, so that every
+  // one of them is learned.
+  task learn_ports(bit [10:0] ports, int vid = -1);
+    for (int port = 0; port < PORTS; port++)
+      if (ports[port]) send(port, make_frame(64, BROADCAST, station(port), vid));
+    wait_quiet();
+  endtask
+
+  // VLAN 1 with every listed port an untagged member.
+  task vlan_all(bit [10:0] ports);
+    vlan_set(1, ports, ports);
+  endtask
+
+  // ==========================================================================
+  // End of test
+  // ==========================================================================
+  // Sum of a counter over ports or queues, as read from the switch.
+  task read_sum(string format, int count, output longint total);
+    bit [31:0] data;
+    total = 0;
+    for (int index = 0; index < count; index++) begin
+      reg_read($sformatf(format, index), data);
+      total += data;
+    end
+  endtask
+
+  task drop_total(int reason, output longint total);
+    if (reason == lq_regs::get("LQ_REASON_RESIDENCE"))
+      read_sum("LQ_UNIT_OQ + LQ_OQ_RES_DROPS(%0d)", 88, total);
+    else if (reason == lq_regs::get("LQ_REASON_TX_ABORT"))
+      read_sum("LQ_UNIT_EGR + LQ_EGR_PORT(%0d) + LQ_EGR_ABORTS", PORTS, total);
+    else read_sum($sformatf("LQ_UNIT_BUF + LQ_BUF_DROP(%%0d, %0d)", reason), PORTS, total);
+  endtask
+
+  // Nothing pending, every predicted register as predicted, the reasons the
+  // test set out to cause seen both in the model and in the switch, no
+  // receive overflow unless expected, and the buffer back to all free.
+  task end_check(bit [31:0] reasons = 0, bit allow_overflow = 0);
+    longint total;
+    wait_quiet();
+    board.final_check(400us);
+
+    for (int reason = 1; reason < 32; reason++) begin
+      if (!reasons[reason]) continue;
+      drop_total(reason, total);
+      void'(lq_tb_log::check(lq_ref_drops(reason) > 0, "tb", $sformatf(
+                             "the model counted no drop of reason %0d, the test did not cause it", reason)));
+      void'(lq_tb_log::check(total > 0, "tb", $sformatf("the switch counted no drop of reason %0d", reason)));
+      lq_tb_log::note("tb", $sformatf("reason %0d: %0d drops counted, model %0d", reason, total,
+                                      lq_ref_drops(reason)));
+    end
+    if (!allow_overflow) begin
+      drop_total(lq_regs::get("LQ_REASON_OVERFLOW"), total);
+      void'(lq_tb_log::check(total == 0, "tb", $sformatf("%0d receive overflow drops", total)));
+    end
+
+    for (int port = 0; port < GMII_PORTS; port++)
+      void'(lq_tb_log::check(gmii_tx[port].error_count == 0 || gmii_tx[port].quiet, "tb", $sformatf(
+                             "port %0d transmit faults: %0d", port, gmii_tx[port].error_count)));
+    check_free_idle("at the end");
+    lq_tb_log::note("tb", $sformatf("frames left out around resets: %0d in, %0d out", ignored_rx, ignored_tx));
+  endtask
+endclass
