@@ -1,0 +1,146 @@
+==========================================
+Lacquer-TSN design description
+==========================================
+
+1 Block structure
+=================
+
+Lacquer-TSN is a store-and-forward, output-queued switch built around one
+shared packet buffer. Frames enter through eleven port front ends, are
+classified once in a shared header pipeline, are written to the buffer in
+32-byte chunks by a time-division calendar and are queued per egress port and
+class. Each egress port selects frames by gate state, fit and priority, reads
+them back in its own calendar slots and launches them at a computed time.
+
+The units of the top level ``lq_top`` are listed below. Their interfaces are
+specified in ``doc/unit_ports.rst`` and the records in
+``rtl/include/lq_defs.vh``.
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Unit
+     - Instances
+     - Contents
+   * - lq_mac
+     - 8 GMII, 2 XGMII
+     - PHY framing, FCS check and generation, padding, gap, receive and
+       transmit clock crossings, SFD toggles, RMON counters
+   * - lq_parse
+     - 11 captures, 1 classifier
+     - header capture, tags, PCP to class, stream identification table
+   * - lq_fwd
+     - 1
+     - MAC table, learn engine, aging, VLAN table, group masks
+   * - lq_psfp
+     - 1
+     - stream filters and their counters
+   * - lq_buf
+     - 1
+     - calendar, packet, link, free and done-count RAMs, 11 write and 11 read
+       engines, discard walker, admission, commit
+   * - lq_oq
+     - 11
+     - eight linked-list queues per port, head prefetch, residence drops
+   * - lq_time
+     - 1
+     - time base, step, slew, PPS, event stamps, SFD stamps, timestamp FIFOs
+   * - lq_gate
+     - 11
+     - administrative and operational gate lists, change, window look-ahead
+   * - lq_tsel
+     - 11
+     - eligibility, fit, strict priority, start time, hold
+   * - lq_egr
+     - 11
+     - frame reads, tag edits, launch
+   * - lq_csr
+     - 1
+     - AXI4-Lite slave, register bus, interrupts, host stream port
+
+Common wrappers sit beside the units: ``lq_ram_1p``, ``lq_sync_bit``,
+``lq_sync_toggle``, ``lq_async_fifo``, ``lq_cdc_guard`` and ``lq_rst_sync``.
+No other module holds a memory array, a synchronizer or a reset
+synchronizer.
+
+2 Clocks, resets and crossings
+==============================
+
+The core clock runs at 333 MHz. Each Ethernet port has an independent
+receive and transmit clock, which makes 21 domains. Every domain has its own
+reset, released through ``lq_rst_sync``.
+
+Every crossing is an ``lq_async_fifo`` or an ``lq_sync_toggle``, each side
+guarded by an ``lq_cdc_guard``. A guard is cleared asynchronously only by its
+own domain's reset. It sees the other domain's reset through a two-flop
+synchronizer and clears its side synchronously. While either side is held,
+the FIFO shows full on its write side and empty on its read side, and a
+toggle neither accepts nor delivers a pulse. A side that is reset alone is
+usable again at the 17th edge of its own clock after its synchronized reset
+is released, and the other side 2 or 3 of its own edges later. Pointers and
+toggles cross through three flops, hold flags through two. The scheme holds
+while neither clock is more than three times faster than the other.
+
+3 Calendar
+==========
+
+The 42-slot calendar of ``rtl/include/lq_calendar.vh`` gives each 10G port a
+write and a read slot every 7 slots and each 1G and host port one write and
+one read slot, 21 slots apart. Every slot belongs to one port and one
+direction. The slots are listed below.
+
+.. list-table:: Calendar
+   :header-rows: 1
+
+   * - Slots
+     - Owner
+   * - 0, 7, 14, 21, 28, 35
+     - write, port 8
+   * - 1, 8, 15, 22, 29, 36
+     - write, port 9
+   * - 3, 10, 17, 24, 31, 38
+     - read, port 8
+   * - 4, 11, 18, 25, 32, 39
+     - read, port 9
+   * - 2, 5, 6, 9, 12, 13, 16, 19, 20
+     - write, ports 0 to 7 and 10 in that order
+   * - 23, 26, 27, 30, 33, 34, 37, 40, 41
+     - read, ports 0 to 7 and 10 in that order
+
+A 10G port needs a chunk every 7.55 cycles at 65-byte frames and is granted
+one every 7. A 1G port needs one every 75 cycles and is granted one every 42.
+
+4 Units as built
+================
+
+Each unit is described as built, with its pipeline, latencies, RAMs and
+their port schedule and every deviation from the plan, in its own document.
+
+.. list-table:: Unit descriptions
+   :header-rows: 1
+
+   * - Document
+     - Units
+   * - ``doc/units/mac.rst``
+     - lq_mac
+   * - ``doc/units/hdr.rst``
+     - lq_parse, lq_fwd, lq_psfp
+   * - ``doc/units/buf.rst``
+     - lq_buf
+   * - ``doc/units/oq.rst``
+     - lq_oq
+   * - ``doc/units/timecsr.rst``
+     - lq_time, lq_csr
+   * - ``doc/units/sched.rst``
+     - lq_gate, lq_tsel
+   * - ``doc/units/egr.rst``
+     - lq_egr
+
+5 Buffer protocol models
+========================
+
+The chunk and descriptor life cycle was model-checked before the buffer RTL
+was written. ``doc/buffer_protocol.rst`` gives the models, their sizes, what
+they leave out, the state counts and run times of ``make model``, and the
+rules the RTL follows.

@@ -1,0 +1,120 @@
+====================
+lq_egr as built
+====================
+
+1 Function
+==========
+
+lq_egr holds one frame reader per port (``lq_egr_port``). Each takes the
+frames chosen by transmission selection, asks the port's read engine in
+lq_buf for their chunks, edits the outer VLAN tag and hands 64-bit words to
+the MAC's transmit FIFO, or to the host stream for port 10. It fires the
+launch pulse of held frames and reports each transmitted frame for the
+transmit timestamp FIFOs.
+
+2 Frame contexts
+================
+
+A port keeps two frame contexts. The next context takes a selection and
+issues its read request at once. The head context sends its frame. The next
+context moves to the head when the head frame has been sent and the next
+frame's read request has been taken, so a read request overlaps the previous
+frame's transmission and back-to-back frames leave at line rate.
+
+3 Chunk places and word alignment
+=================================
+
+Each port has two chunk places (``LQ_RD_CREDITS``). A place is returned with
+``rd_credit`` when its last word has been consumed. Source words are
+consumed one a cycle into a two-word window, and an output word is built from
+the window.
+
+.. list-table:: Output word k from source words
+   :header-rows: 1
+
+   * - Edit
+     - k = 0
+     - k = 1
+     - k >= 2
+   * - keep
+     - src[0]
+     - src[1]
+     - src[k]
+   * - insert
+     - src[0]
+     - src[1] bytes 0-3, tag
+     - src[k-1] bytes 4-7, src[k] bytes 0-3
+   * - remove
+     - src[0]
+     - src[1] bytes 0-3, src[2] bytes 0-3
+     - src[k] bytes 4-7, src[k+1] bytes 0-3
+
+Beyond the last source word, zero words are shifted in so the last output
+word stays aligned. In steady state one word is sent per cycle. The inserted
+tag has TPID 0x8100 and the descriptor's VID, DEI and PCP, or the egress PCP
+map's value when PCP rewrite is enabled. PCP rewrite also sets the PCP of a
+kept outer tag.
+
+4 Held frames and launch
+========================
+
+A held frame is pushed into the transmit FIFO from 96 ns before its start
+time, so its first word crosses before the launch pulse does. The launch
+pulse fires in the first cycle in which the schedule count has reached the
+start time and the frame has started. The host port has no launch. Its held
+frames are sent from their start time.
+
+A time step discards every held frame that has not started, in either
+context, and counts it in ``LQ_EGR_STEP_DROPS``. While the port's transmit
+domain is down, the frame in the head context is read out and discarded and
+counted in ``LQ_EGR_ABORTS``.
+
+5 Transmit timestamp records
+============================
+
+The message type (byte 14 + 4n of the outgoing frame, n its tag count) and
+sequence id (bytes 44 + 4n and 45 + 4n) are taken from the outgoing words.
+``ts_valid`` pulses one cycle after the last word of every frame sent to an
+Ethernet port, with ``ts_ptp`` from the descriptor.
+
+6 Registers
+===========
+
+The registers of each port are listed in the table below, at offset
+port x 0x10 of the unit window.
+
+.. list-table:: Egress registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+   * - 0x0
+     - ``LQ_EGR_CFG``
+     - RW
+     - 0
+   * - 0x4
+     - ``LQ_EGR_PCP_MAP``
+     - RW
+     - 0xFAC688
+   * - 0x8
+     - ``LQ_EGR_STEP_DROPS``
+     - RO
+     - 0
+   * - 0xC
+     - ``LQ_EGR_ABORTS``
+     - RO
+     - 0
+
+Every access is answered in the next cycle. Offsets above port 10 answer
+with an error.
+
+7 Tests
+=======
+
+``egr_port_edits_vlt`` and ``egr_port_edits_sim`` send 400 frames of random
+length and edit through one port with random read and transmit back-pressure
+and compare every byte with a byte-level model of the edit in the testbench.
+Held-frame launch, time-step discards and transmit aborts are not covered by
+a unit test. They are exercised only at the top level.
