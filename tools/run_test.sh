@@ -37,8 +37,15 @@ case "$simulator" in
     exec "$model_dir/obj/V$top" +seed="$seed" +verilator+seed+"$seed" "$@"
     ;;
   sim)
+    # +lq_two_state=N starts lq_top from a random two-state state, seed N
+    extra=()
+    for word in "$@"; do
+      case "$word" in
+        +lq_two_state=*) extra=(--two-state=random:"${word#+lq_two_state=}" --two-state-module lq_top) ;;
+      esac
+    done
     exec poppy sim -f "$filelist" --top "$top" --seed "$seed" --timescale 1ps/1ps \
-      --cache "$build/poppy" +seed="$seed" "$@"
+      --cache "$build/poppy" "${extra[@]}" +seed="$seed" "$@"
     ;;
   native)
     # a C program: the file list names its sources
