@@ -116,5 +116,7 @@ with an error.
 ``egr_port_edits_vlt`` and ``egr_port_edits_sim`` send 400 frames of random
 length and edit through one port with random read and transmit back-pressure
 and compare every byte with a byte-level model of the edit in the testbench.
-Held-frame launch, time-step discards and transmit aborts are not covered by
-a unit test. They are exercised only at the top level.
+The same tests drop ``tx_up`` in mid-frame three times and check that
+every frame selected after it rises leaves intact and that the lost frames
+equal the ``cut_off`` pulses. Held-frame launch and time-step discards are
+not covered by a unit test.

@@ -201,7 +201,7 @@ The effect of each reset is given in the table below.
    * - port rx reset
      - the frame on the wire is lost. If its first word had reached the core, the core ends it with an extra end word of status ABORT (one zero byte), which counter 28 counts. Stamps and sequence counts restart.
    * - port tx reset
-     - the frame on the wire is cut off. The core takes and discards the rest of that frame (TX_ABORT). Frames already in the tx FIFO are lost, and were counted in TX_FRAMES when handed in.
+     - the frame on the wire is cut off. The core ends the frame it is taking as soon as the port is down to lq_egr (transmit domain down or transmit disabled), counts TX_ABORT and discards any word offered while the port is down. Frames already in the tx FIFO are lost, and were counted in TX_FRAMES when handed in.
 
 5 Latencies
 ===========

@@ -29,9 +29,12 @@ module lq_egr_port_chk (
   end
 
   // frame framing on the transmit stream
+  // A frame cut off while tx_up is low never shows its end word, and the
+  // MAC forgets it at once, so the tracker restarts there too.
   logic in_frame;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_frame <= 1'b0;
+    else if (!tx_up) in_frame <= 1'b0;
     else if (tx_valid && tx_ready) in_frame <= ~tx_eof;
   end
 

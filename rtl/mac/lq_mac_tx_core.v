@@ -38,8 +38,7 @@ module lq_mac_tx_core #(
   localparam integer W_HOLD = 70;
 
   reg         pass_q;
-  reg         drop_q;
-  reg         abort_q;
+  reg         abort_pend_q;
   reg  [11:0] len_q;
   reg         bcast_q;
   reg         mcast_q;
@@ -49,19 +48,20 @@ module lq_mac_tx_core #(
   wire        word_mcast = tx_data[0] && !word_bcast;
 
   // Acceptance
-  // Once the tx domain drops in mid-frame, the rest of the frame is taken
-  // and thrown away so that the egress can finish and release it.
-  wire        cut_now = pass_q && !tx_up;
+  // lq_egr sees the port as up only while the tx domain is up and transmit
+  // is enabled, and it discards the rest of its frame by itself once that
+  // view falls. The core therefore ends the frame in progress at that
+  // moment and waits for no further word of it.
+  wire        port_up = tx_up && tx_enable;
+  wire        cut_now = pass_q && !port_up;
+  wire        abort_now = cut_now || abort_pend_q;
+  wire        ev_word_ok = ev_ok && !abort_pend_q;
 
-  assign tx_ready = ev_ok && (drop_q || cut_now || (tx_up && !fifo_wr_full));
+  assign tx_ready = ev_word_ok && (!port_up || !fifo_wr_full);
 
   wire fire = tx_valid && tx_ready;
-  wire start = fire && !pass_q && !drop_q && tx_sof;
-  wire start_pass = start && tx_enable;
-  wire start_drop = start && !tx_enable;
-  wire mid_pass = fire && pass_q && tx_up;
-  wire mid_cut = fire && cut_now;
-  wire mid_drop = fire && drop_q;
+  wire start_pass = fire && !pass_q && tx_sof && port_up;
+  wire mid_pass = fire && pass_q && port_up;
 
   assign fifo_wr_en                          = start_pass || mid_pass;
   assign fifo_wr_data[LQ_WORD_W-1:0]         = tx_data;
@@ -72,14 +72,15 @@ module lq_mac_tx_core #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_q  <= 1'b0;
-      drop_q  <= 1'b0;
-      abort_q <= 1'b0;
-      len_q   <= 12'd0;
-      bcast_q <= 1'b0;
-      mcast_q <= 1'b0;
+      pass_q       <= 1'b0;
+      abort_pend_q <= 1'b0;
+      len_q        <= 12'd0;
+      bcast_q      <= 1'b0;
+      mcast_q      <= 1'b0;
     end else begin
-      if (start_pass) begin
+      if (cut_now) begin
+        pass_q <= 1'b0;
+      end else if (start_pass) begin
         pass_q  <= !tx_eof;
         len_q   <= {8'd0, tx_nbytes};
         bcast_q <= word_bcast;
@@ -89,25 +90,18 @@ module lq_mac_tx_core #(
         if (tx_eof) begin
           pass_q <= 1'b0;
         end
-      end else if (mid_cut) begin
-        pass_q <= 1'b0;
       end
 
-      if (start_drop) begin
-        drop_q  <= !tx_eof;
-        abort_q <= 1'b0;
-      end else if (mid_cut) begin
-        drop_q  <= !tx_eof;
-        abort_q <= 1'b1;
-      end else if (mid_drop && tx_eof) begin
-        drop_q <= 1'b0;
+      // an abort waits while the previous counter event is still pending
+      if (abort_now) begin
+        abort_pend_q <= !ev_ok;
       end
     end
   end
 
   // Counter event
   wire end_pass = (start_pass && tx_eof) || (mid_pass && tx_eof);
-  wire end_abort = (mid_cut && tx_eof) || (mid_drop && tx_eof && abort_q);
+  wire end_abort = abort_now && ev_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,7 +115,7 @@ module lq_mac_tx_core #(
       if (end_pass || end_abort) begin
         ev_valid <= 1'b1;
         ev_abort <= end_abort;
-        ev_len   <= (start_pass ? 12'd0 : len_q) + {8'd0, tx_nbytes};
+        ev_len   <= end_abort ? len_q : (start_pass ? 12'd0 : len_q) + {8'd0, tx_nbytes};
         ev_bcast <= start_pass ? word_bcast : bcast_q;
         ev_mcast <= start_pass ? word_mcast : mcast_q;
       end else if (ev_ready) begin

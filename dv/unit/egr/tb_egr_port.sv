@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_egr_port.sv : tag edits and chunk handling of one egress port
+// tb_egr_port.sv : tag edits, chunks and cut-off frames of one port
 // ============================================================================
 `timescale 1ns / 1ps
 
@@ -11,6 +11,7 @@ module tb_egr_port;
 
   reg                       clk = 1'b0;
   reg                       rst_n = 1'b0;
+  reg                       tx_up = 1'b1;
   reg  [LQ_SCHED_W-1:0]     time_sched = 64'd1000;
   reg                       sel_valid = 1'b0;
   wire                      sel_ready;
@@ -47,7 +48,7 @@ module tb_egr_port;
       .time_sched     (time_sched),
       .time_step      (1'b0),
       .time_step_delta(64'd0),
-      .tx_up          (1'b1),
+      .tx_up          (tx_up),
       .cfg_pcp_rewrite(1'b0),
       .cfg_pcp_map    (24'hFAC688),
       .sel_valid      (sel_valid),
@@ -165,10 +166,50 @@ module tb_egr_port;
     end
   end
 
+  // --------------------------------------------------------------------------
+  // transmit domain cut-offs
+  // --------------------------------------------------------------------------
+  // tx_up falls in mid-frame after frames CUT_AT. The cut frame and any frame
+  // taken from selection while tx_up is low may be lost, and each of them
+  // must be counted by cut_off. Every frame selected after tx_up has risen
+  // again must leave intact.
+  localparam integer CUTS = 3;
+  int cut_at[CUTS] = '{100, 200, 300};
+  int cut_index = 0;
+  int down_cycles = 0;
+  int first_safe = 0;
+  int lost = 0;
+  int aborts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cut_off) aborts++;
+  end
+
+  function automatic logic [63:0] first_word(int n);
+    for (int b = 0; b < 8; b++) first_word[b*8+:8] = exp_bytes[n][b];
+  endfunction
+
   // transmit checker
   int out_pos = 0;
   always @(posedge clk) begin
-    if (rst_n && tx_valid && tx_ready) begin
+    if (!tx_up) begin
+      down_cycles--;
+      if (down_cycles <= 0) begin
+        tx_up <= 1'b1;
+        first_safe = sent + int'(sel_valid);
+      end
+    end else if (rst_n && tx_valid && tx_ready) begin
+      if (tx_sof && out_pos == 0) begin
+        // frames that never started were dropped while tx_up was low
+        while (checked < sent && first_word(checked) != tx_data) begin
+          if (checked >= first_safe) begin
+            $display("ERROR frame %0d selected with tx_up high never left", checked);
+            errors++;
+          end
+          lost++;
+          checked++;
+        end
+      end
       if (tx_sof != (out_pos == 0)) begin
         $display("ERROR frame %0d: sof %0d at byte %0d", checked, tx_sof, out_pos);
         errors++;
@@ -188,6 +229,15 @@ module tb_egr_port;
         end
         out_pos = 0;
         checked++;
+      end else if (cut_index < CUTS && checked >= cut_at[cut_index] && out_pos > 8) begin
+        // cut this frame after the word just taken
+        tx_up       <= 1'b0;
+        down_cycles = 20 + $urandom_range(0, 60);
+        first_safe  = FRAMES;
+        cut_index++;
+        lost++;
+        out_pos = 0;
+        checked++;
       end
     end
   end
@@ -200,18 +250,26 @@ module tb_egr_port;
       if (sel_valid && sel_ready) begin
         sent++;
         sel_valid <= 1'b0;
-      end else if (!sel_valid && sent < FRAMES) begin
+      end else if (!sel_valid && tx_up && sent < FRAMES) begin
         build(sent);
         sel_valid <= 1'b1;
       end
     end
     wait (checked == FRAMES);
     repeat (20) @(posedge clk);
+    if (cut_index != CUTS) begin
+      $display("ERROR %0d of %0d cut-offs made", cut_index, CUTS);
+      errors++;
+    end
+    if (aborts != lost) begin
+      $display("ERROR %0d frames lost, %0d counted as cut off", lost, aborts);
+      errors++;
+    end
     if (credits != LQ_RD_CREDITS) begin
       $display("ERROR credits %0d at the end", credits);
       errors++;
     end
-    $display("%0d frames checked, %0d errors", checked, errors);
+    $display("%0d frames checked, %0d lost in %0d cut-offs, %0d errors", checked, lost, cut_index, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
