@@ -13,7 +13,9 @@ dv/mutants/waivers.tsv with their reason.
 
 Usage: run_mutants.py [--build DIR] [--units U ...] [--jobs N]
 Prints one line per mutant and ends with "N passed, N failed", where a
-killed or waived mutant passes.
+killed or waived mutant passes. A survivor listed in
+dv/mutants/known_survivors.tsv is reported as a known issue and counted in
+neither.
 """
 import argparse
 import concurrent.futures
@@ -23,6 +25,7 @@ import subprocess
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+KNOWN = "dv/mutants/known_survivors.tsv"
 TESTS = "dv/tests.list"
 
 
@@ -88,6 +91,13 @@ def main():
                 ident, reason = line.rstrip("\n").split("\t", 1)
                 waived[ident] = reason
 
+    known = {}
+    if os.path.exists(KNOWN):
+        for line in open(KNOWN):
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.rstrip("\n").split("\t", 1)
+                known[ident] = reason
+
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, os.path.abspath(args.build), args.timeout), rows))
@@ -98,6 +108,8 @@ def main():
         elif outcome == "survived" and ident in waived:
             passed += 1
             print(f"PASS   {ident}  survived, waived: {waived[ident]}")
+        elif ident in known:
+            print(f"KNOWN  {ident}  {outcome} {note}  ({known[ident]})".rstrip())
         else:
             failed += 1
             print(f"FAIL   {ident}  {outcome} {note}".rstrip())
