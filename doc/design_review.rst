@@ -35,7 +35,7 @@ The findings of both reviews are listed in the table below.
      - high
      - A chunk's link is written in its own write slot, to the next chunk
        number the write engine already holds (each engine holds two).
-     - not written yet
+     - ``top_dr1_short_sim``, ``buf_tb_phase_vlt`` and ``buf_tb_phase_sim`` (every chunk's content checked), ``make model`` (link written before it is followed)
    * - DR-2
      - A 69-byte 1G frame leaves two chunks unwritten at its end, so its tail
        can wait 83 cycles. A short host frame can even have chunk 0 unwritten
@@ -44,7 +44,7 @@ The findings of both reviews are listed in the table below.
      - A written-up-to mark per write engine, checked by every reader and the
        discard walker. A 10G egress starts a frame only when it is completely
        written, a 1G or host egress once chunk 0 is written.
-     - not written yet
+     - ``top_dr2_phases_sim``, ``top_dr2_phases_10g_sim``, ``buf_tb_phase_*``, the bound checker of lq_buf (no access above the mark, no 10G start before the frame is complete), ``make model`` (counterexample CE-1)
    * - DR-3
      - The tail of a frame was charged only when written, after enqueue. With
        the shared pool exhausted in between, partial packet discard would hit
@@ -53,7 +53,7 @@ The findings of both reviews are listed in the table below.
      - high
      - At the last byte every unwritten chunk is allocated and charged. Commit
        drops the frame if that fails. No discard after commit.
-     - not written yet
+     - ``top_dr3_shared_sim``, ``buf_tb_reserve_*``, ``buf_tb_admission_*``
    * - DR-4
      - Selection picks head H. H then passes its residence bound and is
        removed. The dequeue pops the next head H2, which is lost, while H is
@@ -62,7 +62,7 @@ The findings of both reviews are listed in the table below.
      - One head-removal arbiter per queue. A head under selection is locked
        against residence removal, and a dequeue names its descriptor and is
        refused if the head changed.
-     - not written yet
+     - ``top_dr4_race_sim``, ``oq_queues_*`` (directed cases DT-7 to DT-9), ``make model``
    * - DR-5
      - A 10G transmit clock at -100 ppm puts the wire 50 ns behind the plan
        after 500 us of back-to-back frames, so the last best-effort frame
@@ -71,7 +71,7 @@ The findings of both reviews are listed in the table below.
      - The wire-free time is set again from every egress SFD stamp, and
        frames not yet stamped are planned at +100 ppm plus 3 bytes of deficit
        idle count.
-     - not written yet
+     - ``tsel_select_*`` (re-anchor on an egress stamp). A top-level run with transmit clocks at the ppm extremes is not written yet.
    * - DR-6
      - A frame held for 100.0 us meets a step at 99.95 us. It launches while
        every gate is closed, or after its window, and a wire-free time in the
@@ -80,7 +80,7 @@ The findings of both reviews are listed in the table below.
      - The step shifts the wire-free time in the same cycle, start times are
        in the schedule count, and held frames not yet launched are discarded
        with reason TIME_STEP.
-     - not written yet
+     - ``gate_lists_*`` (restart after a step). The egress discard of held frames on a step is not covered by any test yet.
    * - DR-7
      - A transmit reset clears the MAC side of the launch toggle while the
        core side is 1, so every later held frame launches one frame early. A
@@ -88,7 +88,7 @@ The findings of both reviews are listed in the table below.
      - high
      - Every crossing, including the core-side stamp queue and sequence
        counter, is held in reset while either of its domains is in reset.
-     - not written yet
+     - ``top_reset_rx_sim``, ``top_reset_tx_sim``, ``mac_traffic_*`` (receive and transmit resets in mid-frame), ``time_base_*`` (transmit pairing across a transmit reset)
    * - DR-8
      - Each header needs two MAC table reads and two stream table reads, but
        a two-cycle slot gives each table one lookup, so learning has no room.
@@ -96,21 +96,21 @@ The findings of both reviews are listed in the table below.
      - Four-cycle header slot, two lookup and two update cycles, 0.25 headers
        per cycle against a worst load of 0.14. Age refresh writes only when
        the age flag is clear.
-     - not written yet
+     - ``top_dr8_aligned_sim``
    * - DR-9
      - With the host port last in the round-robin, a host frame's decision
        comes 35 cycles after its last byte and host to 1G takes 128 cycles.
      - high
      - The host port is served with the 10G ports in header and commit
        arbitration.
-     - not written yet
+     - not written yet (latency of host and 10G pairs)
    * - DR-10
      - A metered commit reads and writes two arrival times in a single-port
        RAM, and a same-meter bypass closes a loop of 2.9 ns against 3.0 ns.
      - medium
      - Two frames on one meter commit two cycles apart, with the length
        product computed beforehand.
-     - not written yet
+     - not applicable yet: the flow meters are not built
    * - DR-11
      - A 32-bit schedule count wraps every 4.29 s and a modular difference is
        valid to 2.147 s. A list change requested 10 s ahead happens after
@@ -118,7 +118,7 @@ The findings of both reviews are listed in the table below.
      - high
      - The schedule count and every base, change, open and close time compared
        with it are 64 bits.
-     - not written yet
+     - ``gate_lists_*`` (64-bit times). A run over several seconds of schedule time is not written yet.
    * - DR-12
      - Back-to-back 10G frames are held to a start time padded by the deficit
        idle allowance, so egress runs 3.4 % below line rate and the
@@ -127,7 +127,7 @@ The findings of both reviews are listed in the table below.
      - A frame is held only until its window opens. The MAC's own gap logic
        waits for the wire, and the padded wire-free time is used only in the
        fit check.
-     - not written yet
+     - ``tsel_select_*`` (hold rule)
    * - DR-13
      - Multicast copies expiring by residence need more releases than the
        single discard walker can make, and the plan gave the backlog neither
@@ -136,7 +136,7 @@ The findings of both reviews are listed in the table below.
      - An expired copy stays on a per-port discard list, its descriptor still
        allocated, until the walker takes it. Frames dropped at commit are
        served first.
-     - not written yet
+     - ``oq_queues_*`` (discard back-pressure), ``buf_smoke_*`` and ``buf_tb_multicast_*`` (removed copies), ``make model``
    * - DR-14
      - A port reset asynchronously clears core-side flops of its crossing,
        whose outputs feed running core logic, which can capture a partial
@@ -145,14 +145,14 @@ The findings of both reviews are listed in the table below.
      - The running domain synchronizes the other domain's reset and clears
        its side of the crossing synchronously, with the crossing's outputs
        blocked until both sides have cleared.
-     - not written yet
+     - ``async_fifo_*`` and ``sync_toggle_*`` (reset of each side in mid-traffic)
    * - DR-15
      - The source address is learned in the header pipeline, before the FCS
        check, so a corrupted frame can move a station to the wrong port.
      - high
      - The learn request travels with the frame and is issued at commit only
        for a frame with good FCS, length and receive status.
-     - not written yet
+     - ``top_dr15_bad_fcs_sim``
    * - DR-16
      - Chunks held by write engines or written before a decision are charged
        to no queue, so a full shared pool eats into the reserves and a
@@ -162,4 +162,4 @@ The findings of both reviews are listed in the table below.
        chunks belong to no queue, and at most 234 chunks of dropped frames
        wait for the walker. Discarded chunks stay charged until they are
        free again.
-     - not written yet
+     - ``top_dr3_shared_sim``, ``buf_tb_reserve_*``

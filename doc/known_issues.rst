@@ -39,7 +39,7 @@ The features below are specified but not built.
        so scheduled frames are held longer than needed.
    * - Formal proofs, line and branch coverage
      - The ``formal`` and ``coverage`` targets are not built and fail when
-       run.
+       run, and no SymbiYosys property exists yet.
    * - Whole-design synthesis and layout
      - ``make synth`` and ``make pnr`` do not exist. Synthesis timing was run
        per unit by their designers only (section 4).
@@ -57,6 +57,29 @@ The tests and targets below fail or were not measured.
 
    * - Test or target
      - State
+   * - Latency, 1G to 1G
+     - The limit is 120 core cycles from last ingress byte to egress SFD.
+       ``top_latency_sim`` (``make test``) measures 120.0 to 120.2 over three
+       seeds. No attempt to shorten the path has been made yet.
+   * - ``top_dr3_shared_sim``
+     - With the shared pool nearly full, one 1,518-byte best-effort frame
+       that the reference model counts as admitted is dropped, and the copy
+       refusal counts differ from the model's ranges. The reserved class
+       loses no frame. Not yet analysed whether the design or the model is
+       wrong.
+   * - ``top_learn_age_sim``
+     - A MAC table operation written while the aging sweep visits a set every
+       8 cycles stays busy past the 64 cycles of the specification.
+   * - Mutant survivors
+     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``),
+       21 are killed and 9 survive: M01, M06, M15, M18, M20, M23, M24, and
+       M08 and M19, whose test did not finish within the wall-clock limit.
+       Each needs a test that kills it or an equivalence proof.
+       ``dv/mutants/known_survivors.tsv`` gives the reason for each.
+   * - Scheduled traffic at the top level
+     - No top-level test runs a real gate schedule, timestamps, a time step
+       or slew, the shaper, the ppm extremes of DR-5 or the latency of host
+       and 10G pairs (DR-9). These targets are not measured.
    * - Continuous integration time
      - The aim is ten minutes for ``make lint test elab``. A Verilator build of
        the whole switch takes about 11 minutes on its own, so a run takes
@@ -114,6 +137,14 @@ reasoning. None is known to corrupt data in the tested configurations.
    * - Register bus
      - An acknowledgement that arrives after the 64-cycle watchdog is taken as
        the answer to the next request to the same unit.
+   * - Transmit disable in mid-frame
+     - Clearing ``LQ_MAC_CTRL[1]`` while the transmit domain stays up leaves
+       part of a frame in the transmit FIFO with no end word, so the
+       transmitter can take the next frame's words as the rest of it.
+   * - Host frames, two-state start
+     - ``top_random_init_sim`` passes, but an earlier run saw
+       ``s_axis_tready`` high at the first core edge in reset under the
+       simulator's two-state random start. Not analysed further.
    * - Clock crossings
      - Metastability is not simulated, and one planted fault in the FIFO's
        read-valid mask was not caught by its test. The crossing scheme assumes
