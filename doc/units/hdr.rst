@@ -234,15 +234,18 @@ Two requests for the same new key insert it once. The second finds the entry.
 With ``LQ_FWD_CTRL[1]`` set, a timer counts ``LQ_FWD_AGE_STEP`` cycles (0
 acts as 1), then asks for one set visit and stops until the visit is issued.
 Visits go through the sets in order, 0 to 2,047 and around, at least
-``AGE_STEP`` and at most ``AGE_STEP`` + 8 cycles apart. A visit clears the
+``AGE_STEP`` and at most ``AGE_STEP`` + 8 cycles apart, except that a
+running flush holds them. A visit clears the
 age flag of every dynamic entry that has it set and removes every dynamic
 entry that has it clear, counting each in ``LQ_FWD_AGED``. Static entries are
 never changed by a visit.
 
-In each slot the engine serves, in this order, a waiting register operation,
-then the aging visit and the learn queue in turn when both wait, then the
-next step of a flush. Learning therefore keeps at least one slot in two even
-with ``AGE_STEP`` at 1.
+In each slot the engine serves a waiting register operation first. Without a
+flush, the aging visit and the learn queue then take turns when both wait, so
+learning keeps at least one slot in two even with ``AGE_STEP`` at 1. During
+a flush the aging visits wait, and a waiting learn request is served after
+every two flush steps. The flush therefore takes at most 3,072 slots (12,288
+cycles) and learning keeps one slot in three.
 
 3.5 Table operations
 --------------------
@@ -261,8 +264,9 @@ delete     The entry with the key is invalidated, static or not. Not found
 lookup     ``ok`` when found. The data word goes to ``LQ_MACT_DATA``.
 read       Index (set x 4 + way) in ``CMD[28:16]``. Key to ``KEY0``/``KEY1``,
            data word to ``LQ_MACT_DATA``, ``ok`` = valid flag.
-flush      Every set is visited once (2,048 slots, at least 8,192 cycles) and
-           every valid non-static entry invalidated. ``ok`` at the end.
+flush      Every set is visited once (2,048 to 3,072 slots, 8,192 to 12,300
+           cycles) and every valid non-static entry invalidated. ``ok`` at
+           the end.
 other      ``failed`` at once.
 =========  ====================================================================
 
@@ -415,7 +419,9 @@ Test                   Content
                        states, source pruning, direct and short records, a
                        reason set upstream, 400 headers at one per 4 cycles with
                        learn traffic, learn queue refusals, flush, aging, core
-                       reset in mid-traffic
+                       reset in mid-traffic, every table operation timed (64
+                       cycles, a flush 16,384) at ``AGE_STEP`` 8 and 1 with
+                       headers and learns flowing
 ``tb_lq_psfp``         filter writes and reads, 300 headers and 300 commits with
                        counters checked, answer latency, blocking and clearing,
                        unbuilt registers answering with an error, core reset in

@@ -175,6 +175,8 @@ module lq_fwd_mact (
 
   wire [       KEY_W-1:0] learn_key = lq_head[KEY_W-1:0];
   reg                     age_turn_q;
+  reg  [             1:0] flush_run_q;
+  wire                    flush_wait = flush_active_q && !flush_issued_q;
 
   always @(*) begin
     issue      = 1'b0;
@@ -192,23 +194,23 @@ module lq_fwd_mact (
         issue_key = req_key_q;
         issue_data = req_data_q;
         issue_way = req_index_q[1:0];
-      end else if (age_pending_q && (age_turn_q || lq_empty)) begin
+      end else if (flush_wait && (lq_empty || flush_run_q != 2'd2)) begin
+        issue      = 1'b1;
+        issue_kind = K_FLUSH;
+        issue_set  = flush_set_q;
+      end else if (age_pending_q && !flush_wait && (age_turn_q || lq_empty)) begin
         issue      = 1'b1;
         issue_kind = K_AGE;
         issue_set  = age_set_q;
       end else if (!lq_empty) begin
         issue = 1'b1;
-      end else if (flush_active_q && !flush_issued_q) begin
-        issue      = 1'b1;
-        issue_kind = K_FLUSH;
-        issue_set  = flush_set_q;
       end
     end
   end
 
   assign req_take   = issue && req_pending_q;
   assign age_take   = issue && issue_kind == K_AGE;
-  assign lq_pop     = issue && !req_pending_q && !age_take && !lq_empty;
+  assign lq_pop     = issue && issue_kind == K_LEARN;
   assign flush_take = issue && issue_kind == K_FLUSH;
 
   // Aging and learning alternate while both wait, so neither starves.
@@ -219,6 +221,18 @@ module lq_fwd_mact (
       age_turn_q <= 1'b0;
     end else if (lq_pop) begin
       age_turn_q <= 1'b1;
+    end
+  end
+
+  // A flush holds the aging visits and leaves learning one slot in three,
+  // so its 2,048 sets take at most 3,072 slots whatever the traffic.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_run_q <= 2'd0;
+    end else if (lq_pop) begin
+      flush_run_q <= 2'd0;
+    end else if (flush_take && flush_run_q != 2'd2) begin
+      flush_run_q <= flush_run_q + 2'd1;
     end
   end
 

@@ -455,6 +455,41 @@ module tb_lq_fwd;
     return {prefix & 8'hFE, 8'($urandom), 32'($urandom)};
   endfunction
 
+  int op_cycles_max = 0;
+  int flush_cycles[int];
+  int step_list[2] = '{8, 1};
+
+  // one table operation, timed from the command write to the first idle status
+  task automatic timed_op(input bit [2:0] op, input bit [47:0] mac, input bit [11:0] vid,
+                          input bit [15:0] data, input bit [12:0] index, input int step,
+                          output bit [31:0] status, input int limit = 64);
+    int start;
+    int polls;
+    int polled;
+    rb_write(LQ_MACT_KEY0[11:0], mac[31:0]);
+    rb_write(LQ_MACT_KEY1[11:0], {4'd0, vid, mac[47:32]});
+    rb_write(LQ_MACT_DATA[11:0], {16'd0, data});
+    start = cycle + 1;
+    rb_write(LQ_MACT_CMD[11:0], {3'd0, index, 13'd0, op});
+    polls = 0;
+    do begin
+      polled = cycle + 1;
+      rb_read(LQ_MACT_STATUS[11:0], status);
+      polls++;
+    end while (status[0] && polls < limit);
+    if (op != LQ_TBL_OP_FLUSH[2:0] && polled - start > op_cycles_max)
+      op_cycles_max = polled - start;
+    if (op == LQ_TBL_OP_FLUSH[2:0]) flush_cycles[step] = polled - start;
+    check(!status[0] && polled - start <= limit, $sformatf(
+          "AGE_STEP %0d: operation %0d on %012h busy for %0d cycles, status %08h",
+          step,
+          op,
+          mac,
+          polled - start,
+          status
+          ));
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -876,6 +911,82 @@ module tb_lq_fwd;
     idle(40);
     check_entry(mac_c, 12'd1, "learn after reset");
     check_counters("traffic after reset");
+
+    // ------------------------------------------------------------------------
+    // table operations against fast aging, with headers and learns flowing
+    // ------------------------------------------------------------------------
+    foreach (step_list[i]) begin
+      bit [47:0] static_mac[8];
+      bit traffic_on;
+      int step;
+      step = step_list[i];
+      for (int n = 0; n < 8; n++) static_mac[n] = {8'h5A, 8'(i), 8'(n), 24'h00C0DE};
+      rb_write(LQ_FWD_AGE_STEP[11:0], step);
+      rb_write(LQ_FWD_CTRL[11:0], 32'h3);
+      traffic_on = 1'b1;
+      fork
+        begin : g_headers
+          while (traffic_on)
+          send(make_rec(4'($urandom_range(0, 10)), rand_ucast(8'h7A), rand_ucast(8'h7A), 12'd1),
+               $urandom_range(4, 7));
+        end
+        begin : g_learns
+          while (traffic_on) begin
+            learn(rand_ucast(8'h7C), 12'd1, 4'($urandom_range(0, 10)), 1'b0);
+            idle($urandom_range(0, 6));
+          end
+        end
+        begin : g_ops
+          for (int n = 0; n < 8; n++) begin
+            timed_op(LQ_TBL_OP_INSERT[2:0], static_mac[n], 12'd1, 16'h2003 + 16'(n), '0, step,
+                     status);
+            check(status[1], $sformatf(
+                  "AGE_STEP %0d: static insert %0d status %08h", step, n, status));
+            timed_op(LQ_TBL_OP_LOOKUP[2:0], static_mac[n], 12'd1, '0, '0, step, status);
+            rb_read(LQ_MACT_DATA[11:0], value);
+            check(status[1] && value[15:0] == 16'hA003 + 16'(n), $sformatf(
+                  "AGE_STEP %0d: static lookup %0d status %08h data %04h",
+                  step,
+                  n,
+                  status,
+                  value[15:0]
+                  ));
+            timed_op(LQ_TBL_OP_READ[2:0], '0, '0, '0, status[28:16], step, status);
+            rb_read(LQ_MACT_DATA[11:0], value);
+            check(
+                status[1] && value[15:0] == 16'hA003 + 16'(n), $sformatf(
+                "AGE_STEP %0d: static read %0d status %08h data %04h", step, n, status, value[15:0]
+                ));
+            idle($urandom_range(0, 11));
+          end
+          for (int n = 0; n < 8; n += 2) begin
+            timed_op(LQ_TBL_OP_DELETE[2:0], static_mac[n], 12'd1, '0, '0, step, status);
+            check(status[1], $sformatf("AGE_STEP %0d: delete %0d status %08h", step, n, status));
+          end
+          // flush bound with learns flowing
+          timed_op(LQ_TBL_OP_FLUSH[2:0], '0, '0, '0, '0, step, status, 16384);
+          check(status[1], $sformatf("AGE_STEP %0d: flush status %08h", step, status));
+          for (int s = 0; s < NSET; s++)
+          for (int w = 0; w < NWAY; w++) begin
+            if (table_m[s][w].valid && !table_m[s][w].stat) begin
+              table_m[s][w].valid = 1'b0;
+              entries_m--;
+            end
+          end
+          traffic_on = 1'b0;
+        end
+      join
+      rb_write(LQ_FWD_CTRL[11:0], 32'h1);
+      idle(40);
+      for (int n = 0; n < 8; n++) begin
+        timed_op(LQ_TBL_OP_LOOKUP[2:0], static_mac[n], 12'd1, '0, '0, step, status);
+        check(status[1] == n[0], $sformatf(
+              "AGE_STEP %0d: entry %0d after deletes status %08h", step, n, status));
+      end
+    end
+    $display(
+        "tb_lq_fwd: longest table operation %0d cycles, flush %0d cycles (AGE_STEP 8), %0d cycles (AGE_STEP 1)",
+        op_cycles_max, flush_cycles[8], flush_cycles[1]);
 
     idle(20);
     $display("tb_lq_fwd: %0d checks, %0d headers, max latency %0d, %0d errors", checks,
