@@ -405,7 +405,8 @@ The aging sweep, enabled by ``LQ_FWD_CTRL[1]``, visits one set every
 2,048 x AGE_STEP cycles. A dynamic entry with its age flag set has it
 cleared, and one with its age flag clear is removed and counted in
 ``LQ_FWD_AGED``. An entry therefore lives between one and two sweep periods
-after its last refresh.
+after its last refresh. While a flush runs, the sweep pauses and resumes
+when the flush ends.
 
 A learn request and a register operation on the same set are served one
 after the other in the order they reach the table. Their order is free. Each

@@ -67,9 +67,6 @@ The tests and targets below fail or were not measured.
        refusal counts differ from the model's ranges. The reserved class
        loses no frame. Not yet analysed whether the design or the model is
        wrong.
-   * - ``top_learn_age_sim``
-     - A MAC table operation written while the aging sweep visits a set every
-       8 cycles stays busy past the 64 cycles of the specification.
    * - Mutant survivors
      - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``),
        21 are killed and 9 survive: M01, M06, M15, M18, M20, M23, M24, and

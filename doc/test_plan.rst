@@ -84,18 +84,18 @@ status. The review cases are those of the design review document.
        1,522 bytes between all 1G ports and the host, with host
        backpressure.
      - forwarding, learning
-     - fails (6.1, 6.2)
+     - passes
    * - ``unicast_flood_10g``
      - The same with both XGMII ports in the VLAN.
      - 10G ports
-     - fails (6.1, 6.2)
+     - passes
    * - ``learn_age``
      - Learning, a station moving between ports, a static entry that
        learning never moves, aging with ``LQ_FWD_AGE_STEP`` = 8 (a sweep
        every 16,384 cycles) over three sweep periods, and flush keeping the
        static entry.
      - learning, aging
-     - fails (6.1, 6.2, 6.3)
+     - passes
    * - ``vlan_tags``
      - Untagged, priority-tagged, 802.1Q and double-tagged frames through
        VLANs with tagged and untagged members: tag removal, insertion with
@@ -103,25 +103,25 @@ status. The review cases are those of the design review document.
        ingress PCP map, and ingress filtering on and off. Frames of 64 bytes
        whose tag is removed are padded.
      - tag edits, VLAN drop
-     - fails (6.1, 6.2)
+     - passes
    * - ``drop_rx``
      - Every frame of the error case file (runts, oversize, bad FCS,
        receive errors, cut frames, preamble faults) between good frames, and
        a shorter ``LQ_MAC_MAXLEN`` set while receive is disabled.
      - FCS, RUNT, OVERSIZE, PHY
-     - fails (6.1, 6.2, 6.4)
+     - passes
    * - ``drop_fwd``
      - Destination on the ingress port, a frame outside its VLAN, and a
        port with forwarding off, which is also left out of every
        destination set until it forwards again.
      - NO_DEST, VLAN, PORT_OFF
-     - fails (6.1, 6.2)
+     - passes
    * - ``drop_sdu``
      - Stream filters keyed by destination and by source with a maximum
        SDU, one blocking its stream on oversize until software clears the
        flag. Default build only.
      - SDU
-     - fails (6.1, 6.2)
+     - passes
    * - ``drop_admission``
      - Threshold refusals with ``LQ_BUF_DT_SHIFT`` = -8 while port 1's
        class 0 gate is held closed by its fixed state, then descriptor
@@ -129,73 +129,73 @@ status. The review cases are those of the design review document.
        while its transmit domain is in reset. Both queues drain completely
        afterwards.
      - THRESH, DESC, held queues
-     - fails (6.1, 6.2)
+     - passes
    * - ``residence``
      - Ten frames held behind a closed gate expire after a bound of
        1.024 us and are removed, then a new frame passes.
      - RESIDENCE
-     - fails (6.1, 6.2)
+     - passes
    * - ``line_rate``
      - All eight 1G ports at full line rate at once with the minimum gap,
        port p to port p + 1, at 64, 65, 66, 127, 128, 1,518 and 1,522 bytes.
        Every frame is delivered and no drop or receive FIFO overflow is
        counted.
      - full line rate
-     - fails (6.1, 6.2)
+     - passes
    * - ``host_stream``
      - Host frames by lookup and with the direct flag (mask and class),
        1G frames to the host, ``m_axis`` ready on 40 % of the cycles,
        ``s_axis`` stalls, and host frames of 40, 59, 60, 1,518 and 1,519
        bytes.
      - host port, RUNT, OVERSIZE
-     - fails (6.1, 6.2)
+     - passes
    * - ``reset_core``
      - Core reset in mid-traffic, a register access and a frame in the
        first cycle after release, init done, reconfiguration, and 150
        random frames afterwards.
      - core reset
-     - fails (6.1, 6.2)
+     - passes
    * - ``reset_rx``
      - Receive reset of port 2 inside its fourth frame, after three whole
        frames, with traffic on other ports, a register access and a frame
        in the first cycle after release, then forwarding from port 2 again.
      - port receive reset, DR-7, DR-14
-     - fails (6.1, 6.2, 6.5)
+     - passes
    * - ``reset_tx``
      - Transmit reset of port 4 inside its fourth frame, after three whole
        frames, with its queues held for 3 us and traffic on other ports, a
        register access and a frame in the first cycle after release.
      - port transmit reset, DR-7, DR-14
-     - fails (6.1, 6.2, 6.6)
+     - passes
    * - ``latency``
      - One frame at a time with the gate open and the queue empty, over all
        56 ordered 1G pairs and with the last byte at every one of the 42
        calendar phases. Prints the worst latency in core cycles and fails
        above 120.
      - latency target
-     - fails (6.1, 6.2, 6.7)
+     - fails (6.7), listed in the known issues
    * - ``pcap``
      - The size and PTP case frames from port 0 to port 1 with tags kept
        and all classes mapped to one queue, captured and decoded by tshark
        through ``dv/scripts/check_pcap.py`` (bytes, VLAN and PCP fields, PTP
        message type and sequence id).
      - egress capture
-     - fails (6.1, 6.2)
+     - passes
    * - ``dr1_short``
      - 480 frames of 60 to 70 bytes between all 1G ports at full load, runts
        among them, payload compared by the model, free count at the end.
      - DR-1
-     - fails (6.1, 6.2)
+     - passes
    * - ``dr2_phases``
      - 65 to 70-byte frames 1G to 1G with the last byte at every calendar
        phase, and host frames of 60 to 64 bytes to 1G ports at 42
        successive cycle offsets.
      - DR-2
-     - fails (6.1, 6.2)
+     - passes
    * - ``dr2_phases_10g``
      - The same with two of the pairs ending on the XGMII ports.
      - DR-2
-     - fails (6.1, 6.2)
+     - passes
    * - ``dr3_shared``
      - A shared pool shrunk to 2,020 chunks by a reserve on an unused queue
        is exhausted by best-effort 1518-byte frames held behind a closed
@@ -203,7 +203,7 @@ status. The review cases are those of the design review document.
        behind their own closed gate. All six are delivered, and threshold or
        partial packet discard refusals are counted.
      - DR-3, DR-16, PPD
-     - fails (6.1, 6.2, 6.8)
+     - fails (6.8), listed in the known issues
    * - ``dr4_race``
      - A head frame and a second frame behind a closed gate with a
        residence bound of 2.048 us. The gate opens from 180 ns before to
@@ -211,29 +211,28 @@ status. The review cases are those of the design review document.
        frame is sent once or removed once, never both, and the second frame
        is never lost.
      - DR-4, RESIDENCE
-     - fails (6.1, 6.2)
+     - passes
    * - ``dr8_aligned``
      - Thirty rounds of frames starting together on all 1G ports, each with
        a new source address, then unicast to the learned addresses.
      - DR-8
-     - fails (6.1, 6.2)
+     - passes
    * - ``dr15_bad_fcs``
      - Frames with a bad FCS, a receive error and a runt length carrying a
        known station's address from other ports leave it in place, and an
        unknown source with a bad FCS is not learned.
      - DR-15
-     - fails (6.1, 6.2)
+     - passes
    * - ``reduced_regs``
      - Reduced build: capability bits, SLVERR for filter, meter, stream
        table and shaper registers, then random unicast and flooding.
      - reduced build
-     - fails (6.1, 6.2)
+     - passes
    * - ``random_init``
      - A short ``unicast_flood`` run to be started with the design in a
        random two-state initial state.
      - reset from random state
-     - not in the list, the runner has no option column yet. Run by hand:
-       fails (6.1, 6.2, 6.9)
+     - passes as ``top_random_init_sim``
 
 3 Cover points
 ==============
@@ -308,19 +307,9 @@ that the reference model does not predict. They are not written.
 5 Runs
 ======
 
-Every test of section 2 was run on the simulator with the design as
-integrated for the first top-level build, with the bound checkers on, and
-``random_init`` from a random two-state initial state of ``lq_top``.
-``unicast_flood`` and ``reduced_regs`` were also run through ``make test``.
-The Verilator runs of the list did not complete, because building the
-testbench with the whole design takes about 630 s, longer than the runner's
-limit of 600 s for build and run together. A model built by hand ran
-``unicast_flood`` in 132 s with the same result as the simulator. No test
-passes yet. The failures are listed in section 6. Apart from those, every
-frame of every run was matched by the model at its port, in order, and every
-predicted register read back as predicted.
-
-The following figures were measured.
+Every test of section 2 runs in ``make test`` with the bound checkers on.
+``top_random_init_sim`` starts ``lq_top`` from a random two-state state. The
+figures below were measured.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -330,14 +319,14 @@ The following figures were measured.
      - Value
      - Test
    * - Worst latency, last ingress byte to egress SFD, 1G to 1G
-     - 119.3 to 120.2 core cycles over three seeds
-     - ``latency``
+     - 120.0 to 120.2 core cycles
+     - ``top_latency_sim``
    * - Frames at full line rate on eight 1G ports, no drop
      - 2,056 in, 2,104 out
-     - ``line_rate``
+     - ``top_line_rate_sim``
    * - Residence drops in the selection race, 81 gate openings
      - 67
-     - ``dr4_race``
+     - ``top_dr4_race_sim``
    * - Init done after the core reset
      - about 16,400 core cycles
      - every test
@@ -345,60 +334,14 @@ The following figures were measured.
 6 Open failures
 ===============
 
-Each failure is given with its stimulus, the expected outcome and the
-outcome seen.
-
-6.1 Register access right after the core reset
-----------------------------------------------
-
-The register slave accepts a read 3 cycles after the core reset is
-released, and a write or read issued in the first cycle after release is
-accepted after 8 or 9 cycles. Section 3 of the interface specification allows no
-transfer in the first 16 cycles after release.
-
-6.2 Free chunk count when idle
-------------------------------
-
-``LQ_BUF_FREE`` reads 16,362 after initialization and again at the end of
-every test, when no frame is held. The test expects 16,384. The difference
-is the two chunk numbers held by each of the eleven write engines. The
-specification does not state the idle value of ``LQ_BUF_FREE``, so either
-the register or the specification must change.
-
-6.3 MAC table operation never ends
-----------------------------------
-
-With ``LQ_FWD_AGE_STEP`` = 8, an insert of a static entry through
-``LQ_MACT_CMD`` leaves ``LQ_MACT_STATUS`` busy (0x1DF40001) for more than
-200 reads and until the end of the test. The entry itself takes effect.
-Section 15.2 requires every operation to end within 64 core cycles.
-
-6.4 Preamble faults
--------------------
-
-A frame with no preamble byte before the SFD is forwarded and port 3's
-``RX_PREAMBLE`` stays 0. Section 4.1 says such a frame is not received and
-is counted there. A frame whose third preamble byte is 0x5D is not received
-and is counted in port 0's ``RX_PREAMBLE``, where the model receives and
-forwards it. The specification does not say what a preamble byte other
-than 0x55 does, so that outcome must be stated. Each difference blocks the model's queue order,
-and the later frames and transmit counters of the test differ too.
-
-6.5 Frame at the release of a receive reset
--------------------------------------------
-
-A frame whose preamble starts in the first receive clock after port 2's
-receive reset is released is discarded, as expected, but
-``LQ_RMON_RX_OVERFLOW`` of port 2 stays 0 where section 3 requires it to
-count the frame.
-
-6.6 Frame at the release of a transmit reset
---------------------------------------------
-
-Port 4's transmit reset cuts its fourth frame, which is counted as an abort
-as expected. A 64-byte frame to port 4 that arrives in the first cycles
-after the release never leaves, while the later frames to port 4 do. The
-egress checker ``a_tx_sof_first`` fails at the reset.
+The first runs showed eight failures. Six are settled: the specification
+now allows register transfers from the third cycle after a core reset
+(6.1), states the idle free count of 16,362 (6.2), states the preamble rule
+(6.4) and that frames lost at a receive reset release are not counted
+(6.5); the MAC table flush no longer starves (6.3); and the MAC core now ends
+a frame when its port goes down, as the egress does (6.6). Two remain, each
+given with its stimulus, the expected outcome and the outcome seen, and
+listed in the known issues.
 
 6.7 Latency
 -----------

@@ -243,12 +243,14 @@ class lq_top_env;
   endtask
 
   // Polls a status register until bit 0 (busy) clears.
-  task wait_not_busy(string expression, output bit [31:0] status);
-    for (int attempt = 0; attempt < 200; attempt++) begin
+  // A table operation ends within 64 core cycles, a MAC table flush within
+  // 16,384 (spec 15.2); the reads themselves take a few cycles each.
+  task wait_not_busy(string expression, output bit [31:0] status, input int reads = 200);
+    for (int attempt = 0; attempt < reads; attempt++) begin
       reg_read(expression, status);
       if (!status[0]) return;
     end
-    lq_tb_log::error("tb", {expression, " still busy after 200 reads"});
+    lq_tb_log::error("tb", $sformatf("%s still busy after %0d reads", expression, reads));
   endtask
 
   task vlan_set(int vid, bit [10:0] members, bit [10:0] untagged);
@@ -264,7 +266,8 @@ class lq_top_env;
     reg_write("LQ_UNIT_FWD + LQ_MACT_KEY1", {4'd0, 12'(vid), mac[47:32]});
     reg_write("LQ_UNIT_FWD + LQ_MACT_DATA", 32'(data));
     reg_write("LQ_UNIT_FWD + LQ_MACT_CMD", 32'(operation));
-    wait_not_busy("LQ_UNIT_FWD + LQ_MACT_STATUS", status);
+    wait_not_busy("LQ_UNIT_FWD + LQ_MACT_STATUS", status,
+                  (operation == int'(lq_regs::get("LQ_TBL_OP_FLUSH"))) ? 3000 : 200);
   endtask
 
   // Static unicast entry: port, static and valid flags.
