@@ -144,3 +144,53 @@ The chunk and descriptor life cycle was model-checked before the buffer RTL
 was written. ``doc/buffer_protocol.rst`` gives the models, their sizes, what
 they leave out, the state counts and run times of ``make model``, and the
 rules the RTL follows.
+
+6 Departures from the plan
+==========================
+
+The design follows the agreed microarchitecture except where the table below
+says otherwise.
+
+.. list-table:: Departures
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Departure
+     - Reason
+   * - Schedule count and every time compared with it are 64 bits, the PTP
+       time in nanoseconds
+     - A 32-bit count wraps every 4.29 s and misreads change times and
+       intervals beyond 2.1 s (review case DR-11). Base and change times
+       then need no conversion from PTP time.
+   * - A frame is held only until its window opens
+     - Holding back-to-back frames to the padded wire-free time would run a
+       10G port below line rate (DR-12). The padded time is used in the fit
+       check only.
+   * - 288 chunks are held back from the shared pool
+     - 48 chunks can belong to no queue and up to 234 chunks of dropped
+       frames wait unchecked for the walker. Both must stay outside the
+       reserves (DR-16).
+   * - Initialization takes about 16,400 core cycles
+     - The done-count RAM is cleared by a sweep of 16,384 cycles. The plan
+       named 4,096.
+   * - lq_oq keeps queue links in a second RAM instead of pre-allocated tails
+     - Eight spare tails per port would need 2,056 descriptors on a 10G
+       port, which an 11-bit descriptor number cannot name. An enqueue
+       writes both RAMs in one cycle.
+   * - Residence removal is one per port per cycle, at most one per queue
+       every third cycle
+     - Each removal needs a RAM access for the discard list and a fetch of
+       the new head. Enqueues arrive at most once per four cycles per port,
+       so removals keep up with arrivals.
+   * - The remainder engine for list changes sits in lq_gate
+     - Only the gate lists need it while stream gates are not built, and it
+       saves a request path to lq_time.
+   * - The earliest presentation time is a constant per port kind
+     - The calendar-exact time is not built. The constant is the worst case
+       of the latency budget, so it can only delay a frame.
+   * - The discard walker, done-count bypass and commit-drop queue differ in
+       detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
+     - ``doc/units/buf.rst`` section 13 gives each difference and why it
+       keeps the model's invariants.
+   * - Flow meters and stream gates are not built
+     - Listed in the known issues.
