@@ -145,6 +145,40 @@ was written. ``doc/buffer_protocol.rst`` gives the models, their sizes, what
 they leave out, the state counts and run times of ``make model``, and the
 rules the RTL follows.
 
+The runs of ``make model`` gave the results below, with two verifier
+threads each.
+
+.. list-table:: Model runs
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``lq_buf_msg``
+     - 1,255,596
+     - 5,854,178
+     - 134 s
+     - no violation
+   * - ``lq_buf_pipe``
+     - 417,374
+     - 8,648,349
+     - 129 s
+     - no violation
+
+7 Budgets
+=========
+
+The header pipeline takes a header every fourth cycle, 0.25 headers a cycle
+against a worst load of 0.14, and commit takes one frame a cycle. The
+latency budget of the plan, from last ingress byte to egress SFD with the
+gate open and the queue empty, is 112 core cycles for 1G to 1G and 116 for
+1G to 10G against a limit of 120. ``top_latency_sim`` (``make test``)
+measures 120.0 to 120.2 core cycles for 1G to 1G over all 42 calendar
+phases, so the 1G path is over the budget by up to 8 cycles and over the
+limit by up to 0.2 cycles. The other port pairs are not measured yet.
+
 6 Departures from the plan
 ==========================
 
