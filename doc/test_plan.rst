@@ -353,7 +353,7 @@ seed gave a worst figure of 119.9.
 6.8 Shared pool boundary
 ------------------------
 
-Best-effort frames from four ports fill a shared pool of 2,020 chunks
+Best-effort frames from four ports fill a shared pool of 1,796 chunks
 behind a closed gate, with ``LQ_BUF_DT_SHIFT`` = 7. The switch admits
 frames that the model refuses by the threshold and drops them later by
 partial packet discard. On port 6 it counted 6 threshold and 8 PPD copy

@@ -713,7 +713,7 @@ class lq_top_tests extends lq_top_env;
     vlan_all(11'h0FF);
     learn_ports(11'h0FF);
 
-    // shared pool of 16,384 - 14,000 - 300 - 64 = 2,020 chunks
+    // shared pool of 16,384 - 14,000 - 300 - 288 = 1,796 chunks
     reg_write(q_reg("LQ_UNIT_BUF + LQ_BUF_RES_CHUNK", 9 * 8), 14000);
     reg_write(q_reg("LQ_UNIT_BUF + LQ_BUF_RES_CHUNK", 5 * 8 + 7), 300);
     reg_write(q_reg("LQ_UNIT_BUF + LQ_BUF_RES_DESC", 5 * 8 + 7), 16);
