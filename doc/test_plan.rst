@@ -197,7 +197,7 @@ status. The review cases are those of the design review document.
      - DR-2
      - passes
    * - ``dr3_shared``
-     - A shared pool shrunk to 2,020 chunks by a reserve on an unused queue
+     - A shared pool shrunk to 1,796 chunks by a reserve on an unused queue
        is exhausted by best-effort 1518-byte frames held behind a closed
        gate, while six frames of a class with a reserve of 300 chunks arrive
        behind their own closed gate. All six are delivered, and threshold or
