@@ -103,7 +103,7 @@ def main():
         rows = [line for line in open(TABLE)
                 if line.strip() and not line.startswith(("id\t", "#"))]
     taken = {tuple(row.split("\t")[2:4]) for row in rows}
-    next_id = len(rows) + 1
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows] + [0]) + 1
 
     control, data = candidates(args.units)
     control = [c for c in control if tuple(c.split("\t")[1:3]) not in taken]
