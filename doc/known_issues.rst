@@ -69,10 +69,13 @@ The tests and targets below fail or were not measured.
        wrong.
    * - Mutant survivors
      - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``),
-       21 are killed and 9 survive: M01, M06, M15, M18, M20, M23, M24, and
-       M08 and M19, whose test did not finish within the wall-clock limit.
-       Each needs a test that kills it or an equivalence proof.
-       ``dv/mutants/known_survivors.tsv`` gives the reason for each.
+       18 are killed and 12 survive: M01, M06, M15, M18, M20, M23, M24,
+       M31, M33, M34, and M08 and M19, whose test did not finish within the
+       wall-clock limit. Each needs a test that kills it or an equivalence
+       proof. ``dv/mutants/known_survivors.tsv`` gives the reason for each.
+       Five rows of the first draw (M03, M05, M09, M12, M21) left the table
+       because a later fix changed their lines, and M31 to M35 were drawn in
+       their place.
    * - Scheduled traffic at the top level
      - No top-level test runs a real gate schedule, timestamps, a time step
        or slew, the shaper, the ppm extremes of DR-5 or the latency of host

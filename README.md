@@ -64,10 +64,14 @@ Each figure names the make target that measured it.
 | Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped | `make test` (`top_line_rate_sim`) |
 | Worst latency, last ingress byte to egress SFD, 1G to 1G, gate open, queue empty | 120.0 to 120.2 core cycles, limit 120: missed | `make test` (`top_latency_sim`) |
 | Buffer protocol models | message model 1,255,596 states in 134 s, pipeline model 417,374 states in 129 s, no violation | `make model` |
-| Mutants of `dv/mutants/mutants.tsv` | 21 of 30 killed | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | 18 of 30 killed | `make mutants` |
 
 Timing at 333 MHz has not been measured for the whole design; there is no
 `make synth` or `make pnr` yet.
+
+`.ci/run` ran 99 tests with 0 failures, plus two failing tests listed as
+known issues (`top_latency_sim`, `top_dr3_shared_sim`), and lint and elab
+clean, in 59 minutes on eight cores.
 
 ## Documents
 
