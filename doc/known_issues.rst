@@ -80,6 +80,11 @@ The tests and targets below fail or were not measured.
      - No top-level test runs a real gate schedule, timestamps, a time step
        or slew, the shaper, the ppm extremes of DR-5 or the latency of host
        and 10G pairs (DR-9). These targets are not measured.
+   * - Directed tests of DR-11 and DR-12
+     - No test runs a list change requested seconds ahead or a gate closed
+       for longer than 2.1 s (DR-11), and no test sends back-to-back 10G
+       frames for milliseconds to show egress at line rate (DR-12). The
+       fixes are in the design and covered by unit tests only.
    * - Continuous integration time
      - The aim is ten minutes for ``make lint test elab``. A Verilator build of
        the whole switch takes about 11 minutes on its own, so a run takes
