@@ -247,9 +247,12 @@ for as long as it does so.
 
 A watchdog ends a request that gets no ``rb_ack`` with SLVERR in the 64th
 cycle of the request, counting the ``rb_req`` cycle as the first. An ack in
-that cycle still counts. Note that an ack that comes later is ignored only
-while no new request to the same unit is open, because the register bus has
-no request tag.
+that cycle still counts. The register bus has no request tag, so a unit that
+missed the watchdog is marked silent until its late ack arrives, and that ack
+is discarded. An access to a silent unit is answered SLVERR in the cycle it
+is issued, with no bus request, and has no effect. Accesses to other units
+are served as usual. A unit that never answers stays silent until the core
+is reset.
 
 2.3 Global registers
 --------------------
@@ -340,6 +343,13 @@ served while the units sweep their tables, so software can poll
 ``STATUS[0]``. ``s_axis_tready`` stays low until ``core_ready``. A reset drops
 the words held in both register slices and any open register access.
 
+The three AXI4-Lite readies and ``s_axis_tready`` are also gated by the reset
+input itself. A flop with an asynchronous reset is cleared by an edge of the
+reset, so a reset that is already low at power-up clears it only at the first
+clock edge, and a ready made of flops alone could be high until then.
+``lq_rst_sync`` gates its output with its input for the same reason, so the
+core reset is low from the start.
+
 3 Verification
 ==============
 
@@ -368,7 +378,9 @@ counted against the entries the model stores, also for a full receive FIFO.
 orders against unit models with ack delays of 1 to 16 cycles. It covers every
 global register, SLVERR for unmapped offsets and windows (with no bus
 request), overlapping reads and writes, a write served ahead of a read that
-waits together with it (after a read and after a write), the watchdog,
+waits together with it (after a read and after a write), the watchdog, a
+unit that answers after the watchdog (no request to it and SLVERR until its
+late ack, other units served meanwhile),
 sticky interrupts with a cause in the clear cycle, the irq output, host
 frames both ways with random back-pressure including the length limits and
 the padding of frames of 1 to 59 bytes to 60, the receive and transmit
@@ -386,7 +398,16 @@ Test                       Simulator, seeds        Result
 ``tb_lq_time``             simulator, 42           passed
 ``tb_lq_csr``              Verilator, 43           passed
 ``tb_lq_csr``              simulator, 44           passed
+``tb_lq_csr_power_on``     Verilator, 46           passed
+``tb_lq_csr_power_on``     simulator, 45           passed
 =========================  ======================  =============================
+
+``tb_lq_csr_power_on`` holds the reset pin low from time 0 with no edge,
+loads the flops behind the host and register ports with the values that open
+them, offers a host beat and every AXI4-Lite channel throughout, and checks
+after every edge and between edges that no ready is high and no transfer is
+taken. It then resets six times in mid-frame with the stream still offered
+and checks the first frame after each release.
 
 The same testbenches were run (seeds 41 and 43) against the RTL without the
 stamp, pairing, cause, order and padding rules of sections 1.5 to 1.8, 2.2

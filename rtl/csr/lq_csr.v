@@ -133,9 +133,11 @@ module lq_csr #(
   reg [ 1:0] r_resp_q;
   reg [31:0] r_data_q;
 
-  assign s_axil_awready = ready_en_q & ~aw_full_q & ~b_valid_q;
-  assign s_axil_wready  = ready_en_q & ~w_full_q & ~b_valid_q;
-  assign s_axil_arready = ready_en_q & ~ar_full_q & ~r_valid_q;
+  // Readies are gated by the reset input as well as by the flops, which are
+  // cleared only at the first edge of a reset that starts at power-up.
+  assign s_axil_awready = rst_n & ready_en_q & ~aw_full_q & ~b_valid_q;
+  assign s_axil_wready  = rst_n & ready_en_q & ~w_full_q & ~b_valid_q;
+  assign s_axil_arready = rst_n & ready_en_q & ~ar_full_q & ~r_valid_q;
 
   wire           aw_fire = s_axil_awvalid & s_axil_awready;
   wire           w_fire = s_axil_wvalid & s_axil_wready;
@@ -162,15 +164,18 @@ module lq_csr #(
   wire    [15:0] issue_addr = pick_write ? aw_addr_q : ar_addr_q;
   wire    [ 3:0] issue_unit = issue_addr[15:12];
   wire           issue_local = (issue_unit == UNIT_CSR);
-  wire           issue_bad = (issue_unit > UNIT_LAST);
+  wire    [10:0] unit_onehot = 11'd1 << issue_unit;
+  reg     [10:0] unit_silent_q;
+  wire           issue_silent = |(unit_onehot & unit_silent_q);
+  wire           issue_bad = (issue_unit > UNIT_LAST) | issue_silent;
   wire           issue_bus = issue & ~issue_local & ~issue_bad;
 
-  wire    [10:0] unit_onehot = 11'd1 << issue_unit;
   wire           unit_ack = |(rb_ack & bus_req_q);
   wire           unit_err = |(rb_err & bus_req_q);
   wire           watchdog = (bus_wait_q == WATCHDOG_LAST);
   wire           bus_done = bus_busy_q & (unit_ack | watchdog);
   wire           bus_fail = unit_ack ? unit_err : 1'b1;
+  wire           bus_timeout = bus_busy_q & watchdog & ~unit_ack;
 
   // read data, an AND-OR select by the one-hot request
   reg     [31:0] unit_rdata;
@@ -210,6 +215,18 @@ module lq_csr #(
       end else if (bus_busy_q) begin
         bus_wait_q <= bus_wait_q + 6'd1;
       end
+    end
+  end
+
+  // Silent units
+  // The register bus carries no request tag, so a unit that missed the
+  // watchdog gets no request until its late ack has come and gone. Until
+  // then every access to it answers SLVERR without a bus request.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_silent_q <= 11'd0;
+    end else begin
+      unit_silent_q <= (unit_silent_q & ~rb_ack) | (bus_timeout ? bus_req_q : 11'd0);
     end
   end
 

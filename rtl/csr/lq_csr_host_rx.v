@@ -51,7 +51,9 @@ module lq_csr_host_rx (
   wire        push = s_axis_tvalid & admit & ~discard_q;
   wire        accept = s_axis_tvalid & s_axis_tready;
 
-  assign s_axis_tready = discard_q | (slice_ready & admit);
+  // The reset input gates tready directly, so no beat is taken before the
+  // first edge of a reset whose flops have not yet been cleared.
+  assign s_axis_tready = rst_n & (discard_q | (slice_ready & admit));
 
   // bytes in the beat, from the highest kept byte
   reg [3:0] keep_bytes;

@@ -10,6 +10,10 @@ module tb_lq_csr;
   localparam int DEAD_UNIT = 6;
   localparam bit [11:0] DEAD_ADDR = 12'hDEC;
   localparam int WATCHDOG_CYCLES = 64;
+  localparam bit [11:0] LATE_ADDR = 12'hDE8;
+  localparam int LATE_CYCLES = 90;
+  localparam int DEAD_CYCLES = 400;
+  localparam bit [31:0] LATE_DATA = 32'h1A7E_1A7E;
 
   // ==========================================================================
   // Clock, reset, DUT
@@ -181,6 +185,9 @@ module tb_lq_csr;
   int ack_delay_max = 16;
   int rb_requests;
   int rb_outstanding;
+  int rb_open[11];
+  int late_open;
+  int late_acks;
 
   initial begin
     rb_ack   = 0;
@@ -199,14 +206,36 @@ module tb_lq_csr;
       if (rst_n && rb_req != 0) begin
         check($onehot(rb_req), "rb_req not one-hot");
         check(!rb_req[0], "rb_req for the CSR window");
-        check(rb_outstanding == 0, "second request while one is open");
+        check(rb_outstanding == late_open, "second request while one is open");
+        check(rb_open[$clog2(rb_req)] == 0, "request to a unit whose answer is due");
         unit = $clog2(rb_req);
         addr = rb_addr;
         wr   = rb_wr;
         data = rb_wdata;
         rb_requests++;
         rb_outstanding++;
-        if (!(unit == DEAD_UNIT && addr == DEAD_ADDR)) begin
+        rb_open[unit]++;
+        if (unit == DEAD_UNIT && (addr == LATE_ADDR || addr == DEAD_ADDR)) begin
+          // answers after the watchdog, with data no register holds
+          fork
+            begin
+              automatic int u = unit;
+              automatic int late = (addr == DEAD_ADDR) ? DEAD_CYCLES : LATE_CYCLES;
+              repeat (WATCHDOG_CYCLES) @(posedge clk);
+              late_open++;
+              repeat (late - 1 - WATCHDOG_CYCLES) @(posedge clk);
+              // after the loop above has cleared the acks of this cycle
+              #2;
+              rb_ack[u] = 1;
+              rb_err[u] = 0;
+              rb_rdata[u*32+:32] = LATE_DATA;
+              late_acks++;
+              late_open--;
+              rb_outstanding--;
+              rb_open[u]--;
+            end
+          join_none
+        end else begin
           delay = $urandom_range(ack_delay_max, 1);
           fork
             begin
@@ -228,13 +257,7 @@ module tb_lq_csr;
               if (!w) rb_rdata[u*32+:32] = unit_mem[u].exists(a) ? unit_mem[u][a] : 32'h0;
               else if (a < 12'h800) unit_mem[u][a] = d;
               rb_outstanding--;
-            end
-          join_none
-        end else begin
-          fork
-            begin
-              repeat (WATCHDOG_CYCLES) @(posedge clk);
-              rb_outstanding--;
+              rb_open[u]--;
             end
           join_none
         end
@@ -467,11 +490,53 @@ module tb_lq_csr;
     wait_cycles(4);
     axil_write({4'(DEAD_UNIT), DEAD_ADDR}, 32'h1, 2, resp);
     check(resp == 2'b10, "watchdog write not SLVERR");
+    wait (rb_outstanding == 0);
     wait_cycles(4);
     // the bus works again
     write_ok({4'(DEAD_UNIT), 12'h010}, 32'hCAFE_0001);
     expect_mem[DEAD_UNIT][12'h010] = 32'hCAFE_0001;
     read_expect({4'(DEAD_UNIT), 12'h010}, 32'hCAFE_0001, 2'b00, "after watchdog");
+    max_delay = 3;
+  endtask
+
+  // An ack after the watchdog must never answer a later request: the unit
+  // gets no request and answers SLVERR until its late ack has come.
+  task automatic test_late_ack();
+    bit [31:0] data;
+    bit [1:0] resp;
+    int requests;
+    int acks;
+    max_delay = 0;
+    acks = late_acks;
+    axil_read({4'(DEAD_UNIT), LATE_ADDR}, data, resp);
+    check(resp == 2'b10, "late read not SLVERR at the watchdog");
+    requests = rb_requests;
+    // the same unit while its answer is still due
+    read_expect({4'(DEAD_UNIT), 12'h010}, 32'd0, 2'b10, "read while the late ack is due");
+    check(data != LATE_DATA, "late data returned");
+    axil_write({4'(DEAD_UNIT), 12'h014}, 32'h5EED_0014, 0, resp);
+    check(resp == 2'b10, "write while the late ack is due not SLVERR");
+    check(rb_requests == requests, "request sent to a unit whose ack is due");
+    check(late_acks == acks, "late ack came too early for the test");
+    // other units are served meanwhile
+    write_ok({4'(DEAD_UNIT - 1), 12'h020}, 32'h0000_5A5A);
+    expect_mem[DEAD_UNIT-1][12'h020] = 32'h0000_5A5A;
+    wait (late_acks == acks + 1);
+    wait_cycles(2);
+    read_expect({4'(DEAD_UNIT), 12'h010}, 32'hCAFE_0001, 2'b00, "after the late ack");
+    read_expect({4'(DEAD_UNIT), 12'h014}, expect_mem[DEAD_UNIT].exists(12'h014) ?
+                expect_mem[DEAD_UNIT][12'h014] : 32'd0, 2'b00, "write while due had no effect");
+    // a late ack that arrives while a request to the unit is waiting to issue
+    fork
+      axil_read({4'(DEAD_UNIT), LATE_ADDR}, data, resp);
+      begin
+        wait_cycles(WATCHDOG_CYCLES + 4);
+        read_expect({4'(DEAD_UNIT), 12'h010}, 32'hCAFE_0001, 2'b10, "read while the second late ack is due");
+      end
+    join
+    wait (late_acks == acks + 2);
+    wait_cycles(2);
+    read_expect({4'(DEAD_UNIT), 12'h010}, 32'hCAFE_0001, 2'b00, "after the second late ack");
     max_delay = 3;
   endtask
 
@@ -915,6 +980,7 @@ module tb_lq_csr;
     max_delay = 3;
     test_order();
     test_watchdog();
+    test_late_ack();
     test_irq();
     fork
       test_host_rx(80);
