@@ -20,6 +20,8 @@ module lq_rst_sync #(
     end
   end
 
-  assign rst_out_n = stage_q[STAGES-1];
+  // The input also clears the output directly, so the reset is asserted
+  // from the start even when the stages power up released.
+  assign rst_out_n = stage_q[STAGES-1] & rst_in_n;
 
 endmodule
