@@ -108,7 +108,8 @@ The signals of ``lq_top`` are listed below. Bus bit group i belongs to port i
    * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er``
      - out
      - 64, 8, 8
-     - GMII transmit data, enable and error. ``gmii_tx_er`` is driven low.
+     - GMII transmit data, enable and error. ``gmii_tx_er`` is high only on
+       the byte that ends a frame cut off (section 11.5).
    * - ``xgmii_rx_clk``, ``xgmii_rx_rst_n``
      - in
      - 2, 2
@@ -191,9 +192,11 @@ The effect of each reset alone is given in the table below.
        that port already received are not affected. After release the port
        receives again from the next preamble.
    * - port transmit reset
-     - The frame on the wire is cut off. The rest of that frame is read from
-       the buffer and discarded, and its chunks are released. The frame is
-       counted in ``LQ_EGR_ABORTS`` and ``LQ_RMON_TX_ABORT``. While the
+     - The frame on the wire is cut off, and the frames waiting whole in the
+       transmit FIFO are lost. Each of them is counted in
+       ``LQ_RMON_TX_ABORT``. A frame that egress was still handing to the
+       MAC is also counted in ``LQ_EGR_ABORTS``, and the rest of it is read
+       from the buffer and discarded, and its chunks are released. While the
        transmit domain is in reset, the port's queues hold their frames, no
        frame is selected, and residence-bound drops continue. Selection
        resumes once the crossing is usable again.
@@ -257,21 +260,26 @@ applies is the frame's status.
 A frame longer than the maximum is received to its end but stored only up to
 the maximum length. Every frame with a status other than OK is dropped at
 commit with the reason shown and counted once in ``LQ_BUF_DROP`` of its
-ingress port. ``RX_OCTETS`` counts the frame length of OK frames. The size
+ingress port, except a runt of 36 bytes or fewer. The MAC drops such a runt
+itself, so that a flood of short runts cannot take the header pipeline from
+other ports, and it is counted in ``RX_RUNT`` only. Every runt is counted in
+``RX_RUNT``. ``RX_OCTETS`` counts the frame length of OK frames. The size
 bins count OK frames by frame length: 64, 65 to 127, 128 to 255, 256 to 511,
 512 to 1,023 and 1,024 to the maximum. A GMII frame starts after zero or
 more 0x55 bytes and the SFD. A frame with any other byte before the SFD, or
 whose carrier ends before an SFD, is not received and is counted in
-``RX_PREAMBLE``.
+``RX_PREAMBLE``. Every such frame is counted, also when several arrive
+close together.
 
-``LQ_MAC_MAXLEN`` is read by the receive clock domain without a handshake.
-It must be changed only while the port's receive is disabled
+``LQ_MAC_MAXLEN`` holds 11 bits, so the maximum length is at most 2,047
+bytes and a stored frame at most 2,043 bytes. A tag inserted at egress
+(section 11.2) thus gives at most 2,047 bytes, which the egress length
+holds. ``LQ_MAC_MAXLEN`` is read by the receive clock domain without a
+handshake. It must be changed only while the port's receive is disabled
 (``LQ_MAC_CTRL[0]`` = 0). A disabled receive discards whole frames and
-counts them nowhere. A disabled transmit (``LQ_MAC_CTRL[1]`` = 0) takes no
-new frame, so the port's queues hold their frames as during a transmit
-reset. RMON counter 27 counts frames passed on without a stamp, because
-their SFD event was lost, and counter 28 frames cut off by a receive reset.
-Counters 29 to 31 read as 0.
+counts them nowhere. RMON counter 27 counts frames passed on without a
+stamp, because their SFD event was lost, and counter 28 frames cut off by a
+receive reset. Counters 29 to 31 read as 0.
 
 4.2 Line rate
 -------------
@@ -547,8 +555,10 @@ the queue of its class at every admitted port in the same cycle.
 9.2 Drop reasons
 ----------------
 
-Every dropped frame or copy increments exactly one counter. The reason codes
-are those of ``sw/lq_regs.h``.
+Every dropped frame or copy increments exactly one counter of the table
+below, except a runt of 36 bytes or fewer from an Ethernet port, which the MAC
+drops and counts in ``RX_RUNT`` only (section 4.1). The reason codes are those
+of ``sw/lq_regs.h``.
 
 .. list-table:: Drop reasons
    :header-rows: 1
@@ -564,7 +574,8 @@ are those of ``sw/lq_regs.h``.
      - ``LQ_BUF_DROP(ingress, 1)``
    * - 2
      - RUNT
-     - frame shorter than 64 bytes
+     - frame shorter than 64 bytes (a host frame shorter than 60 bytes), not
+       one of 36 bytes or fewer from a MAC, which the MAC drops itself
      - ``LQ_BUF_DROP(ingress, 2)``
    * - 3
      - OVERSIZE
@@ -628,7 +639,8 @@ are those of ``sw/lq_regs.h``.
      - ``LQ_EGR_STEP_DROPS`` of the egress port
    * - 18
      - TX_ABORT
-     - copy cut off by a transmit reset
+     - copy cut off by a transmit reset while egress was handing it to the
+       MAC (section 11.5 for ``TX_ABORT`` of the MAC)
      - ``LQ_EGR_ABORTS`` of the egress port
 
 9.3 Order
@@ -778,6 +790,38 @@ to the egress up to 1 us after it. Frames already on the wire complete.
 With its gate open and its queue empty, a frame's SFD leaves the egress pins
 at most 120 core cycles after its last byte entered the ingress pins. This is
 measured by the testbench on every port pair.
+
+11.5 Transmit counters and cut-off frames
+-----------------------------------------
+
+The transmit RMON counters (``TX_FRAMES``, ``TX_OCTETS``, the size bins,
+broadcast and multicast) count a frame once its FCS has left the pins. A
+frame the MAC took but did not complete on the wire is counted in
+``TX_ABORT`` instead, and in no other transmit counter. The cases are listed
+below.
+
+.. list-table:: Frames cut off at transmit
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Effect
+   * - ``LQ_MAC_CTRL[1]`` cleared while a frame is handed to the MAC
+     - The MAC takes no further word of it. The part already in the
+       transmit FIFO is sent and ended with an error: on GMII one byte with
+       ``gmii_tx_er`` high, on XGMII seven error characters and a
+       terminate, so the frame carries no valid FCS. Counted in
+       ``TX_ABORT``. Frames after it leave whole.
+   * - ``LQ_MAC_CTRL[1]`` clear
+     - No new frame is taken, so the port's queues hold their frames as
+       during a transmit reset. Frames already whole in the transmit FIFO
+       are sent and counted as usual.
+   * - transmit reset
+     - The frame on the wire is cut off and the frames waiting whole in the
+       transmit FIFO are lost. Each is counted in ``TX_ABORT`` (section 3).
+       A frame whose FCS left the pins in the last three core cycles before
+       the core sees the reset can be counted in ``TX_ABORT`` too, because
+       its end report crosses the same held crossing.
 
 12 Timestamps
 =============

@@ -85,7 +85,8 @@ Bytes past MAXLEN are dropped on GMII, and whole words past MAXLEN on XGMII,
 so an oversize record holds at most MAXLEN bytes on GMII and MAXLEN + 4 on
 XGMII. A frame of four bytes or fewer after the SFD is stored as one zero
 byte. Frames with any status go out on the receive stream, and lq_buf drops
-and counts every status other than OK.
+and counts every status other than OK, except a runt of 32 stored bytes or
+fewer (36 with FCS), which the core part drops itself (section 2.4).
 
 2.2 FIFO and truncation
 -----------------------
@@ -129,6 +130,17 @@ whole at the core side. The decision is taken at the first word, so a frame
 is never cut by a change of either. Discarded frames are not counted. Words
 that arrive without a started frame (left over from a reset) are dropped.
 
+The core part holds the first three words of a frame until its fourth word
+is in the FIFO. A frame that ends within these four words with status RUNT
+is dropped whole and counted in RX_RUNT, with its stamp taken from the
+queue. Any other frame is released, one word a cycle, and then passed on as
+it arrives. Each header thus costs the header pipeline at least 37 bytes of
+line time. The words arrive far slower than the core takes them, so the
+release has caught up before the fifth word on GMII and the eighth on XGMII,
+and the end of a frame of 64 bytes or more is not delayed. The first three
+words are delayed by up to 3 core cycles on XGMII and 21 on GMII. A receive
+reset while the words are held discards them without a record.
+
 3 Transmit
 ==========
 
@@ -137,12 +149,24 @@ that arrive without a started frame (left over from a reset) are dropped.
 
 Words enter the 16-word tx FIFO with sof, eof, byte count and hold while
 ``tx_up`` is high. ``tx_ready`` never depends on ``tx_valid`` or the word.
-It falls while the FIFO is full, and while the counter event of the previous
-frame still waits for the counters (up to 20 cycles after an end word, only
-when two frames end within that time). While MAC_CTRL[1] is clear, whole
-frames are taken and discarded. When ``tx_up`` falls in mid-frame, the rest
-of that frame is taken and discarded, so lq_egr can finish and release it,
-and TX_ABORT counts it.
+It falls while the FIFO is full, while a cut-off frame's abort word or
+abort event waits, while the queue of sent frames is full, and after a tx
+reset until that queue is flushed. While MAC_CTRL[1] is clear, whole frames
+are taken and discarded. When ``tx_up`` falls in mid-frame, the rest of that
+frame is taken and discarded, so lq_egr can finish and release it, and
+TX_ABORT counts it. If the tx domain is still up (MAC_CTRL[1] cleared), the
+core also writes an abort word (end word with a byte count of 0) after the
+frame's last word in the FIFO. The tx side sends the frame up to that word
+and ends it with an error (tx_er for one byte on GMII, seven /E/ and /T/ on
+XGMII).
+
+A frame whose end word has entered the FIFO is kept in a queue of eight
+(length, broadcast, multicast) until the tx side reports the end of its FCS
+on the wire through a toggle crossing. The report counts it in TX_FRAMES and
+the other transmit counters. When ``tx_up`` falls, the frames still in the
+queue are counted in TX_ABORT, one a cycle as the event register frees. A
+frame that the tx side ended because the FIFO ran dry also reports its end,
+so the queue stays in step.
 
 3.2 Start rule
 --------------
@@ -201,7 +225,7 @@ The effect of each reset is given in the table below.
    * - port rx reset
      - the frame on the wire is lost. If its first word had reached the core, the core ends it with an extra end word of status ABORT (one zero byte), which counter 28 counts. Stamps and sequence counts restart.
    * - port tx reset
-     - the frame on the wire is cut off. The core ends the frame it is taking as soon as the port is down to lq_egr (transmit domain down or transmit disabled), counts TX_ABORT and discards any word offered while the port is down. Frames already in the tx FIFO are lost, and were counted in TX_FRAMES when handed in.
+     - the frame on the wire is cut off. The core ends the frame it is taking as soon as the port is down to lq_egr (transmit domain down or transmit disabled), counts TX_ABORT and discards any word offered while the port is down. Frames already whole in the tx FIFO are lost and counted in TX_ABORT, as is the frame on the wire.
 
 5 Latencies
 ===========
@@ -256,7 +280,8 @@ lane for the SFD's position within an XGMII word.
 ----------
 
 Counters are kept in the core clock from the end word of every received
-frame that was passed on, and from the transmit words handed in. The counter
+frame that was passed on or dropped as a runt, and from the end report of
+every transmitted frame. The counter
 set of each event is given below. Lengths include the FCS. The size bins count
 OK frames only. A transmit length is the length on the wire, padded to 60
 bytes before the FCS.
@@ -276,7 +301,7 @@ bytes before the FCS.
      - RX_PREAMBLE
    * - transmit, whole frame
      - TX_FRAMES, TX_OCTETS (+length), TX_BCAST or TX_MCAST, one of TX_64 to TX_1024_MAX
-   * - transmit, cut after a tx reset
+   * - transmit, cut off or lost (section 3.1)
      - TX_ABORT
 
 6.2 RAM port schedule
@@ -289,11 +314,12 @@ first, and one more of each waits in the event register of its core part.
 A register read takes the RAM port ahead of the next update and answers
 within 6 cycles of its request (within 16 of ``rb_req`` in all). A third
 receive end word waits, and the receive stream with it, until the event
-register is free; a third transmit end word does the same to ``tx_ready``.
-The worst case is a 10G port with 64-byte frames in both
-directions: 5 receive and 4 transmit updates, 18 cycles, plus a 2-cycle
-register read, against 22.4 cycles per frame. A preamble error arriving while
-the previous one is still pending is lost.
+register is free. Transmit reports wait in the sent queue instead. The worst
+case is a 10G port with 64-byte frames in both directions: 5 receive and 4
+transmit updates, 18 cycles, plus a 2-cycle register read, against 22.4
+cycles per frame. Preamble errors are counted in an 8-bit count while their
+update is pending, and the update adds the whole count, so none is lost. The
+bound checker asserts that the count never fills.
 
 The RAM is swept to zero after a core reset. Reads during the sweep return
 zero. Counters are 32 bits and wrap.

@@ -220,15 +220,24 @@ module lq_mac_rx_core_chk (
 endmodule
 
 module lq_mac_rmon_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic rx_ev_valid,
-    input logic rx_ev_ready,
-    input logic tx_ev_valid,
-    input logic tx_ev_ready,
-    input logic rd_req,
-    input logic rd_ack
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rx_ev_valid,
+    input logic       rx_ev_ready,
+    input logic       tx_ev_valid,
+    input logic       tx_ev_ready,
+    input logic       rd_req,
+    input logic       rd_ack,
+    input logic       preamble_event,
+    input logic       preamble_issue,
+    input logic [7:0] preamble_count_q
 );
+
+  // every preamble error is kept until its update takes it
+  a_preamble_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      preamble_event && !preamble_issue |-> preamble_count_q != 8'hFF)
+  else $error("mac rmon: preamble error count full");
 
   // an event waits until the counters take it, at most 20 cycles
   a_rx_event_taken :
@@ -242,6 +251,36 @@ module lq_mac_rmon_chk (
   a_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> ##[1:6] rd_ack)
   else $error("mac rmon: read not answered in six cycles");
+
+endmodule
+
+// ============================================================================
+// Transmit core
+// ============================================================================
+module lq_mac_tx_core_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       tx_up,
+    input logic       frame_done,
+    input logic       end_pass,
+    input logic       sent_full,
+    input logic [3:0] sent_count_q,
+    input logic [3:0] sent_done_q,
+    input logic       fifo_wr_en,
+    input logic       fifo_wr_full
+);
+
+  a_sent_room :
+  assert property (@(posedge clk) disable iff (!rst_n) end_pass |-> !sent_full)
+  else $error("mac tx: frame end with the sent queue full");
+
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> sent_done_q < sent_count_q)
+  else $error("mac tx: frame end on the wire that the core never sent");
+
+  a_no_full_write :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_wr_en |-> !fifo_wr_full)
+  else $error("mac tx: FIFO write while full");
 
 endmodule
 
@@ -280,4 +319,5 @@ bind lq_mac_xgmii_rx lq_mac_xgmii_rx_chk u_lq_mac_xgmii_rx_chk (.*);
 bind lq_mac_xgmii_tx lq_mac_xgmii_tx_chk u_lq_mac_xgmii_tx_chk (.*);
 bind lq_mac_rx_core lq_mac_rx_core_chk u_lq_mac_rx_core_chk (.*);
 bind lq_mac_rmon lq_mac_rmon_chk u_lq_mac_rmon_chk (.*);
+bind lq_mac_tx_core lq_mac_tx_core_chk u_lq_mac_tx_core_chk (.*);
 bind lq_mac lq_mac_rb_chk u_lq_mac_rb_chk (.*);

@@ -58,6 +58,7 @@
 #define VIDS         4096
 #define REG_WORDS    0x4000
 #define MAX_BYTES    4096
+#define MAC_RUNT_MAX 36 /* longest runt, with FCS, that the MAC drops itself */
 
 #define T_INF        ((int64_t)1 << 61)
 #define CORE_PS      3003
@@ -1666,8 +1667,10 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
       reason = LQ_REASON_OVERSIZE;
       rmon(port, LQ_RMON_RX_OVERSIZE, 1);
     } else if (nbytes < 64) {
-      reason = LQ_REASON_RUNT;
       rmon(port, LQ_RMON_RX_RUNT, 1);
+      /* a runt of MAC_RUNT_MAX bytes or fewer never leaves the MAC */
+      if (nbytes <= MAC_RUNT_MAX) return;
+      reason = LQ_REASON_RUNT;
     } else if (fcs != seen) {
       reason = LQ_REASON_FCS;
       rmon(port, LQ_RMON_RX_FCS, 1);

@@ -19,6 +19,7 @@ module lq_mac_gmii_tx #(
     output reg               gmii_tx_en,
     output reg               gmii_tx_er,
     output wire              sfd_pulse,
+    output wire              done_pulse,
     output wire              underrun
 );
 
@@ -52,7 +53,7 @@ module lq_mac_gmii_tx #(
   // Four words are taken ahead of the wire. A frame starts only when the
   // queue is full or holds the frame's end, which covers 40 byte times of
   // preamble and data before the egress must supply the next word.
-  reg     [FIFO_W-1:0] queue_q                                    [0:QUEUE_DEPTH-1];
+  reg     [FIFO_W-1:0] queue_q                                              [0:QUEUE_DEPTH-1];
   reg     [       3:0] slot_valid_q;
   reg     [       1:0] queue_wr_q;
   reg     [       1:0] queue_rd_q;
@@ -62,6 +63,8 @@ module lq_mac_gmii_tx #(
   wire                 head_eof = head[W_EOF];
   wire                 head_hold = head[W_HOLD];
   wire    [       2:0] head_last = head[W_NBYTES+:3] - 3'd1;
+  // an end word without bytes ends a frame that the core cut off
+  wire                 head_abort = head_eof && (head[W_NBYTES+:4] == 4'd0);
   wire                 queue_full = &slot_valid_q;
   reg     [       3:0] slot_eof;
   wire                 queue_has_end = |(slot_valid_q & slot_eof);
@@ -121,6 +124,8 @@ module lq_mac_gmii_tx #(
   reg                start;
   reg                sfd_now;
   reg                short_now;
+  reg                abort_now;
+  reg                done_now;
 
   wire               launch_seen = launch_pend_q || launch;
   wire               frame_ready = head_valid && head_sof && (queue_full || queue_has_end);
@@ -142,6 +147,8 @@ module lq_mac_gmii_tx #(
     start     = 1'b0;
     sfd_now   = 1'b0;
     short_now = 1'b0;
+    abort_now = 1'b0;
+    done_now  = 1'b0;
     pop       = 1'b0;
     if (!link_ready) begin
       // cut off a frame in progress
@@ -165,7 +172,11 @@ module lq_mac_gmii_tx #(
         end
         ST_DATA: begin
           load_en = 1'b1;
-          if (head_valid) begin
+          if (head_valid && head_abort) begin
+            abort_now = 1'b1;
+            load_er   = 1'b1;
+            pop       = 1'b1;
+          end else if (head_valid) begin
             out_byte = head_byte;
             crc_step = 1'b1;
             pop      = (byte_q == head_last);
@@ -181,16 +192,19 @@ module lq_mac_gmii_tx #(
         ST_FCS: begin
           load_en  = 1'b1;
           out_byte = fcs_word[{fcs_q, 3'b000}+:8];
+          done_now = (fcs_q == 2'd3);
         end
         default: begin
-          pop = head_valid;
+          pop      = head_valid;
+          done_now = head_valid && head_eof && !head_abort;
         end
       endcase
     end
   end
 
-  assign sfd_pulse = sfd_now;
-  assign underrun  = short_now;
+  assign sfd_pulse  = sfd_now;
+  assign done_pulse = done_now;
+  assign underrun   = short_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,7 +263,10 @@ module lq_mac_gmii_tx #(
             end
           end
           ST_DATA: begin
-            if (short_now) begin
+            if (abort_now) begin
+              state_q <= ST_IDLE;
+              gap_q   <= GAP_BYTES;
+            end else if (short_now) begin
               state_q <= ST_DROP;
               gap_q   <= GAP_BYTES;
             end else if (pop) begin

@@ -291,6 +291,8 @@ module lq_mac_port #(
   wire                 tx_launch_ready;
   wire                 tx_launch_pulse;
   wire                 tx_sfd_pulse;
+  wire                 tx_done_pulse;
+  wire                 tx_done;
   wire                 tx_fifo_wr_en;
   wire [TX_FIFO_W-1:0] tx_fifo_wr_data;
   wire                 tx_fifo_wr_full;
@@ -320,6 +322,19 @@ module lq_mac_port #(
       .dst_pulse(tx_sfd)
   );
 
+  // verilator lint_off PINCONNECTEMPTY
+  // The SFD crossing's ready already tells the tx side that the core is up
+  lq_sync_toggle u_tx_done_sync (
+      .src_clk  (phy_tx_clk),
+      .src_rst_n(tx_rst_n),
+      .src_pulse(tx_done_pulse),
+      .src_ready(),
+      .dst_clk  (clk),
+      .dst_rst_n(rst_n),
+      .dst_pulse(tx_done)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   wire        tx_ev_valid;
   wire        tx_ev_ready;
   wire [11:0] tx_ev_len;
@@ -344,6 +359,7 @@ module lq_mac_port #(
       .fifo_wr_en  (tx_fifo_wr_en),
       .fifo_wr_data(tx_fifo_wr_data),
       .fifo_wr_full(tx_fifo_wr_full),
+      .frame_done  (tx_done),
       .ev_valid    (tx_ev_valid),
       .ev_ready    (tx_ev_ready),
       .ev_len      (tx_ev_len),
@@ -391,6 +407,7 @@ module lq_mac_port #(
           .gmii_tx_en   (phy_txc[0]),
           .gmii_tx_er   (phy_txc[1]),
           .sfd_pulse    (tx_sfd_pulse),
+          .done_pulse   (tx_done_pulse),
           .underrun     ()
       );
       assign phy_txd[63:8] = 56'd0;
@@ -411,6 +428,7 @@ module lq_mac_port #(
           .xgmii_txc    (phy_txc),
           .sfd_pulse    (tx_sfd_pulse),
           .sfd_lane     (tx_lane),
+          .done_pulse   (tx_done_pulse),
           .underrun     ()
       );
     end

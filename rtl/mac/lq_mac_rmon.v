@@ -42,6 +42,7 @@ module lq_mac_rmon (
 
   // Counters set by each event kind. The preamble counter is set on its own
   // and does not hold back a receive event.
+  localparam integer PREAMBLE_W = 8;
   localparam [NCOUNT-1:0] TX_BITS = 32'h03FF_8000;
   localparam [NCOUNT-1:0] RX_BITS = 32'h1800_7FFF;
 
@@ -114,16 +115,18 @@ module lq_mac_rmon (
   // ==========================================================================
   // Pending counters
   // ==========================================================================
-  reg [ NCOUNT-1:0] pend_q;
-  reg [       11:0] rx_octets_q;
-  reg [       11:0] tx_octets_q;
-  reg [        4:0] overflow_add_q;
-  reg [        1:0] phase_q;
-  reg [INDEX_W-1:0] op_index_q;
-  reg               sweep_q;
-  reg [INDEX_W-1:0] sweep_index_q;
-  reg               rd_pend_q;
-  reg [INDEX_W-1:0] rd_index_q;
+  reg [    NCOUNT-1:0] pend_q;
+  reg [          11:0] rx_octets_q;
+  reg [          11:0] tx_octets_q;
+  reg [           4:0] overflow_add_q;
+  reg [PREAMBLE_W-1:0] preamble_count_q;
+  reg [PREAMBLE_W-1:0] preamble_add_q;
+  reg [           1:0] phase_q;
+  reg [   INDEX_W-1:0] op_index_q;
+  reg                  sweep_q;
+  reg [   INDEX_W-1:0] sweep_index_q;
+  reg                  rd_pend_q;
+  reg [   INDEX_W-1:0] rd_index_q;
 
   assign rx_ev_ready = !sweep_q && ((pend_q & RX_BITS) == {NCOUNT{1'b0}});
   assign tx_ev_ready = !sweep_q && ((pend_q & TX_BITS) == {NCOUNT{1'b0}});
@@ -161,6 +164,8 @@ module lq_mac_rmon (
       increment = {20'd0, tx_octets_q};
     end else if (op_index_q == LQ_RMON_RX_OVERFLOW[INDEX_W-1:0]) begin
       increment = {27'd0, overflow_add_q};
+    end else if (op_index_q == LQ_RMON_RX_PREAMBLE[INDEX_W-1:0]) begin
+      increment = {{(32 - PREAMBLE_W) {1'b0}}, preamble_add_q};
     end else begin
       increment = 32'd1;
     end
@@ -172,6 +177,16 @@ module lq_mac_rmon (
                                  issue_read ? rd_index_q :
                                  issue_update ? next_index : op_index_q;
   wire [31:0] ram_wdata = sweep_q ? 32'd0 : ram_rdata + increment;
+
+  // Preamble errors that arrive while their update is pending add up, and
+  // an update takes all of them at its issue.
+  wire preamble_event = rx_preamble_error && !sweep_q;
+  wire preamble_issue = issue_update && (next_index == LQ_RMON_RX_PREAMBLE[INDEX_W-1:0]);
+  wire [NCOUNT-1:0] preamble_bit = {{(NCOUNT - 1) {1'b0}}, 1'b1} << LQ_RMON_RX_PREAMBLE;
+  wire preamble_more = (preamble_count_q != {PREAMBLE_W{1'b0}});
+  wire [NCOUNT-1:0] done_bit = write_back ? ({{(NCOUNT - 1) {1'b0}}, 1'b1} << op_index_q) :
+                                             {NCOUNT{1'b0}};
+  wire [NCOUNT-1:0] clear_bits = done_bit & ~(preamble_more ? preamble_bit : {NCOUNT{1'b0}});
 
   lq_ram_1p #(
       .DEPTH(NCOUNT),
@@ -187,19 +202,21 @@ module lq_mac_rmon (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q         <= {NCOUNT{1'b0}};
-      rx_octets_q    <= 12'd0;
-      tx_octets_q    <= 12'd0;
-      overflow_add_q <= 5'd0;
-      phase_q        <= PH_ISSUE;
-      op_index_q     <= {INDEX_W{1'b0}};
-      sweep_q        <= 1'b1;
-      sweep_index_q  <= {INDEX_W{1'b0}};
-      rd_pend_q      <= 1'b0;
-      rd_index_q     <= {INDEX_W{1'b0}};
-      rd_ack         <= 1'b0;
-      rd_data        <= 32'd0;
-      init_done      <= 1'b0;
+      pend_q           <= {NCOUNT{1'b0}};
+      rx_octets_q      <= 12'd0;
+      tx_octets_q      <= 12'd0;
+      overflow_add_q   <= 5'd0;
+      preamble_count_q <= {PREAMBLE_W{1'b0}};
+      preamble_add_q   <= {PREAMBLE_W{1'b0}};
+      phase_q          <= PH_ISSUE;
+      op_index_q       <= {INDEX_W{1'b0}};
+      sweep_q          <= 1'b1;
+      sweep_index_q    <= {INDEX_W{1'b0}};
+      rd_pend_q        <= 1'b0;
+      rd_index_q       <= {INDEX_W{1'b0}};
+      rd_ack           <= 1'b0;
+      rd_data          <= 32'd0;
+      init_done        <= 1'b0;
     end else begin
       // sweep after reset
       if (sweep_q) begin
@@ -211,12 +228,18 @@ module lq_mac_rmon (
       end
 
       // pending set
-      pend_q <= (pend_q & ~(write_back ? ({{(NCOUNT - 1) {1'b0}}, 1'b1} << op_index_q) :
-                                         {NCOUNT{1'b0}})) |
+      pend_q <= (pend_q & ~clear_bits) |
                 (rx_take ? rx_set : {NCOUNT{1'b0}}) |
                 (tx_take ? tx_set : {NCOUNT{1'b0}}) |
-                ((rx_preamble_error && !sweep_q) ?
-                 ({{(NCOUNT - 1) {1'b0}}, 1'b1} << LQ_RMON_RX_PREAMBLE) : {NCOUNT{1'b0}});
+                (preamble_event ? preamble_bit : {NCOUNT{1'b0}});
+
+      // preamble errors not yet in an update
+      if (preamble_issue) begin
+        preamble_add_q   <= preamble_count_q;
+        preamble_count_q <= {{(PREAMBLE_W - 1) {1'b0}}, preamble_event};
+      end else if (preamble_event) begin
+        preamble_count_q <= preamble_count_q + 1'b1;
+      end
       if (rx_take) begin
         rx_octets_q    <= rx_ev_len;
         overflow_add_q <= {1'b0, rx_ev_lost} + 5'd1;

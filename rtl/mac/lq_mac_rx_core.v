@@ -49,6 +49,11 @@ module lq_mac_rx_core #(
   localparam integer SEQ_W = 2;
   localparam integer LOST_W = 4;
 
+  // A frame's first words are held until its fourth word shows that it is
+  // no runt of 32 bytes or fewer, which is then dropped here.
+  localparam integer HOLD_DEPTH = 3;
+  localparam integer HOLD_W = 2;
+
   localparam integer SQ_DEPTH = 4;
   localparam integer SQ_PTR_W = 2;
   localparam integer WAIT_W = 5;
@@ -135,11 +140,24 @@ module lq_mac_rx_core #(
   reg                    mcast_q;
   reg                    nostamp_q;
 
+  // held first words
+  reg                    collect_q;
+  reg                    release_q;
+  reg  [     HOLD_W-1:0] hold_count_q;
+  reg  [     HOLD_W-1:0] release_index_q;
+  reg  [  LQ_WORD_W-1:0] hold_data_q                                             [0:HOLD_DEPTH-1];
+  reg  [ LQ_STAMP_W-1:0] hold_stamp_q;
+  reg                    hold_stamped_q;
+
   wire                   out_free = !rx_valid || rx_ready;
   wire                   stamp_match = !sq_empty && (sq_head_seq == head_seq);
   wire                   stamp_stale = !sq_empty && (sq_head_seq != head_seq);
   wire                   stamp_gaveup = sq_empty && (wait_q == STAMP_WAIT);
   wire                   accept_frame = core_ready && rx_enable;
+  wire                   head_runt = head_eof && (head_status == LQ_RXST_RUNT);
+  wire [  LQ_WORD_W-1:0] release_data = hold_data_q[release_index_q];
+  wire                   release_first = (release_index_q == {HOLD_W{1'b0}});
+  wire                   release_last = (release_index_q == hold_count_q - 1'b1);
 
   // The event register holds one event until the counters take it. A
   // second end word waits while it is still full.
@@ -147,20 +165,54 @@ module lq_mac_rx_core #(
 
   reg                    pop;
   reg                    emit;
+  reg                    emit_held;
   reg                    emit_abort;
   reg                    start_pass;
   reg                    start_drop;
+  reg                    start_collect;
+  reg                    collect_word;
+  reg                    collect_done;
+  reg                    collect_clear;
+  reg                    drop_runt;
+  reg                    release_clear;
 
   always @(*) begin
-    pop        = 1'b0;
-    emit       = 1'b0;
-    emit_abort = 1'b0;
-    start_pass = 1'b0;
-    start_drop = 1'b0;
-    sq_pop     = 1'b0;
-    if (pass_q && !rx_up) begin
+    pop           = 1'b0;
+    emit          = 1'b0;
+    emit_held     = 1'b0;
+    emit_abort    = 1'b0;
+    start_pass    = 1'b0;
+    start_drop    = 1'b0;
+    start_collect = 1'b0;
+    collect_word  = 1'b0;
+    collect_done  = 1'b0;
+    collect_clear = 1'b0;
+    drop_runt     = 1'b0;
+    release_clear = 1'b0;
+    sq_pop        = 1'b0;
+    if ((pass_q || (release_q && !release_first)) && !rx_up) begin
       // rx reset in mid-frame
       emit_abort = out_free && ev_ok;
+    end else if ((collect_q || release_q) && !rx_up) begin
+      // nothing of the frame has left yet
+      collect_clear = collect_q;
+      release_clear = release_q;
+    end else if (release_q) begin
+      emit_held = out_free;
+    end else if (collect_q) begin
+      if (fifo_rd_valid) begin
+        if (head_sof) begin
+          collect_clear = 1'b1;
+        end else if (head_runt) begin
+          drop_runt = ev_ok;
+          pop       = ev_ok;
+        end else if (head_eof || (hold_count_q == HOLD_DEPTH[HOLD_W-1:0])) begin
+          collect_done = 1'b1;
+        end else begin
+          collect_word = 1'b1;
+          pop          = 1'b1;
+        end
+      end
     end else if (fifo_rd_valid) begin
       if (pass_q) begin
         if (head_sof) begin
@@ -176,15 +228,23 @@ module lq_mac_rx_core #(
       end else if (stamp_stale) begin
         sq_pop = 1'b1;
       end else if (stamp_match || stamp_gaveup) begin
-        if (accept_frame) begin
-          emit       = out_free && (ev_ok || !head_eof);
+        if (!accept_frame) begin
+          pop        = 1'b1;
+          start_drop = 1'b1;
+          sq_pop     = stamp_match;
+        end else if (head_runt) begin
+          drop_runt = ev_ok;
+          pop       = ev_ok;
+          sq_pop    = ev_ok && stamp_match;
+        end else if (head_eof) begin
+          emit       = out_free && ev_ok;
           pop        = emit;
           start_pass = emit;
           sq_pop     = emit && stamp_match;
         end else begin
-          pop        = 1'b1;
-          start_drop = 1'b1;
-          sq_pop     = stamp_match;
+          start_collect = 1'b1;
+          pop           = 1'b1;
+          sq_pop        = stamp_match;
         end
       end
     end
@@ -192,22 +252,68 @@ module lq_mac_rx_core #(
 
   assign fifo_rd_ready = pop;
 
+  // bytes of the held words
+  wire [11:0] hold_len = {7'd0, hold_count_q, 3'd0};
+
+  integer hold_index;
+
+  always @(posedge clk) begin
+    if (start_collect) begin
+      hold_data_q[0] <= head_data;
+      hold_stamp_q   <= sq_head_stamp;
+      hold_stamped_q <= stamp_match;
+    end else if (collect_word) begin
+      for (hold_index = 1; hold_index < HOLD_DEPTH; hold_index = hold_index + 1) begin
+        if (hold_count_q == hold_index[HOLD_W-1:0]) begin
+          hold_data_q[hold_index] <= head_data;
+        end
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_q    <= 1'b0;
-      drop_q    <= 1'b0;
-      wait_q    <= {WAIT_W{1'b0}};
-      len_q     <= 12'd0;
-      bcast_q   <= 1'b0;
-      mcast_q   <= 1'b0;
-      nostamp_q <= 1'b0;
+      pass_q          <= 1'b0;
+      drop_q          <= 1'b0;
+      wait_q          <= {WAIT_W{1'b0}};
+      len_q           <= 12'd0;
+      bcast_q         <= 1'b0;
+      mcast_q         <= 1'b0;
+      nostamp_q       <= 1'b0;
+      collect_q       <= 1'b0;
+      release_q       <= 1'b0;
+      hold_count_q    <= {HOLD_W{1'b0}};
+      release_index_q <= {HOLD_W{1'b0}};
     end else begin
       // stamp wait
-      if (fifo_rd_valid && head_sof && !pass_q && !drop_q && sq_empty &&
-          (wait_q != STAMP_WAIT)) begin
+      if (fifo_rd_valid && head_sof && !pass_q && !drop_q && !collect_q && !release_q &&
+          sq_empty && (wait_q != STAMP_WAIT)) begin
         wait_q <= wait_q + 1'b1;
       end else if (pop && head_sof) begin
         wait_q <= {WAIT_W{1'b0}};
+      end
+
+      // first words held
+      if (start_collect) begin
+        collect_q    <= 1'b1;
+        hold_count_q <= {{(HOLD_W - 1) {1'b0}}, 1'b1};
+      end else if (collect_word) begin
+        hold_count_q <= hold_count_q + 1'b1;
+      end else if (collect_done) begin
+        collect_q       <= 1'b0;
+        release_q       <= 1'b1;
+        release_index_q <= {HOLD_W{1'b0}};
+      end else if (collect_clear || (collect_q && drop_runt)) begin
+        collect_q <= 1'b0;
+      end
+
+      if (release_clear || (release_q && emit_abort)) begin
+        release_q <= 1'b0;
+      end else if (emit_held) begin
+        release_index_q <= release_index_q + 1'b1;
+        if (release_last) begin
+          release_q <= 1'b0;
+        end
       end
 
       if (start_pass) begin
@@ -216,6 +322,17 @@ module lq_mac_rx_core #(
         bcast_q   <= head_bcast;
         mcast_q   <= head_mcast;
         nostamp_q <= !stamp_match;
+      end else if (emit_held && release_first) begin
+        pass_q    <= release_last;
+        len_q     <= 12'd8;
+        bcast_q   <= &release_data[47:0];
+        mcast_q   <= release_data[0] && !(&release_data[47:0]);
+        nostamp_q <= !hold_stamped_q;
+      end else if (emit_held) begin
+        len_q <= len_q + 12'd8;
+        if (release_last) begin
+          pass_q <= 1'b1;
+        end
       end else if (emit) begin
         len_q <= len_q + {8'd0, head_nbytes};
         if (head_eof) begin
@@ -247,6 +364,14 @@ module lq_mac_rx_core #(
       rx_nbytes <= {LQ_NBYTES_W{1'b0}};
       rx_status <= {LQ_RXST_W{1'b0}};
       rx_stamp  <= {LQ_STAMP_W{1'b0}};
+    end else if (emit_held) begin
+      rx_valid  <= 1'b1;
+      rx_data   <= release_data;
+      rx_sof    <= release_first;
+      rx_eof    <= 1'b0;
+      rx_nbytes <= 4'd8;
+      rx_status <= LQ_RXST_OK;
+      rx_stamp  <= (release_first && hold_stamped_q) ? hold_stamp_q : {LQ_STAMP_W{1'b0}};
     end else if (emit) begin
       rx_valid  <= 1'b1;
       rx_data   <= head_data;
@@ -272,6 +397,9 @@ module lq_mac_rx_core #(
   // Counter event and overflow cause
   // ==========================================================================
   wire emit_end = emit && head_eof;
+  // a runt dropped here, counted with the length it had
+  wire [11:0] runt_len = (collect_q ? hold_len : 12'd0) + {8'd0, head_nbytes} + LQ_FCS_BYTES[11:0];
+  wire runt_nostamp = collect_q ? !hold_stamped_q : !stamp_match;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,12 +412,19 @@ module lq_mac_rx_core #(
       ev_nostamp <= 1'b0;
       overflow   <= 1'b0;
     end else begin
-      if (emit_end || emit_abort) begin
+      if (emit_end || emit_abort || drop_runt) begin
         ev_valid <= 1'b1;
       end else if (ev_ready) begin
         ev_valid <= 1'b0;
       end
-      if (emit_end) begin
+      if (drop_runt) begin
+        ev_status  <= LQ_RXST_RUNT;
+        ev_len     <= runt_len;
+        ev_bcast   <= 1'b0;
+        ev_mcast   <= 1'b0;
+        ev_lost    <= head_lost;
+        ev_nostamp <= runt_nostamp;
+      end else if (emit_end) begin
         ev_status  <= head_status;
         ev_len     <= (start_pass ? 12'd0 : len_q) + {8'd0, head_nbytes} + LQ_FCS_BYTES[11:0];
         ev_bcast   <= start_pass ? head_bcast : bcast_q;

@@ -19,6 +19,7 @@ module lq_mac_xgmii_tx #(
     output reg  [       7:0] xgmii_txc,
     output wire              sfd_pulse,
     output reg  [       2:0] sfd_lane,
+    output wire              done_pulse,
     output wire              underrun
 );
 
@@ -53,7 +54,7 @@ module lq_mac_xgmii_tx #(
   // A frame starts only with eight words or its end in the queue, which
   // covers 58 ns of line time against the crossing delay and the egress
   // read slot spacing.
-  reg     [FIFO_W-1:0] queue_q                                    [0:QUEUE_DEPTH-1];
+  reg     [FIFO_W-1:0] queue_q                                        [0:QUEUE_DEPTH-1];
   reg     [       7:0] slot_valid_q;
   reg     [       2:0] queue_wr_q;
   reg     [       2:0] queue_rd_q;
@@ -63,6 +64,8 @@ module lq_mac_xgmii_tx #(
   wire                 head_eof = head[W_EOF];
   wire                 head_hold = head[W_HOLD];
   wire    [       3:0] head_nbytes = head[W_NBYTES+:4];
+  // an end word without bytes ends a frame that the core cut off
+  wire                 head_abort = head_eof && (head_nbytes == 4'd0);
   wire                 queue_full = &slot_valid_q;
   reg     [       7:0] slot_eof;
   wire                 queue_has_end = |(slot_valid_q & slot_eof);
@@ -241,10 +244,14 @@ module lq_mac_xgmii_tx #(
   reg        s1_shift_q;
   reg        s1_preamble_q;
   reg        short_now;
+  reg        abort_now;
+  reg        done_now;
 
   always @(*) begin
     pop       = 1'b0;
     short_now = 1'b0;
+    abort_now = 1'b0;
+    done_now  = 1'b0;
     if (!link_ready) begin
       pop = 1'b0;
     end else if (state_q == ST_IDLE) begin
@@ -253,13 +260,17 @@ module lq_mac_xgmii_tx #(
       if (!past_end_q) begin
         pop       = head_valid;
         short_now = !head_valid;
+        abort_now = head_valid && head_abort;
       end
+      done_now = !short_now && !abort_now && term_here;
     end else begin
-      pop = head_valid;
+      pop      = head_valid;
+      done_now = head_valid && head_eof && !head_abort;
     end
   end
 
-  assign underrun = short_now;
+  assign underrun   = short_now;
+  assign done_pulse = done_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,7 +340,12 @@ module lq_mac_xgmii_tx #(
           ST_DATA: begin
             s1_valid_q <= 1'b1;
             s1_shift_q <= shift_q;
-            if (short_now) begin
+            if (abort_now) begin
+              s1_word_q <= {TERM_CHAR, {7{ERROR_CHAR}}};
+              s1_ctrl_q <= 8'hFF;
+              state_q   <= ST_IDLE;
+              gap_q     <= 6'sd24;
+            end else if (short_now) begin
               s1_word_q <= {TERM_CHAR, {7{ERROR_CHAR}}};
               s1_ctrl_q <= 8'hFF;
               state_q   <= ST_DROP;

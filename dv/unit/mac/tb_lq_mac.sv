@@ -292,6 +292,15 @@ module tb_lq_mac;
     return 5;
   endfunction
 
+  // A runt of 32 bytes or fewer without FCS is dropped by the MAC itself and
+  // only counted.
+  localparam int MAC_RUNT_MAX = 32;
+  int rx_runts_dropped[NP];
+
+  function automatic bit mac_drops(int status, int n);
+    return status == LQ_RXST_RUNT && n <= MAC_RUNT_MAX;
+  endfunction
+
   function automatic int expected_status(int p, int n, bit bad_fcs, int er_at);
     int len = n + 4;
     if (er_at >= 0) return LQ_RXST_PHY;
@@ -337,13 +346,16 @@ module tb_lq_mac;
     f.status    = expected_status(p, data.size(), bad_fcs, er_at);
     f.uncertain = rx_reset_window[p];
     f.id        = rx_sent[p];
-    if (!bad_preamble) rx_sent[p]++;
-    else preamble_errors_sent[p]++;
+    if (bad_preamble) preamble_errors_sent[p]++;
+    else if (mac_drops(f.status, data.size())) begin
+      rx_runts_dropped[p]++;
+      rmon_model[p][RX_RUNT]++;
+    end else rx_sent[p]++;
     foreach (wire_bytes[i]) begin
       @(posedge rx_clk[p]);
       if (i == sfd_index + 1) begin
         f.sfd_time = $realtime;
-        if (!bad_preamble) rx_expect[p].push_back(f);
+        if (!bad_preamble && !mac_drops(f.status, data.size())) rx_expect[p].push_back(f);
       end
       rx_dv_a[p] <= 1'b1;
       rxd_a[p]   <= wire_bytes[i];
@@ -410,9 +422,12 @@ module tb_lq_mac;
     while (xq_pushed[x] % 4 != 0) xpush(x, 8'h07, 1);
     xpush(x, 8'hFB, 1);
     for (int i = 0; i < 6; i++) xpush(x, (bad_preamble && i == 2) ? 8'h5D : 8'h55, 0);
-    xpush(x, 8'hD5, 0, !bad_preamble);
+    xpush(x, 8'hD5, 0, !bad_preamble && !mac_drops(f.status, data.size()));
     if (bad_preamble) preamble_errors_sent[p]++;
-    else begin
+    else if (mac_drops(f.status, data.size())) begin
+      rx_runts_dropped[p]++;
+      rmon_model[p][RX_RUNT]++;
+    end else begin
       rx_sent[p]++;
       xq_frames[x].push_back(f);
     end
@@ -641,7 +656,7 @@ module tb_lq_mac;
   // Hands one frame in at core rate with random idle cycles. A held frame is
   // launched once four words (eight on XGMII) are in and the wire has been
   // idle for a while.
-  task automatic tx_send(int p, byte unsigned data[$], bit hold);
+  task automatic tx_send(int p, byte unsigned data[$], bit hold, bit no_launch = 0);
     tx_frame_t f;
     int        nwords = (data.size() + 7) / 8;
     int        taken;
@@ -674,7 +689,7 @@ module tb_lq_mac;
         tx_valid_a[p] <= 1'b0;
         @(posedge clk);
       end
-      if (hold && !launched && (w >= ((p >= NG) ? 8 : 4) || w == nwords)) begin
+      if (hold && !no_launch && !launched && (w >= ((p >= NG) ? 8 : 4) || w == nwords)) begin
         tx_valid_a[p] <= 1'b0;
         launch(p);
         launched = 1;
@@ -877,6 +892,7 @@ module tb_lq_mac;
       return;
     end
     tx_seen[p]++;
+    if (f.uncertain) rmon_tx(p, f.data.size(), f.data);
     tx_sfd_pair(p, sfd_t, 0);
     if (f.hold) begin
       real lat = sfd_t - f.launch_time;
@@ -1050,9 +1066,188 @@ module tb_lq_mac;
   endtask
 
   // ==========================================================================
+  // Directed scenarios, chosen by +test=NAME
+  // ==========================================================================
+  // preamble errors that reach the counters while one is still pending
+  int preamble_while_pending[NP];
+
+  always @(posedge clk) begin
+    if (u_dut.g_port[0].u_port.u_rmon.rx_preamble_error &&
+        u_dut.g_port[0].u_port.u_rmon.pend_q[RX_PREAMBLE])
+      preamble_while_pending[0]++;
+    if (u_dut.g_port[8].u_port.u_rmon.rx_preamble_error &&
+        u_dut.g_port[8].u_port.u_rmon.pend_q[RX_PREAMBLE])
+      preamble_while_pending[8]++;
+  end
+
+  // On GMII each error is two 0x55 bytes and a cycle without carrier, one
+  // every three clocks, as close as the error crossing takes them.
+  task automatic preamble_burst(int p, int gap);
+    byte unsigned data[$];
+    repeat (16) begin
+      random_frame(data, $urandom_range(60, 100));
+      rx_send(p, data, 0, -1, 12);
+      repeat ((p < NG) ? $urandom_range(10, 30) : $urandom_range(3, 8)) begin
+        if (p < NG) begin
+          rx_idle(p, gap);
+          repeat (2) begin
+            @(posedge rx_clk[p]);
+            rx_dv_a[p] <= 1'b1;
+            rxd_a[p]   <= 8'h55;
+          end
+          preamble_errors_sent[p]++;
+        end else begin
+          random_frame(data, $urandom_range(0, 2));
+          rx_send(p, data, 0, -1, gap, 1);
+        end
+      end
+    end
+    // the last burst ends with the carrier
+    if (p < NG) rx_idle(p, 2);
+  endtask
+
+  // Bursts of preamble errors right behind good frames, with transmit
+  // counter updates and register reads taking the counter RAM ahead of them.
+  task automatic test_preamble();
+    bit reading = 1;
+    // a slow receive stream delays each good frame's counter event into the
+    // burst of errors behind it
+    rx_ready_pct[0] = 10;
+    rx_ready_pct[8] = 40;
+    fork
+      begin
+        fork
+          preamble_burst(0, 1);
+          preamble_burst(8, 4);
+          tx_traffic(0, 16, 0);
+          tx_traffic(8, 16, 0);
+        join
+        reading = 0;
+      end
+      while (reading) begin
+        int value;
+        bit err;
+        rb_access(0, 128 + 4 * $urandom_range(RMON_N - 1), 0, value, err);
+      end
+    join
+    wait_rx_drained(0);
+    wait_rx_drained(8);
+    wait_tx_drained(0);
+    wait_tx_drained(8);
+    $display("preamble errors sent %0d and %0d, of them %0d and %0d while one was pending",
+             preamble_errors_sent[0], preamble_errors_sent[8], preamble_while_pending[0],
+             preamble_while_pending[8]);
+    if (preamble_while_pending[0] == 0 || preamble_while_pending[8] == 0)
+      fail("no preamble error arrived while another was pending");
+  endtask
+
+  // Clears MAC_CTRL[1] while a long frame is on the wire and the tx domain
+  // stays up. The cut frame ends with an error and counts as an abort, and
+  // the frames after it leave whole.
+  task automatic tx_disable_port(int p);
+    byte unsigned data[$];
+    int value;
+    bit err;
+    repeat (3) begin
+      random_frame(data, random_length());
+      tx_send(p, data, 0);
+    end
+    tx_reset_window[p] = 1;
+    random_frame(data, 1500);
+    fork
+      tx_send(p, data, 0);
+      begin
+        wait (tx_expect[p].size() == 1 && tx_busy_wire[p]);
+        repeat ($urandom_range(10, 120)) @(posedge clk);
+        rb_access(1, p * 256, 32'h1, value, err);
+        repeat ($urandom_range(5, 80)) @(posedge clk);
+        rb_access(1, p * 256, 32'h3, value, err);
+      end
+    join
+    tx_reset_window[p] = 0;
+    rmon_model[p][TX_ABORT]++;
+    repeat (6) begin
+      random_frame(data, random_length());
+      tx_send(p, data, $urandom_range(3) == 0);
+    end
+    wait_tx_drained(p);
+    if (tx_cut[p] != 1) fail($sformatf("tx port %0d: %0d frames cut, one expected", p, tx_cut[p]));
+  endtask
+
+  task automatic test_tx_disable();
+    tx_disable_port(0);
+    tx_disable_port(8);
+  endtask
+
+  // A transmit reset while two whole frames wait in the crossing behind a
+  // held frame that is never launched: both are lost and count as aborts.
+  task automatic tx_reset_port(int p);
+    byte unsigned data[$];
+    int frames_before = tx_seen[p];
+    random_frame(data, 200);
+    tx_send(p, data, 0);
+    wait_tx_drained(p);
+    tx_reset_window[p] = 1;
+    random_frame(data, 60);
+    tx_send(p, data, 1, 1);
+    random_frame(data, $urandom_range(1, 60));
+    tx_send(p, data, 0);
+    repeat (200) @(posedge clk);
+    if (tx_busy_wire[p] || tx_seen[p] != frames_before + 1)
+      fail($sformatf("tx port %0d: a held frame left before its launch", p));
+    if (p < NG) tx_rst_n[p] = 1'b0;
+    else xtx_rst_n[p-NG] = 1'b0;
+    #(60000);
+    if (p < NG) tx_rst_n[p] = 1'b1;
+    else xtx_rst_n[p-NG] = 1'b1;
+    wait (tx_up[p]);
+    while (tx_expect[p].size() > 0 && tx_expect[p][0].uncertain) void'(tx_expect[p].pop_front());
+    tx_reset_window[p] = 0;
+    rmon_model[p][TX_ABORT] += 2;
+    repeat (5) begin
+      random_frame(data, random_length());
+      tx_send(p, data, 0);
+    end
+    wait_tx_drained(p);
+  endtask
+
+  task automatic test_tx_reset();
+    tx_reset_port(0);
+    tx_reset_port(8);
+  endtask
+
+  task automatic scenario_end();
+    $display("%0t counters", $realtime);
+    for (int p = 0; p < NP; p++) rmon_model[p][RX_PREAMBLE] = preamble_errors_sent[p];
+    repeat (300) @(posedge clk);
+    for (int p = 0; p < NP; p++) if (active[p]) rmon_check(p);
+
+    // a core reset sweeps every counter to zero
+    rst_n      = 0;
+    core_ready = 0;
+    #(20000);
+    rst_n = 1;
+    wait (init_done);
+    @(posedge clk);
+    core_ready = 1;
+    for (int p = 0; p < NP; p++) begin
+      for (int i = 0; i < RMON_N; i++) rmon_model[p][i] = 0;
+      if (active[p]) rmon_check(p);
+    end
+    for (int p = 0; p < NP; p++)
+    if (active[p])
+      $display("port %0d: rx sent %0d matched %0d, tx sent %0d seen %0d cut %0d", p, rx_sent[p],
+               rx_matched[p], tx_sent[p], tx_seen[p], tx_cut[p]);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endtask
+
+  // ==========================================================================
   // Main sequence
   // ==========================================================================
   int rdata;
+  string test_name;
   bit err;
 
   initial begin
@@ -1122,6 +1317,29 @@ module tb_lq_mac;
     rb_check(12'h002, 0, 1);
     rb_check(12'h988, 0);
 
+    // the maximum length field holds 11 bits, so it never exceeds 2,047
+    rb_access(1, 12'h000, 32'h2, rdata, err);
+    rb_access(1, 12'h004, 32'hFFFF, rdata, err);
+    rb_check(12'h004, 2047);
+    rb_access(1, 12'h004, MAXLEN_DEF, rdata, err);
+    rb_access(1, 12'h000, 32'h3, rdata, err);
+    rb_check(12'h004, MAXLEN_DEF);
+
+    if ($value$plusargs("test=%s", test_name)) begin
+      $display("%0t scenario %s", $realtime, test_name);
+      case (test_name)
+        "preamble":   test_preamble();
+        "tx_disable": test_tx_disable();
+        "tx_reset":   test_tx_reset();
+        default:      fail({"unknown test ", test_name});
+      endcase
+      scenario_end();
+    end else begin
+      main_sequence();
+    end
+  end
+
+  task automatic main_sequence();
     // ------------------------------------------------------------------------
     // Phase 1: mixed traffic on four ports, both directions
     // ------------------------------------------------------------------------
@@ -1328,6 +1546,18 @@ module tb_lq_mac;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
+  endtask
+
+  // Directed scenarios end in about 25 us; a hang ends them as failures
+  // long before the watchdog of the full sequence.
+  initial begin
+    string name;
+    if ($value$plusargs("test=%s", name)) begin
+      #(100_000_000.0);
+      fail("scenario watchdog");
+      $display("TEST FAILED");
+      $finish;
+    end
   end
 
   initial begin
