@@ -235,3 +235,27 @@ bind lq_oq_port lq_oq_chk #(
     .pop_v_q    (pop_v_q),
     .lifo_cnt_q (lifo_cnt_q)
 );
+
+// ============================================================================
+// Register window
+// ============================================================================
+// rb_err is part of an answer and is never high without rb_ack.
+module lq_oq_rb_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic rb_req,
+    input logic rb_ack,
+    input logic rb_err
+);
+
+  a_err_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_err |-> rb_ack)
+  else $error("oq: assertion a_err_with_ack failed, rb_err without rb_ack");
+
+  a_ack_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_ack |-> $past(rb_req, 2))
+  else $error("oq: assertion a_ack_after_req failed, rb_ack without a request two cycles before");
+
+endmodule
+
+bind lq_oq lq_oq_rb_chk u_lq_oq_rb_chk (.*);
