@@ -21,22 +21,22 @@ module lq_oq_chk #(
     input logic [     7:0] deq_take,
     input logic [     7:0] res_take,
     input logic [     7:0] res_req,
-    input logic [     7:0] hv_q,
-    input logic [     7:0] nv_q,
-    input logic [8*11-1:0] hdesc_q,
-    input logic [8*11-1:0] ndesc_q,
-    input logic [8*11-1:0] exp_desc_q,
-    input logic [8*12-1:0] cnt_q,
+    input logic [     7:0] head_valid_q,
+    input logic [     7:0] next_valid_q,
+    input logic [8*11-1:0] head_desc_q,
+    input logic [8*11-1:0] next_desc_q,
+    input logic [8*11-1:0] expired_desc_q,
+    input logic [8*12-1:0] count_q,
     input logic            free_valid,
     input logic [    10:0] free_desc_q,
-    input logic            pend_v_q,
+    input logic            pend_valid_q,
     input logic            disc_valid,
     input logic            disc_ready,
     input logic [    27:0] disc_rec,
-    input logic            o_v_q,
-    input logic [    10:0] o_desc_q,
-    input logic            pop_v_q,
-    input logic [    11:0] lifo_cnt_q
+    input logic            out_valid_q,
+    input logic [    10:0] out_desc_q,
+    input logic            pop_valid_q,
+    input logic [    11:0] stack_count_q
 );
 
   // ==========================================================================
@@ -66,23 +66,23 @@ module lq_oq_chk #(
   a_res_not_with_deq :
   assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !res_take[deq_class]);
   a_res_head :
-  assert property (@(posedge clk) disable iff (!rst_n) (res_take & ~hv_q) == 8'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (res_take & ~head_valid_q) == 8'd0);
   a_res_same_desc :
   assert property (@(posedge clk) disable iff (!rst_n) (res_take & ~res_req) == 8'd0);
   a_free_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pend_v_q && deq_hit && disc_valid && disc_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(pend_valid_q && deq_hit && disc_valid && disc_ready));
 
   for (genvar c = 0; c < 8; c++) begin : g_class
     a_locked_head_stays :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lock[c] && hv_q[c] && !deq_take[c] |=> hv_q[c] && hdesc_q[c*11+:11] == $past(
-        hdesc_q[c*11+:11]
+        lock[c] && head_valid_q[c] && !deq_take[c] |=> head_valid_q[c] && head_desc_q[c*11+:11] == $past(
+        head_desc_q[c*11+:11]
     ));
     a_res_registered_desc :
     assert property (@(posedge clk) disable iff (!rst_n)
-        res_take[c] |-> exp_desc_q[c*11+:11] == hdesc_q[c*11+:11]);
+        res_take[c] |-> expired_desc_q[c*11+:11] == head_desc_q[c*11+:11]);
     a_next_behind_head :
-    assert property (@(posedge clk) disable iff (!rst_n) nv_q[c] |-> hv_q[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) next_valid_q[c] |-> head_valid_q[c]);
   end
 
   // ==========================================================================
@@ -113,7 +113,7 @@ module lq_oq_chk #(
 
   always_comb begin
     queued_total = 0;
-    for (int c = 0; c < 8; c++) queued_total += int'(cnt_q[c*12+:12]);
+    for (int c = 0; c < 8; c++) queued_total += int'(count_q[c*12+:12]);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -132,7 +132,7 @@ module lq_oq_chk #(
       for (int c = 0; c < 8; c++) begin
         if (deq_take[c] || res_take[c]) begin
           logic [10:0] d;
-          d = hdesc_q[c*11+:11];
+          d = head_desc_q[c*11+:11];
           if (order[c].size() == 0 || order[c][0] != d) begin
             order_errors++;
             $error("lq_oq_chk: queue %0d released %0d out of enqueue order", c, d);
@@ -147,9 +147,9 @@ module lq_oq_chk #(
         end
       end
       if (disc_valid && disc_ready) begin
-        if (dstate[o_desc_q] != D_DISC)
-          $error("lq_oq_chk: discard of %0d not on the list", o_desc_q);
-        dstate[o_desc_q] = D_RETURN;
+        if (dstate[out_desc_q] != D_DISC)
+          $error("lq_oq_chk: discard of %0d not on the list", out_desc_q);
+        dstate[out_desc_q] = D_RETURN;
         n_disc--;
         n_return++;
       end
@@ -184,17 +184,17 @@ module lq_oq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) queued_total == queued_seen);
   a_disc_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(o_v_q) + int'(pop_v_q) + int'(lifo_cnt_q) == disc_seen);
+      int'(out_valid_q) + int'(pop_valid_q) + int'(stack_count_q) == disc_seen);
   a_return_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(free_valid) + int'(pend_v_q) == return_seen);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_valid) + int'(pend_valid_q) == return_seen);
 
   for (genvar c = 0; c < 8; c++) begin : g_order
     a_head_is_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        hv_q[c] |-> order[c].size() > 0 && order[c][0] == hdesc_q[c*11+:11]);
+        head_valid_q[c] |-> order[c].size() > 0 && order[c][0] == head_desc_q[c*11+:11]);
     a_next_is_second :
     assert property (@(posedge clk) disable iff (!rst_n)
-        nv_q[c] |-> order[c].size() > 1 && order[c][1] == ndesc_q[c*11+:11]);
+        next_valid_q[c] |-> order[c].size() > 1 && order[c][1] == next_desc_q[c*11+:11]);
   end
 
 endmodule
@@ -202,38 +202,38 @@ endmodule
 bind lq_oq_port lq_oq_chk #(
     .DEPTH(DEPTH)
 ) u_lq_oq_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .enq_valid  (enq_valid),
-    .enq_class  (enq_class),
-    .alloc_ok   (alloc_ok),
-    .alloc_desc (alloc_desc),
-    .free_count (free_count),
-    .lock       (lock),
-    .deq_valid  (deq_valid),
-    .deq_class  (deq_class),
-    .deq_ack    (deq_ack),
-    .deq_nak    (deq_nak),
-    .deq_hit    (deq_hit),
-    .deq_take   (deq_take),
-    .res_take   (res_take),
-    .res_req    (res_req),
-    .hv_q       (hv_q),
-    .nv_q       (nv_q),
-    .hdesc_q    (hdesc_q),
-    .ndesc_q    (ndesc_q),
-    .exp_desc_q (exp_desc_q),
-    .cnt_q      (cnt_q),
-    .free_valid (free_valid),
-    .free_desc_q(free_desc_q),
-    .pend_v_q   (pend_v_q),
-    .disc_valid (disc_valid),
-    .disc_ready (disc_ready),
-    .disc_rec   (disc_rec),
-    .o_v_q      (o_v_q),
-    .o_desc_q   (o_desc_q),
-    .pop_v_q    (pop_v_q),
-    .lifo_cnt_q (lifo_cnt_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enq_valid     (enq_valid),
+    .enq_class     (enq_class),
+    .alloc_ok      (alloc_ok),
+    .alloc_desc    (alloc_desc),
+    .free_count    (free_count),
+    .lock          (lock),
+    .deq_valid     (deq_valid),
+    .deq_class     (deq_class),
+    .deq_ack       (deq_ack),
+    .deq_nak       (deq_nak),
+    .deq_hit       (deq_hit),
+    .deq_take      (deq_take),
+    .res_take      (res_take),
+    .res_req       (res_req),
+    .head_valid_q  (head_valid_q),
+    .next_valid_q  (next_valid_q),
+    .head_desc_q   (head_desc_q),
+    .next_desc_q   (next_desc_q),
+    .expired_desc_q(expired_desc_q),
+    .count_q       (count_q),
+    .free_valid    (free_valid),
+    .free_desc_q   (free_desc_q),
+    .pend_valid_q  (pend_valid_q),
+    .disc_valid    (disc_valid),
+    .disc_ready    (disc_ready),
+    .disc_rec      (disc_rec),
+    .out_valid_q   (out_valid_q),
+    .out_desc_q    (out_desc_q),
+    .pop_valid_q   (pop_valid_q),
+    .stack_count_q (stack_count_q)
 );
 
 // ============================================================================

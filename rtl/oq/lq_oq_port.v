@@ -48,26 +48,26 @@ module lq_oq_port #(
   localparam integer ITIME_LSB = LO_W + 2;
   localparam integer RW = LO_W + 2 + HAS_ITIME * LQ_ITIME_W;
 
-  localparam [CW-1:0] CNT_ONE = {{(CW - 1) {1'b0}}, 1'b1};
-  localparam [CW-1:0] CNT_ZERO = {CW{1'b0}};
+  localparam [CW-1:0] COUNT_ONE = {{(CW - 1) {1'b0}}, 1'b1};
+  localparam [CW-1:0] COUNT_ZERO = {CW{1'b0}};
 
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function [NQ-1:0] rr_pick;
+  function [NQ-1:0] round_robin_pick;
     input [NQ-1:0] req;
     input [2:0] last;
     integer k;
-    reg [2:0] idx;
+    reg [2:0] index;
     reg found;
     begin
-      rr_pick = {NQ{1'b0}};
-      found   = 1'b0;
+      round_robin_pick = {NQ{1'b0}};
+      found = 1'b0;
       for (k = 1; k <= NQ; k = k + 1) begin
-        idx = last + k[2:0];
-        if (!found && req[idx]) begin
-          rr_pick[idx] = 1'b1;
-          found        = 1'b1;
+        index = last + k[2:0];
+        if (!found && req[index]) begin
+          round_robin_pick[index] = 1'b1;
+          found                   = 1'b1;
         end
       end
     end
@@ -91,43 +91,43 @@ module lq_oq_port #(
   // ==========================================================================
   // Per queue: head and next head in flops, the first descriptor not yet
   // fetched, the tail, the frame count and the frames left in RAM only.
-  reg [NQ-1:0] hv_q;
-  reg [NQ-1:0] nv_q;
-  reg [NQ*RW-1:0] hrec_q;
-  reg [NQ*RW-1:0] nrec_q;
-  reg [NQ*DW-1:0] hdesc_q;
-  reg [NQ*DW-1:0] ndesc_q;
-  reg [NQ*DW-1:0] fdesc_q;
-  reg [NQ*DW-1:0] tdesc_q;
-  reg [NQ*CW-1:0] cnt_q;
-  reg [NQ*CW-1:0] rc_q;
+  reg [NQ-1:0] head_valid_q;
+  reg [NQ-1:0] next_valid_q;
+  reg [NQ*RW-1:0] head_word_q;
+  reg [NQ*RW-1:0] next_word_q;
+  reg [NQ*DW-1:0] head_desc_q;
+  reg [NQ*DW-1:0] next_desc_q;
+  reg [NQ*DW-1:0] ram_first_q;
+  reg [NQ*DW-1:0] tail_desc_q;
+  reg [NQ*CW-1:0] count_q;
+  reg [NQ*CW-1:0] ram_count_q;
 
   // fetch in flight
-  reg fetch_v_q;
-  reg [2:0] fetch_q_q;
+  reg fetch_valid_q;
+  reg [2:0] fetch_queue_q;
   reg [DW-1:0] fetch_desc_q;
   reg [2:0] fetch_ptr_q;
 
   // residence pipeline
   reg [NQ*AW-1:0] age_q;
   reg [NQ*DW-1:0] age_desc_q;
-  reg [NQ-1:0] age_v_q;
-  reg [NQ-1:0] exp_q;
-  reg [NQ*DW-1:0] exp_desc_q;
+  reg [NQ-1:0] age_valid_q;
+  reg [NQ-1:0] expired_q;
+  reg [NQ*DW-1:0] expired_desc_q;
   reg [2:0] res_ptr_q;
 
   // discard list: output entry and a stack linked through the link RAM
-  reg o_v_q;
-  reg [DW-1:0] o_desc_q;
-  reg [LQ_DISC_W-1:0] o_rec_q;
+  reg out_valid_q;
+  reg [DW-1:0] out_desc_q;
+  reg [LQ_DISC_W-1:0] out_rec_q;
   reg shown_q;
-  reg [DW-1:0] lifo_top_q;
-  reg [CW-1:0] lifo_cnt_q;
-  reg pop_v_q;
+  reg [DW-1:0] stack_top_q;
+  reg [CW-1:0] stack_count_q;
+  reg pop_valid_q;
   reg [DW-1:0] pop_desc_q;
 
   // frees
-  reg pend_v_q;
+  reg pend_valid_q;
   reg [DW-1:0] pend_desc_q;
   reg [2:0] pend_class_q;
   reg [DW-1:0] free_desc_q;
@@ -152,7 +152,7 @@ module lq_oq_port #(
   wire [ LQ_EDIT_W-1:0] enq_edit = (enq_untag && enq_tagged) ? LQ_EDIT_REMOVE :
                                    (!enq_untag && !enq_tagged) ? LQ_EDIT_INSERT : LQ_EDIT_KEEP;
   wire [LQ_LEN_W-1:0] tag_len = LQ_TAG_BYTES[LQ_LEN_W-1:0];
-  wire [  LQ_LEN_W-1:0] enq_elen = (enq_edit == LQ_EDIT_REMOVE) ? enq_len - tag_len :
+  wire [  LQ_LEN_W-1:0] enq_egress_len = (enq_edit == LQ_EDIT_REMOVE) ? enq_len - tag_len :
                                    (enq_edit == LQ_EDIT_INSERT) ? enq_len + tag_len : enq_len;
 
   reg [ITIME_LSB-1:0] enq_low;
@@ -163,7 +163,7 @@ module lq_oq_port #(
     enq_low[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W] = enq_rec[LQ_EREC_FIRST_LSB+:LQ_CHUNK_W];
     enq_low[LQ_DREC_CCNT_LSB+:LQ_CCNT_W] = enq_rec[LQ_EREC_CCNT_LSB+:LQ_CCNT_W];
     enq_low[LQ_DREC_LEN_LSB+:LQ_LEN_W] = enq_len;
-    enq_low[LQ_DREC_ELEN_LSB+:LQ_LEN_W] = enq_elen;
+    enq_low[LQ_DREC_ELEN_LSB+:LQ_LEN_W] = enq_egress_len;
     enq_low[LQ_DREC_COPIES_LSB+:LQ_COPIES_W] = enq_rec[LQ_EREC_COPIES_LSB+:LQ_COPIES_W];
     enq_low[LQ_DREC_CLASS_LSB+:LQ_CLASS_W] = enq_class;
     enq_low[LQ_DREC_INPORT_LSB+:LQ_PORT_W] = enq_rec[LQ_EREC_INPORT_LSB+:LQ_PORT_W];
@@ -189,8 +189,8 @@ module lq_oq_port #(
   // ==========================================================================
   // A dequeue goes first and blocks a residence removal of its queue in the
   // same cycle, whether it hits or not. A lock blocks it as well.
-  wire    [DW-1:0] deq_head = hdesc_q[deq_class*DW+:DW];
-  wire             deq_hit = deq_valid && hv_q[deq_class] && (deq_head == deq_desc);
+  wire    [DW-1:0] deq_head = head_desc_q[deq_class*DW+:DW];
+  wire             deq_hit = deq_valid && head_valid_q[deq_class] && (deq_head == deq_desc);
   wire    [NQ-1:0] deq_onehot = {{(NQ - 1) {1'b0}}, 1'b1} << deq_class;
   wire    [NQ-1:0] deq_take = deq_hit ? deq_onehot : {NQ{1'b0}};
   wire    [NQ-1:0] deq_block = deq_valid ? deq_onehot : {NQ{1'b0}};
@@ -201,10 +201,10 @@ module lq_oq_port #(
 
   always @* begin
     for (q = 0; q < NQ; q = q + 1) begin
-      res_req[q] = exp_q[q] && hv_q[q] && (exp_desc_q[q*DW+:DW] == hdesc_q[q*DW+:DW]) &&
+      res_req[q] = expired_q[q] && head_valid_q[q] && (expired_desc_q[q*DW+:DW] == head_desc_q[q*DW+:DW]) &&
                    !lock[q] && !deq_block[q];
-      fetch_need[q] = (rc_q[q*CW+:CW] != CNT_ZERO) && !nv_q[q] &&
-                      !(fetch_v_q && (fetch_q_q == q[2:0]));
+      fetch_need[q] = (ram_count_q[q*CW+:CW] != COUNT_ZERO) && !next_valid_q[q] &&
+                      !(fetch_valid_q && (fetch_queue_q == q[2:0]));
     end
   end
 
@@ -212,33 +212,33 @@ module lq_oq_port #(
   // RAM schedule: enqueue, fetch, residence push, discard pop
   // ==========================================================================
   wire enq_go = enq_valid;
-  wire [NQ-1:0] fetch_pick = rr_pick(fetch_need, fetch_ptr_q);
+  wire [NQ-1:0] fetch_pick = round_robin_pick(fetch_need, fetch_ptr_q);
   wire fetch_go = !enq_go && (fetch_need != {NQ{1'b0}});
-  wire [2:0] fetch_idx = onehot_index(fetch_pick);
-  wire [DW-1:0] fetch_addr = fdesc_q[fetch_idx*DW+:DW];
+  wire [2:0] fetch_index = onehot_index(fetch_pick);
+  wire [DW-1:0] fetch_addr = ram_first_q[fetch_index*DW+:DW];
 
-  wire [NQ-1:0] res_pick = rr_pick(res_req, res_ptr_q);
-  wire [2:0] res_idx = onehot_index(res_pick);
-  wire [DW-1:0] res_desc = hdesc_q[res_idx*DW+:DW];
-  wire [LQ_CHUNK_W-1:0] res_first = hrec_q[res_idx*RW+LQ_DREC_FIRST_LSB+:LQ_CHUNK_W];
-  wire [LQ_CCNT_W-1:0] res_ccnt = hrec_q[res_idx*RW+LQ_DREC_CCNT_LSB+:LQ_CCNT_W];
-  wire [LQ_COPIES_W-1:0] res_copies = hrec_q[res_idx*RW+LQ_DREC_COPIES_LSB+:LQ_COPIES_W];
-  wire disc_direct = !o_v_q && !pop_v_q;
-  wire disc_push_ok = !enq_go && !fetch_go && !pop_v_q;
+  wire [NQ-1:0] res_pick = round_robin_pick(res_req, res_ptr_q);
+  wire [2:0] res_index = onehot_index(res_pick);
+  wire [DW-1:0] res_desc = head_desc_q[res_index*DW+:DW];
+  wire [LQ_CHUNK_W-1:0] res_first = head_word_q[res_index*RW+LQ_DREC_FIRST_LSB+:LQ_CHUNK_W];
+  wire [LQ_CCNT_W-1:0] res_ccnt = head_word_q[res_index*RW+LQ_DREC_CCNT_LSB+:LQ_CCNT_W];
+  wire [LQ_COPIES_W-1:0] res_copies = head_word_q[res_index*RW+LQ_DREC_COPIES_LSB+:LQ_COPIES_W];
+  wire disc_direct = !out_valid_q && !pop_valid_q;
+  wire disc_push_ok = !enq_go && !fetch_go && !pop_valid_q;
   wire res_ok = (res_req != {NQ{1'b0}}) && (disc_direct || disc_push_ok);
   wire [NQ-1:0] res_take = res_ok ? res_pick : {NQ{1'b0}};
   wire push_go = res_ok && !disc_direct;
-  wire pop_go = !enq_go && !fetch_go && !res_ok && (lifo_cnt_q != CNT_ZERO) && !o_v_q && !pop_v_q;
+  wire pop_go = !enq_go && !fetch_go && !res_ok && (stack_count_q != COUNT_ZERO) && !out_valid_q && !pop_valid_q;
 
-  wire enq_link = enq_go && (cnt_q[enq_class*CW+:CW] != CNT_ZERO);
-  wire [PTR_W-1:0] enq_tail = tdesc_q[enq_class*DW+:PTR_W];
+  wire enq_link = enq_go && (count_q[enq_class*CW+:CW] != COUNT_ZERO);
+  wire [PTR_W-1:0] enq_tail = tail_desc_q[enq_class*DW+:PTR_W];
 
   wire [PTR_W-1:0] rec_addr = enq_go ? alloc_desc[PTR_W-1:0] :
-                              (fetch_go ? fetch_addr[PTR_W-1:0] : lifo_top_q[PTR_W-1:0]);
+                              (fetch_go ? fetch_addr[PTR_W-1:0] : stack_top_q[PTR_W-1:0]);
   wire [PTR_W-1:0] link_addr = enq_go ? enq_tail :
                                (fetch_go ? fetch_addr[PTR_W-1:0] :
-                               (push_go ? res_desc[PTR_W-1:0] : lifo_top_q[PTR_W-1:0]));
-  wire [DW-1:0] link_wdata = enq_go ? alloc_desc : lifo_top_q;
+                               (push_go ? res_desc[PTR_W-1:0] : stack_top_q[PTR_W-1:0]));
+  wire [DW-1:0] link_wdata = enq_go ? alloc_desc : stack_top_q;
 
   lq_ram_1p #(
       .DEPTH(DEPTH),
@@ -286,121 +286,121 @@ module lq_oq_port #(
   // Order within a cycle: head removal, fetched word, enqueued word. An
   // enqueue goes straight into the flops only when nothing of the queue is
   // in RAM or in flight.
-  reg [NQ-1:0] hv_d;
-  reg [NQ-1:0] nv_d;
-  reg [NQ*RW-1:0] hrec_d;
-  reg [NQ*RW-1:0] nrec_d;
-  reg [NQ*DW-1:0] hdesc_d;
-  reg [NQ*DW-1:0] ndesc_d;
-  reg [NQ*DW-1:0] fdesc_d;
-  reg [NQ*DW-1:0] tdesc_d;
-  reg [NQ*CW-1:0] cnt_d;
-  reg [NQ*CW-1:0] rc_d;
-  reg ret;
+  reg [NQ-1:0] head_valid_d;
+  reg [NQ-1:0] next_valid_d;
+  reg [NQ*RW-1:0] head_word_d;
+  reg [NQ*RW-1:0] next_word_d;
+  reg [NQ*DW-1:0] head_desc_d;
+  reg [NQ*DW-1:0] next_desc_d;
+  reg [NQ*DW-1:0] ram_first_d;
+  reg [NQ*DW-1:0] tail_desc_d;
+  reg [NQ*CW-1:0] count_d;
+  reg [NQ*CW-1:0] ram_count_d;
+  reg fetch_return;
   reg enq_here;
   reg bypass;
-  reg iss;
-  reg [CW-1:0] rc_now;
+  reg fetch_issue;
+  reg [CW-1:0] ram_count_now;
 
   always @* begin
-    hv_d    = hv_q;
-    nv_d    = nv_q;
-    hrec_d  = hrec_q;
-    nrec_d  = nrec_q;
-    hdesc_d = hdesc_q;
-    ndesc_d = ndesc_q;
-    fdesc_d = fdesc_q;
-    tdesc_d = tdesc_q;
-    cnt_d   = cnt_q;
-    rc_d    = rc_q;
+    head_valid_d    = head_valid_q;
+    next_valid_d    = next_valid_q;
+    head_word_d  = head_word_q;
+    next_word_d  = next_word_q;
+    head_desc_d = head_desc_q;
+    next_desc_d = next_desc_q;
+    ram_first_d = ram_first_q;
+    tail_desc_d = tail_desc_q;
+    count_d   = count_q;
+    ram_count_d    = ram_count_q;
     for (q = 0; q < NQ; q = q + 1) begin
-      rc_now   = rc_q[q*CW+:CW];
-      ret      = fetch_v_q && (fetch_q_q == q[2:0]);
-      enq_here = enq_go && (enq_class == q[2:0]);
-      iss      = fetch_go && fetch_pick[q];
+      ram_count_now = ram_count_q[q*CW+:CW];
+      fetch_return  = fetch_valid_q && (fetch_queue_q == q[2:0]);
+      enq_here      = enq_go && (enq_class == q[2:0]);
+      fetch_issue   = fetch_go && fetch_pick[q];
 
       // removal
       if (deq_take[q] || res_take[q]) begin
-        hv_d[q]           = nv_q[q];
-        hrec_d[q*RW+:RW]  = nrec_q[q*RW+:RW];
-        hdesc_d[q*DW+:DW] = ndesc_q[q*DW+:DW];
-        nv_d[q]           = 1'b0;
-        cnt_d[q*CW+:CW]   = cnt_d[q*CW+:CW] - CNT_ONE;
+        head_valid_d[q]       = next_valid_q[q];
+        head_word_d[q*RW+:RW] = next_word_q[q*RW+:RW];
+        head_desc_d[q*DW+:DW] = next_desc_q[q*DW+:DW];
+        next_valid_d[q]       = 1'b0;
+        count_d[q*CW+:CW]     = count_d[q*CW+:CW] - COUNT_ONE;
       end
 
       // fetched word
-      if (ret) begin
-        if (!hv_d[q]) begin
-          hv_d[q]           = 1'b1;
-          hrec_d[q*RW+:RW]  = rec_rdata;
-          hdesc_d[q*DW+:DW] = fetch_desc_q;
+      if (fetch_return) begin
+        if (!head_valid_d[q]) begin
+          head_valid_d[q]       = 1'b1;
+          head_word_d[q*RW+:RW] = rec_rdata;
+          head_desc_d[q*DW+:DW] = fetch_desc_q;
         end else begin
-          nv_d[q]           = 1'b1;
-          nrec_d[q*RW+:RW]  = rec_rdata;
-          ndesc_d[q*DW+:DW] = fetch_desc_q;
+          next_valid_d[q]       = 1'b1;
+          next_word_d[q*RW+:RW] = rec_rdata;
+          next_desc_d[q*DW+:DW] = fetch_desc_q;
         end
       end
 
       // enqueued word
-      bypass = enq_here && (rc_now == CNT_ZERO) && !ret && !nv_d[q];
+      bypass = enq_here && (ram_count_now == COUNT_ZERO) && !fetch_return && !next_valid_d[q];
       if (bypass) begin
-        if (!hv_d[q]) begin
-          hv_d[q]           = 1'b1;
-          hrec_d[q*RW+:RW]  = enq_word;
-          hdesc_d[q*DW+:DW] = alloc_desc;
+        if (!head_valid_d[q]) begin
+          head_valid_d[q]       = 1'b1;
+          head_word_d[q*RW+:RW] = enq_word;
+          head_desc_d[q*DW+:DW] = alloc_desc;
         end else begin
-          nv_d[q]           = 1'b1;
-          nrec_d[q*RW+:RW]  = enq_word;
-          ndesc_d[q*DW+:DW] = alloc_desc;
+          next_valid_d[q]       = 1'b1;
+          next_word_d[q*RW+:RW] = enq_word;
+          next_desc_d[q*DW+:DW] = alloc_desc;
         end
       end
       if (enq_here) begin
-        tdesc_d[q*DW+:DW] = alloc_desc;
-        cnt_d[q*CW+:CW]   = cnt_d[q*CW+:CW] + CNT_ONE;
+        tail_desc_d[q*DW+:DW] = alloc_desc;
+        count_d[q*CW+:CW] = count_d[q*CW+:CW] + COUNT_ONE;
       end
 
       // first descriptor left in RAM
-      if (ret && (rc_now != CNT_ZERO)) begin
-        fdesc_d[q*DW+:DW] = link_rdata;
-      end else if (enq_here && !bypass && (rc_now == CNT_ZERO)) begin
-        fdesc_d[q*DW+:DW] = alloc_desc;
+      if (fetch_return && (ram_count_now != COUNT_ZERO)) begin
+        ram_first_d[q*DW+:DW] = link_rdata;
+      end else if (enq_here && !bypass && (ram_count_now == COUNT_ZERO)) begin
+        ram_first_d[q*DW+:DW] = alloc_desc;
       end
-      rc_d[q*CW+:CW] = rc_now - {{(CW - 1) {1'b0}}, iss} + {{(CW - 1) {1'b0}}, enq_here && !bypass};
+      ram_count_d[q*CW+:CW] = ram_count_now - {{(CW - 1) {1'b0}}, fetch_issue} + {{(CW - 1) {1'b0}}, enq_here && !bypass};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hv_q         <= {NQ{1'b0}};
-      nv_q         <= {NQ{1'b0}};
-      hrec_q       <= {(NQ * RW) {1'b0}};
-      nrec_q       <= {(NQ * RW) {1'b0}};
-      hdesc_q      <= {(NQ * DW) {1'b0}};
-      ndesc_q      <= {(NQ * DW) {1'b0}};
-      fdesc_q      <= {(NQ * DW) {1'b0}};
-      tdesc_q      <= {(NQ * DW) {1'b0}};
-      cnt_q        <= {(NQ * CW) {1'b0}};
-      rc_q         <= {(NQ * CW) {1'b0}};
-      fetch_v_q    <= 1'b0;
-      fetch_q_q    <= 3'd0;
-      fetch_desc_q <= {DW{1'b0}};
-      fetch_ptr_q  <= 3'd7;
+      head_valid_q  <= {NQ{1'b0}};
+      next_valid_q  <= {NQ{1'b0}};
+      head_word_q   <= {(NQ * RW) {1'b0}};
+      next_word_q   <= {(NQ * RW) {1'b0}};
+      head_desc_q   <= {(NQ * DW) {1'b0}};
+      next_desc_q   <= {(NQ * DW) {1'b0}};
+      ram_first_q   <= {(NQ * DW) {1'b0}};
+      tail_desc_q   <= {(NQ * DW) {1'b0}};
+      count_q       <= {(NQ * CW) {1'b0}};
+      ram_count_q   <= {(NQ * CW) {1'b0}};
+      fetch_valid_q <= 1'b0;
+      fetch_queue_q <= 3'd0;
+      fetch_desc_q  <= {DW{1'b0}};
+      fetch_ptr_q   <= 3'd7;
     end else begin
-      hv_q      <= hv_d;
-      nv_q      <= nv_d;
-      hrec_q    <= hrec_d;
-      nrec_q    <= nrec_d;
-      hdesc_q   <= hdesc_d;
-      ndesc_q   <= ndesc_d;
-      fdesc_q   <= fdesc_d;
-      tdesc_q   <= tdesc_d;
-      cnt_q     <= cnt_d;
-      rc_q      <= rc_d;
-      fetch_v_q <= fetch_go;
+      head_valid_q  <= head_valid_d;
+      next_valid_q  <= next_valid_d;
+      head_word_q   <= head_word_d;
+      next_word_q   <= next_word_d;
+      head_desc_q   <= head_desc_d;
+      next_desc_q   <= next_desc_d;
+      ram_first_q   <= ram_first_d;
+      tail_desc_q   <= tail_desc_d;
+      count_q       <= count_d;
+      ram_count_q   <= ram_count_d;
+      fetch_valid_q <= fetch_go;
       if (fetch_go) begin
-        fetch_q_q    <= fetch_idx;
-        fetch_desc_q <= fetch_addr;
-        fetch_ptr_q  <= fetch_idx;
+        fetch_queue_q <= fetch_index;
+        fetch_desc_q  <= fetch_addr;
+        fetch_ptr_q   <= fetch_index;
       end
     end
   end
@@ -411,23 +411,23 @@ module lq_oq_port #(
   // Two stages, each result carried with the descriptor it was made for.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_q      <= {(NQ * AW) {1'b0}};
-      age_desc_q <= {(NQ * DW) {1'b0}};
-      age_v_q    <= {NQ{1'b0}};
-      exp_q      <= {NQ{1'b0}};
-      exp_desc_q <= {(NQ * DW) {1'b0}};
-      res_ptr_q  <= 3'd7;
+      age_q          <= {(NQ * AW) {1'b0}};
+      age_desc_q     <= {(NQ * DW) {1'b0}};
+      age_valid_q    <= {NQ{1'b0}};
+      expired_q      <= {NQ{1'b0}};
+      expired_desc_q <= {(NQ * DW) {1'b0}};
+      res_ptr_q      <= 3'd7;
     end else begin
       for (q = 0; q < NQ; q = q + 1) begin
-        age_q[q*AW+:AW] <= now - hrec_q[q*RW+LQ_DREC_ARRIVAL_LSB+:AW];
-        age_desc_q[q*DW+:DW] <= hdesc_q[q*DW+:DW];
-        age_v_q[q] <= hv_q[q];
-        exp_q[q] <= age_v_q[q] && (bound[q*AW+:AW] != {AW{1'b0}}) &&
+        age_q[q*AW+:AW] <= now - head_word_q[q*RW+LQ_DREC_ARRIVAL_LSB+:AW];
+        age_desc_q[q*DW+:DW] <= head_desc_q[q*DW+:DW];
+        age_valid_q[q] <= head_valid_q[q];
+        expired_q[q] <= age_valid_q[q] && (bound[q*AW+:AW] != {AW{1'b0}}) &&
                     (age_q[q*AW+:AW] > bound[q*AW+:AW]);
-        exp_desc_q[q*DW+:DW] <= age_desc_q[q*DW+:DW];
+        expired_desc_q[q*DW+:DW] <= age_desc_q[q*DW+:DW];
       end
       if (res_ok) begin
-        res_ptr_q <= res_idx;
+        res_ptr_q <= res_index;
       end
     end
   end
@@ -438,10 +438,10 @@ module lq_oq_port #(
   // The output entry is offered only while no free is pending, so that its
   // acceptance can always be returned. Once offered it stays until taken.
   wire disc_take = disc_valid && disc_ready;
-  assign disc_valid = o_v_q && (shown_q || !pend_v_q);
-  assign disc_rec   = o_rec_q;
+  assign disc_valid = out_valid_q && (shown_q || !pend_valid_q);
+  assign disc_rec   = out_rec_q;
 
-  wire [LQ_DISC_W-1:0] res_disc = {res_idx, res_copies, res_ccnt, res_first};
+  wire [LQ_DISC_W-1:0] res_disc = {res_index, res_copies, res_ccnt, res_first};
   wire [LQ_DISC_W-1:0] pop_disc = {
     rec_rdata[LQ_DREC_CLASS_LSB+:LQ_CLASS_W],
     rec_rdata[LQ_DREC_COPIES_LSB+:LQ_COPIES_W],
@@ -451,38 +451,38 @@ module lq_oq_port #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      o_v_q      <= 1'b0;
-      o_desc_q   <= {DW{1'b0}};
-      o_rec_q    <= {LQ_DISC_W{1'b0}};
-      shown_q    <= 1'b0;
-      lifo_top_q <= {DW{1'b0}};
-      lifo_cnt_q <= CNT_ZERO;
-      pop_v_q    <= 1'b0;
-      pop_desc_q <= {DW{1'b0}};
+      out_valid_q   <= 1'b0;
+      out_desc_q    <= {DW{1'b0}};
+      out_rec_q     <= {LQ_DISC_W{1'b0}};
+      shown_q       <= 1'b0;
+      stack_top_q   <= {DW{1'b0}};
+      stack_count_q <= COUNT_ZERO;
+      pop_valid_q   <= 1'b0;
+      pop_desc_q    <= {DW{1'b0}};
     end else begin
       shown_q <= disc_valid && !disc_ready;
-      pop_v_q <= pop_go;
+      pop_valid_q <= pop_go;
       if (disc_take) begin
-        o_v_q <= 1'b0;
+        out_valid_q <= 1'b0;
       end
       if (res_ok && disc_direct) begin
-        o_v_q    <= 1'b1;
-        o_desc_q <= res_desc;
-        o_rec_q  <= res_disc;
+        out_valid_q <= 1'b1;
+        out_desc_q  <= res_desc;
+        out_rec_q   <= res_disc;
       end
       if (push_go) begin
-        lifo_top_q <= res_desc;
-        lifo_cnt_q <= lifo_cnt_q + CNT_ONE;
+        stack_top_q   <= res_desc;
+        stack_count_q <= stack_count_q + COUNT_ONE;
       end
       if (pop_go) begin
-        lifo_cnt_q <= lifo_cnt_q - CNT_ONE;
-        pop_desc_q <= lifo_top_q;
+        stack_count_q <= stack_count_q - COUNT_ONE;
+        pop_desc_q <= stack_top_q;
       end
-      if (pop_v_q) begin
-        o_v_q      <= 1'b1;
-        o_desc_q   <= pop_desc_q;
-        o_rec_q    <= pop_disc;
-        lifo_top_q <= link_rdata;
+      if (pop_valid_q) begin
+        out_valid_q <= 1'b1;
+        out_desc_q  <= pop_desc_q;
+        out_rec_q   <= pop_disc;
+        stack_top_q <= link_rdata;
       end
     end
   end
@@ -499,30 +499,30 @@ module lq_oq_port #(
       free_valid   <= 1'b0;
       free_class   <= 3'd0;
       free_desc_q  <= {DW{1'b0}};
-      pend_v_q     <= 1'b0;
+      pend_valid_q <= 1'b0;
       pend_desc_q  <= {DW{1'b0}};
       pend_class_q <= 3'd0;
     end else begin
       deq_ack    <= deq_hit;
       deq_nak    <= deq_valid && !deq_hit;
-      free_valid <= pend_v_q || deq_hit || disc_take;
-      if (pend_v_q) begin
+      free_valid <= pend_valid_q || deq_hit || disc_take;
+      if (pend_valid_q) begin
         free_desc_q <= pend_desc_q;
         free_class  <= pend_class_q;
       end else if (deq_hit) begin
         free_desc_q <= deq_head;
         free_class  <= deq_class;
       end else if (disc_take) begin
-        free_desc_q <= o_desc_q;
-        free_class  <= o_rec_q[LQ_DISC_CLASS_LSB+:LQ_CLASS_W];
+        free_desc_q <= out_desc_q;
+        free_class  <= out_rec_q[LQ_DISC_CLASS_LSB+:LQ_CLASS_W];
       end
-      pend_v_q <= (pend_v_q && (deq_hit || disc_take)) || (deq_hit && disc_take);
-      if (pend_v_q && deq_hit) begin
+      pend_valid_q <= (pend_valid_q && (deq_hit || disc_take)) || (deq_hit && disc_take);
+      if (pend_valid_q && deq_hit) begin
         pend_desc_q  <= deq_head;
         pend_class_q <= deq_class;
       end else if (disc_take) begin
-        pend_desc_q  <= o_desc_q;
-        pend_class_q <= o_rec_q[LQ_DISC_CLASS_LSB+:LQ_CLASS_W];
+        pend_desc_q  <= out_desc_q;
+        pend_class_q <= out_rec_q[LQ_DISC_CLASS_LSB+:LQ_CLASS_W];
       end
     end
   end
@@ -530,8 +530,8 @@ module lq_oq_port #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign head_valid = hv_q;
-  assign depth = cnt_q;
+  assign head_valid = head_valid_q;
+  assign depth = count_q;
   assign res_drop = res_take;
 
   genvar g;
@@ -539,12 +539,12 @@ module lq_oq_port #(
     for (g = 0; g < NQ; g = g + 1) begin : g_head
       wire [LQ_ITIME_W-1:0] itime;
       if (HAS_ITIME != 0) begin : g_itime
-        assign itime = hrec_q[g*RW+ITIME_LSB+:LQ_ITIME_W];
+        assign itime = head_word_q[g*RW+ITIME_LSB+:LQ_ITIME_W];
       end else begin : g_zero
         assign itime = {LQ_ITIME_W{1'b0}};
       end
       assign head_rec[g*LQ_DREC_W+:LQ_DREC_W] = {
-        hrec_q[g*RW+NTAGS_LSB+:2], hdesc_q[g*DW+:DW], itime, hrec_q[g*RW+:LO_W]
+        head_word_q[g*RW+NTAGS_LSB+:2], head_desc_q[g*DW+:DW], itime, head_word_q[g*RW+:LO_W]
       };
     end
   endgenerate

@@ -87,11 +87,11 @@ module tb_lq_oq;
     assign free_count[p] = dut.g_port[p].u_port.free_count;
   end
   wire [23:0] dt8_age = dut.g_port[1].u_port.age_q[3*24+:24];
-  wire        dt8_age_v = dut.g_port[1].u_port.age_v_q[3];
-  wire        dt8_exp = dut.g_port[1].u_port.exp_q[3];
+  wire        dt8_age_valid = dut.g_port[1].u_port.age_valid_q[3];
+  wire        dt8_exp = dut.g_port[1].u_port.expired_q[3];
   wire [23:0] dt7_age = dut.g_port[3].u_port.age_q[0*24+:24];
-  wire        dt7_age_v = dut.g_port[3].u_port.age_v_q[0];
-  wire        dt7_exp = dut.g_port[3].u_port.exp_q[0];
+  wire        dt7_age_valid = dut.g_port[3].u_port.age_valid_q[0];
+  wire        dt7_exp = dut.g_port[3].u_port.expired_q[0];
 
   // ==========================================================================
   // Model
@@ -543,7 +543,7 @@ module tb_lq_oq;
     set_bound(q, 2);
     directed_enqueue(1, 3, 0, h);
     wait_visible(q);
-    while (!(dt8_age_v && dt8_age > 24'd2)) cycles(1);
+    while (!(dt8_age_valid && dt8_age > 24'd2)) cycles(1);
     // the comparison is registered at this edge
     @(posedge clk);
     #2;
@@ -604,7 +604,7 @@ module tb_lq_oq;
     directed_enqueue(3, 0, 15, h1);
     directed_enqueue(3, 0, 0, h2);
     wait_visible(q);
-    while (!(dt7_age_v && dt7_age > 24'd20)) begin
+    while (!(dt7_age_valid && dt7_age > 24'd20)) begin
       if (res_count[q] != 0) break;
       cycles(1);
     end
