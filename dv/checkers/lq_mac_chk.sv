@@ -210,11 +210,11 @@ module lq_mac_rx_core_chk (
     input logic rst_n,
     input logic rx_up,
     input logic stamp_in_valid,
-    input logic sq_full
+    input logic stamp_full
 );
 
   a_stamp_room :
-  assert property (@(posedge clk) disable iff (!rst_n) stamp_in_valid && rx_up |-> !sq_full)
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_in_valid && rx_up |-> !stamp_full)
   else $error("mac: stamp queue full");
 
 endmodule

@@ -54,8 +54,8 @@ module lq_mac_rx_core #(
   localparam integer HOLD_DEPTH = 3;
   localparam integer HOLD_W = 2;
 
-  localparam integer SQ_DEPTH = 4;
-  localparam integer SQ_PTR_W = 2;
+  localparam integer STAMP_DEPTH = 4;
+  localparam integer STAMP_PTR_W = 2;
   localparam integer WAIT_W = 5;
   localparam [WAIT_W-1:0] STAMP_WAIT = 5'd16;
 
@@ -64,54 +64,54 @@ module lq_mac_rx_core #(
   // ==========================================================================
   // Stamps are numbered in arrival order, as the MAC numbers its SFDs. Both
   // counts restart while the port's rx domain is down.
-  reg     [LQ_STAMP_W-1:0] sq_stamp_q                                     [0:SQ_DEPTH-1];
-  reg     [     SEQ_W-1:0] sq_seq_q                                       [0:SQ_DEPTH-1];
-  reg     [  SQ_PTR_W-1:0] sq_wr_q;
-  reg     [  SQ_PTR_W-1:0] sq_rd_q;
-  reg     [    SQ_PTR_W:0] sq_count_q;
-  reg     [     SEQ_W-1:0] stamp_seq_q;
-  wire                     sq_empty = (sq_count_q == 3'd0);
-  wire                     sq_full = (sq_count_q == SQ_DEPTH[SQ_PTR_W:0]);
-  wire                     sq_push = stamp_in_valid && rx_up && !sq_full;
-  reg                      sq_pop;
-  wire    [LQ_STAMP_W-1:0] sq_head_stamp = sq_stamp_q[sq_rd_q];
-  wire    [     SEQ_W-1:0] sq_head_seq = sq_seq_q[sq_rd_q];
+  reg [LQ_STAMP_W-1:0] queued_stamp_q[0:STAMP_DEPTH-1];
+  reg [SEQ_W-1:0] queued_seq_q[0:STAMP_DEPTH-1];
+  reg [STAMP_PTR_W-1:0] stamp_wr_q;
+  reg [STAMP_PTR_W-1:0] stamp_rd_q;
+  reg [STAMP_PTR_W:0] stamp_count_q;
+  reg [SEQ_W-1:0] stamp_seq_q;
+  wire stamp_empty = (stamp_count_q == 3'd0);
+  wire stamp_full = (stamp_count_q == STAMP_DEPTH[STAMP_PTR_W:0]);
+  wire stamp_push = stamp_in_valid && rx_up && !stamp_full;
+  reg stamp_pop;
+  wire [LQ_STAMP_W-1:0] queue_head_stamp = queued_stamp_q[stamp_rd_q];
+  wire [SEQ_W-1:0] queue_head_seq = queued_seq_q[stamp_rd_q];
 
-  integer                  entry;
+  integer entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_wr_q     <= {SQ_PTR_W{1'b0}};
-      sq_rd_q     <= {SQ_PTR_W{1'b0}};
-      sq_count_q  <= {(SQ_PTR_W + 1) {1'b0}};
-      stamp_seq_q <= {SEQ_W{1'b0}};
-      for (entry = 0; entry < SQ_DEPTH; entry = entry + 1) begin
-        sq_stamp_q[entry] <= {LQ_STAMP_W{1'b0}};
-        sq_seq_q[entry]   <= {SEQ_W{1'b0}};
+      stamp_wr_q    <= {STAMP_PTR_W{1'b0}};
+      stamp_rd_q    <= {STAMP_PTR_W{1'b0}};
+      stamp_count_q <= {(STAMP_PTR_W + 1) {1'b0}};
+      stamp_seq_q   <= {SEQ_W{1'b0}};
+      for (entry = 0; entry < STAMP_DEPTH; entry = entry + 1) begin
+        queued_stamp_q[entry] <= {LQ_STAMP_W{1'b0}};
+        queued_seq_q[entry]   <= {SEQ_W{1'b0}};
       end
     end else if (!rx_up) begin
-      sq_wr_q     <= {SQ_PTR_W{1'b0}};
-      sq_rd_q     <= {SQ_PTR_W{1'b0}};
-      sq_count_q  <= {(SQ_PTR_W + 1) {1'b0}};
-      stamp_seq_q <= {SEQ_W{1'b0}};
+      stamp_wr_q    <= {STAMP_PTR_W{1'b0}};
+      stamp_rd_q    <= {STAMP_PTR_W{1'b0}};
+      stamp_count_q <= {(STAMP_PTR_W + 1) {1'b0}};
+      stamp_seq_q   <= {SEQ_W{1'b0}};
     end else begin
       if (stamp_in_valid) begin
         stamp_seq_q <= stamp_seq_q + 1'b1;
       end
-      if (sq_push) begin
-        sq_stamp_q[sq_wr_q] <= stamp_in;
-        sq_seq_q[sq_wr_q]   <= stamp_seq_q;
-        sq_wr_q             <= sq_wr_q + 1'b1;
+      if (stamp_push) begin
+        queued_stamp_q[stamp_wr_q] <= stamp_in;
+        queued_seq_q[stamp_wr_q]   <= stamp_seq_q;
+        stamp_wr_q                 <= stamp_wr_q + 1'b1;
       end
-      if (sq_pop) begin
-        sq_rd_q <= sq_rd_q + 1'b1;
+      if (stamp_pop) begin
+        stamp_rd_q <= stamp_rd_q + 1'b1;
       end
       case ({
-        sq_push, sq_pop
+        stamp_push, stamp_pop
       })
-        2'b10:   sq_count_q <= sq_count_q + 1'b1;
-        2'b01:   sq_count_q <= sq_count_q - 1'b1;
-        default: sq_count_q <= sq_count_q;
+        2'b10:   stamp_count_q <= stamp_count_q + 1'b1;
+        2'b01:   stamp_count_q <= stamp_count_q - 1'b1;
+        default: stamp_count_q <= stamp_count_q;
       endcase
     end
   end
@@ -119,62 +119,62 @@ module lq_mac_rx_core #(
   // ==========================================================================
   // Head word
   // ==========================================================================
-  wire [  LQ_WORD_W-1:0] head_data = fifo_rd_data[63:0];
-  wire                   head_sof = fifo_rd_data[W_SOF];
-  wire                   head_eof = fifo_rd_data[W_EOF];
+  wire [LQ_WORD_W-1:0] head_data = fifo_rd_data[63:0];
+  wire head_sof = fifo_rd_data[W_SOF];
+  wire head_eof = fifo_rd_data[W_EOF];
   wire [LQ_NBYTES_W-1:0] head_nbytes = fifo_rd_data[W_NBYTES+:LQ_NBYTES_W];
-  wire [  LQ_RXST_W-1:0] head_status = fifo_rd_data[W_STATUS+:LQ_RXST_W];
-  wire [      SEQ_W-1:0] head_seq = fifo_rd_data[W_SEQ+:SEQ_W];
-  wire [     LOST_W-1:0] head_lost = fifo_rd_data[W_LOST+:LOST_W];
-  wire                   head_bcast = &head_data[47:0];
-  wire                   head_mcast = head_data[0] && !head_bcast;
+  wire [LQ_RXST_W-1:0] head_status = fifo_rd_data[W_STATUS+:LQ_RXST_W];
+  wire [SEQ_W-1:0] head_seq = fifo_rd_data[W_SEQ+:SEQ_W];
+  wire [LOST_W-1:0] head_lost = fifo_rd_data[W_LOST+:LOST_W];
+  wire head_bcast = &head_data[47:0];
+  wire head_mcast = head_data[0] && !head_bcast;
 
   // ==========================================================================
   // Frame gating
   // ==========================================================================
-  reg                    pass_q;
-  reg                    drop_q;
-  reg  [     WAIT_W-1:0] wait_q;
-  reg  [           11:0] len_q;
-  reg                    bcast_q;
-  reg                    mcast_q;
-  reg                    nostamp_q;
+  reg pass_q;
+  reg drop_q;
+  reg [WAIT_W-1:0] wait_q;
+  reg [11:0] len_q;
+  reg bcast_q;
+  reg mcast_q;
+  reg nostamp_q;
 
   // held first words
-  reg                    collect_q;
-  reg                    release_q;
-  reg  [     HOLD_W-1:0] hold_count_q;
-  reg  [     HOLD_W-1:0] release_index_q;
-  reg  [  LQ_WORD_W-1:0] hold_data_q                                             [0:HOLD_DEPTH-1];
-  reg  [ LQ_STAMP_W-1:0] hold_stamp_q;
-  reg                    hold_stamped_q;
+  reg collect_q;
+  reg release_q;
+  reg [HOLD_W-1:0] hold_count_q;
+  reg [HOLD_W-1:0] release_index_q;
+  reg [LQ_WORD_W-1:0] hold_data_q[0:HOLD_DEPTH-1];
+  reg [LQ_STAMP_W-1:0] hold_stamp_q;
+  reg hold_stamped_q;
 
-  wire                   out_free = !rx_valid || rx_ready;
-  wire                   stamp_match = !sq_empty && (sq_head_seq == head_seq);
-  wire                   stamp_stale = !sq_empty && (sq_head_seq != head_seq);
-  wire                   stamp_gaveup = sq_empty && (wait_q == STAMP_WAIT);
-  wire                   accept_frame = core_ready && rx_enable;
-  wire                   head_runt = head_eof && (head_status == LQ_RXST_RUNT);
-  wire [  LQ_WORD_W-1:0] release_data = hold_data_q[release_index_q];
-  wire                   release_first = (release_index_q == {HOLD_W{1'b0}});
-  wire                   release_last = (release_index_q == hold_count_q - 1'b1);
+  wire out_free = !rx_valid || rx_ready;
+  wire stamp_match = !stamp_empty && (queue_head_seq == head_seq);
+  wire stamp_stale = !stamp_empty && (queue_head_seq != head_seq);
+  wire stamp_gaveup = stamp_empty && (wait_q == STAMP_WAIT);
+  wire accept_frame = core_ready && rx_enable;
+  wire head_runt = head_eof && (head_status == LQ_RXST_RUNT);
+  wire [LQ_WORD_W-1:0] release_data = hold_data_q[release_index_q];
+  wire release_first = (release_index_q == {HOLD_W{1'b0}});
+  wire release_last = (release_index_q == hold_count_q - 1'b1);
 
   // The event register holds one event until the counters take it. A
   // second end word waits while it is still full.
-  wire                   ev_ok = !ev_valid || ev_ready;
+  wire ev_ok = !ev_valid || ev_ready;
 
-  reg                    pop;
-  reg                    emit;
-  reg                    emit_held;
-  reg                    emit_abort;
-  reg                    start_pass;
-  reg                    start_drop;
-  reg                    start_collect;
-  reg                    collect_word;
-  reg                    collect_done;
-  reg                    collect_clear;
-  reg                    drop_runt;
-  reg                    release_clear;
+  reg pop;
+  reg emit;
+  reg emit_held;
+  reg emit_abort;
+  reg start_pass;
+  reg start_drop;
+  reg start_collect;
+  reg collect_word;
+  reg collect_done;
+  reg collect_clear;
+  reg drop_runt;
+  reg release_clear;
 
   always @(*) begin
     pop           = 1'b0;
@@ -189,7 +189,7 @@ module lq_mac_rx_core #(
     collect_clear = 1'b0;
     drop_runt     = 1'b0;
     release_clear = 1'b0;
-    sq_pop        = 1'b0;
+    stamp_pop     = 1'b0;
     if ((pass_q || (release_q && !release_first)) && !rx_up) begin
       // rx reset in mid-frame
       emit_abort = out_free && ev_ok;
@@ -226,25 +226,25 @@ module lq_mac_rx_core #(
       end else if (!head_sof) begin
         pop = 1'b1;
       end else if (stamp_stale) begin
-        sq_pop = 1'b1;
+        stamp_pop = 1'b1;
       end else if (stamp_match || stamp_gaveup) begin
         if (!accept_frame) begin
           pop        = 1'b1;
           start_drop = 1'b1;
-          sq_pop     = stamp_match;
+          stamp_pop  = stamp_match;
         end else if (head_runt) begin
           drop_runt = ev_ok;
           pop       = ev_ok;
-          sq_pop    = ev_ok && stamp_match;
+          stamp_pop = ev_ok && stamp_match;
         end else if (head_eof) begin
           emit       = out_free && ev_ok;
           pop        = emit;
           start_pass = emit;
-          sq_pop     = emit && stamp_match;
+          stamp_pop  = emit && stamp_match;
         end else begin
           start_collect = 1'b1;
           pop           = 1'b1;
-          sq_pop        = stamp_match;
+          stamp_pop     = stamp_match;
         end
       end
     end
@@ -260,7 +260,7 @@ module lq_mac_rx_core #(
   always @(posedge clk) begin
     if (start_collect) begin
       hold_data_q[0] <= head_data;
-      hold_stamp_q   <= sq_head_stamp;
+      hold_stamp_q   <= queue_head_stamp;
       hold_stamped_q <= stamp_match;
     end else if (collect_word) begin
       for (hold_index = 1; hold_index < HOLD_DEPTH; hold_index = hold_index + 1) begin
@@ -287,7 +287,7 @@ module lq_mac_rx_core #(
     end else begin
       // stamp wait
       if (fifo_rd_valid && head_sof && !pass_q && !drop_q && !collect_q && !release_q &&
-          sq_empty && (wait_q != STAMP_WAIT)) begin
+          stamp_empty && (wait_q != STAMP_WAIT)) begin
         wait_q <= wait_q + 1'b1;
       end else if (pop && head_sof) begin
         wait_q <= {WAIT_W{1'b0}};
@@ -379,7 +379,7 @@ module lq_mac_rx_core #(
       rx_eof    <= head_eof;
       rx_nbytes <= head_nbytes;
       rx_status <= head_eof ? head_status : LQ_RXST_OK;
-      rx_stamp  <= (start_pass && stamp_match) ? sq_head_stamp : {LQ_STAMP_W{1'b0}};
+      rx_stamp  <= (start_pass && stamp_match) ? queue_head_stamp : {LQ_STAMP_W{1'b0}};
     end else if (emit_abort) begin
       rx_valid  <= 1'b1;
       rx_data   <= {LQ_WORD_W{1'b0}};
