@@ -115,7 +115,7 @@ bind lq_fwd lq_fwd_chk u_lq_fwd_chk (
     .irq_evt       (irq_evt),
     .init_done     (init_done),
     .phase         (phase_q),
-    .learn_fill    (u_mact.lq_fill_q),
+    .learn_fill    (u_mact.learn_fill_q),
     .entries       (u_mact.cnt_entries),
     .ram_en        (u_mact.ram_en),
     .ram_we        (u_mact.ram_we),

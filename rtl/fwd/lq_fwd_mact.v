@@ -77,46 +77,46 @@ module lq_fwd_mact (
   localparam [2:0] K_AGE = 3'd6;
   localparam [2:0] K_BAD = 3'd7;
 
-  localparam integer LQ_DEPTH = 16;
-  localparam integer LQ_PTR_W = 4;
+  localparam integer LEARN_DEPTH = 16;
+  localparam integer LEARN_PTR_W = 4;
 
   // ==========================================================================
   // Learn queue
   // ==========================================================================
-  reg  [        63:0] lq_fifo_q                                         [0:LQ_DEPTH-1];
-  reg  [LQ_PTR_W-1:0] lq_wr_q;
-  reg  [LQ_PTR_W-1:0] lq_rd_q;
-  reg  [  LQ_PTR_W:0] lq_fill_q;
-  wire                lq_empty = (lq_fill_q == {(LQ_PTR_W + 1) {1'b0}});
-  wire                lq_full = (lq_fill_q == LQ_DEPTH[LQ_PTR_W:0]);
-  wire                lq_pop;
-  wire                lq_push = learn_valid && !lq_full;
-  wire                lq_refuse = learn_valid && lq_full;
-  wire [        63:0] lq_head = lq_fifo_q[lq_rd_q];
+  reg [63:0] learn_fifo_q[0:LEARN_DEPTH-1];
+  reg [LEARN_PTR_W-1:0] learn_wr_q;
+  reg [LEARN_PTR_W-1:0] learn_rd_q;
+  reg [LEARN_PTR_W:0] learn_fill_q;
+  wire learn_empty = (learn_fill_q == {(LEARN_PTR_W + 1) {1'b0}});
+  wire learn_full = (learn_fill_q == LEARN_DEPTH[LEARN_PTR_W:0]);
+  wire learn_pop;
+  wire learn_push = learn_valid && !learn_full;
+  wire learn_refuse = learn_valid && learn_full;
+  wire [63:0] learn_head = learn_fifo_q[learn_rd_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lq_wr_q   <= {LQ_PTR_W{1'b0}};
-      lq_rd_q   <= {LQ_PTR_W{1'b0}};
-      lq_fill_q <= {(LQ_PTR_W + 1) {1'b0}};
+      learn_wr_q   <= {LEARN_PTR_W{1'b0}};
+      learn_rd_q   <= {LEARN_PTR_W{1'b0}};
+      learn_fill_q <= {(LEARN_PTR_W + 1) {1'b0}};
     end else begin
-      if (lq_push) begin
-        lq_wr_q <= lq_wr_q + 1'b1;
+      if (learn_push) begin
+        learn_wr_q <= learn_wr_q + 1'b1;
       end
-      if (lq_pop) begin
-        lq_rd_q <= lq_rd_q + 1'b1;
+      if (learn_pop) begin
+        learn_rd_q <= learn_rd_q + 1'b1;
       end
-      if (lq_push && !lq_pop) begin
-        lq_fill_q <= lq_fill_q + 1'b1;
-      end else if (lq_pop && !lq_push) begin
-        lq_fill_q <= lq_fill_q - 1'b1;
+      if (learn_push && !learn_pop) begin
+        learn_fill_q <= learn_fill_q + 1'b1;
+      end else if (learn_pop && !learn_push) begin
+        learn_fill_q <= learn_fill_q - 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (lq_push) begin
-      lq_fifo_q[lq_wr_q] <= {learn_port, learn_vid, learn_mac};
+    if (learn_push) begin
+      learn_fifo_q[learn_wr_q] <= {learn_port, learn_vid, learn_mac};
     end
   end
 
@@ -173,7 +173,7 @@ module lq_fwd_mact (
   reg  [            15:0] issue_data;
   reg  [             1:0] issue_way;
 
-  wire [       KEY_W-1:0] learn_key = lq_head[KEY_W-1:0];
+  wire [       KEY_W-1:0] learn_key = learn_head[KEY_W-1:0];
   reg                     age_turn_q;
   reg  [             1:0] flush_run_q;
   wire                    flush_wait = flush_active_q && !flush_issued_q;
@@ -183,7 +183,7 @@ module lq_fwd_mact (
     issue_kind = K_LEARN;
     issue_set  = lq_mac_hash(learn_key[47:0], learn_key[59:48]);
     issue_key  = learn_key;
-    issue_data = {12'd0, lq_head[63:60]};
+    issue_data = {12'd0, learn_head[63:60]};
     issue_way  = 2'd0;
     if (init_done && phase == PH_READ) begin
       if (req_pending_q) begin
@@ -194,15 +194,15 @@ module lq_fwd_mact (
         issue_key = req_key_q;
         issue_data = req_data_q;
         issue_way = req_index_q[1:0];
-      end else if (flush_wait && (lq_empty || flush_run_q != 2'd2)) begin
+      end else if (flush_wait && (learn_empty || flush_run_q != 2'd2)) begin
         issue      = 1'b1;
         issue_kind = K_FLUSH;
         issue_set  = flush_set_q;
-      end else if (age_pending_q && !flush_wait && (age_turn_q || lq_empty)) begin
+      end else if (age_pending_q && !flush_wait && (age_turn_q || learn_empty)) begin
         issue      = 1'b1;
         issue_kind = K_AGE;
         issue_set  = age_set_q;
-      end else if (!lq_empty) begin
+      end else if (!learn_empty) begin
         issue = 1'b1;
       end
     end
@@ -210,7 +210,7 @@ module lq_fwd_mact (
 
   assign req_take   = issue && req_pending_q;
   assign age_take   = issue && issue_kind == K_AGE;
-  assign lq_pop     = issue && issue_kind == K_LEARN;
+  assign learn_pop  = issue && issue_kind == K_LEARN;
   assign flush_take = issue && issue_kind == K_FLUSH;
 
   // Aging and learning alternate while both wait, so neither starves.
@@ -219,7 +219,7 @@ module lq_fwd_mact (
       age_turn_q <= 1'b0;
     end else if (age_take) begin
       age_turn_q <= 1'b0;
-    end else if (lq_pop) begin
+    end else if (learn_pop) begin
       age_turn_q <= 1'b1;
     end
   end
@@ -229,7 +229,7 @@ module lq_fwd_mact (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_run_q <= 2'd0;
-    end else if (lq_pop) begin
+    end else if (learn_pop) begin
       flush_run_q <= 2'd0;
     end else if (flush_take && flush_run_q != 2'd2) begin
       flush_run_q <= flush_run_q + 2'd1;
@@ -691,9 +691,9 @@ module lq_fwd_mact (
       end
 
       // refusals: set full at the engine, queue full at the input
-      if ((complete && w_kind_q == K_LEARN && d_fail_q) || lq_refuse) begin
+      if ((complete && w_kind_q == K_LEARN && d_fail_q) || learn_refuse) begin
         cnt_learn_fail <= cnt_learn_fail + 32'd1 +
-                          {31'd0, complete && w_kind_q == K_LEARN && d_fail_q && lq_refuse};
+                          {31'd0, complete && w_kind_q == K_LEARN && d_fail_q && learn_refuse};
         learn_fail_evt <= 1'b1;
       end
     end
