@@ -142,6 +142,14 @@ status. The review cases are those of the design review document.
        counted.
      - full line rate
      - passes
+   * - ``runt_flood``
+     - Runts of 22 to 24 bytes on all ten Ethernet ports at line rate for
+       70 rounds, then runts of 37 to 63 bytes, with a frame of any length
+       every tenth round, while the host sends frames of 18 to 24 bytes as
+       fast as ``s_axis_tready`` lets it. No receive FIFO overflows, and
+       the runts the MAC drops are counted in ``RX_RUNT`` only.
+     - RUNT, header arbitration
+     - passes
    * - ``host_stream``
      - Host frames by lookup and with the direct flag (mask and class),
        1G frames to the host, ``m_axis`` ready on 40 % of the cycles,
@@ -605,3 +613,6 @@ time zero, ``s_axis_tready`` is high at the first core clock edge, and the
 checker of the buffer's counter RAM sees an enable with an address past
 its depth at the same edge. Section 3 allows no transfer while the core is
 in reset, so these outputs must be cleared by the asynchronous reset itself.
+The readies of both host and register ports are now gated by the reset
+itself, and the core reset synchronizer asserts its output from its input,
+so the core is in reset from time 0 (``csr_power_on_sim``).

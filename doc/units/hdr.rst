@@ -50,18 +50,29 @@ its header FIFO, in the cycle of the first of these words:
 * the last word of the frame, if neither came first.
 
 The FIFO holds 2 entries on the 1G ports and 4 on the 10G and host ports. The
-capture accepts one word per cycle on every port at once.
+capture accepts one word per cycle on every port at once. The FIFO cannot
+overflow. A frame takes an entry of its write engine's frame queue (2 entries
+on the 1G and host ports, 4 on the 10G ports) at its first word, and the entry
+is freed at commit, after the frame's header has left the FIFO.
 
 2.2 Arbiter
 -----------
 
 In phase 0 the arbiter takes one header. Ports 8, 9 and 10 go first, round
-robin among themselves. When none of them waits, the 1G ports are served round
-robin. The pipeline serves 0.25 headers per cycle, so a port that delivers
-headers faster than its share for long (a stream of runts on both 10G ports,
-say) overflows its FIFO. The bound checker asserts that no FIFO overflows.
-Minimum-size frames at line rate on every port load the pipeline to about
-0.14 headers per cycle.
+robin among themselves. After a host header the host waits for the next 1G
+header while any 1G header waits, because the host port can deliver short
+frames far faster than the pipeline takes them. When none of ports 8 to 10
+waits, the 1G ports are served round robin.
+
+The pipeline serves 0.25 headers per cycle. Minimum-size frames at line rate
+on every port load it to about 0.14 headers per cycle. Runts load it more,
+but the MAC drops a runt of 36 bytes or fewer itself, so a 10G port delivers
+at most one header per 15.2 cycles and a 1G port one per 152 cycles at line
+rate (37-byte runts with the 8-byte preamble and 12-byte gap), 0.184 headers
+per cycle for the ten Ethernet ports. The 1G ports then need 0.053 and get at
+least half of the 0.118 left by the 10G ports, whatever the host sends. A
+header that waits holds its frame's words back in the receive FIFO of its
+port, which does not overflow at these rates (``top_runt_flood_sim``).
 
 2.3 Classification
 ------------------

@@ -353,6 +353,34 @@ class lq_top_tests extends lq_top_env;
     end_check();
   endtask
 
+  // Runts on every port at once, the host sending short frames as fast as it
+  // is let. The shortest runts come first, then runts long enough to reach
+  // the buffer. No receive FIFO may overflow.
+  task test_runt_flood();
+    longint total;
+    power_up();
+    host_source.gap_percent = 0;
+    vlan_all(11'h7FF);
+    learn_ports(11'h7FF);
+
+    for (int i = 0; i < 100; i++) begin
+      for (int port = 0; port < ETH_PORTS; port++) begin
+        int destination = pick_other(11'h7FF, port);
+        int length = (i < 70) ? $urandom_range(22, 24) : $urandom_range(37, 63);
+        if (i % 10 == 9) length = random_length();
+        send(port, make_frame(length, station(destination), station(port)));
+      end
+      for (int k = 0; k < 6; k++)
+        send(HOST, host_frame(k == 5 ? random_length(60, 200) : $urandom_range(18, 24), station(pick(11'h0FF)),
+                              station(HOST)));
+    end
+    wait_quiet();
+
+    read_sum("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_RMON + 4 * LQ_RMON_RX_OVERFLOW", ETH_PORTS, total);
+    void'(lq_tb_log::check(total == 0, "tb", $sformatf("%0d receive FIFO overflows", total)));
+    end_check(reasons('{"RUNT"}));
+  endtask
+
   // ==========================================================================
   // Host port
   // ==========================================================================
@@ -851,6 +879,7 @@ class lq_top_tests extends lq_top_env;
       "drop_admission":    test_drop_admission();
       "residence":         test_residence();
       "line_rate":         test_line_rate();
+      "runt_flood":        test_runt_flood();
       "host_stream":       test_host_stream();
       "reset_core":        test_reset_core();
       "reset_rx":          test_reset_rx();

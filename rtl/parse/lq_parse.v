@@ -120,8 +120,11 @@ module lq_parse #(
   // Arbiter
   // ==========================================================================
   // 10G and host ports round-robin among themselves ahead of the 1G ports,
-  // which round-robin among themselves.
+  // which round-robin among themselves. After each host grant the host waits
+  // for the next 1G grant while a 1G header waits, because the host port can
+  // send short frames far faster than the header pipeline takes them.
   reg     [          1:0] high_ptr_q;
+  reg                     host_yield_q;
   reg     [          2:0] low_ptr_q;
   reg                     grant_any;
   reg     [LQ_PORT_W-1:0] grant_port;
@@ -135,7 +138,9 @@ module lq_parse #(
   reg     [          2:0] low_try;
 
   // 10G and host heads, padded to four so every index is in range
-  wire    [          3:0] high_valid = {1'b0, head_valid[LQ_PORT_HOST:LQ_PORT_10G0]};
+  wire                    low_waiting = |head_valid[LQ_N1G-1:0];
+  wire                    host_valid = head_valid[LQ_PORT_HOST] && !(host_yield_q && low_waiting);
+  wire    [          3:0] high_valid = {1'b0, host_valid, head_valid[LQ_PORT_10G1:LQ_PORT_10G0]};
 
   always @(*) begin
     high_found = 1'b0;
@@ -173,13 +178,18 @@ module lq_parse #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      high_ptr_q <= 2'd0;
-      low_ptr_q  <= 3'd0;
+      high_ptr_q   <= 2'd0;
+      low_ptr_q    <= 3'd0;
+      host_yield_q <= 1'b0;
     end else if (grant_any) begin
       if (grant_high) begin
         high_ptr_q <= (high_index == NHIGH[1:0] - 2'd1) ? 2'd0 : high_index + 2'd1;
+        if (grant_port == LQ_PORT_HOST[LQ_PORT_W-1:0]) begin
+          host_yield_q <= 1'b1;
+        end
       end else begin
-        low_ptr_q <= low_index + 3'd1;
+        low_ptr_q    <= low_index + 3'd1;
+        host_yield_q <= 1'b0;
       end
     end
   end
