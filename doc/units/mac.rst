@@ -398,6 +398,36 @@ The phases of the test are listed below.
    * - 4
      - core reset under rx traffic on ports 0 and 1: whole frames only, then normal frames
 
+Short directed scenarios of the same testbench run with ``+test=NAME``
+instead of the phases. Each ends by comparing all 32 counters of every
+active port, resetting the core and checking that every counter reads zero.
+A scenario that hangs fails after 100 us of simulated time. The scenarios
+are listed below.
+
+.. list-table:: Directed scenarios
+   :header-rows: 1
+
+   * - Name
+     - Content
+   * - ``preamble``
+     - bursts of preamble errors on ports 0 and 8 (one every three GMII
+       clocks) right behind good frames, with transmit traffic and register
+       reads competing for the counter RAM; at least one error must arrive
+       while another is pending, and RX_PREAMBLE must count all
+   * - ``tx_disable``
+     - MAC_CTRL[1] cleared while a 1,500-byte frame is on the wire of port 0
+       and of port 8, then set again; the cut frame ends with an error and
+       counts in TX_ABORT, and the frames after it leave whole
+   * - ``tx_reset``
+     - a held frame that is never launched and a whole frame behind it in
+       the crossing of port 0 and of port 8, then a transmit reset; both
+       count in TX_ABORT and none in TX_FRAMES
+
+Against the RTL before the changes of sections 2.4, 3.1 and 6.2, the three
+scenarios failed: RX_PREAMBLE lost 2 of 314 errors on port 0 and 16 of 91 on
+port 8, the cut frame on port 0 left as 322 bytes without an error and the
+scenario hung, and TX_FRAMES counted the two lost frames of each port.
+
 9 Not built and known limits
 ============================
 
@@ -409,6 +439,8 @@ The phases of the test are listed below.
   not counted.
 - The unit test does not reset an XGMII domain and does not overflow an XGMII
   rx FIFO. Resets and overflow run on GMII ports only.
+- Mutants M18, M31 and M34 of the mutant table survive their tests. Each is
+  argued equivalent in ``dv/mutants/known_survivors.tsv``, with no proof yet.
 - The unit test never produces a stale or a late stamp, so the pairing by
   sequence number and the 16-cycle wait are not exercised. A fault that
   ignores the sequence number passes the test.
