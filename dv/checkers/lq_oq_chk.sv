@@ -259,3 +259,26 @@ module lq_oq_rb_chk (
 endmodule
 
 bind lq_oq lq_oq_rb_chk u_lq_oq_rb_chk (.*);
+
+// ============================================================================
+// Egress length
+// ============================================================================
+// The maximum length register holds 11 bits, so a stored frame has at most
+// 2,043 bytes and an inserted tag never wraps the 11-bit egress length.
+module lq_oq_len_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        enq_valid,
+    input logic [ 1:0] enq_edit,
+    input logic [10:0] enq_len,
+    input logic [10:0] enq_egress_len
+);
+
+  a_insert_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid && enq_edit == 2'd1 |-> enq_egress_len > enq_len)
+  else $error("oq: assertion a_insert_fits failed, egress length %0d wrapped", enq_egress_len);
+
+endmodule
+
+bind lq_oq_port lq_oq_len_chk u_lq_oq_len_chk (.*);
