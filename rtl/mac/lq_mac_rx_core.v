@@ -155,7 +155,6 @@ module lq_mac_rx_core #(
   wire stamp_gaveup = stamp_empty && (wait_q == STAMP_WAIT);
   wire accept_frame = core_ready && rx_enable;
   wire head_runt = head_eof && (head_status == LQ_RXST_RUNT);
-  wire [LQ_WORD_W-1:0] release_data = hold_data_q[release_index_q];
   wire release_first = (release_index_q == {HOLD_W{1'b0}});
   wire release_last = (release_index_q == hold_count_q - 1'b1);
 
@@ -251,6 +250,16 @@ module lq_mac_rx_core #(
   end
 
   assign fifo_rd_ready = pop;
+
+  // held word to release, a mux over the three entries
+  reg [LQ_WORD_W-1:0] release_data;
+  always @(*) begin
+    case (release_index_q)
+      2'd1:    release_data = hold_data_q[1];
+      2'd2:    release_data = hold_data_q[2];
+      default: release_data = hold_data_q[0];
+    endcase
+  end
 
   // bytes of the held words
   wire [11:0] hold_len = {7'd0, hold_count_q, 3'd0};
