@@ -631,6 +631,7 @@ module lq_buf (
       .WIDTH(LQ_CHUNK_DW)
   ) u_packet_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (c_pkt_en_q),
       .we   (c_pkt_we_q),
       .addr (c_pkt_addr_q),
@@ -643,6 +644,7 @@ module lq_buf (
       .WIDTH(LQ_CHUNK_W)
   ) u_link_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (c_link_en_q),
       .we   (c_link_we_q),
       .addr (c_pkt_addr_q),

@@ -75,6 +75,7 @@ module lq_buf_free (
       .WIDTH(LQ_CHUNK_W)
   ) u_fifo_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (pop_ram || drain),
       .we   (drain),
       .addr (drain ? wr_ptr_q : rd_ptr_q),
@@ -135,6 +136,7 @@ module lq_buf_free (
       .WIDTH(LQ_DONE_W)
   ) u_done_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (rel_multi_c || wb_drain || sweep),
       .we   (wb_drain || sweep),
       .addr (sweep ? sweep_q : (wb_drain ? wbq_chunk_q[wbq_head_q] : rel_chunk_c)),

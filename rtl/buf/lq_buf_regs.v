@@ -171,6 +171,7 @@ module lq_buf_regs (
       .WIDTH(32)
   ) u_count_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

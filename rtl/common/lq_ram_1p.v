@@ -19,6 +19,7 @@ module lq_ram_1p #(
     parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
@@ -113,8 +114,13 @@ module lq_ram_1p #(
       // ======================================================================
       // Flop array
       // ======================================================================
-      reg [WIDTH-1:0] storage_q[0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
+      reg  [WIDTH-1:0] storage_q            [0:DEPTH-1];
+      reg  [WIDTH-1:0] rdata_q;
+
+      // Only the macro row select is control state
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire             unused_reset = rst_n;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         if (en && we) begin
@@ -161,7 +167,6 @@ module lq_ram_1p #(
       wire [PADDED_WIDTH-1:0] wdata_padded;
       wire [PADDED_WIDTH-1:0] row_rdata    [0:ROWS-1];
       wire [       ROW_W-1:0] row_select;
-      reg  [       ROW_W-1:0] row_select_q;
       wire [ TILE_ADDR_W-1:0] tile_addr;
 
       if (PADDED_WIDTH > WIDTH) begin : g_pad
@@ -180,13 +185,6 @@ module lq_ram_1p #(
         assign tile_addr = addr[TILE_ADDR_W-1:0];
       end else begin : g_addr_short
         assign tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, addr};
-      end
-
-      // Read row select, held like the macro outputs
-      always @(posedge clk) begin
-        if (en) begin
-          row_select_q <= row_select;
-        end
       end
 
       genvar row;
@@ -210,8 +208,37 @@ module lq_ram_1p #(
 
       /* verilator lint_off UNUSEDSIGNAL */
       // Padding columns of the last macro are never read
-      wire [PADDED_WIDTH-1:0] selected_rdata = row_rdata[row_select_q];
+      wire [PADDED_WIDTH-1:0] selected_rdata;
       /* verilator lint_on UNUSEDSIGNAL */
+
+      if (ROWS > 1) begin : g_row_mux
+        // Read row select, held like the macro outputs. Rows past the last
+        // macro read as zero, so the mux never indexes past the array.
+        localparam integer MUX_ROWS = 1 << ROW_W;
+        reg  [       ROW_W-1:0] row_select_q;
+        wire [PADDED_WIDTH-1:0] mux_rdata    [0:MUX_ROWS-1];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            row_select_q <= {ROW_W{1'b0}};
+          end else if (en) begin
+            row_select_q <= row_select;
+          end
+        end
+
+        genvar mux_row;
+        for (mux_row = 0; mux_row < MUX_ROWS; mux_row = mux_row + 1) begin : g_mux_row
+          if (mux_row < ROWS) begin : g_used
+            assign mux_rdata[mux_row] = row_rdata[mux_row];
+          end else begin : g_unused
+            assign mux_rdata[mux_row] = {PADDED_WIDTH{1'b0}};
+          end
+        end
+
+        assign selected_rdata = mux_rdata[row_select_q];
+      end else begin : g_single_row
+        assign selected_rdata = row_rdata[0];
+      end
 
       assign rdata = selected_rdata[WIDTH-1:0];
     end

@@ -251,6 +251,7 @@ module lq_fwd (
       .WIDTH(VLAN_W)
   ) u_vlan_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (vlan_en),
       .we   (vlan_we),
       .addr (vlan_addr),
@@ -263,6 +264,7 @@ module lq_fwd (
       .WIDTH(LQ_PMASK_W)
   ) u_grp_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (grp_en),
       .we   (grp_we),
       .addr (grp_addr),

@@ -288,6 +288,7 @@ module lq_fwd_mact (
       .WIDTH(ROW_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

@@ -67,6 +67,7 @@ module lq_gate_fetch (
           .WIDTH(ENTRY_W)
       ) u_bank (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (csr_hit || walk_hit),
           .we   (csr_hit && list_we),
           .addr (csr_hit ? list_addr : issue_idx),

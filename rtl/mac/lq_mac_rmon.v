@@ -178,6 +178,7 @@ module lq_mac_rmon (
       .WIDTH(32)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

@@ -66,6 +66,7 @@ module lq_oq_free #(
       .WIDTH(LQ_DESC_W)
   ) u_spill (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (put_spill || refill),
       .we   (put_spill),
       .addr (put_spill ? wr_ptr_q : rd_ptr_q),

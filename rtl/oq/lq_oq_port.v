@@ -245,6 +245,7 @@ module lq_oq_port #(
       .WIDTH(RW)
   ) u_rec (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (enq_go || fetch_go || pop_go),
       .we   (enq_go),
       .addr (rec_addr),
@@ -257,6 +258,7 @@ module lq_oq_port #(
       .WIDTH(DW)
   ) u_link (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (enq_link || fetch_go || push_go || pop_go),
       .we   (enq_link || push_go),
       .addr (link_addr),

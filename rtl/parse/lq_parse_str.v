@@ -108,6 +108,7 @@ module lq_parse_str (
       .WIDTH(ROW_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

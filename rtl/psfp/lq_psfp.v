@@ -118,6 +118,7 @@ module lq_psfp #(
           .WIDTH(FLT_W)
       ) u_flt_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (ram_en),
           .we   (ram_we),
           .addr (ram_addr),

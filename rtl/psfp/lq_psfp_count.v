@@ -133,6 +133,7 @@ module lq_psfp_count (
       .WIDTH(ROW_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

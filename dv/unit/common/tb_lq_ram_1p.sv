@@ -8,17 +8,19 @@ module tb_lq_ram_1p;
   localparam int WATCHDOG = CYCLES + 1000;
 
   bit clk;
+  bit rst_n;
   initial forever #1500 clk = ~clk;
+  initial #10000 rst_n = 1'b1;
 
   int errors;
   int checked;
 
   // Shapes: flops, one macro row, depth tiling, width tiling and both
-  tb_lq_ram_1p_port #(.DEPTH(64),   .WIDTH(16))  u_small  (.clk(clk));
-  tb_lq_ram_1p_port #(.DEPTH(256),  .WIDTH(32))  u_tile   (.clk(clk));
-  tb_lq_ram_1p_port #(.DEPTH(600),  .WIDTH(30))  u_deep   (.clk(clk));
-  tb_lq_ram_1p_port #(.DEPTH(256),  .WIDTH(300)) u_wide   (.clk(clk));
-  tb_lq_ram_1p_port #(.DEPTH(4096), .WIDTH(14))  u_link   (.clk(clk));
+  tb_lq_ram_1p_port #(.DEPTH(64),   .WIDTH(16))  u_small  (.clk(clk), .rst_n(rst_n));
+  tb_lq_ram_1p_port #(.DEPTH(256),  .WIDTH(32))  u_tile   (.clk(clk), .rst_n(rst_n));
+  tb_lq_ram_1p_port #(.DEPTH(600),  .WIDTH(30))  u_deep   (.clk(clk), .rst_n(rst_n));
+  tb_lq_ram_1p_port #(.DEPTH(256),  .WIDTH(300)) u_wide   (.clk(clk), .rst_n(rst_n));
+  tb_lq_ram_1p_port #(.DEPTH(4096), .WIDTH(14))  u_link   (.clk(clk), .rst_n(rst_n));
 
   int watchdog_cycles;
   always @(posedge clk) begin
@@ -53,7 +55,8 @@ module tb_lq_ram_1p_port #(
     parameter int WIDTH = 16,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
-    input logic clk
+    input logic clk,
+    input logic rst_n
 );
 
   int errors;
@@ -70,6 +73,7 @@ module tb_lq_ram_1p_port #(
       .WIDTH(WIDTH)
   ) u_dut (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (en),
       .we   (we),
       .addr (addr),
