@@ -66,6 +66,10 @@ module lq_tsel_chk (
   a_plan_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_cnt <= 4'd8);
 
+  // departures far enough apart for the shaper's seven stages
+  a_departure_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_ack |=> !deq_ack [* 7]);
+
 endmodule
 
 bind lq_tsel_port lq_tsel_chk u_chk (

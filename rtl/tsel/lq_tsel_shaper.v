@@ -33,11 +33,11 @@ module lq_tsel_shaper (
   // ==========================================================================
   // Per-class state
   // ==========================================================================
-  reg     [LVL_W-1:0] level_avg_q                                                    [0:7];
-  reg     [LVL_W-1:0] level_peak_q                                                   [0:7];
-  reg     [LVL_W-1:0] bucket_q                                                       [0:7];
-  reg     [     31:0] last_q                                                         [0:7];
-  reg     [     31:0] due_q                                                          [0:7];
+  reg     [LVL_W-1:0] level_avg_q                                        [0:7];
+  reg     [LVL_W-1:0] level_peak_q                                       [0:7];
+  reg     [LVL_W-1:0] bucket_q                                           [0:7];
+  reg     [     31:0] last_q                                             [0:7];
+  reg     [     31:0] due_q                                              [0:7];
   reg     [      7:0] expired_q;
   reg     [      7:0] busy_q;
 
@@ -56,7 +56,7 @@ module lq_tsel_shaper (
   // ==========================================================================
   // Departure pipeline
   // ==========================================================================
-  reg     [      4:0] stage_q;
+  reg     [      6:0] stage_q;
   reg     [      2:0] d_class_q;
   reg     [     11:0] d_bytes_q;
   reg     [     31:0] d_now_q;
@@ -66,16 +66,16 @@ module lq_tsel_shaper (
   reg     [LVL_W-1:0] d_add_peak_q;
   reg     [LVL_W-1:0] d_avg_q;
   reg     [LVL_W-1:0] d_peak_q;
+  reg     [LVL_W-1:0] d_bucket_q;
+  reg     [  LVL_W:0] d_over_q;
   reg     [LVL_W-1:0] d_wait_q;
+  reg     [     31:0] d_wait_ns_q;
 
   wire    [LVL_W-1:0] elapsed_fx = {d_elapsed_q, 16'd0};
   wire    [LVL_W-1:0] avg_now = level_avg_q[d_class_q];
   wire    [LVL_W-1:0] peak_now = level_peak_q[d_class_q];
   wire    [  LVL_W:0] avg_sum = {1'b0, d_avg_q} + {1'b0, d_add_avg_q};
   wire    [  LVL_W:0] peak_sum = {1'b0, d_peak_q} + {1'b0, d_add_peak_q};
-  wire    [LVL_W-1:0] b_now = bucket_q[d_class_q];
-  wire    [  LVL_W:0] over_avg = {1'b0, d_avg_q} - {1'b0, b_now};
-  wire    [     31:0] wait_ns = d_wait_q[47:16] + {31'd0, (d_wait_q[15:0] != 16'd0)};
 
   // background expiry sweep
   reg     [      2:0] sweep_q;
@@ -110,7 +110,10 @@ module lq_tsel_shaper (
       d_add_peak_q <= {LVL_W{1'b0}};
       d_avg_q      <= {LVL_W{1'b0}};
       d_peak_q     <= {LVL_W{1'b0}};
+      d_bucket_q   <= {LVL_W{1'b0}};
+      d_over_q     <= {(LVL_W + 1) {1'b0}};
       d_wait_q     <= {LVL_W{1'b0}};
+      d_wait_ns_q  <= 32'd0;
       sweep_q      <= 3'd0;
     end else begin
       // ----------------------------------------------------------------------
@@ -129,7 +132,9 @@ module lq_tsel_shaper (
       // ----------------------------------------------------------------------
       // Departure: drain by the elapsed time, add L x T, find the next due
       // ----------------------------------------------------------------------
-      stage_q <= {stage_q[3:0], 1'b0};
+      // One departure at a time: selection settles for seven cycles after
+      // each dequeue, so two departures are at least nine cycles apart.
+      stage_q <= {stage_q[5:0], 1'b0};
       if (dep_valid && enable[dep_class]) begin
         stage_q[0]        <= 1'b1;
         d_class_q         <= dep_class;
@@ -144,26 +149,36 @@ module lq_tsel_shaper (
         d_add_peak_q <= d_bytes_q * rate_peak[d_class_q*32+:32];
       end
       if (stage_q[1]) begin
-        d_avg_q  <= (d_fresh_q || elapsed_fx >= avg_now) ? {LVL_W{1'b0}} : avg_now - elapsed_fx;
-        d_peak_q <= (d_fresh_q || elapsed_fx >= peak_now) ? {LVL_W{1'b0}} : peak_now - elapsed_fx;
+        d_avg_q    <= (d_fresh_q || elapsed_fx >= avg_now) ? {LVL_W{1'b0}} : avg_now - elapsed_fx;
+        d_peak_q   <= (d_fresh_q || elapsed_fx >= peak_now) ? {LVL_W{1'b0}} : peak_now - elapsed_fx;
+        d_bucket_q <= bucket_q[d_class_q];
       end
       if (stage_q[2]) begin
         d_avg_q  <= avg_sum[LVL_W] || avg_sum[LVL_W-1] ? LVL_MAX : avg_sum[LVL_W-1:0];
         d_peak_q <= peak_sum[LVL_W] || peak_sum[LVL_W-1] ? LVL_MAX : peak_sum[LVL_W-1:0];
       end
+
+      // Excess over the bucket, compare and round up each take a stage to
+      // keep the 48-bit subtract, compare and add apart at 333 MHz
       if (stage_q[3]) begin
+        d_over_q <= {1'b0, d_avg_q} - {1'b0, d_bucket_q};
+      end
+      if (stage_q[4]) begin
         // wait = max(0, X_avg - B, X_peak), the peak bucket having no slack
-        if (!over_avg[LVL_W] && over_avg[LVL_W-1:0] > d_peak_q) begin
-          d_wait_q <= over_avg[LVL_W-1:0];
+        if (!d_over_q[LVL_W] && d_over_q[LVL_W-1:0] > d_peak_q) begin
+          d_wait_q <= d_over_q[LVL_W-1:0];
         end else begin
           d_wait_q <= d_peak_q;
         end
       end
-      if (stage_q[4]) begin
+      if (stage_q[5]) begin
+        d_wait_ns_q <= d_wait_q[47:16] + {31'd0, (d_wait_q[15:0] != 16'd0)};
+      end
+      if (stage_q[6]) begin
         level_avg_q[d_class_q]  <= d_avg_q;
         level_peak_q[d_class_q] <= d_peak_q;
         last_q[d_class_q]       <= d_now_q;
-        due_q[d_class_q]        <= d_now_q + wait_ns;
+        due_q[d_class_q]        <= d_now_q + d_wait_ns_q;
         expired_q[d_class_q]    <= 1'b0;
         busy_q[d_class_q]       <= 1'b0;
       end
@@ -175,7 +190,7 @@ module lq_tsel_shaper (
       // visited long before its differences reach half the range, where the
       // modular comparison would turn
       sweep_q <= sweep_q + 3'd1;
-      if (!busy_q[sweep_q] && idle_long && !(stage_q[4] && d_class_q == sweep_q)) begin
+      if (!busy_q[sweep_q] && idle_long && !(stage_q[6] && d_class_q == sweep_q)) begin
         expired_q[sweep_q] <= 1'b1;
       end
     end
