@@ -1,0 +1,26 @@
+# ============================================================================
+# synth_full.mk : whole-design synthesis for ASAP7 (make synth)
+# ============================================================================
+
+SYNTH_DIR      := $(BUILD)/synth
+SYNTH_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELLS    := AO INVBUF OA SIMPLE
+SYNTH_MACROS   := 256x256 2048x39 256x32 256x34 128x64 64x256 64x21 64x25 64x28
+SYNTH_LIBS     := $(foreach kind,$(SYNTH_CELLS),$(wildcard $(SYNTH_LIB_DIR)/asap7sc7p5t_$(kind)_RVT_SS_nldm_2*.lib.gz)) \
+                  $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/fakeram7_$(macro).lib)
+SYNTH_THREADS  ?= 4
+
+.PHONY: synth synth-default synth-reduced
+
+synth: synth-default synth-reduced
+
+synth-default synth-reduced: synth-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	@test -n "$(FLOW_HOME)" || { echo "FAIL   synth $*: FLOW_HOME is not set"; exit 1; }
+	@LQ_SYNTH_LIBS="$(SYNTH_LIBS)" LQ_SYNTH_THREADS=$(SYNTH_THREADS) \
+	  gatesyn --run-record $(SYNTH_DIR)/$*/record.json tools/synth.tcl rtl/lq_rtl.f syn/lq_top.sdc \
+	  $(SYNTH_DIR)/$* $(if $(filter reduced,$*),LQ_HAS_PSFP=0 LQ_HAS_CBS=0,LQ_HAS_PSFP=1 LQ_HAS_CBS=1) \
+	  > $(SYNTH_DIR)/$*/synth.log 2>&1 \
+	  && python3 tools/synth_summary.py $(SYNTH_DIR)/$* \
+	  || { echo "FAIL   synth $*: see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
