@@ -12,6 +12,7 @@ all: lint test elab
 include tools/lint.mk
 include tools/sim.mk
 include tools/synth.mk
+include tools/synth_full.mk
 
 # Protocol models, defined in model/model.mk
 ifneq ($(wildcard model/model.mk),)
