@@ -100,7 +100,7 @@ module lq_tsel_shaper (
       b_valid_q    <= 1'b0;
       b_burst_q    <= 16'd0;
       b_diff_q     <= 32'd0;
-      stage_q      <= 5'd0;
+      stage_q      <= 7'd0;
       d_class_q    <= 3'd0;
       d_bytes_q    <= 12'd0;
       d_now_q      <= 32'd0;
