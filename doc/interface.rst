@@ -455,20 +455,167 @@ at the frame's ingress time.
 7.4 Flow meters
 ---------------
 
-Each of 256 meters is a dual leaky bucket in the generic cell rate
-algorithm's virtual-scheduling form, as in "Quality of service control in
-high-speed networks", chapter on usage parameter control. It keeps a
-committed and an excess theoretical arrival time in the monotonic count with
-16 fractional bits. A frame of stored length L at time t is green when it
-conforms to the committed bucket (rate CIR, burst CBS), yellow when it
-conforms only to the excess bucket (EIR, EBS), and red otherwise. A
-conforming frame advances that bucket's theoretical arrival time by
-L x 8 / rate. Red frames are dropped with reason METER. Yellow frames are
-dropped when drop-on-yellow is set. With coupling, committed credit that
-would overflow the committed bucket is added to the excess bucket. A meter
-idle for more than half the count range is treated as full, which is the
-book's handling of counter overflow. Meter updates happen at commit, one
-frame per cycle, with two commits on one meter two cycles apart.
+Each of the 256 meters is a dual token bucket kept in the virtual-scheduling
+form of the generic cell rate algorithm ("Quality of Service Control in
+High-Speed Networks", sections 3.1.4 and 3.2.1). The committed bucket has rate
+CIR and burst CBS, the excess bucket rate EIR and burst EBS. Each bucket keeps
+a theoretical arrival time (TAT), the instant at which the bucket is full
+again. A filter with its meter enable set sends every frame to its meter,
+unless the frame already has a drop reason from its receive status, the
+header pipeline or the maximum SDU (section 9.1). Frames that admission drops
+later are metered.
+
+7.4.1 Configuration
+^^^^^^^^^^^^^^^^^^^
+
+Software writes ``LQ_MTR_ADDR``, ``LQ_MTR_CIR``, ``LQ_MTR_CBS``,
+``LQ_MTR_EIR``, ``LQ_MTR_EBS`` and ``LQ_MTR_CFG``, then writes 1 to
+``LQ_MTR_CMD``. Rates are in kbit/s and bursts in bytes, 24 bits each. Writing
+0 to ``LQ_MTR_CMD`` reads the meter back into the same registers, with the
+marked flag in ``LQ_MTR_CFG[5]``. The configuration bits are listed below.
+
+.. list-table:: LQ_MTR_CFG
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Name
+     - Function
+   * - 0
+     - enable
+     - The meter colours, counts and drops frames. A frame of a disabled
+       meter passes unchanged and is not counted.
+   * - 1
+     - colour aware
+     - A frame with DEI set in its outer tag arrives yellow.
+   * - 2
+     - coupling
+     - Committed credit that overflows the committed bucket goes to the
+       excess bucket.
+   * - 3
+     - drop on yellow
+     - Yellow frames are dropped with reason METER.
+   * - 4
+     - mark all red
+     - After one red frame the meter marks itself, and every later frame is
+       red.
+   * - 5
+     - marked
+     - Read only. Set by a red frame while bit 4 is set, cleared by a meter
+       write.
+
+When a write is applied, hardware derives the values below from the
+programmed ones by a sequential engine. Times are in units u of 2^-16 ns.
+Every quotient and product is taken exactly and then rounded down.
+
+.. list-table:: Derived meter values
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Value
+     - Rule
+     - Range
+   * - effective rate R'
+     - 0 for a rate of 0, 128 for a rate of 1 to 127, the rate otherwise
+     - 0, or 128 to 16,777,215 kbit/s
+   * - increment I (u per byte)
+     - floor(524,288,000,000 / R'), which is 8 x 10^6 x 2^16 / R'
+     - 31,250 to 4,096,000,000
+   * - tolerance T (u)
+     - min(burst x I, 2^46 - 1)
+     - below 2^30 ns
+   * - coupling ratio P
+     - 0 when CIR' or EIR' is 0, else min(floor(CIR' x 2^16 / EIR'), 2^32 - 1)
+     - 0 to 2^32 - 1
+
+A bucket with R' = 0 passes nothing, and so does one with a burst of 0. The
+length product L x I stays below 2^43 u (134 ms) and a tolerance below 2^30
+ns, a quarter of the monotonic count's range, so no sum overflows and no TAT
+runs more than 2^30 ns ahead of the count.
+
+A meter write resets both buckets to full and clears the marked flag. It
+changes no counter. After core reset every meter reads as all zeros, is
+disabled, and has full buckets.
+
+7.4.2 Colour
+^^^^^^^^^^^^
+
+A frame of stored length L (below 2,048) is metered at time t, the monotonic count in
+whole nanoseconds in the frame's commit cycle (section 9.1), t x 2^16 in u.
+For a bucket with theoretical arrival time X the deficit is
+D = max(0, X - t), and D = 0 when the bucket has been full since core reset,
+a meter write or expiry (section 7.4.4). The frame conforms to the bucket
+when R' is not 0 and D + L x I <= T.
+
+A frame at an enabled meter is coloured in this order:
+
+1. With mark all red and marked both set, the frame is red.
+2. In colour-aware mode a frame whose outer tag has DEI set arrives yellow.
+   Every other frame, untagged frames included, arrives green.
+3. A frame that arrived green and conforms to the committed bucket is green.
+4. Otherwise a frame that conforms to the excess bucket is yellow.
+5. Otherwise the frame is red. With mark all red set, it sets marked.
+
+A green frame sets the committed TAT to t + Dc + L x Ic. A yellow frame sets
+the excess TAT to t + De + L x Ie. A red frame changes neither. Note that
+t + D is max(X, t).
+
+With coupling, the committed bucket's overflow since it last became full is
+moved to the excess bucket at each frame. The committed bucket has been full
+for Δ = t - TATc (in u) when that is positive, and for at least 2^46 u when
+it has been full since core reset, a meter write or expiry. The credit is
+
+* C = 0 when P = 0 or Δ <= 0,
+* C = 2^46 when Δ >= 2^46,
+* C = min(floor(Δ / 2^16) x P, 2^46) otherwise,
+
+and the excess deficit becomes De' = max(0, De - C), which replaces De in
+step 4 and in the excess update. The credit is Δ x CIR' / EIR', the
+committed bytes that overflowed expressed in excess time. With coupling every green or yellow frame writes both TATs, the
+committed TAT to t + Dc (plus L x Ic when green) and the excess TAT to
+t + De' (plus L x Ie when yellow), so no credit is given twice. A red frame
+still changes neither.
+
+A red frame is dropped with reason METER, and so is a yellow frame when drop
+on yellow is set. A yellow frame that is not dropped leaves drop eligible
+(section 11.2). A green frame and a frame of a disabled meter leave with
+their DEI unchanged.
+
+7.4.3 Counters
+^^^^^^^^^^^^^^
+
+Each enabled meter counts its frames in three 32-bit counters, green, yellow
+and red, by the colour of 7.4.2, whether or not the frame is then dropped.
+Every metered frame increments exactly one counter. The counters wrap and
+are cleared only by core reset. A write of ``LQ_MTR_CNT_ADDR`` with a meter and
+a colour (colour 3 reads as 0) starts a read. ``LQ_MTR_STATUS[0]`` is set until ``LQ_MTR_CNT_DATA``
+holds the count, which includes every frame of that meter committed before
+the write and none committed after busy clears.
+
+7.4.4 Time and commands
+^^^^^^^^^^^^^^^^^^^^^^^
+
+TATs are held in the 32-bit monotonic count with 16 fractional bits, so they
+wrap every 4.29 s. A background sweep visits every meter once every 256 core
+cycles and marks as expired each TAT that lies more than 2^30 ns behind the
+count. An expired TAT reads as a full bucket. This is the book's handling of
+timestamp overflow (section 5.4.2) with its periodic purge (section 3.2.4).
+A meter therefore behaves exactly as if its times did not wrap, however long
+it stays idle, and a reference model may compute in unbounded time.
+
+The commit cycle follows the frame's last byte at the ingress pins by the
+decision and commit latency of section 11.4. A top-level test treats a
+frame's colour as free when it would differ for some t between the frame's
+last byte at the pins and 300 ns later. The unit testbench of the meter has
+the exact t.
+
+A meter command or counter read pauses commit, waits until no frame is in
+the meter, and is then carried out in one cycle. A frame committed before the
+``LQ_MTR_CMD`` write is metered with the old configuration and state, a frame
+committed after ``LQ_MTR_STATUS[0]`` has cleared with the new ones, and a
+frame committed in between with either, wholly. A meter write ends within
+256 core cycles, a meter read and a counter read within 16. A command or a
+counter address written while busy is ignored.
 
 8 Admission
 ===========
@@ -538,7 +685,11 @@ free list.
 ----------
 
 At its last byte a frame is committed. One frame is committed per cycle, the
-host and 10G ports first, then the 1G ports round-robin. A committed frame is
+host and 10G ports first, then the 1G ports round-robin. Two frames whose
+filters name the same meter are committed at least two cycles apart: a frame
+whose meter is that of the frame committed in the previous cycle waits one
+cycle, and a frame of another port may take that cycle. A meter command or
+counter read (section 7.4.4) pauses commit for at most 8 cycles. A committed frame is
 dropped, in this order of precedence, for its receive status, its header
 pipeline reason (PORT_OFF, VLAN, NO_DEST, SGATE), SDU, METER, its admission
 reason (THRESH, DESC) and PPD. A surviving frame is appended to the tail of
@@ -747,7 +898,9 @@ Each copy is edited for its egress port. When the egress port is in the
 untagged set of the frame's VID and the frame arrived tagged, the outer tag
 is removed. When the port is not in the untagged set and the frame arrived
 untagged, a C-tag (TPID 0x8100) with the frame's VID, PCP and DEI is
-inserted after the source address. Otherwise the tags are kept. With PCP
+inserted after the source address. Otherwise the tags are kept. A copy of a
+drop-eligible frame (a yellow frame of section 7.4.2) leaves with DEI set in
+every tag it carries, inserted or kept, outer and inner. With PCP
 rewrite enabled on the egress port (``LQ_EGR_CFG[0]``), the PCP of the
 outgoing outer tag is ``LQ_EGR_PCP_MAP`` indexed by the frame's class. The
 transmit MAC pads frames shorter than 60 bytes with zero bytes and appends a
@@ -917,7 +1070,8 @@ in bit 1, failed in bit 2 and the index. Direct tables (VLAN, groups,
 filters, meters, stream gates, gate lists) are reached through an address,
 data and command register. A command written while busy is ignored. An
 operation ends within 64 core cycles, except a MAC table flush, which visits
-every set and ends within 16,384 core cycles.
+every set and ends within 16,384 core cycles, and a meter write, which ends
+within 256 core cycles.
 
 15.3 Interrupts
 ---------------

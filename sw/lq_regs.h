@@ -153,13 +153,24 @@
 #define LQ_FLT_CNT_GATE            3u
 #define LQ_FLT_CNT_METER           4u
 #define LQ_MTR_ADDR                0x200u   /* RW [7:0] meter */
-#define LQ_MTR_CIR                 0x204u   /* RW committed rate, kbit/s */
-#define LQ_MTR_CBS                 0x208u   /* RW committed burst, bytes */
-#define LQ_MTR_EIR                 0x20Cu   /* RW excess rate, kbit/s */
-#define LQ_MTR_EBS                 0x210u   /* RW excess burst, bytes */
-#define LQ_MTR_CFG                 0x214u   /* RW [0] enable [1] colour aware [2] coupling [3] drop on yellow */
-#define LQ_MTR_CMD                 0x218u   /* WO [0] 1 = write, 0 = read */
-#define LQ_MTR_STATUS              0x21Cu   /* RO [0] busy */
+#define LQ_MTR_CIR                 0x204u   /* RW [23:0] committed rate, kbit/s, 1 to 127 act as 128 */
+#define LQ_MTR_CBS                 0x208u   /* RW [23:0] committed burst, bytes */
+#define LQ_MTR_EIR                 0x20Cu   /* RW [23:0] excess rate, kbit/s, 1 to 127 act as 128 */
+#define LQ_MTR_EBS                 0x210u   /* RW [23:0] excess burst, bytes */
+#define LQ_MTR_CFG                 0x214u   /* RW [0] enable [1] colour aware [2] coupling [3] drop on yellow [4] mark all red [5] marked (RO) */
+#define LQ_MTR_CMD                 0x218u   /* WO [0] 1 = write, 0 = read; a write starts the op */
+#define LQ_MTR_STATUS              0x21Cu   /* RO [0] busy: command or counter read in progress */
+#define LQ_MTR_CNT_ADDR            0x220u   /* RW [7:0] meter [9:8] colour; a write starts a counter read */
+#define LQ_MTR_CNT_DATA            0x224u   /* RO counter selected by LQ_MTR_CNT_ADDR, valid when not busy */
+#define LQ_MTR_CFG_ENABLE          (1u << 0)
+#define LQ_MTR_CFG_AWARE           (1u << 1)
+#define LQ_MTR_CFG_COUPLING        (1u << 2)
+#define LQ_MTR_CFG_DROP_YELLOW     (1u << 3)
+#define LQ_MTR_CFG_MARK_RED        (1u << 4)
+#define LQ_MTR_CFG_MARKED          (1u << 5)
+#define LQ_MTR_CNT_GREEN           0u
+#define LQ_MTR_CNT_YELLOW          1u
+#define LQ_MTR_CNT_RED             2u
 #define LQ_SG_ADDR                 0x300u   /* RW [6:0] stream gate */
 #define LQ_SG_CTRL                 0x304u   /* RW [0] enable [1] initial open [4:2] initial IPV [5] IPV valid */
 #define LQ_SG_BASE_LO              0x308u   /* RW base time in the schedule count [31:0] */
