@@ -614,8 +614,9 @@ the meter, and is then carried out in one cycle. A frame committed before the
 ``LQ_MTR_CMD`` write is metered with the old configuration and state, a frame
 committed after ``LQ_MTR_STATUS[0]`` has cleared with the new ones, and a
 frame committed in between with either, wholly. A meter write ends within
-256 core cycles, a meter read and a counter read within 16. A command or a
-counter address written while busy is ignored.
+256 core cycles, a meter read and a counter read within 16. Every write of a
+meter register while busy is ignored, a command and a counter address
+included.
 
 8 Admission
 ===========

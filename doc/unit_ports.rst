@@ -74,10 +74,16 @@ ones it must refuse.
 
 ``pcm_valid`` (pulse) goes to lq_psfp once per committed frame that carried a
 filter or a meter and has no drop reason so far other than SDU or stream
-gate. ``pcm_drop`` is that reason (SDU, stream gate or none). Exactly ``LQ_PSFP_CM_LAT`` cycles later lq_psfp answers with
-``pcm_rsp_valid`` and ``pcm_rsp_drop`` (meter says drop). Two requests for the
-same meter are at least two cycles apart. lq_psfp counts the five stream
-filter counters from these requests.
+gate. ``pcm_drop`` is that reason (SDU, stream gate or none) and ``pcm_dei``
+the DEI of the frame's outer tag. Exactly ``LQ_PSFP_CM_LAT`` (4) cycles later
+lq_psfp answers with ``pcm_rsp_valid``, ``pcm_rsp_drop`` (meter says drop) and
+``pcm_rsp_de`` (yellow and not dropped, so the copies leave drop eligible).
+Two requests for the same meter are at least two cycles apart: the arbiter
+does not pick a frame whose meter is that of the frame it picked in the
+previous cycle. While lq_psfp holds ``pcm_hold`` high the arbiter picks no
+frame, so no request reaches lq_psfp in a cycle that follows a cycle with
+``pcm_hold`` high. lq_psfp counts the five stream filter counters from these
+requests.
 
 5 Enqueue (lq_buf to lq_oq)
 ===========================
@@ -194,3 +200,95 @@ The MAC table set is ``lq_mac_hash(MAC, VID)`` and the stream table set is
 ``lq_str_hash(MAC, VID, source)`` of ``rtl/include/lq_hash.vh``. An insert
 takes the lowest-numbered invalid way of the set and fails when all four are
 valid. A lookup matches a valid entry with an equal key.
+
+16 Flow meter (lq_psfp_meter inside lq_psfp)
+============================================
+
+lq_psfp passes every commit request to its meter unit and returns the
+unit's answer. The unit's ports are listed below. A request with
+``req_metered`` low is answered with no drop and no mark.
+
+.. list-table:: lq_psfp_meter ports
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Core clock and reset.
+   * - ``time_mono``
+     - in
+     - 32
+     - Monotonic count. Its value in the request cycle is the frame's t.
+   * - ``req_valid``
+     - in
+     - 1
+     - One commit request (pulse).
+   * - ``req_metered``
+     - in
+     - 1
+     - The frame is metered: its filter's meter enable is set and it has no
+       drop reason yet.
+   * - ``req_meter``
+     - in
+     - 8
+     - Meter index.
+   * - ``req_len``
+     - in
+     - 11
+     - Stored length L.
+   * - ``req_dei``
+     - in
+     - 1
+     - DEI of the outer tag, 0 for an untagged frame.
+   * - ``rsp_valid``
+     - out
+     - 1
+     - Answer, exactly 4 cycles after ``req_valid``.
+   * - ``rsp_drop``
+     - out
+     - 1
+     - Drop with reason METER.
+   * - ``rsp_de``
+     - out
+     - 1
+     - Yellow and not dropped.
+   * - ``rsp_colour``
+     - out
+     - 2
+     - 0 green, 1 yellow, 2 red, 3 not metered (meter disabled or
+       ``req_metered`` low).
+   * - ``hold``
+     - out
+     - 1
+     - Pause commit. ``req_valid`` must stay low in every cycle that follows a
+       cycle with ``hold`` high.
+   * - ``rb_req``, ``rb_wr``
+     - in
+     - 1, 1
+     - Register request of lq_psfp's window (section 13).
+   * - ``rb_addr``, ``rb_wdata``
+     - in
+     - 12, 32
+     - Offset and write data.
+   * - ``rb_mapped``
+     - out
+     - 1
+     - ``rb_addr`` is a meter register, combinational.
+   * - ``rb_rdata``
+     - out
+     - 32
+     - Read value of ``rb_addr``, combinational.
+   * - ``init_done``
+     - out
+     - 1
+     - The configuration sweep after reset has finished.
+
+Two requests with ``req_metered`` set and the same ``req_meter`` are at least
+two cycles apart. No request arrives before ``init_done``. The colour, the
+updates and the registers are those of ``doc/interface.rst`` section 7.4,
+with t taken from ``time_mono`` in the request cycle.
