@@ -46,6 +46,8 @@ rtl/fwd/lq_fwd.v
 // lq_psfp
 // ----------------------------------------------------------------------------
 rtl/psfp/lq_psfp_count.v
+rtl/psfp/lq_psfp_meter_calc.v
+rtl/psfp/lq_psfp_meter.v
 rtl/psfp/lq_psfp.v
 
 // ----------------------------------------------------------------------------

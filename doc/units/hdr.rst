@@ -27,7 +27,7 @@ arbitration (parse phase 0) to ``hdr_valid``       exactly 6, ``hdr_valid`` in p
 ``in_valid`` to ``out_valid`` in lq_fwd            6 to 9, 7 behind lq_parse
 ``in_valid`` to ``out_valid`` in lq_psfp           exactly 2, in both builds
 arbitration to the lq_psfp record                  15 in the top level
-``cm_valid`` to ``cm_rsp_valid``                   exactly ``LQ_PSFP_CM_LAT`` (3)
+``cm_valid`` to ``cm_rsp_valid``                   exactly ``LQ_PSFP_CM_LAT`` (4)
 =================================================  ======================================
 
 MAC addresses are held with the first byte on the wire in bits [47:40], so the
@@ -334,7 +334,7 @@ compared with the length by lq_buf at commit.
 ---------------
 
 Every ``cm_valid`` is answered ``LQ_PSFP_CM_LAT`` cycles later with
-``cm_rsp_valid`` and ``cm_rsp_drop`` low. A request with ``cm_filtv`` counts
+``cm_rsp_valid`` and the meter's verdict (section 4.4). A request with ``cm_filtv`` counts
 the filter's MATCH counter and one more by ``cm_drop``: PASS for NONE, SDU for
 SDU, GATE for SGATE, none for other reasons. A request with ``cm_drop`` SDU on
 a filter with block-on-oversize sets the filter's blocked flag, and it also
@@ -350,9 +350,56 @@ is there. Counts still queued are not in the value.
 4.3 Registers
 -------------
 
-``LQ_FLT_*`` and ``LQ_FLT_CNT_*`` are built. A filter access started by
-``LQ_FLT_CMD`` waits for a cycle without a header read. The meter and stream
-gate registers (``LQ_MTR_*``, ``LQ_SG_*``, ``LQ_SGP_*``) answer ``rb_err``.
+``LQ_FLT_*``, ``LQ_FLT_CNT_*`` and ``LQ_MTR_*`` are built. A filter access
+started by ``LQ_FLT_CMD`` waits for a cycle without a header read. Offsets of
+lq_psfp's window that no case of lq_psfp decodes go to the meter unit, which
+reports whether it owns them. The stream gate registers (``LQ_SG_*``,
+``LQ_SGP_*``) answer ``rb_err``.
+
+4.4 Flow meters (lq_psfp_meter)
+-------------------------------
+
+The meter unit answers every commit request in exactly four cycles through
+four stages: request (R), product (P), read (M1) and decision (M2). A request
+that is metered (filter meter enable set, no drop reason yet) reads the
+meter's configuration row in R. P forms the length products L x Ic and
+L x Ie from the row. M1 reads the two TATs, the marked flag and the three
+counters, and forms both deficits, both headrooms (tolerance less length
+product) and the coupling credit. M2 colours the frame, writes the TATs, the
+flag and one counter, and registers the answer.
+
+The TATs, expiry flags, marked flags and counters of all 256 meters are
+flops, about 50,000 bits. A metered commit reads and writes them and a commit
+on another meter can follow in the next cycle, which a single-port RAM cannot
+serve, and the RAM wrapper has no one-read-one-write variant. The
+configuration (programmed values, increments, tolerances and ratio, 289
+bits per meter) is read once per commit and written only by commands, so it
+sits in one ``lq_ram_1p``.
+
+Two requests on one meter are at least two cycles apart, which the commit
+arbiter guarantees. A frame's M1 therefore reads the state that the frame two
+cycles ahead has just written, and the flops need no bypass. Only the
+coupling credit needs the committed TAT earlier: P reads it to form the
+committed bucket's full time, and M1 multiplies that by the ratio (30 x 32
+bits). When the frame two cycles ahead, then in M2, writes the committed TAT
+at the end of that cycle, P rebuilds the new full time from that frame's own
+registers instead (time gap less its deficit, less its length product when
+it was green). The bound checker compares the result with the value M1 reads.
+
+A background sweep visits one meter per cycle and marks a TAT as expired when
+bits [47:40] lie 65 to 127 steps behind bits [31:24] of the monotonic count,
+that is between 2^30 and 2^31 ns behind. An expired TAT is a full bucket. A
+commit that writes the same TAT in the same cycle wins over the sweep.
+
+A command (``LQ_MTR_CMD`` or ``LQ_MTR_CNT_ADDR``) is carried out by a small
+state machine. A meter write first runs the shift-subtract engine
+(``lq_psfp_meter_calc``): three 40-step divisions (Ic, Ie, ratio) and two
+24-step shift-add products (the tolerances), 175 cycles in all. The unit then
+raises ``cm_hold``, which stops commit arbitration, waits until no request is
+in its stages, and carries out the command in one cycle: a write stores the
+row and marks both TATs expired and the marked flag clear, a read fetches the
+row, a counter read takes the counter through the M1 read port. Commit pauses
+for 3 to 6 cycles per command.
 
 5 RAMs
 ======
@@ -369,6 +416,7 @@ VLAN table          4,096 x 22    section 3.1                  4,096
 group masks         256 x 11      section 3.1 (flops)          256
 filters             256 x 29      header read first, then ops  256
 filter counters     256 x 160     read, hold, write per count  256
+meter configuration 256 x 289     one read per metered commit  256
 ==================  ============  ===========================  ===============
 
 6 Build without per-stream filtering
@@ -386,12 +434,10 @@ drop and answers every register access with ``rb_err``. Both raise
 * The 128 stream gates and their list pool are not built. The gate enable and
   index of a filter are stored and read back but have no effect, and no frame
   is dropped with reason SGATE by this unit.
-* The 256 flow meters are not built. ``cm_rsp_drop`` is always low, ``METV``
-  and ``METER`` only carry the filter's setting, and the METER counter stays
-  zero. A meter as planned reads and writes its arrival times for every
-  metered commit, which is two accesses per commit on a single-port RAM, so
-  one commit per cycle on different meters cannot be served. The state needs
-  flops or a RAM with a separate write port before the meters can be built.
+* The filter's METER counter stays zero: the meter's verdict arrives four
+  cycles after the count request.
+* The timing of the meter stages (the 30 x 32 coupling product in M1, the
+  compare chain in M2) has not been checked by synthesis.
 * The header FIFOs overflow under sustained runts beyond the rate of
   section 2.2 (asserted, not handled).
 
@@ -426,6 +472,15 @@ Test                   Content
                        counters checked, answer latency, blocking and clearing,
                        unbuilt registers answering with an error, core reset in
                        mid-traffic
+``tb_lq_psfp_meter``   meter writes and reads, rates below the minimum, clamped
+                       ratio, requests on two meters in alternate cycles and on
+                       one meter every second cycle (the full-time rebuild),
+                       random traffic with meter writes in between, counters
+                       after traffic, idle time across the count's wrap and
+                       past half its range, coupling credit near the cap,
+                       mark all red and its clearing; checked against the
+                       testbench's own model of the interface specification in
+                       unbounded time
 =====================  =========================================================
 
 Each reset test makes a register access in the first cycle after the reset

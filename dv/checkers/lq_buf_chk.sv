@@ -14,7 +14,7 @@ module lq_buf_chk (
     input logic         pcm_rsp_valid,
     input logic         enq_valid,
     input logic [ 10:0] enq_mask,
-    input logic [128:0] enq_rec,
+    input logic [129:0] enq_rec,
     input logic [ 10:0] free_valid,
     input logic [ 32:0] free_class,
     input logic [ 10:0] disc_valid,

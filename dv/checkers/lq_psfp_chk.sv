@@ -29,9 +29,6 @@ module lq_psfp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ##LQ_PSFP_CM_LAT cm_rsp_valid == $past(
       cm_valid, LQ_PSFP_CM_LAT
   ));
-  // meters are not built, so no answer says drop
-  a_cm_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !cm_rsp_drop);
 
   // record rules
   a_drop_kept :
@@ -49,6 +46,8 @@ module lq_psfp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                                     out_valid && !out_rec[LQ_PREC_STRV_BIT] |->
                                     !out_rec[LQ_PREC_FILTV_BIT] && !out_rec[LQ_PREC_METV_BIT]);
+  a_cm_drop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_rsp_drop |-> cm_rsp_valid);
   a_in_ready :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> init_done);
 

@@ -26,8 +26,11 @@ module lq_buf (
     pcm_meter,
     pcm_len,
     pcm_drop,
+    pcm_dei,
     pcm_rsp_valid,
     pcm_rsp_drop,
+    pcm_rsp_de,
+    pcm_hold,
     enq_valid,
     enq_mask,
     enq_rec,
@@ -93,8 +96,11 @@ module lq_buf (
   output wire [LQ_METER_W-1:0] pcm_meter;
   output wire [LQ_LEN_W-1:0] pcm_len;
   output wire [LQ_DROP_W-1:0] pcm_drop;
+  output wire pcm_dei;
   input wire pcm_rsp_valid;
   input wire pcm_rsp_drop;
+  input wire pcm_rsp_de;
+  input wire pcm_hold;
 
   output wire enq_valid;
   output wire [LQ_PMASK_W-1:0] enq_mask;
@@ -723,8 +729,11 @@ module lq_buf (
       .pcm_meter     (pcm_meter),
       .pcm_len       (pcm_len),
       .pcm_drop      (pcm_drop),
+      .pcm_dei       (pcm_dei),
       .pcm_rsp_valid (pcm_rsp_valid),
       .pcm_rsp_drop  (pcm_rsp_drop),
+      .pcm_rsp_de    (pcm_rsp_de),
+      .pcm_hold      (pcm_hold),
       .enq_valid     (enq_valid),
       .enq_mask      (enq_mask),
       .enq_rec       (enq_rec),

@@ -30,8 +30,11 @@ module lq_buf_commit (
     pcm_meter,
     pcm_len,
     pcm_drop,
+    pcm_dei,
     pcm_rsp_valid,
     pcm_rsp_drop,
+    pcm_rsp_de,
+    pcm_hold,
     enq_valid,
     enq_mask,
     enq_rec,
@@ -87,8 +90,11 @@ module lq_buf_commit (
   output reg [LQ_METER_W-1:0] pcm_meter;
   output reg [LQ_LEN_W-1:0] pcm_len;
   output reg [LQ_DROP_W-1:0] pcm_drop;
+  output reg pcm_dei;
   input wire pcm_rsp_valid;
   input wire pcm_rsp_drop;
+  input wire pcm_rsp_de;
+  input wire pcm_hold;
 
   output reg enq_valid;
   output reg [LQ_PMASK_W-1:0] enq_mask;
@@ -147,7 +153,7 @@ module lq_buf_commit (
   wire [2*LQ_N1G-1:0] slow_dbl = {slow_req, slow_req} & ~({{LQ_N1G{1'b0}}, slow_rr_q} - 1'b1);
   wire [2*LQ_N1G-1:0] slow_hot = slow_dbl & ~(slow_dbl - 1'b1);
   wire [LQ_N1G-1:0] slow_pick = slow_hot[LQ_N1G-1:0] | slow_hot[2*LQ_N1G-1:LQ_N1G];
-  wire [NP-1:0] pick = !room ? {NP{1'b0}} :
+  wire [NP-1:0] pick = (!room || pcm_hold) ? {NP{1'b0}} :
       (fast_req != 3'd0) ? {fast_pick, {LQ_N1G{1'b0}}} : {3'd0, slow_pick};
   wire pick_any = (pick != {NP{1'b0}});
 
@@ -324,6 +330,7 @@ module lq_buf_commit (
     pcm_meter  <= sel_info[LQ_BINFO_METER_LSB+:LQ_METER_W];
     pcm_len    <= sel_len;
     pcm_drop   <= sel_pre;
+    pcm_dei    <= sel_info[LQ_BINFO_DEI_BIT];
   end
 
   // ==========================================================================
@@ -332,6 +339,7 @@ module lq_buf_commit (
   localparam integer FIN = LQ_PSFP_CM_LAT;
   wire fin_valid = stage_valid[FIN];
   wire fin_meter = st_pcm[FIN] && pcm_rsp_valid && pcm_rsp_drop;
+  wire fin_de = st_pcm[FIN] && pcm_rsp_valid && pcm_rsp_de;
   wire fin_adm = (st_adm[FIN] == LQ_DROP_THRESH) || (st_adm[FIN] == LQ_DROP_DESC);
   reg [LQ_DROP_W-1:0] fin_drop;
   always @(*) begin
@@ -375,6 +383,7 @@ module lq_buf_commit (
   assign rec[LQ_EREC_PTP_BIT] = fin_info[LQ_BINFO_PTP_BIT];
   assign rec[LQ_EREC_ITIME_LSB+:LQ_ITIME_W] = fin_info[LQ_BINFO_ITIME_LSB+:LQ_ITIME_W];
   assign rec[LQ_EREC_UNTAG_LSB+:LQ_PMASK_W] = fin_info[LQ_BINFO_UNTAG_LSB+:LQ_PMASK_W];
+  assign rec[LQ_EREC_DE_BIT] = fin_de;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

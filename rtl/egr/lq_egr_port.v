@@ -380,6 +380,7 @@ module lq_egr_port #(
   wire [2:0]  tag_pcp_s0  = cfg_pcp_rewrite ? pcp_map_s0 : head_rec_q[LQ_DREC_PCP_LSB+:3];
   wire [11:0] tag_vid_s0  = head_rec_q[LQ_DREC_VID_LSB+:LQ_VID_W];
   wire        tag_dei_s0  = head_rec_q[LQ_DREC_DEI_BIT];
+  wire        head_de_s0  = head_rec_q[LQ_DREC_DE_BIT];
   wire [31:0] tag_s0      = {tag_vid_s0[7:0], tag_pcp_s0, tag_dei_s0, tag_vid_s0[11:8], 8'h00, 8'h81};
 
   reg  [63:0] word_s0;
@@ -401,6 +402,13 @@ module lq_egr_port #(
     // PCP rewrite of the outgoing outer tag
     if (cfg_pcp_rewrite && out_index_q == 9'd1 && out_tags_s0 != 2'd0) begin
       word_s0[55:53] = pcp_map_s0;
+    end
+    // drop eligible: DEI of the outer tag (byte 14) and of an inner tag (byte 18)
+    if (head_de_s0 && out_index_q == 9'd1 && out_tags_s0 != 2'd0) begin
+      word_s0[52] = 1'b1;
+    end
+    if (head_de_s0 && out_index_q == 9'd2 && out_tags_s0 == 2'd2) begin
+      word_s0[20] = 1'b1;
     end
   end
 

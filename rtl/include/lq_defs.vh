@@ -76,7 +76,7 @@ localparam integer LQ_COPIES_W    = 4;
 localparam integer LQ_DONE_W      = 4;
 localparam integer LQ_HELD_CHUNKS = 2;
 localparam integer LQ_RD_CREDITS  = 2;
-localparam integer LQ_PSFP_CM_LAT = 3;
+localparam integer LQ_PSFP_CM_LAT = 4;
 
 // calendar
 localparam integer LQ_CAL_SLOTS   = 42;
@@ -231,7 +231,8 @@ localparam integer LQ_EREC_DEI_BIT    = 84;
 localparam integer LQ_EREC_PTP_BIT    = 85;
 localparam integer LQ_EREC_ITIME_LSB  = 86;
 localparam integer LQ_EREC_UNTAG_LSB  = 118;
-localparam integer LQ_EREC_W          = 129;
+localparam integer LQ_EREC_DE_BIT     = 129;
+localparam integer LQ_EREC_W          = 130;
 
 // ----------------------------------------------------------------------------
 // Descriptor record, lq_oq heads to lq_tsel and lq_tsel to lq_egr
@@ -257,7 +258,8 @@ localparam integer LQ_DREC_PTP_BIT    = 96;
 localparam integer LQ_DREC_ITIME_LSB  = 97;
 localparam integer LQ_DREC_DESC_LSB   = 129;
 localparam integer LQ_DREC_NTAGS_LSB  = 140;
-localparam integer LQ_DREC_W          = 142;
+localparam integer LQ_DREC_DE_BIT     = 142;
+localparam integer LQ_DREC_W          = 143;
 
 // ----------------------------------------------------------------------------
 // Read request, lq_egr to lq_buf, and discard request, lq_oq to lq_buf

@@ -11,9 +11,9 @@ module lq_oq_port #(
     input  wire [     23:0] now,
     input  wire [ 8*24-1:0] bound,
     input  wire             enq_valid,
-    input  wire [    128:0] enq_rec,
+    input  wire [    129:0] enq_rec,
     output wire [      7:0] head_valid,
-    output wire [8*142-1:0] head_rec,
+    output wire [8*143-1:0] head_rec,
     input  wire [      7:0] lock,
     input  wire             deq_valid,
     input  wire [      2:0] deq_class,
@@ -45,8 +45,9 @@ module lq_oq_port #(
   // host port only
   localparam integer LO_W = LQ_DREC_ITIME_LSB;
   localparam integer NTAGS_LSB = LO_W;
-  localparam integer ITIME_LSB = LO_W + 2;
-  localparam integer RW = LO_W + 2 + HAS_ITIME * LQ_ITIME_W;
+  localparam integer DE_BIT = LO_W + 2;
+  localparam integer ITIME_LSB = LO_W + 3;
+  localparam integer RW = LO_W + 3 + HAS_ITIME * LQ_ITIME_W;
 
   localparam [CW-1:0] CNT_ONE = {{(CW - 1) {1'b0}}, 1'b1};
   localparam [CW-1:0] CNT_ZERO = {CW{1'b0}};
@@ -174,6 +175,7 @@ module lq_oq_port #(
     enq_low[LQ_DREC_DEI_BIT] = enq_rec[LQ_EREC_DEI_BIT];
     enq_low[LQ_DREC_PTP_BIT] = enq_rec[LQ_EREC_PTP_BIT];
     enq_low[NTAGS_LSB+:2] = enq_ntags;
+    enq_low[DE_BIT] = enq_rec[LQ_EREC_DE_BIT];
   end
 
   generate
@@ -544,7 +546,7 @@ module lq_oq_port #(
         assign itime = {LQ_ITIME_W{1'b0}};
       end
       assign head_rec[g*LQ_DREC_W+:LQ_DREC_W] = {
-        hrec_q[g*RW+NTAGS_LSB+:2], hdesc_q[g*DW+:DW], itime, hrec_q[g*RW+:LO_W]
+        hrec_q[g*RW+DE_BIT], hrec_q[g*RW+NTAGS_LSB+:2], hdesc_q[g*DW+:DW], itime, hrec_q[g*RW+:LO_W]
       };
     end
   endgenerate

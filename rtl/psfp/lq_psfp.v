@@ -21,8 +21,11 @@ module lq_psfp #(
     input  wire [  7:0] cm_meter,
     input  wire [ 10:0] cm_len,
     input  wire [  4:0] cm_drop,
+    input  wire         cm_dei,
     output wire         cm_rsp_valid,
     output wire         cm_rsp_drop,
+    output wire         cm_rsp_de,
+    output wire         cm_hold,
     input  wire         rb_req,
     input  wire         rb_wr,
     input  wire [ 11:0] rb_addr,
@@ -37,26 +40,10 @@ module lq_psfp #(
   `include "lq_defs.vh"
   `include "lq_regs.vh"
 
-  // Stream gates and flow meters are not built, so the time inputs, the
-  // meter index and the length have no reader.
+  // Stream gates are not built, so the schedule time has no reader.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{time_sched, time_mono, time_step, cm_metv, cm_meter, cm_len};
+  wire unused_inputs = ^{time_sched, time_step};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // ==========================================================================
-  // Commit answer
-  // ==========================================================================
-  // The meter answer is fixed at "no drop" and keeps its latency.
-  reg [LQ_PSFP_CM_LAT-1:0] rsp_pipe_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_pipe_q <= {LQ_PSFP_CM_LAT{1'b0}};
-    end else begin
-      rsp_pipe_q <= {rsp_pipe_q[LQ_PSFP_CM_LAT-2:0], cm_valid};
-    end
-  end
-  assign cm_rsp_valid = rsp_pipe_q[LQ_PSFP_CM_LAT-1];
-  assign cm_rsp_drop  = 1'b0;
 
   generate
     if (LQ_HAS_PSFP != 0) begin : g_psfp
@@ -173,6 +160,41 @@ module lq_psfp #(
       // ======================================================================
       // Counters
       // ======================================================================
+      // ======================================================================
+      // Flow meters
+      // ======================================================================
+      wire        mtr_mapped;
+      wire [31:0] mtr_rdata;
+      wire        mtr_init_done;
+      wire [ 1:0] mtr_colour;
+
+      lq_psfp_meter u_meter (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .time_mono  (time_mono),
+          .req_valid  (cm_valid),
+          .req_metered(cm_metv && (cm_drop == LQ_DROP_NONE)),
+          .req_meter  (cm_meter),
+          .req_len    (cm_len),
+          .req_dei    (cm_dei),
+          .rsp_valid  (cm_rsp_valid),
+          .rsp_drop   (cm_rsp_drop),
+          .rsp_de     (cm_rsp_de),
+          .rsp_colour (mtr_colour),
+          .hold       (cm_hold),
+          .rb_req     (rb_req),
+          .rb_wr      (rb_wr),
+          .rb_addr    (rb_addr),
+          .rb_wdata   (rb_wdata),
+          .rb_mapped  (mtr_mapped),
+          .rb_rdata   (mtr_rdata),
+          .init_done  (mtr_init_done)
+      );
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire        unused_colour = ^mtr_colour;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       wire        count_lost;
       wire        cnt_busy;
       wire [31:0] cnt_value;
@@ -217,11 +239,12 @@ module lq_psfp #(
       reg [LQ_IRQ_W-1:0] irq_bits;
       always @(*) begin
         irq_bits = {LQ_IRQ_W{1'b0}};
-        irq_bits[LQ_IRQB_PSFP_DROP] = cm_valid && cm_filtv &&
-                                      (cm_drop == LQ_DROP_SDU || cm_drop == LQ_DROP_SGATE);
+        irq_bits[LQ_IRQB_PSFP_DROP] = (cm_valid && cm_filtv &&
+                                       (cm_drop == LQ_DROP_SDU || cm_drop == LQ_DROP_SGATE)) ||
+                                      (cm_rsp_valid && cm_rsp_drop);
       end
       assign irq_evt   = irq_bits;
-      assign init_done = sweep_done_q && cnt_init_done;
+      assign init_done = sweep_done_q && cnt_init_done && mtr_init_done;
 
       // ======================================================================
       // Register window
@@ -240,7 +263,10 @@ module lq_psfp #(
           LQ_FLT_STATUS[11:0]: read_value = {31'd0, flt_pending_q || flt_read_back_q || cnt_busy};
           LQ_FLT_CNT_ADDR[11:0]: read_value = {21'd0, cnt_sel_q, cnt_addr_q};
           LQ_FLT_CNT_DATA[11:0]: read_value = cnt_value;
-          default: mapped = 1'b0;
+          default: begin
+            mapped     = mtr_mapped;
+            read_value = mtr_rdata;
+          end
         endcase
       end
 
@@ -355,10 +381,27 @@ module lq_psfp #(
       end
 
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_bypass = ^{cm_filtv, cm_filter, cm_drop, rb_wr, rb_addr, rb_wdata};
+      wire unused_bypass = ^{
+        cm_filtv, cm_filter, cm_drop, rb_wr, rb_addr, rb_wdata, time_mono, cm_metv, cm_meter, cm_len,
+        cm_dei
+      };
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign irq_evt = {LQ_IRQ_W{1'b0}};
+      // commit answer: no drop, same latency
+      reg [LQ_PSFP_CM_LAT-1:0] rsp_pipe_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rsp_pipe_q <= {LQ_PSFP_CM_LAT{1'b0}};
+        end else begin
+          rsp_pipe_q <= {rsp_pipe_q[LQ_PSFP_CM_LAT-2:0], cm_valid};
+        end
+      end
+      assign cm_rsp_valid = rsp_pipe_q[LQ_PSFP_CM_LAT-1];
+      assign cm_rsp_drop  = 1'b0;
+      assign cm_rsp_de    = 1'b0;
+      assign cm_hold      = 1'b0;
+
+      assign irq_evt      = {LQ_IRQ_W{1'b0}};
       // no table to sweep: ready from the first cycle after reset
       reg ready_q;
       always @(posedge clk or negedge rst_n) begin

@@ -165,8 +165,11 @@ module lq_top #(
   wire [LQ_METER_W-1:0]           buf_pcm_meter;
   wire [LQ_LEN_W-1:0]             buf_pcm_len;
   wire [LQ_DROP_W-1:0]            buf_pcm_drop;
+  wire                            buf_pcm_dei;
   wire                            psfp_pcm_valid;
   wire                            psfp_pcm_drop;
+  wire                            psfp_pcm_de;
+  wire                            psfp_pcm_hold;
 
   // enqueue
   wire                            buf_enq_valid;
@@ -407,8 +410,11 @@ module lq_top #(
       .cm_meter    (buf_pcm_meter),
       .cm_len      (buf_pcm_len),
       .cm_drop     (buf_pcm_drop),
+      .cm_dei      (buf_pcm_dei),
       .cm_rsp_valid(psfp_pcm_valid),
       .cm_rsp_drop (psfp_pcm_drop),
+      .cm_rsp_de   (psfp_pcm_de),
+      .cm_hold     (psfp_pcm_hold),
       .rb_req      (csr_rb_req[4]),
       .rb_wr       (csr_rb_wr),
       .rb_addr     (csr_rb_addr),
@@ -447,8 +453,11 @@ module lq_top #(
       .pcm_meter   (buf_pcm_meter),
       .pcm_len     (buf_pcm_len),
       .pcm_drop    (buf_pcm_drop),
+      .pcm_dei     (buf_pcm_dei),
       .pcm_rsp_valid(psfp_pcm_valid),
       .pcm_rsp_drop(psfp_pcm_drop),
+      .pcm_rsp_de  (psfp_pcm_de),
+      .pcm_hold    (psfp_pcm_hold),
       .enq_valid   (buf_enq_valid),
       .enq_mask    (buf_enq_mask),
       .enq_rec     (buf_enq_rec),

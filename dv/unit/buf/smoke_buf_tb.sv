@@ -95,6 +95,8 @@ module smoke_buf_tb;
       .pcm_drop     (pcm_drop),
       .pcm_rsp_valid(pcm_rsp_valid),
       .pcm_rsp_drop (pcm_rsp_drop),
+      .pcm_rsp_de   (1'b0),
+      .pcm_hold     (1'b0),
       .enq_valid    (enq_valid),
       .enq_mask     (enq_mask),
       .enq_rec      (enq_rec),

@@ -99,6 +99,8 @@ module tb_buf;
       .pcm_drop     (pcm_drop),
       .pcm_rsp_valid(pcm_rsp_valid),
       .pcm_rsp_drop (pcm_rsp_drop),
+      .pcm_rsp_de   (1'b0),
+      .pcm_hold     (1'b0),
       .enq_valid    (enq_valid),
       .enq_mask     (enq_mask),
       .enq_rec      (enq_rec),

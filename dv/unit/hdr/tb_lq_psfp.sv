@@ -61,6 +61,7 @@ module tb_lq_psfp;
       .cm_meter    (cm_meter),
       .cm_len      (cm_len),
       .cm_drop     (cm_drop),
+      .cm_dei      (1'b0),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_drop (cm_rsp_drop),
       .rb_req      (rb_req),
@@ -314,8 +315,9 @@ module tb_lq_psfp;
       $finish;
     end
 
-    // gates and meters are not built: their registers answer with an error
-    rb_read(LQ_MTR_CIR[11:0], value, 1'b1);
+    // meters answer, gates are not built and answer with an error
+    rb_read(LQ_MTR_CIR[11:0], value, 1'b0);
+    check(value == 32'd0, "meter register after reset");
     rb_read(LQ_SG_CTRL[11:0], value, 1'b1);
     rb_read(LQ_SGP_DATA0[11:0], value, 1'b1);
     rb_read(12'h000, value, 1'b1);

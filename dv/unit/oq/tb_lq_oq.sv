@@ -22,9 +22,9 @@ module tb_lq_oq;
   logic [      31:0] time_mono;
   logic              enq_valid;
   logic [      10:0] enq_mask;
-  logic [     128:0] enq_rec;
+  logic [     129:0] enq_rec;
   logic [      87:0] head_valid;
-  logic [88*142-1:0] head_rec;
+  logic [88*143-1:0] head_rec;
   logic [      87:0] lock;
   logic [      10:0] deq_valid;
   logic [  11*3-1:0] deq_class;
@@ -143,8 +143,8 @@ module tb_lq_oq;
   endfunction
 
   // Expected descriptor record from the tag rules of the unit interface
-  function automatic logic [141:0] expected_rec(entry_t e, int p, logic [10:0] desc);
-    logic [141:0] r = '0;
+  function automatic logic [142:0] expected_rec(entry_t e, int p, logic [10:0] desc);
+    logic [142:0] r = '0;
     logic is_tagged = (e.ntags != 2'd0);
     logic untag = e.untag[p];
     logic [1:0] edit = (untag && is_tagged) ? LQ_EDIT_REMOVE : (!untag && !is_tagged) ? LQ_EDIT_INSERT : LQ_EDIT_KEEP;
@@ -168,8 +168,8 @@ module tb_lq_oq;
     return r;
   endfunction
 
-  function automatic logic [128:0] erec_of(entry_t e);
-    logic [128:0] r = '0;
+  function automatic logic [129:0] erec_of(entry_t e);
+    logic [129:0] r = '0;
     r[LQ_EREC_FIRST_LSB+:14] = e.first;
     r[LQ_EREC_CCNT_LSB+:7] = e.ccnt;
     r[LQ_EREC_LEN_LSB+:11] = e.len;
@@ -243,7 +243,7 @@ module tb_lq_oq;
       for (int q = 0; q < NQ; q++) begin
         automatic int p = q / 8;
         if (head_valid[q]) begin
-          automatic logic [141:0] got = head_rec[q*142+:142];
+          automatic logic [142:0] got = head_rec[q*143+:143];
           automatic logic [ 10:0] desc = got[LQ_DREC_DESC_LSB+:11];
           hidden[q] = 0;
           if (mq[q].size() == 0) begin
@@ -408,7 +408,7 @@ module tb_lq_oq;
               automatic int c;
               do c = $urandom_range(0, 7); while (!vis[c]);
               ts_class[p] = c;
-              ts_desc[p]  = head_rec[(p*8+c)*142+LQ_DREC_DESC_LSB+:11];
+              ts_desc[p]  = head_rec[(p*8+c)*143+LQ_DREC_DESC_LSB+:11];
               ts_wait[p]  = $urandom_range(0, 3);
               ts_mode[p]  = $urandom_range(0, 99);
               if (ts_mode[p] >= 95) ts_desc[p] = ts_desc[p] ^ 11'd1;
@@ -510,7 +510,7 @@ module tb_lq_oq;
   endtask
 
   function automatic logic [10:0] head_desc(int q);
-    return head_rec[q*142+LQ_DREC_DESC_LSB+:11];
+    return head_rec[q*143+LQ_DREC_DESC_LSB+:11];
   endfunction
 
   task automatic wait_visible(int q);

@@ -11,7 +11,7 @@ module tb_lq_tsel;
   `include "lq_tb_log.svh"
 
   localparam int NP = 11;
-  localparam int DW = 142;
+  localparam int DW = 143;
   localparam int P1G = 0;
   localparam int P10G = 8;
   localparam int PH = 10;
