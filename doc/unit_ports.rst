@@ -75,7 +75,7 @@ ones it must refuse.
 ``pcm_valid`` (pulse) goes to lq_psfp once per committed frame that carried a
 filter or a meter and has no drop reason so far other than SDU or stream
 gate. ``pcm_drop`` is that reason (SDU, stream gate or none) and ``pcm_dei``
-the DEI of the frame's outer tag. Exactly ``LQ_PSFP_CM_LAT`` (4) cycles later
+the DEI of the frame's outer tag. Exactly ``LQ_PSFP_CM_LAT`` (3) cycles later
 lq_psfp answers with ``pcm_rsp_valid``, ``pcm_rsp_drop`` (meter says drop) and
 ``pcm_rsp_de`` (yellow and not dropped, so the copies leave drop eligible).
 Two requests for the same meter are at least two cycles apart: the arbiter
@@ -248,7 +248,7 @@ unit's answer. The unit's ports are listed below. A request with
    * - ``rsp_valid``
      - out
      - 1
-     - Answer, exactly 4 cycles after ``req_valid``.
+     - Answer, exactly 3 cycles after ``req_valid``.
    * - ``rsp_drop``
      - out
      - 1
@@ -290,5 +290,6 @@ unit's answer. The unit's ports are listed below. A request with
 
 Two requests with ``req_metered`` set and the same ``req_meter`` are at least
 two cycles apart. No request arrives before ``init_done``. The colour, the
-updates and the registers are those of ``doc/interface.rst`` section 7.4,
-with t taken from ``time_mono`` in the request cycle.
+updates and the registers are those of the flow meters,
+with t taken from ``time_mono`` in the request cycle (interface specification,
+section 7.4).

@@ -27,7 +27,7 @@ arbitration (parse phase 0) to ``hdr_valid``       exactly 6, ``hdr_valid`` in p
 ``in_valid`` to ``out_valid`` in lq_fwd            6 to 9, 7 behind lq_parse
 ``in_valid`` to ``out_valid`` in lq_psfp           exactly 2, in both builds
 arbitration to the lq_psfp record                  15 in the top level
-``cm_valid`` to ``cm_rsp_valid``                   exactly ``LQ_PSFP_CM_LAT`` (4)
+``cm_valid`` to ``cm_rsp_valid``                   exactly ``LQ_PSFP_CM_LAT`` (3)
 =================================================  ======================================
 
 MAC addresses are held with the first byte on the wire in bits [47:40], so the
@@ -359,14 +359,14 @@ reports whether it owns them. The stream gate registers (``LQ_SG_*``,
 4.4 Flow meters (lq_psfp_meter)
 -------------------------------
 
-The meter unit answers every commit request in exactly four cycles through
-four stages: request (R), product (P), read (M1) and decision (M2). A request
-that is metered (filter meter enable set, no drop reason yet) reads the
-meter's configuration row in R. P forms the length products L x Ic and
-L x Ie from the row. M1 reads the two TATs, the marked flag and the three
-counters, and forms both deficits, both headrooms (tolerance less length
-product) and the coupling credit. M2 colours the frame, writes the TATs, the
-flag and one counter, and registers the answer.
+The meter unit answers every commit request in exactly three cycles through
+three stages: request (R), read (M1) and decision (M2). A request that is
+metered (filter meter enable set, no drop reason yet) reads the meter's
+configuration row in R. M1 forms the length products L x Ic and L x Ie from
+the row, reads the two TATs, the marked flag and the three counters, and
+forms both deficits, both headrooms (tolerance less length product) and the
+coupling credit. M2 colours the frame, writes the TATs, the flag and one
+counter, and registers the answer.
 
 The TATs, expiry flags, marked flags and counters of all 256 meters are
 flops, about 50,000 bits. A metered commit reads and writes them and a commit
@@ -379,10 +379,10 @@ sits in one ``lq_ram_1p``.
 Two requests on one meter are at least two cycles apart, which the commit
 arbiter guarantees. A frame's M1 therefore reads the state that the frame two
 cycles ahead has just written, and the flops need no bypass. Only the
-coupling credit needs the committed TAT earlier: P reads it to form the
+coupling credit needs the committed TAT earlier: R reads it to form the
 committed bucket's full time, and M1 multiplies that by the ratio (30 x 32
 bits). When the frame two cycles ahead, then in M2, writes the committed TAT
-at the end of that cycle, P rebuilds the new full time from that frame's own
+at the end of that cycle, R rebuilds the new full time from that frame's own
 registers instead (time gap less its deficit, less its length product when
 it was green). The bound checker compares the result with the value M1 reads.
 
@@ -436,8 +436,9 @@ drop and answers every register access with ``rb_err``. Both raise
   is dropped with reason SGATE by this unit.
 * The filter's METER counter stays zero: the meter's verdict arrives four
   cycles after the count request.
-* The timing of the meter stages (the 30 x 32 coupling product in M1, the
-  compare chain in M2) has not been checked by synthesis.
+* The timing of the meter stages has not been checked by synthesis. M1
+  holds the longest paths: the RAM output through the 11 x 32 length
+  product and the headroom subtraction, and the 30 x 32 coupling product.
 * The header FIFOs overflow under sustained runts beyond the rate of
   section 2.2 (asserted, not handled).
 
@@ -472,7 +473,7 @@ Test                   Content
                        counters checked, answer latency, blocking and clearing,
                        unbuilt registers answering with an error, core reset in
                        mid-traffic
-``tb_lq_psfp_meter``   meter writes and reads, rates below the minimum, clamped
+``tb_lq_meter_pipe``   meter writes and reads, rates below the minimum, clamped
                        ratio, requests on two meters in alternate cycles and on
                        one meter every second cycle (the full-time rebuild),
                        random traffic with meter writes in between, counters

@@ -69,7 +69,8 @@ module lq_buf_chk (
   localparam int DESC_1G = 1024;
   localparam int DESC_10G = 2048;
   localparam int CREDITS = 2;
-  localparam int CM_LAT = 3;
+  `include "lq_defs.vh"
+  localparam int CM_LAT = LQ_PSFP_CM_LAT;
 
   default clocking cb @(posedge clk);
   endclocking

@@ -81,27 +81,13 @@ module lq_psfp_meter (
   // ==========================================================================
   // Pipeline registers
   // ==========================================================================
-  // request stage R, product stage P, read stage M1, decision stage M2
-  reg                  valid_p;
-  reg                  metered_p;
-  reg  [       MW-1:0] meter_p;
-  reg  [         10:0] len_p;
-  reg                  dei_p;
-  reg  [         31:0] time_p;
-
+  // request stage R, read stage M1, decision stage M2
   reg                  valid_m1;
   reg                  metered_m1;
   reg  [       MW-1:0] meter_m1;
+  reg  [         10:0] len_m1;
   reg                  dei_m1;
   reg  [         31:0] time_m1;
-  reg  [          4:0] cfg_m1;
-  reg                  zero_c_m1;
-  reg                  zero_e_m1;
-  reg  [       PW-1:0] prod_c_m1;
-  reg  [       PW-1:0] prod_e_m1;
-  reg  [         45:0] tol_c_m1;
-  reg  [         45:0] tol_e_m1;
-  reg  [         31:0] ratio_m1;
   reg                  full_pos_m1;
   reg                  full_sat_m1;
   reg  [         29:0] full_ns_m1;
@@ -172,41 +158,48 @@ module lq_psfp_meter (
   );
 
   // ==========================================================================
-  // Stage P: length products and the committed bucket's full time
+  // Stage R: the committed bucket's full time
   // ==========================================================================
-  wire [  31:0] inc_c_p = ram_rdata[LQ_MROW_INCC_LSB+:LQ_MTR_INC_W];
-  wire [  31:0] inc_e_p = ram_rdata[LQ_MROW_INCE_LSB+:LQ_MTR_INC_W];
-  wire [PW-1:0] prod_c_p = len_p * inc_c_p;
-  wire [PW-1:0] prod_e_p = len_p * inc_e_p;
-  wire [TW-1:0] now_p = {time_p, {FW{1'b0}}};
+  wire [TW-1:0] now_r = {time_mono, {FW{1'b0}}};
 
   // The frame two cycles ahead on the same meter writes its committed TAT
   // at the end of this cycle, so its result is rebuilt here from its own
   // registers instead of being read.
-  wire          ahead_same = valid_m2 && metered_m2 && (meter_m2 == meter_p);
-  wire          ahead_write_c;
-  wire          ahead_green;
-  wire [TW-1:0] gap_p = {time_p - time_m2, {FW{1'b0}}};
-  wire [TW-1:0] full_stored_p = now_p - tatc_q[meter_p];
-  wire [TW-1:0] full_ahead_p = gap_p - {{(TW - DW) {1'b0}}, deficit_c_m2};
-  wire [TW-1:0] full_green_p = full_ahead_p - {{(TW - PW) {1'b0}}, prod_c_m2};
+  wire ahead_same = valid_m2 && metered_m2 && (meter_m2 == req_meter);
+  wire ahead_write_c;
+  wire ahead_green;
+  wire [TW-1:0] gap_r = {time_mono - time_m2, {FW{1'b0}}};
+  wire [TW-1:0] full_stored_r = now_r - tatc_q[req_meter];
+  wire [TW-1:0] full_ahead_r = gap_r - {{(TW - DW) {1'b0}}, deficit_c_m2};
+  wire [TW-1:0] full_green_r = full_ahead_r - {{(TW - PW) {1'b0}}, prod_c_m2};
 
-  reg  [TW-1:0] full_p;
-  reg           full_exp_p;
+  reg [TW-1:0] full_r;
+  reg full_exp_r;
   always @(*) begin
-    full_p     = full_stored_p;
-    full_exp_p = expc_q[meter_p];
+    full_r     = full_stored_r;
+    full_exp_r = expc_q[req_meter];
     if (ahead_same && ahead_write_c) begin
-      full_p     = ahead_green ? full_green_p : full_ahead_p;
-      full_exp_p = 1'b0;
+      full_r     = ahead_green ? full_green_r : full_ahead_r;
+      full_exp_r = 1'b0;
     end
   end
 
-  wire full_pos_p = !full_p[TW-1] && (full_p != {TW{1'b0}});
+  wire full_pos_r = !full_r[TW-1] && (full_r != {TW{1'b0}});
 
   // ==========================================================================
-  // Stage M1: state read, deficits, coupling credit, counter increments
+  // Stage M1: configuration, length products, state read, coupling credit
   // ==========================================================================
+  wire [4:0] cfg_m1 = ram_rdata[LQ_MROW_CFG_LSB+:LQ_MTR_CFG_W];
+  wire [31:0] inc_c_m1 = ram_rdata[LQ_MROW_INCC_LSB+:LQ_MTR_INC_W];
+  wire [31:0] inc_e_m1 = ram_rdata[LQ_MROW_INCE_LSB+:LQ_MTR_INC_W];
+  wire [45:0] tol_c_m1 = ram_rdata[LQ_MROW_TOLC_LSB+:LQ_MTR_TOL_W];
+  wire [45:0] tol_e_m1 = ram_rdata[LQ_MROW_TOLE_LSB+:LQ_MTR_TOL_W];
+  wire [31:0] ratio_m1 = ram_rdata[LQ_MROW_RATIO_LSB+:LQ_MTR_RATIO_W];
+  wire zero_c_m1 = (inc_c_m1 == 32'd0);
+  wire zero_e_m1 = (inc_e_m1 == 32'd0);
+  wire [PW-1:0] prod_c_m1 = len_m1 * inc_c_m1;
+  wire [PW-1:0] prod_e_m1 = len_m1 * inc_e_m1;
+
   wire [MW-1:0] read_idx = (apply && op_count_q) ? cnt_meter_q : meter_m1;
   wire [TW-1:0] tatc_m1 = tatc_q[read_idx];
   wire [TW-1:0] tate_m1 = tate_q[read_idx];
@@ -285,7 +278,6 @@ module lq_psfp_meter (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_p    <= 1'b0;
       valid_m1   <= 1'b0;
       valid_m2   <= 1'b0;
       rsp_valid  <= 1'b0;
@@ -293,8 +285,7 @@ module lq_psfp_meter (
       rsp_de     <= 1'b0;
       rsp_colour <= LQ_COLOUR_NONE;
     end else begin
-      valid_p <= req_valid;
-      valid_m1 <= valid_p;
+      valid_m1 <= req_valid;
       valid_m2 <= valid_m1;
       rsp_valid <= valid_m2;
       rsp_drop <= enabled_m2 && drop_m2;
@@ -305,27 +296,14 @@ module lq_psfp_meter (
   end
 
   always @(posedge clk) begin
-    metered_p      <= req_metered;
-    meter_p        <= req_meter;
-    len_p          <= req_len;
-    dei_p          <= req_dei;
-    time_p         <= time_mono;
-
-    metered_m1     <= metered_p;
-    meter_m1       <= meter_p;
-    dei_m1         <= dei_p;
-    time_m1        <= time_p;
-    cfg_m1         <= ram_rdata[LQ_MROW_CFG_LSB+:LQ_MTR_CFG_W];
-    zero_c_m1      <= (inc_c_p == 32'd0);
-    zero_e_m1      <= (inc_e_p == 32'd0);
-    prod_c_m1      <= prod_c_p;
-    prod_e_m1      <= prod_e_p;
-    tol_c_m1       <= ram_rdata[LQ_MROW_TOLC_LSB+:LQ_MTR_TOL_W];
-    tol_e_m1       <= ram_rdata[LQ_MROW_TOLE_LSB+:LQ_MTR_TOL_W];
-    ratio_m1       <= ram_rdata[LQ_MROW_RATIO_LSB+:LQ_MTR_RATIO_W];
-    full_pos_m1    <= full_exp_p || full_pos_p;
-    full_sat_m1    <= full_exp_p || (full_pos_p && full_p[TW-2]);
-    full_ns_m1     <= full_p[FW+:LQ_MTR_DELTA_W];
+    metered_m1     <= req_metered;
+    meter_m1       <= req_meter;
+    len_m1         <= req_len;
+    dei_m1         <= req_dei;
+    time_m1        <= time_mono;
+    full_pos_m1    <= full_exp_r || full_pos_r;
+    full_sat_m1    <= full_exp_r || (full_pos_r && full_r[TW-2]);
+    full_ns_m1     <= full_r[FW+:LQ_MTR_DELTA_W];
 
     metered_m2     <= metered_m1;
     meter_m2       <= meter_m1;
@@ -428,7 +406,7 @@ module lq_psfp_meter (
       .ratio(calc_ratio)
   );
 
-  wire pipe_empty = !req_valid && !valid_p && !valid_m1 && !valid_m2;
+  wire pipe_empty = !req_valid && !valid_m1 && !valid_m2;
   wire wr = rb_req && rb_wr && rb_mapped && !busy;
 
   reg [CW-1:0] cnt_pick;

@@ -1,10 +1,10 @@
 // ============================================================================
-// tb_lq_psfp_meter.sv : flow meter pipeline, bypass and counter testbench
+// tb_lq_meter_pipe.sv : flow meter pipeline, bypass and counter testbench
 // ============================================================================
 
 `timescale 1ns / 1ps
 
-module tb_lq_psfp_meter;
+module tb_lq_meter_pipe;
 
   `include "lq_defs.vh"
   `include "lq_regs.vh"
@@ -343,7 +343,7 @@ module tb_lq_psfp_meter;
 
   // count the cycles in which the two-ahead rebuild of the full time is used
   always @(posedge clk) begin
-    if (rst_n && dut.valid_p && dut.metered_p && dut.ahead_same && dut.ahead_write_c) begin
+    if (rst_n && req_valid && req_metered && dut.ahead_same && dut.ahead_write_c) begin
       bypass_cases++;
     end
   end
@@ -474,7 +474,7 @@ module tb_lq_psfp_meter;
     check(seen_colour[0] > 100 && seen_colour[1] > 100 && seen_colour[2] > 100,
           $sformatf("colour mix %0d/%0d/%0d", seen_colour[0], seen_colour[1], seen_colour[2]));
     check(bypass_cases > 200, $sformatf("two-ahead rebuild used %0d times", bypass_cases));
-    $display("tb_lq_psfp_meter: %0d checks, %0d frames (%0d/%0d/%0d/%0d), %0d rebuilds, %0d errors",
+    $display("tb_lq_meter_pipe: %0d checks, %0d frames (%0d/%0d/%0d/%0d), %0d rebuilds, %0d errors",
              checks, frames, seen_colour[0], seen_colour[1], seen_colour[2], seen_colour[3],
              bypass_cases, errors);
     if (errors != 0) begin

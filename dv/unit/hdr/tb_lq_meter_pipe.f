@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_lq_psfp_meter.f : sources of the flow meter unit test
+// tb_lq_meter_pipe.f : sources of the flow meter pipeline unit test
 // ============================================================================
 +incdir+rtl/include
 rtl/common/lq_ram_macro_tile.v
@@ -8,4 +8,4 @@ rtl/psfp/lq_psfp_meter_calc.v
 rtl/psfp/lq_psfp_meter.v
 dv/checkers/lq_common_ram_1p_chk.sv
 dv/checkers/lq_psfp_meter_chk.sv
-dv/unit/hdr/tb_lq_psfp_meter.sv
+dv/unit/hdr/tb_lq_meter_pipe.sv
