@@ -436,21 +436,183 @@ The stream handle selects one of 256 filters. Each filter has a maximum SDU
 stream gate enable and index, and a block-on-oversize flag. A frame over the
 maximum SDU is dropped with reason SDU. With block-on-oversize set, it also
 sets the filter's blocked flag, after which every frame of the filter is
-dropped with reason SDU until software clears the flag. Each filter counts
-matching frames, passing frames, SDU drops, stream gate drops and meter drops
-(``LQ_FLT_CNT_*``). The counters count only frames that reach the filter
-without an earlier drop reason (port off, VLAN, no destination).
+dropped with reason SDU until software clears the flag.
+
+Each filter has the five 32-bit counters of IEEE 802.1Qci, which wrap and
+clear only on reset. They count at commit. Every committed frame of the
+filter counts in MATCH and, by its drop reason, in one more counter: PASS when
+it is kept, SDU for reason SDU, GATE for SGATE and METER for METER. A frame
+dropped for another reason counts in MATCH only. The counters count only
+frames that reach the filter without an earlier drop reason (port off, VLAN,
+no destination).
+
+No count is ever lost. Counts wait in a queue of 32 commits and are applied
+at one commit every two core cycles. That covers every commit pattern of the
+switch, because at most 26 frames can wait for commit and frames enter the
+header pipeline at most once every four cycles, so no more than
+26 + n / 4 filtered commits fall into any n consecutive cycles. A write of
+``LQ_FLT_CNT_ADDR`` fetches the counter it names into ``LQ_FLT_CNT_DATA``,
+with ``LQ_FLT_STATUS[0]`` set until the value is there. The value includes
+every commit made at least 80 core cycles before the write, and a later
+commit may or may not be included.
 
 7.3 Stream gates
 ----------------
 
-Each of 128 stream gates runs a list from a shared pool of 1,024 entries
-(open or closed state, internal priority value and interval), with its own
-base time, cycle time and change time in the schedule count, and switches
-lists like the gates of section 10. A frame arriving while its stream gate is
-closed is dropped with reason SGATE. An open entry with a valid internal
-priority value sets the frame's class to that value. The gate state is taken
-at the frame's ingress time.
+Each of the 128 stream gates opens or closes the frames of the filters that
+name it, and can give them an internal priority value (IPV). A gate has a
+control word, an administrative configuration and an operational
+configuration. The control word takes effect when it is written. The
+administrative configuration (base time, cycle time, cycle extension, list
+and change time) is written by software and becomes the operational one at a
+change. Base and change times are 64 bits in the schedule count, cycle time
+and extension are 32-bit nanoseconds.
+
+A list is a run of ``count`` consecutive entries of a shared pool of 1,024
+entries, starting at entry ``first`` (``LQ_SG_LIST``). Lists may overlap and
+share entries. A pool entry holds a state (open or closed), an IPV (0 to 7)
+with a valid bit and an interval in nanoseconds (``LQ_SGP_DATA0`` and
+``LQ_SGP_DATA1``).
+
+The control word ``LQ_SG_CTRL`` holds the fields below. It resets to 0x2, so
+after reset every gate is disabled and open without an IPV.
+
+.. list-table:: Stream gate control word
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - enable
+     - The gate follows its operational list. When clear, the gate takes the
+       fixed state and IPV of this word, and its list, if any, runs on unseen.
+   * - 1
+     - initial open
+     - State of the disabled gate, 1 = open.
+   * - 4:2
+     - initial IPV
+     - IPV of the disabled gate.
+   * - 5
+     - IPV valid
+     - The disabled gate gives its initial IPV.
+   * - 6
+     - close on invalid receive
+     - A frame that finds the gate closed latches the gate closed.
+
+**Gate state.** The operational list runs like a port gate list of section
+10.1. Cycles start at base + n x cycle. Within a cycle the entries apply in
+order for their intervals. The last entry holds to the end of the cycle,
+whatever its interval. The entry that crosses the cycle end is cut there and
+later entries are not used in that cycle. Any other entry of interval 0 never
+applies. The list unrolled in this way, together with the changes and
+restarts below, is a sequence of segments, each with a start, an end and the
+state and IPV of its entry.
+
+The state and IPV that a frame finds are decided in this order:
+
+1. A gate whose invalid-receive latch is set is closed.
+2. A disabled gate has the state and IPV of ``LQ_SG_CTRL``.
+3. An enabled gate without an operational list, or restarting after a time
+   step, is closed.
+4. Otherwise the gate has the state and IPV of the segment in effect at the
+   frame's ingress time. A closed segment gives no IPV, and an open entry
+   gives its IPV only when the entry's IPV valid bit is set.
+
+**Frames.** A frame whose filter has the gate enable set is evaluated at its
+ingress time t, which is its SFD timestamp in the schedule count. A frame
+without an earlier drop reason (PORT_OFF, VLAN, NO_DEST) that finds the gate
+closed is dropped with reason SGATE, which takes precedence over SDU, the
+blocked flag included. With ``LQ_SG_CTRL[6]`` set, such a frame also sets the
+gate's invalid-receive latch (``LQ_SG_STATUS[2]``). The latch holds the gate
+closed until software writes ``LQ_SG_CMD`` with bit 2 set for the gate. A
+frame with an earlier drop reason neither counts as arriving at the gate nor
+sets the latch.
+
+A frame that finds the gate open with an IPV takes the IPV as its class.
+Admission (section 8.2) then uses the reserves and thresholds of queue
+port x 8 + IPV at every destination port, and the frame joins that queue. The
+frame's PCP is kept, and a PCP rewrite at egress (section 11.2) uses the new
+class. A frame that finds the
+gate open without an IPV keeps its class. Frames of unidentified streams and
+of filters without the gate enable are not affected by any gate.
+
+The hardware derives t as the schedule count at the evaluation less the
+monotonic time since the SFD stamp. The two are equal unless a time step or
+set falls between the SFD and the evaluation.
+
+**Exactness.** The hardware keeps for every gate its current segment, the
+state of the segment before it and the state of the segment after it, and
+updates them in a sweep that visits every gate within 1 us. The state a
+frame finds is the state at t exactly when all of these hold:
+
+* no segment that starts or ends within 2 us of t is shorter than 1 us,
+* the gate has not run two consecutive segments shorter than 1 us since its
+  last restart,
+* the frame reached the gate within 1 us of its SFD. This holds on ports 0 to
+  9 while the header arbiter serves every port within 400 ns, and for host
+  frames whose first three beats arrive in consecutive cycles,
+* no time step or set falls between 2 us before t and the evaluation.
+
+Otherwise the outcome is free: the frame finds closed, or the state and IPV
+of some segment of the gate's current or previous list.
+
+**Change.** Software writes the control word and the administrative
+configuration by setting ``LQ_SG_ADDR`` and the data registers and writing
+``LQ_SG_CMD`` with bit 0 set. A command with bit 1 set also writes them (bit 0
+is then ignored) and requests a change. Let Q be the schedule count when the command
+is written and C_old the operational cycle time (0 when the gate has no
+operational list). The change takes effect at S, where
+
+* T = max(change time, Q + 65,536 ns + 2 x C_old),
+* S = base if base >= T, else the first base + n x cycle at or after T.
+
+The request is refused, and GATE_ERROR is raised, when the cycle time is 0,
+the count is 0, first + count exceeds 1,024, or T and base lie 2^62 ns or more
+apart. Nothing is then pending.
+
+Until S the old list runs, or the gate stays closed if it had no list. Let B
+be the last start of an old cycle before S. If S - B is less than both the
+old cycle extension and the old cycle time, the old cycle that ends at B is
+extended: its final segment holds until S, and the cycle that would start at
+B does not start. Otherwise the cycle that starts at B is cut at S. The old
+cycle extension is the one written with the request that installed the old
+list. At S the new list starts its first cycle. The operational configuration
+then becomes a copy of the administrative one, which stays as written. This
+differs from the port gates, which swap banks. Because S lies at least two
+old cycles after the request, the extension rule always finds a full old
+cycle before B.
+
+``LQ_SG_STATUS[1]`` is set from the request until the time has passed S by at
+most 1 us, and GATE_SWITCH is raised when it clears. While it is set, a
+command for the gate writes ``LQ_SG_CTRL`` only, and its administrative
+configuration and any change request are ignored.
+
+**Time step.** After a time step or set, every gate with an operational list
+restarts in the manner of section 10.3, with 65,536 ns in place of 8,192 ns.
+Let X be the schedule count just after the step. The gate is closed from the
+step until R, the first cycle start of its operational list at or after
+X + 65,536 ns, and then runs its list from R. A change pending at the step
+is computed again as if it had been requested at X, so it takes effect at
+least two cycles after R. Gates without a list stay closed.
+
+**Register access while gates run.** ``LQ_SG_CTRL`` and the latch clear take
+effect for frames evaluated from the cycle after the command, and a frame
+evaluated within 8 core cycles of the command may see either setting. An
+administrative write never changes the operational list. A pool entry is
+read when the segment before its occurrence begins. A write to an entry
+that a running list uses applies from the first occurrence whose preceding
+segment begins after the write. For an occurrence whose preceding segment
+begins within 1 us of the write, either value may apply. Software should
+write new lists into entries no running list uses and install them by a
+change.
+
+A stream gate command (``LQ_SG_CMD``) or pool command (``LQ_SGP_CMD``)
+written while its status register shows busy is ignored. A command ends
+within 64 core cycles. A read command loads the gate's control word and
+administrative configuration, or the pool entry, into the data registers.
+``LQ_SG_STATUS`` bits 1 to 3 always show the gate named by ``LQ_SG_ADDR``.
 
 7.4 Flow meters
 ---------------
@@ -542,7 +704,8 @@ host and 10G ports first, then the 1G ports round-robin. A committed frame is
 dropped, in this order of precedence, for its receive status, its header
 pipeline reason (PORT_OFF, VLAN, NO_DEST, SGATE), SDU, METER, its admission
 reason (THRESH, DESC) and PPD. A surviving frame is appended to the tail of
-the queue of its class at every admitted port in the same cycle.
+the queue of its class at every admitted port in the same cycle. The class
+is the one given by the stream gate's IPV where section 7.3 replaces it.
 
 9.2 Drop reasons
 ----------------
@@ -952,7 +1115,7 @@ cause of ``LQ_IRQ_STATUS`` is set whose bit of ``LQ_IRQ_MASK`` is set.
      - a step or set was applied
    * - 6
      - GATE_SWITCH
-     - a gate list change took effect
+     - a gate list change took effect, or a stream gate change completed
    * - 7
      - EVENT_TS
      - an event input was stamped
@@ -970,7 +1133,7 @@ cause of ``LQ_IRQ_STATUS`` is set whose bit of ``LQ_IRQ_MASK`` is set.
      - a frame was dropped by a stream filter, gate or meter
    * - 12
      - GATE_ERROR
-     - a gate list change was refused
+     - a gate list change or a stream gate change was refused
 
 16 Time base
 ============

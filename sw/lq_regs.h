@@ -161,15 +161,16 @@
 #define LQ_MTR_CMD                 0x218u   /* WO [0] 1 = write, 0 = read */
 #define LQ_MTR_STATUS              0x21Cu   /* RO [0] busy */
 #define LQ_SG_ADDR                 0x300u   /* RW [6:0] stream gate */
-#define LQ_SG_CTRL                 0x304u   /* RW [0] enable [1] initial open [4:2] initial IPV [5] IPV valid */
-#define LQ_SG_BASE_LO              0x308u   /* RW base time in the schedule count [31:0] */
+#define LQ_SG_CTRL                 0x304u   /* RW [0] enable [1] initial open [4:2] initial IPV [5] IPV valid [6] close on invalid receive, reset 0x2 */
+#define LQ_SG_BASE_LO              0x308u   /* RW admin base time in the schedule count [31:0] */
 #define LQ_SG_BASE_HI              0x30Cu   /* RW [63:32] */
-#define LQ_SG_CYCLE                0x310u   /* RW cycle time, ns */
-#define LQ_SG_LIST                 0x314u   /* RW [9:0] first pool entry [25:16] entry count */
+#define LQ_SG_CYCLE                0x310u   /* RW admin cycle time, ns */
+#define LQ_SG_LIST                 0x314u   /* RW [9:0] admin first pool entry [26:16] entry count, 1 to 1024 */
 #define LQ_SG_CHANGE_LO            0x318u   /* RW change time [31:0] */
 #define LQ_SG_CHANGE_HI            0x31Cu   /* RW [63:32] */
-#define LQ_SG_CMD                  0x320u   /* WO [0] 1 = write, 0 = read [1] change request */
-#define LQ_SG_STATUS               0x324u   /* RO [0] busy [1] change pending */
+#define LQ_SG_CMD                  0x320u   /* WO [0] 1 = write, 0 = read [1] write and request a change [2] clear invalid-receive latch */
+#define LQ_SG_STATUS               0x324u   /* RO [0] busy [1] change pending [2] invalid-receive latch [3] operational list installed; [3:1] of the gate in LQ_SG_ADDR */
+#define LQ_SG_EXT                  0x328u   /* RW admin cycle extension, ns */
 #define LQ_SGP_ADDR                0x380u   /* RW [9:0] pool entry */
 #define LQ_SGP_DATA0               0x384u   /* RW [0] open [3:1] IPV [4] IPV valid */
 #define LQ_SGP_DATA1               0x388u   /* RW interval, ns */

@@ -142,6 +142,7 @@ localparam [31:0] LQ_SG_CHANGE_LO              = 32'h00000318;
 localparam [31:0] LQ_SG_CHANGE_HI              = 32'h0000031C;
 localparam [31:0] LQ_SG_CMD                    = 32'h00000320;
 localparam [31:0] LQ_SG_STATUS                 = 32'h00000324;
+localparam [31:0] LQ_SG_EXT                    = 32'h00000328;
 localparam [31:0] LQ_SGP_ADDR                  = 32'h00000380;
 localparam [31:0] LQ_SGP_DATA0                 = 32'h00000384;
 localparam [31:0] LQ_SGP_DATA1                 = 32'h00000388;
