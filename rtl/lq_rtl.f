@@ -46,6 +46,8 @@ rtl/fwd/lq_fwd.v
 // lq_psfp
 // ----------------------------------------------------------------------------
 rtl/psfp/lq_psfp_count.v
+rtl/psfp/lq_psfp_sgate_walk.v
+rtl/psfp/lq_psfp_sgate.v
 rtl/psfp/lq_psfp.v
 
 // ----------------------------------------------------------------------------

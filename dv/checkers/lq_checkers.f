@@ -8,6 +8,7 @@ dv/checkers/lq_mac_chk.sv
 dv/checkers/lq_parse_chk.sv
 dv/checkers/lq_fwd_chk.sv
 dv/checkers/lq_psfp_chk.sv
+dv/checkers/lq_psfp_sgate_chk.sv
 dv/checkers/lq_buf_chk.sv
 dv/checkers/lq_oq_chk.sv
 dv/checkers/lq_time_chk.sv

@@ -24,7 +24,7 @@ module lq_psfp_chk (
 
   // fixed latencies
   a_hdr_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ##2 out_valid == $past(in_valid, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) ##3 out_valid == $past(in_valid, 3));
   a_cm_latency :
   assert property (@(posedge clk) disable iff (!rst_n) ##LQ_PSFP_CM_LAT cm_rsp_valid == $past(
       cm_valid, LQ_PSFP_CM_LAT
@@ -36,15 +36,18 @@ module lq_psfp_chk (
   // record rules
   a_drop_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                 in_valid && in_drop != LQ_DROP_NONE |-> ##2 out_drop == $past(
-      in_drop, 2
+                                 in_valid && in_drop != LQ_DROP_NONE |-> ##3 out_drop == $past(
+      in_drop, 3
   ));
+  // upstream fields pass, except the class an IPV replaces and the
+  // destinations a filter or gate drop clears
+  wire [LQ_PREC_LEARN_BIT:0] class_mask = ~({LQ_PREC_CLASS_W{1'b1}} << LQ_PREC_CLASS_LSB);
   a_upstream_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                     in_valid |-> ##2 out_rec[LQ_PREC_LEARN_BIT:0] ==
-                                                      $past(
-      in_rec[LQ_PREC_LEARN_BIT:0], 2
-  ) || out_drop == LQ_DROP_SDU);
+                                     in_valid |-> ##3 (out_rec[LQ_PREC_LEARN_BIT:0] & class_mask) ==
+                                                      ($past(
+      in_rec[LQ_PREC_LEARN_BIT:0], 3
+  ) & class_mask) || out_drop == LQ_DROP_SDU || out_drop == LQ_DROP_SGATE);
   a_unidentified :
   assert property (@(posedge clk) disable iff (!rst_n)
                                     out_valid && !out_rec[LQ_PREC_STRV_BIT] |->

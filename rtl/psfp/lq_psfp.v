@@ -130,14 +130,19 @@ module lq_psfp #(
       // ======================================================================
       reg                 s1_valid_q;
       reg [LQ_PREC_W-1:0] s1_rec_q;
+      reg                 s2_valid_q;
+      reg [LQ_PREC_W-1:0] s2_rec_q;
+      reg                 s2_drop_none_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           s1_valid_q <= 1'b0;
+          s2_valid_q <= 1'b0;
           out_valid  <= 1'b0;
         end else begin
           s1_valid_q <= in_valid;
-          out_valid  <= s1_valid_q;
+          s2_valid_q <= s1_valid_q;
+          out_valid  <= s2_valid_q;
         end
       end
 
@@ -161,14 +166,65 @@ module lq_psfp #(
         end
       end
 
+      // stream gate: a closed gate outranks a blocked filter
+      wire                 sg_closed;
+      wire                 sg_ipv_valid;
+      wire [          2:0] sg_ipv;
+      wire                 sg_mapped;
+      wire [         31:0] sg_rdata;
+      wire                 sg_irq_switch;
+      wire                 sg_irq_error;
+      wire                 sg_init_done;
+
+      reg  [LQ_PREC_W-1:0] gated;
+      always @(*) begin
+        gated = s2_rec_q;
+        if (sg_closed && s2_drop_none_q) begin
+          gated[LQ_PREC_DROP_LSB+:LQ_PREC_DROP_W]   = LQ_DROP_SGATE;
+          gated[LQ_PREC_DMASK_LSB+:LQ_PREC_DMASK_W] = {LQ_PMASK_W{1'b0}};
+        end
+        if (sg_ipv_valid) begin
+          gated[LQ_PREC_CLASS_LSB+:LQ_PREC_CLASS_W] = sg_ipv;
+        end
+      end
+
       always @(posedge clk) begin
         if (in_valid) begin
           s1_rec_q <= in_rec;
         end
         if (s1_valid_q) begin
-          out_rec <= filtered;
+          s2_rec_q       <= filtered;
+          s2_drop_none_q <= (s1_drop == LQ_DROP_NONE);
+        end
+        if (s2_valid_q) begin
+          out_rec <= gated;
         end
       end
+
+      lq_psfp_sgate u_sgate (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .time_sched    (time_sched),
+          .time_mono     (time_mono),
+          .time_step     (time_step),
+          .hdr_valid     (in_valid),
+          .hdr_stamp     (in_rec[LQ_PREC_STAMP_LSB+LQ_STAMP_MONO_LSB+:LQ_MONO_W]),
+          .hdr_gate_valid(s1_valid_q && s1_strv && ram_rdata[F_GATEV_BIT]),
+          .hdr_gate      (ram_rdata[F_GATE_LSB+:LQ_SGATE_W]),
+          .hdr_drop_none (s1_drop == LQ_DROP_NONE),
+          .hdr_closed    (sg_closed),
+          .hdr_ipv_valid (sg_ipv_valid),
+          .hdr_ipv       (sg_ipv),
+          .rb_req        (rb_req),
+          .rb_wr         (rb_wr),
+          .rb_addr       (rb_addr),
+          .rb_wdata      (rb_wdata),
+          .reg_mapped    (sg_mapped),
+          .reg_rdata     (sg_rdata),
+          .irq_switch    (sg_irq_switch),
+          .irq_error     (sg_irq_error),
+          .init_done     (sg_init_done)
+      );
 
       // ======================================================================
       // Counters
@@ -219,9 +275,11 @@ module lq_psfp #(
         irq_bits = {LQ_IRQ_W{1'b0}};
         irq_bits[LQ_IRQB_PSFP_DROP] = cm_valid && cm_filtv &&
                                       (cm_drop == LQ_DROP_SDU || cm_drop == LQ_DROP_SGATE);
+        irq_bits[LQ_IRQB_GATE_SWITCH] = sg_irq_switch;
+        irq_bits[LQ_IRQB_GATE_ERROR] = sg_irq_error;
       end
       assign irq_evt   = irq_bits;
-      assign init_done = sweep_done_q && cnt_init_done;
+      assign init_done = sweep_done_q && cnt_init_done && sg_init_done;
 
       // ======================================================================
       // Register window
@@ -242,6 +300,10 @@ module lq_psfp #(
           LQ_FLT_CNT_DATA[11:0]: read_value = cnt_value;
           default: mapped = 1'b0;
         endcase
+        if (sg_mapped) begin
+          mapped     = 1'b1;
+          read_value = sg_rdata;
+        end
       end
 
       wire wr = rb_req && rb_wr && mapped;
@@ -327,17 +389,21 @@ module lq_psfp #(
       // ======================================================================
       reg                 s1_valid_q;
       reg [LQ_PREC_W-1:0] s1_rec_q;
+      reg                 s2_valid_q;
+      reg [LQ_PREC_W-1:0] s2_rec_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           s1_valid_q <= 1'b0;
+          s2_valid_q <= 1'b0;
           out_valid  <= 1'b0;
           rb_ack     <= 1'b0;
           rb_err     <= 1'b0;
           rb_rdata   <= 32'd0;
         end else begin
           s1_valid_q <= in_valid;
-          out_valid  <= s1_valid_q;
+          s2_valid_q <= s1_valid_q;
+          out_valid  <= s2_valid_q;
           rb_ack     <= rb_req;
           if (rb_req) begin
             rb_err <= 1'b1;
@@ -350,7 +416,10 @@ module lq_psfp #(
           s1_rec_q <= in_rec;
         end
         if (s1_valid_q) begin
-          out_rec <= s1_rec_q;
+          s2_rec_q <= s1_rec_q;
+        end
+        if (s2_valid_q) begin
+          out_rec <= s2_rec_q;
         end
       end
 

@@ -24,14 +24,9 @@ module lq_psfp_count (
   localparam integer NCOUNT = 5;
   localparam integer CNT_W = 32;
   localparam integer ROW_W = NCOUNT * CNT_W;
-  localparam integer DEPTH = 16;
-  localparam integer PTR_W = 4;
+  localparam integer DEPTH = 32;
+  localparam integer PTR_W = 5;
   localparam integer ENTRY_W = LQ_FILTER_W + 3;
-
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_LATCH = 2'd1;
-  localparam [1:0] ST_WRITE = 2'd2;
-  localparam [1:0] ST_RESULT = 2'd3;
 
   // ==========================================================================
   // Request queue
@@ -75,36 +70,39 @@ module lq_psfp_count (
   end
 
   // ==========================================================================
-  // Read-modify-write engine
+  // Read-modify-write, one count every two cycles
   // ==========================================================================
-  reg  [            1:0] state_q;
+  // A row is read in one cycle and written back in the next, so a following
+  // read of the same filter already sees the new value.
+  reg                    write_q;
   reg  [LQ_FILTER_W-1:0] filter_q;
   reg  [            2:0] kind_q;
-  reg  [      ROW_W-1:0] row_q;
+  reg                    rd_issued_q;
+  reg                    rd_result_q;
   reg  [LQ_FILTER_W-1:0] sweep_q;
   reg  [            2:0] rd_counter_q;
   reg  [LQ_FILTER_W-1:0] rd_filter_q;
 
-  wire                   idle_read = (state_q == ST_IDLE) && init_done && rd_busy;
-  wire                   idle_update = (state_q == ST_IDLE) && init_done && !rd_busy && !empty;
+  wire                   idle_read = init_done && !write_q && rd_busy && !rd_issued_q;
+  wire                   idle_update = init_done && !write_q && !idle_read && !empty;
   assign pop = idle_update;
 
-  reg [ROW_W-1:0] new_row;
-  integer counter;
+  reg                       ram_en;
+  reg                       ram_we;
+  reg     [LQ_FILTER_W-1:0] ram_addr;
+  reg     [      ROW_W-1:0] ram_wdata;
+  wire    [      ROW_W-1:0] ram_rdata;
+
+  reg     [      ROW_W-1:0] new_row;
+  integer                   counter;
   always @(*) begin
-    new_row = row_q;
+    new_row = ram_rdata;
     for (counter = 0; counter < NCOUNT; counter = counter + 1) begin
       if (counter == 0 || counter == {29'd0, kind_q}) begin
-        new_row[counter*CNT_W+:CNT_W] = row_q[counter*CNT_W+:CNT_W] + 32'd1;
+        new_row[counter*CNT_W+:CNT_W] = ram_rdata[counter*CNT_W+:CNT_W] + 32'd1;
       end
     end
   end
-
-  reg                    ram_en;
-  reg                    ram_we;
-  reg  [LQ_FILTER_W-1:0] ram_addr;
-  reg  [      ROW_W-1:0] ram_wdata;
-  wire [      ROW_W-1:0] ram_rdata;
 
   always @(*) begin
     ram_en    = 1'b0;
@@ -116,15 +114,15 @@ module lq_psfp_count (
       ram_we    = 1'b1;
       ram_addr  = sweep_q;
       ram_wdata = {ROW_W{1'b0}};
+    end else if (write_q) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = filter_q;
     end else if (idle_read) begin
       ram_en   = 1'b1;
       ram_addr = rd_filter_q;
     end else if (idle_update) begin
       ram_en = 1'b1;
-    end else if (state_q == ST_WRITE) begin
-      ram_en   = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = filter_q;
     end
   end
 
@@ -154,12 +152,14 @@ module lq_psfp_count (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= ST_IDLE;
+      write_q      <= 1'b0;
       filter_q     <= {LQ_FILTER_W{1'b0}};
       kind_q       <= 3'd0;
       sweep_q      <= {LQ_FILTER_W{1'b0}};
       init_done    <= 1'b0;
       rd_busy      <= 1'b0;
+      rd_issued_q  <= 1'b0;
+      rd_result_q  <= 1'b0;
       rd_value     <= 32'd0;
       rd_counter_q <= 3'd0;
       rd_filter_q  <= {LQ_FILTER_W{1'b0}};
@@ -173,34 +173,22 @@ module lq_psfp_count (
         rd_counter_q <= rd_counter;
         rd_filter_q  <= rd_filter;
       end
-      case (state_q)
-        ST_IDLE: begin
-          if (idle_read) begin
-            state_q <= ST_RESULT;
-          end else if (idle_update) begin
-            filter_q <= head[LQ_FILTER_W-1:0];
-            kind_q   <= head[LQ_FILTER_W+:3];
-            state_q  <= ST_LATCH;
-          end
-        end
-        ST_LATCH: begin
-          state_q <= ST_WRITE;
-        end
-        ST_WRITE: begin
-          state_q <= ST_IDLE;
-        end
-        default: begin
-          rd_value <= rd_field;
-          rd_busy  <= 1'b0;
-          state_q  <= ST_IDLE;
-        end
-      endcase
-    end
-  end
 
-  always @(posedge clk) begin
-    if (state_q == ST_LATCH) begin
-      row_q <= ram_rdata;
+      write_q <= idle_update;
+      if (idle_update) begin
+        filter_q <= head[LQ_FILTER_W-1:0];
+        kind_q   <= head[LQ_FILTER_W+:3];
+      end
+
+      rd_result_q <= idle_read;
+      if (idle_read) begin
+        rd_issued_q <= 1'b1;
+      end
+      if (rd_result_q) begin
+        rd_value    <= rd_field;
+        rd_busy     <= 1'b0;
+        rd_issued_q <= 1'b0;
+      end
     end
   end
 

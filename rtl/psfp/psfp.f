@@ -2,4 +2,6 @@
 // psfp.f : stream filter stage sources
 // ============================================================================
 rtl/psfp/lq_psfp_count.v
+rtl/psfp/lq_psfp_sgate_walk.v
+rtl/psfp/lq_psfp_sgate.v
 rtl/psfp/lq_psfp.v

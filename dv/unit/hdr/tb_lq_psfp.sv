@@ -166,7 +166,7 @@ module tb_lq_psfp;
   endtask
 
   // ==========================================================================
-  // Header stage checker: exactly two cycles, fields from the model
+  // Header stage checker: exactly three cycles, fields from the model
   // ==========================================================================
   bit [335:0] exp_q[$];
   int headers = 0;
@@ -188,11 +188,11 @@ module tb_lq_psfp;
     return out;
   endfunction
 
-  logic [1:0] in_pipe;
+  logic [2:0] in_pipe;
   always @(posedge clk) begin
-    in_pipe <= {in_pipe[0], in_valid};
+    in_pipe <= {in_pipe[1:0], in_valid};
     if (in_valid) exp_q.push_back(model_filter(in_rec));
-    if (rst_n) check(out_valid == in_pipe[1], "header latency");
+    if (rst_n) check(out_valid == in_pipe[2], "header latency");
     if (rst_n && out_valid) begin
       bit [335:0] exp;
       exp = exp_q.pop_front();
@@ -298,6 +298,8 @@ module tb_lq_psfp;
     if (!HAS_PSFP) begin
       rb_read(LQ_FLT_ADDR[11:0], value, 1'b1);
       rb_read(LQ_FLT_CNT_DATA[11:0], value, 1'b1);
+      rb_read(LQ_SG_CTRL[11:0], value, 1'b1);
+      rb_read(LQ_SGP_DATA0[11:0], value, 1'b1);
       for (int n = 0; n < 100; n++) begin
         send_header($urandom_range(0, 1), 8'($urandom), 5'($urandom_range(0, 2)));
         commit(1'b1, 8'($urandom), 5'd0);
@@ -316,8 +318,12 @@ module tb_lq_psfp;
 
     // gates and meters are not built: their registers answer with an error
     rb_read(LQ_MTR_CIR[11:0], value, 1'b1);
-    rb_read(LQ_SG_CTRL[11:0], value, 1'b1);
-    rb_read(LQ_SGP_DATA0[11:0], value, 1'b1);
+    rb_read(LQ_SG_CTRL[11:0], value);
+    check(value == 32'h2, "stream gate control after reset");
+    rb_read(LQ_SG_STATUS[11:0], value);
+    check(value == 32'h0, "stream gate status after reset");
+    rb_read(12'h32C, value, 1'b1);
+    rb_read(12'h394, value, 1'b1);
     rb_read(12'h000, value, 1'b1);
 
     // filters
