@@ -57,10 +57,13 @@ frame, in frame order per port, including frames that end before their header
 is complete (``SHORT`` set). A record is issued once 22 bytes or the frame end
 have been seen, whichever is first. A PTP frame's record waits for its
 sequence id, up to byte 14 + 4 x tags + 32. The stages take at most: lq_parse 6 cycles from arbitration,
-lq_fwd 10, lq_psfp 4, lq_buf admission 4, so 24 from arbitration to decision.
+lq_fwd 10, lq_psfp 3 (exactly), lq_buf admission 4, so 23 from arbitration to
+decision.
 
 ``DROP`` holds the first reason found (``LQ_DROP_*``). A later stage never
-overwrites a non-zero reason. ``DMASK`` is the final destination set before
+overwrites a non-zero reason. lq_psfp writes SDU or SGATE only into a record
+whose ``DROP`` is NONE, and writes a stream gate's IPV into ``CLASS``, which
+admission and enqueue then use. ``DMASK`` is the final destination set before
 admission, with the source port removed. ``UNTAG`` is the VLAN's untagged set.
 ``LEARN`` asks for a learn or age refresh at commit.
 

@@ -25,8 +25,8 @@ Step                                               Cycles
 =================================================  ======================================
 arbitration (parse phase 0) to ``hdr_valid``       exactly 6, ``hdr_valid`` in phase 2
 ``in_valid`` to ``out_valid`` in lq_fwd            6 to 9, 7 behind lq_parse
-``in_valid`` to ``out_valid`` in lq_psfp           exactly 2, in both builds
-arbitration to the lq_psfp record                  15 in the top level
+``in_valid`` to ``out_valid`` in lq_psfp           exactly 3, in both builds
+arbitration to the lq_psfp record                  16 in the top level
 ``cm_valid`` to ``cm_rsp_valid``                   exactly ``LQ_PSFP_CM_LAT`` (3)
 =================================================  ======================================
 
@@ -317,42 +317,143 @@ Offset             Register
 ``LQ_MACT_STATUS[0]`` reads busy up to and including the cycle in which the
 result lands. The counters are 32 bits, wrap, and clear only on reset.
 
-4 Stream filter (lq_psfp)
-=========================
+4 Stream filter and stream gates (lq_psfp)
+==========================================
 
 4.1 Header stage
 ----------------
 
-A record with ``STRV`` set reads filter ``STRH`` and leaves with ``FILTV``
-set, ``FILTER`` = ``STRH`` and ``MAXSDU``, ``METV`` and ``METER`` from the
-filter. When the filter's blocked flag is set and ``DROP`` is NONE, ``DROP``
-becomes SDU and ``DMASK`` zero. A record without ``STRV`` passes with these
-fields zero. All other fields pass unchanged. The maximum SDU itself is
-compared with the length by lq_buf at commit.
+The stage has three steps, one cycle each.
 
-4.2 Commit side
+=======  ====================================================================
+Cycle    Work
+=======  ====================================================================
+0        filter read by ``STRH``, age of the SFD stamp (monotonic count less
+         the stamp's monotonic part)
+1        filter fields into the record, blocked flag, ingress time t (schedule
+         count of cycle 0 less the age), gate row read by the filter's gate
+2        gate state at t, the record leaves in the next cycle
+=======  ====================================================================
+
+A record with ``STRV`` set leaves with ``FILTV`` set, ``FILTER`` = ``STRH``
+and ``MAXSDU``, ``METV`` and ``METER`` from the filter. When the filter's
+blocked flag is set and ``DROP`` is NONE, ``DROP`` becomes SDU and ``DMASK``
+zero. When the filter has its gate enable set and the gate is closed, a
+record that came in with ``DROP`` NONE leaves with SGATE and ``DMASK`` zero,
+over a blocked flag. An open gate with an IPV writes the IPV into ``CLASS``,
+whatever the drop reason. A record without ``STRV`` passes with these fields
+zero. All other fields pass unchanged. The maximum SDU itself is compared with
+the length by lq_buf at commit.
+
+4.2 Stream gates
+----------------
+
+``lq_psfp_sgate`` holds the registers, the per-gate flags, the start time
+engine and the header's gate read. ``lq_psfp_sgate_walk`` is the sweep. Each
+gate has a segment row: the current segment A (start and end in the schedule
+count, state), the state of the segment before A, and the next segment B
+(end, state, pool index, room left in its cycle), together with a copy of the
+operational list. The header needs only the evaluation part of the row (start
+and end of A and the three states), which is kept in a RAM of its own.
+
+The state at the ingress time t is B's when t is at or after the end of A,
+A's when t is at or after its start, and the previous state otherwise. The
+two 64-bit compares are carry-select differences in cycle 2. The header read
+has the evaluation RAM whenever it comes. A sweep write that meets it waits
+in a one-row buffer, and the read takes the newer row from the buffer or from
+the write in flight.
+
+The per-gate flags, all in flops, are listed below.
+
+================  ===============================================================
+Flag              Meaning
+================  ===============================================================
+``ctrl``          ``LQ_SG_CTRL``, written by a gate command
+``latch``         closed by invalid receive
+``pend``          change requested, waiting for the engine
+``from_step``     the change is timed from the last step, not its request
+``armed``         change time S in the next row, waiting for the sweep
+``switch_wait``   the sweep has placed the new list, the time has not reached S
+``restart``       restart requested by a time step, waiting for the engine
+``restart_ready`` restart time R in the next row, waiting for the sweep
+``row_valid``     the segment row is valid, otherwise the gate is closed
+``list``          an operational list is installed
+================  ===============================================================
+
+**Sweep.** A visit starts every even cycle and takes the gates in order, so
+each gate is visited every 256 cycles (769 ns) plus the few cycles the engine
+takes. The visit is a six-stage pipeline (V0 to V5). V0 reads the walk row and
+the next row. V1 compares the time with the end of A and the change time with
+the end of B. V2 decides the step and reads the pool entry of the new B. V3
+sets B's length to the least of its interval (unless it is the last entry),
+the room left in the cycle and, with a change armed, the time to the change.
+V4 adds the length to B's start. V5 writes the walk row in an odd cycle and
+the evaluation row, and reports the flag events. The steps are these.
+
+=============  ===================================================================
+Step           When and what
+=============  ===================================================================
+advance        the time has passed the end of A: A takes B's place, B is fetched
+               from the next entry, or the first entry when the cycle ended
+extension      advance with a change armed where B would start the last old cycle
+               before S closer than the old extension and cycle: A ends at S and
+               B is the new list's first segment
+switch         advance with a change armed and B starting at S: B is the new
+               list's first segment
+install        change armed and no row: A ends at S, closed, B is the new list's
+               first segment
+restart        restart ready: A ends at R, closed, B is the list's first segment
+=============  ===================================================================
+
+A segment fetched before S is cut at S. The row keeps the old list's
+configuration until the advance into the new list's first segment, and a time
+step up to then restarts the old list. That advance sets ``list``, clears
+``switch_wait`` and pulses GATE_SWITCH. Visits in flight when a step comes are
+dropped without a write.
+
+**Engine.** One engine computes restart times, then change times, one gate at
+a time, lowest gate first. It reads the walk row in an even cycle taken from
+the sweep (the old cycle time, or the base and cycle for a restart), then for
+a change the admin row, forms T with three carry-select adds and a compare,
+checks the request (cycle 0, count 0, list past entry 1,023, T and base
+2^62 ns apart or more) and finds the first cycle start at or after T by a
+restoring remainder, one bit per cycle. A request takes about 80 cycles, so
+128 restarts and 128 changes end within 62 us, inside the 65,536 ns settle
+time of the specification. A time step sends the engine back to idle.
+
+**Registers.** ``LQ_SG_*`` and ``LQ_SGP_*`` are built as in the register
+header. A gate command writes ``LQ_SG_CTRL`` at once and the admin row when
+the admin RAM is free of the engine. A read command returns the admin row
+and the control word in the data registers two cycles later. A pool command
+waits for a cycle without a sweep read. ``LQ_SG_STATUS[0]`` and
+``LQ_SGP_STATUS[0]`` are busy for at most three cycles.
+
+4.3 Commit side
 ---------------
 
 Every ``cm_valid`` is answered ``LQ_PSFP_CM_LAT`` cycles later with
 ``cm_rsp_valid`` and ``cm_rsp_drop`` low. A request with ``cm_filtv`` counts
 the filter's MATCH counter and one more by ``cm_drop``: PASS for NONE, SDU for
-SDU, GATE for SGATE, none for other reasons. A request with ``cm_drop`` SDU on
-a filter with block-on-oversize sets the filter's blocked flag, and it also
-pulses the PSFP_DROP cause, as does SGATE. A commit that sets the flag in the
-same cycle as a register write of that filter wins.
+SDU, GATE for SGATE, METER for METER, none for other reasons. A request with
+``cm_drop`` SDU on a filter with block-on-oversize sets the filter's blocked
+flag, and it also pulses the PSFP_DROP cause, as does SGATE. A commit that
+sets the flag in the same cycle as a register write of that filter wins.
 
-Counts wait in a queue of 16 and are applied at one per 3 cycles, so a burst
-of more than about 24 filtered commits in 24 cycles would lose counts (the
-bound checker asserts that none is lost). A write of ``LQ_FLT_CNT_ADDR`` fetches
-one counter into ``LQ_FLT_CNT_DATA``, with ``LQ_FLT_STATUS[0]`` busy until it
-is there. Counts still queued are not in the value.
+Counts wait in a queue of 32 and are applied by a read in one cycle and the
+write of the incremented row in the next, so a later count of the same filter
+reads the new row. A register read of a counter takes the next free read
+cycle. The queue cannot fill while at most 32 + n / 2 counts arrive in any n
+cycles (the bound checker asserts that none is lost). A write of
+``LQ_FLT_CNT_ADDR`` fetches one counter into ``LQ_FLT_CNT_DATA``, with
+``LQ_FLT_STATUS[0]`` busy until it is there. Counts still queued are not in
+the value.
 
-4.3 Registers
+4.4 Registers
 -------------
 
-``LQ_FLT_*`` and ``LQ_FLT_CNT_*`` are built. A filter access started by
-``LQ_FLT_CMD`` waits for a cycle without a header read. The meter and stream
-gate registers (``LQ_MTR_*``, ``LQ_SG_*``, ``LQ_SGP_*``) answer ``rb_err``.
+``LQ_FLT_*``, ``LQ_FLT_CNT_*``, ``LQ_SG_*`` and ``LQ_SGP_*`` are built. A
+filter access started by ``LQ_FLT_CMD`` waits for a cycle without a header
+read. The meter registers (``LQ_MTR_*``) answer ``rb_err``.
 
 5 RAMs
 ======
@@ -368,7 +469,12 @@ MAC table           2,048 x 304   section 3.1                  2,048
 VLAN table          4,096 x 22    section 3.1                  4,096
 group masks         256 x 11      section 3.1 (flops)          256
 filters             256 x 29      header read first, then ops  256
-filter counters     256 x 160     read, hold, write per count  256
+filter counters     256 x 160     read, then write per count   256
+gate admin rows     128 x 277     sweep, commands, engine      128
+gate next rows      128 x 213     sweep read, engine write     none
+gate walk rows      128 x 399     sweep, engine read           none
+gate evaluation     128 x 143     header read, sweep write     none
+gate list pool      1,024 x 37    sweep even, commands odd     1,024
 ==================  ============  ===========================  ===============
 
 6 Build without per-stream filtering
@@ -376,16 +482,16 @@ filter counters     256 x 160     read, hold, write per count  256
 
 With ``LQ_HAS_PSFP`` = 0, lq_parse has no stream table, ``STRV`` is always
 clear and ``LQ_STR_*`` answer ``rb_err``. lq_psfp passes records through in
-2 cycles, answers every commit request after ``LQ_PSFP_CM_LAT`` cycles with no
+3 cycles, answers every commit request after ``LQ_PSFP_CM_LAT`` cycles with no
 drop and answers every register access with ``rb_err``. Both raise
 ``init_done`` in the first cycle after reset.
 
 7 Not built and limits
 ======================
 
-* The 128 stream gates and their list pool are not built. The gate enable and
-  index of a filter are stored and read back but have no effect, and no frame
-  is dropped with reason SGATE by this unit.
+* The stream gate rows without a sweep (next, walk and evaluation rows) are
+  not cleared at reset. Nothing reads them before a change or restart has
+  written them.
 * The 256 flow meters are not built. ``cm_rsp_drop`` is always low, ``METV``
   and ``METER`` only carry the filter's setting, and the METER counter stays
   zero. A meter as planned reads and writes its arrival times for every

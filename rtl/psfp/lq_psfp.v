@@ -243,6 +243,7 @@ module lq_psfp #(
           LQ_DROP_NONE:  count_kind = LQ_FLT_CNT_PASS[2:0];
           LQ_DROP_SDU:   count_kind = LQ_FLT_CNT_SDU[2:0];
           LQ_DROP_SGATE: count_kind = LQ_FLT_CNT_GATE[2:0];
+          LQ_DROP_METER: count_kind = LQ_FLT_CNT_METER[2:0];
           default:       count_kind = LQ_FLT_CNT_MATCH[2:0];
         endcase
       end

@@ -1,0 +1,14 @@
+// ============================================================================
+// tb_lq_psfp_sgate.f : sources of the stream gate unit test
+// ============================================================================
++incdir+rtl/include
+rtl/common/lq_ram_macro_tile.v
+rtl/common/lq_ram_1p.v
+rtl/psfp/lq_psfp_count.v
+rtl/psfp/lq_psfp_sgate_walk.v
+rtl/psfp/lq_psfp_sgate.v
+rtl/psfp/lq_psfp.v
+dv/checkers/lq_common_ram_1p_chk.sv
+dv/checkers/lq_psfp_chk.sv
+dv/checkers/lq_psfp_sgate_chk.sv
+dv/unit/hdr/tb_lq_psfp_sgate.sv
