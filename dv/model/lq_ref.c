@@ -53,7 +53,6 @@
 #define MAC_WAYS     4
 #define STR_SETS     256
 #define STR_WAYS     4
-#define FILTERS      256
 #define GROUPS       256
 #define VIDS         4096
 #define REG_WORDS    0x4000
@@ -92,6 +91,7 @@ typedef struct copy {
   int64_t       release_lo;
   int64_t       release_hi;
   uint8_t      *expect;
+  uint8_t      *expect_yellow; /* the same copy marked drop eligible, while the colour is free */
   int           expect_len;
   struct copy  *next; /* queue order */
 } copy_t;
@@ -121,6 +121,12 @@ typedef struct frame {
   int       ptp;
   int       chunks;
   int       ppd;
+  int       handle;
+  int       psfp_drop;
+  int       psfp_reasons;
+  int       yellow;
+  int       pass_lo;
+  int       pass_hi;
   int       copy_count;
   copy_t   *copies[PORTS];
   int       contrib_count;
@@ -149,12 +155,6 @@ typedef struct {
 } str_entry_t;
 
 typedef struct {
-  uint32_t data0;
-  uint32_t data1;
-  uint32_t count[5];
-} filter_t;
-
-typedef struct {
   copy_t *head;
   copy_t *tail;
   int     held;
@@ -177,7 +177,6 @@ static mac_entry_t  mac_table[MAC_SETS * MAC_WAYS];
 static str_entry_t  str_table[STR_SETS * STR_WAYS];
 static uint32_t     vlan_table[VIDS];
 static uint32_t     group_table[GROUPS];
-static filter_t     filters[FILTERS];
 static queue_t      queues[QUEUES];
 static int          tx_hold[PORTS];
 static int64_t      fwd_learned_lo, fwd_learned_hi;
@@ -215,6 +214,8 @@ static void unmodelled(const char *format, ...) {
   vsnprintf(status_text, sizeof status_text, format, args);
   va_end(args);
 }
+
+void lq_ref_unmodelled(const char *text) { unmodelled("%s", text); }
 
 static uint32_t reg(uint32_t address) { return regs[(address >> 2) & (REG_WORDS - 1)]; }
 
@@ -372,19 +373,11 @@ static reg_info_t reg_lookup(uint32_t address) {
         default:                return info(KIND_NONE, 0, 0);
       }
 
-    case LQ_UNIT_PSFP:
-      /* meters and stream gates are not modelled */
-      if (!has_psfp) return info(KIND_NONE, 0, 0);
-      switch (offset) {
-        case LQ_FLT_ADDR:     return info(KIND_RW, 0xFFu, 0);
-        case LQ_FLT_DATA0:    return info(KIND_RW, 0xFF0107FFu, 0);
-        case LQ_FLT_DATA1:    return info(KIND_RW, 0x77Fu, 0);
-        case LQ_FLT_CMD:      return info(KIND_WO, 0, 0);
-        case LQ_FLT_STATUS:   return info(KIND_CONST, 1u, 0);
-        case LQ_FLT_CNT_ADDR: return info(KIND_RW, 0x7FFu, 0);
-        case LQ_FLT_CNT_DATA: return info(KIND_STATE, ~0u, 0);
-        default:              return info(KIND_NONE, 0, 0);
-      }
+    case LQ_UNIT_PSFP: {
+      uint32_t mask, reset;
+      int      kind = lq_psfp_reg_kind(address, &mask, &reset);
+      return info(kind < 0 ? KIND_NONE : kind, mask, reset);
+    }
 
     case LQ_UNIT_BUF:
       if (offset >= LQ_BUF_RES_CHUNK(0) && offset < LQ_BUF_RES_CHUNK(QUEUES)) return info(KIND_RW, 0x7FFFu, 0);
@@ -458,11 +451,13 @@ static int port_tx_held(int port) {
 static int queue_held(int queue) { return port_tx_held(queue / CLASSES) || gate_fixed_closed(queue / CLASSES, queue % CLASSES); }
 
 static int copy_in_queue(const copy_t *copy) {
-  return copy->adm != ADM_NO && copy->fate == FATE_QUEUED && copy->frame->ppd != TRI_YES;
+  return copy->adm != ADM_NO && copy->fate == FATE_QUEUED && copy->frame->ppd != TRI_YES &&
+         copy->frame->psfp_drop != TRI_YES;
 }
 
 static int copy_optional(const copy_t *copy) {
-  return copy->adm == ADM_MAYBE || copy->frame->ppd == TRI_MAYBE || copy->res_optional;
+  return copy->adm == ADM_MAYBE || copy->frame->ppd == TRI_MAYBE || copy->res_optional ||
+         copy->frame->psfp_drop == TRI_MAYBE;
 }
 
 /* Called after any register write or hold change: a queue that starts to
@@ -553,6 +548,36 @@ static void frame_account(frame_t *frame) {
     count(frame->contrib[i].address, -frame->contrib[i].lo, -frame->contrib[i].hi);
   frame->contrib_count = 0;
 
+  /* a filter's PASS counts the frames it keeps */
+  if (frame->handle >= 0) {
+    lq_psfp_pass(frame->handle, -frame->pass_lo, -frame->pass_hi);
+    frame->pass_lo = frame->pass_hi = 0;
+    if (frame->psfp_drop != TRI_YES) {
+      int kept_lo = frame->psfp_drop == TRI_NO && frame->ppd == TRI_NO, kept_hi = frame->ppd != TRI_YES;
+      int any_lo = 0, any_hi = 0;
+      for (int i = 0; i < frame->copy_count; i++) {
+        any_lo |= frame->copies[i]->adm == ADM_YES;
+        any_hi |= frame->copies[i]->adm != ADM_NO;
+      }
+      frame->pass_lo = kept_lo && any_lo;
+      frame->pass_hi = kept_hi && any_hi;
+    }
+    lq_psfp_pass(frame->handle, frame->pass_lo, frame->pass_hi);
+  }
+
+  /* a stream gate or meter drop comes before admission */
+  if (frame->psfp_drop != TRI_NO) {
+    int single = (frame->psfp_reasons & (frame->psfp_reasons - 1)) == 0;
+    for (int reason = 1; reason < 32; reason++)
+      if ((frame->psfp_reasons >> reason) & 1)
+        contrib_add(frame, drop_base + 4u * (uint32_t)reason, frame->psfp_drop == TRI_YES && single, 1);
+    if (frame->psfp_drop == TRI_YES) {
+      for (int i = 0; i < frame->contrib_count; i++)
+        count(frame->contrib[i].address, frame->contrib[i].lo, frame->contrib[i].hi);
+      return;
+    }
+  }
+
   for (int i = 0; i < frame->copy_count; i++) {
     copy_t  *copy = frame->copies[i];
     uint32_t copy_base = LQ_UNIT_BUF + LQ_BUF_COPY_DROP(copy->port, 0);
@@ -590,6 +615,10 @@ static void frame_account(frame_t *frame) {
   if ((admitted || maybe) && frame->ppd != TRI_NO)
     contrib_add(frame, drop_base + 4u * LQ_REASON_PPD, frame->ppd == TRI_YES && admitted, 1);
 
+  /* admission outcomes count only if the frame passed its meter and gate */
+  if (frame->psfp_drop == TRI_MAYBE)
+    for (int i = 0; i < frame->contrib_count; i++) frame->contrib[i].lo = 0;
+
   for (int i = 0; i < frame->contrib_count; i++)
     count(frame->contrib[i].address, frame->contrib[i].lo, frame->contrib[i].hi);
 }
@@ -622,7 +651,7 @@ static void occupancy_at(int64_t t_lo, int64_t t_hi, const frame_t *exclude, occ
     if (copy->frame == exclude || copy->adm == ADM_NO) continue;
     /* charging starts at the decision and is complete shortly after the last byte */
     int maybe_held = copy->frame->decide_lo <= t_hi && copy->release_hi >= t_lo;
-    int sure_held  = copy->adm == ADM_YES && copy->frame->ppd == TRI_NO &&
+    int sure_held  = copy->adm == ADM_YES && copy->frame->ppd == TRI_NO && copy->frame->psfp_drop == TRI_NO &&
                     copy->frame->end + CHARGE_PS < t_lo && copy->release_lo > t_hi;
     if (maybe_held) {
       occupancy->chunks_hi[copy->queue] += copy->frame->chunks;
@@ -1124,17 +1153,6 @@ static void direct_table_command(uint32_t command_address, uint32_t data) {
       else regs[(LQ_UNIT_FWD + LQ_GRP_DATA) >> 2] = group_table[group];
       break;
     }
-    case LQ_UNIT_PSFP + LQ_FLT_CMD: {
-      int index = (int)(reg(LQ_UNIT_PSFP + LQ_FLT_ADDR) & 0xFFu);
-      if (write) {
-        filters[index].data0 = reg(LQ_UNIT_PSFP + LQ_FLT_DATA0) & 0xFF0107FFu;
-        filters[index].data1 = reg(LQ_UNIT_PSFP + LQ_FLT_DATA1) & 0x77Fu;
-      } else {
-        regs[(LQ_UNIT_PSFP + LQ_FLT_DATA0) >> 2] = filters[index].data0;
-        regs[(LQ_UNIT_PSFP + LQ_FLT_DATA1) >> 2] = filters[index].data1;
-      }
-      break;
-    }
     default:
       break;
   }
@@ -1146,6 +1164,7 @@ static void direct_table_command(uint32_t command_address, uint32_t data) {
  */
 static void free_frame(frame_t *frame) {
   for (int i = 0; i < frame->copy_count; i++) {
+    free(frame->copies[i]->expect_yellow);
     free(frame->copies[i]->expect);
     free(frame->copies[i]);
   }
@@ -1172,7 +1191,6 @@ void lq_ref_init(int psfp, int cbs) {
   memset(str_table, 0, sizeof str_table);
   memset(vlan_table, 0, sizeof vlan_table);
   memset(group_table, 0, sizeof group_table);
-  memset(filters, 0, sizeof filters);
   memset(queues, 0, sizeof queues);
   memset(tx_hold, 0, sizeof tx_hold);
   now_ps = last_age_scan = 0;
@@ -1187,6 +1205,7 @@ void lq_ref_init(int psfp, int cbs) {
     if (entry.kind == KIND_RW) regs[address >> 2] = entry.reset & entry.mask;
   }
   for (int queue = 0; queue < QUEUES; queue++) queues[queue].held = queue_held(queue);
+  lq_psfp_init(psfp);
 }
 
 void lq_ref_reg_write(int address_in, int data_in) {
@@ -1194,6 +1213,7 @@ void lq_ref_reg_write(int address_in, int data_in) {
   uint32_t   data = (uint32_t)data_in;
   reg_info_t entry = reg_lookup(address);
 
+  if (lq_psfp_write(address, data, now_ps)) return;
   if (entry.kind == KIND_RW) {
     uint32_t old = regs[address >> 2];
     regs[address >> 2] = data & entry.mask;
@@ -1224,9 +1244,6 @@ void lq_ref_reg_write(int address_in, int data_in) {
     case LQ_UNIT_FWD + LQ_VLAN_CMD:
     case LQ_UNIT_FWD + LQ_GRP_CMD:
       direct_table_command(address, data);
-      return;
-    case LQ_UNIT_PSFP + LQ_FLT_CMD:
-      if (has_psfp) direct_table_command(address, data);
       return;
     case LQ_UNIT_TIME + LQ_TIME_CMD:
       if (data & 6u) step_unmodelled = 1;
@@ -1266,6 +1283,7 @@ int lq_ref_reg_known(int address_in) {
   reg_info_t entry = reg_lookup(address);
   if (entry.kind == KIND_NONE || entry.kind == KIND_WO) return 0;
   if (unknown_now[address >> 2]) return 0;
+  if ((address & 0xF000u) == LQ_UNIT_PSFP) return lq_psfp_known(address);
   if ((address & 0xF00Fu) == LQ_UNIT_EGR + LQ_EGR_STEP_DROPS && step_unmodelled) return 0;
   return 1;
 }
@@ -1275,6 +1293,10 @@ static void expect_range(uint32_t address, int64_t *lo, int64_t *hi, uint32_t *m
   reg_info_t entry = reg_lookup(address);
   *mask = entry.mask & ~dont_care[address >> 2];
   *lo = *hi = 0;
+  if ((address & 0xF000u) == LQ_UNIT_PSFP) {
+    lq_psfp_expect(address, lo, hi, mask);
+    return;
+  }
 
   switch (entry.kind) {
     case KIND_RW:
@@ -1323,12 +1345,6 @@ static void expect_range(uint32_t address, int64_t *lo, int64_t *hi, uint32_t *m
     case LQ_UNIT_PARSE + LQ_STR_STATUS:
       *lo = *hi = regs[address >> 2];
       return;
-    case LQ_UNIT_PSFP + LQ_FLT_CNT_DATA: {
-      uint32_t select = reg(LQ_UNIT_PSFP + LQ_FLT_CNT_ADDR);
-      int      which = (int)((select >> 8) & 7u);
-      *lo = *hi = which < 5 ? filters[select & 0xFFu].count[which] : 0;
-      return;
-    }
     default:
       break;
   }
@@ -1432,6 +1448,8 @@ void lq_ref_time(int64_t t) {
     }
   }
 
+  lq_psfp_time(now_ps);
+
   if (now_ps - last_age_scan > 1000000) {
     last_age_scan = now_ps;
     age_scan();
@@ -1520,45 +1538,55 @@ static void edit_for_port(const frame_t *frame, int port, copy_t *copy) {
     buffer[14] = (uint8_t)((buffer[14] & 0x1F) | pcp << 5);
   }
   while (length < 60) buffer[length++] = 0;
-  if (port != HOST) {
-    uint32_t fcs = fcs_of(buffer, length);
-    for (int i = 0; i < 4; i++) buffer[length++] = (uint8_t)(fcs >> (8 * i));
+
+  copy->expect_len = length + (port != HOST ? 4 : 0);
+  copy->expect = (uint8_t *)malloc((size_t)copy->expect_len);
+  copy->expect_yellow = NULL;
+  for (int colour = 0; colour < 2; colour++) {
+    uint8_t *target = copy->expect;
+    if (colour == 0 && frame->yellow == TRI_YES) lq_psfp_mark_yellow(buffer, length, out_tags);
+    if (colour == 1) {
+      if (frame->yellow != TRI_MAYBE) break;
+      lq_psfp_mark_yellow(buffer, length, out_tags);
+      if (memcmp(buffer, copy->expect, (size_t)length) == 0) break;
+      target = copy->expect_yellow = (uint8_t *)malloc((size_t)copy->expect_len);
+    }
+    memcpy(target, buffer, (size_t)length);
+    if (port != HOST) {
+      uint32_t fcs = fcs_of(buffer, length);
+      for (int i = 0; i < 4; i++) target[length + i] = (uint8_t)(fcs >> (8 * i));
+    }
   }
-  copy->expect = (uint8_t *)malloc((size_t)length);
-  memcpy(copy->expect, buffer, (size_t)length);
-  copy->expect_len = length;
 }
 
-/* Stream filter: 0 pass or unidentified, else the drop reason. */
-static int stream_filter(frame_t *frame, int count_only) {
-  const uint8_t *bytes = frame->stored;
-  str_entry_t   *entry = str_find(read_mac(bytes), frame->vid, 0, NULL);
+/* Stream filter, stream gate and flow meter of an identified frame. */
+static void stream_filter(frame_t *frame, int count_only) {
+  const uint8_t    *bytes = frame->stored;
+  str_entry_t      *entry = str_find(read_mac(bytes), frame->vid, 0, NULL);
+  lq_psfp_frame_t   info;
+  lq_psfp_verdict_t verdict;
   if (entry == NULL) entry = str_find(read_mac(bytes + 6), frame->vid, 1, NULL);
-  if (entry == NULL) return 0;
+  if (entry == NULL) return;
 
-  filter_t *filter = &filters[entry->handle];
-  int       max_sdu = (int)(filter->data0 & 0x7FFu);
-  filter->count[LQ_FLT_CNT_MATCH]++;
-  if (count_only) return 0;
-  if ((filter->data1 >> 8) & 1u) {
-    unmodelled("frame %d reaches stream gate %u, not modelled", frame->id, filter->data1 & 0x7Fu);
-    return -1;
-  }
-  if ((filter->data1 >> 10) & 1u) {
-    filter->count[LQ_FLT_CNT_SDU]++;
-    return LQ_REASON_SDU;
-  }
-  if (max_sdu != 0 && frame->stored_len > max_sdu) {
-    filter->count[LQ_FLT_CNT_SDU]++;
-    if ((filter->data1 >> 9) & 1u) filter->data1 |= 1u << 10;
-    return LQ_REASON_SDU;
-  }
-  if ((filter->data0 >> 16) & 1u) {
-    unmodelled("frame %d reaches flow meter %u, not modelled", frame->id, filter->data0 >> 24);
-    return -1;
-  }
-  filter->count[LQ_FLT_CNT_PASS]++;
-  return 0;
+  info.id           = frame->id;
+  info.port         = frame->port;
+  info.handle       = entry->handle;
+  frame->handle     = count_only ? -1 : entry->handle;
+  info.sfd_ps       = frame->sfd;
+  info.end_ps       = frame->end;
+  info.commit_lo_ps = frame->commit_lo;
+  info.commit_hi_ps = frame->commit_hi;
+  info.stored       = frame->stored;
+  info.stored_len   = frame->stored_len;
+  info.vid          = frame->vid;
+  info.dei          = frame->dei;
+  info.klass        = frame->klass;
+  lq_psfp_frame(&info, count_only, &verdict);
+  if (count_only) return;
+  frame->psfp_drop    = verdict.drop;
+  frame->psfp_reasons = verdict.reasons;
+  frame->klass        = verdict.klass;
+  frame->yellow       = verdict.yellow;
 }
 
 static frame_t *new_frame(int port, const uint8_t *bytes, int stored_len, int64_t sfd, int64_t end) {
@@ -1573,6 +1601,7 @@ static frame_t *new_frame(int port, const uint8_t *bytes, int stored_len, int64_
   frame->stored     = (uint8_t *)malloc((size_t)stored_len + 1);
   memcpy(frame->stored, bytes, (size_t)stored_len);
   frame->chunks     = (stored_len + CHUNK_BYTES - 1) / CHUNK_BYTES;
+  frame->handle     = -1;
   int64_t header_end = sfd + (int64_t)min64(stored_len, 96) * port_byte_ps(port) + HEADER_PS;
   frame->decide_lo  = sfd + 14LL * port_byte_ps(port);
   frame->decide_hi  = min64(header_end, frame->commit_hi);
@@ -1737,11 +1766,13 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
 
   /* stream filtering */
   if (!reason && has_psfp) {
-    int filtered = stream_filter(frame, 0);
-    if (filtered < 0) return;
-    reason = filtered;
+    stream_filter(frame, 0);
+    if (frame->psfp_drop == TRI_YES) {
+      frame_account(frame);
+      return;
+    }
   } else if (has_psfp && !LQ_REF_FILTER_COUNT_AFTER_HEADER) {
-    (void)stream_filter(frame, 1);
+    stream_filter(frame, 1);
   }
   if (reason) {
     drop_frame(port, reason);
@@ -1757,7 +1788,7 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
     copy->queue      = p * CLASSES + frame->klass;
     copy->fate       = FATE_QUEUED;
     copy->release_hi = T_INF;
-    copy->release_lo = queues[copy->queue].held ? T_INF : frame->commit_lo;
+    copy->release_lo = queues[copy->queue].held && frame->psfp_drop == TRI_NO ? T_INF : frame->commit_lo;
     edit_for_port(frame, p, copy);
     frame->copies[frame->copy_count++] = copy;
   }
@@ -1779,6 +1810,37 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
   }
   frame_account(frame);
   reconsider(frame);
+}
+
+/* The meter outcome of a frame, once every frame that may commit before it
+ * is known. A frame dropped by its meter leaves its queues. */
+void lq_ref_psfp_resolve(int id, int drop, int reasons, int yellow) {
+  if (id < 0 || id >= frame_count) return;
+  frame_t *frame = frames[id];
+  int      sent = 0;
+  for (int i = 0; i < frame->copy_count; i++) sent |= frame->copies[i]->fate == FATE_SENT;
+  if (sent && drop == TRI_YES) {
+    unmodelled("frame %d left before its meter outcome was known", id);
+    drop = TRI_MAYBE;
+  }
+  frame->psfp_drop    = drop;
+  frame->psfp_reasons = reasons;
+  frame->yellow       = yellow;
+  for (int i = 0; i < frame->copy_count; i++) {
+    copy_t *copy = frame->copies[i];
+    if (yellow == TRI_YES && copy->expect_yellow != NULL)
+      memcpy(copy->expect, copy->expect_yellow, (size_t)copy->expect_len);
+    if (yellow != TRI_MAYBE) {
+      free(copy->expect_yellow);
+      copy->expect_yellow = NULL;
+    }
+    if (drop == TRI_YES && copy->adm != ADM_NO && copy->fate == FATE_QUEUED) {
+      copy->fate       = FATE_GONE;
+      copy->release_hi = frame->commit_hi + FREE_PS * (1 + frame->chunks / 64);
+      queue_remove(copy);
+    }
+  }
+  frame_account(frame);
 }
 
 void lq_ref_rx_frame(int port, const svOpenArrayHandle bytes, int nbytes, int phy_error, int64_t sfd_ps,
@@ -1809,7 +1871,19 @@ static int swappable(const copy_t *earlier, const copy_t *later) {
 /* Settles a copy skipped by a later frame of its queue: it was not sent. */
 static int settle_skipped(copy_t *copy) {
   frame_t *frame = copy->frame;
-  if (copy->adm == ADM_MAYBE) {
+  if (frame->psfp_drop == TRI_MAYBE && copy->adm == ADM_YES && frame->ppd == TRI_NO && !copy->res_optional) {
+    for (int i = 0; i < frame->copy_count; i++)
+      if (frame->copies[i]->fate == FATE_SENT) return 0;
+    frame->psfp_drop = TRI_YES;
+    lq_psfp_settle(frame->id, 0, TRI_NO);
+    for (int i = 0; i < frame->copy_count; i++) {
+      copy_t *other = frame->copies[i];
+      if (other->adm == ADM_NO) continue;
+      other->release_hi = frame->commit_hi + FREE_PS * (1 + frame->chunks / 64);
+      other->fate       = FATE_GONE;
+      if (other != copy) queue_remove(other);
+    }
+  } else if (copy->adm == ADM_MAYBE) {
     copy->adm  = ADM_NO;
     copy->fate = FATE_GONE;
     copy->release_hi = -T_INF;
@@ -1834,6 +1908,16 @@ static int settle_skipped(copy_t *copy) {
   return 1;
 }
 
+/* 1 for the copy's bytes, 2 for its drop-eligible variant, 0 for neither */
+static int copy_matches(const copy_t *copy, const uint8_t *bytes, int nbytes, int prefix) {
+  if (prefix ? nbytes > copy->expect_len : nbytes != copy->expect_len) return 0;
+  if (memcmp(bytes, copy->expect, (size_t)nbytes) == 0) return 1;
+  if (copy->expect_yellow != NULL && memcmp(bytes, copy->expect_yellow, (size_t)nbytes) == 0) return 2;
+  return 0;
+}
+
+static int matched_yellow;
+
 static copy_t *find_match(int port, const uint8_t *bytes, int nbytes, int prefix, char *heads, size_t heads_size) {
   size_t used = 0;
   heads[0] = '\0';
@@ -1849,9 +1933,11 @@ static copy_t *find_match(int port, const uint8_t *bytes, int nbytes, int prefix
         if (!copy_optional(earlier) && !swappable(earlier, copy)) allowed = 0;
 
       if (allowed) {
-        int same = prefix ? nbytes <= copy->expect_len && memcmp(bytes, copy->expect, (size_t)nbytes) == 0
-                          : nbytes == copy->expect_len && memcmp(bytes, copy->expect, (size_t)nbytes) == 0;
-        if (same) return copy;
+        int same = copy_matches(copy, bytes, nbytes, prefix);
+        if (same) {
+          matched_yellow = same == 2 ? TRI_YES : copy->expect_yellow != NULL ? TRI_NO : TRI_MAYBE;
+          return copy;
+        }
         if (shown++ < 3 && used + 64 < heads_size)
           used += (size_t)snprintf(heads + used, heads_size - used, " [class %d frame %d len %d]", klass,
                                    copy->frame->id, copy->expect_len);
@@ -1871,6 +1957,19 @@ static void take(copy_t *copy, int sent, int64_t end) {
     copy_t *next = earlier->next;
     if (!swappable(earlier, copy)) settle_skipped(earlier);
     earlier = next;
+  }
+  if (frame->psfp_drop == TRI_MAYBE || (frame->yellow == TRI_MAYBE && matched_yellow != TRI_MAYBE)) {
+    int yellow = frame->yellow == TRI_MAYBE ? matched_yellow : frame->yellow;
+    lq_psfp_settle(frame->id, 1, yellow);
+    frame->psfp_drop = TRI_NO;
+    if (yellow != TRI_MAYBE) frame->yellow = yellow;
+    for (int i = 0; i < frame->copy_count; i++)
+      if (frame->copies[i]->fate == FATE_QUEUED && frame->yellow != TRI_MAYBE) {
+        copy_t *other = frame->copies[i];
+        if (frame->yellow == TRI_YES && other->expect_yellow != NULL) memcpy(other->expect, other->expect_yellow, (size_t)other->expect_len);
+        free(other->expect_yellow);
+        other->expect_yellow = NULL;
+      }
   }
   copy->adm        = ADM_YES;
   copy->fate       = sent ? FATE_SENT : FATE_ABORTED;

@@ -81,6 +81,56 @@ int lq_ref_str_hash(uint64_t mac, int vid, int source);
 /* lq_ref_tx_frame on a plain byte array, for C callers */
 int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, int64_t host_tuser);
 
+/* ---------------------------------------------------------------------------
+ * Per-stream filtering and policing, lq_ref_psfp.c, called by lq_ref.c
+ * ------------------------------------------------------------------------- */
+#define LQ_REF_NO    0
+#define LQ_REF_YES   1
+#define LQ_REF_MAYBE 2
+
+typedef struct {
+  int            id;
+  int            port;
+  int            handle;     /* stream handle, -1 when unidentified */
+  int64_t        sfd_ps;
+  int64_t        end_ps;
+  int64_t        commit_lo_ps;
+  int64_t        commit_hi_ps;
+  const uint8_t *stored;
+  int            stored_len;
+  int            vid;
+  int            dei;
+  int            klass;
+} lq_psfp_frame_t;
+
+typedef struct {
+  int drop;     /* LQ_REF_NO, YES or MAYBE */
+  int reasons;  /* bit r set: reason r is possible */
+  int klass;    /* class after the stream gate */
+  int yellow;   /* LQ_REF_NO, YES or MAYBE */
+} lq_psfp_verdict_t;
+
+void lq_psfp_init(int has_psfp);
+int  lq_psfp_reg_kind(uint32_t address, uint32_t *mask, uint32_t *reset); /* -1: not a PSFP register */
+int  lq_psfp_write(uint32_t address, uint32_t data, int64_t now_ps);     /* 1 when taken */
+int  lq_psfp_expect(uint32_t address, int64_t *lo, int64_t *hi, uint32_t *mask);
+int  lq_psfp_known(uint32_t address);
+void lq_psfp_frame(const lq_psfp_frame_t *frame, int count_only, lq_psfp_verdict_t *verdict);
+void lq_psfp_settle(int id, int passed, int yellow);
+void lq_psfp_mark_yellow(uint8_t *bytes, int length, int tags);
+void lq_psfp_pass(int filter, int lo, int hi);                          /* PASS counter of a kept frame */
+void lq_psfp_time(int64_t now_ps);                                       /* resolves meters */
+void lq_ref_psfp_resolve(int id, int drop, int reasons, int yellow);     /* meter outcome of a frame */
+void lq_ref_unmodelled(const char *text);
+
+/* flow meter arithmetic, also called by the meter unit testbench and the
+ * self-test; times in 2^-16 ns, colour 0 green, 1 yellow, 2 red */
+uint32_t lq_ref_meter_increment(uint32_t rate);
+int64_t  lq_ref_meter_tolerance(uint32_t burst, uint32_t rate);
+uint32_t lq_ref_meter_ratio(uint32_t cir, uint32_t eir);
+int      lq_ref_meter_update(uint32_t cir, uint32_t cbs, uint32_t eir, uint32_t ebs, uint32_t cfg, int length,
+                             int dei, int64_t t, int64_t *tat_c, int64_t *tat_e, int *marked);
+
 #ifdef __cplusplus
 }
 #endif

@@ -702,6 +702,129 @@ static void case_stream_filter(void) {
   check_clean("stream filter");
 }
 
+/* ============================================================================
+ * Flow meters
+ * ============================================================================
+ * Values worked out from the derived-value table and the colour rules, with
+ * times in u = 2^-16 ns.
+ */
+static void case_meter_arithmetic(void) {
+  int64_t tat_c = -((int64_t)1 << 60), tat_e = -((int64_t)1 << 60);
+  int     marked = 0;
+  int     colour;
+
+  check_value(lq_ref_meter_increment(1000), 524288000, "I at 1 Mbit/s, 8 us a byte");
+  check_value(lq_ref_meter_increment(1), 4096000000LL, "I at 1 kbit/s, taken as 128");
+  check_value(lq_ref_meter_increment(127), 4096000000LL, "I at 127 kbit/s, taken as 128");
+  check_value(lq_ref_meter_increment(0xFFFFFF), 31250, "I at the largest rate");
+  check_value(lq_ref_meter_increment(0), 0, "I of a zero rate");
+  check_value(lq_ref_meter_increment(3), 4096000000LL, "rate 3 taken as 128");
+  check_value(lq_ref_meter_increment(1000001), 524287, "I rounded down");
+  check_value(lq_ref_meter_tolerance(0xFFFFFF, 1), ((int64_t)1 << 46) - 1, "tolerance capped");
+  check_value(lq_ref_meter_tolerance(1500, 1000000), 1500LL * 524288, "tolerance of 1,500 bytes at 1 Gbit/s");
+  check_value(lq_ref_meter_ratio(1000000, 250000), 262144, "P of 4.0");
+  check_value(lq_ref_meter_ratio(1, 0xFFFFFF), 0, "P rounded down to 0");
+  check_value(lq_ref_meter_ratio(0xFFFFFF, 1), 0xFFFFFFFFLL, "P capped");
+  check_value(lq_ref_meter_ratio(0, 1000), 0, "P with a zero rate");
+
+  /* 1 Gbit/s committed (8 ns a byte), CBS 200; 0.5 Gbit/s excess, EBS 100 */
+  colour = lq_ref_meter_update(1000000, 200, 500000, 100, 1, 100, 0, 0, &tat_c, &tat_e, &marked);
+  check_value(colour, 0, "first frame green");
+  check_value(tat_c, 52428800, "TATc after 100 bytes");
+  colour = lq_ref_meter_update(1000000, 200, 500000, 100, 1, 100, 0, 0, &tat_c, &tat_e, &marked);
+  check_value(colour, 0, "second frame green at D + L x I = T");
+  colour = lq_ref_meter_update(1000000, 200, 500000, 100, 1, 100, 0, 0, &tat_c, &tat_e, &marked);
+  check_value(colour, 1, "third frame yellow");
+  check_value(tat_e, 104857600, "TATe after 100 bytes");
+  check_value(tat_c, 104857600, "TATc kept");
+  colour = lq_ref_meter_update(1000000, 200, 500000, 100, 1, 1, 0, 0, &tat_c, &tat_e, &marked);
+  check_value(colour, 2, "one byte more is red");
+  colour = lq_ref_meter_update(1000000, 200, 500000, 100, 1 | 2, 100, 1, 52428800, &tat_c, &tat_e, &marked);
+  check_value(colour, 2, "colour aware, DEI set: the excess bucket is not ready");
+  colour = lq_ref_meter_update(1000000, 200, 500000, 100, 1, 100, 0, 52428800, &tat_c, &tat_e, &marked);
+  check_value(colour, 0, "800 ns later green again");
+  check_value(tat_c, 157286400, "TATc from X, not t");
+
+  /* mark all red: one red frame marks the meter */
+  tat_c = tat_e = -((int64_t)1 << 60);
+  colour = lq_ref_meter_update(1000, 0, 1000, 50, 1 | 16, 100, 0, 0, &tat_c, &tat_e, &marked);
+  check_value(colour, 2, "CBS 0 and too small an EBS: red");
+  check_value(marked, 1, "marked");
+  colour = lq_ref_meter_update(1000, 0, 1000, 50, 1 | 16, 10, 0, 0, &tat_c, &tat_e, &marked);
+  check_value(colour, 2, "a frame that would be yellow is red once marked");
+
+  /* coupling: P = 2.0; 1 Gbit/s, CBS 100; 0.5 Gbit/s, EBS 100 */
+  tat_c = tat_e = -((int64_t)1 << 60);
+  marked = 0;
+  colour = lq_ref_meter_update(1000000, 100, 500000, 100, 1 | 4, 100, 0, 0, &tat_c, &tat_e, &marked);
+  check_value(colour, 0, "coupled: green");
+  check_value(tat_e, 0, "coupled: a full committed bucket writes the excess TAT to t");
+  colour = lq_ref_meter_update(1000000, 100, 500000, 100, 1 | 4, 100, 0, 0, &tat_c, &tat_e, &marked);
+  check_value(colour, 1, "coupled: yellow");
+  check_value(tat_e, 104857600, "coupled: TATe");
+  check_value(tat_c, 52428800, "coupled: TATc written as t + Dc");
+  colour = lq_ref_meter_update(1000000, 100, 500000, 100, 1 | 4, 100, 0, 0, &tat_c, &tat_e, &marked);
+  check_value(colour, 2, "coupled: red");
+  colour = lq_ref_meter_update(1000000, 100, 500000, 100, 1 | 4, 100, 0, 65536000, &tat_c, &tat_e, &marked);
+  check_value(colour, 0, "coupled: green 1 us later");
+  check_value(tat_e, 78643200, "coupled: 200 ns of overflow credit 400 ns of excess");
+  check_value(tat_c, 117964800, "coupled: TATc");
+  colour = lq_ref_meter_update(1000000, 100, 500000, 100, 1 | 4, 50, 0, 65536000, &tat_c, &tat_e, &marked);
+  check_value(colour, 1, "coupled: yellow on the credited bucket");
+  check_value(tat_e, 131072000, "coupled: TATe after the credit");
+}
+
+/* Four frames of one stream through a meter of 1 Mbit/s: green, green at the
+ * limit, yellow and red, with the yellow one drop eligible in its tag. */
+static void case_meter_frames(void) {
+  start();
+  vlan_write(1, 0x00F, 0x007);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_KEY0, (uint32_t)MAC_B);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_KEY1, (uint32_t)(MAC_B >> 32) | 1u << 16);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_DATA, 5);
+  reg_write(LQ_UNIT_PARSE + LQ_STR_CMD, LQ_TBL_OP_INSERT);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_ADDR, 5);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_DATA0, 1u << 16 | 3u << 24);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_DATA1, 0);
+  reg_write(LQ_UNIT_PSFP + LQ_FLT_CMD, 1);
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_ADDR, 3);
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_CIR, 1000);
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_CBS, 200);
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_EIR, 1000);
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_EBS, 100);
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_CFG, 1);
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_CMD, 1);
+  wait_us(1);
+
+  int     green_tag[2] = {0x8100, 0x0001};
+  int     yellow_tag[2] = {0x8100, 0x1001};
+  frame_t sent[4];
+  for (int i = 0; i < 4; i++) {
+    sent[i] = with_fcs(make(MAC_B, MAC_A, 0, NULL, 100, 10 + i));
+    rx(0, &sent[i], 0);
+  }
+  wait_us(2);
+  check_value(lq_ref_pending(3), 3, "three frames pass, one red");
+  frame_t out0 = with_fcs(make(MAC_B, MAC_A, 1, green_tag, 104, 10));
+  frame_t out1 = with_fcs(make(MAC_B, MAC_A, 1, green_tag, 104, 11));
+  frame_t out2 = with_fcs(make(MAC_B, MAC_A, 1, yellow_tag, 104, 12));
+  tx_expect(3, &out0, "green frame, DEI clear");
+  tx_expect(3, &out1, "green frame at the limit");
+  tx_expect(3, &out2, "yellow frame, DEI set in the inserted tag");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_METER), 1, "one METER drop");
+  check_value(filter_count(5, LQ_FLT_CNT_MATCH), 4, "filter matched");
+  check_value(filter_count(5, LQ_FLT_CNT_PASS), 3, "filter passed");
+  check_value(filter_count(5, LQ_FLT_CNT_METER), 1, "filter meter drops");
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_CNT_ADDR, 3);
+  check_reg(LQ_UNIT_PSFP + LQ_MTR_CNT_DATA, 2, "green count");
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_CNT_ADDR, 3 | 1u << 8);
+  check_reg(LQ_UNIT_PSFP + LQ_MTR_CNT_DATA, 1, "yellow count");
+  reg_write(LQ_UNIT_PSFP + LQ_MTR_CNT_ADDR, 3 | 2u << 8);
+  check_reg(LQ_UNIT_PSFP + LQ_MTR_CNT_DATA, 1, "red count");
+  check_clean("meter frames");
+}
+
 static void case_order_and_residence(void) {
   start();
   vlan_write(1, 0x00F, 0x00F);
@@ -830,7 +953,8 @@ static void case_registers(void) {
   check_reg(LQ_SCRATCH, 0xDEADBEEF, "scratch");
   reg_write(LQ_UNIT_FWD + LQ_FWD_PORT(4), 0xFFFFFFFF);
   check_reg(LQ_UNIT_FWD + LQ_FWD_PORT(4), 0x7, "reserved bits read 0");
-  check_value(lq_ref_reg_known(LQ_UNIT_PSFP + LQ_MTR_CIR), 0, "meters not predicted");
+  check_value(lq_ref_reg_known(LQ_UNIT_PSFP + LQ_MTR_CIR), 1, "meter registers predicted");
+  check_reg(LQ_UNIT_PSFP + LQ_SG_CTRL, 0x2, "stream gate control reset");
   check_value(lq_ref_reg_known(LQ_UNIT_TSEL + LQ_TSEL_CTRL), 0, "shaper not predicted");
   check_value(lq_ref_reg_known(LQ_UNIT_TIME + LQ_TIME_CAP_NS), 0, "time base not predicted");
   lq_ref_init(0, 0);
@@ -854,6 +978,8 @@ int main(void) {
   case_threshold_boundary();
   case_aging();
   case_stream_filter();
+  case_meter_arithmetic();
+  case_meter_frames();
   case_order_and_residence();
   case_host_port();
   printf("summary: %d checks, %d failures\n", checks, failures);
