@@ -5,8 +5,10 @@ Lacquer-TSN reference model
 1 Design
 ========
 
-The reference model is one C file (``dv/model/lq_ref.c``) behind the DPI
-interface of ``dv/model/lq_ref.h``. It is written from the interface
+The reference model is two C files behind the DPI interface of
+``dv/model/lq_ref.h``: ``dv/model/lq_ref.c`` for the switch and
+``dv/model/lq_ref_psfp.c`` for stream filters, stream gates and flow meters,
+which ``lq_ref.c`` calls through the hooks declared at the end of the header. It is written from the interface
 specification, the register header and the table set hashes alone. The
 testbench mirrors every completed register write into it, reports every frame
 it drives in once the last byte has entered the pins, and hands over every
@@ -105,7 +107,25 @@ The model predicts the functions in the table below.
        direct host frames.
    * - Stream filtering
      - Stream identification by destination then source, maximum SDU,
-       block-on-oversize, filter counters match, pass and SDU.
+       block-on-oversize, the five filter counters (PASS only for kept
+       frames), counter reads as of the address write.
+   * - Stream gates
+     - Control word, lists unrolled into segments, change at S with the old
+       cycle extended or cut, restart after a time step, invalid-receive
+       latch and its clear, IPV as the frame's class, ``LQ_SG_STATUS``, pool
+       and gate read-back. The ingress time is the SFD instant mapped to the
+       schedule count from the last time set. A frame whose time window meets
+       a segment boundary, a segment shorter than 1 us or a time step finds a
+       free state.
+   * - Flow meters
+     - Derived values, colour rules, coupling credit and mark all red bit for
+       bit (``lq_ref_meter_update``, also called by the meter unit
+       testbench), colour and drop of every frame, DEI of yellow frames in
+       every egress tag, the three colour counters and meter read-back. Commit
+       instants are known to a window and frames of two ports close together
+       commit in either order, so the TATs are kept as ranges and a colour is
+       free where a range meets a limit. A frame is resolved once every frame
+       that may commit before it has been reported.
    * - Admission
      - Reserved chunks, dynamic threshold, descriptors (reserved and the port
        pool), THRESH and DESC reasons, partial packet discard.
@@ -159,6 +179,17 @@ set of predicted ones.
      - bound plus 200 ppm, plus 2 us, plus selection (lead time and one
        longest frame; unbounded on the host port)
      - Latest send or removal.
+   * - Meter instant
+     - last byte to 300 ns later, plus 200 ppm since the meter was written
+       and 1 ns
+     - Commit time t of a metered frame (interface specification, 7.4.4).
+   * - Time set or step
+     - 40 cycles before the bus answer to the answer (set), 40 cycles either
+       side (step)
+     - Instant at which the schedule count takes the new value.
+   * - Ingress time
+     - the schedule count window of the SFD instant, 200 ppm, and 4 ns
+     - Stream gate evaluation time.
 
 A destination lookup that meets a table change or an aging visit inside its
 window cannot be predicted, and the model reports it through
@@ -168,11 +199,20 @@ depends on what it taught the table.
 4 Not modelled
 ==============
 
-Flow meters, stream gates, the credit shaper, timestamps and the time base,
-and gate control lists are not modelled. Their registers are unknown to the
-model, so the scoreboard never compares them. A frame that reaches a stream
-gate or a flow meter, a running gate list, and a residence bound behind an
+The credit shaper, timestamps and the time base, and gate control lists are
+not modelled. Their registers are unknown to the model, so the scoreboard
+never compares them. A running gate list and a residence bound behind an
 enabled shaper are reported through ``lq_ref_status``, which fails the test.
+
+Of the per-stream functions, these are reported through ``lq_ref_status``
+rather than predicted: a meter written while one of its frames may be on the
+way, a stream gate command while its change may be completing, a stream gate
+whose change or restart instant falls in its time window, a class that a
+free gate state leaves free, a time set while a stream gate list is
+installed, and a running stream gate before the time base was set. A
+stream gate's pool entries are assumed unchanged while a list uses them.
+The filter counters of a filter with frames in the last 2 us, and the
+interrupt causes PSFP_DROP, GATE_SWITCH and GATE_ERROR, are not predicted.
 Launch windows are checked nowhere yet. The hook is ``launch_window`` in the
 model, called for every frame seen, where the window (gate open time plus the
 fixed latency of the port kind, within one port clock) is to be computed once
@@ -242,6 +282,15 @@ compile switch of the model, so a different answer is a rebuild.
        found nothing, or a flush?
      - Unspecified, not compared.
      - none
+   * - Does ``LQ_SG_CMD`` with bit 2 alone (latch clear) also read the gate
+       into the data registers, as bit 0 clear would say?
+     - No, it only clears the latch.
+     - none
+   * - Where the restart after a time step looks for the first cycle start at
+       or after X + 65,536 ns and that lies before the base time, is it the
+       base time or a cycle start before it?
+     - Not predicted.
+     - none
 
 6 Self-test
 ===========
@@ -288,6 +337,14 @@ listed below.
    * - Stream filter
      - Destination and source streams, maximum SDU, blocking and unblocking,
        filter counters.
+   * - Meter arithmetic
+     - Derived values at the register extremes, green at D + L x I = T,
+       yellow, red, colour aware, mark all red, and the coupling credit of
+       200 ns of committed overflow, each against values worked out by hand.
+   * - Meter frames
+     - Four frames through a 1 Mbit/s meter: green, green at the limit, a
+       yellow frame whose inserted tag carries DEI, and a red drop, with the
+       filter and colour counters.
    * - Order and residence
      - Free order of two ports, strict order of one 10G port, removal of a
        held frame, send inside the tolerance settling the count.
@@ -298,7 +355,11 @@ listed below.
 7 Weaknesses
 ============
 
-Free outcomes are tracked one frame at a time. Two overlapping frames near a
+Meter ranges are widened, never narrowed by what is seen later, so a long
+run of frames near a bucket limit from two ports leaves most colours free,
+and only the counters' ranges check them. Stream gate windows are about
+300 ns wide after a time set, so a frame within that distance of a segment
+boundary is free. Free outcomes are tracked one frame at a time. Two overlapping frames near a
 threshold may both be accepted as sent, although at most one of them can be
 admitted. A free outcome settled later does not tighten the decisions made
 after it. The pending check covers only queues that drain, so a held queue is

@@ -835,6 +835,8 @@ class lq_top_tests extends lq_top_env;
     end_check();
   endtask
 
+  `include "lq_top_tests_psfp.svh"
+
   // ==========================================================================
   // Selection
   // ==========================================================================
@@ -865,7 +867,7 @@ class lq_top_tests extends lq_top_env;
       "dr8_aligned":       test_dr8_aligned();
       "dr15_bad_fcs":      test_dr15_bad_fcs();
       "reduced_regs":      test_reduced_regs();
-      default:             lq_tb_log::error("tb", {"unknown test ", name});
+      default:             run_psfp_test(name);
     endcase
   endtask
 endclass

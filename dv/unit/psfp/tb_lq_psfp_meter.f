@@ -1,0 +1,16 @@
+// ============================================================================
+// tb_lq_psfp_meter.f : flow meter unit test against the reference model
+// ============================================================================
++incdir+rtl/include
+rtl/common/lq_ram_macro_tile.v
+rtl/common/lq_ram_1p.v
+rtl/psfp/lq_psfp_meter.v
+
+// reference model, built with the register header and zlib
+dv/model/lq_ref.c
+dv/model/lq_ref_psfp.c
+-CFLAGS -I${PWD}/sw
+-CFLAGS -I${PWD}/dv/model
+-LDFLAGS -lz
+
+dv/unit/psfp/tb_lq_psfp_meter.sv
