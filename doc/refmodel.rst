@@ -284,7 +284,7 @@ compile switch of the model, so a different answer is a rebuild.
      - none
    * - Does ``LQ_SG_CMD`` with bit 2 alone (latch clear) also read the gate
        into the data registers, as bit 0 clear would say?
-     - No, it only clears the latch.
+     - Yes, it clears the latch and reads.
      - none
    * - Where the restart after a time step looks for the first cycle start at
        or after X + 65,536 ns and that lies before the base time, is it the

@@ -233,6 +233,60 @@ status. The review cases are those of the design review document.
        random two-state initial state.
      - reset from random state
      - passes as ``top_random_init_sim``
+   * - ``psfp_meter_rates``
+     - Four meters with committed and excess rates from 50 to 400 Mbit/s,
+       colour blind, coupled, dropping yellow, and both, each fed by a 1G
+       port with random lengths and gaps up to line rate in tagged VLAN 100.
+       Colour, drop and DEI of every frame, and the filter and colour
+       counters.
+     - flow meters, METER
+     - @METER_RATES@
+   * - ``psfp_meter_modes``
+     - Colour-aware meters with DEI set and clear, coupled and not, a meter
+       marking all frames red, its marked flag read back and cleared by a
+       write, and a disabled meter that passes and counts nothing.
+     - flow meters
+     - @METER_MODES@
+   * - ``psfp_meter_b2b``
+     - Three bursts of 150 back-to-back 64-byte frames of one stream on both
+       uplinks, all on one meter, so that commits on that meter meet in
+       consecutive cycles.
+     - DR-10
+     - @METER_B2B@
+   * - ``psfp_meter_idle``
+     - A meter idle for 2^31 + 2^29 ns of monotonic count (the time base at
+       255.99 ns a cycle), then a burst that must find both buckets full.
+       In ``dv/tests_long.list``: it simulates about 31 ms.
+     - meter expiry
+     - @METER_IDLE@
+   * - ``psfp_sgate_list``
+     - A list with open, closed and IPV intervals, frames arriving in every
+       interval, an administrative list taking over mid-cycle with the old
+       cycle extended, a list of 1 us intervals hit in each, the class
+       replaced by IPV and shown by a PCP rewrite, and a second gate that
+       latches closed on a frame in its closed interval until software
+       clears it. ``LQ_SG_STATUS`` while pending and after.
+     - stream gates, SGATE
+     - @SGATE_LIST@
+   * - ``psfp_sgate_step``
+     - A backward time step of 50 us while a list runs: the gate stays closed
+       until the first cycle start 65,536 ns after the new time, then runs its
+       list again, while a disabled open gate with an IPV passes throughout.
+     - stream gates after a time step
+     - @SGATE_STEP@
+   * - ``psfp_sdu_counters``
+     - Maximum SDU at the limit and one byte over, then back-to-back short
+       frames on all ten Ethernet ports from sources whose filters pass,
+       exceed their SDU, meet a closed gate and meet a meter that passes
+       nothing. All five counters of 40 filters.
+     - SDU, SGATE, METER, filter counters
+     - @SDU_COUNTERS@
+   * - ``psfp_reduced``
+     - Reduced build: every meter, stream gate and pool register answers
+       SLVERR, and back-to-back uplink frames and drop-eligible frames are
+       forwarded whole.
+     - reduced build
+     - @REDUCED@
 
 3 Cover points
 ==============
@@ -290,8 +344,6 @@ that the reference model does not predict. They are not written.
      - the model does not predict timestamps
    * - Time step and set, slew, nanosecond rollover, DR-6, DR-11
      - time base is not modelled
-   * - Stream gates and flow meters, DR-10
-     - not modelled
    * - Credit shaper
      - not modelled
    * - Full line rate on both XGMII ports, 65-byte uplink frames while the

@@ -1062,7 +1062,6 @@ static void sgate_command(uint32_t data, int64_t now_ps) {
     if (data & 2u) sgate_request(gate, index, now_ps);
     return;
   }
-  if (data & 4u) return;
   regs[LQ_SG_CTRL >> 2]      = gate->ctrl;
   regs[LQ_SG_BASE_LO >> 2]   = (uint32_t)gate->base;
   regs[LQ_SG_BASE_HI >> 2]   = (uint32_t)((uint64_t)gate->base >> 32);

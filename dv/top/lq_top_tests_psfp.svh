@@ -343,39 +343,47 @@
     reg_write("LQ_UNIT_EGR + LQ_EGR_PORT(4) + LQ_EGR_CFG", 1);
     time_set(T0);
 
-    pool_list(0, '{1, 0, 1, 0}, '{-1, -1, 5, -1}, '{10000, 10000, 8000, 2000});
+    pool_list(0, '{1, 0, 1, 0}, '{-1, -1, 5, -1}, '{5000, 5000, 4000, 1000});
     pool_list(8, '{1, 0, 1, 0, 1}, '{-1, -1, -1, -1, 3}, '{1000, 1000, 1000, 1000, 16000});
     pool_list(16, '{1, 0}, '{2, -1}, '{5000, 5000});
     stream_filter(station(4), 100, 0, 50, 0, gate_data1(0));
     stream_filter(station(6), 100, 0, 51, 0, gate_data1(3));
-    sgate_write(0, 1, T0, 30000, 12000, 0, 4, T0 + 100000, 2);
+    sgate_write(0, 1, T0, 15000, 6000, 0, 4, T0 + 100000, 2);
     check_sgate_status(0);
     sgate_write(3, 1 | 64, T0, 10000, 0, 16, 2, T0 + 100000, 2);
 
-    // list A from T0 + 120 us, list B from T0 + 305 us after an extended cycle
-    times = {times, spread(T0 + 110000, T0 + 420000, 1700, 300)};
-    for (int cycle = 0; cycle < 5; cycle++)
-      for (int k = 0; k < 4; k++) times.push_back(T0 + 305000 + 20000 * cycle + 1000 * k + 500);
-    for (longint t = T0 + 296000; t < T0 + 306000; t += 1000) times.push_back(t + 500);
+    // list A from T0 + 105 us, list B from T0 + 227 us after an extended cycle
+    // the class is free at the cycle start of list B, where two open entries
+    // with different IPVs meet, so no spread frame lands there
+    begin
+      times_t candidates = spread(T0 + 98000, T0 + 320000, 1700, 300);
+      foreach (candidates[i]) begin
+        longint offset = (candidates[i] - (T0 + 227000)) % 20000;
+        if (candidates[i] < T0 + 226000 || (offset > 600 && offset < 19400)) times.push_back(candidates[i]);
+      end
+    end
+    for (int cycle = 0; cycle < 4; cycle++)
+      for (int k = 0; k < 4; k++) times.push_back(T0 + 227000 + 20000 * cycle + 1000 * k + 500);
+    for (longint t = T0 + 222000; t < T0 + 228000; t += 1000) times.push_back(t + 500);
 
     // gate 3: open, then a frame in a closed interval latches it
     for (int i = 0; i < 5; i++) latch_times.push_back(T0 + 102500 + 10000 * i);
     latch_times.push_back(T0 + 147500);
-    for (int i = 0; i < 4; i++) latch_times.push_back(T0 + 152500 + 10000 * i);
+    for (int i = 0; i < 2; i++) latch_times.push_back(T0 + 152500 + 10000 * i);
     fork
       gated_frames(0, 4, times);
       gated_frames(2, 6, latch_times, 3);
       begin
-        wait_sched(T0 + 160000);
-        sgate_write(0, 1, T0 + 305000, 20000, 0, 8, 5, T0 + 300000, 2);
+        wait_sched(T0 + 115000);
+        sgate_write(0, 1, T0 + 227000, 20000, 0, 8, 5, T0 + 225000, 2);
         check_sgate_status(0);
-        wait_sched(T0 + 200000);
+        wait_sched(T0 + 165000);
         check_sgate_status(3);
         reg_write("LQ_UNIT_PSFP + LQ_SG_ADDR", 3);
         reg_write("LQ_UNIT_PSFP + LQ_SG_CMD", 4);
         #(2us);
         latch_times.delete();
-        for (int i = 0; i < 4; i++) latch_times.push_back(T0 + 212500 + 10000 * i);
+        for (int i = 0; i < 4; i++) latch_times.push_back(T0 + 172500 + 10000 * i);
         gated_frames(2, 6, latch_times, 3);
       end
     join
