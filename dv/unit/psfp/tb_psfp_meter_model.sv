@@ -1,9 +1,9 @@
 // ============================================================================
-// tb_lq_psfp_meter.sv : flow meter unit against the reference arithmetic
+// tb_psfp_meter_model.sv : flow meter unit against the reference arithmetic
 // ============================================================================
 `timescale 1ns / 1ps
 
-module tb_lq_psfp_meter;
+module tb_psfp_meter_model;
 
   `include "lq_regs.vh"
 
@@ -96,7 +96,8 @@ module tb_lq_psfp_meter;
   endfunction
 
   initial begin
-    longint limit = 60_000_000;
+    longint limit;
+    limit = 60_000_000;
     void'($value$plusargs("lq_watchdog=%d", limit));
     repeat (limit) @(posedge clk);
     $display("watchdog: %0d cycles", limit);
@@ -229,7 +230,8 @@ module tb_lq_psfp_meter;
       check(!(req_valid === 1'b1 && hold_before === 1'b1), "request in the cycle after hold");
       check(rsp_valid === valid_pipe[3], "answer not exactly 4 cycles after its request");
       if (rsp_valid === 1'b1 && expect_q.size() > 0) begin
-        expect_t want = expect_q.pop_front();
+        expect_t want;
+        want = expect_q.pop_front();
         answers++;
         colours_seen[rsp_colour]++;
         check(rsp_colour == want.colour && rsp_drop == want.drop && rsp_de == want.de, $sformatf(
@@ -316,8 +318,9 @@ module tb_lq_psfp_meter;
   endtask
 
   initial begin
-    int seed = 1;
+    int seed;
     int meters[$];
+    seed = 1;
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
     for (int m = 0; m < METERS; m++) begin
@@ -369,7 +372,8 @@ module tb_lq_psfp_meter;
              colours_seen[1], colours_seen[2], colours_seen[3]);
     check(colours_seen[0] > 100 && colours_seen[1] > 100 && colours_seen[2] > 100, "every colour seen");
     $display("summary: %0d checks, %0d errors", checks, errors);
-    $display(errors == 0 && checks > 0 ? "TEST PASSED" : "TEST FAILED");
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
     $finish;
   end
 
