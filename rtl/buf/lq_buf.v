@@ -27,6 +27,7 @@ module lq_buf (
     pcm_len,
     pcm_drop,
     pcm_dei,
+    pcm_late,
     pcm_rsp_valid,
     pcm_rsp_drop,
     pcm_rsp_de,
@@ -97,6 +98,7 @@ module lq_buf (
   output wire [LQ_LEN_W-1:0] pcm_len;
   output wire [LQ_DROP_W-1:0] pcm_drop;
   output wire pcm_dei;
+  output wire pcm_late;
   input wire pcm_rsp_valid;
   input wire pcm_rsp_drop;
   input wire pcm_rsp_de;
@@ -730,6 +732,7 @@ module lq_buf (
       .pcm_len       (pcm_len),
       .pcm_drop      (pcm_drop),
       .pcm_dei       (pcm_dei),
+      .pcm_late      (pcm_late),
       .pcm_rsp_valid (pcm_rsp_valid),
       .pcm_rsp_drop  (pcm_rsp_drop),
       .pcm_rsp_de    (pcm_rsp_de),

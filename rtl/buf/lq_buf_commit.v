@@ -31,6 +31,7 @@ module lq_buf_commit (
     pcm_len,
     pcm_drop,
     pcm_dei,
+    pcm_late,
     pcm_rsp_valid,
     pcm_rsp_drop,
     pcm_rsp_de,
@@ -91,6 +92,7 @@ module lq_buf_commit (
   output reg [LQ_LEN_W-1:0] pcm_len;
   output reg [LQ_DROP_W-1:0] pcm_drop;
   output reg pcm_dei;
+  output reg pcm_late;
   input wire pcm_rsp_valid;
   input wire pcm_rsp_drop;
   input wire pcm_rsp_de;
@@ -331,6 +333,7 @@ module lq_buf_commit (
     pcm_len    <= sel_len;
     pcm_drop   <= sel_pre;
     pcm_dei    <= sel_info[LQ_BINFO_DEI_BIT];
+    pcm_late   <= (sel_drop == LQ_DROP_THRESH) || (sel_drop == LQ_DROP_DESC) || sel_ppd;
   end
 
   // ==========================================================================

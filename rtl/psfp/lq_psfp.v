@@ -22,6 +22,7 @@ module lq_psfp #(
     input  wire [ 10:0] cm_len,
     input  wire [  4:0] cm_drop,
     input  wire         cm_dei,
+    input  wire         cm_late,
     output wire         cm_rsp_valid,
     output wire         cm_rsp_drop,
     output wire         cm_rsp_de,
@@ -117,14 +118,19 @@ module lq_psfp #(
       // ======================================================================
       reg                 s1_valid_q;
       reg [LQ_PREC_W-1:0] s1_rec_q;
+      reg                 s2_valid_q;
+      reg [LQ_PREC_W-1:0] s2_rec_q;
+      reg                 s2_drop_none_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           s1_valid_q <= 1'b0;
+          s2_valid_q <= 1'b0;
           out_valid  <= 1'b0;
         end else begin
           s1_valid_q <= in_valid;
-          out_valid  <= s1_valid_q;
+          s2_valid_q <= s1_valid_q;
+          out_valid  <= s2_valid_q;
         end
       end
 
@@ -148,18 +154,66 @@ module lq_psfp #(
         end
       end
 
+      // stream gate: a closed gate outranks a blocked filter
+      wire                 sg_closed;
+      wire                 sg_ipv_valid;
+      wire [          2:0] sg_ipv;
+      wire                 sg_mapped;
+      wire [         31:0] sg_rdata;
+      wire                 sg_irq_switch;
+      wire                 sg_irq_error;
+      wire                 sg_init_done;
+
+      reg  [LQ_PREC_W-1:0] gated;
+      always @(*) begin
+        gated = s2_rec_q;
+        if (sg_closed && s2_drop_none_q) begin
+          gated[LQ_PREC_DROP_LSB+:LQ_PREC_DROP_W]   = LQ_DROP_SGATE;
+          gated[LQ_PREC_DMASK_LSB+:LQ_PREC_DMASK_W] = {LQ_PMASK_W{1'b0}};
+        end
+        if (sg_ipv_valid) begin
+          gated[LQ_PREC_CLASS_LSB+:LQ_PREC_CLASS_W] = sg_ipv;
+        end
+      end
+
       always @(posedge clk) begin
         if (in_valid) begin
           s1_rec_q <= in_rec;
         end
         if (s1_valid_q) begin
-          out_rec <= filtered;
+          s2_rec_q       <= filtered;
+          s2_drop_none_q <= (s1_drop == LQ_DROP_NONE);
+        end
+        if (s2_valid_q) begin
+          out_rec <= gated;
         end
       end
 
-      // ======================================================================
-      // Counters
-      // ======================================================================
+      lq_psfp_sgate u_sgate (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .time_sched    (time_sched),
+          .time_mono     (time_mono),
+          .time_step     (time_step),
+          .hdr_valid     (in_valid),
+          .hdr_stamp     (in_rec[LQ_PREC_STAMP_LSB+LQ_STAMP_MONO_LSB+:LQ_MONO_W]),
+          .hdr_gate_valid(s1_valid_q && s1_strv && ram_rdata[F_GATEV_BIT]),
+          .hdr_gate      (ram_rdata[F_GATE_LSB+:LQ_SGATE_W]),
+          .hdr_drop_none (s1_drop == LQ_DROP_NONE),
+          .hdr_closed    (sg_closed),
+          .hdr_ipv_valid (sg_ipv_valid),
+          .hdr_ipv       (sg_ipv),
+          .rb_req        (rb_req),
+          .rb_wr         (rb_wr),
+          .rb_addr       (rb_addr),
+          .rb_wdata      (rb_wdata),
+          .reg_mapped    (sg_mapped),
+          .reg_rdata     (sg_rdata),
+          .irq_switch    (sg_irq_switch),
+          .irq_error     (sg_irq_error),
+          .init_done     (sg_init_done)
+      );
+
       // ======================================================================
       // Flow meters
       // ======================================================================
@@ -192,32 +246,64 @@ module lq_psfp #(
       );
 
       /* verilator lint_off UNUSEDSIGNAL */
-      wire        unused_colour = ^mtr_colour;
+      wire                         unused_colour = ^mtr_colour;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      wire        count_lost;
-      wire        cnt_busy;
-      wire [31:0] cnt_value;
-      wire        cnt_init_done;
-      reg  [ 2:0] count_kind;
-      reg  [ 7:0] cnt_addr_q;
-      reg  [ 2:0] cnt_sel_q;
-      wire        cnt_start;
+      // ======================================================================
+      // Counters
+      // ======================================================================
+      wire                         count_lost;
+      wire                         cnt_busy;
+      wire    [              31:0] cnt_value;
+      wire                         cnt_init_done;
+      reg     [               2:0] count_kind;
+      reg     [               7:0] cnt_addr_q;
+      reg     [               2:0] cnt_sel_q;
+      wire                         cnt_start;
 
+      // A frame is counted with the meter's verdict, which arrives
+      // LQ_PSFP_CM_LAT cycles after its request.
+      reg     [LQ_PSFP_CM_LAT-1:0] cnt_valid_q;
+      reg     [   LQ_FILTER_W-1:0] cnt_filter_q                [0:LQ_PSFP_CM_LAT-1];
+      reg     [     LQ_DROP_W-1:0] cnt_drop_q                  [0:LQ_PSFP_CM_LAT-1];
+      reg     [LQ_PSFP_CM_LAT-1:0] cnt_late_q;
+      integer                      stage;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cnt_valid_q <= {LQ_PSFP_CM_LAT{1'b0}};
+        end else begin
+          cnt_valid_q <= {cnt_valid_q[LQ_PSFP_CM_LAT-2:0], cm_valid && cm_filtv};
+        end
+      end
+
+      always @(posedge clk) begin
+        cnt_filter_q[0] <= cm_filter;
+        cnt_drop_q[0]   <= cm_drop;
+        cnt_late_q      <= {cnt_late_q[LQ_PSFP_CM_LAT-2:0], cm_late};
+        for (stage = 1; stage < LQ_PSFP_CM_LAT; stage = stage + 1) begin
+          cnt_filter_q[stage] <= cnt_filter_q[stage-1];
+          cnt_drop_q[stage]   <= cnt_drop_q[stage-1];
+        end
+      end
+
+      wire [LQ_DROP_W-1:0] count_drop = cnt_drop_q[LQ_PSFP_CM_LAT-1];
       always @(*) begin
-        case (cm_drop)
-          LQ_DROP_NONE:  count_kind = LQ_FLT_CNT_PASS[2:0];
-          LQ_DROP_SDU:   count_kind = LQ_FLT_CNT_SDU[2:0];
+        case (count_drop)
+          LQ_DROP_NONE:
+          count_kind = cm_rsp_drop ? LQ_FLT_CNT_METER[2:0] :
+                       cnt_late_q[LQ_PSFP_CM_LAT-1] ? LQ_FLT_CNT_MATCH[2:0] : LQ_FLT_CNT_PASS[2:0];
+          LQ_DROP_SDU: count_kind = LQ_FLT_CNT_SDU[2:0];
           LQ_DROP_SGATE: count_kind = LQ_FLT_CNT_GATE[2:0];
-          default:       count_kind = LQ_FLT_CNT_MATCH[2:0];
+          default: count_kind = LQ_FLT_CNT_MATCH[2:0];
         endcase
       end
 
       lq_psfp_count u_count (
           .clk       (clk),
           .rst_n     (rst_n),
-          .req_valid (cm_valid && cm_filtv),
-          .req_filter(cm_filter),
+          .req_valid (cnt_valid_q[LQ_PSFP_CM_LAT-1]),
+          .req_filter(cnt_filter_q[LQ_PSFP_CM_LAT-1]),
           .req_kind  (count_kind),
           .req_lost  (count_lost),
           .rd_start  (cnt_start),
@@ -242,9 +328,11 @@ module lq_psfp #(
         irq_bits[LQ_IRQB_PSFP_DROP] = (cm_valid && cm_filtv &&
                                        (cm_drop == LQ_DROP_SDU || cm_drop == LQ_DROP_SGATE)) ||
                                       (cm_rsp_valid && cm_rsp_drop);
+        irq_bits[LQ_IRQB_GATE_SWITCH] = sg_irq_switch;
+        irq_bits[LQ_IRQB_GATE_ERROR] = sg_irq_error;
       end
       assign irq_evt   = irq_bits;
-      assign init_done = sweep_done_q && cnt_init_done && mtr_init_done;
+      assign init_done = sweep_done_q && cnt_init_done && sg_init_done && mtr_init_done;
 
       // ======================================================================
       // Register window
@@ -268,6 +356,10 @@ module lq_psfp #(
             read_value = mtr_rdata;
           end
         endcase
+        if (sg_mapped) begin
+          mapped     = 1'b1;
+          read_value = sg_rdata;
+        end
       end
 
       wire wr = rb_req && rb_wr && mapped;
@@ -353,17 +445,21 @@ module lq_psfp #(
       // ======================================================================
       reg                 s1_valid_q;
       reg [LQ_PREC_W-1:0] s1_rec_q;
+      reg                 s2_valid_q;
+      reg [LQ_PREC_W-1:0] s2_rec_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           s1_valid_q <= 1'b0;
+          s2_valid_q <= 1'b0;
           out_valid  <= 1'b0;
           rb_ack     <= 1'b0;
           rb_err     <= 1'b0;
           rb_rdata   <= 32'd0;
         end else begin
           s1_valid_q <= in_valid;
-          out_valid  <= s1_valid_q;
+          s2_valid_q <= s1_valid_q;
+          out_valid  <= s2_valid_q;
           rb_ack     <= rb_req;
           if (rb_req) begin
             rb_err <= 1'b1;
@@ -376,14 +472,17 @@ module lq_psfp #(
           s1_rec_q <= in_rec;
         end
         if (s1_valid_q) begin
-          out_rec <= s1_rec_q;
+          s2_rec_q <= s1_rec_q;
+        end
+        if (s2_valid_q) begin
+          out_rec <= s2_rec_q;
         end
       end
 
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_bypass = ^{
         cm_filtv, cm_filter, cm_drop, rb_wr, rb_addr, rb_wdata, time_mono, cm_metv, cm_meter, cm_len,
-        cm_dei
+        cm_dei, cm_late
       };
       /* verilator lint_on UNUSEDSIGNAL */
 

@@ -166,6 +166,7 @@ module lq_top #(
   wire [LQ_LEN_W-1:0]             buf_pcm_len;
   wire [LQ_DROP_W-1:0]            buf_pcm_drop;
   wire                            buf_pcm_dei;
+  wire                            buf_pcm_late;
   wire                            psfp_pcm_valid;
   wire                            psfp_pcm_drop;
   wire                            psfp_pcm_de;
@@ -411,6 +412,7 @@ module lq_top #(
       .cm_len      (buf_pcm_len),
       .cm_drop     (buf_pcm_drop),
       .cm_dei      (buf_pcm_dei),
+      .cm_late     (buf_pcm_late),
       .cm_rsp_valid(psfp_pcm_valid),
       .cm_rsp_drop (psfp_pcm_drop),
       .cm_rsp_de   (psfp_pcm_de),
@@ -454,6 +456,7 @@ module lq_top #(
       .pcm_len     (buf_pcm_len),
       .pcm_drop    (buf_pcm_drop),
       .pcm_dei     (buf_pcm_dei),
+      .pcm_late    (buf_pcm_late),
       .pcm_rsp_valid(psfp_pcm_valid),
       .pcm_rsp_drop(psfp_pcm_drop),
       .pcm_rsp_de  (psfp_pcm_de),
