@@ -26,6 +26,23 @@
     wait_not_busy("LQ_UNIT_PSFP + LQ_SGP_STATUS", status);
   endtask
 
+  // Frames whose meter or gate outcome is free are not waited for by the
+  // drain, so the end of a test also waits until no port has sent a frame
+  // for a while, to read counters and free chunks with the queues empty.
+  task wait_egress_idle(realtime quiet = 10us);
+    int unsigned before[PORTS];
+    do begin
+      before = tx_count;
+      #(quiet);
+    end while (before != tx_count);
+  endtask
+
+  task psfp_end_check(bit [31:0] reasons = 0);
+    wait_quiet();
+    wait_egress_idle();
+    end_check(reasons);
+  endtask
+
   // Control word and administrative configuration of a stream gate; command
   // 1 writes, 2 writes and requests a change.
   task sgate_write(int gate, bit [31:0] ctrl, longint base, int cycle, int ext, int first, int count, longint change,
@@ -179,7 +196,7 @@
     end
     for (int i = 0; i < 20; i++) send(0, tagged_frame(random_length(64, 300), station(2), station(0), 1, 3, i % 2));
     wait_quiet();
-    end_check();
+    psfp_end_check();
   endtask
 
   // ==========================================================================
@@ -222,7 +239,7 @@
     end
     check_filter_counters('{10, 11, 12, 13});
     check_meter_counters('{0, 1, 2, 3});
-    end_check(reasons('{"METER"}));
+    psfp_end_check(reasons('{"METER"}));
   endtask
 
   // Colour-aware meters with DEI set and clear, mark all red, a disabled
@@ -255,7 +272,7 @@
     wait_quiet();
     check_filter_counters('{24, 25, 26, 27});
     check_meter_counters('{4, 5, 6, 7});
-    end_check(reasons('{"METER"}));
+    psfp_end_check(reasons('{"METER"}));
   endtask
 
   // DR-10: back-to-back 64-byte frames of one stream on both uplinks, one
@@ -276,7 +293,7 @@
     end
     check_filter_counters('{30});
     check_meter_counters('{8});
-    end_check(reasons('{"METER"}));
+    psfp_end_check(reasons('{"METER"}));
   endtask
 
   // A meter idle for more than half the monotonic count's range: the time
@@ -302,7 +319,7 @@
     wait_quiet();
     check_filter_counters('{40});
     check_meter_counters('{9});
-    end_check(reasons('{"METER"}));
+    psfp_end_check(reasons('{"METER"}));
   endtask
 
   // ==========================================================================
@@ -391,7 +408,7 @@
     check_sgate_status(0);
     check_sgate_status(3);
     check_filter_counters('{50, 51});
-    end_check(reasons('{"SGATE"}));
+    psfp_end_check(reasons('{"SGATE"}));
   endtask
 
   // A backward time step of 50 us while a list runs: the gate stays closed
@@ -426,7 +443,7 @@
     wait_quiet();
     check_sgate_status(1);
     check_filter_counters('{52, 53});
-    end_check(reasons('{"SGATE"}));
+    psfp_end_check(reasons('{"SGATE"}));
   endtask
 
   // ==========================================================================
@@ -472,7 +489,7 @@
     wait_quiet();
     check_filter_counters(filters);
     check_meter_counters('{7});
-    end_check(reasons('{"SDU", "SGATE", "METER"}));
+    psfp_end_check(reasons('{"SDU", "SGATE", "METER"}));
   endtask
 
   // ==========================================================================
