@@ -110,7 +110,10 @@ The findings of both reviews are listed in the table below.
      - medium
      - Two frames on one meter commit two cycles apart, with the length
        product computed beforehand.
-     - not applicable yet: the flow meters are not built
+     - ``psfp_meter_b2b`` (``top_psfp_meter_b2b_sim``): three bursts of 150
+       back-to-back 64-byte frames of one stream on both uplinks on one
+       meter, every frame and counter against the model, all chunks free at
+       the end (passes)
    * - DR-11
      - A 32-bit schedule count wraps every 4.29 s and a modular difference is
        valid to 2.147 s. A list change requested 10 s ahead happens after

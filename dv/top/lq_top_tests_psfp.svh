@@ -30,11 +30,11 @@
   // drain, so the end of a test also waits until no port has sent a frame
   // for a while, to read counters and free chunks with the queues empty.
   task wait_egress_idle(realtime quiet = 10us);
-    int unsigned before[PORTS];
+    int unsigned seen[PORTS];
     do begin
-      before = tx_count;
+      seen = tx_count;
       #(quiet);
-    end while (before != tx_count);
+    end while (seen != tx_count);
   endtask
 
   task psfp_end_check(bit [31:0] reasons = 0);
