@@ -240,25 +240,25 @@ status. The review cases are those of the design review document.
        Colour, drop and DEI of every frame, and the filter and colour
        counters.
      - flow meters, METER
-     - @METER_RATES@
+     - passes
    * - ``psfp_meter_modes``
      - Colour-aware meters with DEI set and clear, coupled and not, a meter
        marking all frames red, its marked flag read back and cleared by a
        write, and a disabled meter that passes and counts nothing.
      - flow meters
-     - @METER_MODES@
+     - passes
    * - ``psfp_meter_b2b``
      - Three bursts of 150 back-to-back 64-byte frames of one stream on both
        uplinks, all on one meter, so that commits on that meter meet in
        consecutive cycles.
      - DR-10
-     - @METER_B2B@
+     - passes
    * - ``psfp_meter_idle``
      - A meter idle for 2^31 + 2^29 ns of monotonic count (the time base at
        255.99 ns a cycle), then a burst that must find both buckets full.
        In ``dv/tests_long.list``: it simulates about 31 ms.
      - meter expiry
-     - @METER_IDLE@
+     - not run (about 31 ms of simulation)
    * - ``psfp_sgate_list``
      - A list with open, closed and IPV intervals, frames arriving in every
        interval, an administrative list taking over mid-cycle with the old
@@ -267,7 +267,7 @@ status. The review cases are those of the design review document.
        latches closed on a frame in its closed interval until software
        clears it. ``LQ_SG_STATUS`` while pending and after.
      - stream gates, SGATE
-     - @SGATE_LIST@
+     - passes
    * - ``psfp_sgate_step``
      - A backward time step of 50 us while a list runs: the gate stays closed
        until the first cycle start 65,536 ns after the new time, then runs its
@@ -280,7 +280,7 @@ status. The review cases are those of the design review document.
        exceed their SDU, meet a closed gate and meet a meter that passes
        nothing. All five counters of 40 filters.
      - SDU, SGATE, METER, filter counters
-     - @SDU_COUNTERS@
+     - passes
    * - ``psfp_reduced``
      - Reduced build: every meter, stream gate and pool register answers
        SLVERR, and back-to-back uplink frames and drop-eligible frames are
@@ -382,6 +382,22 @@ figures below were measured.
    * - Init done after the core reset
      - about 16,400 core cycles
      - every test
+   * - METER drops of 900 back-to-back uplink frames on one meter
+     - 684 counted, at least 620 predicted, the rest free
+     - ``top_psfp_meter_b2b_sim``
+   * - METER drops of 400 frames on four meters
+     - 122 counted, at least 96 predicted, the rest free
+     - ``top_psfp_meter_rates_sim``
+   * - SGATE drops over two lists, an extended cycle and a latch
+     - 54 counted, 54 predicted
+     - ``top_psfp_sgate_list_sim``
+   * - SDU, SGATE and METER drops at the highest commit rate of the Ethernet
+       ports, 40 filters
+     - 81, 160 and 160 counted, as predicted, all 200 counters equal
+     - ``top_psfp_sdu_counters_sim``
+   * - METER drops with colour-aware, coupled and mark-all-red meters
+     - 48 counted, 48 predicted
+     - ``top_psfp_meter_modes_sim``
 
 6 Open failures
 ===============
@@ -657,3 +673,43 @@ time zero, ``s_axis_tready`` is high at the first core clock edge, and the
 checker of the buffer's counter RAM sees an enable with an address past
 its depth at the same edge. Section 3 allows no transfer while the core is
 in reset, so these outputs must be cleared by the asynchronous reset itself.
+
+8 Flow meter unit testbench
+===========================
+
+``tb_psfp_meter_model`` (``dv/unit/psfp``, test ``psfp_meter_model_sim``)
+drives ``lq_psfp_meter`` at the ports of the unit interfaces, section 16, and
+compares every answer with ``lq_ref_meter_update`` of the reference model over
+DPI, with t taken from ``time_mono`` in the request cycle. The monotonic count
+starts 200 us before it wraps, and the model's time does not wrap. Requests
+follow the unit's rules: none in the cycle after ``hold``, none for the meter
+of the previous cycle's request.
+
+.. list-table:: Meter unit test phases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Phase
+     - Checks
+   * - Reset
+     - Six meters spread over the 256 read back as zeros.
+   * - Register extremes
+     - 30 meters with rates 0, 1, 127, 128, 1,000,000 and 16,777,215 kbit/s
+       and bursts 0, 1, 64, 1,522 and 16,777,215 bytes, every mode bit
+       combination, 3,000 requests of 1 to 2,047 bytes.
+   * - Random configurations
+     - 30 meters with rates and bursts drawn over every range, 4,000
+       requests at 90 % load, 600 short requests back to back on two meters.
+   * - Busy
+     - A write while a read command is busy is ignored.
+   * - Idle
+     - The count runs at 255 ns a cycle for more than 2^31 ns, past its
+       wrap, then 300 requests on three meters find their buckets as the
+       unbounded model does.
+   * - Read-back
+     - Configuration, marked flag and all three colour counters of every
+       meter used, and colour 3 reading 0.
+
+The run answers 8,100 requests (1,064 green, 595 yellow, 2,839 red, 3,602 not
+metered) with no difference. A copy that feeds the model CIR + 1 fails with
+178 differences.
