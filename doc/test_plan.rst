@@ -273,7 +273,7 @@ status. The review cases are those of the design review document.
        until the first cycle start 65,536 ns after the new time, then runs its
        list again, while a disabled open gate with an IPV passes throughout.
      - stream gates after a time step
-     - @SGATE_STEP@
+     - passes
    * - ``psfp_sdu_counters``
      - Maximum SDU at the limit and one byte over, then back-to-back short
        frames on all ten Ethernet ports from sources whose filters pass,
@@ -286,7 +286,7 @@ status. The review cases are those of the design review document.
        SLVERR, and back-to-back uplink frames and drop-eligible frames are
        forwarded whole.
      - reduced build
-     - @REDUCED@
+     - passes
 
 3 Cover points
 ==============
@@ -398,6 +398,9 @@ figures below were measured.
    * - METER drops with colour-aware, coupled and mark-all-red meters
      - 48 counted, 48 predicted
      - ``top_psfp_meter_modes_sim``
+   * - SGATE drops around a backward time step of 50 us
+     - 106 counted, 106 predicted
+     - ``top_psfp_sgate_step_sim``
 
 6 Open failures
 ===============
