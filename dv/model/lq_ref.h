@@ -78,6 +78,10 @@ int lq_ref_held(int port);
 int lq_ref_mac_hash(uint64_t mac, int vid);
 int lq_ref_str_hash(uint64_t mac, int vid, int source);
 
+/* frames metered (0), of those with a free colour (1), frames at a stream
+ * gate (2), of those with a free outcome (3) */
+int lq_ref_psfp_tally(int which);
+
 /* lq_ref_tx_frame on a plain byte array, for C callers */
 int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, int64_t host_tuser);
 

@@ -53,6 +53,7 @@ typedef struct {
 } record_t;
 
 static int        has_psfp;
+static int        tally[4];
 static uint32_t   regs[REG_WORDS];
 static uint8_t    unknown_now[REG_WORDS];
 static uint32_t   dont_care[REG_WORDS];
@@ -582,6 +583,8 @@ static void meter_resolve(int index) {
   }
 
   int colours = meter_colours(meter, &prior, entry->length, entry->dei, t_lo, t_hi, &after);
+  tally[0]++;
+  tally[1] += (colours & (colours - 1)) != 0;
   if (entry->gate == LQ_REF_MAYBE) after = state_union(after, meter->state);
   if (meter->recent_count == RECENT) {
     memmove(meter->recent, meter->recent + 1, sizeof meter->recent[0] * (RECENT - 1));
@@ -976,6 +979,8 @@ static int sgate_frame(const lq_psfp_frame_t *frame, int index, int *klass) {
   if (open && ipv >= 0) *klass = ipv;
 
   int drop = open ? (closed ? LQ_REF_MAYBE : LQ_REF_NO) : LQ_REF_YES;
+  tally[2]++;
+  tally[3] += drop == LQ_REF_MAYBE;
   if (drop != LQ_REF_NO && ((gate->ctrl >> 6) & 1u) && gate->latch != LQ_REF_YES) {
     gate->latch    = drop;
     gate->latch_ps = frame->sfd_ps;
@@ -1198,12 +1203,17 @@ void lq_psfp_init(int psfp) {
   mono_base_ps = 0;
   mono_base_u  = 0;
   mono_rate_update(0);
+  memset(tally, 0, sizeof tally);
   free(records);
   records = NULL;
   record_capacity = 0;
   meters_init();
   sgates_init();
 }
+
+/* Frames metered, of those with a free colour, frames at a stream gate, of
+ * those with a free outcome. */
+int lq_ref_psfp_tally(int which) { return which >= 0 && which < 4 ? tally[which] : 0; }
 
 void lq_psfp_pass(int filter, int lo, int hi) {
   if (filter < 0 || filter >= FILTERS) return;

@@ -55,6 +55,20 @@ import "DPI-C" function int lq_ref_tx_abort(
   input int nbytes
 );
 import "DPI-C" function int lq_ref_held(input int port);
+import "DPI-C" function int lq_ref_psfp_tally(input int which);
+import "DPI-C" function int lq_ref_meter_update(
+  input int unsigned cir,
+  input int unsigned cbs,
+  input int unsigned eir,
+  input int unsigned ebs,
+  input int unsigned cfg,
+  input int length,
+  input int dei,
+  input longint t,
+  inout longint tat_c,
+  inout longint tat_e,
+  inout int marked
+);
 
 class lq_scoreboard;
   localparam int PORTS = 11;

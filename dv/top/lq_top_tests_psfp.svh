@@ -41,6 +41,9 @@
     wait_quiet();
     wait_egress_idle();
     end_check(reasons);
+    lq_tb_log::note("tb", $sformatf("%0d frames metered, %0d with a free colour; %0d at a stream gate, %0d free",
+                                    lq_ref_psfp_tally(0), lq_ref_psfp_tally(1), lq_ref_psfp_tally(2),
+                                    lq_ref_psfp_tally(3)));
   endtask
 
   // Control word and administrative configuration of a stream gate; command
@@ -276,20 +279,78 @@
   endtask
 
   // DR-10: back-to-back 64-byte frames of one stream on both uplinks, one
-  // meter, so that commits on that meter meet in consecutive cycles.
+  // meter, so that commits on that meter meet in consecutive cycles. With
+  // frames 33 ns apart and a commit instant known to 300 ns, the model
+  // leaves most single colours free, so the second part drains both buckets
+  // at a rate too low to refill them within a burst: exactly the first 40
+  // frames in commit order are green and the next 30 yellow, whatever the
+  // order, and a lost bucket update would show as one green too many.
   task test_psfp_meter_b2b();
+    int        green, yellow;
+    int        expected[3];
+    bit [31:0] before[3];
+    bit [31:0] after[3];
+    longint    tat_c, tat_e;
+    int        marked;
     psfp_setup(11'h3FF);
     meter_set(8, 400000, 3000, 300000, 3000, 1);
     stream_filter(station(0), 100, 0, 30, meter_data0(8), 0);
     #(1us);
     xgmii_rx[0].start_mode = START_LANE0;
     xgmii_rx[1].start_mode = START_LANE0;
-    for (int burst = 0; burst < 3; burst++) begin
+    for (int burst = 0; burst < 2; burst++) begin
       for (int i = 0; i < 150; i++) begin
         send(8, tagged_frame(64, station(0), station(8), 100, 1));
         send(9, tagged_frame(64, station(0), station(9), 100, 2));
       end
       wait_quiet();
+    end
+    wait_egress_idle();
+
+    // expected colours of one burst, from the model's arithmetic
+    tat_c = -(64'sd1 <<< 60);
+    tat_e = -(64'sd1 <<< 60);
+    marked = 0;
+    expected = '{0, 0, 0};
+    for (int i = 0; i < 300; i++)
+      expected[lq_ref_meter_update(128, 2430, 128, 1830, 1, 60, 0, longint'(i) * 33 * 65536, tat_c, tat_e, marked)]++;
+    lq_tb_log::note("tb", $sformatf("drained buckets: %0d green, %0d yellow, %0d red a burst", expected[0],
+                                    expected[1], expected[2]));
+
+    for (int burst = 0; burst < 2; burst++) begin
+      int first = gmii_tx[0].frame_count;
+      meter_set(8, 128, 2430, 128, 1830, 1);
+      for (int colour = 0; colour < 3; colour++) begin
+        reg_write("LQ_UNIT_PSFP + LQ_MTR_CNT_ADDR", {22'd0, 2'(colour), 8'd8});
+        wait_not_busy("LQ_UNIT_PSFP + LQ_MTR_STATUS", before[colour]);
+        reg_read("LQ_UNIT_PSFP + LQ_MTR_CNT_DATA", before[colour]);
+      end
+      #(1us);
+      for (int i = 0; i < 150; i++) begin
+        send(8, tagged_frame(64, station(0), station(8), 100, 1));
+        send(9, tagged_frame(64, station(0), station(9), 100, 2));
+      end
+      wait_quiet();
+      wait_egress_idle();
+      green  = 0;
+      yellow = 0;
+      for (int k = first; k < gmii_tx[0].frame_count; k++) begin
+        lq_frame seen = gmii_tx[0].frames[k];
+        if (seen.data.size() < 16 || seen.data[11] < 8) continue;
+        if (seen.data[14][4]) yellow++;
+        else green++;
+      end
+      for (int colour = 0; colour < 3; colour++) begin
+        reg_write("LQ_UNIT_PSFP + LQ_MTR_CNT_ADDR", {22'd0, 2'(colour), 8'd8});
+        wait_not_busy("LQ_UNIT_PSFP + LQ_MTR_STATUS", after[colour]);
+        reg_read("LQ_UNIT_PSFP + LQ_MTR_CNT_DATA", after[colour]);
+        void'(lq_tb_log::check(after[colour] - before[colour] == expected[colour], "tb", $sformatf(
+                               "drained burst %0d: meter counted %0d of colour %0d, expected %0d", burst,
+                               after[colour] - before[colour], colour, expected[colour])));
+      end
+      void'(lq_tb_log::check(green == expected[0] && yellow == expected[1], "tb", $sformatf(
+                             "drained burst %0d: %0d green and %0d drop-eligible frames left, expected %0d and %0d",
+                             burst, green, yellow, expected[0], expected[1])));
     end
     check_filter_counters('{30});
     check_meter_counters('{8});
