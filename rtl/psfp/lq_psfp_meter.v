@@ -479,7 +479,7 @@ module lq_psfp_meter (
           end
         end
         LQ_MCMD_DRAIN: begin
-          if (hold_seen_q && pipe_empty) begin
+          if (hold_seen_q && pipe_empty && init_done) begin
             cmd_state_q <= LQ_MCMD_APPLY;
           end
         end
