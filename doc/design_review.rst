@@ -108,9 +108,15 @@ The findings of both reviews are listed in the table below.
      - A metered commit reads and writes two arrival times in a single-port
        RAM, and a same-meter bypass closes a loop of 2.9 ns against 3.0 ns.
      - medium
-     - Two frames on one meter commit two cycles apart, with the length
-       product computed beforehand.
-     - not applicable yet: the flow meters are not built
+     - Two frames on one meter commit two cycles apart. The meter state is
+       in flops, read in one cycle and written in the next, so the second
+       frame reads what the first wrote. Only the coupling credit needs the
+       committed arrival time a cycle earlier, and it is rebuilt from the
+       first frame's registers.
+     - ``psfp_meter_pipe_vlt`` and ``_sim`` (two meters in alternate cycles,
+       one meter every second cycle, against the testbench model),
+       ``top_psfp_meter_b2b_sim``; synthesis timing of the meter stages not
+       run
    * - DR-11
      - A 32-bit schedule count wraps every 4.29 s and a modular difference is
        valid to 2.147 s. A list change requested 10 s ahead happens after

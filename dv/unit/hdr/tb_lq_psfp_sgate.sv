@@ -70,6 +70,8 @@ module tb_lq_psfp_sgate;
       .cm_meter    (8'd0),
       .cm_len      (11'd64),
       .cm_drop     (cm_drop),
+      .cm_dei      (1'b0),
+      .cm_late     (1'b0),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_drop (cm_rsp_drop),
       .rb_req      (rb_req),
