@@ -586,8 +586,9 @@ cycle before B.
 
 ``LQ_SG_STATUS[1]`` is set from the request until the time has passed S by at
 most 1 us, and GATE_SWITCH is raised when it clears. While it is set, a
-command for the gate writes ``LQ_SG_CTRL`` only, and its administrative
-configuration and any change request are ignored.
+write command for the gate writes ``LQ_SG_CTRL`` only, and its
+administrative configuration and any change request are ignored. A read
+command works as usual.
 
 **Time step.** After a time step or set, every gate with an operational list
 restarts in the manner of section 10.3, with 65,536 ns in place of 8,192 ns.

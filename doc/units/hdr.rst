@@ -532,6 +532,17 @@ Test                   Content
                        counters checked, answer latency, blocking and clearing,
                        unbuilt registers answering with an error, core reset in
                        mid-traffic
+``tb_lq_psfp_sgate``   stream gate registers and pool read back, disabled and
+                       listless gates, a closed gate over a blocked filter, an
+                       earlier reason kept, a list installed, a change with
+                       cycle extension and one cut mid-entry, change times in
+                       the past, refused changes and a request while pending,
+                       16 random lists at once, the invalid-receive latch, a
+                       forward step with a change in flight and a backward
+                       step, 40,000 frames at random ages checked against the
+                       testbench's own model of section 7.3 of the
+                       specification, then counter bursts at one commit per
+                       cycle and 1,000 commits at one per two cycles
 =====================  =========================================================
 
 Each reset test makes a register access in the first cycle after the reset
@@ -548,6 +559,8 @@ lq_parse    47,259    15,125      49
 lq_fwd      23,172    7,155       29
 lq_psfp     5,555     1,652       353
 ==========  ========  ==========  ==========
+
+The lq_psfp row predates the stream gates and has not been measured again.
 
 All three tests pass on both simulators, also from a random start state of the
 unit. Line coverage of the unit RTL is complete except the unreachable
