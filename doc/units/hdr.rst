@@ -432,12 +432,14 @@ waits for a cycle without a sweep read. ``LQ_SG_STATUS[0]`` and
 ---------------
 
 Every ``cm_valid`` is answered ``LQ_PSFP_CM_LAT`` cycles later with
-``cm_rsp_valid`` and ``cm_rsp_drop`` low. A request with ``cm_filtv`` counts
-the filter's MATCH counter and one more by ``cm_drop``: PASS for NONE, SDU for
-SDU, GATE for SGATE, METER for METER, none for other reasons. A request with
-``cm_drop`` SDU on a filter with block-on-oversize sets the filter's blocked
-flag, and it also pulses the PSFP_DROP cause, as does SGATE. A commit that
-sets the flag in the same cycle as a register write of that filter wins.
+``cm_rsp_valid`` and the meter's verdict (section 4.5). A request with
+``cm_filtv`` is counted when that verdict arrives, in MATCH and in one more
+counter: PASS for ``cm_drop`` NONE when neither the meter nor admission
+(``cm_late``) drops the frame, METER when the meter drops it, SDU for SDU,
+GATE for SGATE, none otherwise. A request with ``cm_drop`` SDU on a filter
+with block-on-oversize sets the filter's blocked flag, and it also pulses the
+PSFP_DROP cause, as do SGATE and a meter drop. A commit that sets the flag in
+the same cycle as a register write of that filter wins.
 
 Counts wait in a queue of 32 and are applied by a read in one cycle and the
 write of the incremented row in the next, so a later count of the same filter
@@ -451,9 +453,55 @@ the value.
 4.4 Registers
 -------------
 
-``LQ_FLT_*``, ``LQ_FLT_CNT_*``, ``LQ_SG_*`` and ``LQ_SGP_*`` are built. A
-filter access started by ``LQ_FLT_CMD`` waits for a cycle without a header
-read. The meter registers (``LQ_MTR_*``) answer ``rb_err``.
+``LQ_FLT_*``, ``LQ_FLT_CNT_*``, ``LQ_SG_*``, ``LQ_SGP_*`` and ``LQ_MTR_*``
+are built. A filter access started by ``LQ_FLT_CMD`` waits for a cycle without
+a header read. Offsets of lq_psfp's window that no case of lq_psfp decodes go
+to the meter unit, which reports whether it owns them.
+
+4.5 Flow meters (lq_psfp_meter)
+-------------------------------
+
+The meter unit answers every commit request in exactly three cycles through
+three stages: request (R), read (M1) and decision (M2). A request that is
+metered (filter meter enable set, no drop reason yet) reads the meter's
+configuration row in R. M1 forms the length products L x Ic and L x Ie from
+the row, reads the two TATs, the marked flag and the three counters, and
+forms both deficits, both headrooms (tolerance less length product) and the
+coupling credit. M2 colours the frame, writes the TATs, the flag and one
+counter, and registers the answer.
+
+The TATs, expiry flags, marked flags and counters of all 256 meters are
+flops, about 50,000 bits. A metered commit reads and writes them and a commit
+on another meter can follow in the next cycle, which a single-port RAM cannot
+serve, and the RAM wrapper has no one-read-one-write variant. The
+configuration (programmed values, increments, tolerances and ratio, 289
+bits per meter) is read once per commit and written only by commands, so it
+sits in one ``lq_ram_1p``.
+
+Two requests on one meter are at least two cycles apart, which the commit
+arbiter guarantees. A frame's M1 therefore reads the state that the frame two
+cycles ahead has just written, and the flops need no bypass. Only the
+coupling credit needs the committed TAT earlier: R reads it to form the
+committed bucket's full time, and M1 multiplies that by the ratio (30 x 32
+bits). When the frame two cycles ahead, then in M2, writes the committed TAT
+at the end of that cycle, R rebuilds the new full time from that frame's own
+registers instead (time gap less its deficit, less its length product when
+it was green). The bound checker compares the result with the value M1 reads.
+
+A background sweep visits one meter per cycle and marks a TAT as expired when
+bits [47:40] lie 65 to 127 steps behind bits [31:24] of the monotonic count,
+that is between 2^30 and 2^31 ns behind. An expired TAT is a full bucket. A
+commit that writes the same TAT in the same cycle wins over the sweep.
+
+A command (``LQ_MTR_CMD`` or ``LQ_MTR_CNT_ADDR``) is carried out by a small
+state machine. A meter write first runs the shift-subtract engine
+(``lq_psfp_meter_calc``): three 40-step divisions (Ic, Ie, ratio) and two
+24-step shift-add products (the tolerances), 175 cycles in all. The unit then
+raises ``cm_hold``, which stops commit arbitration, waits until no request is
+in its stages, and carries out the command in one cycle: a write stores the
+row and marks both TATs expired and the marked flag clear, a read fetches the
+row, a counter read takes the counter through the M1 read port. Commit pauses
+for 3 to 6 cycles per command.
 
 5 RAMs
 ======
@@ -470,6 +518,7 @@ VLAN table          4,096 x 22    section 3.1                  4,096
 group masks         256 x 11      section 3.1 (flops)          256
 filters             256 x 29      header read first, then ops  256
 filter counters     256 x 160     read, then write per count   256
+meter configuration 256 x 289     one read per metered commit  256
 gate admin rows     128 x 277     sweep, commands, engine      128
 gate next rows      128 x 213     sweep read, engine write     none
 gate walk rows      128 x 399     sweep, engine read           none
@@ -492,12 +541,9 @@ drop and answers every register access with ``rb_err``. Both raise
 * The stream gate rows without a sweep (next, walk and evaluation rows) are
   not cleared at reset. Nothing reads them before a change or restart has
   written them.
-* The 256 flow meters are not built. ``cm_rsp_drop`` is always low, ``METV``
-  and ``METER`` only carry the filter's setting, and the METER counter stays
-  zero. A meter as planned reads and writes its arrival times for every
-  metered commit, which is two accesses per commit on a single-port RAM, so
-  one commit per cycle on different meters cannot be served. The state needs
-  flops or a RAM with a separate write port before the meters can be built.
+* The timing of the meter stages has not been checked by synthesis. M1
+  holds the longest paths: the RAM output through the 11 x 32 length
+  product and the headroom subtraction, and the 30 x 32 coupling product.
 * The header FIFOs overflow under sustained runts beyond the rate of
   section 2.2 (asserted, not handled).
 
@@ -543,6 +589,15 @@ Test                   Content
                        testbench's own model of section 7.3 of the
                        specification, then counter bursts at one commit per
                        cycle and 1,000 commits at one per two cycles
+``tb_lq_meter_pipe``   meter writes and reads, rates below the minimum, clamped
+                       ratio, requests on two meters in alternate cycles and on
+                       one meter every second cycle (the full-time rebuild),
+                       random traffic with meter writes in between, counters
+                       after traffic, idle time across the count's wrap and
+                       past half its range, coupling credit near the cap,
+                       mark all red and its clearing; checked against the
+                       testbench's own model of the interface specification in
+                       unbounded time
 =====================  =========================================================
 
 Each reset test makes a register access in the first cycle after the reset

@@ -14,7 +14,7 @@ module lq_buf_chk (
     input logic         pcm_rsp_valid,
     input logic         enq_valid,
     input logic [ 10:0] enq_mask,
-    input logic [128:0] enq_rec,
+    input logic [129:0] enq_rec,
     input logic [ 10:0] free_valid,
     input logic [ 32:0] free_class,
     input logic [ 10:0] disc_valid,
@@ -69,7 +69,8 @@ module lq_buf_chk (
   localparam int DESC_1G = 1024;
   localparam int DESC_10G = 2048;
   localparam int CREDITS = 2;
-  localparam int CM_LAT = 3;
+  `include "lq_defs.vh"
+  localparam int CM_LAT = LQ_PSFP_CM_LAT;
 
   default clocking cb @(posedge clk);
   endclocking

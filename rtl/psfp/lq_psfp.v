@@ -21,8 +21,12 @@ module lq_psfp #(
     input  wire [  7:0] cm_meter,
     input  wire [ 10:0] cm_len,
     input  wire [  4:0] cm_drop,
+    input  wire         cm_dei,
+    input  wire         cm_late,
     output wire         cm_rsp_valid,
     output wire         cm_rsp_drop,
+    output wire         cm_rsp_de,
+    output wire         cm_hold,
     input  wire         rb_req,
     input  wire         rb_wr,
     input  wire [ 11:0] rb_addr,
@@ -37,26 +41,10 @@ module lq_psfp #(
   `include "lq_defs.vh"
   `include "lq_regs.vh"
 
-  // Stream gates and flow meters are not built, so the time inputs, the
-  // meter index and the length have no reader.
+  // Stream gates are not built, so the schedule time has no reader.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{time_sched, time_mono, time_step, cm_metv, cm_meter, cm_len};
+  wire unused_inputs = ^{time_sched, time_step};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // ==========================================================================
-  // Commit answer
-  // ==========================================================================
-  // The meter answer is fixed at "no drop" and keeps its latency.
-  reg [LQ_PSFP_CM_LAT-1:0] rsp_pipe_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_pipe_q <= {LQ_PSFP_CM_LAT{1'b0}};
-    end else begin
-      rsp_pipe_q <= {rsp_pipe_q[LQ_PSFP_CM_LAT-2:0], cm_valid};
-    end
-  end
-  assign cm_rsp_valid = rsp_pipe_q[LQ_PSFP_CM_LAT-1];
-  assign cm_rsp_drop  = 1'b0;
 
   generate
     if (LQ_HAS_PSFP != 0) begin : g_psfp
@@ -227,32 +215,95 @@ module lq_psfp #(
       );
 
       // ======================================================================
+      // Flow meters
+      // ======================================================================
+      wire        mtr_mapped;
+      wire [31:0] mtr_rdata;
+      wire        mtr_init_done;
+      wire [ 1:0] mtr_colour;
+
+      lq_psfp_meter u_meter (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .time_mono  (time_mono),
+          .req_valid  (cm_valid),
+          .req_metered(cm_metv && (cm_drop == LQ_DROP_NONE)),
+          .req_meter  (cm_meter),
+          .req_len    (cm_len),
+          .req_dei    (cm_dei),
+          .rsp_valid  (cm_rsp_valid),
+          .rsp_drop   (cm_rsp_drop),
+          .rsp_de     (cm_rsp_de),
+          .rsp_colour (mtr_colour),
+          .hold       (cm_hold),
+          .rb_req     (rb_req),
+          .rb_wr      (rb_wr),
+          .rb_addr    (rb_addr),
+          .rb_wdata   (rb_wdata),
+          .rb_mapped  (mtr_mapped),
+          .rb_rdata   (mtr_rdata),
+          .init_done  (mtr_init_done)
+      );
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                         unused_colour = ^mtr_colour;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // ======================================================================
       // Counters
       // ======================================================================
-      wire        count_lost;
-      wire        cnt_busy;
-      wire [31:0] cnt_value;
-      wire        cnt_init_done;
-      reg  [ 2:0] count_kind;
-      reg  [ 7:0] cnt_addr_q;
-      reg  [ 2:0] cnt_sel_q;
-      wire        cnt_start;
+      wire                         count_lost;
+      wire                         cnt_busy;
+      wire    [              31:0] cnt_value;
+      wire                         cnt_init_done;
+      reg     [               2:0] count_kind;
+      reg     [               7:0] cnt_addr_q;
+      reg     [               2:0] cnt_sel_q;
+      wire                         cnt_start;
 
+      // A frame is counted with the meter's verdict, which arrives
+      // LQ_PSFP_CM_LAT cycles after its request.
+      reg     [LQ_PSFP_CM_LAT-1:0] cnt_valid_q;
+      reg     [   LQ_FILTER_W-1:0] cnt_filter_q                [0:LQ_PSFP_CM_LAT-1];
+      reg     [     LQ_DROP_W-1:0] cnt_drop_q                  [0:LQ_PSFP_CM_LAT-1];
+      reg     [LQ_PSFP_CM_LAT-1:0] cnt_late_q;
+      integer                      stage;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cnt_valid_q <= {LQ_PSFP_CM_LAT{1'b0}};
+        end else begin
+          cnt_valid_q <= {cnt_valid_q[LQ_PSFP_CM_LAT-2:0], cm_valid && cm_filtv};
+        end
+      end
+
+      always @(posedge clk) begin
+        cnt_filter_q[0] <= cm_filter;
+        cnt_drop_q[0]   <= cm_drop;
+        cnt_late_q      <= {cnt_late_q[LQ_PSFP_CM_LAT-2:0], cm_late};
+        for (stage = 1; stage < LQ_PSFP_CM_LAT; stage = stage + 1) begin
+          cnt_filter_q[stage] <= cnt_filter_q[stage-1];
+          cnt_drop_q[stage]   <= cnt_drop_q[stage-1];
+        end
+      end
+
+      wire [LQ_DROP_W-1:0] count_drop = cnt_drop_q[LQ_PSFP_CM_LAT-1];
       always @(*) begin
-        case (cm_drop)
-          LQ_DROP_NONE:  count_kind = LQ_FLT_CNT_PASS[2:0];
-          LQ_DROP_SDU:   count_kind = LQ_FLT_CNT_SDU[2:0];
+        case (count_drop)
+          LQ_DROP_NONE:
+          count_kind = cm_rsp_drop ? LQ_FLT_CNT_METER[2:0] :
+                       cnt_late_q[LQ_PSFP_CM_LAT-1] ? LQ_FLT_CNT_MATCH[2:0] : LQ_FLT_CNT_PASS[2:0];
+          LQ_DROP_SDU: count_kind = LQ_FLT_CNT_SDU[2:0];
           LQ_DROP_SGATE: count_kind = LQ_FLT_CNT_GATE[2:0];
-          LQ_DROP_METER: count_kind = LQ_FLT_CNT_METER[2:0];
-          default:       count_kind = LQ_FLT_CNT_MATCH[2:0];
+          default: count_kind = LQ_FLT_CNT_MATCH[2:0];
         endcase
       end
 
       lq_psfp_count u_count (
           .clk       (clk),
           .rst_n     (rst_n),
-          .req_valid (cm_valid && cm_filtv),
-          .req_filter(cm_filter),
+          .req_valid (cnt_valid_q[LQ_PSFP_CM_LAT-1]),
+          .req_filter(cnt_filter_q[LQ_PSFP_CM_LAT-1]),
           .req_kind  (count_kind),
           .req_lost  (count_lost),
           .rd_start  (cnt_start),
@@ -274,13 +325,14 @@ module lq_psfp #(
       reg [LQ_IRQ_W-1:0] irq_bits;
       always @(*) begin
         irq_bits = {LQ_IRQ_W{1'b0}};
-        irq_bits[LQ_IRQB_PSFP_DROP] = cm_valid && cm_filtv &&
-                                      (cm_drop == LQ_DROP_SDU || cm_drop == LQ_DROP_SGATE);
+        irq_bits[LQ_IRQB_PSFP_DROP] = (cm_valid && cm_filtv &&
+                                       (cm_drop == LQ_DROP_SDU || cm_drop == LQ_DROP_SGATE)) ||
+                                      (cm_rsp_valid && cm_rsp_drop);
         irq_bits[LQ_IRQB_GATE_SWITCH] = sg_irq_switch;
         irq_bits[LQ_IRQB_GATE_ERROR] = sg_irq_error;
       end
       assign irq_evt   = irq_bits;
-      assign init_done = sweep_done_q && cnt_init_done && sg_init_done;
+      assign init_done = sweep_done_q && cnt_init_done && sg_init_done && mtr_init_done;
 
       // ======================================================================
       // Register window
@@ -299,7 +351,10 @@ module lq_psfp #(
           LQ_FLT_STATUS[11:0]: read_value = {31'd0, flt_pending_q || flt_read_back_q || cnt_busy};
           LQ_FLT_CNT_ADDR[11:0]: read_value = {21'd0, cnt_sel_q, cnt_addr_q};
           LQ_FLT_CNT_DATA[11:0]: read_value = cnt_value;
-          default: mapped = 1'b0;
+          default: begin
+            mapped     = mtr_mapped;
+            read_value = mtr_rdata;
+          end
         endcase
         if (sg_mapped) begin
           mapped     = 1'b1;
@@ -425,10 +480,27 @@ module lq_psfp #(
       end
 
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_bypass = ^{cm_filtv, cm_filter, cm_drop, rb_wr, rb_addr, rb_wdata};
+      wire unused_bypass = ^{
+        cm_filtv, cm_filter, cm_drop, rb_wr, rb_addr, rb_wdata, time_mono, cm_metv, cm_meter, cm_len,
+        cm_dei, cm_late
+      };
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign irq_evt = {LQ_IRQ_W{1'b0}};
+      // commit answer: no drop, same latency
+      reg [LQ_PSFP_CM_LAT-1:0] rsp_pipe_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rsp_pipe_q <= {LQ_PSFP_CM_LAT{1'b0}};
+        end else begin
+          rsp_pipe_q <= {rsp_pipe_q[LQ_PSFP_CM_LAT-2:0], cm_valid};
+        end
+      end
+      assign cm_rsp_valid = rsp_pipe_q[LQ_PSFP_CM_LAT-1];
+      assign cm_rsp_drop  = 1'b0;
+      assign cm_rsp_de    = 1'b0;
+      assign cm_hold      = 1'b0;
+
+      assign irq_evt      = {LQ_IRQ_W{1'b0}};
       // no table to sweep: ready from the first cycle after reset
       reg ready_q;
       always @(posedge clk or negedge rst_n) begin

@@ -228,7 +228,7 @@ module tb_psfp_meter_model;
     end else begin
       valid_pipe <= {valid_pipe[3:0], req_valid};
       check(!(req_valid === 1'b1 && hold_before === 1'b1), "request in the cycle after hold");
-      check(rsp_valid === valid_pipe[3], "answer not exactly 4 cycles after its request");
+      check(rsp_valid === valid_pipe[2], "answer not exactly 3 cycles after its request");
       if (rsp_valid === 1'b1 && expect_q.size() > 0) begin
         expect_t want;
         want = expect_q.pop_front();
