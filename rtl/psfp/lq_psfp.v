@@ -41,7 +41,8 @@ module lq_psfp #(
   `include "lq_defs.vh"
   `include "lq_regs.vh"
 
-  // Stream gates are not built, so the schedule time has no reader.
+  // Only the stream gates read the schedule time and the step, and the
+  // reduced build has none.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{time_sched, time_step};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -25,6 +25,8 @@ module tb_lq_psfp_sgate;
   logic [  4:0] cm_drop = '0;
   logic         cm_rsp_valid;
   logic         cm_rsp_drop;
+  logic         cm_rsp_de;
+  logic         cm_hold;
   logic         rb_req = 1'b0;
   logic         rb_wr = 1'b0;
   logic [ 11:0] rb_addr = '0;
@@ -70,8 +72,12 @@ module tb_lq_psfp_sgate;
       .cm_meter    (8'd0),
       .cm_len      (11'd64),
       .cm_drop     (cm_drop),
+      .cm_dei      (1'b0),
+      .cm_late     (1'b0),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_drop (cm_rsp_drop),
+      .cm_rsp_de   (cm_rsp_de),
+      .cm_hold     (cm_hold),
       .rb_req      (rb_req),
       .rb_wr       (rb_wr),
       .rb_addr     (rb_addr),
@@ -432,17 +438,18 @@ module tb_lq_psfp_sgate;
   int unsigned count_m[8][5];
   int          count_filters[8] = '{3, 17, 64, 99, 128, 200, 201, 255};
 
+  // Without a meter no commit is dropped for METER, so the METER counter
+  // stays at zero here.
   task automatic commit(int pick, int kind);
     bit [4:0] drop;
     case (kind)
       0: drop = LQ_DROP_NONE;
       1: drop = LQ_DROP_SDU;
       2: drop = LQ_DROP_SGATE;
-      3: drop = LQ_DROP_METER;
       default: drop = LQ_DROP_FCS;
     endcase
     count_m[pick][0]++;
-    if (kind < 4) count_m[pick][kind+1]++;
+    if (kind < 3) count_m[pick][kind+1]++;
     cm_valid  <= 1'b1;
     cm_filtv  <= 1'b1;
     cm_filter <= 8'(count_filters[pick]);
@@ -719,12 +726,12 @@ module tb_lq_psfp_sgate;
     check_counts();
     @(posedge clk);
     for (int burst = 0; burst < 4; burst++) begin
-      for (int n = 0; n < 32; n++) commit($urandom_range(0, 7), $urandom_range(0, 4));
+      for (int n = 0; n < 32; n++) commit($urandom_range(0, 7), $urandom_range(0, 3));
       commit_idle();
       repeat (80) @(posedge clk);
     end
     for (int n = 0; n < 1000; n++) begin
-      commit(n % 3 == 0 ? 0 : $urandom_range(0, 7), $urandom_range(0, 4));
+      commit(n % 3 == 0 ? 0 : $urandom_range(0, 7), $urandom_range(0, 3));
       commit_idle();
     end
     repeat (80) @(posedge clk);
