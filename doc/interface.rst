@@ -534,9 +534,9 @@ A frame that finds the gate open with an IPV takes the IPV as its class.
 Admission (section 8.2) then uses the reserves and thresholds of queue
 port x 8 + IPV at every destination port, and the frame joins that queue. The
 frame's PCP is kept, and a PCP rewrite at egress (section 11.2) uses the new
-class. A frame that finds the
-gate open without an IPV keeps its class. Frames of unidentified streams and
-of filters without the gate enable are not affected by any gate.
+class. A frame that finds the gate open without an IPV keeps its class.
+Frames of unidentified streams and of filters without the gate enable are not
+affected by any gate.
 
 The hardware derives t as the schedule count at the evaluation less the
 monotonic time since the SFD stamp. The two are equal unless a time step or
@@ -561,9 +561,10 @@ of some segment of the gate's current or previous list.
 **Change.** Software writes the control word and the administrative
 configuration by setting ``LQ_SG_ADDR`` and the data registers and writing
 ``LQ_SG_CMD`` with bit 0 set. A command with bit 1 set also writes them (bit 0
-is then ignored) and requests a change. Let Q be the schedule count when the command
-is written and C_old the operational cycle time (0 when the gate has no
-operational list). The change takes effect at S, where
+is then ignored) and requests a change. Let Q be the schedule count when the
+command reaches the unit, a few core cycles after its AXI write, and C_old the
+operational cycle time (0 when the gate has no operational list). The change
+takes effect at S, where
 
 * T = max(change time, Q + 65,536 ns + 2 x C_old),
 * S = base if base >= T, else the first base + n x cycle at or after T.
@@ -595,8 +596,9 @@ restarts in the manner of section 10.3, with 65,536 ns in place of 8,192 ns.
 Let X be the schedule count just after the step. The gate is closed from the
 step until R, the first cycle start of its operational list at or after
 X + 65,536 ns, and then runs its list from R. A change pending at the step
-is computed again as if it had been requested at X, so it takes effect at
-least two cycles after R. Gates without a list stay closed.
+is computed again as if it had been requested at X, so it takes effect more
+than one cycle after R. Gates without a list stay closed until a change
+installs one.
 
 **Register access while gates run.** ``LQ_SG_CTRL`` and the latch clear take
 effect for frames evaluated from the cycle after the command, and a frame
