@@ -720,6 +720,65 @@ module tb_lq_psfp_sgate;
           "states seen: %0d open, %0d closed, %0d with IPV", n_open, n_closed, n_ipv));
 
     // --------------------------------------------------------------------
+    // core reset in mid-traffic, a register access in the first cycle after
+    // it, then every gate disabled and open, every row and entry cleared
+    // --------------------------------------------------------------------
+    fork
+      begin : g_traffic
+        traffic(1, 25, 20 * US);
+      end
+    join_none
+    wait_ns(3 * US);
+    @(negedge clk);
+    rst_n = 1'b0;
+    disable g_traffic;
+    in_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    exp_q.delete();
+    for (int g = 0; g < 128; g++) begin
+      ctrl_m[g]    = 7'h02;
+      latch_m[g]   = 1'b0;
+      pending_m[g] = 1'b0;
+      blocked_m[g] = 1'b0;
+      ep[g].delete();
+    end
+    for (int i = 0; i < 1024; i++) begin
+      pool_st_m[i]  = 5'd0;
+      pool_ivl_m[i] = 0;
+    end
+    @(posedge clk);
+    rst_n   <= 1'b1;
+    rb_req  <= 1'b1;
+    rb_wr   <= 1'b0;
+    rb_addr <= LQ_SG_STATUS[11:0];
+    @(posedge clk);
+    rb_req <= 1'b0;
+    @(posedge clk);
+    check(rb_ack && !rb_err && rb_rdata == 32'd0, $sformatf(
+          "access after reset: %0b %0b %08h", rb_ack, rb_err, rb_rdata));
+    wait (init_done);
+    repeat (4) @(posedge clk);
+    for (int g = 0; g < 26; g++) set_filter(g, g, 1'b1, 1'b0, 1'b0);
+    for (int g = 0; g < 26; g++) begin
+      rb_write(LQ_SG_ADDR[11:0], 32'(g));
+      rb_write(LQ_SG_CMD[11:0], 32'd0);
+      wait_status(LQ_SG_STATUS[11:0]);
+      rb_read(LQ_SG_STATUS[11:0], value);
+      check(value == 32'd0, $sformatf("gate %0d status after reset %08h", g, value));
+      rb_read(LQ_SG_CTRL[11:0], value);
+      check(value == 32'h2, $sformatf("gate %0d control after reset %08h", g, value));
+      rb_read(LQ_SG_LIST[11:0], value);
+      check(value == 32'd0, $sformatf("gate %0d list after reset %08h", g, value));
+    end
+    rb_write(LQ_SGP_ADDR[11:0], 32'd4);
+    rb_write(LQ_SGP_CMD[11:0], 32'd0);
+    wait_status(LQ_SGP_STATUS[11:0]);
+    rb_read(LQ_SGP_DATA1[11:0], value);
+    check(value == 32'd0, "pool entry after reset");
+    traffic(0, 25, 5 * US);
+    check(n_switch == 23, $sformatf("%0d switch interrupts after reset", n_switch));
+
+    // --------------------------------------------------------------------
     // filter counters: bursts at one commit per cycle, then one per two
     // --------------------------------------------------------------------
     for (int p = 0; p < 8; p++) for (int c = 0; c < 5; c++) count_m[p][c] = 0;
