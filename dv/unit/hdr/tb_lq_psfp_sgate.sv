@@ -25,6 +25,8 @@ module tb_lq_psfp_sgate;
   logic [  4:0] cm_drop = '0;
   logic         cm_rsp_valid;
   logic         cm_rsp_drop;
+  logic         cm_rsp_de;
+  logic         cm_hold;
   logic         rb_req = 1'b0;
   logic         rb_wr = 1'b0;
   logic [ 11:0] rb_addr = '0;
@@ -74,6 +76,8 @@ module tb_lq_psfp_sgate;
       .cm_late     (1'b0),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_drop (cm_rsp_drop),
+      .cm_rsp_de   (cm_rsp_de),
+      .cm_hold     (cm_hold),
       .rb_req      (rb_req),
       .rb_wr       (rb_wr),
       .rb_addr     (rb_addr),
@@ -434,17 +438,18 @@ module tb_lq_psfp_sgate;
   int unsigned count_m[8][5];
   int          count_filters[8] = '{3, 17, 64, 99, 128, 200, 201, 255};
 
+  // Without a meter no commit is dropped for METER, so the METER counter
+  // stays at zero here.
   task automatic commit(int pick, int kind);
     bit [4:0] drop;
     case (kind)
       0: drop = LQ_DROP_NONE;
       1: drop = LQ_DROP_SDU;
       2: drop = LQ_DROP_SGATE;
-      3: drop = LQ_DROP_METER;
       default: drop = LQ_DROP_FCS;
     endcase
     count_m[pick][0]++;
-    if (kind < 4) count_m[pick][kind+1]++;
+    if (kind < 3) count_m[pick][kind+1]++;
     cm_valid  <= 1'b1;
     cm_filtv  <= 1'b1;
     cm_filter <= 8'(count_filters[pick]);
@@ -715,18 +720,77 @@ module tb_lq_psfp_sgate;
           "states seen: %0d open, %0d closed, %0d with IPV", n_open, n_closed, n_ipv));
 
     // --------------------------------------------------------------------
+    // core reset in mid-traffic, a register access in the first cycle after
+    // it, then every gate disabled and open, every row and entry cleared
+    // --------------------------------------------------------------------
+    fork
+      begin : g_traffic
+        traffic(1, 25, 20 * US);
+      end
+    join_none
+    wait_ns(3 * US);
+    @(negedge clk);
+    rst_n = 1'b0;
+    disable g_traffic;
+    in_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    exp_q.delete();
+    for (int g = 0; g < 128; g++) begin
+      ctrl_m[g]    = 7'h02;
+      latch_m[g]   = 1'b0;
+      pending_m[g] = 1'b0;
+      blocked_m[g] = 1'b0;
+      ep[g].delete();
+    end
+    for (int i = 0; i < 1024; i++) begin
+      pool_st_m[i]  = 5'd0;
+      pool_ivl_m[i] = 0;
+    end
+    @(posedge clk);
+    rst_n   <= 1'b1;
+    rb_req  <= 1'b1;
+    rb_wr   <= 1'b0;
+    rb_addr <= LQ_SG_STATUS[11:0];
+    @(posedge clk);
+    rb_req <= 1'b0;
+    @(posedge clk);
+    check(rb_ack && !rb_err && rb_rdata == 32'd0, $sformatf(
+          "access after reset: %0b %0b %08h", rb_ack, rb_err, rb_rdata));
+    wait (init_done);
+    repeat (4) @(posedge clk);
+    for (int g = 0; g < 26; g++) set_filter(g, g, 1'b1, 1'b0, 1'b0);
+    for (int g = 0; g < 26; g++) begin
+      rb_write(LQ_SG_ADDR[11:0], 32'(g));
+      rb_write(LQ_SG_CMD[11:0], 32'd0);
+      wait_status(LQ_SG_STATUS[11:0]);
+      rb_read(LQ_SG_STATUS[11:0], value);
+      check(value == 32'd0, $sformatf("gate %0d status after reset %08h", g, value));
+      rb_read(LQ_SG_CTRL[11:0], value);
+      check(value == 32'h2, $sformatf("gate %0d control after reset %08h", g, value));
+      rb_read(LQ_SG_LIST[11:0], value);
+      check(value == 32'd0, $sformatf("gate %0d list after reset %08h", g, value));
+    end
+    rb_write(LQ_SGP_ADDR[11:0], 32'd4);
+    rb_write(LQ_SGP_CMD[11:0], 32'd0);
+    wait_status(LQ_SGP_STATUS[11:0]);
+    rb_read(LQ_SGP_DATA1[11:0], value);
+    check(value == 32'd0, "pool entry after reset");
+    traffic(0, 25, 5 * US);
+    check(n_switch == 23, $sformatf("%0d switch interrupts after reset", n_switch));
+
+    // --------------------------------------------------------------------
     // filter counters: bursts at one commit per cycle, then one per two
     // --------------------------------------------------------------------
     for (int p = 0; p < 8; p++) for (int c = 0; c < 5; c++) count_m[p][c] = 0;
     check_counts();
     @(posedge clk);
     for (int burst = 0; burst < 4; burst++) begin
-      for (int n = 0; n < 32; n++) commit($urandom_range(0, 7), $urandom_range(0, 4));
+      for (int n = 0; n < 32; n++) commit($urandom_range(0, 7), $urandom_range(0, 3));
       commit_idle();
       repeat (80) @(posedge clk);
     end
     for (int n = 0; n < 1000; n++) begin
-      commit(n % 3 == 0 ? 0 : $urandom_range(0, 7), $urandom_range(0, 4));
+      commit(n % 3 == 0 ? 0 : $urandom_range(0, 7), $urandom_range(0, 3));
       commit_idle();
     end
     repeat (80) @(posedge clk);
