@@ -81,6 +81,12 @@ self-test.
      - The table set hashes.
    * - ``lq_ref_tx_bytes``
      - ``lq_ref_tx_frame`` on a plain C array.
+   * - ``lq_ref_psfp_tally``
+     - Frames metered and frames at a stream gate, and how many of each the
+       model left free.
+   * - ``lq_ref_meter_update``
+     - One meter update on exact state, for the meter unit testbench and for
+       counts a test works out itself.
 
 2 Coverage
 ==========
@@ -357,7 +363,9 @@ listed below.
 
 Meter ranges are widened, never narrowed by what is seen later, so a long
 run of frames near a bucket limit from two ports leaves most colours free,
-and only the counters' ranges check them. Stream gate windows are about
+and only the counters' ranges check them. In the back-to-back uplink test
+880 of 900 colours were left free, and that test checks exact colour counts
+on drained buckets instead. Stream gate windows are about
 300 ns wide after a time set, so a frame within that distance of a segment
 boundary is free. Free outcomes are tracked one frame at a time. Two overlapping frames near a
 threshold may both be accepted as sent, although at most one of them can be
