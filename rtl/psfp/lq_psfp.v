@@ -41,8 +41,7 @@ module lq_psfp #(
   `include "lq_defs.vh"
   `include "lq_regs.vh"
 
-  // Only the stream gates read the schedule time and the step, and the
-  // reduced build has none.
+  // The reduced build has no stream gates to read the time and the step.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{time_sched, time_step};
   /* verilator lint_on UNUSEDSIGNAL */
