@@ -625,3 +625,11 @@ the RTL). ``tb_lq_parse`` and ``tb_lq_psfp`` also run on the build without
 per-stream filtering (file lists ``*_reduced.f``), where they check that no
 record is identified, that records pass unchanged and that the stream and
 filter registers answer ``rb_err``.
+
+``tb_lq_psfp_sgate`` passes on both simulators. On its own it covers every
+line of ``lq_psfp_sgate``, ``lq_psfp_sgate_walk`` and ``lq_psfp_count``
+except the engine's unreachable ``default`` arm (line coverage in Verilator,
+branches not measured, random start state not tried). It catches a sweep
+without the cycle extension, a sweep without the cut at the change time and
+an engine that times a change after a step from its request instead of the
+step (each tried on a copy of the RTL).
