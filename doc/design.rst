@@ -216,9 +216,10 @@ says otherwise.
      - Each removal needs a RAM access for the discard list and a fetch of
        the new head. Enqueues arrive at most once per four cycles per port,
        so removals keep up with arrivals.
-   * - The remainder engine for list changes sits in lq_gate
-     - Only the gate lists need it while stream gates are not built, and it
-       saves a request path to lq_time.
+   * - The remainder engines for list changes sit in lq_gate and lq_psfp
+     - The port gates and the stream gates each have their own, which saves
+       a request path to lq_time and keeps the stream gates' 128 restarts
+       off the port gates' engine.
    * - The earliest presentation time is a constant per port kind
      - The calendar-exact time is not built. The constant is the worst case
        of the latency budget, so it can only delay a frame.

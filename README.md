@@ -36,7 +36,10 @@ What is built and tested, unit by unit and through the whole switch:
   8,192-entry four-way MAC table with learning at commit, aging and static
   entries, a 4,096-entry VLAN table with ingress filtering and untagged sets,
   256 multicast group masks, flooding and source pruning.
-- 256 stream filters with maximum SDU and their counters.
+- 256 stream filters with maximum SDU and their five counters, and 128
+  stream gates with a shared 1,024-entry list pool, change at a change time
+  with cycle extension, internal priority values and the invalid-receive
+  latch.
 - Shared buffer of 16,384 chunks on the 42-slot calendar: eleven write and
   eleven read engines, free chunk FIFO, multicast done counts, discard
   walker, admission with reserves, the dynamic threshold and early and
@@ -50,8 +53,8 @@ What is built and tested, unit by unit and through the whole switch:
   credit shaper; held-frame launch; tag insert, remove and PCP rewrite.
 - AXI4-Lite registers with interrupts, and the AXI4-Stream host port.
 
-Flow meters and stream gates are not built. `doc/known_issues.rst` lists
-them with every other open point.
+Flow meters are not built. `doc/known_issues.rst` lists them with every
+other open point.
 
 ## Measured results
 
