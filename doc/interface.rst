@@ -607,9 +607,11 @@ administrative write never changes the operational list. A pool entry is
 read when the segment before its occurrence begins. A write to an entry
 that a running list uses applies from the first occurrence whose preceding
 segment begins after the write. For an occurrence whose preceding segment
-begins within 1 us of the write, either value may apply. Software should
-write new lists into entries no running list uses and install them by a
-change.
+begins within 1 us of the write, either value may apply. The first entry of
+a list that a change or restart starts may be read at any time between the
+request (or the step) and the list's start, so the entries of a new list
+must be written before its change is requested. Software should write new
+lists into entries no running list uses and install them by a change.
 
 A stream gate command (``LQ_SG_CMD``) or pool command (``LQ_SGP_CMD``)
 written while its status register shows busy is ignored. A command ends
