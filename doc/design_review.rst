@@ -117,7 +117,7 @@ The findings of both reviews are listed in the table below.
        one meter every second cycle, against the testbench model),
        ``top_psfp_meter_b2b_sim`` (back-to-back 64-byte frames of one stream
        on both uplinks on one meter, against the reference model, with two
-       bursts on drained buckets whose colour counts must be exact) @B2B@.
+       bursts on drained buckets whose colour counts must be exact) passes.
        Synthesis timing of the meter stages not run.
    * - DR-11
      - A 32-bit schedule count wraps every 4.29 s and a modular difference is

@@ -248,9 +248,12 @@ status. The review cases are those of the design review document.
      - flow meters
      - passes
    * - ``psfp_meter_b2b``
-     - Three bursts of 150 back-to-back 64-byte frames of one stream on both
+     - Bursts of 150 back-to-back 64-byte frames of one stream on both
        uplinks, all on one meter, so that commits on that meter meet in
-       consecutive cycles.
+       consecutive cycles: two at 400 and 300 Mbit/s, where the model leaves
+       most colours free, then two on buckets that cannot refill within a
+       burst, where exactly 40 frames must be green and 30 yellow, counted by
+       the meter and by DEI at the egress.
      - DR-10
      - passes
    * - ``psfp_meter_idle``
@@ -382,8 +385,9 @@ figures below were measured.
    * - Init done after the core reset
      - about 16,400 core cycles
      - every test
-   * - METER drops of 900 back-to-back uplink frames on one meter
-     - 684 counted, at least 620 predicted, the rest free
+   * - METER drops of 1,200 back-to-back uplink frames on one meter
+     - 863 counted, at least 633 predicted, 1,148 colours free; on drained
+       buckets 40 green, 30 yellow and 230 red a burst, as predicted
      - ``top_psfp_meter_b2b_sim``
    * - METER drops of 400 frames on four meters
      - 122 counted, at least 96 predicted, the rest free

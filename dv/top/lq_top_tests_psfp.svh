@@ -288,8 +288,8 @@
   task test_psfp_meter_b2b();
     int        green, yellow;
     int        expected[3];
-    bit [31:0] before[3];
-    bit [31:0] after[3];
+    bit [31:0] at_start[3];
+    bit [31:0] at_end[3];
     longint    tat_c, tat_e;
     int        marked;
     psfp_setup(11'h3FF);
@@ -322,8 +322,8 @@
       meter_set(8, 128, 2430, 128, 1830, 1);
       for (int colour = 0; colour < 3; colour++) begin
         reg_write("LQ_UNIT_PSFP + LQ_MTR_CNT_ADDR", {22'd0, 2'(colour), 8'd8});
-        wait_not_busy("LQ_UNIT_PSFP + LQ_MTR_STATUS", before[colour]);
-        reg_read("LQ_UNIT_PSFP + LQ_MTR_CNT_DATA", before[colour]);
+        wait_not_busy("LQ_UNIT_PSFP + LQ_MTR_STATUS", at_start[colour]);
+        reg_read("LQ_UNIT_PSFP + LQ_MTR_CNT_DATA", at_start[colour]);
       end
       #(1us);
       for (int i = 0; i < 150; i++) begin
@@ -342,11 +342,11 @@
       end
       for (int colour = 0; colour < 3; colour++) begin
         reg_write("LQ_UNIT_PSFP + LQ_MTR_CNT_ADDR", {22'd0, 2'(colour), 8'd8});
-        wait_not_busy("LQ_UNIT_PSFP + LQ_MTR_STATUS", after[colour]);
-        reg_read("LQ_UNIT_PSFP + LQ_MTR_CNT_DATA", after[colour]);
-        void'(lq_tb_log::check(after[colour] - before[colour] == expected[colour], "tb", $sformatf(
+        wait_not_busy("LQ_UNIT_PSFP + LQ_MTR_STATUS", at_end[colour]);
+        reg_read("LQ_UNIT_PSFP + LQ_MTR_CNT_DATA", at_end[colour]);
+        void'(lq_tb_log::check(at_end[colour] - at_start[colour] == expected[colour], "tb", $sformatf(
                                "drained burst %0d: meter counted %0d of colour %0d, expected %0d", burst,
-                               after[colour] - before[colour], colour, expected[colour])));
+                               at_end[colour] - at_start[colour], colour, expected[colour])));
       end
       void'(lq_tb_log::check(green == expected[0] && yellow == expected[1], "tb", $sformatf(
                              "drained burst %0d: %0d green and %0d drop-eligible frames left, expected %0d and %0d",
