@@ -444,39 +444,354 @@ The stream handle selects one of 256 filters. Each filter has a maximum SDU
 stream gate enable and index, and a block-on-oversize flag. A frame over the
 maximum SDU is dropped with reason SDU. With block-on-oversize set, it also
 sets the filter's blocked flag, after which every frame of the filter is
-dropped with reason SDU until software clears the flag. Each filter counts
-matching frames, passing frames, SDU drops, stream gate drops and meter drops
-(``LQ_FLT_CNT_*``). The counters count only frames that reach the filter
-without an earlier drop reason (port off, VLAN, no destination).
+dropped with reason SDU until software clears the flag.
+
+Each filter has the five 32-bit counters of IEEE 802.1Qci, which wrap and
+clear only on reset. They count at commit. Every committed frame of the
+filter counts in MATCH and, by its drop reason, in one more counter: PASS when
+it is kept, SDU for reason SDU, GATE for SGATE and METER for METER. A frame
+dropped for another reason counts in MATCH only. The counters count only
+frames that reach the filter without an earlier drop reason (port off, VLAN,
+no destination).
+
+No count is ever lost. Counts wait in a queue of 32 commits and are applied
+at one commit every two core cycles. That covers every commit pattern of the
+switch, because at most 26 frames can wait for commit and frames enter the
+header pipeline at most once every four cycles, so no more than
+26 + n / 4 filtered commits fall into any n consecutive cycles. A write of
+``LQ_FLT_CNT_ADDR`` fetches the counter it names into ``LQ_FLT_CNT_DATA``,
+with ``LQ_FLT_STATUS[0]`` set until the value is there. The value includes
+every commit made at least 80 core cycles before the write, and a later
+commit may or may not be included.
 
 7.3 Stream gates
 ----------------
 
-Each of 128 stream gates runs a list from a shared pool of 1,024 entries
-(open or closed state, internal priority value and interval), with its own
-base time, cycle time and change time in the schedule count, and switches
-lists like the gates of section 10. A frame arriving while its stream gate is
-closed is dropped with reason SGATE. An open entry with a valid internal
-priority value sets the frame's class to that value. The gate state is taken
-at the frame's ingress time.
+Each of the 128 stream gates opens or closes the frames of the filters that
+name it, and can give them an internal priority value (IPV). A gate has a
+control word, an administrative configuration and an operational
+configuration. The control word takes effect when it is written. The
+administrative configuration (base time, cycle time, cycle extension, list
+and change time) is written by software and becomes the operational one at a
+change. Base and change times are 64 bits in the schedule count, cycle time
+and extension are 32-bit nanoseconds.
+
+A list is a run of ``count`` consecutive entries of a shared pool of 1,024
+entries, starting at entry ``first`` (``LQ_SG_LIST``). Lists may overlap and
+share entries. A pool entry holds a state (open or closed), an IPV (0 to 7)
+with a valid bit and an interval in nanoseconds (``LQ_SGP_DATA0`` and
+``LQ_SGP_DATA1``).
+
+The control word ``LQ_SG_CTRL`` holds the fields below. It resets to 0x2, so
+after reset every gate is disabled and open without an IPV.
+
+.. list-table:: Stream gate control word
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - enable
+     - The gate follows its operational list. When clear, the gate takes the
+       fixed state and IPV of this word, and its list, if any, runs on unseen.
+   * - 1
+     - initial open
+     - State of the disabled gate, 1 = open.
+   * - 4:2
+     - initial IPV
+     - IPV of the disabled gate.
+   * - 5
+     - IPV valid
+     - The disabled gate gives its initial IPV.
+   * - 6
+     - close on invalid receive
+     - A frame that finds the gate closed latches the gate closed.
+
+**Gate state.** The operational list runs like a port gate list of section
+10.1. Cycles start at base + n x cycle. Within a cycle the entries apply in
+order for their intervals. The last entry holds to the end of the cycle,
+whatever its interval. The entry that crosses the cycle end is cut there and
+later entries are not used in that cycle. Any other entry of interval 0 never
+applies. The list unrolled in this way, together with the changes and
+restarts below, is a sequence of segments, each with a start, an end and the
+state and IPV of its entry.
+
+The state and IPV that a frame finds are decided in this order:
+
+1. A gate whose invalid-receive latch is set is closed.
+2. A disabled gate has the state and IPV of ``LQ_SG_CTRL``.
+3. An enabled gate without an operational list, or restarting after a time
+   step, is closed.
+4. Otherwise the gate has the state and IPV of the segment in effect at the
+   frame's ingress time. A closed segment gives no IPV, and an open entry
+   gives its IPV only when the entry's IPV valid bit is set.
+
+**Frames.** A frame whose filter has the gate enable set is evaluated at its
+ingress time t, which is its SFD timestamp in the schedule count. A frame
+without an earlier drop reason (PORT_OFF, VLAN, NO_DEST) that finds the gate
+closed is dropped with reason SGATE, which takes precedence over SDU, the
+blocked flag included. With ``LQ_SG_CTRL[6]`` set, such a frame also sets the
+gate's invalid-receive latch (``LQ_SG_STATUS[2]``). The latch holds the gate
+closed until software writes ``LQ_SG_CMD`` with bit 2 set for the gate. A
+frame with an earlier drop reason neither counts as arriving at the gate nor
+sets the latch.
+
+A frame that finds the gate open with an IPV takes the IPV as its class.
+Admission (section 8.2) then uses the reserves and thresholds of queue
+port x 8 + IPV at every destination port, and the frame joins that queue. The
+frame's PCP is kept, and a PCP rewrite at egress (section 11.2) uses the new
+class. A frame that finds the gate open without an IPV keeps its class.
+Frames of unidentified streams and of filters without the gate enable are not
+affected by any gate.
+
+The hardware derives t as the schedule count at the evaluation less the
+monotonic time since the SFD stamp. The two are equal unless a time step or
+set falls between the SFD and the evaluation.
+
+**Exactness.** The hardware keeps for every gate its current segment, the
+state of the segment before it and the state of the segment after it, and
+updates them in a sweep that visits every gate within 1 us. The state a
+frame finds is the state at t exactly when all of these hold:
+
+* no segment that starts or ends within 2 us of t is shorter than 1 us,
+* the gate has not run two consecutive segments shorter than 1 us since its
+  last restart,
+* the frame reached the gate within 1 us of its SFD. This holds on ports 0 to
+  9 while the header arbiter serves every port within 400 ns, and for host
+  frames whose first three beats arrive in consecutive cycles,
+* no time step or set falls between 2 us before t and the evaluation.
+
+Otherwise the outcome is free: the frame finds closed, or the state and IPV
+of some segment of the gate's current or previous list.
+
+**Change.** Software writes the control word and the administrative
+configuration by setting ``LQ_SG_ADDR`` and the data registers and writing
+``LQ_SG_CMD`` with bit 0 set. A command with bit 1 set also writes them (bit 0
+is then ignored) and requests a change. Let Q be the schedule count when the
+command reaches the unit, a few core cycles after its AXI write, and C_old the
+operational cycle time (0 when the gate has no operational list). The change
+takes effect at S, where
+
+* T = max(change time, Q + 65,536 ns + 2 x C_old),
+* S = base if base >= T, else the first base + n x cycle at or after T.
+
+The request is refused, and GATE_ERROR is raised, when the cycle time is 0,
+the count is 0, first + count exceeds 1,024, or T and base lie 2^62 ns or more
+apart. Nothing is then pending.
+
+Until S the old list runs, or the gate stays closed if it had no list. Let B
+be the last start of an old cycle before S. If S - B is less than both the
+old cycle extension and the old cycle time, the old cycle that ends at B is
+extended: its final segment holds until S, and the cycle that would start at
+B does not start. Otherwise the cycle that starts at B is cut at S. The old
+cycle extension is the one written with the request that installed the old
+list. At S the new list starts its first cycle. The operational configuration
+then becomes a copy of the administrative one, which stays as written. This
+differs from the port gates, which swap banks. Because S lies at least two
+old cycles after the request, the extension rule always finds a full old
+cycle before B.
+
+``LQ_SG_STATUS[1]`` is set from the request until the time has passed S by at
+most 1 us, and GATE_SWITCH is raised when it clears. While it is set, a
+write command for the gate writes ``LQ_SG_CTRL`` only, and its
+administrative configuration and any change request are ignored. A read
+command works as usual.
+
+**Time step.** After a time step or set, every gate with an operational list
+restarts in the manner of section 10.3, with 65,536 ns in place of 8,192 ns.
+Let X be the schedule count just after the step. The gate is closed from the
+step until R, the first cycle start of its operational list at or after
+X + 65,536 ns, and then runs its list from R. A change pending at the step
+is computed again as if it had been requested at X, so it takes effect more
+than one cycle after R. Gates without a list stay closed until a change
+installs one.
+
+**Register access while gates run.** ``LQ_SG_CTRL`` and the latch clear take
+effect for frames evaluated from the cycle after the command, and a frame
+evaluated within 8 core cycles of the command may see either setting. An
+administrative write never changes the operational list. A pool entry is
+read when the segment before its occurrence begins. A write to an entry
+that a running list uses applies from the first occurrence whose preceding
+segment begins after the write. For an occurrence whose preceding segment
+begins within 1 us of the write, either value may apply. The first entry of
+a list that a change or restart starts may be read at any time between the
+request (or the step) and the list's start, so the entries of a new list
+must be written before its change is requested. Software should write new
+lists into entries no running list uses and install them by a change.
+
+A stream gate command (``LQ_SG_CMD``) or pool command (``LQ_SGP_CMD``)
+written while its status register shows busy is ignored. A command ends
+within 64 core cycles. A read command loads the gate's control word and
+administrative configuration, or the pool entry, into the data registers.
+``LQ_SG_STATUS`` bits 1 to 3 always show the gate named by ``LQ_SG_ADDR``.
 
 7.4 Flow meters
 ---------------
 
-Each of 256 meters is a dual leaky bucket in the generic cell rate
-algorithm's virtual-scheduling form, as in "Quality of service control in
-high-speed networks", chapter on usage parameter control. It keeps a
-committed and an excess theoretical arrival time in the monotonic count with
-16 fractional bits. A frame of stored length L at time t is green when it
-conforms to the committed bucket (rate CIR, burst CBS), yellow when it
-conforms only to the excess bucket (EIR, EBS), and red otherwise. A
-conforming frame advances that bucket's theoretical arrival time by
-L x 8 / rate. Red frames are dropped with reason METER. Yellow frames are
-dropped when drop-on-yellow is set. With coupling, committed credit that
-would overflow the committed bucket is added to the excess bucket. A meter
-idle for more than half the count range is treated as full, which is the
-book's handling of counter overflow. Meter updates happen at commit, one
-frame per cycle, with two commits on one meter two cycles apart.
+Each of the 256 meters is a dual token bucket kept in the virtual-scheduling
+form of the generic cell rate algorithm ("Quality of Service Control in
+High-Speed Networks", sections 3.1.4 and 3.2.1). The committed bucket has rate
+CIR and burst CBS, the excess bucket rate EIR and burst EBS. Each bucket keeps
+a theoretical arrival time (TAT), the instant at which the bucket is full
+again. A filter with its meter enable set sends every frame to its meter,
+unless the frame already has a drop reason from its receive status, the
+header pipeline or the maximum SDU (section 9.1). Frames that admission drops
+later are metered.
+
+7.4.1 Configuration
+^^^^^^^^^^^^^^^^^^^
+
+Software writes ``LQ_MTR_ADDR``, ``LQ_MTR_CIR``, ``LQ_MTR_CBS``,
+``LQ_MTR_EIR``, ``LQ_MTR_EBS`` and ``LQ_MTR_CFG``, then writes 1 to
+``LQ_MTR_CMD``. Rates are in kbit/s and bursts in bytes, 24 bits each. Writing
+0 to ``LQ_MTR_CMD`` reads the meter back into the same registers, with the
+marked flag in ``LQ_MTR_CFG[5]``. The configuration bits are listed below.
+
+.. list-table:: LQ_MTR_CFG
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Name
+     - Function
+   * - 0
+     - enable
+     - The meter colours, counts and drops frames. A frame of a disabled
+       meter passes unchanged and is not counted.
+   * - 1
+     - colour aware
+     - A frame with DEI set in its outer tag arrives yellow.
+   * - 2
+     - coupling
+     - Committed credit that overflows the committed bucket goes to the
+       excess bucket.
+   * - 3
+     - drop on yellow
+     - Yellow frames are dropped with reason METER.
+   * - 4
+     - mark all red
+     - After one red frame the meter marks itself, and every later frame is
+       red.
+   * - 5
+     - marked
+     - Read only. Set by a red frame while bit 4 is set, cleared by a meter
+       write.
+
+When a write is applied, hardware derives the values below from the
+programmed ones by a sequential engine. Times are in units u of 2^-16 ns.
+Every quotient and product is taken exactly and then rounded down.
+
+.. list-table:: Derived meter values
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Value
+     - Rule
+     - Range
+   * - effective rate R'
+     - 0 for a rate of 0, 128 for a rate of 1 to 127, the rate otherwise
+     - 0, or 128 to 16,777,215 kbit/s
+   * - increment I (u per byte)
+     - floor(524,288,000,000 / R'), which is 8 x 10^6 x 2^16 / R'
+     - 31,250 to 4,096,000,000
+   * - tolerance T (u)
+     - min(burst x I, 2^46 - 1)
+     - below 2^30 ns
+   * - coupling ratio P
+     - 0 when CIR' or EIR' is 0, else min(floor(CIR' x 2^16 / EIR'), 2^32 - 1)
+     - 0 to 2^32 - 1
+
+A bucket with R' = 0 passes nothing, and so does one with a burst of 0. The
+length product L x I stays below 2^43 u (134 ms) and a tolerance below 2^30
+ns, a quarter of the monotonic count's range, so no sum overflows and no TAT
+runs more than 2^30 ns ahead of the count.
+
+A meter write resets both buckets to full and clears the marked flag. It
+changes no counter. After core reset every meter reads as all zeros, is
+disabled, and has full buckets.
+
+7.4.2 Colour
+^^^^^^^^^^^^
+
+A frame of stored length L (below 2,048) is metered at time t, the monotonic count in
+whole nanoseconds in the frame's commit cycle (section 9.1), t x 2^16 in u.
+For a bucket with theoretical arrival time X the deficit is
+D = max(0, X - t), and D = 0 when the bucket has been full since core reset,
+a meter write or expiry (section 7.4.4). The frame conforms to the bucket
+when R' is not 0 and D + L x I <= T.
+
+A frame at an enabled meter is coloured in this order:
+
+1. With mark all red and marked both set, the frame is red.
+2. In colour-aware mode a frame whose outer tag has DEI set arrives yellow.
+   Every other frame, untagged frames included, arrives green.
+3. A frame that arrived green and conforms to the committed bucket is green.
+4. Otherwise a frame that conforms to the excess bucket is yellow.
+5. Otherwise the frame is red. With mark all red set, it sets marked.
+
+A green frame sets the committed TAT to t + Dc + L x Ic. A yellow frame sets
+the excess TAT to t + De + L x Ie. A red frame changes neither. Note that
+t + D is max(X, t).
+
+With coupling, the committed bucket's overflow since it last became full is
+moved to the excess bucket at each frame. The committed bucket has been full
+for Δ = t - TATc (in u) when that is positive, and for at least 2^46 u when
+it has been full since core reset, a meter write or expiry. The credit is
+
+* C = 0 when P = 0 or Δ <= 0,
+* C = 2^46 when Δ >= 2^46,
+* C = min(floor(Δ / 2^16) x P, 2^46) otherwise,
+
+and the excess deficit becomes De' = max(0, De - C), which replaces De in
+step 4 and in the excess update. The credit is Δ x CIR' / EIR', the
+committed bytes that overflowed expressed in excess time. With coupling every green or yellow frame writes both TATs, the
+committed TAT to t + Dc (plus L x Ic when green) and the excess TAT to
+t + De' (plus L x Ie when yellow), so no credit is given twice. A red frame
+still changes neither.
+
+A red frame is dropped with reason METER, and so is a yellow frame when drop
+on yellow is set. A yellow frame that is not dropped leaves drop eligible
+(section 11.2). A green frame and a frame of a disabled meter leave with
+their DEI unchanged.
+
+7.4.3 Counters
+^^^^^^^^^^^^^^
+
+Each enabled meter counts its frames in three 32-bit counters, green, yellow
+and red, by the colour of 7.4.2, whether or not the frame is then dropped.
+Every metered frame increments exactly one counter. The counters wrap and
+are cleared only by core reset. A write of ``LQ_MTR_CNT_ADDR`` with a meter and
+a colour (colour 3 reads as 0) starts a read. ``LQ_MTR_STATUS[0]`` is set until ``LQ_MTR_CNT_DATA``
+holds the count, which includes every frame of that meter committed before
+the write and none committed after busy clears.
+
+7.4.4 Time and commands
+^^^^^^^^^^^^^^^^^^^^^^^
+
+TATs are held in the 32-bit monotonic count with 16 fractional bits, so they
+wrap every 4.29 s. A background sweep visits every meter once every 256 core
+cycles and marks as expired each TAT that lies more than 2^30 ns behind the
+count. An expired TAT reads as a full bucket. This is the book's handling of
+timestamp overflow (section 5.4.2) with its periodic purge (section 3.2.4).
+A meter therefore behaves exactly as if its times did not wrap, however long
+it stays idle, and a reference model may compute in unbounded time.
+
+The commit cycle follows the frame's last byte at the ingress pins by the
+decision and commit latency of section 11.4. A top-level test treats a
+frame's colour as free when it would differ for some t between the frame's
+last byte at the pins and 300 ns later. The unit testbench of the meter has
+the exact t.
+
+A meter command or counter read pauses commit, waits until no frame is in
+the meter, and is then carried out in one cycle. A frame committed before the
+``LQ_MTR_CMD`` write is metered with the old configuration and state, a frame
+committed after ``LQ_MTR_STATUS[0]`` has cleared with the new ones, and a
+frame committed in between with either, wholly. A meter write ends within
+256 core cycles, a meter read and a counter read within 16. Every write of a
+meter register while busy is ignored, a command and a counter address
+included.
 
 8 Admission
 ===========
@@ -546,11 +861,16 @@ free list.
 ----------
 
 At its last byte a frame is committed. One frame is committed per cycle, the
-host and 10G ports first, then the 1G ports round-robin. A committed frame is
+host and 10G ports first, then the 1G ports round-robin. Two frames whose
+filters name the same meter are committed at least two cycles apart: a frame
+whose meter is that of the frame committed in the previous cycle waits one
+cycle, and a frame of another port may take that cycle. A meter command or
+counter read (section 7.4.4) pauses commit for at most 8 cycles. A committed frame is
 dropped, in this order of precedence, for its receive status, its header
 pipeline reason (PORT_OFF, VLAN, NO_DEST, SGATE), SDU, METER, its admission
 reason (THRESH, DESC) and PPD. A surviving frame is appended to the tail of
-the queue of its class at every admitted port in the same cycle.
+the queue of its class at every admitted port in the same cycle. The class
+is the one given by the stream gate's IPV where section 7.3 replaces it.
 
 9.2 Drop reasons
 ----------------
@@ -759,7 +1079,9 @@ Each copy is edited for its egress port. When the egress port is in the
 untagged set of the frame's VID and the frame arrived tagged, the outer tag
 is removed. When the port is not in the untagged set and the frame arrived
 untagged, a C-tag (TPID 0x8100) with the frame's VID, PCP and DEI is
-inserted after the source address. Otherwise the tags are kept. With PCP
+inserted after the source address. Otherwise the tags are kept. A copy of a
+drop-eligible frame (a yellow frame of section 7.4.2) leaves with DEI set in
+every tag it carries, inserted or kept, outer and inner. With PCP
 rewrite enabled on the egress port (``LQ_EGR_CFG[0]``), the PCP of the
 outgoing outer tag is ``LQ_EGR_PCP_MAP`` indexed by the frame's class. The
 transmit MAC pads frames shorter than 60 bytes with zero bytes and appends a
@@ -961,7 +1283,8 @@ in bit 1, failed in bit 2 and the index. Direct tables (VLAN, groups,
 filters, meters, stream gates, gate lists) are reached through an address,
 data and command register. A command written while busy is ignored. An
 operation ends within 64 core cycles, except a MAC table flush, which visits
-every set and ends within 16,384 core cycles.
+every set and ends within 16,384 core cycles, and a meter write, which ends
+within 256 core cycles.
 
 15.3 Interrupts
 ---------------
@@ -996,7 +1319,7 @@ cause of ``LQ_IRQ_STATUS`` is set whose bit of ``LQ_IRQ_MASK`` is set.
      - a step or set was applied
    * - 6
      - GATE_SWITCH
-     - a gate list change took effect
+     - a gate list change took effect, or a stream gate change completed
    * - 7
      - EVENT_TS
      - an event input was stamped
@@ -1014,7 +1337,7 @@ cause of ``LQ_IRQ_STATUS`` is set whose bit of ``LQ_IRQ_MASK`` is set.
      - a frame was dropped by a stream filter, gate or meter
    * - 12
      - GATE_ERROR
-     - a gate list change was refused
+     - a gate list change or a stream gate change was refused
 
 16 Time base
 ============
