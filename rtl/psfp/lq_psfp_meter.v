@@ -150,6 +150,7 @@ module lq_psfp_meter (
       .WIDTH(LQ_MROW_W)
   ) u_cfg_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

@@ -174,6 +174,7 @@ module lq_psfp_sgate (
       .WIDTH(LQ_SGA_W)
   ) u_cfg_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .en(init_cfg || eng_cfg_rd || sg_op_go),
       .we(init_cfg || (sg_op_go && sg_op_write_q)),
       .addr(init_cfg ? init_idx_q[GW-1:0] : (eng_cfg_rd ? eng_gate_q : sg_op_gate_q)),
@@ -276,6 +277,7 @@ module lq_psfp_sgate (
       .WIDTH(LQ_SGP_ENTRY_W)
   ) u_pool_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (!init_done_q || walk_pool_rd || sgp_op_go),
       .we   (!init_done_q || (sgp_op_go && sgp_op_write_q)),
       .addr (!init_done_q ? init_idx_q : (walk_pool_rd ? walk_pool_addr : sgp_addr_q)),
@@ -527,6 +529,7 @@ module lq_psfp_sgate (
       .WIDTH(LQ_SGE_W)
   ) u_eval_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (eval_rd || eval_wr_buf || eval_wr_new),
       .we   (!eval_rd),
       .addr (eval_rd ? hdr_gate : (eval_wr_buf ? buf_gate_q : evt_gate)),

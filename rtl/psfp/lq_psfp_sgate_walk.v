@@ -71,6 +71,7 @@ module lq_psfp_sgate_walk (
       .WIDTH(LQ_SGW_W)
   ) u_walk_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (even_q || walk_write),
       .we   (walk_write),
       .addr (even_q ? (steal ? eng_rd_gate : gate_q) : v5_gate_q),
@@ -83,6 +84,7 @@ module lq_psfp_sgate_walk (
       .WIDTH(LQ_SGN_W)
   ) u_next_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (issue || eng_wr_ack),
       .we   (eng_wr_ack),
       .addr (even_q ? gate_q : eng_wr_gate),
