@@ -23,6 +23,7 @@ module tb_lq_psfp_sgate;
   logic         cm_filtv = 1'b0;
   logic [  7:0] cm_filter = '0;
   logic [  4:0] cm_drop = '0;
+  logic         cm_late = 1'b0;
   logic         cm_rsp_valid;
   logic         cm_rsp_drop;
   logic         rb_req = 1'b0;
@@ -71,7 +72,7 @@ module tb_lq_psfp_sgate;
       .cm_len      (11'd64),
       .cm_drop     (cm_drop),
       .cm_dei      (1'b0),
-      .cm_late     (1'b0),
+      .cm_late     (cm_late),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_drop (cm_rsp_drop),
       .rb_req      (rb_req),
@@ -434,21 +435,30 @@ module tb_lq_psfp_sgate;
   int unsigned count_m[8][5];
   int          count_filters[8] = '{3, 17, 64, 99, 128, 200, 201, 255};
 
+  // Kind 3 is a frame that admission drops after the filter, which counts
+  // in MATCH only. METER counts need an enabled meter and are left to the
+  // top-level tests.
   task automatic commit(int pick, int kind);
     bit [4:0] drop;
+    bit late;
+    late = 1'b0;
     case (kind)
       0: drop = LQ_DROP_NONE;
       1: drop = LQ_DROP_SDU;
       2: drop = LQ_DROP_SGATE;
-      3: drop = LQ_DROP_METER;
+      3: begin
+        drop = LQ_DROP_NONE;
+        late = 1'b1;
+      end
       default: drop = LQ_DROP_FCS;
     endcase
     count_m[pick][0]++;
-    if (kind < 4) count_m[pick][kind+1]++;
+    if (kind < 3) count_m[pick][kind+1]++;
     cm_valid  <= 1'b1;
     cm_filtv  <= 1'b1;
     cm_filter <= 8'(count_filters[pick]);
     cm_drop   <= drop;
+    cm_late   <= late;
     @(posedge clk);
   endtask
 
