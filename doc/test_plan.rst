@@ -393,17 +393,17 @@ figures below were measured.
      - 122 counted, at least 96 predicted, the rest free
      - ``top_psfp_meter_rates_sim``
    * - SGATE drops over two lists, an extended cycle and a latch
-     - 54 counted, 54 predicted
+     - 54 counted, 54 predicted, 12 of 160 gated frames free
      - ``top_psfp_sgate_list_sim``
    * - SDU, SGATE and METER drops at the highest commit rate of the Ethernet
        ports, 40 filters
      - 81, 160 and 160 counted, as predicted, all 200 counters equal
      - ``top_psfp_sdu_counters_sim``
    * - METER drops with colour-aware, coupled and mark-all-red meters
-     - 48 counted, 48 predicted
+     - 48 counted, 48 predicted, 3 of 180 colours free
      - ``top_psfp_meter_modes_sim``
    * - SGATE drops around a backward time step of 50 us
-     - 106 counted, 106 predicted
+     - 106 counted, 106 predicted, 4 of 256 gated frames free
      - ``top_psfp_sgate_step_sim``
 
 6 Open failures
