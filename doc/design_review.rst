@@ -115,8 +115,10 @@ The findings of both reviews are listed in the table below.
        first frame's registers.
      - ``psfp_meter_pipe_vlt`` and ``_sim`` (two meters in alternate cycles,
        one meter every second cycle, against the testbench model),
-       ``top_psfp_meter_b2b_sim``; synthesis timing of the meter stages not
-       run
+       ``top_psfp_meter_b2b_sim`` (back-to-back 64-byte frames of one stream
+       on both uplinks on one meter, against the reference model, with two
+       bursts on drained buckets whose colour counts must be exact) passes.
+       Synthesis timing of the meter stages not run.
    * - DR-11
      - A 32-bit schedule count wraps every 4.29 s and a modular difference is
        valid to 2.147 s. A list change requested 10 s ahead happens after

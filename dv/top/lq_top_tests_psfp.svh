@@ -26,6 +26,26 @@
     wait_not_busy("LQ_UNIT_PSFP + LQ_SGP_STATUS", status);
   endtask
 
+  // Frames whose meter or gate outcome is free are not waited for by the
+  // drain, so the end of a test also waits until no port has sent a frame
+  // for a while, to read counters and free chunks with the queues empty.
+  task wait_egress_idle(realtime quiet = 10us);
+    int unsigned seen[PORTS];
+    do begin
+      seen = tx_count;
+      #(quiet);
+    end while (seen != tx_count);
+  endtask
+
+  task psfp_end_check(bit [31:0] reasons = 0);
+    wait_quiet();
+    wait_egress_idle();
+    end_check(reasons);
+    lq_tb_log::note("tb", $sformatf("%0d frames metered, %0d with a free colour; %0d at a stream gate, %0d free",
+                                    lq_ref_psfp_tally(0), lq_ref_psfp_tally(1), lq_ref_psfp_tally(2),
+                                    lq_ref_psfp_tally(3)));
+  endtask
+
   // Control word and administrative configuration of a stream gate; command
   // 1 writes, 2 writes and requests a change.
   task sgate_write(int gate, bit [31:0] ctrl, longint base, int cycle, int ext, int first, int count, longint change,
@@ -179,7 +199,7 @@
     end
     for (int i = 0; i < 20; i++) send(0, tagged_frame(random_length(64, 300), station(2), station(0), 1, 3, i % 2));
     wait_quiet();
-    end_check();
+    psfp_end_check();
   endtask
 
   // ==========================================================================
@@ -222,7 +242,7 @@
     end
     check_filter_counters('{10, 11, 12, 13});
     check_meter_counters('{0, 1, 2, 3});
-    end_check(reasons('{"METER"}));
+    psfp_end_check(reasons('{"METER"}));
   endtask
 
   // Colour-aware meters with DEI set and clear, mark all red, a disabled
@@ -255,28 +275,86 @@
     wait_quiet();
     check_filter_counters('{24, 25, 26, 27});
     check_meter_counters('{4, 5, 6, 7});
-    end_check(reasons('{"METER"}));
+    psfp_end_check(reasons('{"METER"}));
   endtask
 
   // DR-10: back-to-back 64-byte frames of one stream on both uplinks, one
-  // meter, so that commits on that meter meet in consecutive cycles.
+  // meter, so that commits on that meter meet in consecutive cycles. With
+  // frames 33 ns apart and a commit instant known to 300 ns, the model
+  // leaves most single colours free, so the second part drains both buckets
+  // at a rate too low to refill them within a burst: exactly the first 40
+  // frames in commit order are green and the next 30 yellow, whatever the
+  // order, and a lost bucket update would show as one green too many.
   task test_psfp_meter_b2b();
+    int        green, yellow;
+    int        expected[3];
+    bit [31:0] at_start[3];
+    bit [31:0] at_end[3];
+    longint    tat_c, tat_e;
+    int        marked;
     psfp_setup(11'h3FF);
     meter_set(8, 400000, 3000, 300000, 3000, 1);
     stream_filter(station(0), 100, 0, 30, meter_data0(8), 0);
     #(1us);
     xgmii_rx[0].start_mode = START_LANE0;
     xgmii_rx[1].start_mode = START_LANE0;
-    for (int burst = 0; burst < 3; burst++) begin
+    for (int burst = 0; burst < 2; burst++) begin
       for (int i = 0; i < 150; i++) begin
         send(8, tagged_frame(64, station(0), station(8), 100, 1));
         send(9, tagged_frame(64, station(0), station(9), 100, 2));
       end
       wait_quiet();
     end
+    wait_egress_idle();
+
+    // expected colours of one burst, from the model's arithmetic
+    tat_c = -(64'sd1 <<< 60);
+    tat_e = -(64'sd1 <<< 60);
+    marked = 0;
+    expected = '{0, 0, 0};
+    for (int i = 0; i < 300; i++)
+      expected[lq_ref_meter_update(128, 2430, 128, 1830, 1, 60, 0, longint'(i) * 33 * 65536, tat_c, tat_e, marked)]++;
+    lq_tb_log::note("tb", $sformatf("drained buckets: %0d green, %0d yellow, %0d red a burst", expected[0],
+                                    expected[1], expected[2]));
+
+    for (int burst = 0; burst < 2; burst++) begin
+      int first = gmii_tx[0].frame_count;
+      meter_set(8, 128, 2430, 128, 1830, 1);
+      for (int colour = 0; colour < 3; colour++) begin
+        reg_write("LQ_UNIT_PSFP + LQ_MTR_CNT_ADDR", {22'd0, 2'(colour), 8'd8});
+        wait_not_busy("LQ_UNIT_PSFP + LQ_MTR_STATUS", at_start[colour]);
+        reg_read("LQ_UNIT_PSFP + LQ_MTR_CNT_DATA", at_start[colour]);
+      end
+      #(1us);
+      for (int i = 0; i < 150; i++) begin
+        send(8, tagged_frame(64, station(0), station(8), 100, 1));
+        send(9, tagged_frame(64, station(0), station(9), 100, 2));
+      end
+      wait_quiet();
+      wait_egress_idle();
+      green  = 0;
+      yellow = 0;
+      for (int k = first; k < gmii_tx[0].frame_count; k++) begin
+        lq_frame seen = gmii_tx[0].frames[k];
+        if (seen.data.size() < 16 || seen.data[11] < 8) continue;
+        if (seen.data[14][4]) yellow++;
+        else green++;
+      end
+      for (int colour = 0; colour < 3; colour++) begin
+        reg_write("LQ_UNIT_PSFP + LQ_MTR_CNT_ADDR", {22'd0, 2'(colour), 8'd8});
+        wait_not_busy("LQ_UNIT_PSFP + LQ_MTR_STATUS", at_end[colour]);
+        reg_read("LQ_UNIT_PSFP + LQ_MTR_CNT_DATA", at_end[colour]);
+        void'(lq_tb_log::check(at_end[colour] - at_start[colour] == expected[colour], "tb", $sformatf(
+                               "drained burst %0d: meter counted %0d of colour %0d, expected %0d", burst,
+                               at_end[colour] - at_start[colour], colour, expected[colour])));
+      end
+      void'(lq_tb_log::check(green == expected[0] && yellow == expected[1], "tb", $sformatf(
+                             "drained burst %0d: %0d green and %0d drop-eligible frames left, expected %0d and %0d",
+                             burst, green, yellow, expected[0], expected[1])));
+    end
     check_filter_counters('{30});
     check_meter_counters('{8});
-    end_check(reasons('{"METER"}));
+    psfp_end_check(reasons('{"METER"}));
   endtask
 
   // A meter idle for more than half the monotonic count's range: the time
@@ -302,7 +380,7 @@
     wait_quiet();
     check_filter_counters('{40});
     check_meter_counters('{9});
-    end_check(reasons('{"METER"}));
+    psfp_end_check(reasons('{"METER"}));
   endtask
 
   // ==========================================================================
@@ -391,7 +469,7 @@
     check_sgate_status(0);
     check_sgate_status(3);
     check_filter_counters('{50, 51});
-    end_check(reasons('{"SGATE"}));
+    psfp_end_check(reasons('{"SGATE"}));
   endtask
 
   // A backward time step of 50 us while a list runs: the gate stays closed
@@ -426,7 +504,7 @@
     wait_quiet();
     check_sgate_status(1);
     check_filter_counters('{52, 53});
-    end_check(reasons('{"SGATE"}));
+    psfp_end_check(reasons('{"SGATE"}));
   endtask
 
   // ==========================================================================
@@ -472,7 +550,7 @@
     wait_quiet();
     check_filter_counters(filters);
     check_meter_counters('{7});
-    end_check(reasons('{"SDU", "SGATE", "METER"}));
+    psfp_end_check(reasons('{"SDU", "SGATE", "METER"}));
   endtask
 
   // ==========================================================================

@@ -41,7 +41,7 @@ module lq_psfp #(
   `include "lq_defs.vh"
   `include "lq_regs.vh"
 
-  // Stream gates are not built, so the schedule time has no reader.
+  // The reduced build has no stream gates to read the time and the step.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{time_sched, time_step};
   /* verilator lint_on UNUSEDSIGNAL */
