@@ -8,8 +8,9 @@ Lacquer-TSN reference model
 The reference model is two C files behind the DPI interface of
 ``dv/model/lq_ref.h``: ``dv/model/lq_ref.c`` for the switch and
 ``dv/model/lq_ref_psfp.c`` for stream filters, stream gates and flow meters,
-which ``lq_ref.c`` calls through the hooks declared at the end of the header. It is written from the interface
-specification, the register header and the table set hashes alone. The
+which ``lq_ref.c`` calls through the hooks declared at the end of the header.
+It is written from the interface specification, the register header and the
+table set hashes alone. The
 testbench mirrors every completed register write into it, reports every frame
 it drives in once the last byte has entered the pins, and hands over every
 frame it sees leave. The model answers whether each frame was expected on that
@@ -209,6 +210,11 @@ The credit shaper, timestamps and the time base, and gate control lists are
 not modelled. Their registers are unknown to the model, so the scoreboard
 never compares them. A running gate list and a residence bound behind an
 enabled shaper are reported through ``lq_ref_status``, which fails the test.
+Launch windows are checked nowhere yet. The hook is ``launch_window`` in the
+model, called for every frame seen, where the window (gate open time plus the
+fixed latency of the port kind, within one port clock) is to be computed once
+gate lists are modelled. After a time step or set the step drop counters are
+no longer predicted.
 
 Of the per-stream functions, these are reported through ``lq_ref_status``
 rather than predicted: a meter written while one of its frames may be on the
@@ -219,11 +225,6 @@ installed, and a running stream gate before the time base was set. A
 stream gate's pool entries are assumed unchanged while a list uses them.
 The filter counters of a filter with frames in the last 2 us, and the
 interrupt causes PSFP_DROP, GATE_SWITCH and GATE_ERROR, are not predicted.
-Launch windows are checked nowhere yet. The hook is ``launch_window`` in the
-model, called for every frame seen, where the window (gate open time plus the
-fixed latency of the port kind, within one port clock) is to be computed once
-gate lists are modelled. After a time step or set the step drop counters are
-no longer predicted.
 
 Also not predicted are ``LQ_BUF_FREE`` (the write engines' prefetched chunks
 are not specified), the interrupt status, the time base and timestamp FIFO
@@ -365,9 +366,9 @@ Meter ranges are widened, never narrowed by what is seen later, so a long
 run of frames near a bucket limit from two ports leaves most colours free,
 and only the counters' ranges check them. In the back-to-back uplink test
 880 of 900 colours were left free, and that test checks exact colour counts
-on drained buckets instead. Stream gate windows are about
-300 ns wide after a time set, so a frame within that distance of a segment
-boundary is free. Free outcomes are tracked one frame at a time. Two overlapping frames near a
+on drained buckets instead. Stream gate windows are about 300 ns wide after
+a time set, so a frame within that distance of a segment boundary is free.
+Free outcomes are tracked one frame at a time. Two overlapping frames near a
 threshold may both be accepted as sent, although at most one of them can be
 admitted. A free outcome settled later does not tighten the decisions made
 after it. The pending check covers only queues that drain, so a held queue is
