@@ -3,38 +3,135 @@
 # run_test.sh : builds and runs one testbench on either simulator
 # ============================================================================
 # Usage: run_test.sh SIMULATOR TOP FILELIST SEED WORKDIR [PLUSARGS...]
+#        run_test.sh build SIMULATOR TOP FILELIST
 # SIMULATOR is "verilator", "sim" (the project simulator, Poppy) or
-# "native" (a C program built from the file list).
-# Verilator models are cached per top and file list under $LQ_BUILD/verilator
-# (build/ if unset).
+# "native" (a C program built from the file list). The build form only
+# builds the model, so that the runs of one top can share it.
+# Models are kept per top and file list under $LQ_BUILD (build/ if unset).
+# A build joins the make job server it is started under; outside one it
+# takes $LQ_BUILD_JOBS compile jobs (nproc if unset).
 set -euo pipefail
 
+build=${LQ_BUILD:-build}
+root=$(pwd -P)
+
+# ----------------------------------------------------------------------------
+# Verilator model, one per top, file list and option set
+# ----------------------------------------------------------------------------
+# The C++ is split into many files, so the compile can use every job.
+# Functions are split too, except coroutines, which Verilator cannot split.
+verilator_options=(--main --exe --timing --assert --timescale 1ps/1ps
+  -Wno-fatal -Wno-lint -Wno-style
+  --output-split 20000 --output-split-cfuncs 20000)
+
+# Files that a model was built from: Verilator's own dependency list
+# (sources, includes, file lists) and the compiler's (C sources and
+# headers), kept if they lie in the tree.
+model_inputs() {
+  local obj=$1
+  {
+    sed -e 's/^[^:]*://' "$obj"/*__ver.d | tr ' ' '\n' | sed -e "s#^#$root/#" -e "s#^$root//#/#"
+    cat "$obj"/*.d 2>/dev/null | grep -v '__ver\.d' | sed -e 's/^[^:]*://' -e 's/\\$//' |
+      tr ' ' '\n' | grep -v '^$' | while read -r path; do
+        case "$path" in
+          /*) echo "$path" ;;
+          *) echo "$obj/$path" ;;
+        esac
+      done
+  } | grep -v '^$' | xargs -r realpath -m | grep "^$root/" | grep -v "^$(realpath -m "$obj")/" | sort -u | sed -e "s#^$root/##"
+}
+
+# A testbench's main initial block becomes one coroutine, which Verilator
+# cannot split. Files over 8 MB are compiled without optimization and
+# without the precompiled header, because at -Os one such file took over
+# ten minutes on one core. They hold testbench code, which runs little
+# slower for it.
+compile_plain() {
+  local obj=$1 file
+  find "$obj" -maxdepth 1 -name '*.cpp' -size +8M -printf '%f\n' | sort | while read -r file; do
+    printf '%s: OPT_FAST = -O0\n%s: VK_PCH_I_FAST =\n' "${file%.cpp}.o" "${file%.cpp}.o"
+  done
+}
+
+verilator_build() {
+  local top=$1 filelist=$2
+  local version key model_dir jobs
+  version=$(verilator --version)
+  key=$(printf '%s\n' "$top" "$filelist" "${verilator_options[*]}" "$version" "$(declare -f compile_plain)" |
+    sha1sum | cut -c1-12)
+  model_dir=$build/verilator/${top}_${key}
+  mkdir -p "$model_dir"
+  model=$model_dir/obj/V$top
+  (
+    flock 9
+    manifest=$model_dir/inputs.sha1
+    if [ -x "$model" ] && [ -s "$manifest" ] && sha1sum --check --status "$manifest" 2>/dev/null; then
+      exit 0
+    fi
+    rm -f "$manifest"
+    start=$(date +%s)
+
+    # Inside a make job server, the compile takes its jobs from there
+    jobs=${LQ_BUILD_JOBS:-$(nproc)}
+    make_options=(-j "$jobs")
+    case " ${MAKEFLAGS:-} " in
+      *jobserver*) make_options=() ;;
+    esac
+
+    # The compiler cache is shared by the tree and the mutant copies
+    if command -v ccache >/dev/null; then
+      make_options+=(OBJCACHE=ccache)
+      export CCACHE_DIR=${LQ_COMPILER_CACHE:-$(realpath -m "$build/ccache")}
+      export CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1 CCACHE_MAXSIZE=20G
+    fi
+    {
+      verilator "${verilator_options[@]}" --Mdir "$model_dir/obj" --top-module "$top" -f "$filelist" &&
+        compile_plain "$model_dir/obj" >"$model_dir/obj/plain.mk" &&
+        make -C "$model_dir/obj" -f "V$top.mk" -f plain.mk "${make_options[@]}" "V$top"
+    } >"$model_dir/build.log" 2>&1 || {
+      cat "$model_dir/build.log"
+      exit 3
+    }
+    model_inputs "$model_dir/obj" | xargs sha1sum >"$manifest.new"
+    mv "$manifest.new" "$manifest"
+    echo "built $top from $filelist in $(($(date +%s) - start)) s"
+  ) 9>"$model_dir/lock"
+}
+
+# ----------------------------------------------------------------------------
+# Build only
+# ----------------------------------------------------------------------------
+if [ "${1:-}" = build ]; then
+  simulator=$2
+  top=$3
+  filelist=$4
+  case "$simulator" in
+    verilator) verilator_build "$top" "$filelist" ;;
+    # The simulator compiles in its run, and native programs take a second
+    sim | native) ;;
+    *)
+      echo "run_test.sh: unknown simulator '$simulator'" >&2
+      exit 2
+      ;;
+  esac
+  exit 0
+fi
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
 simulator=$1
 top=$2
 filelist=$3
 seed=$4
 workdir=$5
 shift 5
-build=${LQ_BUILD:-build}
-
 mkdir -p "$workdir"
 
 case "$simulator" in
   verilator)
-    key=$(printf '%s %s' "$top" "$filelist" | sha1sum | cut -c1-12)
-    model_dir=$build/verilator/${top}_${key}
-    mkdir -p "$model_dir"
-    (
-      flock 9
-      stamp=$model_dir/stamp
-      if [ ! -f "$stamp" ] || [ -n "$(find rtl dv -newer "$stamp" -name '*.*v*' -o -newer "$stamp" -name '*.f' | head -1)" ]; then
-        verilator --binary --timing --assert --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
-          -j 2 --Mdir "$model_dir/obj" --top-module "$top" -f "$filelist" \
-          >"$model_dir/build.log" 2>&1 || { cat "$model_dir/build.log"; exit 3; }
-        touch "$stamp"
-      fi
-    ) 9>"$model_dir/lock"
-    exec "$model_dir/obj/V$top" +seed="$seed" +verilator+seed+"$seed" "$@"
+    verilator_build "$top" "$filelist"
+    exec "$model" +seed="$seed" +verilator+seed+"$seed" "$@"
     ;;
   sim)
     # +lq_two_state=N starts lq_top from a random two-state state, seed N
