@@ -91,6 +91,20 @@ def read_seconds(path):
         return None
 
 
+def build_cpu(path):
+    """Processor seconds of the children, from the second line of "times"."""
+    try:
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        total = 0.0
+        for word in lines[1].split():
+            minutes, _, rest = word.partition("m")
+            total += 60 * float(minutes) + float(rest.rstrip("s"))
+        return total
+    except (OSError, ValueError, IndexError):
+        return 0.0
+
+
 def write_seconds(path, seconds):
     with open(path, "w") as handle:
         handle.write(f"{seconds:.1f}\n")
@@ -131,10 +145,11 @@ def build_models(tests, runner, build_dir, jobs):
             log = shlex.quote(stem + ".log")
             status = shlex.quote(stem + ".status")
             handle.write(f"model{index}:\n")
+            # "times" gives the processor time of the build as its second line
             handle.write(f"\t+@rm -f {status}; start=$$(date +%s.%N); "
                          f"{command} >{log} 2>&1; echo $$? >{status}; "
                          f"awk -v s=$$start -v e=$$(date +%s.%N) 'BEGIN {{ printf \"%.1f\\n\", e - s }}' "
-                         f">{shlex.quote(stem + '.seconds')}\n")
+                         f">{shlex.quote(stem + '.seconds')}; times >{shlex.quote(stem + '.times')}\n")
 
     start = time.monotonic()
     subprocess.run(["make", "-k", "-s", f"-j{max(1, jobs)}", "-f", makefile, "all"],
@@ -146,7 +161,8 @@ def build_models(tests, runner, build_dir, jobs):
         seconds = read_seconds(stem + ".seconds")
         if model[0] != "sim" and model[0] != "native":
             state = "built" if code == 0 else "FAILED"
-            print(f"model  {model[1]} ({model[2]}) {state} in {seconds or 0:.0f} s", flush=True)
+            print(f"model  {model[1]} ({model[2]}) {state}  [{seconds or 0:.0f} s, "
+                  f"cpu {build_cpu(stem + '.times'):.0f} s]", flush=True)
     print(f"models ready in {time.monotonic() - start:.0f} s", flush=True)
     return results
 
