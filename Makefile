@@ -5,7 +5,7 @@
 
 BUILD ?= build
 
-.PHONY: all lint test elab model coverage formal mutants clean
+.PHONY: all lint test test-long elab model coverage formal mutants clean
 
 all: lint test elab
 
