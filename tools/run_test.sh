@@ -42,10 +42,10 @@ model_inputs() {
 }
 
 # A testbench's main initial block becomes one coroutine, which Verilator
-# cannot split. Files over 8 MB are compiled without optimization and
-# without the precompiled header, because at -Os one such file took over
-# ten minutes on one core. They hold testbench code, which runs little
-# slower for it.
+# cannot split. Files over 8 MB are compiled at -O0 and without the
+# precompiled header, because the 20 MB one of tb_buf took over ten minutes
+# of processor time at -Os and 77 s at -O0. Its tests then take 1.5 to 2.2
+# times the processor time.
 compile_plain() {
   local obj=$1 file
   find "$obj" -maxdepth 1 -name '*.cpp' -size +8M -printf '%f\n' | sort | while read -r file; do
