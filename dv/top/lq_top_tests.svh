@@ -864,6 +864,7 @@ class lq_top_tests extends lq_top_env;
   endtask
 
   `include "lq_top_tests_psfp.svh"
+  `include "lq_top_tests_load.svh"
 
   // ==========================================================================
   // Selection
@@ -896,7 +897,7 @@ class lq_top_tests extends lq_top_env;
       "dr8_aligned":       test_dr8_aligned();
       "dr15_bad_fcs":      test_dr15_bad_fcs();
       "reduced_regs":      test_reduced_regs();
-      default:             run_psfp_test(name);
+      default:             run_load_test(name);
     endcase
   endtask
 endclass
