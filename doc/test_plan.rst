@@ -298,6 +298,80 @@ status. The review cases are those of the design review document.
        forwarded whole.
      - reduced build
      - passes
+   * - ``load_sweep``
+     - All eleven ports loaded at once in both directions: the 1G ports in a
+       ring, the uplinks to each other with every twelfth frame to the host,
+       the host to the uplinks as fast as ``s_axis_tready`` allows, the XGMII
+       receive side with the deficit idle count. Every fifth Ethernet frame
+       is class 7 with a reserve on every port, host frames are class 1.
+       Lengths 64, 65, 66, 67, 127, 128, 1,518 and 1,522 in turn. Class 0
+       of both uplinks is held closed for the first 5 us, so that their
+       egress starts with a backlog, and each uplink's egress rate is
+       measured from the SFDs until the uplinks stop receiving. It must
+       reach line rate less 150 ppm and four bytes. No drop, no receive
+       FIFO overflow, every class 7 frame delivered, and the model's check
+       of every frame and register.
+     - full line rate on every port, 10G egress rate
+     - passes
+   * - ``load_host_order``
+     - As ``load_sweep`` with the host frames untagged, so that they share
+       class 0 of the uplinks with the uplink frames.
+     - order of section 9.3 for host frames
+     - fails (section 6.10)
+   * - ``load_mix``
+     - As ``load_sweep`` with random lengths from 64 to 1,522 for 25 us.
+     - full line rate, random mix
+     - see section 5
+   * - ``load_corner``
+     - 65-byte frames on both uplinks to each other at line rate while ports
+       0 to 6 send multicast at line rate to a group whose mask is port 7,
+       and port 7 sends to port 0. Every eighth 1G frame is class 7 with a
+       reserve of 192 chunks on every port, and ``LQ_BUF_DT_SHIFT`` is -4,
+       so class 0 of port 7 loses frames to THRESH within the 60 us run.
+       Every class 7 frame is delivered, and no receive FIFO overflows.
+     - the requirements' 65-byte corner case
+     - see section 5
+   * - ``dr13_expiry``
+     - Both uplinks send 65-byte multicast at line rate for 30 us to a group
+       of ports 0 to 5, whose class 0 gates are fixed closed with a bound of
+       1.024 us, so that every copy expires. Ports 6 and 7 exchange frames at
+       line rate and the host sends to them. Every copy is counted as
+       RESIDENCE, no frame leaves a closed gate, nothing else is dropped, no
+       receive FIFO overflows, and ``LQ_BUF_FREE`` and every charge register
+       return to idle.
+     - DR-13
+     - fails (section 6.11)
+   * - ``overflow_xgmii``
+     - Port 8 receives 1,500 65-byte frames with a gap of 1 byte, three
+       chunks every 60.8 ns against three write slots every 63 ns. The model
+       does not predict overflow, so from the burst on it is left out and
+       the counters are checked against each other: RX_OVERFLOW above zero
+       and equal to the OVERFLOW drops, delivered frames and overflows adding
+       up to the burst, 40 frames afterwards all delivered, no overflow on
+       another port, ``LQ_BUF_FREE`` back to idle.
+     - receive FIFO overflow
+     - see section 5
+   * - ``reset_xgmii_rx``
+     - Receive reset of each uplink in turn inside a 1,518-byte frame, with
+       the other uplink sending to it and two 1G ports loaded. A frame and a
+       register access follow in the first cycle after the release.
+     - receive reset of a 10G port, RX_ABORT
+     - see section 5
+   * - ``reset_xgmii_tx``
+     - Transmit reset of each uplink in turn inside a frame, with both
+       uplinks loaded. The bytes seen before the cut go to the model as an
+       aborted frame. A frame and a register access follow in the first
+       cycle after the release.
+     - transmit reset of a 10G port, TX_ABORT
+     - see section 5
+   * - ``host_held``
+     - The core reset is asserted 10 ps after time zero and held for 3,000
+       core cycles while ``s_axis`` offers a beat. ``s_axis_tready`` must be
+       low at every change and every edge, and no beat may be taken. The
+       switch then comes up and carries 40 host frames. Run also from a
+       random two-state start (``top_host_held_2s_sim``).
+     - host input in reset
+     - see section 5
 
 3 Cover points
 ==============
@@ -357,15 +431,9 @@ that the reference model does not predict. They are not written.
      - time base is not modelled
    * - Credit shaper
      - not modelled
-   * - Full line rate on both XGMII ports, 65-byte uplink frames while the
-       1G ports flood multicast to one port
-     - not written. The XGMII ports carry traffic only in
-       ``unicast_flood_10g`` and ``dr2_phases_10g``
    * - Latency on every port pair including the host and the XGMII ports,
        DR-9
      - the latency test covers the 1G pairs only
-   * - DR-13 multicast residence backlog
-     - not written
 
 5 Runs
 ======

@@ -344,10 +344,12 @@
     bit [31:0] status;
     longint    total;
     int        group_sent = 0;
+    int        sent_before[6];
     power_up();
     vlan_all(11'h7FF);
     learn_ports(11'h7FF);
     for (int port = 0; port < 6; port++) begin
+      sent_before[port] = gmii_tx[port].frame_count;
       gate_fixed(port, 8'hFE);
       reg_write(q_reg("LQ_UNIT_OQ + LQ_OQ_BOUND", port * 8), 16);
     end
@@ -380,8 +382,9 @@
                            "%0d copies removed by their bound, expected %0d", total, 6 * group_sent)));
     lq_tb_log::note("tb", $sformatf("%0d group frames, %0d copies removed", group_sent, total));
     for (int port = 0; port < 6; port++)
-      void'(lq_tb_log::check(gmii_tx[port].frame_count == 0, "tb", $sformatf(
-                             "port %0d sent %0d frames through a closed gate", port, gmii_tx[port].frame_count)));
+      void'(lq_tb_log::check(gmii_tx[port].frame_count == sent_before[port], "tb", $sformatf(
+                             "port %0d sent %0d frames through a closed gate", port,
+                             gmii_tx[port].frame_count - sent_before[port])));
     for (int r = 1; r <= reason("PPD"); r++) begin
       drop_total(r, total);
       void'(lq_tb_log::check(total == 0, "tb", $sformatf("%0d drops of reason %0d", total, r)));
@@ -600,22 +603,27 @@
     vif.tlast  <= 1'b0;
     vif.tuser  <= '0;
     vif.tvalid <= 1'b1;
+    // the inner fork keeps disable fork away from the models
     fork
       begin
-        while (edges < 3000) begin
-          @(posedge ctl.clk);
-          edges++;
-          if (vif.tvalid === 1'b1 && vif.tready !== 1'b0) taken++;
-        end
+        fork
+          begin
+            while (edges < 3000) begin
+              @(posedge ctl.clk);
+              edges++;
+              if (vif.tvalid === 1'b1 && vif.tready !== 1'b0) taken++;
+            end
+          end
+          begin
+            forever begin
+              @(vif.tready);
+              if (ctl.rst_n !== 1'b1 && vif.tready !== 1'b0) high++;
+            end
+          end
+        join_any
+        disable fork;
       end
-      begin
-        forever begin
-          @(vif.tready);
-          if (ctl.rst_n !== 1'b1 && vif.tready !== 1'b0) high++;
-        end
-      end
-    join_any
-    disable fork;
+    join
     vif.tvalid <= 1'b0;
     void'(lq_tb_log::check(taken == 0 && high == 0, "tb", $sformatf(
                            "s_axis_tready not low in reset: %0d beats offered at a high or unknown ready, %0d changes",
