@@ -144,7 +144,12 @@ The findings of both reviews are listed in the table below.
      - An expired copy stays on a per-port discard list, its descriptor still
        allocated, until the walker takes it. Frames dropped at commit are
        served first.
-     - ``oq_queues_*`` (discard back-pressure), ``buf_smoke_*`` and ``buf_tb_multicast_*`` (removed copies), ``make model``
+     - ``oq_queues_*`` (discard back-pressure), ``buf_smoke_*`` and ``buf_tb_multicast_*`` (removed copies), ``make model``.
+       ``top_dr13_expiry_sim`` (65-byte multicast from both uplinks at
+       line rate to six ports whose gates are fixed closed, every copy
+       expiring) fails: every copy is removed and ``LQ_BUF_FREE`` returns
+       to idle, but the shared occupancy and the charges of the six queues
+       stay above zero after the run.
    * - DR-14
      - A port reset asynchronously clears core-side flops of its crossing,
        whose outputs feed running core logic, which can capture a partial

@@ -324,8 +324,7 @@
     void'(lq_tb_log::check(delivered == load_reserved_sent, "tb", $sformatf(
                            "class 7 delivered %0d of %0d frames", delivered, load_reserved_sent)));
     drop_total(reason("THRESH"), total);
-    lq_tb_log::note("tb", $sformatf("port 7: %0d frames sent, %0d THRESH drops, model %0d", gmii_tx[7].frame_count,
-                                    total, lq_ref_drops(reason("THRESH"))));
+    lq_tb_log::note("tb", $sformatf("port 7: %0d frames sent, %0d THRESH drops", gmii_tx[7].frame_count, total));
     drop_total(reason("OVERFLOW"), total);
     void'(lq_tb_log::check(total == 0, "tb", $sformatf("%0d OVERFLOW drops", total)));
     read_sum("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_RMON + 4 * LQ_RMON_RX_OVERFLOW", ETH_PORTS, total);
@@ -399,12 +398,13 @@
   // ==========================================================================
   // Port 8 receives 65-byte frames with a gap of 1 byte, which the start
   // lane rounds to 3, so three chunks arrive every 76 byte times (60.8 ns)
-  // against three write slots every 63 ns. The model does not predict which frames the
+  // against three write slots every 63 ns. With a gap of 5 the deficit idle
+  // count gives 78 byte times on average, still above the slot rate. The model does not predict which frames the
   // FIFO loses, so from the burst on the frames are kept from it and the
   // counters are checked against each other: every burst frame is either
   // delivered to port 9 intact or counted once as overflow. Frames after
   // the burst must all arrive.
-  task test_overflow_xgmii(int burst);
+  task test_overflow_xgmii(int burst, int gap);
     bit [31:0] value;
     longint    overflow;
     longint    dropped;
@@ -419,7 +419,7 @@
     sent_before = xgmii_tx[1].frame_count;
     for (int i = 0; i < burst; i++) begin
       lq_frame frame = make_frame(65, station(GMII_PORTS + 1), station(GMII_PORTS));
-      frame.gap = 1;
+      frame.gap = gap;
       send(GMII_PORTS, frame);
     end
     wait_rx_idle();
@@ -429,6 +429,10 @@
     drop_total(reason("OVERFLOW"), dropped);
     lq_tb_log::note("tb", $sformatf("burst of %0d frames: %0d delivered, %0d overflows, %0d OVERFLOW drops", burst,
                                     xgmii_tx[1].frame_count - sent_before, overflow, dropped));
+    for (int index = 0; index < 29; index++) begin
+      reg_read($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(8) + LQ_MAC_RMON + 4 * %0d", index), value);
+      if (value != 0) lq_tb_log::note("tb", $sformatf("port 8 RMON counter %0d: %0d", index, value));
+    end
     void'(lq_tb_log::check(overflow > 0, "tb", "the burst caused no receive FIFO overflow"));
     void'(lq_tb_log::check(dropped == overflow, "tb", $sformatf("%0d OVERFLOW drops against %0d overflows",
                                                                dropped, overflow)));
@@ -547,7 +551,10 @@
   endtask
 
   // Transmit reset of each uplink in turn inside a frame, with both uplinks
-  // loaded. A frame to the port and a register access follow in the first
+  // loaded. The frames to the port are 1,518 bytes long, so that no frame
+  // waits whole in its transmit FIFO behind the one on the wire: such a
+  // frame is lost at the reset, and the testbench cannot name it to the
+  // model. A frame to the port and a register access follow in the first
   // cycle after the release.
   task test_reset_xgmii_tx();
     power_up();
@@ -563,9 +570,9 @@
       int port = GMII_PORTS + uplink;
       int other = uplink_other(port);
       int count_before = xgmii_tx[uplink].frame_count;
-      for (int i = 0; i < 200; i++) send(other, make_frame(random_length(), station(port), station(other)));
+      for (int i = 0; i < 40; i++) send(other, make_frame(1518, station(port), station(other)));
       for (int i = 0; i < 100; i++) send(port, make_frame(random_length(), station(other), station(port)));
-      for (int i = 0; i < 20; i++) send(2, make_frame(random_length(), station(port), station(2)));
+      for (int i = 0; i < 10; i++) send(2, make_frame(random_length(), station(other), station(2)));
       while (xgmii_tx[uplink].frame_count < count_before + 20) #(10ns);
       while (!(xgmii_after_sfd[uplink] && xgmii_partial[uplink].size() >= 40)) @(posedge ctl.xgmii_tx_clk[uplink]);
       repeat ($urandom_range(0, 5)) @(posedge ctl.xgmii_tx_clk[uplink]);
@@ -653,7 +660,8 @@
       "load_corner_long":  test_load_corner(400us);
       "dr13_expiry":       test_dr13_expiry(30us);
       "dr13_expiry_long":  test_dr13_expiry(300us);
-      "overflow_xgmii":    test_overflow_xgmii(1500);
+      "overflow_xgmii":    test_overflow_xgmii(1500, 1);
+      "overflow_xgmii_gap5": test_overflow_xgmii(3000, 5);
       "reset_xgmii_rx":    test_reset_xgmii_rx();
       "reset_xgmii_tx":    test_reset_xgmii_tx();
       "host_held":         test_host_held();
