@@ -761,6 +761,39 @@ The readies of both host and register ports are now gated by the reset
 itself, and the core reset synchronizer asserts its output from its input,
 so the core is in reset from time 0 (``csr_power_on_sim``).
 
+6.10 Host frames in uplink order
+--------------------------------
+
+In ``load_host_order`` the host sends untagged frames to class 0 of the
+uplinks while each uplink sends to the other at line rate. Port 8 sends a
+127-byte frame (frame 69 of the model) at 66.87 us ahead of a 65-byte
+frame (frame 57) that the model places first, more than 24 core cycles
+earlier by last byte. Section 9.3 orders such frames by arrival. The
+testbench does not log the sources of the two frames, but the same run
+with the host frames in class 1 (``load_sweep``) passes, so one of them is
+a host frame. It is not settled whether the arrival of a host frame is the
+acceptance of its last beat, as the model takes it, or its commit.
+
+6.11 Multicast expiry at line rate
+----------------------------------
+
+In ``dr13_expiry`` both uplinks send 884 multicast frames of 65 bytes at
+line rate to ports 0 to 5, whose class 0 gates are fixed closed. All 5,304
+copies are counted as RESIDENCE, as the model predicts, and ``LQ_BUF_FREE``
+returns to 16,362. ``LQ_BUF_SHARED_USED`` still reads 1,738 after the run,
+and ``LQ_BUF_Q_CHUNKS`` of class 0 on ports 0 to 5 reads 194, 192, 188, 184,
+180 and 176, where section 8.1 requires 0 once the queues are empty. The
+shared pool seen by admission therefore shrinks with every such burst.
+
+6.12 Counter RAM in reset from a random start
+---------------------------------------------
+
+``host_held`` from a random two-state start (seed 11) keeps
+``s_axis_tready`` low through 3,000 reset cycles and takes no beat, but
+the bound checker of the buffer's counter RAM sees an enable with an
+address past its depth of 352 at the first core clock edge, while the core
+reset is asserted.
+
 8 Flow meter unit testbench
 ===========================
 

@@ -19,6 +19,7 @@ class lq_xgmii_rx_phy extends lq_phy_base;
   byte unsigned       lane_data   [8];
   bit                 lane_ctrl   [8];
   int                 lane_count;
+  lq_frame            word_start;
   lq_frame            word_sfd;
   lq_frame            sfd_waiting;
 
@@ -59,6 +60,10 @@ class lq_xgmii_rx_phy extends lq_phy_base;
     bit [63:0] word;
     bit [ 7:0] control;
     @(posedge vif.clk);
+    if (word_start != null) begin
+      word_start.start_time = $realtime;
+      word_start            = null;
+    end
     if (sfd_waiting != null) begin
       sfd_waiting.sfd_edge = $realtime;
       sfd_waiting.sfd_time = $realtime + sfd_waiting.sfd_lane * XGMII_LANE_NS;
@@ -115,6 +120,7 @@ class lq_xgmii_rx_phy extends lq_phy_base;
     repeat (start - lane_count) push(XGMII_IDLE, 1'b1);
 
     // start and preamble
+    word_start = frame;
     push(XGMII_START, 1'b1);
     idle_run = 0;
     for (int i = 0; i < 6; i++) push(frame.bad_preamble && i == 2 ? 8'h5D : PREAMBLE_BYTE, 1'b0);
