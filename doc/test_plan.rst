@@ -330,7 +330,7 @@ status. The review cases are those of the design review document.
        so class 0 of port 7 loses frames to THRESH within the 60 us run.
        Every class 7 frame is delivered, and no receive FIFO overflows.
      - the requirements' 65-byte corner case
-     - see section 5
+     - passes
    * - ``dr13_expiry``
      - Both uplinks send 65-byte multicast at line rate for 30 us to a group
        of ports 0 to 5, whose class 0 gates are fixed closed with a bound of
@@ -371,7 +371,7 @@ status. The review cases are those of the design review document.
        switch then comes up and carries 40 host frames. Run also from a
        random two-state start (``top_host_held_2s_sim``).
      - host input in reset
-     - see section 5
+     - passes, fails from a random start (section 6.12)
 
 3 Cover points
 ==============
@@ -438,7 +438,10 @@ that the reference model does not predict. They are not written.
 5 Runs
 ======
 
-Every test of section 2 runs in ``make test`` with the bound checkers on.
+Every test of section 2 runs in ``make test`` with the bound checkers on. The
+long versions of the load tests (``load_sweep_full`` over every length from
+64 to 1,522 bytes, about 1 ms, ``load_mix_long``, ``load_corner_long`` and
+``dr13_expiry_long``) are in ``dv/tests_long.list``.
 ``top_random_init_sim`` starts ``lq_top`` from a random two-state state. The
 figures below were measured.
 
@@ -481,6 +484,19 @@ figures below were measured.
    * - SGATE drops around a backward time step of 50 us
      - 106 counted, 106 predicted
      - ``top_psfp_sgate_step_sim``
+   * - Uplink egress rate under full load (72 frames each, 25.5 us)
+     - port 8 10.0008 Gb/s, mean gap 12.000 bytes; port 9 9.9998 Gb/s,
+       mean gap 11.972 bytes; widest gap 15 bytes; no drop, no overflow,
+       24 of 24 class 7 frames delivered
+     - ``top_load_sweep_sim``
+   * - THRESH drops on port 7 with 65-byte uplinks and seven 1G ports
+       flooding it
+     - 43 counted, 29 predicted as sure, the rest free; 20 of 20 class 7
+       frames delivered, no overflow
+     - ``top_load_corner_sim``
+   * - Multicast copies removed by their bound at line rate
+     - 5,304 of 884 frames to six ports, as predicted
+     - ``top_dr13_expiry_sim``
 
 6 Open failures
 ===============
