@@ -321,7 +321,7 @@ status. The review cases are those of the design review document.
    * - ``load_mix``
      - As ``load_sweep`` with random lengths from 64 to 1,522 for 25 us.
      - full line rate, random mix
-     - see section 5
+     - passes
    * - ``load_corner``
      - 65-byte frames on both uplinks to each other at line rate while ports
        0 to 6 send multicast at line rate to a group whose mask is port 7,
@@ -350,7 +350,7 @@ status. The review cases are those of the design review document.
        up to the burst, 40 frames afterwards all delivered, no overflow on
        another port, ``LQ_BUF_FREE`` back to idle.
      - receive FIFO overflow
-     - see section 5
+     - fails with a gap of 1 (section 6.13), see section 5 for a gap of 5
    * - ``reset_xgmii_rx``
      - Receive reset of each uplink in turn inside a 1,518-byte frame, with
        the other uplink sending to it and two 1G ports loaded. A frame and a
@@ -494,6 +494,10 @@ figures below were measured.
      - 43 counted, 29 predicted as sure, the rest free; 20 of 20 class 7
        frames delivered, no overflow
      - ``top_load_corner_sim``
+   * - Uplink egress rate with random lengths (47 and 49 frames)
+     - port 8 10.0013 Gb/s, port 9 9.9997 Gb/s, mean gaps 11.979 and
+       11.980 bytes, 39 of 39 class 7 frames delivered
+     - ``top_load_mix_sim``
    * - Multicast copies removed by their bound at line rate
      - 5,304 of 884 frames to six ports, as predicted
      - ``top_dr13_expiry_sim``
@@ -809,6 +813,18 @@ shared pool seen by admission therefore shrinks with every such burst.
 the bound checker of the buffer's counter RAM sees an enable with an
 address past its depth of 352 at the first core clock edge, while the core
 reset is asserted.
+
+6.13 XGMII frames after a short gap
+-----------------------------------
+
+In ``overflow_xgmii`` port 8 receives 1,500 frames of 65 bytes with a
+terminate and the idles up to the next start lane only, a gap of 3 bytes.
+The switch receives 750 of them (``RX_FRAMES`` and the 65 to 127 bin each
+750 above the learn frame) and delivers them, while the other 750 are
+counted in no RMON counter and no drop counter, and no receive FIFO
+overflows. The specification gives no minimum receive gap for XGMII, and
+IEEE 802.3 lets the gap shrink to 5 bytes at a receiver, so the outcome
+below 5 bytes is open. Every frame lost should at least be counted.
 
 8 Flow meter unit testbench
 ===========================
