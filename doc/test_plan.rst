@@ -350,7 +350,13 @@ status. The review cases are those of the design review document.
        up to the burst, 40 frames afterwards all delivered, no overflow on
        another port, ``LQ_BUF_FREE`` back to idle.
      - receive FIFO overflow
-     - fails with a gap of 1 (section 6.13), see section 5 for a gap of 5
+     - fails (section 6.13)
+   * - ``short_gap_xgmii``
+     - As ``overflow_xgmii`` with a wanted gap of 8, which the deficit idle
+       count turns into gaps of 5 to 11 bytes, the shortest a receiver must
+       take. Every frame must be delivered, with no overflow.
+     - shortest receive gap
+     - see section 5
    * - ``reset_xgmii_rx``
      - Receive reset of each uplink in turn inside a 1,518-byte frame, with
        the other uplink sending to it and two 1G ports loaded. A frame and a
@@ -363,7 +369,7 @@ status. The review cases are those of the design review document.
        aborted frame. A frame and a register access follow in the first
        cycle after the release.
      - transmit reset of a 10G port, TX_ABORT
-     - see section 5
+     - passes
    * - ``host_held``
      - The core reset is asserted 10 ps after time zero and held for 3,000
        core cycles while ``s_axis`` offers a beat. ``s_axis_tready`` must be
@@ -822,7 +828,9 @@ terminate and the idles up to the next start lane only, a gap of 3 bytes.
 The switch receives 750 of them (``RX_FRAMES`` and the 65 to 127 bin each
 750 above the learn frame) and delivers them, while the other 750 are
 counted in no RMON counter and no drop counter, and no receive FIFO
-overflows. The specification gives no minimum receive gap for XGMII, and
+overflows. A run of 3,000 frames with a wanted gap of 5, which the deficit
+idle count shortens to 3, loses exactly half in the same way. In both runs
+every lost frame starts in the word that holds the previous terminate. The specification gives no minimum receive gap for XGMII, and
 IEEE 802.3 lets the gap shrink to 5 bytes at a receiver, so the outcome
 below 5 bytes is open. Every frame lost should at least be counted.
 

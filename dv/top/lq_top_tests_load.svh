@@ -398,13 +398,14 @@
   // ==========================================================================
   // Port 8 receives 65-byte frames with a gap of 1 byte, which the start
   // lane rounds to 3, so three chunks arrive every 76 byte times (60.8 ns)
-  // against three write slots every 63 ns. With a gap of 5 the deficit idle
-  // count gives 78 byte times on average, still above the slot rate. The model does not predict which frames the
+  // against three write slots every 63 ns. A wanted gap of 8 gives gaps of
+  // 5 to 11 with the deficit idle count, the shortest a receiver must
+  // take, below the slot rate, so then every frame must arrive. The model does not predict which frames the
   // FIFO loses, so from the burst on the frames are kept from it and the
   // counters are checked against each other: every burst frame is either
   // delivered to port 9 intact or counted once as overflow. Frames after
   // the burst must all arrive.
-  task test_overflow_xgmii(int burst, int gap);
+  task test_overflow_xgmii(int burst, int gap, bit expect_overflow);
     bit [31:0] value;
     longint    overflow;
     longint    dropped;
@@ -433,7 +434,8 @@
       reg_read($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(8) + LQ_MAC_RMON + 4 * %0d", index), value);
       if (value != 0) lq_tb_log::note("tb", $sformatf("port 8 RMON counter %0d: %0d", index, value));
     end
-    void'(lq_tb_log::check(overflow > 0, "tb", "the burst caused no receive FIFO overflow"));
+    if (expect_overflow) void'(lq_tb_log::check(overflow > 0, "tb", "the burst caused no receive FIFO overflow"));
+    else void'(lq_tb_log::check(overflow == 0, "tb", $sformatf("%0d receive FIFO overflows", overflow)));
     void'(lq_tb_log::check(dropped == overflow, "tb", $sformatf("%0d OVERFLOW drops against %0d overflows",
                                                                dropped, overflow)));
     void'(lq_tb_log::check(xgmii_tx[1].frame_count - sent_before + overflow == burst, "tb", $sformatf(
@@ -660,8 +662,8 @@
       "load_corner_long":  test_load_corner(400us);
       "dr13_expiry":       test_dr13_expiry(30us);
       "dr13_expiry_long":  test_dr13_expiry(300us);
-      "overflow_xgmii":    test_overflow_xgmii(1500, 1);
-      "overflow_xgmii_gap5": test_overflow_xgmii(3000, 5);
+      "overflow_xgmii":    test_overflow_xgmii(1500, 1, 1);
+      "short_gap_xgmii":   test_overflow_xgmii(1500, 8, 0);
       "reset_xgmii_rx":    test_reset_xgmii_rx();
       "reset_xgmii_tx":    test_reset_xgmii_tx();
       "host_held":         test_host_held();
