@@ -830,7 +830,8 @@ The switch receives 750 of them (``RX_FRAMES`` and the 65 to 127 bin each
 counted in no RMON counter and no drop counter, and no receive FIFO
 overflows. A run of 3,000 frames with a wanted gap of 5, which the deficit
 idle count shortens to 3, loses exactly half in the same way. In both runs
-every lost frame starts in the word that holds the previous terminate. The specification gives no minimum receive gap for XGMII, and
+every second frame starts in the word that holds the previous terminate,
+by the lane arithmetic, which suggests that such a start is missed. The specification gives no minimum receive gap for XGMII, and
 IEEE 802.3 lets the gap shrink to 5 bytes at a receiver, so the outcome
 below 5 bytes is open. Every frame lost should at least be counted.
 
