@@ -356,13 +356,13 @@ status. The review cases are those of the design review document.
        count turns into gaps of 5 to 11 bytes, the shortest a receiver must
        take. Every frame must be delivered, with no overflow.
      - shortest receive gap
-     - see section 5
+     - passes
    * - ``reset_xgmii_rx``
      - Receive reset of each uplink in turn inside a 1,518-byte frame, with
        the other uplink sending to it and two 1G ports loaded. A frame and a
        register access follow in the first cycle after the release.
      - receive reset of a 10G port, RX_ABORT
-     - see section 5
+     - passes
    * - ``reset_xgmii_tx``
      - Transmit reset of each uplink in turn inside a frame, with both
        uplinks loaded. The bytes seen before the cut go to the model as an
@@ -409,7 +409,14 @@ checked by the test named, which fails if the event is missing.
      - ``reset_rx``, ``reset_tx``
    * - Register access and frame in the first cycle after each reset
      - access issued with no bus delay, transfer monitor
-     - ``reset_core``, ``reset_rx``, ``reset_tx``
+     - ``reset_core``, ``reset_rx``, ``reset_tx``, ``reset_xgmii_rx``,
+       ``reset_xgmii_tx``
+   * - Frame cut by a receive and by a transmit reset of an uplink
+     - RX_ABORT and TX_ABORT counted, 2 each, as predicted
+     - ``reset_xgmii_rx``, ``reset_xgmii_tx``
+   * - Shared pool threshold reached while class 7 receives at full load
+     - THRESH counted, class 7 frames all delivered
+     - ``load_corner``
    * - Shared pool exhausted while a reserved class receives
      - PPD or THRESH counted, reserved frames all delivered
      - ``dr3_shared``
@@ -504,6 +511,9 @@ figures below were measured.
      - port 8 10.0013 Gb/s, port 9 9.9997 Gb/s, mean gaps 11.979 and
        11.980 bytes, 39 of 39 class 7 frames delivered
      - ``top_load_mix_sim``
+   * - 65-byte frames on port 8 with gaps of 5 to 11 bytes
+     - 1,500 of 1,500 delivered, no overflow
+     - ``top_short_gap_xgmii_sim``
    * - Multicast copies removed by their bound at line rate
      - 5,304 of 884 frames to six ports, as predicted
      - ``top_dr13_expiry_sim``
