@@ -298,6 +298,86 @@ status. The review cases are those of the design review document.
        forwarded whole.
      - reduced build
      - passes
+   * - ``load_sweep``
+     - All eleven ports loaded at once in both directions: the 1G ports in a
+       ring, the uplinks to each other with every twelfth frame to the host,
+       the host to the uplinks as fast as ``s_axis_tready`` allows, the XGMII
+       receive side with the deficit idle count. Every fifth Ethernet frame
+       is class 7 with a reserve on every port, host frames are class 1.
+       Lengths 64, 65, 66, 67, 127, 128, 1,518 and 1,522 in turn. Class 0
+       of both uplinks is held closed for the first 5 us, so that their
+       egress starts with a backlog, and each uplink's egress rate is
+       measured from the SFDs until the uplinks stop receiving. It must
+       reach line rate less 150 ppm and four bytes. No drop, no receive
+       FIFO overflow, every class 7 frame delivered, and the model's check
+       of every frame and register.
+     - full line rate on every port, 10G egress rate
+     - passes
+   * - ``load_host_order``
+     - As ``load_sweep`` with the host frames untagged, so that they share
+       class 0 of the uplinks with the uplink frames.
+     - order of section 9.3 for host frames
+     - fails (section 6.10)
+   * - ``load_mix``
+     - As ``load_sweep`` with random lengths from 64 to 1,522 for 25 us.
+     - full line rate, random mix
+     - passes
+   * - ``load_corner``
+     - 65-byte frames on both uplinks to each other at line rate while ports
+       0 to 6 send multicast at line rate to a group whose mask is port 7,
+       and port 7 sends to port 0. Every eighth 1G frame is class 7 with a
+       reserve of 192 chunks on every port, and ``LQ_BUF_DT_SHIFT`` is -4,
+       so class 0 of port 7 loses frames to THRESH within the 60 us run.
+       Every class 7 frame is delivered, and no receive FIFO overflows.
+     - the requirements' 65-byte corner case
+     - passes
+   * - ``dr13_expiry``
+     - Both uplinks send 65-byte multicast at line rate for 30 us to a group
+       of ports 0 to 5, whose class 0 gates are fixed closed with a bound of
+       1.024 us, so that every copy expires. Ports 6 and 7 exchange frames at
+       line rate and the host sends to them. Every copy is counted as
+       RESIDENCE, no frame leaves a closed gate, nothing else is dropped, no
+       receive FIFO overflows, and ``LQ_BUF_FREE`` and every charge register
+       return to idle.
+     - DR-13
+     - fails (section 6.11)
+   * - ``overflow_xgmii``
+     - Port 8 receives 1,500 65-byte frames with a gap of 1 byte, three
+       chunks every 60.8 ns against three write slots every 63 ns. The model
+       does not predict overflow, so from the burst on it is left out and
+       the counters are checked against each other: RX_OVERFLOW above zero
+       and equal to the OVERFLOW drops, delivered frames and overflows adding
+       up to the burst, 40 frames afterwards all delivered, no overflow on
+       another port, ``LQ_BUF_FREE`` back to idle.
+     - receive FIFO overflow
+     - fails (section 6.13)
+   * - ``short_gap_xgmii``
+     - As ``overflow_xgmii`` with a wanted gap of 8, which the deficit idle
+       count turns into gaps of 5 to 11 bytes, the shortest a receiver must
+       take. Every frame must be delivered, with no overflow.
+     - shortest receive gap
+     - passes
+   * - ``reset_xgmii_rx``
+     - Receive reset of each uplink in turn inside a 1,518-byte frame, with
+       the other uplink sending to it and two 1G ports loaded. A frame and a
+       register access follow in the first cycle after the release.
+     - receive reset of a 10G port, RX_ABORT
+     - passes
+   * - ``reset_xgmii_tx``
+     - Transmit reset of each uplink in turn inside a frame, with both
+       uplinks loaded. The bytes seen before the cut go to the model as an
+       aborted frame. A frame and a register access follow in the first
+       cycle after the release.
+     - transmit reset of a 10G port, TX_ABORT
+     - passes
+   * - ``host_held``
+     - The core reset is asserted 10 ps after time zero and held for 3,000
+       core cycles while ``s_axis`` offers a beat. ``s_axis_tready`` must be
+       low at every change and every edge, and no beat may be taken. The
+       switch then comes up and carries 40 host frames. Run also from a
+       random two-state start (``top_host_held_2s_sim``).
+     - host input in reset
+     - passes, fails from a random start (section 6.12)
 
 3 Cover points
 ==============
@@ -329,7 +409,14 @@ checked by the test named, which fails if the event is missing.
      - ``reset_rx``, ``reset_tx``
    * - Register access and frame in the first cycle after each reset
      - access issued with no bus delay, transfer monitor
-     - ``reset_core``, ``reset_rx``, ``reset_tx``
+     - ``reset_core``, ``reset_rx``, ``reset_tx``, ``reset_xgmii_rx``,
+       ``reset_xgmii_tx``
+   * - Frame cut by a receive and by a transmit reset of an uplink
+     - RX_ABORT and TX_ABORT counted, 2 each, as predicted
+     - ``reset_xgmii_rx``, ``reset_xgmii_tx``
+   * - Shared pool threshold reached while class 7 receives at full load
+     - THRESH counted, class 7 frames all delivered
+     - ``load_corner``
    * - Shared pool exhausted while a reserved class receives
      - PPD or THRESH counted, reserved frames all delivered
      - ``dr3_shared``
@@ -357,20 +444,17 @@ that the reference model does not predict. They are not written.
      - time base is not modelled
    * - Credit shaper
      - not modelled
-   * - Full line rate on both XGMII ports, 65-byte uplink frames while the
-       1G ports flood multicast to one port
-     - not written. The XGMII ports carry traffic only in
-       ``unicast_flood_10g`` and ``dr2_phases_10g``
    * - Latency on every port pair including the host and the XGMII ports,
        DR-9
      - the latency test covers the 1G pairs only
-   * - DR-13 multicast residence backlog
-     - not written
 
 5 Runs
 ======
 
-Every test of section 2 runs in ``make test`` with the bound checkers on.
+Every test of section 2 runs in ``make test`` with the bound checkers on. The
+long versions of the load tests (``load_sweep_full`` over every length from
+64 to 1,522 bytes, about 1 ms, ``load_mix_long``, ``load_corner_long`` and
+``dr13_expiry_long``) are in ``dv/tests_long.list``.
 ``top_random_init_sim`` starts ``lq_top`` from a random two-state state. The
 figures below were measured.
 
@@ -413,6 +497,26 @@ figures below were measured.
    * - SGATE drops around a backward time step of 50 us
      - 106 counted, 106 predicted, 4 of 256 gated frames free
      - ``top_psfp_sgate_step_sim``
+   * - Uplink egress rate under full load (72 frames each, 25.5 us)
+     - port 8 10.0008 Gb/s, mean gap 12.000 bytes; port 9 9.9998 Gb/s,
+       mean gap 11.972 bytes; widest gap 15 bytes; no drop, no overflow,
+       24 of 24 class 7 frames delivered
+     - ``top_load_sweep_sim``
+   * - THRESH drops on port 7 with 65-byte uplinks and seven 1G ports
+       flooding it
+     - 43 counted, 29 predicted as sure, the rest free; 20 of 20 class 7
+       frames delivered, no overflow
+     - ``top_load_corner_sim``
+   * - Uplink egress rate with random lengths (47 and 49 frames)
+     - port 8 10.0013 Gb/s, port 9 9.9997 Gb/s, mean gaps 11.979 and
+       11.980 bytes, 39 of 39 class 7 frames delivered
+     - ``top_load_mix_sim``
+   * - 65-byte frames on port 8 with gaps of 5 to 11 bytes
+     - 1,500 of 1,500 delivered, no overflow
+     - ``top_short_gap_xgmii_sim``
+   * - Multicast copies removed by their bound at line rate
+     - 5,304 of 884 frames to six ports, as predicted
+     - ``top_dr13_expiry_sim``
 
 6 Open failures
 ===============
@@ -692,6 +796,54 @@ in reset, so these outputs must be cleared by the asynchronous reset itself.
 The readies of both host and register ports are now gated by the reset
 itself, and the core reset synchronizer asserts its output from its input,
 so the core is in reset from time 0 (``csr_power_on_sim``).
+
+6.10 Host frames in uplink order
+--------------------------------
+
+In ``load_host_order`` the host sends untagged frames to class 0 of the
+uplinks while each uplink sends to the other at line rate. Port 8 sends a
+127-byte frame (frame 69 of the model) at 66.87 us ahead of a 65-byte
+frame (frame 57) that the model places first, more than 24 core cycles
+earlier by last byte. Section 9.3 orders such frames by arrival. The
+testbench does not log the sources of the two frames, but the same run
+with the host frames in class 1 (``load_sweep``) passes, so one of them is
+a host frame. It is not settled whether the arrival of a host frame is the
+acceptance of its last beat, as the model takes it, or its commit.
+
+6.11 Multicast expiry at line rate
+----------------------------------
+
+In ``dr13_expiry`` both uplinks send 884 multicast frames of 65 bytes at
+line rate to ports 0 to 5, whose class 0 gates are fixed closed. All 5,304
+copies are counted as RESIDENCE, as the model predicts, and ``LQ_BUF_FREE``
+returns to 16,362. ``LQ_BUF_SHARED_USED`` still reads 1,738 after the run,
+and ``LQ_BUF_Q_CHUNKS`` of class 0 on ports 0 to 5 reads 194, 192, 188, 184,
+180 and 176, where section 8.1 requires 0 once the queues are empty. The
+shared pool seen by admission therefore shrinks with every such burst.
+
+6.12 Counter RAM in reset from a random start
+---------------------------------------------
+
+``host_held`` from a random two-state start (seed 11) keeps
+``s_axis_tready`` low through 3,000 reset cycles and takes no beat, but
+the bound checker of the buffer's counter RAM sees an enable with an
+address past its depth of 352 at the first core clock edge, while the core
+reset is asserted.
+
+6.13 XGMII frames after a short gap
+-----------------------------------
+
+In ``overflow_xgmii`` port 8 receives 1,500 frames of 65 bytes with a
+terminate and the idles up to the next start lane only, a gap of 3 bytes.
+The switch receives 750 of them (``RX_FRAMES`` and the 65 to 127 bin each
+750 above the learn frame) and delivers them, while the other 750 are
+counted in no RMON counter and no drop counter, and no receive FIFO
+overflows. A run of 3,000 frames with a wanted gap of 5, which the deficit
+idle count shortens to 3, loses exactly half in the same way. In both runs
+every second frame starts in the word that holds the previous terminate,
+by the lane arithmetic, which suggests that such a start is missed. The specification gives no minimum receive gap for XGMII, and
+IEEE 802.3 lets the gap shrink to 5 bytes at a receiver, so the outcome
+below 5 bytes is open. Every frame lost should at least be counted.
 
 8 Flow meter unit testbench
 ===========================
