@@ -153,23 +153,35 @@
 #define LQ_FLT_CNT_GATE            3u
 #define LQ_FLT_CNT_METER           4u
 #define LQ_MTR_ADDR                0x200u   /* RW [7:0] meter */
-#define LQ_MTR_CIR                 0x204u   /* RW committed rate, kbit/s */
-#define LQ_MTR_CBS                 0x208u   /* RW committed burst, bytes */
-#define LQ_MTR_EIR                 0x20Cu   /* RW excess rate, kbit/s */
-#define LQ_MTR_EBS                 0x210u   /* RW excess burst, bytes */
-#define LQ_MTR_CFG                 0x214u   /* RW [0] enable [1] colour aware [2] coupling [3] drop on yellow */
-#define LQ_MTR_CMD                 0x218u   /* WO [0] 1 = write, 0 = read */
-#define LQ_MTR_STATUS              0x21Cu   /* RO [0] busy */
+#define LQ_MTR_CIR                 0x204u   /* RW [23:0] committed rate, kbit/s, 1 to 127 act as 128 */
+#define LQ_MTR_CBS                 0x208u   /* RW [23:0] committed burst, bytes */
+#define LQ_MTR_EIR                 0x20Cu   /* RW [23:0] excess rate, kbit/s, 1 to 127 act as 128 */
+#define LQ_MTR_EBS                 0x210u   /* RW [23:0] excess burst, bytes */
+#define LQ_MTR_CFG                 0x214u   /* RW [0] enable [1] colour aware [2] coupling [3] drop on yellow [4] mark all red [5] marked (RO) */
+#define LQ_MTR_CMD                 0x218u   /* WO [0] 1 = write, 0 = read; a write starts the op */
+#define LQ_MTR_STATUS              0x21Cu   /* RO [0] busy: command or counter read in progress */
+#define LQ_MTR_CNT_ADDR            0x220u   /* RW [7:0] meter [9:8] colour; a write starts a counter read */
+#define LQ_MTR_CNT_DATA            0x224u   /* RO counter selected by LQ_MTR_CNT_ADDR, valid when not busy */
+#define LQ_MTR_CFG_ENABLE          (1u << 0)
+#define LQ_MTR_CFG_AWARE           (1u << 1)
+#define LQ_MTR_CFG_COUPLING        (1u << 2)
+#define LQ_MTR_CFG_DROP_YELLOW     (1u << 3)
+#define LQ_MTR_CFG_MARK_RED        (1u << 4)
+#define LQ_MTR_CFG_MARKED          (1u << 5)
+#define LQ_MTR_CNT_GREEN           0u
+#define LQ_MTR_CNT_YELLOW          1u
+#define LQ_MTR_CNT_RED             2u
 #define LQ_SG_ADDR                 0x300u   /* RW [6:0] stream gate */
-#define LQ_SG_CTRL                 0x304u   /* RW [0] enable [1] initial open [4:2] initial IPV [5] IPV valid */
-#define LQ_SG_BASE_LO              0x308u   /* RW base time in the schedule count [31:0] */
+#define LQ_SG_CTRL                 0x304u   /* RW [0] enable [1] initial open [4:2] initial IPV [5] IPV valid [6] close on invalid receive, reset 0x2 */
+#define LQ_SG_BASE_LO              0x308u   /* RW admin base time in the schedule count [31:0] */
 #define LQ_SG_BASE_HI              0x30Cu   /* RW [63:32] */
-#define LQ_SG_CYCLE                0x310u   /* RW cycle time, ns */
-#define LQ_SG_LIST                 0x314u   /* RW [9:0] first pool entry [25:16] entry count */
+#define LQ_SG_CYCLE                0x310u   /* RW admin cycle time, ns */
+#define LQ_SG_LIST                 0x314u   /* RW [9:0] admin first pool entry [26:16] entry count, 1 to 1024 */
 #define LQ_SG_CHANGE_LO            0x318u   /* RW change time [31:0] */
 #define LQ_SG_CHANGE_HI            0x31Cu   /* RW [63:32] */
-#define LQ_SG_CMD                  0x320u   /* WO [0] 1 = write, 0 = read [1] change request */
-#define LQ_SG_STATUS               0x324u   /* RO [0] busy [1] change pending */
+#define LQ_SG_CMD                  0x320u   /* WO [0] 1 = write, 0 = read [1] write and request a change [2] clear invalid-receive latch */
+#define LQ_SG_STATUS               0x324u   /* RO [0] busy [1] change pending [2] invalid-receive latch [3] operational list installed; [3:1] of the gate in LQ_SG_ADDR */
+#define LQ_SG_EXT                  0x328u   /* RW admin cycle extension, ns */
 #define LQ_SGP_ADDR                0x380u   /* RW [9:0] pool entry */
 #define LQ_SGP_DATA0               0x384u   /* RW [0] open [3:1] IPV [4] IPV valid */
 #define LQ_SGP_DATA1               0x388u   /* RW interval, ns */
