@@ -16,6 +16,11 @@ interface lq_top_ctl_if (
   logic [1:0] xgmii_rx_rst_n;
   logic [1:0] xgmii_tx_rst_n;
 
+  // pins the tests drive or watch
+  logic       irq;
+  logic       pps_out;
+  logic [3:0] evt_in = '0;
+
   // High at time zero and low shortly after, so that the asynchronous
   // resets see a falling edge before the first clock edge, also when the
   // design starts from a random two-state value drawn at time zero.

@@ -864,6 +864,7 @@ class lq_top_tests extends lq_top_env;
   endtask
 
   `include "lq_top_tests_psfp.svh"
+  `include "lq_top_tests_regs.svh"
 
   // ==========================================================================
   // Selection

@@ -566,6 +566,6 @@
       "psfp_sgate_step":    test_psfp_sgate_step();
       "psfp_sdu_counters":  test_psfp_sdu_counters();
       "psfp_reduced":       test_psfp_reduced();
-      default:              lq_tb_log::error("tb", {"unknown test ", name});
+      default:              run_regs_test(name);
     endcase
   endtask

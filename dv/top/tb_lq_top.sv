@@ -97,7 +97,10 @@ module tb_lq_top;
   wire  [           15:0] xgmii_txc;
   wire                    pps_out;
   wire                    irq;
-  logic [            3:0] evt_in = '0;
+  wire  [            3:0] evt_in = ctl.evt_in;
+
+  assign ctl.irq     = irq;
+  assign ctl.pps_out = pps_out;
 
   lq_axil_if axil (
       .clk  (clk),
