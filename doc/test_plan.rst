@@ -732,3 +732,95 @@ of the previous cycle's request.
 The run answers 8,100 requests (1,064 green, 595 yellow, 2,839 red, 3,602 not
 metered) with no difference. A copy that feeds the model CIR + 1 fails with
 178 differences.
+
+9 Registers, interrupts and resets at the top level
+===================================================
+
+These tests are in ``dv/top/lq_top_tests_regs.svh``. The register walk reads
+``dv/tests/cases/reg_map.txt``, which ``dv/scripts/gen_reg_map.py`` writes
+from ``sw/lq_regs.h``. Run the script again after a change of the header and
+commit its output with it. The table has one row for every register
+instance, with its access, field bits, writable bits and reset value. A reset
+value that the header does not give is taken from the specification, with
+the section named in the row, or is left unchecked with the reason.
+
+9.1 Tests
+---------
+
+The tests are listed below.
+
+.. list-table:: Register, interrupt and reset tests
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Checks
+     - Status
+   * - ``regs_map``, both builds
+     - Every row read after power-up: OKAY, reserved bits 0 and the reset
+       value where one is given. Write-one-to-clear of ``LQ_IRQ_STATUS``.
+       Every write-only register written with a read or lookup operand.
+       Every writable bit written both ways and read back, with reserved bits
+       written as ones. Partial strobes write the whole word. SLVERR for
+       reads and writes of the word after every register block, 16 random
+       unused words of each unit window and 20 words from 0xB000 up, and for
+       every register of a feature missing from the build. The writable
+       registers are read again after the unused writes, restored, and
+       frames are then checked against the model.
+     - fails, section 9.3
+   * - ``regs_irq``, both builds
+     - Each cause raised by its own event: INIT_DONE by power-up, TIME_STEP
+       by a step of zero and by a set, PPS by a set to 5 us before a second,
+       EVENT_TS by a rising edge of ``evt_in[2]``, PTP_TS by a PTP frame,
+       LEARN_FAIL by a source whose set holds four static entries, BUF_LOW
+       by one frame with the mark at the idle free count, RESIDENCE by a
+       bound of 1.024 us behind a closed gate, GATE_SWITCH by a one-entry
+       list, GATE_ERROR by a change with a cycle time of 0, PSFP_DROP by a
+       frame over its filter's maximum SDU (default build) and SLEW_DONE by a
+       slew of 1 ns. For each, ``irq`` low with the mask clear, high with only
+       that bit set, low with every other bit set, then the cause cleared by
+       writing one and ``irq`` low again. Frames are checked against the model.
+     - section 9.2
+   * - ``regs_reset_gmii_rx``, ``regs_reset_xgmii_rx``
+     - The receive domain of each port of the kind, one at a time, reset in
+       the middle of a 1,200-byte frame while frames flow between all other
+       ports and the host, released on its own clock with a frame queued and
+       a register access in the first core cycle. Both domains read up 2 us
+       later. Frames, drops (RX_ABORT) and counters against the model.
+     - section 9.2
+   * - ``regs_reset_gmii_tx``, ``regs_reset_xgmii_tx``
+     - The transmit domain of each port of the kind, one at a time, reset
+       after 100 bytes of a 1,000-byte frame on the wire, held for 3 us,
+       released on its own clock, with a register access in the first core
+       cycle. The cut frame is given to the model as aborted. Frames, drops
+       (TX_ABORT) and counters against the model.
+     - section 9.2
+   * - ``regs_race``
+     - Twelve rounds in which a learn and a software insert need the last
+       free way of one set, the insert written 0 to 1.1 us after the frame.
+       Exactly one of the two keys must be in the table, and
+       ``LQ_FWD_LEARN_FAIL`` must count the learn only when the insert took
+       the way. A receive frame counter read while 40 frames arrive never
+       goes back and ends at the number sent.
+     - section 9.2
+
+The core reset and the host stream are covered by ``reset_core`` of
+section 2. The specification gives the host port no reset of its own, so it
+is reset with the core.
+
+9.2 Results
+-----------
+
+The results of the runs are given in the known issues and in the
+known-failure list. The walk checks 1,145 reset values in the default build
+and 1,141 in the reduced build. 668 and 364 instances have no reset value in
+the header or the specification and are left unchecked.
+
+9.3 Failures
+------------
+
+``regs_map`` fails in both builds on two counts. After power-up
+``LQ_IRQ_STATUS`` reads 0x201 where 0x1 is expected: PPS is set although the
+time base reads 0 s 49,939 ns, so the seconds count has not advanced.
+``LQ_IRQ_MASK`` keeps written ones in bits 15:13, where only the 13 causes of
+the interrupt table are defined and reserved bits must read as 0.

@@ -441,7 +441,9 @@
     reg_write("LQ_UNIT_GATE + LQ_GATE_PORT(6) + LQ_GATE_ADMIN_EXT", 0);
     reg_write("LQ_UNIT_GATE + LQ_GATE_PORT(6) + LQ_GATE_CHANGE_LO", 0);
     reg_write("LQ_UNIT_GATE + LQ_GATE_PORT(6) + LQ_GATE_CHANGE_HI", 0);
-    reg_write("LQ_UNIT_GATE + LQ_GATE_PORT(6) + LQ_GATE_CTRL", 32'hFF01);
+    // The model predicts fixed gate states only, so the list runs without
+    // its knowledge while no frame is queued to port 6.
+    raw_write(address_of("LQ_UNIT_GATE + LQ_GATE_PORT(6) + LQ_GATE_CTRL"), 32'hFF01);
     reg_write("LQ_UNIT_GATE + LQ_GATE_PORT(6) + LQ_GATE_CMD", 1);
     irq_expect("GATE_SWITCH");
     irq_quiet();
