@@ -115,8 +115,10 @@ class lq_xgmii_rx_phy extends lq_phy_base;
     repeat (start - lane_count) push(XGMII_IDLE, 1'b1);
 
     // start and preamble
+    // start time within one clock of the word that carries the start
     push(XGMII_START, 1'b1);
-    idle_run = 0;
+    frame.start_time = $realtime;
+    idle_run         = 0;
     for (int i = 0; i < 6; i++) push(frame.bad_preamble && i == 2 ? 8'h5D : PREAMBLE_BYTE, 1'b0);
     if (!frame.no_sfd) begin
       word_sfd       = frame;

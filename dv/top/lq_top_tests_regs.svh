@@ -526,7 +526,8 @@
     rx_reset_at[port] = $realtime;
     if (port < GMII_PORTS) ctl.gmii_rx_rst_n[port] = 1'b0;
     else ctl.xgmii_rx_rst_n[port-GMII_PORTS] = 1'b0;
-    lq_tb_log::note("reset", $sformatf("port %0d receive reset in frame %s", port, frame.name));
+    lq_tb_log::note("reset", $sformatf("port %0d receive reset in frame %s of %0d bytes, %.1f ns after its first preamble byte",
+                                       port, frame.name, frame.data.size() + 4, $realtime - frame.start_time));
     while (frame.end_time < 0) wait_rx_clock(port);
     wait_rx_clock(port, 16);
 
