@@ -780,21 +780,21 @@ The tests are listed below.
        slew of 1 ns. For each, ``irq`` low with the mask clear, high with only
        that bit set, low with every other bit set, then the cause cleared by
        writing one and ``irq`` low again. Frames are checked against the model.
-     - section 9.2
+     - passes
    * - ``regs_reset_gmii_rx``, ``regs_reset_xgmii_rx``
      - The receive domain of each port of the kind, one at a time, reset in
        the middle of a 1,200-byte frame while frames flow between all other
        ports and the host, released on its own clock with a frame queued and
        a register access in the first core cycle. Both domains read up 2 us
        later. Frames, drops (RX_ABORT) and counters against the model.
-     - section 9.2
+     - GMII fails, section 9.3
    * - ``regs_reset_gmii_tx``, ``regs_reset_xgmii_tx``
      - The transmit domain of each port of the kind, one at a time, reset
        after 100 bytes of a 1,000-byte frame on the wire, held for 3 us,
        released on its own clock, with a register access in the first core
        cycle. The cut frame is given to the model as aborted. Frames, drops
        (TX_ABORT) and counters against the model.
-     - section 9.2
+     - XGMII passes, GMII fails, section 9.3
    * - ``regs_race``
      - Twelve rounds in which a learn and a software insert need the last
        free way of one set, the insert written 0 to 1.1 us after the frame.
@@ -802,7 +802,7 @@ The tests are listed below.
        ``LQ_FWD_LEARN_FAIL`` must count the learn only when the insert took
        the way. A receive frame counter read while 40 frames arrive never
        goes back and ends at the number sent.
-     - section 9.2
+     - passes
 
 The core reset and the host stream are covered by ``reset_core`` of
 section 2. The specification gives the host port no reset of its own, so it
@@ -811,10 +811,42 @@ is reset with the core.
 9.2 Results
 -----------
 
-The results of the runs are given in the known issues and in the
-known-failure list. The walk checks 1,145 reset values in the default build
-and 1,141 in the reduced build. 668 and 364 instances have no reset value in
-the header or the specification and are left unchecked.
+The figures below were measured on a loaded machine, with two or three
+runs at once, so the wall times are upper bounds.
+
+.. list-table:: Register, interrupt and reset runs
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Run
+     - Result
+     - Wall time
+   * - ``top_regs_map_sim``
+     - 1,145 reset values checked, 668 instances without one, 1,608
+       read-backs, 391 unused addresses, 5 errors
+     - 4 min 24 s
+   * - ``top_regs_map_reduced_sim``
+     - 1,141 reset values checked, 364 instances without one, 1,006
+       read-backs, 297 unused addresses, 5 errors
+     - 4 min 24 s
+   * - ``top_regs_irq_sim``
+     - every cause but RX_OVERFLOW, 4,284 checks, no error
+     - 4 min 55 s
+   * - ``top_regs_irq_reduced_sim``
+     - every cause but RX_OVERFLOW and PSFP_DROP, 4,166 checks, no error
+     - 13 min 22 s
+   * - ``top_reset_xgmii_tx_sim``
+     - frames cut after 408 and 160 bytes, no error
+     - 7 min 52 s
+   * - ``top_regs_race_sim``
+     - the learn took the way in 11 rounds and the insert in 1, 2,685
+       checks, no error
+     - at most 5 min 9 s
+
+RX_OVERFLOW is not raised, because the specification states that the
+receive FIFO never overflows in this design (section 4.2 of the interface
+specification). A slew of 1 ns takes 2^16 core cycles at the largest rate,
+which makes ``regs_irq`` long.
 
 9.3 Failures
 ------------
@@ -824,3 +856,15 @@ the header or the specification and are left unchecked.
 time base reads 0 s 49,939 ns, so the seconds count has not advanced.
 ``LQ_IRQ_MASK`` keeps written ones in bits 15:13, where only the 13 causes of
 the interrupt table are defined and reserved bits must read as 0.
+
+``regs_reset_gmii_rx`` fails on four of the eight ports. A receive reset
+177 to 336 ns after the first preamble byte of a 1,200-byte frame loses the
+frame without an RX_ABORT drop, where the specification requires one. Resets
+499 ns or later into the frame are counted.
+
+``regs_reset_gmii_tx`` fails in the model. After the reset cuts a frame on
+port 0, the next 1,000-byte frame for the port does not leave while later
+frames of the port do. The run was stopped after 12 such errors. The
+specification lets frames waiting whole in the transmit FIFO be lost, but it
+gives no depth for that FIFO, and the model is told only of the cut frame, so
+it still expects the next one.
