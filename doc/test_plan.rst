@@ -787,7 +787,7 @@ The tests are listed below.
        ports and the host, released on its own clock with a frame queued and
        a register access in the first core cycle. Both domains read up 2 us
        later. Frames, drops (RX_ABORT) and counters against the model.
-     - GMII fails, section 9.3
+     - XGMII passes, GMII fails, section 9.3
    * - ``regs_reset_gmii_tx``, ``regs_reset_xgmii_tx``
      - The transmit domain of each port of the kind, one at a time, reset
        after 100 bytes of a 1,000-byte frame on the wire, held for 3 us,
@@ -835,6 +835,16 @@ runs at once, so the wall times are upper bounds.
    * - ``top_regs_irq_reduced_sim``
      - every cause but RX_OVERFLOW and PSFP_DROP, 4,166 checks, no error
      - 13 min 22 s
+   * - ``top_reset_gmii_rx_sim``
+     - RX_ABORT counted on 4 of 8 ports, 3,131 checks, 4 errors
+     - 5 min 34 s
+   * - ``top_reset_xgmii_rx_sim``
+     - resets 515 and 368 ns into the frame, both counted, 2,939 checks, no
+       error
+     - 4 min 48 s
+   * - ``top_reset_gmii_tx_sim``
+     - stopped after 12 errors on port 0, section 9.3
+     - not finished
    * - ``top_reset_xgmii_tx_sim``
      - frames cut after 408 and 160 bytes, no error
      - 7 min 52 s
