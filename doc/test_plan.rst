@@ -873,8 +873,9 @@ frame without an RX_ABORT drop, where the specification requires one. Resets
 499 ns or later into the frame are counted.
 
 ``regs_reset_gmii_tx`` fails in the model. After the reset cuts a frame on
-port 0, the next 1,000-byte frame for the port does not leave while later
-frames of the port do. The run was stopped after 12 such errors. The
-specification lets frames waiting whole in the transmit FIFO be lost, but it
-gives no depth for that FIFO, and the model is told only of the cut frame, so
+port 0, the switch counts 2 in ``LQ_EGR_ABORTS`` and 1 in ``TX_ABORT``, and the
+next 1,000-byte frame for the port does not leave while later frames of the
+port do. The run was stopped after 12 such errors. The specification lets a
+frame that egress was still handing to the MAC be lost, and frames waiting
+whole in the transmit FIFO, but the model is told only of the cut frame, so
 it still expects the next one.

@@ -569,6 +569,16 @@
         xgmii_tx[port-GMII_PORTS].bytes.size() >= bytes;
   endfunction
 
+  // Frames cut on the wire and frames lost behind them, as the switch counts them
+  task log_tx_aborts(int port);
+    bit [31:0] egress;
+    bit [31:0] mac;
+    reg_read($sformatf("LQ_UNIT_EGR + LQ_EGR_PORT(%0d) + LQ_EGR_ABORTS", port), egress);
+    reg_read($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_RMON + 4 * LQ_RMON_TX_ABORT", port), mac);
+    lq_tb_log::note("reset", $sformatf("port %0d after its transmit reset: LQ_EGR_ABORTS %0d, TX_ABORT %0d", port,
+                                       egress, mac));
+  endtask
+
   task reset_tx_domain(int port);
     int count_before = tx_count[port];
     int source;
@@ -591,6 +601,7 @@
     first_cycle_access($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_STATUS", port));
     #(2us);
     check_port_up(port);
+    log_tx_aborts(port);
     for (int i = 0; i < 4; i++) begin
       source = pick_other(11'h7FF, port);
       send(source, make_frame(random_length(), station(port), station(source)));
