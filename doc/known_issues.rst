@@ -6,13 +6,16 @@ Lacquer-TSN known issues
 ========
 
 This is the one list of failing tests, missed targets, features not yet
-built and weaknesses found by review or by reasoning. Each line gives the
-reason. A release needs every feature and no known data corruption or hang.
+built and weaknesses found by review, by tests or by reasoning. Each line
+gives the reason. A release needs every feature and no known data corruption
+or hang, so the block is not releasable while section 3 holds a design
+fault. The failing tests stay in ``dv/tests.list`` and are named in
+``dv/known_fail.list``, which keeps them from failing continuous integration.
 
 2 Features not built
 ====================
 
-The features below are specified but not built.
+The features and flow steps below are required but not built.
 
 .. list-table:: Features not built
    :header-rows: 1
@@ -20,36 +23,21 @@ The features below are specified but not built.
 
    * - Feature
      - State
-   * - Flow meters
-     - Not built. Every commit answer is "no drop", no frame is dropped with
-       reason METER and the meter registers answer SLVERR, although
-       ``LQ_CAPABILITY[0]`` reports the per-stream functions. The plan's meter
-       RAM also needs a read and a write per metered commit, which one
-       single-port RAM cannot serve at one commit per cycle, so the meters
-       need flops or a second RAM port.
-   * - Stream gates
-     - Not built. No frame is dropped with reason SGATE and the stream gate
-       registers answer SLVERR.
-   * - Colour-aware metering
-     - The commit request carries no frame colour, so it cannot be built on
-       the present interface.
-   * - Calendar-exact presentation time
-     - Selection uses a constant earliest presentation time per port kind
-       (1G 328 ns, 10G 344 ns, host 304 ns) instead of the read slot position,
-       so scheduled frames are held longer than needed.
-   * - Formal proofs, line and branch coverage
-     - The ``formal`` and ``coverage`` targets are not built and fail when
-       run, and no SymbiYosys property exists yet.
-   * - Whole-design synthesis and layout
-     - ``make synth`` and ``make pnr`` do not exist. Synthesis timing was run
-       per unit by their designers only (section 4).
-   * - CSR access to the packet RAM
-     - Not built; the register map has no register for it.
+   * - Formal proofs
+     - The ``formal`` target fails when run. No SymbiYosys property of the
+       invariants (chunks freed once per reference, gates, queue order,
+       exclusive slot ownership) exists yet.
+   * - Line and branch coverage
+     - The ``coverage`` target fails when run. No coverage figure exists.
+   * - Layout
+     - ``make pnr`` does not exist, so no routed netlist, hold timing,
+       equivalence proof of a netlist or gate-level simulation exists.
 
 3 Failing tests and missed targets
 ==================================
 
-The tests and targets below fail or were not measured.
+The tests and targets below fail or were not measured. Each failing test is
+in ``dv/known_fail.list``.
 
 .. list-table:: Failing tests and missed targets
    :header-rows: 1
@@ -57,44 +45,62 @@ The tests and targets below fail or were not measured.
 
    * - Test or target
      - State
-   * - Latency, 1G to 1G
-     - The limit is 120 core cycles from last ingress byte to egress SFD.
-       ``top_latency_sim`` (``make test``) measures 120.0 to 120.2 over three
-       seeds. No attempt to shorten the path has been made yet.
+   * - ``top_dr13_expiry_sim``
+     - After 5,304 multicast copies of uplink frames expire behind closed
+       gates, every chunk is free again but ``LQ_BUF_SHARED_USED`` reads
+       1,738 and ``LQ_BUF_Q_CHUNKS`` of the six queues read 176 to 194. The
+       charges of copies removed by the residence bound are not all given
+       back, so the shared pool shrinks with every such burst. Design fault,
+       not yet located. Review case DR-13 is open.
    * - ``top_dr3_shared_sim``
      - With the shared pool nearly full, one 1,518-byte best-effort frame
        that the reference model counts as admitted is dropped, and the copy
        refusal counts differ from the model's ranges. The reserved class
        loses no frame. Not yet analysed whether the design or the model is
        wrong.
-   * - Mutant survivors
-     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``),
-       18 are killed and 12 survive: M01, M06, M15, M18, M20, M23, M24,
-       M31, M33, M34, and M08 and M19, whose test did not finish within the
-       wall-clock limit. Each needs a test that kills it or an equivalence
-       proof. ``dv/mutants/known_survivors.tsv`` gives the reason for each.
-       Five rows of the first draw (M03, M05, M09, M12, M21) left the table
-       because a later fix changed their lines, and M31 to M35 were drawn in
-       their place.
-   * - Scheduled traffic at the top level
-     - No top-level test runs a real gate schedule, timestamps, a time step
-       or slew, the shaper, the ppm extremes of DR-5 or the latency of host
-       and 10G pairs (DR-9). These targets are not measured.
-   * - Directed tests of DR-11 and DR-12
-     - No test runs a list change requested seconds ahead or a gate closed
-       for longer than 2.1 s (DR-11), and no test sends back-to-back 10G
-       frames for milliseconds to show egress at line rate (DR-12). The
-       fixes are in the design and covered by unit tests only.
+   * - ``top_load_host_order_sim``
+     - Host frames sharing class 0 of an uplink with uplink frames leave
+       after an uplink frame whose last byte arrived more than 24 cycles
+       later, against the order of the interface specification, section 9.3.
+       The specification does not yet say whether a host frame's arrival is
+       its last accepted beat or its commit.
+   * - ``top_overflow_xgmii_sim``
+     - XGMII frames with a receive gap below 5 bytes (every second start in
+       the word of the previous terminate) are lost and counted in no RMON
+       or drop counter. The specification gives no minimum XGMII receive gap.
+       Gaps of 5 to 11 bytes lose nothing (``top_short_gap_xgmii_sim``).
+   * - ``top_host_held_2s_sim``
+     - From a random two-state start the buffer's counter RAM is enabled with
+       an address past its depth at the first core clock edge while the core
+       reset is asserted. ``s_axis_tready`` stays low in reset.
+   * - Synthesis timing of the core clock
+     - ``make synth`` measures the slack of every clock. See the README for
+       the figure of the last run and section 4 for the paths.
    * - Continuous integration time
-     - The aim is ten minutes for ``make lint test elab``. A Verilator build of
-       the whole switch takes about 11 minutes on its own, so a run takes
-       longer.
+     - The aim is ten minutes for ``make lint test elab``. The suite needs
+       about 81 processor-minutes before the tests added with the stream
+       gates, meters, scheduled traffic, full load and registers, and most
+       top-level tests take several minutes each. The whole-switch
+       Verilator tests run only in ``make test-long``, so continuous
+       integration runs the top-level testbench on the simulator alone.
+   * - Long runs
+     - None of the runs of ``dv/tests_long.list`` has been run, among them
+       the 10,000-frame timestamp run, the full frame-size sweep on every
+       port and the idle meter of ``top_psfp_meter_idle_sim`` (about 31 ms
+       of simulated time).
+   * - Mutants
+     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``),
+       M18, M31 and M34 are argued equivalent in
+       ``dv/mutants/known_survivors.tsv`` without a proof. No test kills M20,
+       M23 and M24. M08 and M19 are killed by ``mac_tx_disable_sim`` only if
+       it ends before the runner's wall-clock limit, because the watchdog of
+       ``tb_lq_mac`` is 200 ms of simulated time.
 
 4 Weaknesses
 ============
 
-The weaknesses below were found by review, by the unit designers or by
-reasoning. None is known to corrupt data in the tested configurations.
+The weaknesses below were found by review, by the unit designers, by the
+verifiers or by reasoning.
 
 .. list-table:: Weaknesses
    :header-rows: 1
@@ -102,23 +108,46 @@ reasoning. None is known to corrupt data in the tested configurations.
 
    * - Area
      - Weakness
-   * - Gate look-ahead
-     - The walker keeps the current and next window of each class only, and
-       shows the next window after the current one closes, so a closed gap
-       shorter than about 340 ns delays a scheduled frame.
-   * - Gate change
-     - A change time is taken as no earlier than the end of the scanned range
-       (up to 32,768 ns ahead). A second change request that replaces a
-       pending one after the old cycle was cut or extended keeps that cycle.
-   * - Header FIFOs
-     - A sustained flood of runts can overflow the header FIFOs of lq_parse.
-       This is asserted, not handled.
+   * - Stream gates, short entries
+     - An entry shorter than 1 us makes the state that frames within 2 us of
+       it find free (interface specification, section 7.3). Two consecutive
+       short entries can leave the sweep behind until the gate's next
+       restart.
+   * - Stream gates, restart and change
+     - After a time step every stream gate with a list stays closed for at
+       least 65,536 ns, against 8,192 ns for the port gates. A change takes
+       effect no earlier than its request plus 65,536 ns plus two cycles of
+       the old list.
    * - Filter counters
-     - The filter counter queue loses counts when filtered commits run above
-       one per three cycles for long. This is asserted, not handled.
-   * - Egress length
-     - A tag inserted into an untagged frame of 2,044 stored bytes wraps the
-       11-bit egress length. Only reachable with ``LQ_MAC_MAXLEN`` above 2,047.
+     - No count is lost while at most 32 + n/2 filtered commits arrive in any
+       n cycles, which is asserted. Every commit pattern of the switch meets
+       it, but a sustained one filtered commit per cycle would not.
+   * - Flow meter state
+     - The arrival times, flags and counters of the 256 meters are about
+       50,000 flops in flop arrays outside the RAM wrapper, because each
+       metered commit reads and writes them in one cycle and the wrapper has
+       no one-read-one-write variant.
+   * - Reference model, meters and stream gates
+     - Where frames of one meter from two ports end within 300 ns of each
+       other, the model leaves most single colours free, so the back-to-back
+       test relies on exact counts on drained buckets. The class at a
+       boundary between two open stream gate entries with different internal
+       priority values is not predicted, and the tests avoid such
+       boundaries. Stream gate outcomes within about 300 ns of a segment
+       boundary after a time set are free.
+   * - Reference model, transmit reset
+     - Frames lost whole in the transmit FIFO at a transmit reset are not
+       visible at the pins, so the model is not told of them. Tests of a
+       transmit reset send frames long enough that none waits whole.
+   * - Runt flood
+     - The header FIFOs of lq_parse cannot overflow, because the write
+       engines' frame queues bound them, and the MAC now drops runts of 36
+       bytes or less. ``top_runt_flood_sim`` also passes on the design
+       before that change, so no test shows the header-load gain.
+   * - Transmit counters
+     - A frame whose end report is still in the clock crossing at a transmit
+       reset is counted in ``TX_ABORT`` (interface specification, section
+       11.5).
    * - Discard walker
      - One frame at a time, at most one chunk every second cycle, in slots
        left unused by their owners.
@@ -126,39 +155,17 @@ reasoning. None is known to corrupt data in the tested configurations.
      - One removal per port per cycle and at most one per queue every third
        cycle. The discard list of a port is a stack, so removed copies of one
        port are released in no fixed order.
-   * - Commit latency
-     - Last word to enqueue takes 11 cycles against 10 in the budget for 10G
-       and host ingress.
-   * - Receive stamps
-     - Pairing of stamps with frames by sequence number is not exercised by
-       any test.
-   * - XGMII
-     - Domain resets and receive overflow of the XGMII ports are not covered
-       by a test.
-   * - MAC counters
-     - A preamble error is not counted when another is still pending. Frames
-       in the transmit FIFO at a transmit reset are counted in TX_FRAMES but
-       lost.
-   * - Register bus
-     - An acknowledgement that arrives after the 64-cycle watchdog is taken as
-       the answer to the next request to the same unit.
-   * - Transmit disable in mid-frame
-     - Clearing ``LQ_MAC_CTRL[1]`` while the transmit domain stays up leaves
-       part of a frame in the transmit FIFO with no end word, so the
-       transmitter can take the next frame's words as the rest of it.
-   * - Host frames, two-state start
-     - ``top_random_init_sim`` passes, but an earlier run saw
-       ``s_axis_tready`` high at the first core edge in reset under the
-       simulator's two-state random start. Not analysed further.
    * - Clock crossings
      - Metastability is not simulated, and one planted fault in the FIFO's
        read-valid mask was not caught by its test. The crossing scheme assumes
-       neither clock is more than three times faster than the other.
-   * - RAM macro branch
-     - The bank-select register of a tiled RAM has no reset, and its read can
-       pass the end of the row array when the row count is not a power of
-       two. Synthesis lint does not see that branch.
+       neither clock is more than three times faster than the other. The
+       constraints treat every pair of clocks as asynchronous, so the skew
+       between the bits of a gray-coded pointer is not constrained.
    * - Protocol models
      - The Murphi models were cut to one sending write engine (message model)
        and three chunks and one writer (pipeline model), and liveness from
        every state is not checked. Two planted faults were not caught there.
+   * - Names
+     - Abbreviated names remain in ``lq_mac_gmii_tx``, ``lq_mac_xgmii_rx``,
+       ``lq_mac_rmon``, ``lq_mac_port``, the stream table stage of lq_parse
+       and the read and write stages of ``lq_fwd_mact``.

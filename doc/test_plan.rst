@@ -884,3 +884,150 @@ of the previous cycle's request.
 The run answers 8,100 requests (1,064 green, 595 yellow, 2,839 red, 3,602 not
 metered) with no difference. A copy that feeds the model CIR + 1 fails with
 178 differences.
+
+9 Registers, interrupts and resets at the top level
+===================================================
+
+These tests are in ``dv/top/lq_top_tests_regs.svh``. The register walk reads
+``dv/tests/cases/reg_map.txt``, which ``dv/scripts/gen_reg_map.py`` writes
+from ``sw/lq_regs.h``. Run the script again after a change of the header and
+commit its output with it. The table has one row for every register
+instance, with its access, field bits, writable bits and reset value. A reset
+value that the header does not give is taken from the specification, with
+the section named in the row, or is left unchecked with the reason.
+
+9.1 Tests
+---------
+
+The tests are listed below.
+
+.. list-table:: Register, interrupt and reset tests
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Checks
+     - Status
+   * - ``regs_map``, both builds
+     - Every row read after power-up: OKAY, reserved bits 0 and the reset
+       value where one is given. Write-one-to-clear of ``LQ_IRQ_STATUS``.
+       Every write-only register written with a read or lookup operand.
+       Every writable bit written both ways and read back, with reserved bits
+       written as ones. Partial strobes write the whole word. SLVERR for
+       reads and writes of the word after every register block, 16 random
+       unused words of each unit window and 20 words from 0xB000 up, and for
+       every register of a feature missing from the build. The writable
+       registers are read again after the unused writes, restored, and
+       frames are then checked against the model.
+     - fails, section 9.3
+   * - ``regs_irq``, both builds
+     - Each cause raised by its own event: INIT_DONE by power-up, TIME_STEP
+       by a step of zero and by a set, PPS by a set to 5 us before a second,
+       EVENT_TS by a rising edge of ``evt_in[2]``, PTP_TS by a PTP frame,
+       LEARN_FAIL by a source whose set holds four static entries, BUF_LOW
+       by one frame with the mark at the idle free count, RESIDENCE by a
+       bound of 1.024 us behind a closed gate, GATE_SWITCH by a one-entry
+       list, GATE_ERROR by a change with a cycle time of 0, PSFP_DROP by a
+       frame over its filter's maximum SDU (default build) and SLEW_DONE by a
+       slew of 1 ns. For each, ``irq`` low with the mask clear, high with only
+       that bit set, low with every other bit set, then the cause cleared by
+       writing one and ``irq`` low again. Frames are checked against the model.
+     - passes
+   * - ``regs_reset_gmii_rx``, ``regs_reset_xgmii_rx``
+     - The receive domain of each port of the kind, one at a time, reset in
+       the middle of a 1,200-byte frame while frames flow between all other
+       ports and the host, released on its own clock with a frame queued and
+       a register access in the first core cycle. Both domains read up 2 us
+       later. Frames, drops (RX_ABORT) and counters against the model.
+     - XGMII passes, GMII fails, section 9.3
+   * - ``regs_reset_gmii_tx``, ``regs_reset_xgmii_tx``
+     - The transmit domain of each port of the kind, one at a time, reset
+       after 100 bytes of a 1,000-byte frame on the wire, held for 3 us,
+       released on its own clock, with a register access in the first core
+       cycle. The cut frame is given to the model as aborted. Frames, drops
+       (TX_ABORT) and counters against the model.
+     - XGMII passes, GMII fails, section 9.3
+   * - ``regs_race``
+     - Twelve rounds in which a learn and a software insert need the last
+       free way of one set, the insert written 0 to 1.1 us after the frame.
+       Exactly one of the two keys must be in the table, and
+       ``LQ_FWD_LEARN_FAIL`` must count the learn only when the insert took
+       the way. A receive frame counter read while 40 frames arrive never
+       goes back and ends at the number sent.
+     - passes
+
+The core reset and the host stream are covered by ``reset_core`` of
+section 2. The specification gives the host port no reset of its own, so it
+is reset with the core.
+
+9.2 Results
+-----------
+
+The figures below were measured on a loaded machine, with two or three
+runs at once, so the wall times are upper bounds.
+
+.. list-table:: Register, interrupt and reset runs
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Run
+     - Result
+     - Wall time
+   * - ``top_regs_map_sim``
+     - 1,145 reset values checked, 668 instances without one, 1,608
+       read-backs, 391 unused addresses, 5 errors
+     - 4 min 24 s
+   * - ``top_regs_map_reduced_sim``
+     - 1,141 reset values checked, 364 instances without one, 1,006
+       read-backs, 297 unused addresses, 5 errors
+     - 4 min 24 s
+   * - ``top_regs_irq_sim``
+     - every cause but RX_OVERFLOW, 4,284 checks, no error
+     - 4 min 55 s
+   * - ``top_regs_irq_reduced_sim``
+     - every cause but RX_OVERFLOW and PSFP_DROP, 4,166 checks, no error
+     - 13 min 22 s
+   * - ``top_reset_gmii_rx_sim``
+     - RX_ABORT counted on 4 of 8 ports, 3,131 checks, 4 errors
+     - 5 min 34 s
+   * - ``top_reset_xgmii_rx_sim``
+     - resets 515 and 368 ns into the frame, both counted, 2,939 checks, no
+       error
+     - 4 min 48 s
+   * - ``top_reset_gmii_tx_sim``
+     - stopped after 12 errors on port 0, section 9.3
+     - not finished
+   * - ``top_reset_xgmii_tx_sim``
+     - frames cut after 408 and 160 bytes, no error
+     - 7 min 52 s
+   * - ``top_regs_race_sim``
+     - the learn took the way in 11 rounds and the insert in 1, 2,685
+       checks, no error
+     - at most 5 min 9 s
+
+RX_OVERFLOW is not raised, because the specification states that the
+receive FIFO never overflows in this design (section 4.2 of the interface
+specification). A slew of 1 ns takes 2^16 core cycles at the largest rate,
+which makes ``regs_irq`` long.
+
+9.3 Failures
+------------
+
+``regs_map`` fails in both builds on two counts. After power-up
+``LQ_IRQ_STATUS`` reads 0x201 where 0x1 is expected: PPS is set although the
+time base reads 0 s 49,939 ns, so the seconds count has not advanced.
+``LQ_IRQ_MASK`` keeps written ones in bits 15:13, where only the 13 causes of
+the interrupt table are defined and reserved bits must read as 0.
+
+``regs_reset_gmii_rx`` fails on four of the eight ports. A receive reset
+177 to 336 ns after the first preamble byte of a 1,200-byte frame loses the
+frame without an RX_ABORT drop, where the specification requires one. Resets
+499 ns or later into the frame are counted.
+
+``regs_reset_gmii_tx`` fails in the model. After the reset cuts a frame on
+port 0, the switch counts 2 in ``LQ_EGR_ABORTS`` and 1 in ``TX_ABORT``, and the
+next 1,000-byte frame for the port does not leave while later frames of the
+port do. The run was stopped after 12 such errors. The specification lets a
+frame that egress was still handing to the MAC be lost, and frames waiting
+whole in the transmit FIFO, but the model is told only of the cut frame, so
+it still expects the next one.

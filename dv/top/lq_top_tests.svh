@@ -865,6 +865,7 @@ class lq_top_tests extends lq_top_env;
 
   `include "lq_top_tests_psfp.svh"
   `include "lq_top_tests_load.svh"
+  `include "lq_top_tests_regs.svh"
 
   // ==========================================================================
   // Selection
