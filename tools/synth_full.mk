@@ -10,6 +10,7 @@ SYNTH_LIBS     := $(foreach kind,$(SYNTH_CELLS),$(wildcard $(SYNTH_LIB_DIR)/asap
                   $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                   $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/fakeram7_$(macro).lib)
 SYNTH_THREADS  ?= 4
+SHELL          := /bin/bash
 
 .PHONY: synth synth-default synth-reduced
 
@@ -22,5 +23,6 @@ synth-default synth-reduced: synth-%:
 	  gatesyn --run-record $(SYNTH_DIR)/$*/record.json tools/synth.tcl rtl/lq_rtl.f syn/lq_top.sdc \
 	  $(SYNTH_DIR)/$* $(if $(filter reduced,$*),LQ_HAS_PSFP=0 LQ_HAS_CBS=0,LQ_HAS_PSFP=1 LQ_HAS_CBS=1) \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 \
-	  && python3 tools/synth_summary.py $(SYNTH_DIR)/$* \
 	  || { echo "FAIL   synth $*: see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
+	@python3 tools/synth_summary.py $(SYNTH_DIR)/$* | tee $(SYNTH_DIR)/$*/summary.txt; \
+	  exit $${PIPESTATUS[0]}
