@@ -91,8 +91,9 @@ spends three cycles on the next cycle start.
 
 For every class ``lq_gate_win`` keeps a current and a next window. A segment
 with the class's bit set extends the window that is growing, or opens a new
-one in the first free slot. A segment without it ends the growing window. The
-output is the current window. It is retired, and the next one takes its
+one in the first free slot. A segment without it ends the growing window. Both
+windows are outputs, so selection sees the next window while the current one
+is still open. The current window is retired, and the next one takes its
 place, one cycle after the time reaches its close (two cycles after the
 close at most). The walker stops in these cases:
 
@@ -110,10 +111,15 @@ per cycle the walker is about two cycles ahead, which can only refuse frames.
 ``gate_state`` is the registered state of the current or next window at the
 previous cycle's time, so it lags the time by two cycles.
 
-A class's next window is shown only when its current window has closed. A
-frame for the next window is therefore chosen after the close, and starts on
-time only if the closed gap between the two windows is at least the
-presentation time of section 8 (about 340 ns).
+A frame that does not fit the rest of the current window is judged against
+the next one at once, so it is chosen and held before the current window
+closes and starts on time after a closed gap of any length. The next window
+must be scanned before the frame is due at the egress (about 210 ns before it
+opens on a 1G port with the read slot just missed). Only a stop of the walker
+can delay that: the walker stops when some class needs a third window, which
+is at least three of that class's windows and gaps ahead of the time. Lists
+whose windows and closed gaps all last 80 ns or more therefore never delay a
+scheduled frame.
 
 4 Switchover
 ============
@@ -207,13 +213,15 @@ one cycle after ``rb_req``.
 8 Transmission selection
 ========================
 
-A queue is eligible when its head is valid, its shaper allows it, its window
-is valid, the window opens at most ``TSEL_LEAD`` after now, and
+A queue is eligible when its head is valid, its shaper allows it, and one of
+its class's two windows (current, then next) is valid, opens at most
+``TSEL_LEAD`` after now and satisfies
 
 ``max(EPT, wire_free, open) + occupancy <= close``
 
 where every time is taken relative to the time at which the queue's pipeline
-sampled its inputs. The occupancy of a frame of ``ELEN`` bytes after tag edit
+sampled its inputs. The current window is used when the head fits it,
+otherwise the next. The occupancy of a frame of ``ELEN`` bytes after tag edit
 is planned with the constants below, each rounded up to 2^-16 ns, and the
 product is rounded up to a whole ns.
 
@@ -233,11 +241,15 @@ product is rounded up to a whole ns.
      - ``max(ELEN, 60)`` rounded up to 8, plus 8 (one idle beat)
      - 24,601 / 65,536 (64 bits per 3.003 ns core cycle)
 
-The 24 bytes are preamble and SFD (8), FCS (4) and gap (12). The earliest
-presentation time ``EPT`` is a constant per port kind, the worst case of the
-latency budget: selection and hand-off (10 cycles, including the pipeline
-lag), chunk-write wait, read-slot wait, read and edit and tx FIFO (4) and tx
-CDC.
+The 24 bytes are preamble and SFD (8), FCS (4) and gap (12). Two
+presentation times per port kind bound the time at which the egress can
+present a chosen frame. ``EPT`` is the latest, the worst case of the latency
+budget: selection and hand-off (10 cycles, including the pipeline lag),
+chunk-write wait, read-slot wait, read and edit and tx FIFO (4) and tx CDC.
+It is the start assumed by the fit check. ``EPT_MIN`` is the earliest, with
+the read slot free at once (12 cycles from the time sample to the first word
+in the transmit FIFO, then the MAC's four-word prefetch less the launch
+latency), and decides the hold.
 
 .. list-table:: Earliest presentation
    :header-rows: 1
@@ -255,18 +267,22 @@ CDC.
      - 10 + 41 + 41 + 4
      - 304 ns
 
-The calendar position of the read slot is not used, so a frame may be chosen
-up to about 41 cycles later than necessary.
+The minimum presentation times are 60 ns (1G), 40 ns (10G) and 36 ns (host).
+The calendar position of the read slot is not used, so the fit check may
+refuse a frame that would have fitted by up to about 41 cycles.
 
 A chosen frame is held (``sel_hold``) exactly when its window opens later
-than ``EPT``. A held frame's ``sel_start`` is the window's open time and the
+than ``EPT_MIN``, so an unheld frame never starts before its window opens. A held frame's ``sel_start`` is the window's open time and the
 MAC's own gap logic decides if the wire is still busy then. An unheld frame's
 ``sel_start`` is ``max(EPT, wire_free)``, for information. The padded
 ``wire_free`` is used only in the fit check, so back-to-back best-effort
 frames are never held and leave at line rate.
 
 Among eligible queues the highest class wins. A queue's eligibility is
-computed in four pipeline stages from the head, window and wire plan. The
+computed from the windows and the wire plan in four pipeline stages, which
+run whether a head is present or not (distances, clamp and lead, start and
+room, fit). The head joins in the last two: its occupancy is one multiply and
+add from its length, so a new head is eligible two cycles after it appears. The
 choice is made only when the port is idle, ``tx_up`` is high, ``sel_ready`` is
 high and the wire plan has been stable for 7 cycles.
 
@@ -274,13 +290,14 @@ high and the wire plan has been stable for 7 cycles.
 ======================
 
 The cycle after the choice ``deq_valid`` names the class and descriptor, and
-``lock`` of that queue is high in this cycle and the answer cycle. On
-``deq_ack`` the frame is offered on ``sel_valid`` with the record captured at
-the choice, and on ``deq_nak`` the port goes back to choosing after 7 cycles.
+``lock`` of that queue is high in this cycle and the answer cycle. In the
+cycle of ``deq_ack`` the frame is offered on ``sel_valid`` with the record
+captured at the choice, and on ``deq_nak`` the port goes back to choosing
+after 7 cycles.
 A head that changed between the choice and the dequeue is caught by the
 descriptor check in lq_oq. A choice is made only while ``sel_ready`` is high,
 because the presentation budget counts from the choice, so lq_egr must keep
-``sel_ready`` high until it takes the offer (3 cycles later).
+``sel_ready`` high until it takes the offer (2 cycles later).
 
 10 Wire plan
 ============
@@ -352,10 +369,14 @@ held by it.
      - 1 to 2 cycles
    * - ``gate_state`` lag
      - 2 cycles
-   * - selection pipeline, inputs to choice
+   * - selection pipeline, window inputs to choice
      - 4 cycles
-   * - choice to ``deq_valid``, to answer, to ``sel_valid``
-     - 1, 2, 3 cycles
+   * - new head to choice
+     - 2 cycles
+   * - choice to ``deq_valid``, to answer and ``sel_valid``
+     - 1, 2 cycles
+   * - ``EPT_MIN`` (1G, 10G, host)
+     - 60, 40, 36 ns
    * - quiet time before stamps pair again
      - 2,048 ns
    * - plan queue
@@ -371,7 +392,8 @@ held by it.
 * A restart after a step starts at the first operational cycle start at or
   after now plus ``SETTLE``, not at the current position within the cycle.
 * Banks are swapped, not copied, at a switchover.
-* ``EPT`` is a constant per port kind, not computed from the calendar.
+* ``EPT`` and ``EPT_MIN`` are constants per port kind, not computed from the
+  calendar.
 * The shaper's expiry mark is set at a quarter of the count range, not half.
 
 14 Not built and known weaknesses
@@ -382,9 +404,10 @@ held by it.
   the restarted list keeps the gates closed.
 * A new change request while the walker has already cut or extended the old
   cycle for the previous request leaves that shortened cycle in place.
-* The calendar-exact presentation time is not built.
-* The look-ahead sees only the current window of a class while it is open,
-  so a frame that does not fit the rest of it waits for the close (section 3).
+* The calendar-exact presentation time is not built. The fit check assumes
+  the worst read slot.
+* A stop of the walker for a class with very short windows and gaps can hide
+  the next window of another class until too late (section 3).
 * With the static states (gates disabled), an open class's close moves with
   the time, so a switch from disabled to enabled is not protected against
   frames already chosen.
@@ -407,7 +430,9 @@ times against the cycle-start rule, static states, read-back of both banks
 and the error cases. The selection testbench checks strict priority, line
 rate at 10G without holds, exact fill (a held frame whose window is exactly
 its occupancy long is sent, one ns shorter is refused) on a 1G, a 10G and the
-host port, the hold rule, re-anchoring with a late and an early wire, no
+host port, a frame that misses the rest of its window and is launched exactly
+at the next window after closed gaps of 1, 10, 100 and 300 ns on the same
+three ports, the hold rule, re-anchoring with a late and an early wire, no
 choice while ``tx_up`` is low, the shaper against a dual-bucket model, and
 random traffic on three ports with residence removals racing the dequeues.
 Its MAC model starts every frame on a wire at -100 to +100 ppm and fails the

@@ -47,11 +47,11 @@ module lq_tsel_chk (
 
   // the hand-off carries the acknowledged descriptor and holds still
   a_handoff_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(sel_valid) |-> $past(deq_ack));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(sel_valid) |-> deq_ack);
   a_handoff_desc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deq_ack |=> sel_valid && sel_rec[DESC_LSB+:11] == $past(
-      deq_desc, 2
+      deq_ack |-> sel_valid && sel_rec[DESC_LSB+:11] == $past(
+      deq_desc
   ));
   a_handoff_stable :
   assert property (@(posedge clk) disable iff (!rst_n || time_step)

@@ -116,13 +116,22 @@ module lq_egr_port #(
   wire                 head_done_s0;
   wire                 head_take_s0;
 
+  // An offer taken into an empty next context asks for its read in the same
+  // cycle, to save a cycle of latency
+  wire [LQ_RREQ_W-1:0] next_rreq_s0 = {next_rec_q[LQ_DREC_LEN_LSB+:LQ_LEN_W],
+                                       next_rec_q[LQ_DREC_CLASS_LSB+:LQ_CLASS_W],
+                                       next_rec_q[LQ_DREC_COPIES_LSB+:LQ_COPIES_W],
+                                       next_rec_q[LQ_DREC_CCNT_LSB+:LQ_CCNT_W],
+                                       next_rec_q[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W]};
+  wire [LQ_RREQ_W-1:0] sel_rreq_s0  = {sel_rec[LQ_DREC_LEN_LSB+:LQ_LEN_W],
+                                       sel_rec[LQ_DREC_CLASS_LSB+:LQ_CLASS_W],
+                                       sel_rec[LQ_DREC_COPIES_LSB+:LQ_COPIES_W],
+                                       sel_rec[LQ_DREC_CCNT_LSB+:LQ_CCNT_W],
+                                       sel_rec[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W]};
+
   assign sel_ready  = ~next_valid_q;
-  assign rreq_valid = next_valid_q & ~next_req_done_q;
-  assign rreq_rec   = {next_rec_q[LQ_DREC_LEN_LSB+:LQ_LEN_W],
-                       next_rec_q[LQ_DREC_CLASS_LSB+:LQ_CLASS_W],
-                       next_rec_q[LQ_DREC_COPIES_LSB+:LQ_COPIES_W],
-                       next_rec_q[LQ_DREC_CCNT_LSB+:LQ_CCNT_W],
-                       next_rec_q[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W]};
+  assign rreq_valid = next_valid_q ? ~next_req_done_q : sel_valid;
+  assign rreq_rec   = next_valid_q ? next_rreq_s0 : sel_rreq_s0;
 
   // A time step discards every held frame that has not started. A held
   // frame chosen before the step can still be on its way from selection, so
@@ -175,7 +184,7 @@ module lq_egr_port #(
         next_rec_q      <= sel_rec;
         next_start_q    <= sel_start;
         next_hold_q     <= sel_hold;
-        next_req_done_q <= 1'b0;
+        next_req_done_q <= rreq_ready;
         next_drop_q     <= sel_hold & step_recent_s0;
       end else if (head_take_s0) begin
         next_valid_q    <= 1'b0;

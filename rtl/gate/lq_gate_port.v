@@ -30,6 +30,9 @@ module lq_gate_port #(
     output wire [  7:0] win_valid,
     output wire [511:0] win_open,
     output wire [511:0] win_close,
+    output wire [  7:0] next_valid,
+    output wire [511:0] next_open,
+    output wire [511:0] next_close,
     output wire [  7:0] gate_state,
     output reg          evt_switch,
     output reg          evt_error
@@ -707,6 +710,9 @@ module lq_gate_port #(
   wire [  7:0] list_valid;
   wire [511:0] list_open;
   wire [511:0] list_close;
+  wire [  7:0] list_next_valid;
+  wire [511:0] list_next_open;
+  wire [511:0] list_next_close;
   wire [  7:0] list_state;
 
   lq_gate_win u_win (
@@ -723,6 +729,9 @@ module lq_gate_port #(
       .cur_valid(list_valid),
       .cur_open (list_open),
       .cur_close(list_close),
+      .nxt_valid(list_next_valid),
+      .nxt_open (list_next_open),
+      .nxt_close(list_next_close),
       .cur_state(list_state)
   );
 
@@ -732,6 +741,9 @@ module lq_gate_port #(
   assign win_open   = ctrl_en_q ? list_open : {LQ_NCLASS{now_q}};
   assign win_close  = ctrl_en_q ? list_close : {LQ_NCLASS{now_h_q}};
   assign gate_state = ctrl_en_q ? list_state : ctrl_static_q;
+  assign next_valid = ctrl_en_q ? list_next_valid : 8'd0;
+  assign next_open  = list_next_open;
+  assign next_close = list_next_close;
 
   // ==========================================================================
   // Register reads

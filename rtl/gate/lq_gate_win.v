@@ -16,6 +16,9 @@ module lq_gate_win (
     output wire [  7:0] cur_valid,
     output wire [511:0] cur_open,
     output wire [511:0] cur_close,
+    output wire [  7:0] nxt_valid,
+    output wire [511:0] nxt_open,
+    output wire [511:0] nxt_close,
     output wire [  7:0] cur_state
 );
 
@@ -160,6 +163,9 @@ module lq_gate_win (
       assign cur_open[c*64+:64]  = cur_o_q;
       assign cur_close[c*64+:64] = cur_c_q;
       assign cur_state[c]        = state_q;
+      assign nxt_valid[c]        = nxt_v_q;
+      assign nxt_open[c*64+:64]  = nxt_o_q;
+      assign nxt_close[c*64+:64] = nxt_c_q;
     end
   endgenerate
 

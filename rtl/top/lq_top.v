@@ -192,6 +192,9 @@ module lq_top #(
   wire [LQ_NQUEUE-1:0]            gate_win_valid;
   wire [LQ_NQUEUE*LQ_SCHED_W-1:0] gate_win_open;
   wire [LQ_NQUEUE*LQ_SCHED_W-1:0] gate_win_close;
+  wire [LQ_NQUEUE-1:0]            gate_next_valid;
+  wire [LQ_NQUEUE*LQ_SCHED_W-1:0] gate_next_open;
+  wire [LQ_NQUEUE*LQ_SCHED_W-1:0] gate_next_close;
   wire [LQ_NQUEUE-1:0]            gate_state;
   wire [LQ_NPORT-1:0]             tsel_sel_valid;
   wire [LQ_NPORT-1:0]             egr_sel_ready;
@@ -562,6 +565,9 @@ module lq_top #(
       .win_valid       (gate_win_valid),
       .win_open        (gate_win_open),
       .win_close       (gate_win_close),
+      .win_next_valid  (gate_next_valid),
+      .win_next_open   (gate_next_open),
+      .win_next_close  (gate_next_close),
       .gate_state      (gate_state),
       .rb_req          (csr_rb_req[8]),
       .rb_wr           (csr_rb_wr),
@@ -593,6 +599,9 @@ module lq_top #(
       .win_valid       (gate_win_valid),
       .win_open        (gate_win_open),
       .win_close       (gate_win_close),
+      .win_next_valid  (gate_next_valid),
+      .win_next_open   (gate_next_open),
+      .win_next_close  (gate_next_close),
       .tx_stamp_valid  (time_tx_stamp_valid),
       .tx_stamp        (time_tx_stamp),
       .tx_up           (mac_tx_up),

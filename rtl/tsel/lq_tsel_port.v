@@ -23,14 +23,17 @@ module lq_tsel_port #(
     input  wire [      7:0] win_valid,
     input  wire [    511:0] win_open,
     input  wire [    511:0] win_close,
+    input  wire [      7:0] win_next_valid,
+    input  wire [    511:0] win_next_open,
+    input  wire [    511:0] win_next_close,
     input  wire             stamp_valid,
     input  wire [     31:0] stamp_mono,
     input  wire             tx_up,
-    output reg              sel_valid,
+    output wire             sel_valid,
     input  wire             sel_ready,
     output reg  [    141:0] sel_rec,
-    output reg  [     63:0] sel_start,
-    output reg              sel_hold,
+    output wire [     63:0] sel_start,
+    output wire             sel_hold,
     input  wire [     31:0] lead,
     input  wire [      7:0] shaper_enable,
     input  wire [    255:0] shaper_avg,
@@ -46,11 +49,15 @@ module lq_tsel_port #(
   localparam [1:0] KIND = (PORT < LQ_PORT_10G0) ? LQ_KIND_1G :
                           (PORT < LQ_PORT_HOST) ? LQ_KIND_10G : LQ_KIND_HOST;
 
-  // Earliest presentation, ns from the sampled time: selection pipeline and
-  // hand-off (10 cycles), chunk-write wait, read-slot wait, read and edit,
-  // tx CDC, all worst case from the latency budget
+  // Presentation, ns from the sampled time. EPT is the latest the egress can
+  // present a frame (selection and hand-off, chunk-write wait, read-slot
+  // wait, read and edit, tx CDC) and bounds the fit check. EPT_MIN is the
+  // earliest, with the read slot free at once, and decides the hold, so an
+  // unheld frame never reaches the pins before its window opens.
   localparam [31:0] EPT = (KIND == LQ_KIND_1G) ? 32'd328 :
                           (KIND == LQ_KIND_10G) ? 32'd344 : 32'd304;
+  localparam [31:0] EPT_MIN = (KIND == LQ_KIND_1G) ? 32'd60 :
+                              (KIND == LQ_KIND_10G) ? 32'd40 : 32'd36;
 
   // Preamble and SFD ahead of the stamp point, rounded down
   localparam [15:0] PRE = (KIND == LQ_KIND_1G) ? 16'd64 : (KIND == LQ_KIND_10G) ? 16'd6 : 16'd0;
@@ -98,27 +105,30 @@ module lq_tsel_port #(
   generate
     for (c = 0; c < LQ_NCLASS; c = c + 1) begin : g_queue
       lq_tsel_queue #(
-          .KIND(KIND),
-          .EPT (EPT)
+          .KIND(KIND)
       ) u_queue (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .time_sched(time_sched),
-          .head_valid(head_valid[c]),
-          .head_elen (head_rec[c*LQ_DREC_W+LQ_DREC_ELEN_LSB+:LQ_LEN_W]),
-          .head_desc (head_rec[c*LQ_DREC_W+LQ_DREC_DESC_LSB+:LQ_DESC_W]),
-          .win_valid (win_valid[c]),
-          .win_open  (win_open[c*64+:64]),
-          .win_close (win_close[c*64+:64]),
-          .lead      (lead),
-          .base_rel  (p2_base),
-          .shaper_ok (shaper_ok[c]),
-          .elig      (q_elig[c]),
-          .desc      (q_desc[c*11+:11]),
-          .hold      (q_hold[c]),
-          .open_rel  (q_open[c*32+:32]),
-          .fit_rel   (q_fit[c*32+:32]),
-          .occ       (q_occ[c*16+:16])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .time_sched (time_sched),
+          .head_valid (head_valid[c]),
+          .head_elen  (head_rec[c*LQ_DREC_W+LQ_DREC_ELEN_LSB+:LQ_LEN_W]),
+          .head_desc  (head_rec[c*LQ_DREC_W+LQ_DREC_DESC_LSB+:LQ_DESC_W]),
+          .win_valid  (win_valid[c]),
+          .win_open   (win_open[c*64+:64]),
+          .win_close  (win_close[c*64+:64]),
+          .next_valid (win_next_valid[c]),
+          .next_open  (win_next_open[c*64+:64]),
+          .next_close (win_next_close[c*64+:64]),
+          .lead       (lead),
+          .base_rel   (p2_base),
+          .present_rel(EPT_MIN),
+          .shaper_ok  (shaper_ok[c]),
+          .elig       (q_elig[c]),
+          .desc       (q_desc[c*11+:11]),
+          .hold       (q_hold[c]),
+          .open_rel   (q_open[c*32+:32]),
+          .fit_rel    (q_fit[c*32+:32]),
+          .occ        (q_occ[c*16+:16])
       );
     end
   endgenerate
@@ -179,10 +189,20 @@ module lq_tsel_port #(
 
   // A choice needs the egress ready now, because the presentation budget
   // counts from the choice
-  wire choose = (t_state_q == T_IDLE) && (settle_q == 4'd0) && tx_up && !sel_valid && sel_ready &&
+  wire choose = (t_state_q == T_IDLE) && (settle_q == 4'd0) && tx_up && sel_ready &&
                 (w_state_q == W_IDLE) && !stamp_pend_q && (ready_q != 8'd0) && !time_step;
 
   wire [63:0] acc_now = step_acc_q + (time_step ? time_step_delta : 64'd0);
+
+  // The offer goes out in the cycle of the dequeue answer, so the egress
+  // issues its read request one cycle earlier than from a register
+  reg [63:0] start_q;
+  reg hold_q;
+  wire offer_now = (t_state_q == T_ANS) && deq_ack;
+
+  assign sel_valid = offer_now || (t_state_q == T_HAND);
+  assign sel_start = (t_state_q == T_ANS) ? start_q + acc_now : start_q;
+  assign sel_hold  = (t_state_q == T_ANS) ? ch_hold_q : hold_q;
 
   assign deq_valid = (t_state_q == T_DEQ);
   assign deq_class = ch_class_q;
@@ -267,10 +287,9 @@ module lq_tsel_port #(
       floor_abs_q    <= 64'd0;
       end_abs_q      <= 64'd0;
       step_acc_q     <= 64'd0;
-      sel_valid      <= 1'b0;
       sel_rec        <= {LQ_DREC_W{1'b0}};
-      sel_start      <= 64'd0;
-      sel_hold       <= 1'b0;
+      start_q        <= 64'd0;
+      hold_q         <= 1'b0;
       w_state_q      <= W_IDLE;
       fifo_rd_q      <= 3'd0;
       fifo_wr_q      <= 3'd0;
@@ -320,7 +339,7 @@ module lq_tsel_port #(
         end
 
         T_DEQ: begin
-          sel_start   <= ch_now_q + {32'd0, ch_start_rel_q};
+          start_q     <= ch_now_q + {32'd0, ch_start_rel_q};
           floor_abs_q <= ch_now_q + {32'd0, ch_floor_rel_q};
           end_abs_q   <= ch_now_q + {31'd0, ch_end_rel_q};
           t_state_q   <= T_ANS;
@@ -328,12 +347,11 @@ module lq_tsel_port #(
 
         T_ANS: begin
           if (deq_ack) begin
-            sel_valid   <= 1'b1;
-            sel_hold    <= ch_hold_q;
-            sel_start   <= sel_start + acc_now;
+            hold_q      <= ch_hold_q;
+            start_q     <= start_q + acc_now;
             wire_free_q <= end_abs_q + acc_now;
             settle_q    <= SETTLE_PLAN;
-            t_state_q   <= T_HAND;
+            t_state_q   <= sel_ready ? T_IDLE : T_HAND;
           end else if (deq_nak) begin
             settle_q  <= SETTLE_PLAN;
             t_state_q <= T_IDLE;
@@ -342,7 +360,6 @@ module lq_tsel_port #(
 
         default: begin
           if (sel_ready) begin
-            sel_valid <= 1'b0;
             t_state_q <= T_IDLE;
           end
         end
@@ -421,8 +438,7 @@ module lq_tsel_port #(
       end
 
       // Pairing resumes once everything planned has long left the wire
-      if (resync_q && t_state_q == T_IDLE && !sel_valid && quiet && !stamp_pend_q &&
-          w_state_q == W_IDLE) begin
+      if (resync_q && t_state_q == T_IDLE && quiet && !stamp_pend_q && w_state_q == W_IDLE) begin
         resync_q <= 1'b0;
       end
 
@@ -445,7 +461,7 @@ module lq_tsel_port #(
           wire_free_q <= wire_free_q + time_step_delta;
         end
         if (t_state_q == T_HAND) begin
-          sel_start <= sel_start + time_step_delta;
+          start_q <= start_q + time_step_delta;
         end
       end
     end

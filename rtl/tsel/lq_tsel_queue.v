@@ -3,8 +3,7 @@
 // ============================================================================
 
 module lq_tsel_queue #(
-    parameter [ 1:0] KIND = 2'd0,
-    parameter [31:0] EPT  = 32'd328
+    parameter [1:0] KIND = 2'd0
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -15,8 +14,12 @@ module lq_tsel_queue #(
     input  wire        win_valid,
     input  wire [63:0] win_open,
     input  wire [63:0] win_close,
+    input  wire        next_valid,
+    input  wire [63:0] next_open,
+    input  wire [63:0] next_close,
     input  wire [31:0] lead,
     input  wire [31:0] base_rel,
+    input  wire [31:0] present_rel,
     input  wire        shaper_ok,
     output reg         elig,
     output reg  [10:0] desc,
@@ -34,125 +37,143 @@ module lq_tsel_queue #(
   // Occupancy is bytes x ns-per-byte in 16 fractional bits, rounded up:
   // 8.0008 and 0.80008 ns are 8 and 0.8 ns at +100 ppm, XGMII adds 3 bytes
   // of DIC, and the host stream moves 8 bytes per 3.003 ns core cycle plus
-  // one idle cycle per frame.
+  // one idle cycle per frame. The overhead and the round-up are folded into
+  // one constant so that the head path is a multiply and an add.
   localparam [19:0] NS_PER_BYTE = (KIND == LQ_KIND_1G) ? 20'd524341 :
                                   (KIND == LQ_KIND_10G) ? 20'd52435 : 20'd24601;
   localparam [11:0] OVERHEAD = (KIND == LQ_KIND_1G) ? 12'd24 :
                                (KIND == LQ_KIND_10G) ? 12'd27 : 12'd8;
+  localparam [31:0] OCC_ADD = {20'd0, OVERHEAD} * {12'd0, NS_PER_BYTE} + 32'd65535;
   localparam [31:0] REL_MAX = 32'h7FFF_FFFF;
 
   // ==========================================================================
-  // Stage 1: distances from now, wire bytes
+  // Window path, independent of the head
+  // ==========================================================================
+  // Both windows of the class run through three stages against the time of
+  // stage 1: distances, clamp and lead, start and room. The head joins in the
+  // last stage, so a new head is judged two cycles after it appears.
+  wire [31:0] room_open                          [0:1];
+  wire [31:0] room_start                         [0:1];
+  wire [32:0] room                               [0:1];
+  wire [ 1:0] room_ok;
+  wire [ 1:0] room_hold;
+
+  wire [63:0] in_open                            [0:1];
+  wire [63:0] in_close                           [0:1];
+  wire [ 1:0] in_valid = {next_valid, win_valid};
+
+  assign in_open[0]  = win_open;
+  assign in_open[1]  = next_open;
+  assign in_close[0] = win_close;
+  assign in_close[1] = next_close;
+
+  genvar w;
+  generate
+    for (w = 0; w < 2; w = w + 1) begin : g_window
+      reg  [63:0] w1_dopen;
+      reg  [63:0] w1_dclose;
+      reg         w1_valid;
+      reg  [31:0] w2_open;
+      reg  [31:0] w2_close;
+      reg         w2_ok;
+      reg  [31:0] w3_open;
+      reg  [31:0] w3_start;
+      reg  [32:0] w3_room;
+      reg         w3_ok;
+      reg         w3_hold;
+
+      wire        dopen_neg = w1_dopen[63];
+      wire        dopen_big = !w1_dopen[63] && (w1_dopen[62:31] != 32'd0);
+      wire        dclose_pos = !w1_dclose[63] && (w1_dclose != 64'd0);
+      wire        dclose_big = !w1_dclose[63] && (w1_dclose[62:31] != 32'd0);
+      wire        lead_ok = dopen_neg || (w1_dopen[62:32] == 31'd0 && w1_dopen[31:0] <= lead);
+      wire [31:0] start = (w2_open > base_rel) ? w2_open : base_rel;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          w1_dopen  <= 64'd0;
+          w1_dclose <= 64'd0;
+          w1_valid  <= 1'b0;
+          w2_open   <= 32'd0;
+          w2_close  <= 32'd0;
+          w2_ok     <= 1'b0;
+          w3_open   <= 32'd0;
+          w3_start  <= 32'd0;
+          w3_room   <= 33'd0;
+          w3_ok     <= 1'b0;
+          w3_hold   <= 1'b0;
+        end else begin
+          // stage 1
+          w1_dopen  <= in_open[w] - time_sched;
+          w1_dclose <= in_close[w] - time_sched;
+          w1_valid  <= in_valid[w];
+
+          // stage 2: a far close saturates low, which can only refuse a frame
+          w2_open   <= dopen_neg ? 32'd0 : (dopen_big ? REL_MAX : w1_dopen[31:0]);
+          w2_close  <= dclose_pos ? (dclose_big ? REL_MAX : w1_dclose[31:0]) : 32'd0;
+          w2_ok     <= w1_valid && lead_ok && dclose_pos;
+
+          // stage 3: room left after the start, negative when none
+          w3_open   <= w2_open;
+          w3_start  <= start;
+          w3_room   <= {1'b0, w2_close} - {1'b0, start};
+          w3_ok     <= w2_ok;
+          w3_hold   <= (w2_open > present_rel);
+        end
+      end
+
+      assign room_open[w]  = w3_open;
+      assign room_start[w] = w3_start;
+      assign room[w]       = w3_room;
+      assign room_ok[w]    = w3_ok;
+      assign room_hold[w]  = w3_hold;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Head path: occupancy
   // ==========================================================================
   wire [10:0] elen_min = (head_elen < 11'd60) ? 11'd60 : head_elen;
   wire [11:0] elen_host = ({1'b0, elen_min} + 12'd7) & 12'hFF8;
-  wire [11:0] wire_bytes = ((KIND == LQ_KIND_HOST) ? elen_host : {1'b0, elen_min}) + OVERHEAD;
+  wire [11:0] pay_bytes = (KIND == LQ_KIND_HOST) ? elen_host : {1'b0, elen_min};
+  // the low half is the fraction, already rounded up into the high half
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] occ_full = {20'd0, pay_bytes} * {12'd0, NS_PER_BYTE} + OCC_ADD;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg         s1_hv;
-  reg  [10:0] s1_desc;
-  reg         s1_wv;
-  reg  [63:0] s1_dopen;
-  reg  [63:0] s1_dclose;
-  reg  [11:0] s1_bytes;
-
-  // ==========================================================================
-  // Stage 2: clamp to 32 bits, occupancy product
-  // ==========================================================================
-  reg         s2_hv;
-  reg  [10:0] s2_desc;
-  reg         s2_wv;
-  reg         s2_lead_ok;
-  reg         s2_close_ok;
-  reg  [31:0] s2_open;
-  reg  [31:0] s2_close;
-  reg  [31:0] s2_prod;
-
-  wire        dopen_neg = s1_dopen[63];
-  wire        dopen_big = !s1_dopen[63] && (s1_dopen[62:31] != 32'd0);
-  wire        dclose_pos = !s1_dclose[63] && (s1_dclose != 64'd0);
-  wire        dclose_big = !s1_dclose[63] && (s1_dclose[62:31] != 32'd0);
-  wire        lead_ok = dopen_neg || (s1_dopen[62:32] == 31'd0 && s1_dopen[31:0] <= lead);
+  reg         h1_valid;
+  reg  [10:0] h1_desc;
+  reg  [15:0] h1_occ;
 
   // ==========================================================================
-  // Stage 3: start, occupancy, hold
+  // Fit: the current window if the head fits it, else the next
   // ==========================================================================
-  reg  [10:0] s3_desc;
-  reg         s3_ok;
-  reg  [31:0] s3_open;
-  reg  [31:0] s3_close;
-  reg  [31:0] s3_fit;
-  reg  [15:0] s3_occ;
-  reg         s3_hold;
-
-  wire [15:0] prod_up = s2_prod[31:16] + {15'd0, (s2_prod[15:0] != 16'd0)};
-
-  // Stage 4 fit
-  wire [32:0] fit_end = {1'b0, s3_fit} + {17'd0, s3_occ};
+  wire        fit_cur = room_ok[0] && !room[0][32] && ({16'd0, h1_occ} <= room[0][31:0]);
+  wire        fit_next = room_ok[1] && !room[1][32] && ({16'd0, h1_occ} <= room[1][31:0]);
+  wire        use_next = !fit_cur;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_hv       <= 1'b0;
-      s1_desc     <= 11'd0;
-      s1_wv       <= 1'b0;
-      s1_dopen    <= 64'd0;
-      s1_dclose   <= 64'd0;
-      s1_bytes    <= 12'd0;
-      s2_hv       <= 1'b0;
-      s2_desc     <= 11'd0;
-      s2_wv       <= 1'b0;
-      s2_lead_ok  <= 1'b0;
-      s2_close_ok <= 1'b0;
-      s2_open     <= 32'd0;
-      s2_close    <= 32'd0;
-      s2_prod     <= 32'd0;
-      s3_desc     <= 11'd0;
-      s3_ok       <= 1'b0;
-      s3_open     <= 32'd0;
-      s3_close    <= 32'd0;
-      s3_fit      <= 32'd0;
-      s3_occ      <= 16'd0;
-      s3_hold     <= 1'b0;
-      elig        <= 1'b0;
-      desc        <= 11'd0;
-      hold        <= 1'b0;
-      open_rel    <= 32'd0;
-      fit_rel     <= 32'd0;
-      occ         <= 16'd0;
+      h1_valid <= 1'b0;
+      h1_desc  <= 11'd0;
+      h1_occ   <= 16'd0;
+      elig     <= 1'b0;
+      desc     <= 11'd0;
+      hold     <= 1'b0;
+      open_rel <= 32'd0;
+      fit_rel  <= 32'd0;
+      occ      <= 16'd0;
     end else begin
-      // stage 1
-      s1_hv       <= head_valid;
-      s1_desc     <= head_desc;
-      s1_wv       <= win_valid;
-      s1_dopen    <= win_open - time_sched;
-      s1_dclose   <= win_close - time_sched;
-      s1_bytes    <= wire_bytes;
+      h1_valid <= head_valid;
+      h1_desc  <= head_desc;
+      h1_occ   <= occ_full[31:16];
 
-      // stage 2: a far close saturates low, which can only refuse a frame
-      s2_hv       <= s1_hv;
-      s2_desc     <= s1_desc;
-      s2_wv       <= s1_wv;
-      s2_lead_ok  <= lead_ok;
-      s2_close_ok <= dclose_pos;
-      s2_open     <= dopen_neg ? 32'd0 : (dopen_big ? REL_MAX : s1_dopen[31:0]);
-      s2_close    <= dclose_pos ? (dclose_big ? REL_MAX : s1_dclose[31:0]) : 32'd0;
-      s2_prod     <= {20'd0, s1_bytes} * {12'd0, NS_PER_BYTE};
-
-      // stage 3
-      s3_desc     <= s2_desc;
-      s3_ok       <= s2_hv && s2_wv && s2_lead_ok && s2_close_ok;
-      s3_open     <= s2_open;
-      s3_close    <= s2_close;
-      s3_fit      <= (s2_open > base_rel) ? s2_open : base_rel;
-      s3_occ      <= prod_up;
-      s3_hold     <= (s2_open > EPT);
-
-      // stage 4
-      elig        <= s3_ok && shaper_ok && (fit_end <= {1'b0, s3_close});
-      desc        <= s3_desc;
-      hold        <= s3_hold;
-      open_rel    <= s3_open;
-      fit_rel     <= s3_fit;
-      occ         <= s3_occ;
+      elig     <= h1_valid && shaper_ok && (fit_cur || fit_next);
+      desc     <= h1_desc;
+      hold     <= use_next ? room_hold[1] : room_hold[0];
+      open_rel <= use_next ? room_open[1] : room_open[0];
+      fit_rel  <= use_next ? room_start[1] : room_start[0];
+      occ      <= h1_occ;
     end
   end
 

@@ -37,6 +37,9 @@ module tb_lq_tsel;
   logic [      87:0] win_valid;
   logic [ 88*64-1:0] win_open;
   logic [ 88*64-1:0] win_close;
+  logic [      87:0] win_next_valid;
+  logic [ 88*64-1:0] win_next_open;
+  logic [ 88*64-1:0] win_next_close;
   logic [       9:0] tx_stamp_valid;
   logic [10*110-1:0] tx_stamp;
   logic [       9:0] tx_up;
@@ -222,6 +225,7 @@ module tb_lq_tsel;
   } window_t;
 
   window_t windows    [NP][8] [$];
+  int      short_gaps [4] = '{1, 10, 100, 300};
   bit      always_open[NP][8];
 
   always @(negedge clk) begin
@@ -242,6 +246,15 @@ module tb_lq_tsel;
           win_valid[q] = 1'b0;
           win_open[q*64+:64] = '0;
           win_close[q*64+:64] = '0;
+        end
+        if (!always_open[p][c] && windows[p][c].size() > 1) begin
+          win_next_valid[q] = 1'b1;
+          win_next_open[q*64+:64] = 64'(windows[p][c][1].open);
+          win_next_close[q*64+:64] = 64'(windows[p][c][1].close);
+        end else begin
+          win_next_valid[q] = 1'b0;
+          win_next_open[q*64+:64] = '0;
+          win_next_close[q*64+:64] = '0;
         end
       end
     end
@@ -451,8 +464,10 @@ module tb_lq_tsel;
     rb_wdata = 0;
     tx_up = '1;
     drop_rate = 0.0;
+    // the egress presents no frame earlier than the design's EPT_MIN after
+    // the choice's time sample, 6 cycles before the hand-off
     for (int p = 0; p < NP; p++) begin
-      min_present[p] = 30;
+      min_present[p] = (kind_of(p) == 0) ? 45 : (kind_of(p) == 1) ? 25 : 20;
       extra_delay[p] = 0;
       ppm[p] = 0;
     end
@@ -558,6 +573,46 @@ module tb_lq_tsel;
     end
 
     // ------------------------------------------------------------------------
+    // Short closed gap: the head does not fit the rest of the open window,
+    // so it waits for the next one, which opens 1 to 300 ns after the close
+    // and must be met exactly
+    // ------------------------------------------------------------------------
+    foreach (short_gaps[g]) begin
+      for (int pi = 0; pi < 3; pi++) begin
+        automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
+        automatic int elen = (p == P1G) ? 100 : 1500;
+        automatic longint close_a;
+        run_ns(3000);
+        sent.delete();
+        close_a = now() + 400;
+        t0 = close_a + short_gaps[g];
+        windows[p][6].push_back('{now() - 50, close_a});
+        windows[p][6].push_back('{t0, t0 + occ_plan(p, elen) + 20});
+        push_frame(p, 6, elen);
+        id = queue_q[p][6][0].id;
+        run_ns(t0 - now() + occ_plan(p, elen) + 500);
+        if (lq_tb_log::check(
+                sent_index(id) >= 0,
+                "gap",
+                $sformatf("port %0d frame after a %0d ns gap not sent", p, short_gaps[g])
+            ))
+          void'(lq_tb_log::check(
+              sent[sent_index(id)].hold && sent[sent_index(id)].start == t0,
+              "gap",
+              $sformatf(
+                  "port %0d gap %0d ns: start %0d, open %0d, hold %0d",
+                  p,
+                  short_gaps[g],
+                  sent[sent_index(id)].start,
+                  t0,
+                  sent[sent_index(id)].hold
+              )
+          ));
+        clear_all();
+      end
+    end
+
+    // ------------------------------------------------------------------------
     // Hold rule: a window open now is not held, one opening after the
     // presentation time is held until exactly its open
     // ------------------------------------------------------------------------
@@ -629,7 +684,7 @@ module tb_lq_tsel;
               "frame fitting the stamped wire refused (end %0d, plan %0d)", real_end, plan_end)
       ));
     end
-    min_present[P1G] = 30;
+    min_present[P1G] = 45;
     clear_all();
 
     // ------------------------------------------------------------------------
