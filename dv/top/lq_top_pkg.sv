@@ -9,4 +9,5 @@ package lq_top_pkg;
   `include "lq_scoreboard.svh"
   `include "lq_top_env.svh"
   `include "lq_top_tests.svh"
+  `include "lq_top_latency.svh"
 endpackage

@@ -257,7 +257,7 @@ module tb_lq_top;
   end
 
   initial begin
-    lq_top_tests   test;
+    lq_top_latency test;
     lq_axil_master bus;
     lq_axis_source host_source;
     lq_axis_sink   host_sink;
