@@ -174,10 +174,101 @@ The header pipeline takes a header every fourth cycle, 0.25 headers a cycle
 against a worst load of 0.14, and commit takes one frame a cycle. The
 latency budget of the plan, from last ingress byte to egress SFD with the
 gate open and the queue empty, is 112 core cycles for 1G to 1G and 116 for
-1G to 10G against a limit of 120. ``top_latency_sim`` (``make test``)
-measures 120.0 to 120.2 core cycles for 1G to 1G over all 42 calendar
-phases, so the 1G path is over the budget by up to 8 cycles and over the
-limit by up to 0.2 cycles. The other port pairs are not measured yet.
+1G to 10G against a limit of 120.
+
+The selection path was shortened by five cycles against the first build: a
+new head is eligible two cycles after it appears instead of four, the offer
+to the egress goes out in the dequeue answer cycle, the egress issues its
+read request in the same cycle, and an idle read engine loads the request at
+once. The stage times measured with the probe ``dv/top/lq_lat_probe.sv``
+(``dv/top/tb_lq_top_probe.f``, ``+lat_probe``) on a 64-byte frame from 1G to
+1G are given in the table below, in core cycles.
+
+.. list-table:: Measured stages, 1G to 1G
+   :header-rows: 1
+
+   * - Stage
+     - Budget
+     - Measured
+   * - last byte at the pins to last word in the core
+     - 11
+     - about 15
+   * - last word to enqueue
+     - 26 (with arbitration)
+     - 11 (idle switch)
+   * - enqueue to read request
+     - 3
+     - 5 (9 before)
+   * - read request to chunk data
+     - 41
+     - 4 to 45
+   * - chunk data to first word in the tx FIFO
+     - 4 (with three more words)
+     - 2, words 1 to 3 in the next three cycles
+   * - first word to SFD at the pins
+     - 27 (tx CDC and preamble)
+     - 37 to 40
+
+The GMII transmitter starts a frame only when four words are in its prefetch
+queue, which costs about eight cycles that the budget does not hold. The
+budget's commit row of 26 includes waiting behind the 10G and host ports,
+which the idle test does not see, so the worst case under load is larger than
+measured. Commit latency for 10G and host ingress is 11 cycles against 10 in
+the budget, and the five cycles taken back in selection cover it.
+
+The latencies measured by ``top_latency_sim`` and ``top_latency_short_sim``
+(``make test``) and ``top_latency_pairs_sim`` (``make test-long``) are given
+in the table below as the worst over each run, in core cycles.
+
+.. list-table:: Measured latency, limit 120
+   :header-rows: 1
+
+   * - Pair
+     - ``top_latency_short_sim``, 64 and 65 bytes
+     - ``top_latency_pairs_sim``, 64 to 1,522 bytes
+   * - 1G to 1G
+     - 110.1
+     - 90.5
+   * - 1G to 10G
+     - 90.8
+     - 93.6
+   * - 10G to 1G
+     - 120.5 (over)
+     - 123.6 (over)
+   * - 10G to 10G
+     - 82.4
+     - 81.6
+   * - host to 1G
+     - 115.1
+     - 142.7 at 1,522 bytes (over)
+   * - 1G to host
+     - 65.0
+     - 71.5
+   * - host to 10G
+     - 116.5
+     - 159.4 at 1,518 bytes (over)
+   * - 10G to host
+     - 86.5
+     - 82.1
+
+``top_latency_sim`` (``make test``, 1G to 1G, 64 and 65 bytes over all 42
+calendar phases) measures 115.4, against 120.2 before the selection path was
+shortened. ``top_latency_short_sim`` ran with seed 231 and six frames per pair
+and size (the suite now runs four, to stay near two minutes), and
+``top_latency_pairs_sim`` with seed 301 and one frame per pair and size, so
+neither covers every calendar phase of every pair.
+
+10G to 1G is over the limit at short frames. Long host frames are over the
+limit to both port kinds. Their last beat is accepted only in the host port's
+write slot (phase 37 in every failing case), and the frame's last chunks are
+then written one slot per 42 cycles before a 10G egress may start. The host
+to 1G case has not been analysed further.
+
+The fixed latency from ``tx_launch`` to the SFD at the pins was measured by
+``mac_traffic_vlt`` (``make test``, ``doc/units/mac.rst`` section 5): 80.13
+to 87.92 ns on GMII and 25.69 to 31.92 ns on XGMII. With 0 to 3 ns from the
+start time to the launch pulse, the fixed latencies of the specification's
+section 12.3 are 85.5 ns and 30.3 ns.
 
 6 Departures from the plan
 ==========================
@@ -219,9 +310,10 @@ says otherwise.
    * - The remainder engine for list changes sits in lq_gate
      - Only the gate lists need it while stream gates are not built, and it
        saves a request path to lq_time.
-   * - The earliest presentation time is a constant per port kind
-     - The calendar-exact time is not built. The constant is the worst case
-       of the latency budget, so it can only delay a frame.
+   * - The presentation times are constants per port kind
+     - The calendar-exact time is not built. The fit check uses the worst
+       case of the latency budget, which can only refuse a frame, and the
+       hold uses the earliest case, so no unheld frame starts early.
    * - The discard walker, done-count bypass and commit-drop queue differ in
        detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
      - ``doc/units/buf.rst`` section 13 gives each difference and why it

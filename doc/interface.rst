@@ -707,12 +707,19 @@ stay closed until then.
 10.4 Window rule
 ----------------
 
-Transmission selection sees, for every class, the current or next window in
-which the gate is open, as an open and a close time. Where a class stays
-open beyond the range the hardware has scanned ahead, the close time is the
-end of that range, at least 2 us after now. A frame may then be refused that
-would have fitted, but none overruns its gate. A window never spans a list
-change.
+Transmission selection sees, for every class, the window in which the gate
+is open now or opens next, and the window after it, each as an open and a
+close time. Where a class stays open beyond the range the hardware has
+scanned ahead, the close time is the end of that range, at least 2 us after
+now. A frame may then be refused that would have fitted, but none overruns
+its gate. A window never spans a list change.
+
+A scheduled frame that does not fit the rest of its class's open window
+meets the launch target of section 11.3 at the next window after a closed
+gap of any length down to 1 ns, because it is chosen and held while the
+current window is still open. This holds for lists whose windows and closed
+gaps all last at least 80 ns. Shorter ones can stop the look-ahead before it
+reaches the next window of another class.
 
 11 Transmission selection and egress
 ====================================
@@ -721,9 +728,10 @@ change.
 --------------
 
 Each port selects one frame at a time. A queue is eligible when it has a
-head frame, its shaper allows it (section 13), its class window opens within
-``LQ_TSEL_LEAD`` ns (reset 2,000), and the frame's wire occupancy from its
-start time ends at or before the window's close. The wire occupancy of a
+head frame, its shaper allows it (section 13), and one of the two windows of
+its class (section 10.4) opens within ``LQ_TSEL_LEAD`` ns (reset 2,000) and
+holds the frame's wire occupancy from its start time, ending at or before the
+window's close. The earlier window is used when the frame fits both. The wire occupancy of a
 frame is preamble and SFD (8 bytes), its egress length after tag edits but
 at least 60, the FCS (4) and the gap (12), planned at 8 ns per byte on a 1G
 port and 0.8 ns per byte on a 10G port, lengthened by 100 ppm, plus 3 bytes
@@ -756,9 +764,9 @@ new FCS. Frames to the host port are edited the same way.
 11.3 Launch
 -----------
 
-A frame whose window opens later than the egress could present it is held
-and launched at its start time. A frame whose window is already open when it
-could be presented is not held. It follows the previous frame after the
+A frame whose window opens later than the earliest time the egress could
+present it is held and launched at its start time. A frame whose window is
+already open at that time is not held. It follows the previous frame after the
 minimum gap. The time from a held frame's start time to its SFD at the pins
 is a fixed latency per port kind, given in section 12.3. Gate windows apply
 at the pins delayed by the same latency, so a frame that fits its window in
@@ -776,8 +784,11 @@ to the egress up to 1 us after it. Frames already on the wire complete.
 ------------
 
 With its gate open and its queue empty, a frame's SFD leaves the egress pins
-at most 120 core cycles after its last byte entered the ingress pins. This is
-measured by the testbench on every port pair.
+at most 120 core cycles after its last byte entered the ingress pins. For the
+host port the last byte is the last accepted beat on ``s_axis`` and the SFD is
+the first accepted beat on ``m_axis``. This is measured by the testbench on
+every port pair kind at 64, 65, 1,518 and 1,522 bytes. The design does not
+yet meet it for every pair (the design document, section 7).
 
 12 Timestamps
 =============
@@ -809,7 +820,12 @@ design, given in section 12.3.
 12.3 Fixed latencies
 --------------------
 
-The measured latencies are listed in the design document's budget section,
+The launch pulse of a held frame fires in the first core cycle at or after
+its start time, 0 to 3 ns late. From the pulse to the SFD at the pins takes
+80 to 88 ns on a 1G port (mean 84.0 ns) and 26 to 32 ns on a 10G port (mean
+28.6 ns, to the word holding the SFD in lane 7). The fixed latency of section
+11.3 is therefore 85.5 ns on a 1G port and 30.3 ns on a 10G port, with a
+spread of ±5.5 ns and ±4.7 ns, within one port clock. The design document's budget section gives these figures
 with the make target that measured them.
 
 12.4 Timestamp FIFOs

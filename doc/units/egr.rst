@@ -16,7 +16,7 @@ transmit timestamp FIFOs.
 ================
 
 A port keeps two frame contexts. The next context takes a selection and
-issues its read request at once. The head context sends its frame. The next
+issues its read request in the same cycle, straight from the offer. The head context sends its frame. The next
 context moves to the head when the head frame has been sent and the next
 frame's read request has been taken, so a read request overlaps the previous
 frame's transmission and back-to-back frames leave at line rate.

@@ -451,15 +451,17 @@ test if any frame starts outside its window or ends after its close.
      - the simulator, seed 112
      - pass, 9.0 million checks
    * - ``tsel_select_vlt``
-     - Verilator, seeds 1, 3 and 113
-     - pass, about 5,500 checks each, 1 to 7 refused dequeues per run
+     - Verilator, seed 113
+     - pass
    * - ``tsel_select_sim``
      - the simulator, seed 114
-     - pass, 5,666 checks
+     - pass, 5,660 checks, 6 refused dequeues, 714 holds
 
 The gate test takes about 35 s in Verilator and simulates 2.2 ms. Seeds 2 to
 5 of the gate test ran before ``lq_gate_fetch`` was split out of
-``lq_gate_port``; seeds 1, 111 and 112 ran on the final RTL.
+``lq_gate_port``. Seeds 111 (Verilator) and 112 (the simulator, 9.04 million
+checks) ran again after the next window became an output. The selection
+results are those of the two-window selection with the shortened path.
 
 Mutants of the fit compare, priority, hold, look-ahead, re-anchor,
 extension, window growth, shaper burst and shaper drain were each caught by

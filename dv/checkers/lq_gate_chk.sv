@@ -12,6 +12,9 @@ module lq_gate_chk (
     input logic [  7:0] win_valid,
     input logic [511:0] win_open,
     input logic [511:0] win_close,
+    input logic [  7:0] next_valid,
+    input logic [511:0] next_open,
+    input logic [511:0] next_close,
     input logic [  7:0] gate_state,
     input logic         ctrl_en,
     input logic [  1:0] fb_cnt,
@@ -42,6 +45,15 @@ module lq_gate_chk (
     assert property (@(posedge clk) disable iff (!rst_n) win_valid[c] |-> $signed(
         win_close[c*64+:64] - win_open[c*64+:64]
     ) > 0);
+    // the next window comes after the current one and is never empty
+    a_next_needs_current :
+    assert property (@(posedge clk) disable iff (!rst_n) next_valid[c] |-> win_valid[c]);
+    a_next_order :
+    assert property (@(posedge clk) disable iff (!rst_n) next_valid[c] |-> $signed(
+        next_close[c*64+:64] - next_open[c*64+:64]
+    ) > 0 && $signed(
+        next_open[c*64+:64] - win_close[c*64+:64]
+    ) >= 0);
     a_state_has_window :
     assert property (@(posedge clk) disable iff (!rst_n) gate_state[c] |-> win_valid[c]);
     a_step_closes :
@@ -76,6 +88,9 @@ bind lq_gate_port lq_gate_chk u_chk (
     .win_valid  (win_valid),
     .win_open   (win_open),
     .win_close  (win_close),
+    .next_valid (next_valid),
+    .next_open  (next_open),
+    .next_close (next_close),
     .gate_state (gate_state),
     .ctrl_en    (ctrl_en_q),
     .fb_cnt     (u_fetch.fb_cnt_q),

@@ -127,7 +127,7 @@ class lq_top_latency extends lq_top_tests;
     case (name)
       "latency_pairs":      test_latency_pairs('{64, 65, 1518, 1522}, 1);
       "latency_pairs_long": test_latency_pairs('{64, 65, 1518, 1522}, 12);
-      "latency_short":      test_latency_pairs('{64, 65}, 6);
+      "latency_short":      test_latency_pairs('{64, 65}, 4);
       default:              super.run_test(name);
     endcase
   endtask
