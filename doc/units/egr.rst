@@ -27,7 +27,9 @@ frame's transmission and back-to-back frames leave at line rate.
 Each port has two chunk places (``LQ_RD_CREDITS``). A place is returned with
 ``rd_credit`` when its last word has been consumed. Source words are
 consumed one a cycle into a two-word window, and an output word is built from
-the window.
+the window. A word consumed in a cycle is already part of the window for
+that cycle's output word, so the first word of a frame leaves in the cycle
+after its chunk arrives.
 
 .. list-table:: Output word k from source words
    :header-rows: 1

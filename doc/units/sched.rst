@@ -155,7 +155,10 @@ at ``S`` and not extended.
 ``GATE_IRQ_SWITCH`` (``LQ_IRQB_GATE_SWITCH``) pulses when the time reaches
 ``S``. The operational registers and banks change earlier, when the walker
 reaches ``S``, up to ``HORIZON`` ahead. ``GATE_STATUS[0]`` stays set until the
-interrupt. A new request while one is pending replaces it.
+interrupt. A new request while one is pending replaces it. If the walker is
+still inside the cycle that it cut for the replaced request, that cycle gets
+its full length back when the new ``S`` lies beyond it, or is cut again at
+the new ``S``.
 
 5 Time step
 ===========
@@ -217,7 +220,7 @@ A queue is eligible when its head is valid, its shaper allows it, and one of
 its class's two windows (current, then next) is valid, opens at most
 ``TSEL_LEAD`` after now and satisfies
 
-``max(EPT, wire_free, open) + occupancy <= close``
+``max(EPT_MAX, wire_free, open) + occupancy <= close``
 
 where every time is taken relative to the time at which the queue's pipeline
 sampled its inputs. The current window is used when the head fits it,
@@ -241,50 +244,63 @@ product is rounded up to a whole ns.
      - ``max(ELEN, 60)`` rounded up to 8, plus 8 (one idle beat)
      - 24,601 / 65,536 (64 bits per 3.003 ns core cycle)
 
-The 24 bytes are preamble and SFD (8), FCS (4) and gap (12). Two
-presentation times per port kind bound the time at which the egress can
-present a chosen frame. ``EPT`` is the latest, the worst case of the latency
-budget: selection and hand-off (10 cycles, including the pipeline lag),
-chunk-write wait, read-slot wait, read and edit and tx FIFO (4) and tx CDC.
-It is the start assumed by the fit check. ``EPT_MIN`` is the earliest, with
-the read slot free at once (12 cycles from the time sample to the first word
-in the transmit FIFO, then the MAC's four-word prefetch less the launch
-latency), and decides the hold.
+The 24 bytes are preamble and SFD (8), FCS (4) and gap (12).
 
-.. list-table:: Earliest presentation
+Two presentation times bound the point at which the egress can present a
+chosen frame, measured as the start time that a held frame launched at that
+instant would have. Both follow from the calendar position at the time
+sample of cycle t. The frame is chosen in cycle t+3, asked for in t+5 and
+loaded into the read engine in t+6. The first read slot of the port from
+cycle t+8 on, d cycles later, brings its first word into the transmit FIFO
+two cycles after the slot, 10 + d cycles after t. The MAC then reaches the
+launch-equivalent point after the figures of the table below, measured with
+the stage probe of the design document's section 7. ``lq_tsel`` keeps a copy
+of the buffer's slot counter (``cal_run`` is the buffer's ``init_done``, and
+``lq_cal_mirror_chk`` asserts that the copies agree), and each port looks up
+both times in two 42-entry tables built from ``rtl/include/lq_calendar.vh``.
+
+.. list-table:: Presentation times
    :header-rows: 1
 
    * - Port
-     - Cycles counted
-     - EPT
+     - MAC to launch-equivalent point
+     - ``EPT_MIN``
+     - ``EPT_MAX``
    * - 1G
-     - 10 + 41 + 41 + 4 + 8
-     - 328 ns
+     - 25 to 35 ns (four words prefetched)
+     - floor((10 + d) x 3.003) + 25 ns
+     - ceil((10 + d) x 3.003) + 35 + 127 ns
    * - 10G
-     - 10 + 83 + 6 + 4 + 7
-     - 344 ns
+     - 44 to 56 ns (eight words, two read slots)
+     - floor((10 + d) x 3.003) + 44 ns
+     - ceil((10 + d) x 3.003) + 56 + 270 ns
    * - host
-     - 10 + 41 + 41 + 4
-     - 304 ns
+     - 0 to 6 ns (first beat)
+     - floor((10 + d) x 3.003) ns
+     - ceil((10 + d) x 3.003) + 6 + 127 ns
 
-The minimum presentation times are 60 ns (1G), 40 ns (10G) and 36 ns (host).
-The calendar position of the read slot is not used, so the fit check may
-refuse a frame that would have fitted by up to about 41 cycles.
+``EPT_MAX`` adds the longest wait for unwritten chunks, one more read slot
+(127 ns) on a 1G or host port, whose egress needs only chunk 0, and the write
+of the whole frame (270 ns) on a 10G port. It is the start assumed by the fit
+check and the floor of an unheld frame in the wire plan. ``EPT_MIN`` decides
+the hold.
 
 A chosen frame is held (``sel_hold``) exactly when its window opens later
-than ``EPT_MIN``, so an unheld frame never starts before its window opens. A held frame's ``sel_start`` is the window's open time and the
-MAC's own gap logic decides if the wire is still busy then. An unheld frame's
-``sel_start`` is ``max(EPT, wire_free)``, for information. The padded
-``wire_free`` is used only in the fit check, so back-to-back best-effort
-frames are never held and leave at line rate.
+than ``EPT_MIN``, so an unheld frame never starts before its window opens. A
+held frame's ``sel_start`` is the window's open time and the MAC's own gap
+logic decides if the wire is still busy then. A held frame that reaches the
+MAC after its start time is launched when it arrives, no later than
+``EPT_MAX``. An unheld frame's ``sel_start`` is ``max(EPT_MAX, wire_free)``,
+for information. The padded ``wire_free`` is used only in the fit check, so
+back-to-back best-effort frames are never held and leave at line rate.
 
-Among eligible queues the highest class wins. A queue's eligibility is
-computed from the windows and the wire plan in four pipeline stages, which
-run whether a head is present or not (distances, clamp and lead, start and
-room, fit). The head joins in the last two: its occupancy is one multiply and
-add from its length, so a new head is eligible two cycles after it appears. The
-choice is made only when the port is idle, ``tx_up`` is high, ``sel_ready`` is
-high and the wire plan has been stable for 7 cycles.
+Among eligible queues the highest class wins. The window arithmetic runs in
+three pipeline stages whether a head is present or not (distances, clamp and
+lead, start and room). A head's occupancy is one multiply and add from its
+length, registered once, and is compared with the room of both windows in
+the choice cycle, so a new head can be chosen in the cycle after it appears.
+The choice is made only when the port is idle, ``tx_up`` is high,
+``sel_ready`` is high and the wire plan has been stable for 7 cycles.
 
 9 Dequeue and hand-off
 ======================
@@ -304,8 +320,8 @@ because the presentation budget counts from the choice, so lq_egr must keep
 
 ``wire_free`` is the planned end (including the gap) of the last chosen
 frame. On an acknowledged choice it becomes the frame's planned end, and the
-frame is queued in an eight-entry plan queue with its floor, the later of
-``EPT`` and its window open.
+frame is queued in an eight-entry plan queue with its floor, its window
+open if it is held and ``EPT_MAX`` otherwise.
 
 On every transmit SFD stamp the stamp's monotonic count is turned into the
 schedule count as ``time_sched - (time_mono - stamp_mono)``. The oldest
@@ -370,13 +386,13 @@ held by it.
    * - ``gate_state`` lag
      - 2 cycles
    * - selection pipeline, window inputs to choice
-     - 4 cycles
+     - 3 cycles
    * - new head to choice
-     - 2 cycles
+     - 1 cycle
    * - choice to ``deq_valid``, to answer and ``sel_valid``
      - 1, 2 cycles
-   * - ``EPT_MIN`` (1G, 10G, host)
-     - 60, 40, 36 ns
+   * - time sample to first word in the transmit FIFO, read slot free
+     - 10 cycles
    * - quiet time before stamps pair again
      - 2,048 ns
    * - plan queue
@@ -392,8 +408,8 @@ held by it.
 * A restart after a step starts at the first operational cycle start at or
   after now plus ``SETTLE``, not at the current position within the cycle.
 * Banks are swapped, not copied, at a switchover.
-* ``EPT`` and ``EPT_MIN`` are constants per port kind, not computed from the
-  calendar.
+* ``EPT_MAX`` counts the longest chunk-write wait for every frame, because
+  selection does not know whether the head frame is completely written.
 * The shaper's expiry mark is set at a quarter of the count range, not half.
 
 14 Not built and known weaknesses
@@ -402,10 +418,9 @@ held by it.
 * A frame in hand-off when a step arrives keeps its shifted start. If it is
   held, it is lq_egr's step discard that must drop it, or it launches while
   the restarted list keeps the gates closed.
-* A new change request while the walker has already cut or extended the old
-  cycle for the previous request leaves that shortened cycle in place.
-* The calendar-exact presentation time is not built. The fit check assumes
-  the worst read slot.
+* A new change request after the walker has finished a cycle that it cut
+  for the replaced request, or has emitted the extension, leaves that cycle
+  cut or extended.
 * A stop of the walker for a class with very short windows and gaps can hide
   the next window of another class until too late (section 3).
 * With the static states (gates disabled), an open class's close moves with
@@ -422,7 +437,8 @@ the testbench. The gate testbench runs a behavioral gate-list model
 (``lq_gate_model.svh``) of two ports through random lists (1 to 8 entries,
 10% of intervals 0, cycle times above, below and equal to the interval sum),
 eleven switchovers per port with the extension and cut cases, a change time
-in the past, backward and forward steps and a step with a change pending. It
+in the past, a change that cuts the walker's current cycle replaced by one
+beyond that cycle, backward and forward steps and a step with a change pending. It
 checks every new or grown window against the model (open throughout, opens
 on an opening edge, no window skipped, closes on a closing edge or a
 switchover), ``gate_state`` against the model every cycle, the computed start

@@ -15,3 +15,4 @@ dv/checkers/lq_gate_chk.sv
 dv/checkers/lq_tsel_chk.sv
 dv/checkers/lq_egr_chk.sv
 dv/checkers/lq_csr_chk.sv
+dv/checkers/lq_cal_mirror_chk.sv

@@ -67,6 +67,7 @@ class lq_top_latency extends lq_top_tests;
     int  worst_size[8];
     int  measured  [8];
     bit  phase_seen[8] [CALENDAR_SLOTS];
+    int  only;
 
     power_up();
     host_sink.ready_percent = 100;
@@ -74,7 +75,11 @@ class lq_top_latency extends lq_top_tests;
     vlan_all(11'h7FF);
     learn_ports(11'h7FF);
 
+    // +pair=K runs one pair kind only, for a probe run
+    if (!$value$plusargs("pair=%d", only)) only = -1;
+
     foreach (pairs[k]) begin
+      if (only >= 0 && k != only) continue;
       foreach (sizes[s]) begin
         for (int r = 0; r < repeats; r++) begin
           int      source = port_of(pairs[k][0], -1);
@@ -112,6 +117,7 @@ class lq_top_latency extends lq_top_tests;
 
     foreach (pairs[k]) begin
       int phases = 0;
+      if (only >= 0 && k != only) continue;
       for (int p = 0; p < CALENDAR_SLOTS; p++) phases += phase_seen[k][p];
       void'(lq_tb_log::check(measured[k] == sizes.size() * repeats, "tb", $sformatf(
                              "%s to %s: %0d frames measured", kind_name(pairs[k][0]), kind_name(pairs[k][1]),

@@ -270,13 +270,16 @@ module lq_egr_port #(
 
   wire [8:0]           need_s0 = (edit_remove_s0 && out_index_q != 9'd0) ?
                                  out_index_q + 9'd1 : out_index_q;
-  wire [8:0]           need_next_s0;
   wire                 src_real_s0 = (src_count_q < src_words_s0);
   wire                 src_have_s0 = chunk_count_q != 2'd0;
   wire [1:0]           src_word_sel_s0 = src_count_q[1:0];
   wire [63:0]          src_word_s0 = chunk_q[chunk_rd_q][{src_word_sel_s0, 6'd0}+:64];
 
-  wire                 emit_ready_s0 = (src_count_q > need_s0);
+  // The word consumed in this cycle joins the window at once, so an output
+  // word leaves in the cycle its last source word is taken
+  wire                 emit_ready_s0;
+  wire [63:0]          win_a_s0;
+  wire [63:0]          win_b_s0;
   wire                 emit_s0;
   wire                 consume_s0;
 
@@ -291,12 +294,14 @@ module lq_egr_port #(
   assign emit_s0 = head_valid_q & (out_index_q < out_words_s0) & emit_ready_s0 &
                    (head_drop_q | (sending_s0 & tx_ready));
 
-  assign need_next_s0 = emit_s0 ? ((edit_remove_s0) ? out_index_q + 9'd2 : out_index_q + 9'd1) : need_s0;
-
   // consume real source words from the chunk buffer, then zero words to keep
   // the last output word aligned
-  assign consume_s0 = head_valid_q & (src_count_q <= need_next_s0) &
+  assign consume_s0 = head_valid_q & (src_count_q <= need_s0) &
                       (src_count_q < out_words_s0 + 9'd2) & (~src_real_s0 | src_have_s0);
+
+  assign win_a_s0      = consume_s0 ? src_b_q : src_a_q;
+  assign win_b_s0      = consume_s0 ? (src_real_s0 ? src_word_s0 : 64'd0) : src_b_q;
+  assign emit_ready_s0 = (src_count_q + {8'd0, consume_s0} > need_s0);
 
   assign chunk_free_s0 = consume_s0 & src_real_s0 &
                          ((src_count_q[1:0] == 2'd3) | (src_count_q == src_words_s0 - 9'd1));
@@ -333,8 +338,8 @@ module lq_egr_port #(
           head_valid_q <= 1'b0;
         end
         if (consume_s0) begin
-          src_a_q     <= src_b_q;
-          src_b_q     <= src_real_s0 ? src_word_s0 : 64'd0;
+          src_a_q     <= win_a_s0;
+          src_b_q     <= win_b_s0;
           src_count_q <= src_count_q + 9'd1;
         end
         if (emit_s0) begin
@@ -393,18 +398,18 @@ module lq_egr_port #(
 
   reg  [63:0] word_s0;
   always @(*) begin
-    word_s0 = src_b_q;
+    word_s0 = win_b_s0;
     if (edit_insert_s0) begin
       if (out_index_q == 9'd1) begin
-        word_s0 = {tag_s0, src_b_q[31:0]};
+        word_s0 = {tag_s0, win_b_s0[31:0]};
       end else if (out_index_q >= 9'd2) begin
-        word_s0 = {src_b_q[31:0], src_a_q[63:32]};
+        word_s0 = {win_b_s0[31:0], win_a_s0[63:32]};
       end
     end else if (edit_remove_s0) begin
       if (out_index_q == 9'd1) begin
-        word_s0 = {src_b_q[31:0], src_a_q[31:0]};
+        word_s0 = {win_b_s0[31:0], win_a_s0[31:0]};
       end else if (out_index_q >= 9'd2) begin
-        word_s0 = {src_b_q[31:0], src_a_q[63:32]};
+        word_s0 = {win_b_s0[31:0], win_a_s0[63:32]};
       end
     end
     // PCP rewrite of the outgoing outer tag

@@ -624,9 +624,13 @@ module lq_gate_port #(
         end
 
         P_ADJ2: begin
-          // Cut the walker's current cycle at a change that lands inside it
-          if (dm_q[63:32] == 32'd0 && dm_q[31:0] < st_len_q) begin
+          // Cut the walker's current cycle at a change that lands inside it.
+          // A cycle cut for a request that this one replaced gets its full
+          // length back when the new change lies beyond it.
+          if (dm_q[63:32] == 32'd0 && dm_q[31:0] < oper_cycle_q) begin
             st_len_q <= (dm_q[31:0] < st_off_q) ? st_off_q : dm_q[31:0];
+          end else begin
+            st_len_q <= oper_cycle_q;
           end
           freeze_q  <= 1'b0;
           p_state_q <= P_IDLE;

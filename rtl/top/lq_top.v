@@ -602,6 +602,7 @@ module lq_top #(
       .win_next_valid  (gate_next_valid),
       .win_next_open   (gate_next_open),
       .win_next_close  (gate_next_close),
+      .cal_run         (buf_init_done),
       .tx_stamp_valid  (time_tx_stamp_valid),
       .tx_stamp        (time_tx_stamp),
       .tx_up           (mac_tx_up),

@@ -28,6 +28,7 @@ module lq_tsel #(
     input  wire [       9:0] tx_stamp_valid,
     input  wire [10*110-1:0] tx_stamp,
     input  wire [       9:0] tx_up,
+    input  wire              cal_run,
     output wire [      10:0] sel_valid,
     input  wire [      10:0] sel_ready,
     output wire [11*142-1:0] sel_rec,
@@ -118,6 +119,23 @@ module lq_tsel #(
   end
 
   // ==========================================================================
+  // Calendar position
+  // ==========================================================================
+  // A copy of the buffer's slot counter, which also starts at reset and steps
+  // in every cycle of cal_run, so it runs three slots ahead of the bus
+  localparam [LQ_CAL_SLOT_W-1:0] LAST_SLOT = LQ_CAL_SLOTS[LQ_CAL_SLOT_W-1:0] - 1'b1;
+
+  reg [LQ_CAL_SLOT_W-1:0] cal_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_slot_q <= {LQ_CAL_SLOT_W{1'b0}};
+    end else if (cal_run) begin
+      cal_slot_q <= (cal_slot_q == LAST_SLOT) ? {LQ_CAL_SLOT_W{1'b0}} : cal_slot_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Ports
   // ==========================================================================
   genvar p;
@@ -175,6 +193,7 @@ module lq_tsel #(
           .stamp_valid    (stamp_valid),
           .stamp_mono     (stamp_mono),
           .tx_up          (up),
+          .cal_slot       (cal_slot_q),
           .sel_valid      (sel_valid[p]),
           .sel_ready      (sel_ready[p]),
           .sel_rec        (sel_rec[p*LQ_DREC_W+:LQ_DREC_W]),

@@ -29,6 +29,7 @@ module lq_tsel_port #(
     input  wire             stamp_valid,
     input  wire [     31:0] stamp_mono,
     input  wire             tx_up,
+    input  wire [      5:0] cal_slot,
     output wire             sel_valid,
     input  wire             sel_ready,
     output reg  [    141:0] sel_rec,
@@ -42,6 +43,7 @@ module lq_tsel_port #(
 );
 
   `include "lq_defs.vh"
+  `include "lq_calendar.vh"
 
   // ==========================================================================
   // Constants
@@ -49,15 +51,74 @@ module lq_tsel_port #(
   localparam [1:0] KIND = (PORT < LQ_PORT_10G0) ? LQ_KIND_1G :
                           (PORT < LQ_PORT_HOST) ? LQ_KIND_10G : LQ_KIND_HOST;
 
-  // Presentation, ns from the sampled time. EPT is the latest the egress can
-  // present a frame (selection and hand-off, chunk-write wait, read-slot
-  // wait, read and edit, tx CDC) and bounds the fit check. EPT_MIN is the
-  // earliest, with the read slot free at once, and decides the hold, so an
-  // unheld frame never reaches the pins before its window opens.
-  localparam [31:0] EPT = (KIND == LQ_KIND_1G) ? 32'd328 :
-                          (KIND == LQ_KIND_10G) ? 32'd344 : 32'd304;
-  localparam [31:0] EPT_MIN = (KIND == LQ_KIND_1G) ? 32'd60 :
-                              (KIND == LQ_KIND_10G) ? 32'd40 : 32'd36;
+  // ==========================================================================
+  // Presentation times
+  // ==========================================================================
+  // A frame chosen on the time sample of cycle t is asked for in cycle t+5,
+  // its read engine is loaded in t+6, and the first read slot of the port
+  // from cycle t+8 on brings its first word into the transmit FIFO two
+  // cycles after the slot. From there the MAC needs PRESENT_LO to PRESENT_HI
+  // ns to the point that a launch at that time would give. EPT_MIN is the
+  // earliest presentation and decides the hold, so an unheld frame never
+  // reaches the pins before its window opens. EPT_MAX adds the wait for
+  // unwritten chunks and bounds the fit check. Both are tables over the
+  // buffer calendar's position at t.
+  localparam integer PIPE_CYCLES = 10;
+  localparam integer SLOT_LEAD = 5;
+  localparam integer PRESENT_LO = (KIND == LQ_KIND_1G) ? 25 : (KIND == LQ_KIND_10G) ? 44 : 0;
+  localparam integer PRESENT_HI = (KIND == LQ_KIND_1G) ? 35 : (KIND == LQ_KIND_10G) ? 56 : 6;
+  localparam integer WRITE_WAIT = (KIND == LQ_KIND_10G) ? 270 : 127;
+  localparam integer EPT_W = 10;
+
+  // cycles from a slot to the next read slot of this port
+  function automatic integer read_dist;
+    input integer from;
+    integer k;
+    integer slot;
+    integer found;
+    begin
+      read_dist = LQ_CAL_SLOTS;
+      found = 0;
+      for (k = 0; k < LQ_CAL_SLOTS; k = k + 1) begin
+        slot = from + k;
+        if (slot >= LQ_CAL_SLOTS) slot = slot - LQ_CAL_SLOTS;
+        if (found == 0 && LQ_CAL_TABLE[slot*LQ_CAL_W+LQ_CAL_WRITE_BIT] == 1'b0 &&
+            LQ_CAL_TABLE[slot*LQ_CAL_W+:LQ_PORT_W] == PORT[LQ_PORT_W-1:0]) begin
+          read_dist = k;
+          found = 1;
+        end
+      end
+    end
+  endfunction
+
+  // presentation in ns for every calendar position at the time sample, all
+  // below 2^EPT_W
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [LQ_CAL_SLOTS*EPT_W-1:0] ept_table;
+    input integer latest;
+    integer c;
+    integer from;
+    integer cycles;
+    integer value;
+    begin
+      ept_table = {LQ_CAL_SLOTS * EPT_W{1'b0}};
+      for (c = 0; c < LQ_CAL_SLOTS; c = c + 1) begin
+        from = c + SLOT_LEAD;
+        if (from >= LQ_CAL_SLOTS) from = from - LQ_CAL_SLOTS;
+        cycles = PIPE_CYCLES + read_dist(from);
+        if (latest != 0) begin
+          value = (cycles * 3003 + 999) / 1000 + PRESENT_HI + WRITE_WAIT;
+        end else begin
+          value = (cycles * 3003) / 1000 + PRESENT_LO;
+        end
+        ept_table[c*EPT_W+:EPT_W] = value[EPT_W-1:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam [LQ_CAL_SLOTS*EPT_W-1:0] EPT_MIN_TABLE = ept_table(0);
+  localparam [LQ_CAL_SLOTS*EPT_W-1:0] EPT_MAX_TABLE = ept_table(1);
 
   // Preamble and SFD ahead of the stamp point, rounded down
   localparam [15:0] PRE = (KIND == LQ_KIND_1G) ? 16'd64 : (KIND == LQ_KIND_10G) ? 16'd6 : 16'd0;
@@ -89,17 +150,29 @@ module lq_tsel_port #(
   // ==========================================================================
   // Queue eligibility
   // ==========================================================================
-  reg  [ 63:0] wire_free_q;
-  reg  [ 63:0] p1_dwire;
-  reg  [ 31:0] p2_base;
+  reg [63:0] wire_free_q;
+  reg [63:0] p1_dwire;
+  reg [31:0] p2_base;
+  reg [EPT_W-1:0] p1_ept_min;
+  reg [EPT_W-1:0] p1_ept_max;
+  reg [EPT_W-1:0] p2_ept_min;
+  reg [EPT_W-1:0] ept_max_d2;
+  reg [EPT_W-1:0] ept_max_d3;
 
-  wire [  7:0] q_elig;
-  wire [ 87:0] q_desc;
-  wire [  7:0] q_hold;
+  // the counter never passes the last slot
+  wire [LQ_CAL_SLOT_W-1:0] slot_index = (cal_slot < LQ_CAL_SLOTS[LQ_CAL_SLOT_W-1:0]) ? cal_slot :
+                                        {LQ_CAL_SLOT_W{1'b0}};
+  wire [EPT_W-1:0] slot_ept_min = EPT_MIN_TABLE[slot_index*EPT_W+:EPT_W];
+  wire [EPT_W-1:0] slot_ept_max = EPT_MAX_TABLE[slot_index*EPT_W+:EPT_W];
+  wire [31:0] p1_ept_max_w = {{(32 - EPT_W) {1'b0}}, p1_ept_max};
+
+  wire [7:0] q_elig;
+  wire [87:0] q_desc;
+  wire [7:0] q_hold;
   wire [255:0] q_open;
   wire [255:0] q_fit;
   wire [127:0] q_occ;
-  wire [  7:0] shaper_ok;
+  wire [7:0] shaper_ok;
 
   genvar c;
   generate
@@ -121,7 +194,7 @@ module lq_tsel_port #(
           .next_close (win_next_close[c*64+:64]),
           .lead       (lead),
           .base_rel   (p2_base),
-          .present_rel(EPT_MIN),
+          .present_rel({{(32 - EPT_W) {1'b0}}, p2_ept_min}),
           .shaper_ok  (shaper_ok[c]),
           .elig       (q_elig[c]),
           .desc       (q_desc[c*11+:11]),
@@ -142,7 +215,6 @@ module lq_tsel_port #(
   reg  [63:0] now_d1;
   reg  [63:0] now_d2;
   reg  [63:0] now_d3;
-  reg  [63:0] now_d4;
 
   // ==========================================================================
   // Choice
@@ -154,7 +226,7 @@ module lq_tsel_port #(
   reg         ch_hold_q;
   reg  [31:0] ch_start_rel_q;
   reg  [31:0] ch_floor_rel_q;
-  reg  [32:0] ch_end_rel_q;
+  reg  [31:0] ch_fit_rel_q;
   reg  [15:0] ch_occ_q;
   reg  [63:0] ch_now_q;
   reg  [63:0] floor_abs_q;
@@ -270,10 +342,14 @@ module lq_tsel_port #(
       wire_free_q    <= 64'd0;
       p1_dwire       <= 64'd0;
       p2_base        <= 32'd0;
+      p1_ept_min     <= {EPT_W{1'b0}};
+      p1_ept_max     <= {EPT_W{1'b0}};
+      p2_ept_min     <= {EPT_W{1'b0}};
+      ept_max_d2     <= {EPT_W{1'b0}};
+      ept_max_d3     <= {EPT_W{1'b0}};
       now_d1         <= 64'd0;
       now_d2         <= 64'd0;
       now_d3         <= 64'd0;
-      now_d4         <= 64'd0;
       t_state_q      <= T_IDLE;
       settle_q       <= SETTLE_STEP;
       ch_class_q     <= 3'd0;
@@ -281,7 +357,7 @@ module lq_tsel_port #(
       ch_hold_q      <= 1'b0;
       ch_start_rel_q <= 32'd0;
       ch_floor_rel_q <= 32'd0;
-      ch_end_rel_q   <= 33'd0;
+      ch_fit_rel_q   <= 32'd0;
       ch_occ_q       <= 16'd0;
       ch_now_q       <= 64'd0;
       floor_abs_q    <= 64'd0;
@@ -308,11 +384,15 @@ module lq_tsel_port #(
       // Base of the fit start: presentation or wire, whichever is later
       // ----------------------------------------------------------------------
       p1_dwire <= wire_free_q - time_sched;
-      p2_base  <= (dwire_rel > EPT) ? dwire_rel : EPT;
-      now_d1   <= time_sched;
-      now_d2   <= now_d1;
-      now_d3   <= now_d2;
-      now_d4   <= now_d3;
+      p2_base <= (dwire_rel > p1_ept_max_w) ? dwire_rel : p1_ept_max_w;
+      p1_ept_min <= slot_ept_min;
+      p1_ept_max <= slot_ept_max;
+      p2_ept_min <= p1_ept_min;
+      ept_max_d2 <= p1_ept_max;
+      ept_max_d3 <= ept_max_d2;
+      now_d1 <= time_sched;
+      now_d2 <= now_d1;
+      now_d3 <= now_d2;
 
       if (settle_q != 4'd0) begin
         settle_q <= settle_q - 4'd1;
@@ -324,24 +404,25 @@ module lq_tsel_port #(
       case (t_state_q)
         T_IDLE: begin
           if (choose) begin
-            ch_class_q     <= pick;
-            ch_desc_q      <= q_desc[pick*11+:11];
-            ch_hold_q      <= q_hold[pick];
+            ch_class_q <= pick;
+            ch_desc_q <= q_desc[pick*11+:11];
+            ch_hold_q <= q_hold[pick];
             ch_start_rel_q <= q_hold[pick] ? q_open[pick*32+:32] : q_fit[pick*32+:32];
-            ch_floor_rel_q <= q_hold[pick] ? q_open[pick*32+:32] : EPT;
-            ch_end_rel_q   <= {1'b0, q_fit[pick*32+:32]} + {17'd0, q_occ[pick*16+:16]};
-            ch_occ_q       <= q_occ[pick*16+:16];
-            ch_now_q       <= now_d4;
-            sel_rec        <= head_rec[pick*LQ_DREC_W+:LQ_DREC_W];
-            step_acc_q     <= 64'd0;
-            t_state_q      <= T_DEQ;
+            ch_floor_rel_q <= q_hold[pick] ? q_open[pick*32+:32] :
+                              {{(32 - EPT_W) {1'b0}}, ept_max_d3};
+            ch_fit_rel_q <= q_fit[pick*32+:32];
+            ch_occ_q <= q_occ[pick*16+:16];
+            ch_now_q <= now_d3;
+            sel_rec <= head_rec[pick*LQ_DREC_W+:LQ_DREC_W];
+            step_acc_q <= 64'd0;
+            t_state_q <= T_DEQ;
           end
         end
 
         T_DEQ: begin
           start_q     <= ch_now_q + {32'd0, ch_start_rel_q};
           floor_abs_q <= ch_now_q + {32'd0, ch_floor_rel_q};
-          end_abs_q   <= ch_now_q + {31'd0, ch_end_rel_q};
+          end_abs_q   <= ch_now_q + {32'd0, ch_fit_rel_q} + {48'd0, ch_occ_q};
           t_state_q   <= T_ANS;
         end
 

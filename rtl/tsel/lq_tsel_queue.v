@@ -21,12 +21,12 @@ module lq_tsel_queue #(
     input  wire [31:0] base_rel,
     input  wire [31:0] present_rel,
     input  wire        shaper_ok,
-    output reg         elig,
-    output reg  [10:0] desc,
-    output reg         hold,
-    output reg  [31:0] open_rel,
-    output reg  [31:0] fit_rel,
-    output reg  [15:0] occ
+    output wire        elig,
+    output wire [10:0] desc,
+    output wire        hold,
+    output wire [31:0] open_rel,
+    output wire [31:0] fit_rel,
+    output wire [15:0] occ
 );
 
   `include "lq_defs.vh"
@@ -50,8 +50,9 @@ module lq_tsel_queue #(
   // Window path, independent of the head
   // ==========================================================================
   // Both windows of the class run through three stages against the time of
-  // stage 1: distances, clamp and lead, start and room. The head joins in the
-  // last stage, so a new head is judged two cycles after it appears.
+  // stage 1: distances, clamp and lead, start and room. The head's occupancy
+  // is registered once and compared with the room in the choice cycle, so a
+  // new head can be chosen in the cycle after it appears.
   wire [31:0] room_open                          [0:1];
   wire [31:0] room_start                         [0:1];
   wire [32:0] room                               [0:1];
@@ -157,24 +158,18 @@ module lq_tsel_queue #(
       h1_valid <= 1'b0;
       h1_desc  <= 11'd0;
       h1_occ   <= 16'd0;
-      elig     <= 1'b0;
-      desc     <= 11'd0;
-      hold     <= 1'b0;
-      open_rel <= 32'd0;
-      fit_rel  <= 32'd0;
-      occ      <= 16'd0;
     end else begin
       h1_valid <= head_valid;
       h1_desc  <= head_desc;
       h1_occ   <= occ_full[31:16];
-
-      elig     <= h1_valid && shaper_ok && (fit_cur || fit_next);
-      desc     <= h1_desc;
-      hold     <= use_next ? room_hold[1] : room_hold[0];
-      open_rel <= use_next ? room_open[1] : room_open[0];
-      fit_rel  <= use_next ? room_start[1] : room_start[0];
-      occ      <= h1_occ;
     end
   end
+
+  assign elig     = h1_valid && shaper_ok && (fit_cur || fit_next);
+  assign desc     = h1_desc;
+  assign hold     = use_next ? room_hold[1] : room_hold[0];
+  assign open_rel = use_next ? room_open[1] : room_open[0];
+  assign fit_rel  = use_next ? room_start[1] : room_start[0];
+  assign occ      = h1_occ;
 
 endmodule

@@ -75,6 +75,17 @@ class lq_gate_model;
     epochs.push_back(e);
   endfunction
 
+  // A change replaced before it took effect: its epoch goes, and the epoch
+  // before it runs on as if the change had never been asked for
+  function void replace_last();
+    lq_gate_epoch p;
+    void'(epochs.pop_back());
+    if (epochs.size() == 0) return;
+    p          = epochs[$];
+    p.has_stop = 0;
+    p.has_ext  = 0;
+  endfunction
+
   function lq_gate_epoch find(longint t);
     for (int i = epochs.size() - 1; i >= 0; i--) begin
       if (epochs[i].start <= t && (!epochs[i].has_stop || t < epochs[i].stop)) return epochs[i];

@@ -142,6 +142,8 @@ module tb_lq_gate;
   lq_gate_list         oper_list       [NP];
   bit                  checking        [NP];
   bit                  past_change     [NP];
+  bit                  replacing       [NP];
+  int unsigned         replacements;
   bit                  verbose;
   longint              req_now         [NP];
   longint              pend_change     [NP];
@@ -207,6 +209,11 @@ module tb_lq_gate;
     end
     if (verbose)
       $display("[%0d] port %0d %s start %0d", sched_now(), p, restart ? "restart" : "change", s);
+    if (!restart && replacing[p]) begin
+      model[p].replace_last();
+      replacing[p] = 0;
+      replacements++;
+    end
     model[p].add(l, s);
   endfunction
 
@@ -428,6 +435,9 @@ module tb_lq_gate;
     void'(lq_tb_log::check(data == l.mask[l.len-1], "list", "admin mask read back"));
     wr(p, LQ_GATE_CHANGE_LO, t[31:0]);
     wr(p, LQ_GATE_CHANGE_HI, t[63:32]);
+    // a request while the walker has not installed the last one replaces it
+    replacing[p]   = (p == TP0) ? dut.g_port[TP0].u_port.chg_pending_q && dut.g_port[TP0].u_port.s_valid_q :
+                                  dut.g_port[TP1].u_port.chg_pending_q && dut.g_port[TP1].u_port.s_valid_q;
     pend_list[p]   = l.copy();
     pend_change[p] = t;
     past_change[p] = past;
@@ -467,6 +477,7 @@ module tb_lq_gate;
   endtask
 
   initial begin
+    longint t_cut;
     logic [31:0] data;
     bit err;
     lq_gate_list l;
@@ -568,6 +579,29 @@ module tb_lq_gate;
     l.ext = 0;
     request_change(TP0, l, sched_now() - 50000, 1);
     run_ns(150000);
+
+    // A change that cuts the long cycle the walker is in, replaced 4 us
+    // later by one beyond that cycle: the cycle runs to its full length
+    l       = new();
+    l.len   = 8;
+    l.mask[0:7] = '{8'h0F, 8'hF0, 8'h33, 8'hCC, 8'h55, 8'hAA, 8'h0F, 8'hF0};
+    for (int i = 0; i < 8; i++) l.ivl[i] = 12500;
+    l.cycle = 100000;
+    l.ext   = 0;
+    l.base  = sched_now() + HORIZON + SETTLE + 20000;
+    request_change(TP0, l, l.base, 0);
+    while (sched_now() < l.base + 5000) @(posedge clk);
+    t_cut   = sched_now() + 75000;
+    l       = random_list(sched_now());
+    l.base  = t_cut;
+    l.ext   = 0;
+    request_change(TP0, l, t_cut, 0);
+    run_ns(4000);
+    l       = random_list(sched_now());
+    l.base  = t_cut + 200000;
+    request_change(TP0, l, t_cut + 200000, 0);
+    run_ns(320000);
+    void'(lq_tb_log::check(replacements == 1, "coverage", $sformatf("%0d replaced changes", replacements)));
 
     // time steps, backward and forward, then a step with a change pending
     do_step(-5000);

@@ -8,6 +8,7 @@ module tb_lq_tsel;
 
   `include "lq_defs.vh"
   `include "lq_regs.vh"
+  `include "lq_calendar.vh"
   `include "lq_tb_log.svh"
 
   localparam int NP = 11;
@@ -43,6 +44,7 @@ module tb_lq_tsel;
   logic [       9:0] tx_stamp_valid;
   logic [10*110-1:0] tx_stamp;
   logic [       9:0] tx_up;
+  logic              cal_run;
   logic [      10:0] sel_valid;
   logic [      10:0] sel_ready;
   logic [ 11*DW-1:0] sel_rec;
@@ -69,6 +71,14 @@ module tb_lq_tsel;
     end
   end
 
+  // the buffer calendar runs from the first cycle after reset
+  int slot_ahead;
+  assign cal_run = rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_ahead <= 0;
+    else slot_ahead <= (slot_ahead == 41) ? 0 : slot_ahead + 1;
+  end
+
   assign time_step       = 1'b0;
   assign time_step_delta = 64'd0;
 
@@ -85,16 +95,6 @@ module tb_lq_tsel;
     if (p < 8) return 0;
     if (p < 10) return 1;
     return 2;
-  endfunction
-
-  function automatic longint ept_of(int p);
-    case (kind_of(
-        p
-    ))
-      0: return 328;
-      1: return 344;
-      default: return 304;
-    endcase
   endfunction
 
   // planned occupancy: ceil(bytes x ceil(rate x 2^16) / 2^16)
@@ -288,13 +288,13 @@ module tb_lq_tsel;
     longint start;
     longint stop;
     longint sfd;
+    longint ready;
     bit     hold;
   } wire_t;
 
   longint      wire_free  [NP];
   int          ppm        [NP];
   longint      extra_delay[NP];
-  longint      min_present[NP];
   int          staged     [NP];
   wire_t       on_wire    [NP] [$];
   wire_t       sent       [ $];
@@ -323,6 +323,31 @@ module tb_lq_tsel;
     return longint'($ceil(bytes * rate * (1.0 + ppm[p] * 1.0e-6)));
   endfunction
 
+  // Egress model: a frame handed off in cycle h is read in the port's first
+  // read slot from cycle h+3 on (slot_ahead names the slot three cycles on),
+  // its first word is in the transmit FIFO two cycles after the slot, and
+  // the MAC reaches the launch-equivalent point 25 to 35 ns (1G), 44 to 56
+  // ns (10G) or 0 to 6 ns (host) later.
+  function automatic int read_dist(int p, int from);
+    for (int k = 0; k < 42; k++) begin
+      automatic int slot = (from + k) % 42;
+      if (LQ_CAL_TABLE[slot*LQ_CAL_W+LQ_CAL_WRITE_BIT] == 1'b0 && LQ_CAL_TABLE[slot*LQ_CAL_W+:4] == p) return k;
+    end
+    return 42;
+  endfunction
+
+  function automatic longint present_ns(int p);
+    automatic int d = read_dist(p, slot_ahead);
+    automatic longint first = now() + longint'($ceil((5 + d) * 3.003));
+    case (kind_of(
+        p
+    ))
+      0: return first + $urandom_range(25, 35);
+      1: return first + $urandom_range(44, 56);
+      default: return first + $urandom_range(0, 6);
+    endcase
+  endfunction
+
   function automatic longint pre_ns(int p);
     automatic real pre_rate = (kind_of(p) == 0) ? 8.0 : 0.8;
     return longint'(8.0 * pre_rate * (1.0 + ppm[p] * 1.0e-6));
@@ -344,7 +369,8 @@ module tb_lq_tsel;
               !handed.exists(w.id), "handoff", $sformatf("frame %0d handed twice", w.id)
           ));
           handed[w.id] = 1;
-          present = now() + min_present[p] + $urandom_range(0, 30) + extra_delay[p];
+          present = present_ns(p) + extra_delay[p];
+          w.ready = present;
           if (w.hold) begin
             holds++;
             present = longint'(sel_start[p*64+:64]) > present ? longint'(sel_start[p*64+:64]) : present;
@@ -464,10 +490,7 @@ module tb_lq_tsel;
     rb_wdata = 0;
     tx_up = '1;
     drop_rate = 0.0;
-    // the egress presents no frame earlier than the design's EPT_MIN after
-    // the choice's time sample, 6 cycles before the hand-off
     for (int p = 0; p < NP; p++) begin
-      min_present[p] = (kind_of(p) == 0) ? 45 : (kind_of(p) == 1) ? 25 : 20;
       extra_delay[p] = 0;
       ppm[p] = 0;
     end
@@ -629,6 +652,35 @@ module tb_lq_tsel;
     clear_all();
 
     // ------------------------------------------------------------------------
+    // Hold boundary: windows opening 20 to 380 ns after the frame arrives, on
+    // every calendar phase in turn. No frame may start before its window,
+    // and a held frame starts exactly at its open.
+    // ------------------------------------------------------------------------
+    count = 0;
+    for (int pi = 0; pi < 3; pi++) begin
+      automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
+      for (int x = 20; x <= 380; x += 9) begin
+        run_ns(1500 + $urandom_range(0, 126));
+        sent.delete();
+        t0 = now() + x;
+        windows[p][4].push_back('{t0, t0 + 4000});
+        push_frame(p, 4, 60);
+        id = queue_q[p][4][0].id;
+        run_ns(x + 1500);
+        if (lq_tb_log::check(sent_index(id) >= 0, "boundary", $sformatf("port %0d frame for +%0d ns not sent", p, x)))
+        begin
+          automatic wire_t w = sent[sent_index(id)];
+          count += w.hold;
+          void'(lq_tb_log::check(!w.hold || w.start == ((w.ready > t0) ? w.ready : t0), "boundary",
+                                 $sformatf("port %0d held frame starts at %0d, open %0d, ready %0d", p, w.start,
+                                           t0, w.ready)));
+        end
+        clear_all();
+      end
+    end
+    void'(lq_tb_log::check(count > 20 && count < 120, "coverage", $sformatf("%0d of 123 boundary frames held", count)));
+
+    // ------------------------------------------------------------------------
     // Wire-free re-anchor, late wire: the first frame starts 4 us after its
     // plan, and a class 7 window opening 1 us into it must be refused once
     // the stamp is in (the look-ahead is cut to 400 ns so that the choice
@@ -659,7 +711,6 @@ module tb_lq_tsel;
     run_ns(3000);
     sent.delete();
     always_open[P1G][0] = 1;
-    min_present[P1G] = 20;
     push_frame(P1G, 0, 1500);
     run_ns(100);
     always_open[P1G][0] = 0;
@@ -684,7 +735,6 @@ module tb_lq_tsel;
               "frame fitting the stamped wire refused (end %0d, plan %0d)", real_end, plan_end)
       ));
     end
-    min_present[P1G] = 45;
     clear_all();
 
     // ------------------------------------------------------------------------
