@@ -176,45 +176,57 @@ latency budget of the plan, from last ingress byte to egress SFD with the
 gate open and the queue empty, is 112 core cycles for 1G to 1G and 116 for
 1G to 10G against a limit of 120.
 
-The selection path was shortened by five cycles against the first build: a
-new head is eligible two cycles after it appears instead of four, the offer
-to the egress goes out in the dequeue answer cycle, the egress issues its
-read request in the same cycle, and an idle read engine loads the request at
-once. The stage times measured with the probe ``dv/top/lq_lat_probe.sv``
-(``dv/top/tb_lq_top_probe.f``, ``+lat_probe``) on a 64-byte frame from 1G to
-1G are given in the table below, in core cycles.
+The path from enqueue to the first word in the transmit FIFO was shortened
+by seven cycles against the first build. A new head can be chosen in the
+cycle after it appears instead of four cycles later (three cycles), the offer
+to the egress goes out in the dequeue answer cycle and the egress issues its
+read request in the same cycle (one), an idle read engine loads the request
+at once (one), and the egress emits a source word in the cycle it consumes
+it (one). The stage times measured with the probe ``dv/top/lq_lat_probe.sv``
+(``dv/top/tb_lq_top_probe.f``, ``+lat_probe``) on the worst 64-byte frames
+are given in the table below, in core cycles.
 
-.. list-table:: Measured stages, 1G to 1G
+.. list-table:: Measured stages
    :header-rows: 1
 
    * - Stage
-     - Budget
-     - Measured
+     - Budget, 1G to 1G
+     - 1G to 1G
+     - 10G to 1G
    * - last byte at the pins to last word in the core
      - 11
      - about 15
+     - about 17
    * - last word to enqueue
      - 26 (with arbitration)
      - 11 (idle switch)
+     - 20
    * - enqueue to read request
      - 3
-     - 5 (9 before)
+     - 4 (9 before)
+     - 4
    * - read request to chunk data
      - 41
      - 4 to 45
+     - 4 to 45
    * - chunk data to first word in the tx FIFO
      - 4 (with three more words)
-     - 2, words 1 to 3 in the next three cycles
+     - 1, words 1 to 3 in the next three cycles
+     - 1
    * - first word to SFD at the pins
      - 27 (tx CDC and preamble)
      - 37 to 40
+     - 37 to 40
 
-The GMII transmitter starts a frame only when four words are in its prefetch
-queue, which costs about eight cycles that the budget does not hold. The
-budget's commit row of 26 includes waiting behind the 10G and host ports,
-which the idle test does not see, so the worst case under load is larger than
+The receive MAC takes four to seven cycles more than the budget from the
+last byte to the last word in the core, and the GMII transmitter starts a
+frame only when four words are in its prefetch queue, which costs about
+eight cycles that the budget does not hold. Both lie in lq_mac. The budget's
+commit row of 26 includes waiting behind the 10G and host ports, which the
+idle test does not see, so the worst case under load is larger than
 measured. Commit latency for 10G and host ingress is 11 cycles against 10 in
-the budget, and the five cycles taken back in selection cover it.
+the budget, and the cycles taken back between enqueue and the first word
+repay it.
 
 The latencies measured by ``top_latency_sim`` and ``top_latency_short_sim``
 (``make test``) and ``top_latency_pairs_sim`` (``make test-long``) are given

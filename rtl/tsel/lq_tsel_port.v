@@ -69,6 +69,7 @@ module lq_tsel_port #(
   localparam integer PRESENT_HI = (KIND == LQ_KIND_1G) ? 35 : (KIND == LQ_KIND_10G) ? 56 : 6;
   localparam integer WRITE_WAIT = (KIND == LQ_KIND_10G) ? 270 : 127;
   localparam integer EPT_W = 10;
+  localparam integer EPT_ENTRIES = 64;
 
   // cycles from a slot to the next read slot of this port
   function automatic integer read_dist;
@@ -92,16 +93,17 @@ module lq_tsel_port #(
   endfunction
 
   // presentation in ns for every calendar position at the time sample, all
-  // below 2^EPT_W
+  // below 2^EPT_W. The table is padded to 64 entries so that no counter
+  // value reads past it.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [LQ_CAL_SLOTS*EPT_W-1:0] ept_table;
+  function automatic [EPT_ENTRIES*EPT_W-1:0] ept_table;
     input integer latest;
     integer c;
     integer from;
     integer cycles;
     integer value;
     begin
-      ept_table = {LQ_CAL_SLOTS * EPT_W{1'b0}};
+      ept_table = {EPT_ENTRIES * EPT_W{1'b0}};
       for (c = 0; c < LQ_CAL_SLOTS; c = c + 1) begin
         from = c + SLOT_LEAD;
         if (from >= LQ_CAL_SLOTS) from = from - LQ_CAL_SLOTS;
@@ -117,8 +119,8 @@ module lq_tsel_port #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam [LQ_CAL_SLOTS*EPT_W-1:0] EPT_MIN_TABLE = ept_table(0);
-  localparam [LQ_CAL_SLOTS*EPT_W-1:0] EPT_MAX_TABLE = ept_table(1);
+  localparam [EPT_ENTRIES*EPT_W-1:0] EPT_MIN_TABLE = ept_table(0);
+  localparam [EPT_ENTRIES*EPT_W-1:0] EPT_MAX_TABLE = ept_table(1);
 
   // Preamble and SFD ahead of the stamp point, rounded down
   localparam [15:0] PRE = (KIND == LQ_KIND_1G) ? 16'd64 : (KIND == LQ_KIND_10G) ? 16'd6 : 16'd0;
@@ -159,11 +161,8 @@ module lq_tsel_port #(
   reg [EPT_W-1:0] ept_max_d2;
   reg [EPT_W-1:0] ept_max_d3;
 
-  // the counter never passes the last slot
-  wire [LQ_CAL_SLOT_W-1:0] slot_index = (cal_slot < LQ_CAL_SLOTS[LQ_CAL_SLOT_W-1:0]) ? cal_slot :
-                                        {LQ_CAL_SLOT_W{1'b0}};
-  wire [EPT_W-1:0] slot_ept_min = EPT_MIN_TABLE[slot_index*EPT_W+:EPT_W];
-  wire [EPT_W-1:0] slot_ept_max = EPT_MAX_TABLE[slot_index*EPT_W+:EPT_W];
+  wire [EPT_W-1:0] slot_ept_min = EPT_MIN_TABLE[cal_slot*EPT_W+:EPT_W];
+  wire [EPT_W-1:0] slot_ept_max = EPT_MAX_TABLE[cal_slot*EPT_W+:EPT_W];
   wire [31:0] p1_ept_max_w = {{(32 - EPT_W) {1'b0}}, p1_ept_max};
 
   wire [7:0] q_elig;
