@@ -239,42 +239,44 @@ in the table below as the worst over each run, in core cycles.
      - ``top_latency_short_sim``, 64 and 65 bytes
      - ``top_latency_pairs_sim``, 64 to 1,522 bytes
    * - 1G to 1G
-     - 110.1
-     - 90.5
+     - 104.8
+     - 104.7
    * - 1G to 10G
-     - 90.8
-     - 93.6
+     - 80.1
+     - 96.2
    * - 10G to 1G
-     - 120.5 (over)
-     - 123.6 (over)
+     - 124.9 (over)
+     - 123.0 (over)
    * - 10G to 10G
-     - 82.4
-     - 81.6
+     - 79.5
+     - 75.5
    * - host to 1G
-     - 115.1
-     - 142.7 at 1,522 bytes (over)
+     - 116.6
+     - 142.1 at 1,522 bytes (over)
    * - 1G to host
-     - 65.0
-     - 71.5
+     - 71.9
+     - 71.2
    * - host to 10G
-     - 116.5
-     - 159.4 at 1,518 bytes (over)
+     - 107.9
+     - 157.4 at 1,522 bytes (over)
    * - 10G to host
-     - 86.5
-     - 82.1
+     - 78.1
+     - 81.7
 
 ``top_latency_sim`` (``make test``, 1G to 1G, 64 and 65 bytes over all 42
-calendar phases) measures 115.4, against 120.2 before the selection path was
-shortened. ``top_latency_short_sim`` ran with seed 231 and six frames per pair
-and size (the suite now runs four, to stay near two minutes), and
-``top_latency_pairs_sim`` with seed 301 and one frame per pair and size, so
-neither covers every calendar phase of every pair.
+calendar phases) measures 112.6, against 120.2 before the path was
+shortened. ``top_latency_short_sim`` runs four frames per pair and size with
+seed 231, and ``top_latency_pairs_sim`` one frame per pair and size with seed
+301, so neither covers every calendar phase of every pair.
+``top_latency_pairs_b_sim`` runs twelve and was not run.
 
-10G to 1G is over the limit at short frames. Long host frames are over the
-limit to both port kinds. Their last beat is accepted only in the host port's
-write slot (phase 37 in every failing case), and the frame's last chunks are
-then written one slot per 42 cycles before a 10G egress may start. The host
-to 1G case has not been analysed further.
+10G to 1G is over the limit at short frames by up to five cycles. The
+cycles over the budget on that path all lie in lq_mac (see the stage
+table). Long host frames are over the limit
+to both port kinds. The host stream accepts the last beat about 39 cycles
+before the write engine receives the last word, because the beats wait in
+the host receive path for the host port's write slots, and a 10G egress
+then also waits for the last chunks to be written.
 
 The fixed latency from ``tx_launch`` to the SFD at the pins was measured by
 ``mac_traffic_vlt`` (``make test``, ``doc/units/mac.rst`` section 5): 80.13
@@ -322,10 +324,12 @@ says otherwise.
    * - The remainder engine for list changes sits in lq_gate
      - Only the gate lists need it while stream gates are not built, and it
        saves a request path to lq_time.
-   * - The presentation times are constants per port kind
-     - The calendar-exact time is not built. The fit check uses the worst
-       case of the latency budget, which can only refuse a frame, and the
-       hold uses the earliest case, so no unheld frame starts early.
+   * - Selection uses two presentation times from the calendar position,
+       the earliest for the hold and the latest, with the longest
+       chunk-write wait, for the fit check
+     - Selection does not know whether the head frame is completely
+       written. The latest time can only refuse a frame, and the hold at the
+       earliest time keeps every unheld frame from starting early.
    * - The discard walker, done-count bypass and commit-drop queue differ in
        detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
      - ``doc/units/buf.rst`` section 13 gives each difference and why it

@@ -764,9 +764,11 @@ new FCS. Frames to the host port are edited the same way.
 11.3 Launch
 -----------
 
-A frame whose window opens later than the earliest time the egress could
+A frame whose window opens later than the latest time the egress could
 present it is held and launched at its start time. A frame whose window is
-already open at that time is not held. It follows the previous frame after the
+already open at the earliest time the egress could present it is not held.
+A frame whose window opens between the two is not chosen until the window
+is open. It follows the previous frame after the
 minimum gap. The time from a held frame's start time to its SFD at the pins
 is a fixed latency per port kind, given in section 12.3. Gate windows apply
 at the pins delayed by the same latency, so a frame that fits its window in
@@ -823,7 +825,10 @@ design, given in section 12.3.
 The launch pulse of a held frame fires in the first core cycle at or after
 its start time, 0 to 3 ns late. From the pulse to the SFD at the pins takes
 80 to 88 ns on a 1G port (mean 84.0 ns) and 26 to 32 ns on a 10G port (mean
-28.6 ns, to the word holding the SFD in lane 7). The fixed latency of section
+28.6 ns, to the word holding the SFD in lane 7). These figures, like the
+transmit compensation of section 12.2, take the SFD at the transmit clock
+edge at which the switch drives the SFD byte onto the pins. A PHY samples it
+one port clock later. The fixed latency of section
 11.3 is therefore 85.5 ns on a 1G port and 30.3 ns on a 10G port, with a
 spread of ±5.5 ns and ±4.7 ns, within one port clock. The design document's budget section gives these figures
 with the make target that measured them.

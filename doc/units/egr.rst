@@ -61,10 +61,15 @@ kept outer tag.
 ========================
 
 A held frame is pushed into the transmit FIFO from 96 ns before its start
-time, so its first word crosses before the launch pulse does. The launch
-pulse fires in the first cycle in which the schedule count has reached the
-start time and the frame has started. The host port has no launch. Its held
-frames are sent from their start time.
+time, so its first word crosses before the launch pulse does. When its first
+word goes out, its start time enters a two-entry launch queue, and the
+launch pulse fires in the first cycle in which the schedule count has
+reached the oldest queued start. The queue is needed because a short frame
+can be in the transmit FIFO completely, with its context free for the next
+frame, long before its start, and the next held frame can begin before that
+launch. A time step shifts the queued starts by the step, and a falling
+``tx_up`` empties the queue. The host port has no launch. Its held frames are
+sent from their start time.
 
 A time step discards every held frame that has not started, in either
 context, and counts it in ``LQ_EGR_STEP_DROPS``. While the port's transmit
@@ -120,5 +125,11 @@ length and edit through one port with random read and transmit back-pressure
 and compare every byte with a byte-level model of the edit in the testbench.
 The same tests drop ``tx_up`` in mid-frame three times and check that
 every frame selected after it rises leaves intact and that the lost frames
-equal the ``cut_off`` pulses. Held-frame launch and time-step discards are
-not covered by a unit test.
+equal the ``cut_off`` pulses. A third of the frames are held, to rising
+start times up to 600 ns ahead, and the test checks that no held frame's
+first word leaves more than 96 ns before its start and that every held frame
+that starts gets one launch, in order, at its start or at most two cycles
+after its first word if that is later. The launch checks caught the earlier
+launch logic, which lost the launch of a held frame that had left its
+context before its start. Time-step discards are not covered by a unit
+test.

@@ -282,15 +282,17 @@ both times in two 42-entry tables built from ``rtl/include/lq_calendar.vh``.
 ``EPT_MAX`` adds the longest wait for unwritten chunks, one more read slot
 (127 ns) on a 1G or host port, whose egress needs only chunk 0, and the write
 of the whole frame (270 ns) on a 10G port. It is the start assumed by the fit
-check and the floor of an unheld frame in the wire plan. ``EPT_MIN`` decides
-the hold.
+check and the floor of an unheld frame in the wire plan.
 
 A chosen frame is held (``sel_hold``) exactly when its window opens later
-than ``EPT_MIN``, so an unheld frame never starts before its window opens. A
-held frame's ``sel_start`` is the window's open time and the MAC's own gap
-logic decides if the wire is still busy then. A held frame that reaches the
-MAC after its start time is launched when it arrives, no later than
-``EPT_MAX``. An unheld frame's ``sel_start`` is ``max(EPT_MAX, wire_free)``,
+than ``EPT_MAX``, so it is in the MAC before its start time and launches
+exactly then. A window that opens after ``EPT_MIN`` but not after
+``EPT_MAX`` makes the queue ineligible until the window has opened (about
+140 ns at most on a 1G or host port and 290 ns on a 10G port), so an
+unheld frame never starts before its window opens. While the current window
+waits this way, the next window is not used either. A held frame's
+``sel_start`` is the window's open time and the MAC's own gap logic decides
+if the wire is still busy then. An unheld frame's ``sel_start`` is ``max(EPT_MAX, wire_free)``,
 for information. The padded ``wire_free`` is used only in the fit check, so
 back-to-back best-effort frames are never held and leave at line rate.
 

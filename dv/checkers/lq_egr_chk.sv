@@ -18,7 +18,8 @@ module lq_egr_port_chk (
     input logic [63:0]  tx_data,
     input logic         tx_sof,
     input logic         tx_eof,
-    input logic [3:0]   tx_nbytes
+    input logic [3:0]   tx_nbytes,
+    input logic         launch_lost_s0
 );
 
   // chunk places held by the port: received and not yet returned
@@ -52,6 +53,9 @@ module lq_egr_port_chk (
 
   a_tx_nbytes: assert property (@(posedge clk) disable iff (!rst_n)
     tx_valid |-> tx_nbytes != 4'd0 && tx_nbytes <= 4'd8 && (tx_eof || tx_nbytes == 4'd8));
+
+  // never more than two held frames wait for their launch
+  a_launch_room: assert property (@(posedge clk) disable iff (!rst_n) !launch_lost_s0);
 
   a_sel_known: assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({sel_ready, rreq_valid, tx_valid, rd_credit}));

@@ -111,7 +111,6 @@ module lq_egr_port #(
   reg                  head_hold_q;
   reg                  head_drop_q;
   reg                  head_started_q;
-  reg                  head_launched_q;
 
   wire                 head_done_s0;
   wire                 head_take_s0;
@@ -317,7 +316,6 @@ module lq_egr_port #(
       head_hold_q     <= 1'b0;
       head_drop_q     <= 1'b0;
       head_started_q  <= 1'b0;
-      head_launched_q <= 1'b0;
       src_a_q         <= 64'd0;
       src_b_q         <= 64'd0;
       src_count_q     <= 9'd0;
@@ -330,7 +328,6 @@ module lq_egr_port #(
         head_hold_q     <= next_hold_q;
         head_drop_q     <= ~tx_up | next_drop_q | next_step_s0;
         head_started_q  <= 1'b0;
-        head_launched_q <= 1'b0;
         src_count_q     <= 9'd0;
         out_index_q     <= 9'd0;
       end else begin
@@ -345,15 +342,6 @@ module lq_egr_port #(
         if (emit_s0) begin
           out_index_q    <= out_index_q + 9'd1;
           head_started_q <= 1'b1;
-        end
-        if (tx_launch) begin
-          head_launched_q <= 1'b1;
-        end
-        // A held frame whose first words are already in the transmit FIFO
-        // counts as launched. A step moves its start time with the time
-        // base, so it leaves at the instant that was planned.
-        if (head_valid_q & head_hold_q & head_started_q & ~head_launched_q & time_step) begin
-          head_start_q <= head_start_q + time_step_delta;
         end
         // a time step discards a held frame not yet started, a transmit
         // reset cuts off the frame in progress
@@ -377,13 +365,66 @@ module lq_egr_port #(
   // ==========================================================================
   // Launch
   // ==========================================================================
+  // A held frame's start time is queued when its first word goes out. A
+  // short frame can be in the transmit FIFO completely, and its context
+  // free, long before its start time, and the next held frame can then begin
+  // before that launch, so two launches can wait. A held frame whose first
+  // words are already in the transmit FIFO counts as launched, and a time
+  // step moves its launch with the time base, so it leaves at the instant
+  // that was planned.
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire launch_lost_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     if (HOST == 0) begin : g_launch
-      assign tx_launch = head_valid_q & head_hold_q & head_started_q & ~head_launched_q &
-                         ~head_drop_q & ($signed(time_sched - head_start_q) >= 0);
+      reg  [ 1:0] launch_valid_q;
+      reg  [63:0] launch_time_q  [0:1];
+      reg         launch_rd_q;
+      reg         launch_wr_q;
+
+      wire        launch_push = emit_s0 & ~head_drop_q & head_hold_q & (out_index_q == 9'd0);
+      wire        launch_due = launch_valid_q[launch_rd_q] &
+                               ($signed(time_sched - launch_time_q[launch_rd_q]) >= 0);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          launch_valid_q   <= 2'b00;
+          launch_time_q[0] <= 64'd0;
+          launch_time_q[1] <= 64'd0;
+          launch_rd_q      <= 1'b0;
+          launch_wr_q      <= 1'b0;
+        end else if (~tx_up) begin
+          launch_valid_q <= 2'b00;
+          launch_rd_q    <= 1'b0;
+          launch_wr_q    <= 1'b0;
+        end else begin
+          if (time_step) begin
+            launch_time_q[0] <= launch_time_q[0] + time_step_delta;
+            launch_time_q[1] <= launch_time_q[1] + time_step_delta;
+          end
+          if (launch_due & ~time_step) begin
+            launch_valid_q[launch_rd_q] <= 1'b0;
+            launch_rd_q                 <= ~launch_rd_q;
+          end
+          if (launch_push) begin
+            launch_valid_q[launch_wr_q] <= 1'b1;
+            launch_time_q[launch_wr_q]  <= head_start_q + (time_step ? time_step_delta : 64'd0);
+            launch_wr_q                 <= ~launch_wr_q;
+          end
+        end
+      end
+
+      assign tx_launch      = launch_due & ~time_step & tx_up;
+      assign launch_lost_s0 = launch_push & launch_valid_q[launch_wr_q] & ~tx_launch & tx_up;
     end else begin : g_no_launch
-      wire unused_launch = head_launched_q;
-      assign tx_launch = 1'b0;
+      // the host port launches nothing, so steps do not concern it here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LQ_SCHED_W-1:0] unused_delta = time_step_delta;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign tx_launch      = 1'b0;
+      assign launch_lost_s0 = 1'b0;
     end
   endgenerate
 

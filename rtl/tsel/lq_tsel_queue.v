@@ -20,6 +20,7 @@ module lq_tsel_queue #(
     input  wire [31:0] lead,
     input  wire [31:0] base_rel,
     input  wire [31:0] present_rel,
+    input  wire [31:0] present_max_rel,
     input  wire        shaper_ok,
     output wire        elig,
     output wire [10:0] desc,
@@ -58,6 +59,7 @@ module lq_tsel_queue #(
   wire [32:0] room                               [0:1];
   wire [ 1:0] room_ok;
   wire [ 1:0] room_hold;
+  wire [ 1:0] room_wait;
 
   wire [63:0] in_open                            [0:1];
   wire [63:0] in_close                           [0:1];
@@ -82,6 +84,7 @@ module lq_tsel_queue #(
       reg  [32:0] w3_room;
       reg         w3_ok;
       reg         w3_hold;
+      reg         w3_wait;
 
       wire        dopen_neg = w1_dopen[63];
       wire        dopen_big = !w1_dopen[63] && (w1_dopen[62:31] != 32'd0);
@@ -103,6 +106,7 @@ module lq_tsel_queue #(
           w3_room   <= 33'd0;
           w3_ok     <= 1'b0;
           w3_hold   <= 1'b0;
+          w3_wait   <= 1'b0;
         end else begin
           // stage 1
           w1_dopen  <= in_open[w] - time_sched;
@@ -119,7 +123,8 @@ module lq_tsel_queue #(
           w3_start  <= start;
           w3_room   <= {1'b0, w2_close} - {1'b0, start};
           w3_ok     <= w2_ok;
-          w3_hold   <= (w2_open > present_rel);
+          w3_hold   <= (w2_open > present_max_rel);
+          w3_wait   <= (w2_open > present_rel) && !(w2_open > present_max_rel);
         end
       end
 
@@ -128,6 +133,7 @@ module lq_tsel_queue #(
       assign room[w]       = w3_room;
       assign room_ok[w]    = w3_ok;
       assign room_hold[w]  = w3_hold;
+      assign room_wait[w]  = w3_wait;
     end
   endgenerate
 
@@ -142,16 +148,22 @@ module lq_tsel_queue #(
   wire [31:0] occ_full = {20'd0, pay_bytes} * {12'd0, NS_PER_BYTE} + OCC_ADD;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg         h1_valid;
-  reg  [10:0] h1_desc;
-  reg  [15:0] h1_occ;
+  reg h1_valid;
+  reg [10:0] h1_desc;
+  reg [15:0] h1_occ;
 
   // ==========================================================================
   // Fit: the current window if the head fits it, else the next
   // ==========================================================================
-  wire        fit_cur = room_ok[0] && !room[0][32] && ({16'd0, h1_occ} <= room[0][31:0]);
-  wire        fit_next = room_ok[1] && !room[1][32] && ({16'd0, h1_occ} <= room[1][31:0]);
-  wire        use_next = !fit_cur;
+  // A window that opens between the earliest and the latest presentation
+  // is left until it has opened, because neither a hold nor an immediate
+  // start would be exact there. The next window is not taken meanwhile.
+  wire [1:0] room_fits;
+  assign room_fits[0] = room_ok[0] && !room[0][32] && ({16'd0, h1_occ} <= room[0][31:0]);
+  assign room_fits[1] = room_ok[1] && !room[1][32] && ({16'd0, h1_occ} <= room[1][31:0]);
+  wire fit_cur = room_fits[0] && !room_wait[0];
+  wire fit_next = room_fits[1] && !room_wait[1] && !(room_fits[0] && room_wait[0]);
+  wire use_next = !fit_cur;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,6 +16,8 @@ module tb_egr_port;
   reg                       sel_valid = 1'b0;
   wire                      sel_ready;
   reg  [LQ_DREC_W-1:0]      sel_rec = '0;
+  reg  [LQ_SCHED_W-1:0]     sel_start = '0;
+  reg                       sel_hold = 1'b0;
   wire                      rreq_valid;
   reg                       rreq_ready = 1'b0;
   wire [LQ_RREQ_W-1:0]      rreq_rec;
@@ -54,8 +56,8 @@ module tb_egr_port;
       .sel_valid      (sel_valid),
       .sel_ready      (sel_ready),
       .sel_rec        (sel_rec),
-      .sel_start      (64'd0),
-      .sel_hold       (1'b0),
+      .sel_start      (sel_start),
+      .sel_hold       (sel_hold),
       .rreq_valid     (rreq_valid),
       .rreq_ready     (rreq_ready),
       .rreq_rec       (rreq_rec),
@@ -89,6 +91,8 @@ module tb_egr_port;
   int           checked = 0;
   int           credits = LQ_RD_CREDITS;
   int           cycles = 0;
+  bit           frame_held[FRAMES];
+  longint       frame_start[FRAMES];
 
   function automatic void build(int n);
     int len = 60 + $urandom_range(0, 200);
@@ -128,6 +132,13 @@ module tb_egr_port;
     sel_rec[LQ_DREC_VID_LSB+:LQ_VID_W] = vid;
     sel_rec[LQ_DREC_PCP_LSB+:3] = pcp;
     sel_rec[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W] = LQ_CHUNK_W'(n);
+    // a third of the frames are held, to a start up to 600 ns ahead
+    // Start times rise from frame to frame, as selection plans them.
+    frame_held[n]  = ($urandom_range(0, 2) == 0);
+    frame_start[n] = time_sched + 64'($urandom_range(0, 600));
+    if (n > 0 && frame_start[n] < frame_start[n-1] + 100) frame_start[n] = frame_start[n-1] + 100;
+    sel_hold       = frame_held[n];
+    sel_start      = frame_start[n];
   endfunction
 
   // read engine model: chunks of accepted requests, in order, under credit
@@ -189,6 +200,49 @@ module tb_egr_port;
     for (int b = 0; b < 8; b++) first_word[b*8+:8] = exp_bytes[n][b];
   endfunction
 
+  // --------------------------------------------------------------------------
+  // launch of held frames
+  // --------------------------------------------------------------------------
+  // A held frame's first word goes out no earlier than 96 ns before its
+  // start. Each held frame that starts gets one launch, in order, in the
+  // first cycle at or after its start and after its first word. Frames cut
+  // off with tx_up lose their launches.
+  longint launch_q[$];
+  longint first_at[$];
+  int     launches = 0;
+
+  always @(posedge clk) begin
+    if (!tx_up) begin
+      launch_q.delete();
+      first_at.delete();
+    end else if (rst_n) begin
+      if (tx_launch) begin
+        if (launch_q.size() == 0) begin
+          $display("ERROR launch with no held frame waiting");
+          errors++;
+        end else begin
+          automatic longint due = launch_q.pop_front();
+          automatic longint first = first_at.pop_front();
+          automatic longint earliest = (due > first) ? due : first;
+          if (longint'(time_sched) < due || longint'(time_sched) > earliest + 6) begin
+            $display("ERROR launch at %0d, start %0d, first word at %0d", time_sched, due, first);
+            errors++;
+          end
+          launches++;
+        end
+      end
+    end
+  end
+
+  function automatic void held_first_word(int n);
+    if (longint'(time_sched) < frame_start[n] - 96) begin
+      $display("ERROR held frame %0d out at %0d, start %0d", n, time_sched, frame_start[n]);
+      errors++;
+    end
+    launch_q.push_back(frame_start[n]);
+    first_at.push_back(longint'(time_sched));
+  endfunction
+
   // transmit checker
   int out_pos = 0;
   always @(posedge clk) begin
@@ -209,6 +263,7 @@ module tb_egr_port;
           lost++;
           checked++;
         end
+        if (checked < FRAMES && frame_held[checked]) held_first_word(checked);
       end
       if (tx_sof != (out_pos == 0)) begin
         $display("ERROR frame %0d: sof %0d at byte %0d", checked, tx_sof, out_pos);
@@ -269,7 +324,12 @@ module tb_egr_port;
       $display("ERROR credits %0d at the end", credits);
       errors++;
     end
-    $display("%0d frames checked, %0d lost in %0d cut-offs, %0d errors", checked, lost, cut_index, errors);
+    if (launch_q.size() != 0 || launches < FRAMES / 5) begin
+      $display("ERROR %0d launches, %0d still waiting", launches, launch_q.size());
+      errors++;
+    end
+    $display("%0d frames checked, %0d lost in %0d cut-offs, %0d launches, %0d errors", checked, lost, cut_index,
+             launches, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
