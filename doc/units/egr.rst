@@ -67,8 +67,11 @@ launch pulse fires in the first cycle in which the schedule count has
 reached the oldest queued start. The queue is needed because a short frame
 can be in the transmit FIFO completely, with its context free for the next
 frame, long before its start, and the next held frame can begin before that
-launch. A time step shifts the queued starts by the step, and a falling
-``tx_up`` empties the queue. The host port has no launch. Its held frames are
+launch. Pulses are kept at least seven cycles apart, as the MAC requires,
+so a launch that is late for any reason can push the next one back by a few
+cycles. A time step shifts the queued starts by the step, and a falling
+``tx_up`` empties the queue. A held frame that has not begun does not begin
+in the cycle of a time step, which discards it instead. The host port has no launch. Its held frames are
 sent from their start time.
 
 A time step discards every held frame that has not started, in either

@@ -467,19 +467,23 @@ test if any frame starts outside its window or ends after its close.
      - pass, 7.6 to 9.0 million checks each, 10 to 13 extensions and cuts
    * - ``gate_lists_sim``
      - the simulator, seed 112
-     - pass, 9.0 million checks
+     - pass, 11.1 million checks, one replaced change
    * - ``tsel_select_vlt``
      - Verilator, seed 113
      - pass
    * - ``tsel_select_sim``
      - the simulator, seed 114
-     - pass, 5,660 checks, 6 refused dequeues, 714 holds
+     - pass, 6,417 checks, 3 refused dequeues, 703 holds
 
 The gate test takes about 35 s in Verilator and simulates 2.2 ms. Seeds 2 to
 5 of the gate test ran before ``lq_gate_fetch`` was split out of
-``lq_gate_port``. Seeds 111 (Verilator) and 112 (the simulator, 9.04 million
-checks) ran again after the next window became an output. The selection
-results are those of the two-window selection with the shortened path.
+``lq_gate_port``. Seeds 111 (Verilator) and 112 (the simulator) ran again on
+the final RTL. The replaced-change case fails with 292,623 errors on the
+earlier cut rule, and the hold-boundary case of the selection test fails
+when a frame is held only if its window opens after the latest presentation
+time and is otherwise sent at once, as the first build did (frames start
+before their window opens). The selection results are those of the
+final RTL.
 
 Mutants of the fit compare, priority, hold, look-ahead, re-anchor,
 extension, window growth, shaper burst and shaper drain were each caught by

@@ -285,8 +285,11 @@ module lq_egr_port #(
   // ==========================================================================
   // Head state
   // ==========================================================================
+  // A held frame does not begin in a step cycle, because the time has moved
+  // under its start and the step discards it instead
   wire                 gate_open_s0 = ~head_hold_q | head_started_q |
-                                      ($signed(time_sched - (head_start_q - PUSH_ADVANCE)) >= 0);
+                                      (~time_step &
+                                       ($signed(time_sched - (head_start_q - PUSH_ADVANCE)) >= 0));
   wire                 sending_s0   = head_valid_q & ~head_drop_q & gate_open_s0;
   wire                 last_out_s0  = (out_index_q == out_words_s0 - 9'd1);
 
@@ -383,9 +386,12 @@ module lq_egr_port #(
       reg  [63:0] launch_time_q  [0:1];
       reg         launch_rd_q;
       reg         launch_wr_q;
+      reg  [ 2:0] launch_gap_q;
 
       wire        launch_push = emit_s0 & ~head_drop_q & head_hold_q & (out_index_q == 9'd0);
-      wire        launch_due = launch_valid_q[launch_rd_q] &
+      // The MAC needs launch pulses seven cycles apart, so a late launch
+      // that meets the next one's start keeps that spacing
+      wire        launch_due = launch_valid_q[launch_rd_q] & (launch_gap_q == 3'd0) &
                                ($signed(time_sched - launch_time_q[launch_rd_q]) >= 0);
 
       always @(posedge clk or negedge rst_n) begin
@@ -395,10 +401,12 @@ module lq_egr_port #(
           launch_time_q[1] <= 64'd0;
           launch_rd_q      <= 1'b0;
           launch_wr_q      <= 1'b0;
+          launch_gap_q     <= 3'd0;
         end else if (~tx_up) begin
           launch_valid_q <= 2'b00;
           launch_rd_q    <= 1'b0;
           launch_wr_q    <= 1'b0;
+          launch_gap_q   <= 3'd0;
         end else begin
           if (time_step) begin
             launch_time_q[0] <= launch_time_q[0] + time_step_delta;
@@ -407,6 +415,9 @@ module lq_egr_port #(
           if (launch_due & ~time_step) begin
             launch_valid_q[launch_rd_q] <= 1'b0;
             launch_rd_q                 <= ~launch_rd_q;
+            launch_gap_q                <= 3'd6;
+          end else if (launch_gap_q != 3'd0) begin
+            launch_gap_q <= launch_gap_q - 3'd1;
           end
           if (launch_push) begin
             launch_valid_q[launch_wr_q] <= 1'b1;
