@@ -324,12 +324,12 @@ says otherwise.
    * - The remainder engine for list changes sits in lq_gate
      - Only the gate lists need it while stream gates are not built, and it
        saves a request path to lq_time.
-   * - Selection uses two presentation times from the calendar position,
-       the earliest for the hold and the latest, with the longest
-       chunk-write wait, for the fit check
-     - Selection does not know whether the head frame is completely
-       written. The latest time can only refuse a frame, and the hold at the
-       earliest time keeps every unheld frame from starting early.
+   * - Selection uses two presentation times from the calendar position
+       and plans a head that arrived recently with the longest chunk-write
+       wait
+     - Selection does not see the write engines' marks. The arrival time
+       in the descriptor bounds the write, and the longer plan can only
+       refuse or delay a frame.
    * - The discard walker, done-count bypass and commit-drop queue differ in
        detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
      - ``doc/units/buf.rst`` section 13 gives each difference and why it

@@ -269,20 +269,26 @@ both times in two 42-entry tables built from ``rtl/include/lq_calendar.vh``.
    * - 1G
      - 25 to 35 ns (four words prefetched)
      - floor((10 + d) x 3.003) + 25 ns
-     - ceil((10 + d) x 3.003) + 35 + 127 ns
+     - ceil((10 + d) x 3.003) + 35 ns
    * - 10G
      - 44 to 56 ns (eight words, two read slots)
      - floor((10 + d) x 3.003) + 44 ns
-     - ceil((10 + d) x 3.003) + 56 + 270 ns
+     - ceil((10 + d) x 3.003) + 56 ns
    * - host
      - 0 to 6 ns (first beat)
      - floor((10 + d) x 3.003) ns
-     - ceil((10 + d) x 3.003) + 6 + 127 ns
+     - ceil((10 + d) x 3.003) + 6 ns
 
-``EPT_MAX`` adds the longest wait for unwritten chunks, one more read slot
-(127 ns) on a 1G or host port, whose egress needs only chunk 0, and the write
-of the whole frame (270 ns) on a 10G port. It is the start assumed by the fit
-check and the floor of an unheld frame in the wire plan.
+``EPT_MAX`` holds for a frame that is completely written. It is the start
+assumed by the fit check and the floor of an unheld frame in the wire plan.
+A head counts as completely written when its arrival (the receive SFD stamp
+in its descriptor) lies more than 8 ns per byte of its stored length plus
+384 ns back, which covers the slowest ingress. Any other head may still wait
+for a chunk, for one more read slot (127 ns) on a 1G or host port, whose
+egress needs only chunk 0, or for the write of the whole frame (270 ns) on a
+10G port. Such a head is planned that much later: it fits only with its
+occupancy plus the wait, its hold and waiting thresholds are ``EPT_MAX``
+plus the wait, and its floor and planned end move by the wait.
 
 A chosen frame is held (``sel_hold``) exactly when its window opens later
 than ``EPT_MAX``, so it is in the MAC before its start time and launches
@@ -410,8 +416,8 @@ held by it.
 * A restart after a step starts at the first operational cycle start at or
   after now plus ``SETTLE``, not at the current position within the cycle.
 * Banks are swapped, not copied, at a switchover.
-* ``EPT_MAX`` counts the longest chunk-write wait for every frame, because
-  selection does not know whether the head frame is completely written.
+* A head that arrived less than 8 ns per byte plus 384 ns ago is planned
+  with the longest chunk-write wait, although it is usually written.
 * The shaper's expiry mark is set at a quarter of the count range, not half.
 
 14 Not built and known weaknesses

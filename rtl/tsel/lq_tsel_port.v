@@ -59,15 +59,14 @@ module lq_tsel_port #(
   // from cycle t+8 on brings its first word into the transmit FIFO two
   // cycles after the slot. From there the MAC needs PRESENT_LO to PRESENT_HI
   // ns to the point that a launch at that time would give. EPT_MIN is the
-  // earliest presentation and decides the hold, so an unheld frame never
-  // reaches the pins before its window opens. EPT_MAX adds the wait for
-  // unwritten chunks and bounds the fit check. Both are tables over the
-  // buffer calendar's position at t.
+  // earliest presentation, EPT_MAX the latest for a frame that is completely
+  // written. Both are tables over the buffer calendar's position at t. A
+  // head that may still wait for a chunk is planned WRITE_WAIT later.
   localparam integer PIPE_CYCLES = 10;
   localparam integer SLOT_LEAD = 5;
   localparam integer PRESENT_LO = (KIND == LQ_KIND_1G) ? 25 : (KIND == LQ_KIND_10G) ? 44 : 0;
   localparam integer PRESENT_HI = (KIND == LQ_KIND_1G) ? 35 : (KIND == LQ_KIND_10G) ? 56 : 6;
-  localparam integer WRITE_WAIT = (KIND == LQ_KIND_10G) ? 270 : 127;
+  localparam [31:0] WRITE_WAIT = (KIND == LQ_KIND_10G) ? 32'd270 : 32'd127;
   localparam integer EPT_W = 10;
   localparam integer EPT_ENTRIES = 64;
 
@@ -109,7 +108,7 @@ module lq_tsel_port #(
         if (from >= LQ_CAL_SLOTS) from = from - LQ_CAL_SLOTS;
         cycles = PIPE_CYCLES + read_dist(from);
         if (latest != 0) begin
-          value = (cycles * 3003 + 999) / 1000 + PRESENT_HI + WRITE_WAIT;
+          value = (cycles * 3003 + 999) / 1000 + PRESENT_HI;
         end else begin
           value = (cycles * 3003) / 1000 + PRESENT_LO;
         end
@@ -171,13 +170,15 @@ module lq_tsel_port #(
   wire [255:0] q_open;
   wire [255:0] q_fit;
   wire [127:0] q_occ;
+  wire [7:0] q_unwritten;
   wire [7:0] shaper_ok;
 
   genvar c;
   generate
     for (c = 0; c < LQ_NCLASS; c = c + 1) begin : g_queue
       lq_tsel_queue #(
-          .KIND(KIND)
+          .KIND      (KIND),
+          .WRITE_WAIT(WRITE_WAIT[15:0])
       ) u_queue (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -185,6 +186,9 @@ module lq_tsel_port #(
           .head_valid     (head_valid[c]),
           .head_elen      (head_rec[c*LQ_DREC_W+LQ_DREC_ELEN_LSB+:LQ_LEN_W]),
           .head_desc      (head_rec[c*LQ_DREC_W+LQ_DREC_DESC_LSB+:LQ_DESC_W]),
+          .head_len       (head_rec[c*LQ_DREC_W+LQ_DREC_LEN_LSB+:LQ_LEN_W]),
+          .head_arrival   (head_rec[c*LQ_DREC_W+LQ_DREC_ARRIVAL_LSB+:LQ_ARRIVAL_W]),
+          .mono_units     (time_mono[LQ_ARRIVAL_SH+:LQ_ARRIVAL_W]),
           .win_valid      (win_valid[c]),
           .win_open       (win_open[c*64+:64]),
           .win_close      (win_close[c*64+:64]),
@@ -201,7 +205,8 @@ module lq_tsel_port #(
           .hold           (q_hold[c]),
           .open_rel       (q_open[c*32+:32]),
           .fit_rel        (q_fit[c*32+:32]),
-          .occ            (q_occ[c*16+:16])
+          .occ            (q_occ[c*16+:16]),
+          .unwritten      (q_unwritten[c])
       );
     end
   endgenerate
@@ -228,6 +233,7 @@ module lq_tsel_port #(
   reg  [31:0] ch_floor_rel_q;
   reg  [31:0] ch_fit_rel_q;
   reg  [15:0] ch_occ_q;
+  reg  [15:0] ch_late_q;
   reg  [63:0] ch_now_q;
   reg  [63:0] floor_abs_q;
   reg  [63:0] end_abs_q;
@@ -359,6 +365,7 @@ module lq_tsel_port #(
       ch_floor_rel_q <= 32'd0;
       ch_fit_rel_q   <= 32'd0;
       ch_occ_q       <= 16'd0;
+      ch_late_q      <= 16'd0;
       ch_now_q       <= 64'd0;
       floor_abs_q    <= 64'd0;
       end_abs_q      <= 64'd0;
@@ -409,7 +416,8 @@ module lq_tsel_port #(
             ch_hold_q <= q_hold[pick];
             ch_start_rel_q <= q_hold[pick] ? q_open[pick*32+:32] : q_fit[pick*32+:32];
             ch_floor_rel_q <= q_hold[pick] ? q_open[pick*32+:32] :
-                              {{(32 - EPT_W) {1'b0}}, ept_max_d3};
+                              {{(32 - EPT_W) {1'b0}}, ept_max_d3} + (q_unwritten[pick] ? WRITE_WAIT : 32'd0);
+            ch_late_q <= q_unwritten[pick] ? WRITE_WAIT[15:0] : 16'd0;
             ch_fit_rel_q <= q_fit[pick*32+:32];
             ch_occ_q <= q_occ[pick*16+:16];
             ch_now_q <= now_d3;
@@ -422,7 +430,7 @@ module lq_tsel_port #(
         T_DEQ: begin
           start_q     <= ch_now_q + {32'd0, ch_start_rel_q};
           floor_abs_q <= ch_now_q + {32'd0, ch_floor_rel_q};
-          end_abs_q   <= ch_now_q + {32'd0, ch_fit_rel_q} + {48'd0, ch_occ_q};
+          end_abs_q   <= ch_now_q + {32'd0, ch_fit_rel_q} + {48'd0, ch_occ_q} + {48'd0, ch_late_q};
           t_state_q   <= T_ANS;
         end
 

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module lq_tsel_queue #(
-    parameter [1:0] KIND = 2'd0
+    parameter [ 1:0] KIND       = 2'd0,
+    parameter [15:0] WRITE_WAIT = 16'd127
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -11,6 +12,9 @@ module lq_tsel_queue #(
     input  wire        head_valid,
     input  wire [10:0] head_elen,
     input  wire [10:0] head_desc,
+    input  wire [10:0] head_len,
+    input  wire [23:0] head_arrival,
+    input  wire [23:0] mono_units,
     input  wire        win_valid,
     input  wire [63:0] win_open,
     input  wire [63:0] win_close,
@@ -27,7 +31,8 @@ module lq_tsel_queue #(
     output wire        hold,
     output wire [31:0] open_rel,
     output wire [31:0] fit_rel,
-    output wire [15:0] occ
+    output wire [15:0] occ,
+    output wire        unwritten
 );
 
   `include "lq_defs.vh"
@@ -47,6 +52,8 @@ module lq_tsel_queue #(
   localparam [31:0] OCC_ADD = {20'd0, OVERHEAD} * {12'd0, NS_PER_BYTE} + 32'd65535;
   localparam [31:0] REL_MAX = 32'h7FFF_FFFF;
 
+  localparam [32:0] OCC_LATE_ADD = {1'b0, OCC_ADD} + {1'b0, WRITE_WAIT, 16'd0};
+
   // ==========================================================================
   // Window path, independent of the head
   // ==========================================================================
@@ -54,15 +61,18 @@ module lq_tsel_queue #(
   // stage 1: distances, clamp and lead, start and room. The head's occupancy
   // is registered once and compared with the room in the choice cycle, so a
   // new head can be chosen in the cycle after it appears.
-  wire [31:0] room_open                          [0:1];
-  wire [31:0] room_start                         [0:1];
-  wire [32:0] room                               [0:1];
+  wire [31:0] room_open                                                [0:1];
+  wire [31:0] room_start                                               [0:1];
+  wire [32:0] room                                                     [0:1];
   wire [ 1:0] room_ok;
   wire [ 1:0] room_hold;
   wire [ 1:0] room_wait;
+  wire [ 1:0] room_hold_late;
+  wire [ 1:0] room_wait_late;
+  wire [31:0] present_late_rel = present_max_rel + {16'd0, WRITE_WAIT};
 
-  wire [63:0] in_open                            [0:1];
-  wire [63:0] in_close                           [0:1];
+  wire [63:0] in_open                                                  [0:1];
+  wire [63:0] in_close                                                 [0:1];
   wire [ 1:0] in_valid = {next_valid, win_valid};
 
   assign in_open[0]  = win_open;
@@ -85,6 +95,8 @@ module lq_tsel_queue #(
       reg         w3_ok;
       reg         w3_hold;
       reg         w3_wait;
+      reg         w3_hold_late;
+      reg         w3_wait_late;
 
       wire        dopen_neg = w1_dopen[63];
       wire        dopen_big = !w1_dopen[63] && (w1_dopen[62:31] != 32'd0);
@@ -95,45 +107,51 @@ module lq_tsel_queue #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          w1_dopen  <= 64'd0;
-          w1_dclose <= 64'd0;
-          w1_valid  <= 1'b0;
-          w2_open   <= 32'd0;
-          w2_close  <= 32'd0;
-          w2_ok     <= 1'b0;
-          w3_open   <= 32'd0;
-          w3_start  <= 32'd0;
-          w3_room   <= 33'd0;
-          w3_ok     <= 1'b0;
-          w3_hold   <= 1'b0;
-          w3_wait   <= 1'b0;
+          w1_dopen     <= 64'd0;
+          w1_dclose    <= 64'd0;
+          w1_valid     <= 1'b0;
+          w2_open      <= 32'd0;
+          w2_close     <= 32'd0;
+          w2_ok        <= 1'b0;
+          w3_open      <= 32'd0;
+          w3_start     <= 32'd0;
+          w3_room      <= 33'd0;
+          w3_ok        <= 1'b0;
+          w3_hold      <= 1'b0;
+          w3_wait      <= 1'b0;
+          w3_hold_late <= 1'b0;
+          w3_wait_late <= 1'b0;
         end else begin
           // stage 1
-          w1_dopen  <= in_open[w] - time_sched;
-          w1_dclose <= in_close[w] - time_sched;
-          w1_valid  <= in_valid[w];
+          w1_dopen     <= in_open[w] - time_sched;
+          w1_dclose    <= in_close[w] - time_sched;
+          w1_valid     <= in_valid[w];
 
           // stage 2: a far close saturates low, which can only refuse a frame
-          w2_open   <= dopen_neg ? 32'd0 : (dopen_big ? REL_MAX : w1_dopen[31:0]);
-          w2_close  <= dclose_pos ? (dclose_big ? REL_MAX : w1_dclose[31:0]) : 32'd0;
-          w2_ok     <= w1_valid && lead_ok && dclose_pos;
+          w2_open      <= dopen_neg ? 32'd0 : (dopen_big ? REL_MAX : w1_dopen[31:0]);
+          w2_close     <= dclose_pos ? (dclose_big ? REL_MAX : w1_dclose[31:0]) : 32'd0;
+          w2_ok        <= w1_valid && lead_ok && dclose_pos;
 
           // stage 3: room left after the start, negative when none
-          w3_open   <= w2_open;
-          w3_start  <= start;
-          w3_room   <= {1'b0, w2_close} - {1'b0, start};
-          w3_ok     <= w2_ok;
-          w3_hold   <= (w2_open > present_max_rel);
-          w3_wait   <= (w2_open > present_rel) && !(w2_open > present_max_rel);
+          w3_open      <= w2_open;
+          w3_start     <= start;
+          w3_room      <= {1'b0, w2_close} - {1'b0, start};
+          w3_ok        <= w2_ok;
+          w3_hold      <= (w2_open > present_max_rel);
+          w3_wait      <= (w2_open > present_rel) && !(w2_open > present_max_rel);
+          w3_hold_late <= (w2_open > present_late_rel);
+          w3_wait_late <= (w2_open > present_rel) && !(w2_open > present_late_rel);
         end
       end
 
-      assign room_open[w]  = w3_open;
-      assign room_start[w] = w3_start;
-      assign room[w]       = w3_room;
-      assign room_ok[w]    = w3_ok;
-      assign room_hold[w]  = w3_hold;
-      assign room_wait[w]  = w3_wait;
+      assign room_open[w]      = w3_open;
+      assign room_start[w]     = w3_start;
+      assign room[w]           = w3_room;
+      assign room_ok[w]        = w3_ok;
+      assign room_hold[w]      = w3_hold;
+      assign room_wait[w]      = w3_wait;
+      assign room_hold_late[w] = w3_hold_late;
+      assign room_wait_late[w] = w3_wait_late;
     end
   endgenerate
 
@@ -146,11 +164,24 @@ module lq_tsel_queue #(
   // the low half is the fraction, already rounded up into the high half
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] occ_full = {20'd0, pay_bytes} * {12'd0, NS_PER_BYTE} + OCC_ADD;
+  wire [32:0] occ_late_full = {1'b0, {20'd0, pay_bytes} * {12'd0, NS_PER_BYTE}} + OCC_LATE_ADD;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg h1_valid;
   reg [10:0] h1_desc;
   reg [15:0] h1_occ;
+  reg [16:0] h1_occ_late;
+  reg h1_unwritten;
+
+  // A head whose receive SFD lies more than 8 ns per byte plus 384 ns back
+  // is completely written, whatever its ingress port. Others may still wait
+  // for a chunk, and are planned to start up to WRITE_WAIT later.
+  wire [23:0] age_units = mono_units - head_arrival;
+  // the low bits of the rounded length are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] len_up = {1'b0, head_len} + 12'd7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [23:0] written_units = {15'd0, len_up[11:3]} + 24'd6;
 
   // ==========================================================================
   // Fit: the current window if the head fits it, else the next
@@ -158,30 +189,38 @@ module lq_tsel_queue #(
   // A window that opens between the earliest and the latest presentation
   // is left until it has opened, because neither a hold nor an immediate
   // start would be exact there. The next window is not taken meanwhile.
+  wire [16:0] need = h1_unwritten ? h1_occ_late : {1'b0, h1_occ};
+  wire [1:0] wait_now = h1_unwritten ? room_wait_late : room_wait;
+  wire [1:0] hold_now = h1_unwritten ? room_hold_late : room_hold;
   wire [1:0] room_fits;
-  assign room_fits[0] = room_ok[0] && !room[0][32] && ({16'd0, h1_occ} <= room[0][31:0]);
-  assign room_fits[1] = room_ok[1] && !room[1][32] && ({16'd0, h1_occ} <= room[1][31:0]);
-  wire fit_cur = room_fits[0] && !room_wait[0];
-  wire fit_next = room_fits[1] && !room_wait[1] && !(room_fits[0] && room_wait[0]);
+  assign room_fits[0] = room_ok[0] && !room[0][32] && ({15'd0, need} <= room[0][31:0]);
+  assign room_fits[1] = room_ok[1] && !room[1][32] && ({15'd0, need} <= room[1][31:0]);
+  wire fit_cur = room_fits[0] && !wait_now[0];
+  wire fit_next = room_fits[1] && !wait_now[1] && !(room_fits[0] && wait_now[0]);
   wire use_next = !fit_cur;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       h1_valid <= 1'b0;
-      h1_desc  <= 11'd0;
-      h1_occ   <= 16'd0;
+      h1_desc <= 11'd0;
+      h1_occ <= 16'd0;
+      h1_occ_late <= 17'd0;
+      h1_unwritten <= 1'b0;
     end else begin
       h1_valid <= head_valid;
-      h1_desc  <= head_desc;
-      h1_occ   <= occ_full[31:16];
+      h1_desc <= head_desc;
+      h1_occ <= occ_full[31:16];
+      h1_occ_late <= occ_late_full[32:16];
+      h1_unwritten <= (age_units < written_units);
     end
   end
 
-  assign elig     = h1_valid && shaper_ok && (fit_cur || fit_next);
-  assign desc     = h1_desc;
-  assign hold     = use_next ? room_hold[1] : room_hold[0];
-  assign open_rel = use_next ? room_open[1] : room_open[0];
-  assign fit_rel  = use_next ? room_start[1] : room_start[0];
-  assign occ      = h1_occ;
+  assign elig      = h1_valid && shaper_ok && (fit_cur || fit_next);
+  assign desc      = h1_desc;
+  assign hold      = use_next ? hold_now[1] : hold_now[0];
+  assign open_rel  = use_next ? room_open[1] : room_open[0];
+  assign fit_rel   = use_next ? room_start[1] : room_start[0];
+  assign occ       = h1_occ;
+  assign unwritten = h1_unwritten;
 
 endmodule

@@ -125,11 +125,13 @@ module tb_lq_tsel;
   // ==========================================================================
   typedef struct {
     int desc;
+    int arrival;
     int elen;
     int id;
   } frame_t;
 
   frame_t      queue_q    [NP]  [8][$];
+  bit          fresh_frames;
   int          next_desc  [NP];
   int          next_id;
   real         drop_rate;
@@ -145,6 +147,8 @@ module tb_lq_tsel;
     f.desc = next_desc[p];
     f.elen = elen;
     f.id = next_id++;
+    // received long ago, so completely written, unless fresh_frames is set
+    f.arrival = int'(time_mono >> 6) - (fresh_frames ? 0 : 4096);
     next_desc[p] = (next_desc[p] + 1) % 2048;
     queue_q[p][c].push_back(f);
   endfunction
@@ -159,7 +163,9 @@ module tb_lq_tsel;
           r[LQ_DREC_ELEN_LSB+:LQ_LEN_W]  = 11'(queue_q[p][c][0].elen);
           r[LQ_DREC_DESC_LSB+:LQ_DESC_W] = 11'(queue_q[p][c][0].desc);
           r[LQ_DREC_CLASS_LSB+:3]        = 3'(c);
-          r[LQ_DREC_ARRIVAL_LSB+:24]     = 24'(queue_q[p][c][0].id);
+          r[LQ_DREC_FIRST_LSB+:14]       = 14'(queue_q[p][c][0].id);
+          r[LQ_DREC_ARRIVAL_LSB+:24]     = 24'(queue_q[p][c][0].arrival);
+          r[LQ_DREC_LEN_LSB+:LQ_LEN_W]   = 11'(queue_q[p][c][0].elen);
         end
         head_rec[q*DW+:DW] = r;
       end
@@ -363,7 +369,7 @@ module tb_lq_tsel;
           w.p    = p;
           w.c    = r[LQ_DREC_CLASS_LSB+:3];
           w.elen = r[LQ_DREC_ELEN_LSB+:LQ_LEN_W];
-          w.id   = r[LQ_DREC_ARRIVAL_LSB+:24];
+          w.id   = r[LQ_DREC_FIRST_LSB+:14];
           w.hold = sel_hold[p];
           void'(lq_tb_log::check(
               !handed.exists(w.id), "handoff", $sformatf("frame %0d handed twice", w.id)
@@ -560,16 +566,22 @@ module tb_lq_tsel;
     // ------------------------------------------------------------------------
     // Exact fill: a held frame fits exactly, one ns less refuses it
     // ------------------------------------------------------------------------
-    for (int k = 0; k < 2; k++) begin
+    // k = 2 is a frame just received, which may still wait for a chunk, so
+    // an exact fill is refused
+    for (int k = 0; k < 3; k++) begin
       for (int pi = 0; pi < 3; pi++) begin
         automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
-        automatic int elen = $urandom_range(60, 1500);
+        // a just-received frame counts as written 8 ns per byte plus 384 ns
+        // after its arrival, which must lie beyond its window
+        automatic int elen = $urandom_range((k == 2) ? 200 : 60, 1500);
         run_ns(3000);
         sent.delete();
         t0  = now() + 1200;
         occ = occ_plan(p, elen);
-        windows[p][7].push_back('{t0, t0 + occ - k});
+        windows[p][7].push_back('{t0, t0 + occ - ((k == 1) ? 1 : 0)});
+        fresh_frames = (k == 2);
         push_frame(p, 7, elen);
+        fresh_frames = 0;
         id = queue_q[p][7][0].id;
         run_ns(1200 + occ + 500);
         if (k == 0) begin
@@ -588,8 +600,8 @@ module tb_lq_tsel;
             ));
           end
         end else begin
-          void'(lq_tb_log::check(sent_index(id) < 0, "fill",
-                                 $sformatf("port %0d frame 1 ns too long was sent", p)));
+          void'(lq_tb_log::check(sent_index(id) < 0, "fill", $sformatf(
+                                 "port %0d frame %s was sent", p, (k == 1) ? "1 ns too long" : "just received")));
         end
         clear_all();
       end
