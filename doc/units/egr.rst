@@ -16,7 +16,7 @@ transmit timestamp FIFOs.
 ================
 
 A port keeps two frame contexts. The next context takes a selection and
-issues its read request at once. The head context sends its frame. The next
+issues its read request in the same cycle, straight from the offer. The head context sends its frame. The next
 context moves to the head when the head frame has been sent and the next
 frame's read request has been taken, so a read request overlaps the previous
 frame's transmission and back-to-back frames leave at line rate.
@@ -27,7 +27,9 @@ frame's transmission and back-to-back frames leave at line rate.
 Each port has two chunk places (``LQ_RD_CREDITS``). A place is returned with
 ``rd_credit`` when its last word has been consumed. Source words are
 consumed one a cycle into a two-word window, and an output word is built from
-the window.
+the window. A word consumed in a cycle is already part of the window for
+that cycle's output word, so the first word of a frame leaves in the cycle
+after its chunk arrives.
 
 .. list-table:: Output word k from source words
    :header-rows: 1
@@ -59,10 +61,18 @@ kept outer tag.
 ========================
 
 A held frame is pushed into the transmit FIFO from 96 ns before its start
-time, so its first word crosses before the launch pulse does. The launch
-pulse fires in the first cycle in which the schedule count has reached the
-start time and the frame has started. The host port has no launch. Its held
-frames are sent from their start time.
+time, so its first word crosses before the launch pulse does. When its first
+word goes out, its start time enters a two-entry launch queue, and the
+launch pulse fires in the first cycle in which the schedule count has
+reached the oldest queued start. The queue is needed because a short frame
+can be in the transmit FIFO completely, with its context free for the next
+frame, long before its start, and the next held frame can begin before that
+launch. Pulses are kept at least seven cycles apart, as the MAC requires,
+so a launch that is late for any reason can push the next one back by a few
+cycles. A time step shifts the queued starts by the step, and a falling
+``tx_up`` empties the queue. A held frame that has not begun does not begin
+in the cycle of a time step, which discards it instead. The host port has no launch. Its held frames are
+sent from their start time.
 
 A time step discards every held frame that has not started, in either
 context, and counts it in ``LQ_EGR_STEP_DROPS``. While the port's transmit
@@ -118,5 +128,11 @@ length and edit through one port with random read and transmit back-pressure
 and compare every byte with a byte-level model of the edit in the testbench.
 The same tests drop ``tx_up`` in mid-frame three times and check that
 every frame selected after it rises leaves intact and that the lost frames
-equal the ``cut_off`` pulses. Held-frame launch and time-step discards are
-not covered by a unit test.
+equal the ``cut_off`` pulses. A third of the frames are held, to rising
+start times up to 600 ns ahead, and the test checks that no held frame's
+first word leaves more than 96 ns before its start and that every held frame
+that starts gets one launch, in order, at its start or at most two cycles
+after its first word if that is later. The launch checks caught the earlier
+launch logic, which lost the launch of a held frame that had left its
+context before its start. Time-step discards are not covered by a unit
+test.

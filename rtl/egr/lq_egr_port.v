@@ -111,18 +111,26 @@ module lq_egr_port #(
   reg                  head_hold_q;
   reg                  head_drop_q;
   reg                  head_started_q;
-  reg                  head_launched_q;
 
   wire                 head_done_s0;
   wire                 head_take_s0;
 
+  // An offer taken into an empty next context asks for its read in the same
+  // cycle, to save a cycle of latency
+  wire [LQ_RREQ_W-1:0] next_rreq_s0 = {next_rec_q[LQ_DREC_LEN_LSB+:LQ_LEN_W],
+                                       next_rec_q[LQ_DREC_CLASS_LSB+:LQ_CLASS_W],
+                                       next_rec_q[LQ_DREC_COPIES_LSB+:LQ_COPIES_W],
+                                       next_rec_q[LQ_DREC_CCNT_LSB+:LQ_CCNT_W],
+                                       next_rec_q[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W]};
+  wire [LQ_RREQ_W-1:0] sel_rreq_s0  = {sel_rec[LQ_DREC_LEN_LSB+:LQ_LEN_W],
+                                       sel_rec[LQ_DREC_CLASS_LSB+:LQ_CLASS_W],
+                                       sel_rec[LQ_DREC_COPIES_LSB+:LQ_COPIES_W],
+                                       sel_rec[LQ_DREC_CCNT_LSB+:LQ_CCNT_W],
+                                       sel_rec[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W]};
+
   assign sel_ready  = ~next_valid_q;
-  assign rreq_valid = next_valid_q & ~next_req_done_q;
-  assign rreq_rec   = {next_rec_q[LQ_DREC_LEN_LSB+:LQ_LEN_W],
-                       next_rec_q[LQ_DREC_CLASS_LSB+:LQ_CLASS_W],
-                       next_rec_q[LQ_DREC_COPIES_LSB+:LQ_COPIES_W],
-                       next_rec_q[LQ_DREC_CCNT_LSB+:LQ_CCNT_W],
-                       next_rec_q[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W]};
+  assign rreq_valid = next_valid_q ? ~next_req_done_q : sel_valid;
+  assign rreq_rec   = next_valid_q ? next_rreq_s0 : sel_rreq_s0;
 
   // A time step discards every held frame that has not started. A held
   // frame chosen before the step can still be on its way from selection, so
@@ -175,7 +183,7 @@ module lq_egr_port #(
         next_rec_q      <= sel_rec;
         next_start_q    <= sel_start;
         next_hold_q     <= sel_hold;
-        next_req_done_q <= 1'b0;
+        next_req_done_q <= rreq_ready;
         next_drop_q     <= sel_hold & step_recent_s0;
       end else if (head_take_s0) begin
         next_valid_q    <= 1'b0;
@@ -261,33 +269,41 @@ module lq_egr_port #(
 
   wire [8:0]           need_s0 = (edit_remove_s0 && out_index_q != 9'd0) ?
                                  out_index_q + 9'd1 : out_index_q;
-  wire [8:0]           need_next_s0;
   wire                 src_real_s0 = (src_count_q < src_words_s0);
   wire                 src_have_s0 = chunk_count_q != 2'd0;
   wire [1:0]           src_word_sel_s0 = src_count_q[1:0];
   wire [63:0]          src_word_s0 = chunk_q[chunk_rd_q][{src_word_sel_s0, 6'd0}+:64];
 
-  wire                 emit_ready_s0 = (src_count_q > need_s0);
+  // The word consumed in this cycle joins the window at once, so an output
+  // word leaves in the cycle its last source word is taken
+  wire                 emit_ready_s0;
+  wire [63:0]          win_a_s0;
+  wire [63:0]          win_b_s0;
   wire                 emit_s0;
   wire                 consume_s0;
 
   // ==========================================================================
   // Head state
   // ==========================================================================
+  // A held frame does not begin in a step cycle, because the time has moved
+  // under its start and the step discards it instead
   wire                 gate_open_s0 = ~head_hold_q | head_started_q |
-                                      ($signed(time_sched - (head_start_q - PUSH_ADVANCE)) >= 0);
+                                      (~time_step &
+                                       ($signed(time_sched - (head_start_q - PUSH_ADVANCE)) >= 0));
   wire                 sending_s0   = head_valid_q & ~head_drop_q & gate_open_s0;
   wire                 last_out_s0  = (out_index_q == out_words_s0 - 9'd1);
 
   assign emit_s0 = head_valid_q & (out_index_q < out_words_s0) & emit_ready_s0 &
                    (head_drop_q | (sending_s0 & tx_ready));
 
-  assign need_next_s0 = emit_s0 ? ((edit_remove_s0) ? out_index_q + 9'd2 : out_index_q + 9'd1) : need_s0;
-
   // consume real source words from the chunk buffer, then zero words to keep
   // the last output word aligned
-  assign consume_s0 = head_valid_q & (src_count_q <= need_next_s0) &
+  assign consume_s0 = head_valid_q & (src_count_q <= need_s0) &
                       (src_count_q < out_words_s0 + 9'd2) & (~src_real_s0 | src_have_s0);
+
+  assign win_a_s0      = consume_s0 ? src_b_q : src_a_q;
+  assign win_b_s0      = consume_s0 ? (src_real_s0 ? src_word_s0 : 64'd0) : src_b_q;
+  assign emit_ready_s0 = (src_count_q + {8'd0, consume_s0} > need_s0);
 
   assign chunk_free_s0 = consume_s0 & src_real_s0 &
                          ((src_count_q[1:0] == 2'd3) | (src_count_q == src_words_s0 - 9'd1));
@@ -303,7 +319,6 @@ module lq_egr_port #(
       head_hold_q     <= 1'b0;
       head_drop_q     <= 1'b0;
       head_started_q  <= 1'b0;
-      head_launched_q <= 1'b0;
       src_a_q         <= 64'd0;
       src_b_q         <= 64'd0;
       src_count_q     <= 9'd0;
@@ -316,7 +331,6 @@ module lq_egr_port #(
         head_hold_q     <= next_hold_q;
         head_drop_q     <= ~tx_up | next_drop_q | next_step_s0;
         head_started_q  <= 1'b0;
-        head_launched_q <= 1'b0;
         src_count_q     <= 9'd0;
         out_index_q     <= 9'd0;
       end else begin
@@ -324,22 +338,13 @@ module lq_egr_port #(
           head_valid_q <= 1'b0;
         end
         if (consume_s0) begin
-          src_a_q     <= src_b_q;
-          src_b_q     <= src_real_s0 ? src_word_s0 : 64'd0;
+          src_a_q     <= win_a_s0;
+          src_b_q     <= win_b_s0;
           src_count_q <= src_count_q + 9'd1;
         end
         if (emit_s0) begin
           out_index_q    <= out_index_q + 9'd1;
           head_started_q <= 1'b1;
-        end
-        if (tx_launch) begin
-          head_launched_q <= 1'b1;
-        end
-        // A held frame whose first words are already in the transmit FIFO
-        // counts as launched. A step moves its start time with the time
-        // base, so it leaves at the instant that was planned.
-        if (head_valid_q & head_hold_q & head_started_q & ~head_launched_q & time_step) begin
-          head_start_q <= head_start_q + time_step_delta;
         end
         // a time step discards a held frame not yet started, a transmit
         // reset cuts off the frame in progress
@@ -363,13 +368,74 @@ module lq_egr_port #(
   // ==========================================================================
   // Launch
   // ==========================================================================
+  // A held frame's start time is queued when its first word goes out. A
+  // short frame can be in the transmit FIFO completely, and its context
+  // free, long before its start time, and the next held frame can then begin
+  // before that launch, so two launches can wait. A held frame whose first
+  // words are already in the transmit FIFO counts as launched, and a time
+  // step moves its launch with the time base, so it leaves at the instant
+  // that was planned.
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire launch_lost_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     if (HOST == 0) begin : g_launch
-      assign tx_launch = head_valid_q & head_hold_q & head_started_q & ~head_launched_q &
-                         ~head_drop_q & ($signed(time_sched - head_start_q) >= 0);
+      reg  [ 1:0] launch_valid_q;
+      reg  [63:0] launch_time_q  [0:1];
+      reg         launch_rd_q;
+      reg         launch_wr_q;
+      reg  [ 2:0] launch_gap_q;
+
+      wire        launch_push = emit_s0 & ~head_drop_q & head_hold_q & (out_index_q == 9'd0);
+      // The MAC needs launch pulses seven cycles apart, so a late launch
+      // that meets the next one's start keeps that spacing
+      wire        launch_due = launch_valid_q[launch_rd_q] & (launch_gap_q == 3'd0) &
+                               ($signed(time_sched - launch_time_q[launch_rd_q]) >= 0);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          launch_valid_q   <= 2'b00;
+          launch_time_q[0] <= 64'd0;
+          launch_time_q[1] <= 64'd0;
+          launch_rd_q      <= 1'b0;
+          launch_wr_q      <= 1'b0;
+          launch_gap_q     <= 3'd0;
+        end else if (~tx_up) begin
+          launch_valid_q <= 2'b00;
+          launch_rd_q    <= 1'b0;
+          launch_wr_q    <= 1'b0;
+          launch_gap_q   <= 3'd0;
+        end else begin
+          if (time_step) begin
+            launch_time_q[0] <= launch_time_q[0] + time_step_delta;
+            launch_time_q[1] <= launch_time_q[1] + time_step_delta;
+          end
+          if (launch_due & ~time_step) begin
+            launch_valid_q[launch_rd_q] <= 1'b0;
+            launch_rd_q                 <= ~launch_rd_q;
+            launch_gap_q                <= 3'd6;
+          end else if (launch_gap_q != 3'd0) begin
+            launch_gap_q <= launch_gap_q - 3'd1;
+          end
+          if (launch_push) begin
+            launch_valid_q[launch_wr_q] <= 1'b1;
+            launch_time_q[launch_wr_q]  <= head_start_q + (time_step ? time_step_delta : 64'd0);
+            launch_wr_q                 <= ~launch_wr_q;
+          end
+        end
+      end
+
+      assign tx_launch      = launch_due & ~time_step & tx_up;
+      assign launch_lost_s0 = launch_push & launch_valid_q[launch_wr_q] & ~tx_launch & tx_up;
     end else begin : g_no_launch
-      wire unused_launch = head_launched_q;
-      assign tx_launch = 1'b0;
+      // the host port launches nothing, so steps do not concern it here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LQ_SCHED_W-1:0] unused_delta = time_step_delta;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign tx_launch      = 1'b0;
+      assign launch_lost_s0 = 1'b0;
     end
   endgenerate
 
@@ -385,18 +451,18 @@ module lq_egr_port #(
 
   reg  [63:0] word_s0;
   always @(*) begin
-    word_s0 = src_b_q;
+    word_s0 = win_b_s0;
     if (edit_insert_s0) begin
       if (out_index_q == 9'd1) begin
-        word_s0 = {tag_s0, src_b_q[31:0]};
+        word_s0 = {tag_s0, win_b_s0[31:0]};
       end else if (out_index_q >= 9'd2) begin
-        word_s0 = {src_b_q[31:0], src_a_q[63:32]};
+        word_s0 = {win_b_s0[31:0], win_a_s0[63:32]};
       end
     end else if (edit_remove_s0) begin
       if (out_index_q == 9'd1) begin
-        word_s0 = {src_b_q[31:0], src_a_q[31:0]};
+        word_s0 = {win_b_s0[31:0], win_a_s0[31:0]};
       end else if (out_index_q >= 9'd2) begin
-        word_s0 = {src_b_q[31:0], src_a_q[63:32]};
+        word_s0 = {win_b_s0[31:0], win_a_s0[63:32]};
       end
     end
     // PCP rewrite of the outgoing outer tag

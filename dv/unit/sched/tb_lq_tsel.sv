@@ -8,6 +8,7 @@ module tb_lq_tsel;
 
   `include "lq_defs.vh"
   `include "lq_regs.vh"
+  `include "lq_calendar.vh"
   `include "lq_tb_log.svh"
 
   localparam int NP = 11;
@@ -37,9 +38,13 @@ module tb_lq_tsel;
   logic [      87:0] win_valid;
   logic [ 88*64-1:0] win_open;
   logic [ 88*64-1:0] win_close;
+  logic [      87:0] win_next_valid;
+  logic [ 88*64-1:0] win_next_open;
+  logic [ 88*64-1:0] win_next_close;
   logic [       9:0] tx_stamp_valid;
   logic [10*110-1:0] tx_stamp;
   logic [       9:0] tx_up;
+  logic              cal_run;
   logic [      10:0] sel_valid;
   logic [      10:0] sel_ready;
   logic [ 11*DW-1:0] sel_rec;
@@ -66,6 +71,14 @@ module tb_lq_tsel;
     end
   end
 
+  // the buffer calendar runs from the first cycle after reset
+  int slot_ahead;
+  assign cal_run = rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_ahead <= 0;
+    else slot_ahead <= (slot_ahead == 41) ? 0 : slot_ahead + 1;
+  end
+
   assign time_step       = 1'b0;
   assign time_step_delta = 64'd0;
 
@@ -82,16 +95,6 @@ module tb_lq_tsel;
     if (p < 8) return 0;
     if (p < 10) return 1;
     return 2;
-  endfunction
-
-  function automatic longint ept_of(int p);
-    case (kind_of(
-        p
-    ))
-      0: return 328;
-      1: return 344;
-      default: return 304;
-    endcase
   endfunction
 
   // planned occupancy: ceil(bytes x ceil(rate x 2^16) / 2^16)
@@ -122,11 +125,13 @@ module tb_lq_tsel;
   // ==========================================================================
   typedef struct {
     int desc;
+    int arrival;
     int elen;
     int id;
   } frame_t;
 
   frame_t      queue_q    [NP]  [8][$];
+  bit          fresh_frames;
   int          next_desc  [NP];
   int          next_id;
   real         drop_rate;
@@ -142,6 +147,8 @@ module tb_lq_tsel;
     f.desc = next_desc[p];
     f.elen = elen;
     f.id = next_id++;
+    // received long ago, so completely written, unless fresh_frames is set
+    f.arrival = int'(time_mono >> 6) - (fresh_frames ? 0 : 4096);
     next_desc[p] = (next_desc[p] + 1) % 2048;
     queue_q[p][c].push_back(f);
   endfunction
@@ -156,7 +163,9 @@ module tb_lq_tsel;
           r[LQ_DREC_ELEN_LSB+:LQ_LEN_W]  = 11'(queue_q[p][c][0].elen);
           r[LQ_DREC_DESC_LSB+:LQ_DESC_W] = 11'(queue_q[p][c][0].desc);
           r[LQ_DREC_CLASS_LSB+:3]        = 3'(c);
-          r[LQ_DREC_ARRIVAL_LSB+:24]     = 24'(queue_q[p][c][0].id);
+          r[LQ_DREC_FIRST_LSB+:14]       = 14'(queue_q[p][c][0].id);
+          r[LQ_DREC_ARRIVAL_LSB+:24]     = 24'(queue_q[p][c][0].arrival);
+          r[LQ_DREC_LEN_LSB+:LQ_LEN_W]   = 11'(queue_q[p][c][0].elen);
         end
         head_rec[q*DW+:DW] = r;
       end
@@ -222,6 +231,7 @@ module tb_lq_tsel;
   } window_t;
 
   window_t windows    [NP][8] [$];
+  int      short_gaps [4] = '{1, 10, 100, 300};
   bit      always_open[NP][8];
 
   always @(negedge clk) begin
@@ -242,6 +252,15 @@ module tb_lq_tsel;
           win_valid[q] = 1'b0;
           win_open[q*64+:64] = '0;
           win_close[q*64+:64] = '0;
+        end
+        if (!always_open[p][c] && windows[p][c].size() > 1) begin
+          win_next_valid[q] = 1'b1;
+          win_next_open[q*64+:64] = 64'(windows[p][c][1].open);
+          win_next_close[q*64+:64] = 64'(windows[p][c][1].close);
+        end else begin
+          win_next_valid[q] = 1'b0;
+          win_next_open[q*64+:64] = '0;
+          win_next_close[q*64+:64] = '0;
         end
       end
     end
@@ -275,13 +294,13 @@ module tb_lq_tsel;
     longint start;
     longint stop;
     longint sfd;
+    longint ready;
     bit     hold;
   } wire_t;
 
   longint      wire_free  [NP];
   int          ppm        [NP];
   longint      extra_delay[NP];
-  longint      min_present[NP];
   int          staged     [NP];
   wire_t       on_wire    [NP] [$];
   wire_t       sent       [ $];
@@ -310,6 +329,31 @@ module tb_lq_tsel;
     return longint'($ceil(bytes * rate * (1.0 + ppm[p] * 1.0e-6)));
   endfunction
 
+  // Egress model: a frame handed off in cycle h is read in the port's first
+  // read slot from cycle h+3 on (slot_ahead names the slot three cycles on),
+  // its first word is in the transmit FIFO two cycles after the slot, and
+  // the MAC reaches the launch-equivalent point 25 to 35 ns (1G), 44 to 56
+  // ns (10G) or 0 to 6 ns (host) later.
+  function automatic int read_dist(int p, int from);
+    for (int k = 0; k < 42; k++) begin
+      automatic int slot = (from + k) % 42;
+      if (LQ_CAL_TABLE[slot*LQ_CAL_W+LQ_CAL_WRITE_BIT] == 1'b0 && LQ_CAL_TABLE[slot*LQ_CAL_W+:4] == p) return k;
+    end
+    return 42;
+  endfunction
+
+  function automatic longint present_ns(int p);
+    automatic int d = read_dist(p, slot_ahead);
+    automatic longint first = now() + longint'($ceil((5 + d) * 3.003));
+    case (kind_of(
+        p
+    ))
+      0: return first + $urandom_range(25, 35);
+      1: return first + $urandom_range(44, 56);
+      default: return first + $urandom_range(0, 6);
+    endcase
+  endfunction
+
   function automatic longint pre_ns(int p);
     automatic real pre_rate = (kind_of(p) == 0) ? 8.0 : 0.8;
     return longint'(8.0 * pre_rate * (1.0 + ppm[p] * 1.0e-6));
@@ -325,13 +369,14 @@ module tb_lq_tsel;
           w.p    = p;
           w.c    = r[LQ_DREC_CLASS_LSB+:3];
           w.elen = r[LQ_DREC_ELEN_LSB+:LQ_LEN_W];
-          w.id   = r[LQ_DREC_ARRIVAL_LSB+:24];
+          w.id   = r[LQ_DREC_FIRST_LSB+:14];
           w.hold = sel_hold[p];
           void'(lq_tb_log::check(
               !handed.exists(w.id), "handoff", $sformatf("frame %0d handed twice", w.id)
           ));
           handed[w.id] = 1;
-          present = now() + min_present[p] + $urandom_range(0, 30) + extra_delay[p];
+          present = present_ns(p) + extra_delay[p];
+          w.ready = present;
           if (w.hold) begin
             holds++;
             present = longint'(sel_start[p*64+:64]) > present ? longint'(sel_start[p*64+:64]) : present;
@@ -452,7 +497,6 @@ module tb_lq_tsel;
     tx_up = '1;
     drop_rate = 0.0;
     for (int p = 0; p < NP; p++) begin
-      min_present[p] = 30;
       extra_delay[p] = 0;
       ppm[p] = 0;
     end
@@ -522,16 +566,22 @@ module tb_lq_tsel;
     // ------------------------------------------------------------------------
     // Exact fill: a held frame fits exactly, one ns less refuses it
     // ------------------------------------------------------------------------
-    for (int k = 0; k < 2; k++) begin
+    // k = 2 is a frame just received, which may still wait for a chunk, so
+    // an exact fill is refused
+    for (int k = 0; k < 3; k++) begin
       for (int pi = 0; pi < 3; pi++) begin
         automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
-        automatic int elen = $urandom_range(60, 1500);
+        // a just-received frame counts as written 8 ns per byte plus 384 ns
+        // after its arrival, which must lie beyond its window
+        automatic int elen = $urandom_range((k == 2) ? 200 : 60, 1500);
         run_ns(3000);
         sent.delete();
         t0  = now() + 1200;
         occ = occ_plan(p, elen);
-        windows[p][7].push_back('{t0, t0 + occ - k});
+        windows[p][7].push_back('{t0, t0 + occ - ((k == 1) ? 1 : 0)});
+        fresh_frames = (k == 2);
         push_frame(p, 7, elen);
+        fresh_frames = 0;
         id = queue_q[p][7][0].id;
         run_ns(1200 + occ + 500);
         if (k == 0) begin
@@ -550,9 +600,49 @@ module tb_lq_tsel;
             ));
           end
         end else begin
-          void'(lq_tb_log::check(sent_index(id) < 0, "fill",
-                                 $sformatf("port %0d frame 1 ns too long was sent", p)));
+          void'(lq_tb_log::check(sent_index(id) < 0, "fill", $sformatf(
+                                 "port %0d frame %s was sent", p, (k == 1) ? "1 ns too long" : "just received")));
         end
+        clear_all();
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Short closed gap: the head does not fit the rest of the open window,
+    // so it waits for the next one, which opens 1 to 300 ns after the close
+    // and must be met exactly
+    // ------------------------------------------------------------------------
+    foreach (short_gaps[g]) begin
+      for (int pi = 0; pi < 3; pi++) begin
+        automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
+        automatic int elen = (p == P1G) ? 100 : 1500;
+        automatic longint close_a;
+        run_ns(3000);
+        sent.delete();
+        close_a = now() + 400;
+        t0 = close_a + short_gaps[g];
+        windows[p][6].push_back('{now() - 50, close_a});
+        windows[p][6].push_back('{t0, t0 + occ_plan(p, elen) + 20});
+        push_frame(p, 6, elen);
+        id = queue_q[p][6][0].id;
+        run_ns(t0 - now() + occ_plan(p, elen) + 500);
+        if (lq_tb_log::check(
+                sent_index(id) >= 0,
+                "gap",
+                $sformatf("port %0d frame after a %0d ns gap not sent", p, short_gaps[g])
+            ))
+          void'(lq_tb_log::check(
+              sent[sent_index(id)].hold && sent[sent_index(id)].start == t0,
+              "gap",
+              $sformatf(
+                  "port %0d gap %0d ns: start %0d, open %0d, hold %0d",
+                  p,
+                  short_gaps[g],
+                  sent[sent_index(id)].start,
+                  t0,
+                  sent[sent_index(id)].hold
+              )
+          ));
         clear_all();
       end
     end
@@ -572,6 +662,35 @@ module tb_lq_tsel;
           !sent[sent_index(id)].hold, "hold", "frame held although its window is open"
       ));
     clear_all();
+
+    // ------------------------------------------------------------------------
+    // Hold boundary: windows opening 20 to 380 ns after the frame arrives, on
+    // every calendar phase in turn. No frame may start before its window,
+    // and a held frame starts exactly at its open.
+    // ------------------------------------------------------------------------
+    count = 0;
+    for (int pi = 0; pi < 3; pi++) begin
+      automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
+      for (int x = 20; x <= 380; x += 9) begin
+        run_ns(1500 + $urandom_range(0, 126));
+        sent.delete();
+        t0 = now() + x;
+        windows[p][4].push_back('{t0, t0 + 4000});
+        push_frame(p, 4, 60);
+        id = queue_q[p][4][0].id;
+        run_ns(x + 1500);
+        if (lq_tb_log::check(sent_index(id) >= 0, "boundary", $sformatf("port %0d frame for +%0d ns not sent", p, x)))
+        begin
+          automatic wire_t w = sent[sent_index(id)];
+          count += w.hold;
+          void'(lq_tb_log::check(!w.hold || w.start == ((w.ready > t0) ? w.ready : t0), "boundary",
+                                 $sformatf("port %0d held frame starts at %0d, open %0d, ready %0d", p, w.start,
+                                           t0, w.ready)));
+        end
+        clear_all();
+      end
+    end
+    void'(lq_tb_log::check(count > 20 && count < 120, "coverage", $sformatf("%0d of 123 boundary frames held", count)));
 
     // ------------------------------------------------------------------------
     // Wire-free re-anchor, late wire: the first frame starts 4 us after its
@@ -604,7 +723,6 @@ module tb_lq_tsel;
     run_ns(3000);
     sent.delete();
     always_open[P1G][0] = 1;
-    min_present[P1G] = 20;
     push_frame(P1G, 0, 1500);
     run_ns(100);
     always_open[P1G][0] = 0;
@@ -629,7 +747,6 @@ module tb_lq_tsel;
               "frame fitting the stamped wire refused (end %0d, plan %0d)", real_end, plan_end)
       ));
     end
-    min_present[P1G] = 30;
     clear_all();
 
     // ------------------------------------------------------------------------
