@@ -990,14 +990,14 @@ runs at once, so the wall times are upper bounds.
    * - ``top_reset_gmii_rx_sim``
      - RX_ABORT counted on 4 of 8 ports, 3,131 checks, 4 errors
      - 5 min 34 s
-   * - ``top_reset_xgmii_rx_sim``
+   * - ``top_regs_reset_xgmii_rx_sim``
      - resets 515 and 368 ns into the frame, both counted, 2,939 checks, no
        error
      - 4 min 48 s
    * - ``top_reset_gmii_tx_sim``
      - stopped after 12 errors on port 0, section 9.3
      - not finished
-   * - ``top_reset_xgmii_tx_sim``
+   * - ``top_regs_reset_xgmii_tx_sim``
      - frames cut after 408 and 160 bytes, no error
      - 7 min 52 s
    * - ``top_regs_race_sim``
