@@ -335,5 +335,3 @@ says otherwise.
        detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
      - ``doc/units/buf.rst`` section 13 gives each difference and why it
        keeps the model's invariants.
-   * - Flow meters and stream gates are not built
-     - Listed in the known issues.
