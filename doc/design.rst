@@ -331,6 +331,10 @@ says otherwise.
      - Selection does not see the write engines' marks. The arrival time
        in the descriptor bounds the write, and the longer plan can only
        refuse or delay a frame.
+   * - The flow meters keep their arrival times, flags and counters in flops
+     - Every metered commit reads and writes its meter in one cycle, which a
+       single-port RAM cannot serve. Same-meter commits two cycles apart
+       make a bypass unnecessary. The state takes about 50,000 flops.
    * - The discard walker, done-count bypass and commit-drop queue differ in
        detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
      - ``doc/units/buf.rst`` section 13 gives each difference and why it
