@@ -5,8 +5,10 @@ Lacquer-TSN reference model
 1 Design
 ========
 
-The reference model is one C file (``dv/model/lq_ref.c``) behind the DPI
-interface of ``dv/model/lq_ref.h``. It is written from the interface
+The reference model is two C files behind the DPI interface of
+``dv/model/lq_ref.h``. ``dv/model/lq_ref.c`` holds frames, tables, admission
+and queues, and ``dv/model/lq_ref_sched.c`` holds gate lists, time steps and
+launch windows behind the internal interface of ``dv/model/lq_ref_sched.h``. It is written from the interface
 specification, the register header and the table set hashes alone. The
 testbench mirrors every completed register write into it, reports every frame
 it drives in once the last byte has entered the pins, and hands over every
@@ -79,6 +81,16 @@ self-test.
      - The table set hashes.
    * - ``lq_ref_tx_bytes``
      - ``lq_ref_tx_frame`` on a plain C array.
+   * - ``lq_ref_sched_anchor``
+     - The schedule count the testbench expects at a simulation time, every
+       256 core cycles and at each step or set.
+   * - ``lq_ref_sched_launches``
+     - Held launches of a port kind: count, lowest, highest and mean SFD
+       less window open.
+   * - ``lq_ref_sched_gate``, ``lq_ref_sched_window``
+     - Gate state of a class at an instant, and the next window of a class.
+   * - ``lq_ref_sched_occupancy``
+     - Planned wire occupancy of a frame (interface specification, section 11.1).
 
 2 Coverage
 ==========
@@ -119,6 +131,40 @@ The model predicts the functions in the table below.
      - Tag removal and insertion, PCP rewrite, padding to 60 bytes, new FCS,
        host ``m_axis_tuser`` bits 63 to 32, transmit RMON counters, transmit
        aborts.
+   * - Gate control lists
+     - Administrative list, base, cycle, extension and change time mirrored
+       from the register writes. Cycles at base + n x cycle, entries in turn,
+       zero intervals skipped, the last entry held to the cycle end, entries
+       cut at the cycle end. A change starts the new list at its first cycle
+       start at or after the change time (a past change time is taken as
+       now), and a change with cycle time 0, length 0 or a first cycle start
+       more than 2^62 ns away is refused. After a step or set a running list
+       is closed until its first cycle start at or after the new time plus
+       8,192 ns.
+   * - Schedule count
+     - Taken from the testbench, which counts the addend on every core edge
+       from the write cycle of the last set and adds each step's offset at
+       its write cycle. The model maps simulation time to the count through
+       these anchors, so gate windows are known in simulation time.
+   * - Launch and gate check
+     - Every frame seen on an Ethernet port while a list runs must have its
+       bytes, planned from its start time (SFD less the launch latency) as
+       preamble, SFD, frame and FCS, inside one open window of its class,
+       within one port clock. A held frame, whose window opened at least
+       1 us after its commit and which followed more than a gap of idle,
+       gives one launch latency (SFD less window open). The latency is one
+       constant per port kind that the specification does not give yet, so
+       the model keeps its range and fails when held launches spread over
+       more than two port clocks. Until the first held launch of a kind the
+       latency is taken as 0 to 2 us.
+   * - Time step drops
+     - At a step, a queue head that is the only frame queued on its port,
+       whose class is closed and whose window opens inside the look-ahead,
+       at least 96 ns plus the step's landing time later, is surely the
+       held frame and is discarded with reason TIME_STEP. Every other head
+       of a running port whose window opens within the look-ahead plus 1 us
+       may be discarded, and ``LQ_EGR_STEP_DROPS`` is a range. At a set
+       every such head may be discarded.
 
 3 Timing windows
 ================
@@ -160,6 +206,31 @@ set of predicted ones.
        longest frame; unbounded on the host port)
      - Latest send or removal.
 
+The scheduling bounds below are the model's own in the same way.
+
+.. list-table:: Scheduling windows
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Window
+     - Value
+     - Use
+   * - Presentation
+     - 1 us after commit
+     - A frame committed this long before its window opens is held.
+   * - Step landing
+     - 10 cycles before to 41 cycles after the write seen by the model
+     - Gate states are free while a step or set lands.
+   * - Restart
+     - first cycle start after the earliest and after the latest landing
+     - Gate states between the two candidates are free.
+   * - Gate enable, disable, fixed states
+     - 1 us
+     - Gate states are free after a write of ``LQ_GATE_CTRL``.
+   * - Gate check tolerance
+     - one port clock plus 1 ns
+     - Around each window at the pins.
+
 A destination lookup that meets a table change or an aging visit inside its
 window cannot be predicted, and the model reports it through
 ``lq_ref_status``. Tests leave 3 us between a frame and the first frame that
@@ -168,16 +239,21 @@ depends on what it taught the table.
 4 Not modelled
 ==============
 
-Flow meters, stream gates, the credit shaper, timestamps and the time base,
-and gate control lists are not modelled. Their registers are unknown to the
-model, so the scoreboard never compares them. A frame that reaches a stream
-gate or a flow meter, a running gate list, and a residence bound behind an
-enabled shaper are reported through ``lq_ref_status``, which fails the test.
-Launch windows are checked nowhere yet. The hook is ``launch_window`` in the
-model, called for every frame seen, where the window (gate open time plus the
-fixed latency of the port kind, within one port clock) is to be computed once
-gate lists are modelled. After a time step or set the step drop counters are
-no longer predicted.
+Flow meters, stream gates, the credit shaper, timestamps and the time base
+registers are not modelled. Their registers are unknown to the model, so the
+scoreboard never compares them, and the gate registers other than
+``LQ_GATE_CTRL`` are not compared either. A frame that reaches a stream gate
+or a flow meter, and a residence bound behind an enabled shaper, are reported
+through ``lq_ref_status``, which fails the test.
+
+The model does not predict which window a frame that is not held takes, nor
+the order of classes, only that it lies inside an open window of its class.
+The fit rule of the interface specification, section 11.1, is checked by
+directed tests that size windows with ``lq_ref_sched_occupancy``. The
+host port has no gate check. Gate states are free where the specification
+leaves them open (section 5): while a cycle is extended or cut at a change,
+between a change time and the new list's first cycle start, before the
+first change after the gates are enabled, and while a step lands.
 
 Also not predicted are ``LQ_BUF_FREE`` (the write engines' prefetched chunks
 are not specified), the interrupt status, the time base and timestamp FIFO
@@ -242,6 +318,30 @@ compile switch of the model, so a different answer is a rebuild.
        found nothing, or a flush?
      - Unspecified, not compared.
      - none
+   * - What is the launch latency from a held frame's start time to its SFD
+       (interface specification, section 12.3)?
+     - One constant per port kind, measured from held launches.
+     - none
+   * - Which cycle extension applies at a change, the running list's or the
+       new one's, and how is a cycle that contains the change time but ends
+       within the extension after it "extended to the change time"?
+     - Either extension, and either reading. The old cycle that contains the
+       change time, up to the later of its end and the new list's first
+       cycle start, has free gate states.
+     - none
+   * - What runs between a change time and the new list's first cycle start
+       when they differ?
+     - Free.
+     - none
+   * - What runs when the gates are enabled before any change?
+     - Free until the first change takes effect.
+     - none
+   * - Does a set discard held frames as a step does?
+     - It may. Every head that may be held is a free discard.
+     - none
+   * - How is the planned occupancy rounded to the count's nanoseconds?
+     - Not at all. Directed windows leave at least 0.19 ns of slack.
+     - none
 
 6 Self-test
 ===========
@@ -304,5 +404,9 @@ admitted. A free outcome settled later does not tighten the decisions made
 after it. The pending check covers only queues that drain, so a held queue is
 checked through ``LQ_OQ_DEPTH`` alone. A register operation and a learn
 request on one set are applied in the order the testbench reports them,
-although the specification leaves their order free. Inter-class order and
-every timing (launch windows, latency) are outside the model.
+although the specification leaves their order free. Inter-class order,
+latency and the departure time of frames that are not held are outside the
+model. The launch latency is learnt from the design's own held launches,
+so the model checks that it is one constant, not its value. A change that
+replaces a pending one, and a step close to a change, are modelled only
+roughly (the running list is taken from the last change two cycles past).

@@ -10,6 +10,7 @@
 #include <string.h>
 
 #include "lq_ref.h"
+#include "lq_ref_sched.h"
 #include "../../sw/lq_regs.h"
 
 /* ============================================================================
@@ -71,7 +72,7 @@
 #define RES_GRACE_PS 2000000              /* removal after the age passes the bound */
 
 enum { ADM_NO, ADM_YES, ADM_MAYBE };
-enum { FATE_QUEUED, FATE_SENT, FATE_RESDROP, FATE_ABORTED, FATE_GONE };
+enum { FATE_QUEUED, FATE_SENT, FATE_RESDROP, FATE_ABORTED, FATE_GONE, FATE_STEPDROP };
 enum { TRI_NO = 0, TRI_YES = 1, TRI_MAYBE = 2 };
 enum { KIND_NONE, KIND_RW, KIND_CONST, KIND_COUNTER, KIND_STATE, KIND_WO };
 
@@ -89,6 +90,7 @@ typedef struct copy {
   int           refuse_mask; /* bit 0 threshold, bit 1 descriptors */
   int           fate;
   int           res_optional;
+  int           step_drop; /* SCHED_MAYBE or SCHED_SURE: discarded by a time step */
   int64_t       release_lo;
   int64_t       release_hi;
   uint8_t      *expect;
@@ -183,7 +185,6 @@ static int          tx_hold[PORTS];
 static int64_t      fwd_learned_lo, fwd_learned_hi;
 static int64_t      fwd_aged_lo, fwd_aged_hi;
 static int64_t      fwd_learn_fail;
-static int          step_unmodelled;
 static uint32_t     shaper_enable[PORTS];
 static frame_t    **frames;
 static int          frame_count;
@@ -462,7 +463,8 @@ static int copy_in_queue(const copy_t *copy) {
 }
 
 static int copy_optional(const copy_t *copy) {
-  return copy->adm == ADM_MAYBE || copy->frame->ppd == TRI_MAYBE || copy->res_optional;
+  return copy->adm == ADM_MAYBE || copy->frame->ppd == TRI_MAYBE || copy->res_optional ||
+         copy->step_drop == SCHED_MAYBE;
 }
 
 /* Called after any register write or hold change: a queue that starts to
@@ -574,6 +576,9 @@ static void frame_account(frame_t *frame) {
     if (copy->fate == FATE_RESDROP) contrib_add(frame, LQ_UNIT_OQ + LQ_OQ_RES_DROPS(copy->queue), 1, 1);
     else if (copy->res_optional && copy->fate == FATE_QUEUED)
       contrib_add(frame, LQ_UNIT_OQ + LQ_OQ_RES_DROPS(copy->queue), 0, 1);
+    if (copy->fate == FATE_STEPDROP) contrib_add(frame, egr_reg(copy->port, LQ_EGR_STEP_DROPS), 1, 1);
+    else if (copy->step_drop == SCHED_MAYBE && copy->fate == FATE_QUEUED)
+      contrib_add(frame, egr_reg(copy->port, LQ_EGR_STEP_DROPS), 0, 1);
   }
 
   /* frame drop: no copy admitted, reason of the last refused destination */
@@ -1177,8 +1182,8 @@ void lq_ref_init(int psfp, int cbs) {
   memset(tx_hold, 0, sizeof tx_hold);
   now_ps = last_age_scan = 0;
   fwd_learned_lo = fwd_learned_hi = fwd_aged_lo = fwd_aged_hi = fwd_learn_fail = 0;
-  step_unmodelled = 0;
   memset(shaper_enable, 0, sizeof shaper_enable);
+  sched_init();
   error_text[0] = status_text[0] = '\0';
   status_count = 0;
 
@@ -1189,10 +1194,50 @@ void lq_ref_init(int psfp, int cbs) {
   for (int queue = 0; queue < QUEUES; queue++) queues[queue].held = queue_held(queue);
 }
 
+/* Held frames at a time step: a queue head that is surely the one held frame
+ * of its port is discarded, and every head that may be held may be. A set
+ * leaves all of them free (the reference model description, section 5). */
+static void time_step_drops(int kind) {
+  for (int port = 0; port < ETH_PORTS; port++) {
+    int candidates = 0;
+    int queued = 0;
+    if (!sched_running(port)) continue;
+    for (int klass = 0; klass < CLASSES; klass++)
+      for (copy_t *copy = queues[port * CLASSES + klass].head; copy != NULL; copy = copy->next)
+        if (copy_in_queue(copy)) {
+          queued++;
+          candidates += sched_step_candidate(port, klass, copy->frame->commit_hi);
+        }
+    for (int klass = 0; klass < CLASSES; klass++) {
+      int     rank = 0;
+      copy_t *next;
+      for (copy_t *copy = queues[port * CLASSES + klass].head; copy != NULL && rank < 2; copy = next) {
+        int fate;
+        next = copy->next;
+        if (!copy_in_queue(copy)) continue;
+        rank++;
+        fate = sched_step_fate(port, klass, copy->frame->commit_hi, queued == 1, candidates);
+        if (kind != 1 && fate == SCHED_SURE) fate = SCHED_MAYBE;
+        if (fate == SCHED_NONE) continue;
+        copy->step_drop  = fate;
+        copy->release_lo = min64(copy->release_lo, now_ps);
+        if (fate == SCHED_SURE) {
+          copy->fate       = FATE_STEPDROP;
+          copy->release_hi = now_ps;
+          queue_remove(copy);
+        }
+        frame_account(copy->frame);
+      }
+    }
+  }
+  sched_step_done(now_ps);
+}
+
 void lq_ref_reg_write(int address_in, int data_in) {
   uint32_t   address = (uint32_t)address_in & 0xFFFFu;
   uint32_t   data = (uint32_t)data_in;
   reg_info_t entry = reg_lookup(address);
+  int        step = sched_reg_write(address, data, now_ps);
 
   if (entry.kind == KIND_RW) {
     uint32_t old = regs[address >> 2];
@@ -1208,8 +1253,6 @@ void lq_ref_reg_write(int address_in, int data_in) {
     }
     if (address == LQ_UNIT_FWD + LQ_FWD_AGE_STEP && old != regs[address >> 2] && mac_valid_count() != 0)
       unmodelled("aging step changed while entries age");
-    if ((address & 0xF000u) == LQ_UNIT_GATE && (data & 1u))
-      unmodelled("gate control lists are not modelled (port gate enabled)");
     update_holds();
     return;
   }
@@ -1229,7 +1272,7 @@ void lq_ref_reg_write(int address_in, int data_in) {
       if (has_psfp) direct_table_command(address, data);
       return;
     case LQ_UNIT_TIME + LQ_TIME_CMD:
-      if (data & 6u) step_unmodelled = 1;
+      if (step) time_step_drops(step);
       return;
     default:
       break;
@@ -1252,13 +1295,14 @@ void lq_ref_reg_write(int address_in, int data_in) {
  */
 static int shaper_active(int queue) { return (int)((shaper_enable[queue / CLASSES] >> (queue % CLASSES)) & 1u); }
 
-/* Launch window of a held frame: gate open time plus the fixed latency of its
- * port kind, within one port clock. Under fixed gate states no frame is held,
- * so a window exists only while a list runs, and lists are not modelled. */
-static void launch_window(const copy_t *copy) {
-  uint32_t control = reg(LQ_UNIT_GATE + LQ_GATE_PORT(copy->port) + LQ_GATE_CTRL);
-  if (control & 1u)
-    unmodelled("launch window of frame %d on port %d: gate lists are not modelled", copy->frame->id, copy->port);
+/* Launch window and gate check of a frame seen while a gate list runs. */
+static int launch_window(const copy_t *copy, int nbytes, int64_t sfd_ps) {
+  char text[512];
+  if (!sched_launch_check(copy->port, copy->queue % CLASSES, copy->frame->commit_hi, nbytes, sfd_ps, text,
+                          (int)sizeof text))
+    return 0;
+  set_error("frame %d: %s", copy->frame->id, text);
+  return 1;
 }
 
 int lq_ref_reg_known(int address_in) {
@@ -1266,7 +1310,6 @@ int lq_ref_reg_known(int address_in) {
   reg_info_t entry = reg_lookup(address);
   if (entry.kind == KIND_NONE || entry.kind == KIND_WO) return 0;
   if (unknown_now[address >> 2]) return 0;
-  if ((address & 0xF00Fu) == LQ_UNIT_EGR + LQ_EGR_STEP_DROPS && step_unmodelled) return 0;
   return 1;
 }
 
@@ -1826,6 +1869,9 @@ static int settle_skipped(copy_t *copy) {
   } else if (copy->res_optional) {
     copy->fate       = FATE_RESDROP;
     copy->release_hi = now_ps;
+  } else if (copy->step_drop == SCHED_MAYBE) {
+    copy->fate       = FATE_STEPDROP;
+    copy->release_hi = now_ps;
   } else {
     return 0;
   }
@@ -1876,6 +1922,7 @@ static void take(copy_t *copy, int sent, int64_t end) {
   copy->fate       = sent ? FATE_SENT : FATE_ABORTED;
   copy->release_hi = end;
   copy->res_optional = 0;
+  copy->step_drop    = 0;
   if (frame->ppd == TRI_MAYBE) frame->ppd = TRI_NO;
   queue_remove(copy);
   frame_account(frame);
@@ -1908,7 +1955,10 @@ int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, 
 
   frame_t *frame = copy->frame;
   int64_t  bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
-  launch_window(copy);
+  if (launch_window(copy, nbytes, sfd_ps)) {
+    take(copy, 1, end);
+    return 4;
+  }
   if (bound != 0 && port != HOST) {
     int64_t limit = frame->sfd + bound + (int64_t)(bound * PPM_TOL) + 10000 + RES_GRACE_PS + selection_slack_ps(port);
     if (sfd_ps > limit) {
@@ -1998,6 +2048,8 @@ int lq_ref_drops(int reason) {
     for (int port = 0; port < PORTS; port++) total += count_lo[(LQ_UNIT_BUF + LQ_BUF_DROP(port, (uint32_t)reason)) >> 2];
   } else if (reason == (int)LQ_REASON_RESIDENCE) {
     for (int queue = 0; queue < QUEUES; queue++) total += count_lo[(LQ_UNIT_OQ + LQ_OQ_RES_DROPS(queue)) >> 2];
+  } else if (reason == (int)LQ_REASON_TIME_STEP) {
+    for (int port = 0; port < PORTS; port++) total += count_lo[egr_reg(port, LQ_EGR_STEP_DROPS) >> 2];
   } else if (reason == (int)LQ_REASON_TX_ABORT) {
     for (int port = 0; port < PORTS; port++) total += count_lo[egr_reg(port, LQ_EGR_ABORTS) >> 2];
   }

@@ -81,6 +81,31 @@ int lq_ref_str_hash(uint64_t mac, int vid, int source);
 /* lq_ref_tx_frame on a plain byte array, for C callers */
 int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, int64_t host_tuser);
 
+/* ---------------------------------------------------------------------------
+ * Gate lists and launch windows
+ * ------------------------------------------------------------------------- */
+
+/* schedule count the testbench expects at sim_ps, whole ns and a 32-bit
+ * fraction; jump is 1 at the write of a step or set */
+void lq_ref_sched_anchor(int64_t sim_ps, int64_t sched_ns, int sched_frac, int jump);
+
+/* held launches of a port kind (0 GMII, 1 XGMII): count, and SFD less window
+ * open, lowest, highest and mean */
+int lq_ref_sched_launches(int kind, int64_t *min_ps, int64_t *max_ps, int64_t *mean_ps);
+
+/* gate state of a class at sim_ps: 0 closed, 1 open, 2 free */
+int lq_ref_sched_gate(int port, int klass, int64_t sim_ps);
+
+/* schedule count the model holds for sim_ps */
+int64_t lq_ref_sched_count(int64_t sim_ps);
+
+/* planned wire occupancy of a frame in ps, from its egress stored length */
+int64_t lq_ref_sched_occupancy(int port, int egress_len);
+
+/* open instant of a class window at or after from_ps and its close, without
+ * the launch latency; -1 when none */
+int64_t lq_ref_sched_window(int port, int klass, int64_t from_ps, int64_t *close_ps);
+
 #ifdef __cplusplus
 }
 #endif

@@ -8,6 +8,7 @@
 
 // reference model, built with the register header and zlib
 dv/model/lq_ref.c
+dv/model/lq_ref_sched.c
 -CFLAGS -I${PWD}/sw
 -CFLAGS -I${PWD}/dv/model
 -LDFLAGS -lz

@@ -1,0 +1,670 @@
+/* ============================================================================
+ * lq_ref_sched.c : gate lists, time steps and launch windows
+ * ============================================================================
+ */
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "lq_ref.h"
+#include "lq_ref_sched.h"
+#include "../../sw/lq_regs.h"
+
+/* ============================================================================
+ * Sizes and the model's own bounds
+ * ============================================================================
+ */
+#define PORTS          11
+#define HOST           10
+#define CLASSES        8
+#define ENTRIES        128
+#define LISTS          16
+#define SEGMENTS       64
+#define ANCHORS        8192
+#define KINDS          2
+
+#define T_END          ((int64_t)1 << 61)
+#define CORE_PS        3003.003
+#define STEP_CYCLES    41        /* a step or set lands within 40 cycles of its write */
+#define COMMAND_PS     1000000   /* enable, disable and fixed states take effect */
+#define PRESENT_PS     1000000   /* commit to the earliest presentation, at most */
+#define LEAD_MARGIN_PS 300000    /* around the look-ahead and the launch interval */
+#define LAUNCHED_PS    96000     /* a held frame counts as launched this long before its start */
+#define RESTART_NS     8192
+#define PRIOR_LO_PS    0
+#define PRIOR_HI_PS    2000000   /* launch latency before any held frame was seen */
+
+enum { SEG_FIXED, SEG_LIST, SEG_CLOSED, SEG_FREE };
+enum { GATE_CLOSED, GATE_OPEN, GATE_FREE };
+
+typedef struct {
+  int      length;
+  int64_t  base;
+  int64_t  cycle;
+  int64_t  extension;
+  uint8_t  mask[ENTRIES];
+  uint32_t interval[ENTRIES];
+} gate_list_t;
+
+typedef struct {
+  int64_t from_ps;
+  int     kind;
+  int     list;
+} segment_t;
+
+typedef struct {
+  int64_t ps;
+  double  ns;
+  int     jump;
+} anchor_t;
+
+typedef struct {
+  gate_list_t admin;
+  gate_list_t lists[LISTS];
+  int         list_count;
+  int         oper;             /* running list, -1 before the first change */
+  segment_t   segments[SEGMENTS];
+  int         segment_count;
+  uint32_t    control;
+  int64_t     change_ns;
+  int         pending;          /* list index of a change not yet in effect */
+  int64_t     pending_ns;       /* its change time, schedule count */
+  int64_t     last_end_ps;
+} port_sched_t;
+
+typedef struct {
+  int     count;
+  int64_t min_ps;
+  int64_t max_ps;
+  double  sum_ps;
+  int     spread_reported;
+} launch_stats_t;
+
+static port_sched_t   ports[PORTS];
+static anchor_t       anchors[ANCHORS];
+static int            anchor_count;
+static int            anchor_first;
+static double         rate = 3.003 / CORE_PS;   /* schedule ns per simulation ps */
+static launch_stats_t stats[KINDS];
+static uint32_t       time_regs[0x80];
+static int64_t        step_ps = -1;
+
+/* Rounding without libm, which a file list does not link. */
+static int64_t round_ps(double x) { return (int64_t)(x >= 0 ? x + 0.5 : x - 0.5); }
+
+static int64_t floor_ns(double x) {
+  int64_t whole = (int64_t)x;
+  return (double)whole > x ? whole - 1 : whole;
+}
+
+/* ============================================================================
+ * Time base: simulation time to schedule count
+ * ============================================================================
+ * The testbench counts core edges from the last set and reports the schedule
+ * count it expects every few hundred cycles and at every step or set. Between
+ * anchors the count runs at the addend per nominal cycle.
+ */
+void lq_ref_sched_anchor(int64_t sim_ps, int64_t sched_ns, int sched_frac, int jump) {
+  anchor_t *anchor;
+  if (anchor_count == ANCHORS) {
+    memmove(anchors, anchors + ANCHORS / 2, sizeof anchors[0] * (ANCHORS / 2));
+    anchor_count = ANCHORS / 2;
+    anchor_first = anchor_first > ANCHORS / 2 ? anchor_first - ANCHORS / 2 : 0;
+  }
+  anchor       = &anchors[anchor_count++];
+  anchor->ps   = sim_ps;
+  anchor->ns   = (double)sched_ns + (double)(uint32_t)sched_frac / 4294967296.0;
+  anchor->jump = jump;
+  if (jump) anchor_first = anchor_count - 1;
+}
+
+/* Latest anchor at or before ps, ignoring those from index limit on. */
+static const anchor_t *anchor_at(int64_t ps, int limit) {
+  int low = 0;
+  int high = limit - 1;
+  if (limit <= 0) return NULL;
+  if (anchors[0].ps > ps) return &anchors[0];
+  while (low < high) {
+    int middle = (low + high + 1) / 2;
+    if (anchors[middle].ps <= ps) low = middle;
+    else high = middle - 1;
+  }
+  return &anchors[low];
+}
+
+static double sched_of_limited(int64_t ps, int limit) {
+  const anchor_t *anchor = anchor_at(ps, limit);
+  if (anchor == NULL) return (double)ps * rate;
+  return anchor->ns + (double)(ps - anchor->ps) * rate;
+}
+
+static double sched_of(int64_t ps) { return sched_of_limited(ps, anchor_count); }
+
+/* Simulation time at which the count reaches ns, searched from near ps. */
+static int64_t ps_of(double ns, int64_t near_ps) {
+  int64_t ps = near_ps + round_ps((ns - sched_of(near_ps)) / rate);
+  for (int pass = 0; pass < 3; pass++) ps += round_ps((ns - sched_of(ps)) / rate);
+  while (sched_of(ps) < ns) ps++;
+  return ps;
+}
+
+/* ============================================================================
+ * Lists
+ * ============================================================================
+ */
+static int64_t floor_div(int64_t a, int64_t b) {
+  int64_t q = a / b;
+  if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+  return q;
+}
+
+static int64_t cycle_start_at(const gate_list_t *list, double ns) {
+  return list->base + floor_div(floor_ns(ns) - list->base, list->cycle) * list->cycle;
+}
+
+static int64_t cycle_start_from(const gate_list_t *list, double ns) {
+  int64_t start = cycle_start_at(list, ns);
+  if ((double)start < ns) start += list->cycle;
+  return start;
+}
+
+/* Gate mask at ns and the count at which the entry in force ends. */
+static int list_mask(const gate_list_t *list, double ns, double *until) {
+  int64_t start = cycle_start_at(list, ns);
+  double  offset = ns - (double)start;
+  double  sum = 0;
+  int     mask = 0;
+  int     last = -1;
+  for (int i = 0; i < list->length; i++) {
+    if (list->interval[i] == 0) continue;
+    last = i;
+    if (offset < sum + list->interval[i]) {
+      mask = list->mask[i];
+      *until = (double)start + (sum + list->interval[i] < (double)list->cycle ? sum + list->interval[i] : (double)list->cycle);
+      return mask;
+    }
+    sum += list->interval[i];
+    if (sum >= (double)list->cycle) break;
+  }
+  *until = (double)(start + list->cycle);
+  return last >= 0 ? list->mask[last] : 0;
+}
+
+static int list_valid(const gate_list_t *list) { return list->length > 0 && list->cycle > 0; }
+
+/* ============================================================================
+ * Segments of a port's timeline
+ * ============================================================================
+ */
+static void truncate_after(port_sched_t *port, int64_t ps) {
+  while (port->segment_count > 0 && port->segments[port->segment_count - 1].from_ps >= ps) port->segment_count--;
+}
+
+static void append(port_sched_t *port, int64_t from_ps, int kind, int list) {
+  truncate_after(port, from_ps);
+  if (port->segment_count == SEGMENTS) {
+    memmove(port->segments, port->segments + 1, sizeof port->segments[0] * (SEGMENTS - 1));
+    port->segment_count--;
+  }
+  port->segments[port->segment_count].from_ps = from_ps;
+  port->segments[port->segment_count].kind    = kind;
+  port->segments[port->segment_count].list    = list;
+  port->segment_count++;
+}
+
+static const segment_t *segment_at(const port_sched_t *port, int64_t ps, int64_t *until) {
+  const segment_t *found = NULL;
+  *until = T_END;
+  for (int i = 0; i < port->segment_count; i++) {
+    if (port->segments[i].from_ps <= ps) found = &port->segments[i];
+    else {
+      *until = port->segments[i].from_ps;
+      break;
+    }
+  }
+  return found;
+}
+
+/* Gate state of a class at ps and the next instant it may change. */
+static int gate_state(const port_sched_t *port, int klass, int64_t ps, int64_t *next_ps) {
+  int64_t          until;
+  const segment_t *segment = segment_at(port, ps, &until);
+  double           ns;
+  double           entry_end;
+  int              mask;
+
+  *next_ps = until;
+  if (segment == NULL) return GATE_FREE;
+  switch (segment->kind) {
+    case SEG_FIXED:
+      return (port->control >> (8 + klass)) & 1u ? GATE_OPEN : GATE_CLOSED;
+    case SEG_CLOSED:
+      return GATE_CLOSED;
+    case SEG_FREE:
+      return GATE_FREE;
+    default:
+      break;
+  }
+  ns   = sched_of(ps);
+  mask = list_mask(&port->lists[segment->list], ns, &entry_end);
+  {
+    int64_t change = ps_of(entry_end, ps);
+    if (change <= ps) change = ps + 1;
+    if (change < *next_ps) *next_ps = change;
+  }
+  return (mask >> klass) & 1 ? GATE_OPEN : GATE_CLOSED;
+}
+
+/* Window of a class open at or after from_ps: open and close instants, and
+ * whether it opens from a surely closed gate. A free state counts as open. */
+static int window_after(const port_sched_t *port, int klass, int64_t from_ps, int64_t *open_ps, int64_t *close_ps,
+                        int *true_open, int *any_free) {
+  int64_t ps = from_ps;
+  int64_t next;
+  int     state = gate_state(port, klass, ps, &next);
+  int     steps = 0;
+
+  *true_open = 0;
+  *any_free  = 0;
+  while (state == GATE_CLOSED) {
+    if (next >= T_END || ++steps > 100000) return 0;
+    ps         = next;
+    state      = gate_state(port, klass, ps, &next);
+    *true_open = 1;
+  }
+  *open_ps = ps;
+  while (state != GATE_CLOSED) {
+    if (state == GATE_FREE) *any_free = 1;
+    if (next >= T_END || ++steps > 100000) {
+      *close_ps = T_END;
+      return 1;
+    }
+    ps    = next;
+    state = gate_state(port, klass, ps, &next);
+  }
+  *close_ps = ps;
+  if (*any_free && *true_open) *true_open = 0;
+  return 1;
+}
+
+static int running_at(const port_sched_t *port, int64_t ps) {
+  int64_t          until;
+  const segment_t *segment = segment_at(port, ps, &until);
+  return segment != NULL && segment->kind != SEG_FIXED;
+}
+
+/* ============================================================================
+ * Changes
+ * ============================================================================
+ */
+static int store_list(port_sched_t *port, const gate_list_t *list) {
+  if (port->list_count == LISTS) {
+    /* keep the running one and the pending one, reuse the oldest others */
+    port->list_count = 2;
+    port->lists[0]   = port->oper >= 0 ? port->lists[port->oper] : port->lists[0];
+    port->lists[1]   = port->pending >= 0 ? port->lists[port->pending] : port->lists[1];
+    port->oper       = port->oper >= 0 ? 0 : -1;
+    port->pending    = port->pending >= 0 ? 1 : -1;
+    for (int i = 0; i < port->segment_count; i++)
+      if (port->segments[i].kind == SEG_LIST) port->segments[i].list = 0;
+  }
+  port->lists[port->list_count] = *list;
+  return port->list_count++;
+}
+
+/* Enters a change at the schedule count change_ns into the timeline. The
+ * old cycle is cut at the change time, or extended when it would end within
+ * the extension after it or has begun less than the extension before it.
+ * Those two readings differ, so the whole stretch they cover is free. */
+static void enter_change(port_sched_t *port, int list_index, int64_t change_ns, int64_t now_ps) {
+  const gate_list_t *list = &port->lists[list_index];
+  double             now_ns = sched_of(now_ps);
+  double             change = (double)change_ns < now_ns ? now_ns : (double)change_ns;
+  int64_t            start = cycle_start_from(list, change);
+  int64_t            change_ps = ps_of(change, now_ps);
+  int64_t            start_ps = ps_of((double)start, now_ps);
+  int64_t            until;
+  const segment_t   *old = segment_at(port, change_ps, &until);
+
+  if (old != NULL && old->kind == SEG_LIST) {
+    const gate_list_t *previous = &port->lists[old->list];
+    int64_t            cycle_from = cycle_start_at(previous, change);
+    int64_t            cycle_to = cycle_from + previous->cycle;
+    int                extended = (double)cycle_to - change <= (double)previous->extension ||
+                                  (change - (double)cycle_from <= (double)previous->extension && (double)cycle_from != change);
+    if (extended) {
+      int64_t free_from = ps_of((double)cycle_from, now_ps);
+      int64_t free_to = start_ps > ps_of((double)cycle_to, now_ps) ? start_ps : ps_of((double)cycle_to, now_ps);
+      append(port, free_from, SEG_FREE, -1);
+      append(port, free_to, SEG_LIST, list_index);
+      return;
+    }
+    if (start_ps > change_ps) append(port, change_ps, SEG_FREE, -1);
+    append(port, start_ps, SEG_LIST, list_index);
+    return;
+  }
+  if (running_at(port, change_ps) || old == NULL) append(port, change_ps, SEG_FREE, -1);
+  append(port, start_ps, SEG_LIST, list_index);
+}
+
+static int change_refused(const gate_list_t *list, int64_t change_ns) {
+  int64_t start;
+  if (list->cycle == 0 || list->length == 0) return 1;
+  start = list->base + floor_div(change_ns - list->base, list->cycle) * list->cycle;
+  if (start < change_ns) start += list->cycle;
+  return start - change_ns > ((int64_t)1 << 62) || change_ns - start > ((int64_t)1 << 62);
+}
+
+/* ============================================================================
+ * Register writes
+ * ============================================================================
+ */
+void sched_init(void) {
+  memset(ports, 0, sizeof ports);
+  memset(stats, 0, sizeof stats);
+  memset(time_regs, 0, sizeof time_regs);
+  anchor_count = anchor_first = 0;
+  step_ps = -1;
+  for (int p = 0; p < PORTS; p++) {
+    ports[p].control = 0xFF00u;
+    ports[p].oper    = -1;
+    ports[p].pending = -1;
+    append(&ports[p], -T_END, SEG_FIXED, -1);
+  }
+}
+
+int sched_running(int port) {
+  if (port < 0 || port >= PORTS) return 0;
+  return (ports[port].control & 1u) != 0;
+}
+
+static void gate_write(int p, uint32_t offset, uint32_t data, int64_t now_ps) {
+  port_sched_t *port = &ports[p];
+  gate_list_t  *admin = &port->admin;
+  static int    entry[PORTS];
+  static uint32_t mask[PORTS], interval[PORTS];
+
+  switch (offset) {
+    case LQ_GATE_CTRL: {
+      uint32_t old = port->control;
+      port->control = data & 0xFF01u;
+      if (old == port->control) return;
+      append(port, now_ps, SEG_FREE, -1);
+      if (!(port->control & 1u)) append(port, now_ps + COMMAND_PS, SEG_FIXED, -1);
+      else if (port->oper >= 0) append(port, now_ps + COMMAND_PS, SEG_LIST, port->oper);
+      if ((port->control & 1u) && port->pending >= 0) enter_change(port, port->pending, port->pending_ns, now_ps);
+      return;
+    }
+    case LQ_GATE_ADMIN_LEN:     admin->length = (int)(data & 0xFFu); return;
+    case LQ_GATE_ADMIN_BASE_LO: admin->base = (int64_t)(((uint64_t)admin->base & ~0xFFFFFFFFull) | data); return;
+    case LQ_GATE_ADMIN_BASE_HI: admin->base = (int64_t)(((uint64_t)admin->base & 0xFFFFFFFFull) | (uint64_t)data << 32); return;
+    case LQ_GATE_ADMIN_CYCLE:   admin->cycle = data; return;
+    case LQ_GATE_ADMIN_EXT:     admin->extension = data; return;
+    case LQ_GATE_CHANGE_LO:     port->change_ns = (int64_t)(((uint64_t)port->change_ns & ~0xFFFFFFFFull) | data); return;
+    case LQ_GATE_CHANGE_HI:     port->change_ns = (int64_t)(((uint64_t)port->change_ns & 0xFFFFFFFFull) | (uint64_t)data << 32); return;
+    case LQ_GATE_LIST_ADDR:     entry[p] = (int)(data & 0x7Fu); return;
+    case LQ_GATE_LIST_MASK:     mask[p] = data & 0xFFu; return;
+    case LQ_GATE_LIST_IVL:      interval[p] = data; return;
+    case LQ_GATE_LIST_CMD:
+      if (data & 1u) {
+        admin->mask[entry[p]]     = (uint8_t)mask[p];
+        admin->interval[entry[p]] = interval[p];
+      }
+      return;
+    case LQ_GATE_CMD:
+      if (!(data & 1u)) return;
+      if (admin->length > ENTRIES) admin->length = ENTRIES;
+      if (change_refused(admin, port->change_ns)) return;
+      port->pending    = store_list(port, admin);
+      port->pending_ns = port->change_ns;
+      if (port->control & 1u) enter_change(port, port->pending, port->pending_ns, now_ps);
+      return;
+    default:
+      return;
+  }
+}
+
+/* A pending change becomes the running list once its time has passed. */
+static void settle_changes(int64_t now_ps) {
+  for (int p = 0; p < PORTS; p++) {
+    port_sched_t *port = &ports[p];
+    if (port->pending < 0) continue;
+    if (sched_of(now_ps) < (double)port->pending_ns + 2.0 * (double)port->lists[port->pending].cycle +
+                               (double)(port->oper >= 0 ? port->lists[port->oper].cycle : 0))
+      continue;
+    port->oper    = port->pending;
+    port->pending = -1;
+  }
+}
+
+/* After a step or set every running list restarts from its first cycle start
+ * at or after the new time plus 8,192 ns. The instant the step lands is only
+ * known to within the 40 cycles of the interface specification, section 16,
+ * so that stretch and the restart candidates are free. */
+static void step_apply(int64_t now_ps) {
+  int64_t land_lo = now_ps - (int64_t)(10 * CORE_PS);
+  int64_t land_hi = now_ps + (int64_t)(STEP_CYCLES * CORE_PS);
+  for (int p = 0; p < PORTS; p++) {
+    port_sched_t *port = &ports[p];
+    if (!(port->control & 1u)) continue;
+    append(port, land_lo, SEG_FREE, -1);
+    if (port->oper < 0 || !list_valid(&port->lists[port->oper])) {
+      if (port->pending >= 0) enter_change(port, port->pending, port->pending_ns, now_ps);
+      continue;
+    }
+    {
+      const gate_list_t *list = &port->lists[port->oper];
+      int64_t            restart_lo = cycle_start_from(list, sched_of(land_lo) + RESTART_NS);
+      int64_t            restart_hi = cycle_start_from(list, sched_of(land_hi) + RESTART_NS);
+      append(port, land_hi, SEG_CLOSED, -1);
+      if (restart_hi > restart_lo) append(port, ps_of((double)restart_lo, now_ps), SEG_FREE, -1);
+      append(port, ps_of((double)restart_hi, now_ps), SEG_LIST, port->oper);
+    }
+    if (port->pending >= 0 && (double)port->pending_ns > sched_of(land_hi))
+      enter_change(port, port->pending, port->pending_ns, now_ps);
+  }
+}
+
+int sched_reg_write(uint32_t address, uint32_t data, int64_t now_ps) {
+  uint32_t unit = address & 0xF000u;
+  uint32_t offset = address & 0x0FFFu;
+  settle_changes(now_ps);
+  if (unit == LQ_UNIT_GATE) {
+    int port = (int)(offset >> 7);
+    if (port < PORTS) gate_write(port, offset & 0x7Fu, data, now_ps);
+    return 0;
+  }
+  if (unit == LQ_UNIT_TIME && offset < 0x200u) {
+    time_regs[offset >> 2] = data;
+    if (offset == LQ_TIME_CMD && (data & 6u)) {
+      step_ps = now_ps;
+      return (data & 2u) ? 1 : 2;
+    }
+  }
+  return 0;
+}
+
+/* ============================================================================
+ * Held frames at a step
+ * ============================================================================
+ * The step was written at now_ps, and the anchors already carry the new
+ * time, so the old timeline is read with the anchors before the jump.
+ */
+static int hold_range(int port, int klass, int64_t commit_hi_ps, int *sure) {
+  port_sched_t *sched = &ports[port];
+  int           saved = anchor_count;
+  int64_t       now_ps = step_ps;
+  int64_t       open_ps, close_ps, next;
+  int           true_open, any_free, state, result = 0;
+  int64_t       lead_ps = 2000000;
+
+  *sure = 0;
+  if (anchor_first > 0) anchor_count = anchor_first;
+  state = gate_state(sched, klass, now_ps, &next);
+  if (state == GATE_FREE) {
+    result = 1;
+  } else if (state == GATE_CLOSED && window_after(sched, klass, now_ps, &open_ps, &close_ps, &true_open, &any_free)) {
+    int64_t eligible = open_ps - lead_ps > commit_hi_ps + PRESENT_PS ? open_ps - lead_ps : commit_hi_ps + PRESENT_PS;
+    if (open_ps <= now_ps + lead_ps + 1000000 + LEAD_MARGIN_PS) result = 1;
+    *sure = result && true_open && !any_free && eligible < now_ps - LEAD_MARGIN_PS &&
+            open_ps > now_ps + LAUNCHED_PS + (int64_t)(STEP_CYCLES * CORE_PS) + LEAD_MARGIN_PS;
+  }
+  anchor_count = saved;
+  return result;
+}
+
+int sched_step_candidate(int port, int klass, int64_t commit_hi_ps) {
+  int sure;
+  if (port < 0 || port >= HOST || !sched_running(port)) return 0;
+  return hold_range(port, klass, commit_hi_ps, &sure);
+}
+
+int sched_step_fate(int port, int klass, int64_t commit_hi_ps, int queue_alone, int port_candidates) {
+  int sure;
+  if (port < 0 || port >= HOST || !sched_running(port)) return SCHED_NONE;
+  if (!hold_range(port, klass, commit_hi_ps, &sure)) return SCHED_NONE;
+  return sure && queue_alone && port_candidates == 1 ? SCHED_SURE : SCHED_MAYBE;
+}
+
+void sched_step_done(int64_t now_ps) { step_apply(now_ps); }
+
+/* ============================================================================
+ * Launch window of a frame seen at the pins
+ * ============================================================================
+ * A held frame's SFD leaves the launch latency L after its window opens, and
+ * every frame's bytes, planned from its start time SFD - L, lie inside an
+ * open window of its class. L is one constant per port kind that the
+ * specification does not give yet, so the model keeps the range of L seen on
+ * held frames and fails when it spreads over more than two port clocks,
+ * which no constant within one port clock could cover.
+ */
+int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, int64_t sfd_ps, char *text,
+                       int text_size) {
+  port_sched_t   *sched;
+  launch_stats_t *stat;
+  int64_t         byte_ps, clock_ps, tolerance, latency_lo, latency_hi, start_ps, end_ps, search;
+  int64_t         previous_end;
+  int             kind, result = 0;
+
+  if (port < 0 || port >= HOST) return 0;
+  sched        = &ports[port];
+  kind         = port < 8 ? 0 : 1;
+  byte_ps      = port < 8 ? 8000 : 800;
+  clock_ps     = port < 8 ? 8000 : 6400;
+  tolerance    = clock_ps + 1000;
+  stat         = &stats[kind];
+  start_ps     = sfd_ps - 7 * byte_ps;
+  end_ps       = sfd_ps + (int64_t)(nbytes + 1) * byte_ps;
+  previous_end = sched->last_end_ps;
+  sched->last_end_ps = end_ps;
+  settle_changes(sfd_ps);
+  if (!running_at(sched, sfd_ps - PRIOR_HI_PS) && !running_at(sched, sfd_ps)) return 0;
+
+  /* held frame: the last window opening before its SFD opened after the
+   * frame could be presented, and the wire was idle for longer than a gap */
+  {
+    int64_t open_ps, close_ps, last_open = -1;
+    int     true_open, any_free, last_true = 0;
+    search = sfd_ps - PRIOR_HI_PS;
+    while (window_after(sched, klass, search, &open_ps, &close_ps, &true_open, &any_free) && open_ps <= sfd_ps) {
+      last_open = open_ps;
+      last_true = true_open && !any_free;
+      if (close_ps >= T_END) break;
+      search = close_ps;
+    }
+    if (last_open >= 0 && last_true && last_open >= commit_hi_ps + PRESENT_PS &&
+        start_ps - previous_end >= 15 * byte_ps + 2 * clock_ps) {
+      int64_t latency = sfd_ps - last_open;
+      if (stat->count == 0 || latency < stat->min_ps) stat->min_ps = latency;
+      if (stat->count == 0 || latency > stat->max_ps) stat->max_ps = latency;
+      stat->count++;
+      stat->sum_ps += (double)latency;
+      if (stat->max_ps - stat->min_ps > 2 * clock_ps && !stat->spread_reported) {
+        stat->spread_reported = 1;
+        snprintf(text, (size_t)text_size,
+                 "port %d: held frame of class %d launched %lld ps after its window opened; held launches "
+                 "spread from %lld to %lld ps, more than two port clocks",
+                 port, klass, (long long)latency, (long long)stat->min_ps, (long long)stat->max_ps);
+        result = 1;
+      }
+    }
+  }
+
+  /* every byte inside an open window, delayed by the launch latency */
+  latency_lo = stat->count ? stat->min_ps : PRIOR_LO_PS;
+  latency_hi = stat->count ? stat->max_ps : PRIOR_HI_PS;
+  {
+    int64_t open_ps, close_ps;
+    int     true_open, any_free, fits = 0;
+    int64_t first_open = -1, first_close = -1;
+    search = sfd_ps - latency_hi - (int64_t)(nbytes + 8) * byte_ps - tolerance;
+    while (window_after(sched, klass, search, &open_ps, &close_ps, &true_open, &any_free) &&
+           open_ps <= sfd_ps - latency_lo + tolerance) {
+      int64_t need_lo = sfd_ps + (int64_t)(nbytes + 8) * byte_ps - close_ps - tolerance;
+      int64_t need_hi = sfd_ps - open_ps + tolerance;
+      if (need_lo < latency_lo) need_lo = latency_lo;
+      if (need_hi > latency_hi) need_hi = latency_hi;
+      if (first_open < 0) {
+        first_open  = open_ps;
+        first_close = close_ps;
+      }
+      if (need_lo <= need_hi) {
+        fits = 1;
+        break;
+      }
+      if (close_ps >= T_END) break;
+      search = close_ps;
+    }
+    if (!fits && result == 0) {
+      snprintf(text, (size_t)text_size,
+               "port %d: frame of class %d, %d bytes, SFD at %lld ps is on the wire while its gate is closed "
+               "(launch latency %lld to %lld ps; nearest window %lld to %lld ps)",
+               port, klass, nbytes, (long long)sfd_ps, (long long)latency_lo, (long long)latency_hi,
+               (long long)first_open, (long long)first_close);
+      result = 1;
+    }
+  }
+  return result;
+}
+
+/* ============================================================================
+ * Results for the testbench
+ * ============================================================================
+ */
+int lq_ref_sched_launches(int kind, int64_t *min_ps, int64_t *max_ps, int64_t *mean_ps) {
+  if (kind < 0 || kind >= KINDS) return 0;
+  *min_ps  = stats[kind].min_ps;
+  *max_ps  = stats[kind].max_ps;
+  *mean_ps = stats[kind].count ? round_ps(stats[kind].sum_ps / stats[kind].count) : 0;
+  return stats[kind].count;
+}
+
+/* Gate state of a class at ps, as the model sees it: 0 closed, 1 open, 2 free. */
+int lq_ref_sched_gate(int port, int klass, int64_t ps) {
+  int64_t next;
+  if (port < 0 || port >= PORTS || klass < 0 || klass >= CLASSES) return 2;
+  return gate_state(&ports[port], klass, ps, &next);
+}
+
+/* Schedule count the model holds for ps, whole nanoseconds. */
+int64_t lq_ref_sched_count(int64_t ps) { return floor_ns(sched_of(ps)); }
+
+/* Planned wire occupancy of a frame of egress_len stored bytes after tag
+ * edits, in ps: preamble and SFD, the length but at least 60, FCS and gap,
+ * lengthened by 100 ppm, plus the deficit idle count on XGMII. */
+int64_t lq_ref_sched_occupancy(int port, int egress_len) {
+  int64_t bytes = 8 + (egress_len < 60 ? 60 : egress_len) + 4 + 12;
+  if (port < 8) return bytes * 8000 + bytes * 8000 / 10000;
+  return bytes * 800 + bytes * 800 / 10000 + 3 * 800;
+}
+
+/* Open and close instants of the window of a class at or after from_ps,
+ * without the launch latency; -1 when none. */
+int64_t lq_ref_sched_window(int port, int klass, int64_t from_ps, int64_t *close_ps) {
+  int64_t open_ps;
+  int     true_open, any_free;
+  *close_ps = -1;
+  if (port < 0 || port >= PORTS || klass < 0 || klass >= CLASSES) return -1;
+  if (!window_after(&ports[port], klass, from_ps, &open_ps, close_ps, &true_open, &any_free)) return -1;
+  return open_ps;
+}
