@@ -91,8 +91,9 @@ spends three cycles on the next cycle start.
 
 For every class ``lq_gate_win`` keeps a current and a next window. A segment
 with the class's bit set extends the window that is growing, or opens a new
-one in the first free slot. A segment without it ends the growing window. The
-output is the current window. It is retired, and the next one takes its
+one in the first free slot. A segment without it ends the growing window. Both
+windows are outputs, so selection sees the next window while the current one
+is still open. The current window is retired, and the next one takes its
 place, one cycle after the time reaches its close (two cycles after the
 close at most). The walker stops in these cases:
 
@@ -110,10 +111,15 @@ per cycle the walker is about two cycles ahead, which can only refuse frames.
 ``gate_state`` is the registered state of the current or next window at the
 previous cycle's time, so it lags the time by two cycles.
 
-A class's next window is shown only when its current window has closed. A
-frame for the next window is therefore chosen after the close, and starts on
-time only if the closed gap between the two windows is at least the
-presentation time of section 8 (about 340 ns).
+A frame that does not fit the rest of the current window is judged against
+the next one at once, so it is chosen and held before the current window
+closes and starts on time after a closed gap of any length. The next window
+must be scanned before the frame is due at the egress (about 210 ns before it
+opens on a 1G port with the read slot just missed). Only a stop of the walker
+can delay that: the walker stops when some class needs a third window, which
+is at least three of that class's windows and gaps ahead of the time. Lists
+whose windows and closed gaps all last 80 ns or more therefore never delay a
+scheduled frame.
 
 4 Switchover
 ============
@@ -149,7 +155,10 @@ at ``S`` and not extended.
 ``GATE_IRQ_SWITCH`` (``LQ_IRQB_GATE_SWITCH``) pulses when the time reaches
 ``S``. The operational registers and banks change earlier, when the walker
 reaches ``S``, up to ``HORIZON`` ahead. ``GATE_STATUS[0]`` stays set until the
-interrupt. A new request while one is pending replaces it.
+interrupt. A new request while one is pending replaces it. If the walker is
+still inside the cycle that it cut for the replaced request, that cycle gets
+its full length back when the new ``S`` lies beyond it, or is cut again at
+the new ``S``.
 
 5 Time step
 ===========
@@ -207,13 +216,15 @@ one cycle after ``rb_req``.
 8 Transmission selection
 ========================
 
-A queue is eligible when its head is valid, its shaper allows it, its window
-is valid, the window opens at most ``TSEL_LEAD`` after now, and
+A queue is eligible when its head is valid, its shaper allows it, and one of
+its class's two windows (current, then next) is valid, opens at most
+``TSEL_LEAD`` after now and satisfies
 
-``max(EPT, wire_free, open) + occupancy <= close``
+``max(EPT_MAX, wire_free, open) + occupancy <= close``
 
 where every time is taken relative to the time at which the queue's pipeline
-sampled its inputs. The occupancy of a frame of ``ELEN`` bytes after tag edit
+sampled its inputs. The current window is used when the head fits it,
+otherwise the next. The occupancy of a frame of ``ELEN`` bytes after tag edit
 is planned with the constants below, each rounded up to 2^-16 ns, and the
 product is rounded up to a whole ns.
 
@@ -233,62 +244,84 @@ product is rounded up to a whole ns.
      - ``max(ELEN, 60)`` rounded up to 8, plus 8 (one idle beat)
      - 24,601 / 65,536 (64 bits per 3.003 ns core cycle)
 
-The 24 bytes are preamble and SFD (8), FCS (4) and gap (12). The earliest
-presentation time ``EPT`` is a constant per port kind, the worst case of the
-latency budget: selection and hand-off (10 cycles, including the pipeline
-lag), chunk-write wait, read-slot wait, read and edit and tx FIFO (4) and tx
-CDC.
+The 24 bytes are preamble and SFD (8), FCS (4) and gap (12).
 
-.. list-table:: Earliest presentation
+Two presentation times bound the point at which the egress can present a
+chosen frame, measured as the start time that a held frame launched at that
+instant would have. Both follow from the calendar position at the time
+sample of cycle t. The frame is chosen in cycle t+3, asked for in t+5 and
+loaded into the read engine in t+6. The first read slot of the port from
+cycle t+8 on, d cycles later, brings its first word into the transmit FIFO
+two cycles after the slot, 10 + d cycles after t. The MAC then reaches the
+launch-equivalent point after the figures of the table below, measured with
+the stage probe of the design document's section 7. ``lq_tsel`` keeps a copy
+of the buffer's slot counter (``cal_run`` is the buffer's ``init_done``, and
+``lq_cal_mirror_chk`` asserts that the copies agree), and each port looks up
+both times in two 42-entry tables built from ``rtl/include/lq_calendar.vh``.
+
+.. list-table:: Presentation times
    :header-rows: 1
 
    * - Port
-     - Cycles counted
-     - EPT
+     - MAC to launch-equivalent point
+     - ``EPT_MIN``
+     - ``EPT_MAX``
    * - 1G
-     - 10 + 41 + 41 + 4 + 8
-     - 328 ns
+     - 25 to 35 ns (four words prefetched)
+     - floor((10 + d) x 3.003) + 25 ns
+     - ceil((10 + d) x 3.003) + 35 + 127 ns
    * - 10G
-     - 10 + 83 + 6 + 4 + 7
-     - 344 ns
+     - 44 to 56 ns (eight words, two read slots)
+     - floor((10 + d) x 3.003) + 44 ns
+     - ceil((10 + d) x 3.003) + 56 + 270 ns
    * - host
-     - 10 + 41 + 41 + 4
-     - 304 ns
+     - 0 to 6 ns (first beat)
+     - floor((10 + d) x 3.003) ns
+     - ceil((10 + d) x 3.003) + 6 + 127 ns
 
-The calendar position of the read slot is not used, so a frame may be chosen
-up to about 41 cycles later than necessary.
+``EPT_MAX`` adds the longest wait for unwritten chunks, one more read slot
+(127 ns) on a 1G or host port, whose egress needs only chunk 0, and the write
+of the whole frame (270 ns) on a 10G port. It is the start assumed by the fit
+check and the floor of an unheld frame in the wire plan. ``EPT_MIN`` decides
+the hold.
 
 A chosen frame is held (``sel_hold``) exactly when its window opens later
-than ``EPT``. A held frame's ``sel_start`` is the window's open time and the
-MAC's own gap logic decides if the wire is still busy then. An unheld frame's
-``sel_start`` is ``max(EPT, wire_free)``, for information. The padded
-``wire_free`` is used only in the fit check, so back-to-back best-effort
-frames are never held and leave at line rate.
+than ``EPT_MIN``, so an unheld frame never starts before its window opens. A
+held frame's ``sel_start`` is the window's open time and the MAC's own gap
+logic decides if the wire is still busy then. A held frame that reaches the
+MAC after its start time is launched when it arrives, no later than
+``EPT_MAX``. An unheld frame's ``sel_start`` is ``max(EPT_MAX, wire_free)``,
+for information. The padded ``wire_free`` is used only in the fit check, so
+back-to-back best-effort frames are never held and leave at line rate.
 
-Among eligible queues the highest class wins. A queue's eligibility is
-computed in four pipeline stages from the head, window and wire plan. The
-choice is made only when the port is idle, ``tx_up`` is high, ``sel_ready`` is
-high and the wire plan has been stable for 7 cycles.
+Among eligible queues the highest class wins. The window arithmetic runs in
+three pipeline stages whether a head is present or not (distances, clamp and
+lead, start and room). A head's occupancy is one multiply and add from its
+length, registered once, and is compared with the room of both windows in
+the choice cycle, so a new head can be chosen in the cycle after it appears.
+The choice is made only when the port is idle, ``tx_up`` is high,
+``sel_ready`` is high and the wire plan has been stable for 7 cycles.
 
 9 Dequeue and hand-off
 ======================
 
 The cycle after the choice ``deq_valid`` names the class and descriptor, and
-``lock`` of that queue is high in this cycle and the answer cycle. On
-``deq_ack`` the frame is offered on ``sel_valid`` with the record captured at
-the choice, and on ``deq_nak`` the port goes back to choosing after 7 cycles.
+``lock`` of that queue is high in this cycle and the answer cycle. In the
+cycle of ``deq_ack`` the frame is offered on ``sel_valid`` with the record
+captured at the choice, and on ``deq_nak`` the port goes back to choosing
+after 7 cycles.
 A head that changed between the choice and the dequeue is caught by the
 descriptor check in lq_oq. A choice is made only while ``sel_ready`` is high,
 because the presentation budget counts from the choice, so lq_egr must keep
-``sel_ready`` high until it takes the offer (3 cycles later).
+``sel_ready`` high until it takes the offer (2 cycles later).
 
 10 Wire plan
 ============
 
 ``wire_free`` is the planned end (including the gap) of the last chosen
 frame. On an acknowledged choice it becomes the frame's planned end, and the
-frame is queued in an eight-entry plan queue with its floor, the later of
-``EPT`` and its window open.
+frame is queued in an eight-entry plan queue with its floor, its window
+open if it is held and ``EPT_MAX`` otherwise.
 
 On every transmit SFD stamp the stamp's monotonic count is turned into the
 schedule count as ``time_sched - (time_mono - stamp_mono)``. The oldest
@@ -352,10 +385,14 @@ held by it.
      - 1 to 2 cycles
    * - ``gate_state`` lag
      - 2 cycles
-   * - selection pipeline, inputs to choice
-     - 4 cycles
-   * - choice to ``deq_valid``, to answer, to ``sel_valid``
-     - 1, 2, 3 cycles
+   * - selection pipeline, window inputs to choice
+     - 3 cycles
+   * - new head to choice
+     - 1 cycle
+   * - choice to ``deq_valid``, to answer and ``sel_valid``
+     - 1, 2 cycles
+   * - time sample to first word in the transmit FIFO, read slot free
+     - 10 cycles
    * - quiet time before stamps pair again
      - 2,048 ns
    * - plan queue
@@ -371,7 +408,8 @@ held by it.
 * A restart after a step starts at the first operational cycle start at or
   after now plus ``SETTLE``, not at the current position within the cycle.
 * Banks are swapped, not copied, at a switchover.
-* ``EPT`` is a constant per port kind, not computed from the calendar.
+* ``EPT_MAX`` counts the longest chunk-write wait for every frame, because
+  selection does not know whether the head frame is completely written.
 * The shaper's expiry mark is set at a quarter of the count range, not half.
 
 14 Not built and known weaknesses
@@ -380,11 +418,11 @@ held by it.
 * A frame in hand-off when a step arrives keeps its shifted start. If it is
   held, it is lq_egr's step discard that must drop it, or it launches while
   the restarted list keeps the gates closed.
-* A new change request while the walker has already cut or extended the old
-  cycle for the previous request leaves that shortened cycle in place.
-* The calendar-exact presentation time is not built.
-* The look-ahead sees only the current window of a class while it is open,
-  so a frame that does not fit the rest of it waits for the close (section 3).
+* A new change request after the walker has finished a cycle that it cut
+  for the replaced request, or has emitted the extension, leaves that cycle
+  cut or extended.
+* A stop of the walker for a class with very short windows and gaps can hide
+  the next window of another class until too late (section 3).
 * With the static states (gates disabled), an open class's close moves with
   the time, so a switch from disabled to enabled is not protected against
   frames already chosen.
@@ -399,7 +437,8 @@ the testbench. The gate testbench runs a behavioral gate-list model
 (``lq_gate_model.svh``) of two ports through random lists (1 to 8 entries,
 10% of intervals 0, cycle times above, below and equal to the interval sum),
 eleven switchovers per port with the extension and cut cases, a change time
-in the past, backward and forward steps and a step with a change pending. It
+in the past, a change that cuts the walker's current cycle replaced by one
+beyond that cycle, backward and forward steps and a step with a change pending. It
 checks every new or grown window against the model (open throughout, opens
 on an opening edge, no window skipped, closes on a closing edge or a
 switchover), ``gate_state`` against the model every cycle, the computed start
@@ -407,7 +446,9 @@ times against the cycle-start rule, static states, read-back of both banks
 and the error cases. The selection testbench checks strict priority, line
 rate at 10G without holds, exact fill (a held frame whose window is exactly
 its occupancy long is sent, one ns shorter is refused) on a 1G, a 10G and the
-host port, the hold rule, re-anchoring with a late and an early wire, no
+host port, a frame that misses the rest of its window and is launched exactly
+at the next window after closed gaps of 1, 10, 100 and 300 ns on the same
+three ports, the hold rule, re-anchoring with a late and an early wire, no
 choice while ``tx_up`` is low, the shaper against a dual-bucket model, and
 random traffic on three ports with residence removals racing the dequeues.
 Its MAC model starts every frame on a wire at -100 to +100 ppm and fails the
@@ -426,15 +467,17 @@ test if any frame starts outside its window or ends after its close.
      - the simulator, seed 112
      - pass, 9.0 million checks
    * - ``tsel_select_vlt``
-     - Verilator, seeds 1, 3 and 113
-     - pass, about 5,500 checks each, 1 to 7 refused dequeues per run
+     - Verilator, seed 113
+     - pass
    * - ``tsel_select_sim``
      - the simulator, seed 114
-     - pass, 5,666 checks
+     - pass, 5,660 checks, 6 refused dequeues, 714 holds
 
 The gate test takes about 35 s in Verilator and simulates 2.2 ms. Seeds 2 to
 5 of the gate test ran before ``lq_gate_fetch`` was split out of
-``lq_gate_port``; seeds 1, 111 and 112 ran on the final RTL.
+``lq_gate_port``. Seeds 111 (Verilator) and 112 (the simulator, 9.04 million
+checks) ran again after the next window became an output. The selection
+results are those of the two-window selection with the shortened path.
 
 Mutants of the fit compare, priority, hold, look-ahead, re-anchor,
 extension, window growth, shaper burst and shaper drain were each caught by

@@ -30,6 +30,9 @@ module lq_gate_port #(
     output wire [  7:0] win_valid,
     output wire [511:0] win_open,
     output wire [511:0] win_close,
+    output wire [  7:0] next_valid,
+    output wire [511:0] next_open,
+    output wire [511:0] next_close,
     output wire [  7:0] gate_state,
     output reg          evt_switch,
     output reg          evt_error
@@ -621,9 +624,13 @@ module lq_gate_port #(
         end
 
         P_ADJ2: begin
-          // Cut the walker's current cycle at a change that lands inside it
-          if (dm_q[63:32] == 32'd0 && dm_q[31:0] < st_len_q) begin
+          // Cut the walker's current cycle at a change that lands inside it.
+          // A cycle cut for a request that this one replaced gets its full
+          // length back when the new change lies beyond it.
+          if (dm_q[63:32] == 32'd0 && dm_q[31:0] < oper_cycle_q) begin
             st_len_q <= (dm_q[31:0] < st_off_q) ? st_off_q : dm_q[31:0];
+          end else begin
+            st_len_q <= oper_cycle_q;
           end
           freeze_q  <= 1'b0;
           p_state_q <= P_IDLE;
@@ -707,6 +714,9 @@ module lq_gate_port #(
   wire [  7:0] list_valid;
   wire [511:0] list_open;
   wire [511:0] list_close;
+  wire [  7:0] list_next_valid;
+  wire [511:0] list_next_open;
+  wire [511:0] list_next_close;
   wire [  7:0] list_state;
 
   lq_gate_win u_win (
@@ -723,6 +733,9 @@ module lq_gate_port #(
       .cur_valid(list_valid),
       .cur_open (list_open),
       .cur_close(list_close),
+      .nxt_valid(list_next_valid),
+      .nxt_open (list_next_open),
+      .nxt_close(list_next_close),
       .cur_state(list_state)
   );
 
@@ -732,6 +745,9 @@ module lq_gate_port #(
   assign win_open   = ctrl_en_q ? list_open : {LQ_NCLASS{now_q}};
   assign win_close  = ctrl_en_q ? list_close : {LQ_NCLASS{now_h_q}};
   assign gate_state = ctrl_en_q ? list_state : ctrl_static_q;
+  assign next_valid = ctrl_en_q ? list_next_valid : 8'd0;
+  assign next_open  = list_next_open;
+  assign next_close = list_next_close;
 
   // ==========================================================================
   // Register reads

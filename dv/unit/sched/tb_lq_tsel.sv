@@ -8,6 +8,7 @@ module tb_lq_tsel;
 
   `include "lq_defs.vh"
   `include "lq_regs.vh"
+  `include "lq_calendar.vh"
   `include "lq_tb_log.svh"
 
   localparam int NP = 11;
@@ -37,9 +38,13 @@ module tb_lq_tsel;
   logic [      87:0] win_valid;
   logic [ 88*64-1:0] win_open;
   logic [ 88*64-1:0] win_close;
+  logic [      87:0] win_next_valid;
+  logic [ 88*64-1:0] win_next_open;
+  logic [ 88*64-1:0] win_next_close;
   logic [       9:0] tx_stamp_valid;
   logic [10*110-1:0] tx_stamp;
   logic [       9:0] tx_up;
+  logic              cal_run;
   logic [      10:0] sel_valid;
   logic [      10:0] sel_ready;
   logic [ 11*DW-1:0] sel_rec;
@@ -66,6 +71,14 @@ module tb_lq_tsel;
     end
   end
 
+  // the buffer calendar runs from the first cycle after reset
+  int slot_ahead;
+  assign cal_run = rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_ahead <= 0;
+    else slot_ahead <= (slot_ahead == 41) ? 0 : slot_ahead + 1;
+  end
+
   assign time_step       = 1'b0;
   assign time_step_delta = 64'd0;
 
@@ -82,16 +95,6 @@ module tb_lq_tsel;
     if (p < 8) return 0;
     if (p < 10) return 1;
     return 2;
-  endfunction
-
-  function automatic longint ept_of(int p);
-    case (kind_of(
-        p
-    ))
-      0: return 328;
-      1: return 344;
-      default: return 304;
-    endcase
   endfunction
 
   // planned occupancy: ceil(bytes x ceil(rate x 2^16) / 2^16)
@@ -222,6 +225,7 @@ module tb_lq_tsel;
   } window_t;
 
   window_t windows    [NP][8] [$];
+  int      short_gaps [4] = '{1, 10, 100, 300};
   bit      always_open[NP][8];
 
   always @(negedge clk) begin
@@ -242,6 +246,15 @@ module tb_lq_tsel;
           win_valid[q] = 1'b0;
           win_open[q*64+:64] = '0;
           win_close[q*64+:64] = '0;
+        end
+        if (!always_open[p][c] && windows[p][c].size() > 1) begin
+          win_next_valid[q] = 1'b1;
+          win_next_open[q*64+:64] = 64'(windows[p][c][1].open);
+          win_next_close[q*64+:64] = 64'(windows[p][c][1].close);
+        end else begin
+          win_next_valid[q] = 1'b0;
+          win_next_open[q*64+:64] = '0;
+          win_next_close[q*64+:64] = '0;
         end
       end
     end
@@ -275,13 +288,13 @@ module tb_lq_tsel;
     longint start;
     longint stop;
     longint sfd;
+    longint ready;
     bit     hold;
   } wire_t;
 
   longint      wire_free  [NP];
   int          ppm        [NP];
   longint      extra_delay[NP];
-  longint      min_present[NP];
   int          staged     [NP];
   wire_t       on_wire    [NP] [$];
   wire_t       sent       [ $];
@@ -310,6 +323,31 @@ module tb_lq_tsel;
     return longint'($ceil(bytes * rate * (1.0 + ppm[p] * 1.0e-6)));
   endfunction
 
+  // Egress model: a frame handed off in cycle h is read in the port's first
+  // read slot from cycle h+3 on (slot_ahead names the slot three cycles on),
+  // its first word is in the transmit FIFO two cycles after the slot, and
+  // the MAC reaches the launch-equivalent point 25 to 35 ns (1G), 44 to 56
+  // ns (10G) or 0 to 6 ns (host) later.
+  function automatic int read_dist(int p, int from);
+    for (int k = 0; k < 42; k++) begin
+      automatic int slot = (from + k) % 42;
+      if (LQ_CAL_TABLE[slot*LQ_CAL_W+LQ_CAL_WRITE_BIT] == 1'b0 && LQ_CAL_TABLE[slot*LQ_CAL_W+:4] == p) return k;
+    end
+    return 42;
+  endfunction
+
+  function automatic longint present_ns(int p);
+    automatic int d = read_dist(p, slot_ahead);
+    automatic longint first = now() + longint'($ceil((5 + d) * 3.003));
+    case (kind_of(
+        p
+    ))
+      0: return first + $urandom_range(25, 35);
+      1: return first + $urandom_range(44, 56);
+      default: return first + $urandom_range(0, 6);
+    endcase
+  endfunction
+
   function automatic longint pre_ns(int p);
     automatic real pre_rate = (kind_of(p) == 0) ? 8.0 : 0.8;
     return longint'(8.0 * pre_rate * (1.0 + ppm[p] * 1.0e-6));
@@ -331,7 +369,8 @@ module tb_lq_tsel;
               !handed.exists(w.id), "handoff", $sformatf("frame %0d handed twice", w.id)
           ));
           handed[w.id] = 1;
-          present = now() + min_present[p] + $urandom_range(0, 30) + extra_delay[p];
+          present = present_ns(p) + extra_delay[p];
+          w.ready = present;
           if (w.hold) begin
             holds++;
             present = longint'(sel_start[p*64+:64]) > present ? longint'(sel_start[p*64+:64]) : present;
@@ -452,7 +491,6 @@ module tb_lq_tsel;
     tx_up = '1;
     drop_rate = 0.0;
     for (int p = 0; p < NP; p++) begin
-      min_present[p] = 30;
       extra_delay[p] = 0;
       ppm[p] = 0;
     end
@@ -558,6 +596,46 @@ module tb_lq_tsel;
     end
 
     // ------------------------------------------------------------------------
+    // Short closed gap: the head does not fit the rest of the open window,
+    // so it waits for the next one, which opens 1 to 300 ns after the close
+    // and must be met exactly
+    // ------------------------------------------------------------------------
+    foreach (short_gaps[g]) begin
+      for (int pi = 0; pi < 3; pi++) begin
+        automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
+        automatic int elen = (p == P1G) ? 100 : 1500;
+        automatic longint close_a;
+        run_ns(3000);
+        sent.delete();
+        close_a = now() + 400;
+        t0 = close_a + short_gaps[g];
+        windows[p][6].push_back('{now() - 50, close_a});
+        windows[p][6].push_back('{t0, t0 + occ_plan(p, elen) + 20});
+        push_frame(p, 6, elen);
+        id = queue_q[p][6][0].id;
+        run_ns(t0 - now() + occ_plan(p, elen) + 500);
+        if (lq_tb_log::check(
+                sent_index(id) >= 0,
+                "gap",
+                $sformatf("port %0d frame after a %0d ns gap not sent", p, short_gaps[g])
+            ))
+          void'(lq_tb_log::check(
+              sent[sent_index(id)].hold && sent[sent_index(id)].start == t0,
+              "gap",
+              $sformatf(
+                  "port %0d gap %0d ns: start %0d, open %0d, hold %0d",
+                  p,
+                  short_gaps[g],
+                  sent[sent_index(id)].start,
+                  t0,
+                  sent[sent_index(id)].hold
+              )
+          ));
+        clear_all();
+      end
+    end
+
+    // ------------------------------------------------------------------------
     // Hold rule: a window open now is not held, one opening after the
     // presentation time is held until exactly its open
     // ------------------------------------------------------------------------
@@ -572,6 +650,35 @@ module tb_lq_tsel;
           !sent[sent_index(id)].hold, "hold", "frame held although its window is open"
       ));
     clear_all();
+
+    // ------------------------------------------------------------------------
+    // Hold boundary: windows opening 20 to 380 ns after the frame arrives, on
+    // every calendar phase in turn. No frame may start before its window,
+    // and a held frame starts exactly at its open.
+    // ------------------------------------------------------------------------
+    count = 0;
+    for (int pi = 0; pi < 3; pi++) begin
+      automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
+      for (int x = 20; x <= 380; x += 9) begin
+        run_ns(1500 + $urandom_range(0, 126));
+        sent.delete();
+        t0 = now() + x;
+        windows[p][4].push_back('{t0, t0 + 4000});
+        push_frame(p, 4, 60);
+        id = queue_q[p][4][0].id;
+        run_ns(x + 1500);
+        if (lq_tb_log::check(sent_index(id) >= 0, "boundary", $sformatf("port %0d frame for +%0d ns not sent", p, x)))
+        begin
+          automatic wire_t w = sent[sent_index(id)];
+          count += w.hold;
+          void'(lq_tb_log::check(!w.hold || w.start == ((w.ready > t0) ? w.ready : t0), "boundary",
+                                 $sformatf("port %0d held frame starts at %0d, open %0d, ready %0d", p, w.start,
+                                           t0, w.ready)));
+        end
+        clear_all();
+      end
+    end
+    void'(lq_tb_log::check(count > 20 && count < 120, "coverage", $sformatf("%0d of 123 boundary frames held", count)));
 
     // ------------------------------------------------------------------------
     // Wire-free re-anchor, late wire: the first frame starts 4 us after its
@@ -604,7 +711,6 @@ module tb_lq_tsel;
     run_ns(3000);
     sent.delete();
     always_open[P1G][0] = 1;
-    min_present[P1G] = 20;
     push_frame(P1G, 0, 1500);
     run_ns(100);
     always_open[P1G][0] = 0;
@@ -629,7 +735,6 @@ module tb_lq_tsel;
               "frame fitting the stamped wire refused (end %0d, plan %0d)", real_end, plan_end)
       ));
     end
-    min_present[P1G] = 30;
     clear_all();
 
     // ------------------------------------------------------------------------
