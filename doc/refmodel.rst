@@ -152,11 +152,12 @@ The model predicts the functions in the table below.
        preamble, SFD, frame and FCS, inside one open window of its class,
        within one port clock. A held frame, whose window opened at least
        1 us after its commit and which followed more than a gap of idle,
-       gives one launch latency (SFD less window open). The latency is one
-       constant per port kind that the specification does not give yet, so
-       the model keeps its range and fails when held launches spread over
-       more than two port clocks. Until the first held launch of a kind the
-       latency is taken as 0 to 2 us.
+       must have its SFD within one port clock of window open plus the
+       launch latency of the interface specification, section 12.3
+       (85.5 ns on 1G, 30.3 ns plus seven lanes of 0.8 ns on 10G). The
+       model keeps the range of held launches for the report. A frame on
+       the wire when a step lands completes, and one that starts within
+       1 us after the landing is free.
    * - Time step drops
      - At a step, a queue head that is the only frame queued on its port,
        whose class is closed and whose window opens inside the look-ahead,
@@ -318,9 +319,14 @@ compile switch of the model, so a different answer is a rebuild.
        found nothing, or a flush?
      - Unspecified, not compared.
      - none
-   * - What is the launch latency from a held frame's start time to its SFD
-       (interface specification, section 12.3)?
-     - One constant per port kind, measured from held launches.
+   * - Is the 10G launch latency of section 12.3, given to the word holding
+       the SFD in lane 7, meant to the SFD instant of section 12.1?
+     - Yes, so the seven lanes before the SFD are added (5.6 ns).
+     - ``LAUNCH_10G_PS``
+   * - What becomes of a frame that is not held but was handed to the egress
+       before a step, when it would start after the gates closed for the
+       restart?
+     - Free within 1 us after the landing.
      - none
    * - Which cycle extension applies at a change, the running list's or the
        new one's, and how is a cycle that contains the change time but ends
@@ -406,7 +412,6 @@ checked through ``LQ_OQ_DEPTH`` alone. A register operation and a learn
 request on one set are applied in the order the testbench reports them,
 although the specification leaves their order free. Inter-class order,
 latency and the departure time of frames that are not held are outside the
-model. The launch latency is learnt from the design's own held launches,
-so the model checks that it is one constant, not its value. A change that
+model. A change that
 replaces a pending one, and a step close to a change, are modelled only
 roughly (the running list is taken from the last change two cycles past).

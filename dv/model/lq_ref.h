@@ -90,8 +90,8 @@ int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, 
 void lq_ref_sched_anchor(int64_t sim_ps, int64_t sched_ns, int sched_frac, int jump);
 
 /* held launches of a port kind (0 GMII, 1 XGMII): count, and SFD less window
- * open, lowest, highest and mean */
-int lq_ref_sched_launches(int kind, int64_t *min_ps, int64_t *max_ps, int64_t *mean_ps);
+ * open, lowest, highest and mean, and the specified launch latency */
+int lq_ref_sched_launches(int kind, int64_t *min_ps, int64_t *max_ps, int64_t *mean_ps, int64_t *nominal_ps);
 
 /* gate state of a class at sim_ps: 0 closed, 1 open, 2 free */
 int lq_ref_sched_gate(int port, int klass, int64_t sim_ps);

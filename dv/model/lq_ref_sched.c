@@ -31,8 +31,14 @@
 #define LEAD_MARGIN_PS 300000    /* around the look-ahead and the launch interval */
 #define LAUNCHED_PS    96000     /* a held frame counts as launched this long before its start */
 #define RESTART_NS     8192
-#define PRIOR_LO_PS    0
-#define PRIOR_HI_PS    2000000   /* launch latency before any held frame was seen */
+#define PRIOR_HI_PS    2000000   /* search range before the SFD */
+
+/* Launch latency from a held frame's start time to its SFD, interface
+ * specification, section 12.3. The 10G figure there is to the word holding
+ * the SFD in lane 7, so the seven lanes before it are added to reach the SFD
+ * instant of section 12.1. */
+#define LAUNCH_1G_PS   85500
+#define LAUNCH_10G_PS  (30300 + 7 * 800)
 
 enum { SEG_FIXED, SEG_LIST, SEG_CLOSED, SEG_FREE };
 enum { GATE_CLOSED, GATE_OPEN, GATE_FREE };
@@ -70,6 +76,7 @@ typedef struct {
   int         pending;          /* list index of a change not yet in effect */
   int64_t     pending_ns;       /* its change time, schedule count */
   int64_t     last_end_ps;
+  int64_t     step_land_ps;     /* latest landing of the last step or set */
 } port_sched_t;
 
 typedef struct {
@@ -77,7 +84,6 @@ typedef struct {
   int64_t min_ps;
   int64_t max_ps;
   double  sum_ps;
-  int     spread_reported;
 } launch_stats_t;
 
 static port_sched_t   ports[PORTS];
@@ -447,6 +453,7 @@ static void step_apply(int64_t now_ps) {
   for (int p = 0; p < PORTS; p++) {
     port_sched_t *port = &ports[p];
     if (!(port->control & 1u)) continue;
+    port->step_land_ps = land_hi;
     append(port, land_lo, SEG_FREE, -1);
     if (port->oper < 0 || !list_valid(&port->lists[port->oper])) {
       if (port->pending >= 0) enter_change(port, port->pending, port->pending_ns, now_ps);
@@ -531,19 +538,17 @@ void sched_step_done(int64_t now_ps) { step_apply(now_ps); }
 /* ============================================================================
  * Launch window of a frame seen at the pins
  * ============================================================================
- * A held frame's SFD leaves the launch latency L after its window opens, and
- * every frame's bytes, planned from its start time SFD - L, lie inside an
- * open window of its class. L is one constant per port kind that the
- * specification does not give yet, so the model keeps the range of L seen on
- * held frames and fails when it spreads over more than two port clocks,
- * which no constant within one port clock could cover.
+ * A held frame's SFD leaves the launch latency L after its window opens,
+ * within one port clock, and every frame's bytes, planned from its start
+ * time SFD - L, lie inside an open window of its class. The model also keeps
+ * the range of SFD less window open seen on held frames for the report.
  */
 int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, int64_t sfd_ps, char *text,
                        int text_size) {
   port_sched_t   *sched;
   launch_stats_t *stat;
   int64_t         byte_ps, clock_ps, tolerance, latency_lo, latency_hi, start_ps, end_ps, search;
-  int64_t         previous_end;
+  int64_t         previous_end, nominal;
   int             kind, result = 0;
 
   if (port < 0 || port >= HOST) return 0;
@@ -551,6 +556,7 @@ int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, in
   kind         = port < 8 ? 0 : 1;
   byte_ps      = port < 8 ? 8000 : 800;
   clock_ps     = port < 8 ? 8000 : 6400;
+  nominal      = port < 8 ? LAUNCH_1G_PS : LAUNCH_10G_PS;
   tolerance    = clock_ps + 1000;
   stat         = &stats[kind];
   start_ps     = sfd_ps - 7 * byte_ps;
@@ -579,20 +585,19 @@ int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, in
       if (stat->count == 0 || latency > stat->max_ps) stat->max_ps = latency;
       stat->count++;
       stat->sum_ps += (double)latency;
-      if (stat->max_ps - stat->min_ps > 2 * clock_ps && !stat->spread_reported) {
-        stat->spread_reported = 1;
+      if (latency < nominal - clock_ps || latency > nominal + clock_ps) {
         snprintf(text, (size_t)text_size,
-                 "port %d: held frame of class %d launched %lld ps after its window opened; held launches "
-                 "spread from %lld to %lld ps, more than two port clocks",
-                 port, klass, (long long)latency, (long long)stat->min_ps, (long long)stat->max_ps);
+                 "port %d: held frame of class %d launched %lld ps after its window opened, expected %lld ps "
+                 "within one port clock",
+                 port, klass, (long long)latency, (long long)nominal);
         result = 1;
       }
     }
   }
 
   /* every byte inside an open window, delayed by the launch latency */
-  latency_lo = stat->count ? stat->min_ps : PRIOR_LO_PS;
-  latency_hi = stat->count ? stat->max_ps : PRIOR_HI_PS;
+  latency_lo = nominal - clock_ps;
+  latency_hi = nominal + clock_ps;
   {
     int64_t open_ps, close_ps;
     int     true_open, any_free, fits = 0;
@@ -615,6 +620,25 @@ int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, in
       if (close_ps >= T_END) break;
       search = close_ps;
     }
+    /* Frames on the wire at a step complete, and the specification does not
+     * say what becomes of a frame that is not held but was handed to the
+     * egress before the step, so a frame starting within 1 us after the
+     * landing is free. */
+    if (!fits && sched->step_land_ps > 0 && sfd_ps - latency_hi - tolerance <= sched->step_land_ps + 1000000 &&
+        end_ps >= sched->step_land_ps - 20 * (int64_t)CORE_PS)
+      fits = 1;
+    if (!fits && first_open < 0) {
+      int64_t open_ps, close_ps;
+      int     true_open, any_free;
+      search = sfd_ps - 20000000;
+      while (window_after(sched, klass, search, &open_ps, &close_ps, &true_open, &any_free) &&
+             open_ps <= sfd_ps + 20000000) {
+        first_open  = open_ps;
+        first_close = close_ps;
+        if (close_ps >= sfd_ps || close_ps >= T_END) break;
+        search = close_ps;
+      }
+    }
     if (!fits && result == 0) {
       snprintf(text, (size_t)text_size,
                "port %d: frame of class %d, %d bytes, SFD at %lld ps is on the wire while its gate is closed "
@@ -631,8 +655,9 @@ int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, in
  * Results for the testbench
  * ============================================================================
  */
-int lq_ref_sched_launches(int kind, int64_t *min_ps, int64_t *max_ps, int64_t *mean_ps) {
+int lq_ref_sched_launches(int kind, int64_t *min_ps, int64_t *max_ps, int64_t *mean_ps, int64_t *nominal_ps) {
   if (kind < 0 || kind >= KINDS) return 0;
+  *nominal_ps = kind == 0 ? LAUNCH_1G_PS : LAUNCH_10G_PS;
   *min_ps  = stats[kind].min_ps;
   *max_ps  = stats[kind].max_ps;
   *mean_ps = stats[kind].count ? round_ps(stats[kind].sum_ps / stats[kind].count) : 0;
