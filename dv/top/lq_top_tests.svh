@@ -2,7 +2,9 @@
 // lq_top_tests.svh : top-level tests selected by +test=NAME
 // ============================================================================
 
-class lq_top_tests extends lq_top_env;
+`include "lq_top_tests_sched.svh"
+
+class lq_top_tests extends lq_top_sched;
   function new(virtual lq_top_ctl_if ctl, lq_axil_master bus, lq_axis_source host_source, lq_axis_sink host_sink,
                int has_psfp, int has_cbs);
     super.new(ctl, bus, host_source, host_sink, has_psfp, has_cbs);
@@ -865,7 +867,11 @@ class lq_top_tests extends lq_top_env;
       "dr8_aligned":       test_dr8_aligned();
       "dr15_bad_fcs":      test_dr15_bad_fcs();
       "reduced_regs":      test_reduced_regs();
-      default:             lq_tb_log::error("tb", {"unknown test ", name});
+      default: begin
+        bit found;
+        run_sched(name, found);
+        if (!found) lq_tb_log::error("tb", {"unknown test ", name});
+      end
     endcase
   endtask
 endclass

@@ -35,6 +35,7 @@ module tb_lq_top;
       .clk(clk)
   );
 
+  // +lq_tx_ppm=N holds every transmit clock at N ppm
   for (genvar g = 0; g < GMII_PORTS; g++) begin : g_gmii_clock
     lq_clock_gen #(
         .PERIOD_NS(8.0),
@@ -48,6 +49,13 @@ module tb_lq_top;
     ) u_tx_clock (
         .clk(gmii_tx_clk[g])
     );
+    initial begin
+      real ppm;
+      if ($value$plusargs("lq_tx_ppm=%f", ppm)) begin
+        #1ns;
+        u_tx_clock.set_offset(ppm);
+      end
+    end
   end
 
   for (genvar g = 0; g < XGMII_PORTS; g++) begin : g_xgmii_clock
@@ -63,6 +71,13 @@ module tb_lq_top;
     ) u_tx_clock (
         .clk(xgmii_tx_clk[g])
     );
+    initial begin
+      real ppm;
+      if ($value$plusargs("lq_tx_ppm=%f", ppm)) begin
+        #1ns;
+        u_tx_clock.set_offset(ppm);
+      end
+    end
   end
 
   // ==========================================================================

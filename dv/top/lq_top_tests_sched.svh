@@ -1,0 +1,828 @@
+// ============================================================================
+// lq_top_tests_sched.svh : gate list, time step and launch tests
+// ============================================================================
+
+import "DPI-C" function void lq_ref_sched_anchor(
+  input longint sim_ps,
+  input longint sched_ns,
+  input int     sched_frac,
+  input int     jump
+);
+import "DPI-C" function int lq_ref_sched_launches(
+  input  int     kind,
+  output longint min_ps,
+  output longint max_ps,
+  output longint mean_ps,
+  output longint nominal_ps
+);
+import "DPI-C" function int lq_ref_sched_gate(
+  input int     port,
+  input int     klass,
+  input longint sim_ps
+);
+import "DPI-C" function longint lq_ref_sched_occupancy(
+  input int port,
+  input int egress_len
+);
+import "DPI-C" function longint lq_ref_sched_window(
+  input  int     port,
+  input  int     klass,
+  input  longint from_ps,
+  output longint close_ps
+);
+
+class lq_top_sched extends lq_top_env;
+  localparam longint NS_PER_SECOND = 64'd1_000_000_000;
+  localparam longint ADDEND_FRAC = 64'h00C4_CE08;
+  localparam int ANCHOR_CYCLES = 256;
+  localparam int PCP_VID = 1;
+
+  // schedule count the testbench expects, counted on core edges
+  longint  sched_ns;
+  longint  sched_frac;
+  bit      tracking;
+  bit [31:0] set_sec_hi;
+  bit [31:0] set_sec_lo;
+  bit [31:0] set_ns;
+  longint  capture_expected;
+  bit      flows_stop;
+  bit      sender_stop[8];
+  int      flows_running;
+
+  function new(virtual lq_top_ctl_if ctl, lq_axil_master bus, lq_axis_source host_source, lq_axis_sink host_sink,
+               int has_psfp, int has_cbs);
+    super.new(ctl, bus, host_source, host_sink, has_psfp, has_cbs);
+  endfunction
+
+  // ==========================================================================
+  // Schedule count
+  // ==========================================================================
+  // A set makes the count equal to its operand in the cycle the command is
+  // written, and a step adds its offset (interface specification, section
+  // 16). The write cycle is taken at the pins: the edge at which the later
+  // of the address and data handshakes completes.
+  task track_schedule();
+    virtual lq_axil_if vif = bus.vif;
+    bit [15:0] address;
+    bit [31:0] data;
+    bit        address_seen;
+    bit        data_seen;
+    int        cycles;
+    bit [15:0] cmd_address = address_of("LQ_UNIT_TIME + LQ_TIME_CMD");
+    bit [15:0] sec_hi_address = address_of("LQ_UNIT_TIME + LQ_TIME_SET_SEC_HI");
+    bit [15:0] sec_lo_address = address_of("LQ_UNIT_TIME + LQ_TIME_SET_SEC_LO");
+    bit [15:0] ns_address = address_of("LQ_UNIT_TIME + LQ_TIME_SET_NS");
+    forever begin
+      bit jump;
+      @(posedge ctl.clk);
+      jump = 0;
+      if (ctl.rst_n !== 1'b1) begin
+        tracking     = 0;
+        address_seen = 0;
+        data_seen    = 0;
+        continue;
+      end
+
+      if (tracking) begin
+        sched_frac += ADDEND_FRAC;
+        sched_ns   += 3 + (sched_frac >> 32);
+        sched_frac &= 64'hFFFF_FFFF;
+      end
+
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+        address      = vif.awaddr;
+        address_seen = 1;
+      end
+      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+        data      = vif.wdata;
+        data_seen = 1;
+      end
+      if (address_seen && data_seen) begin
+        address_seen = 0;
+        data_seen    = 0;
+        if (address == sec_hi_address) set_sec_hi = data;
+        if (address == sec_lo_address) set_sec_lo = data;
+        if (address == ns_address) set_ns = data;
+        if (address == cmd_address) begin
+          longint operand = longint'({set_sec_hi[15:0], set_sec_lo}) * NS_PER_SECOND + longint'(set_ns[29:0]);
+          if (data[2]) begin
+            sched_ns   = operand;
+            sched_frac = 0;
+            tracking   = 1;
+            jump       = 1;
+          end else if (data[1]) begin
+            sched_ns += set_ns[31] ? -operand : operand;
+            jump = 1;
+          end
+          if (data[0]) capture_expected = sched_ns;
+        end
+      end
+
+      if (tracking && (jump || ++cycles >= ANCHOR_CYCLES)) begin
+        cycles = 0;
+        lq_ref_sched_anchor(lq_scoreboard::to_ps($realtime), sched_ns, int'(sched_frac), int'(jump));
+      end
+    end
+  endtask
+
+  function longint sched_now();
+    return sched_ns;
+  endfunction
+
+  task wait_sched(longint target);
+    while (target - sched_ns > 200) #((target - sched_ns - 100) * 1ns);
+    while (sched_ns < target) @(posedge ctl.clk);
+  endtask
+
+  function longint now_ps();
+    return lq_scoreboard::to_ps($realtime);
+  endfunction
+
+  task time_operand(longint value, bit backward = 0);
+    reg_write("LQ_UNIT_TIME + LQ_TIME_SET_SEC_HI", 32'(value / NS_PER_SECOND >> 32));
+    reg_write("LQ_UNIT_TIME + LQ_TIME_SET_SEC_LO", 32'(value / NS_PER_SECOND));
+    reg_write("LQ_UNIT_TIME + LQ_TIME_SET_NS", {backward, 1'b0, 30'(value % NS_PER_SECOND)});
+  endtask
+
+  task time_wait_done();
+    bit [31:0] status;
+    wait_not_busy("LQ_UNIT_TIME + LQ_TIME_STATUS", status);
+  endtask
+
+  task time_set(longint value);
+    time_operand(value);
+    reg_write("LQ_UNIT_TIME + LQ_TIME_CMD", 32'h4);
+    time_wait_done();
+  endtask
+
+  // Writes the operand first, so the command itself can be timed.
+  task time_step(longint offset);
+    time_operand(offset < 0 ? -offset : offset, offset < 0);
+  endtask
+
+  task time_step_go();
+    reg_write("LQ_UNIT_TIME + LQ_TIME_CMD", 32'h2);
+  endtask
+
+  // The captured schedule count against the testbench's count at the write.
+  task time_capture_check();
+    bit [31:0] low;
+    bit [31:0] high;
+    longint    captured;
+    reg_write("LQ_UNIT_TIME + LQ_TIME_CMD", 32'h1);
+    reg_read("LQ_UNIT_TIME + LQ_TIME_CAP_SCHED_LO", low);
+    reg_read("LQ_UNIT_TIME + LQ_TIME_CAP_SCHED_HI", high);
+    captured = longint'({high, low});
+    lq_tb_log::note("tb", $sformatf("schedule count captured %0d, counted %0d at the write", captured,
+                                    capture_expected));
+    void'(lq_tb_log::check(captured - capture_expected <= 60 && capture_expected - captured <= 60, "tb",
+                           $sformatf("captured schedule count %0d differs from %0d by more than 60 ns", captured,
+                                     capture_expected)));
+  endtask
+
+  // ==========================================================================
+  // Gate lists
+  // ==========================================================================
+  function string gate_reg(int port, string name);
+    return $sformatf("LQ_UNIT_GATE + LQ_GATE_PORT(%0d) + LQ_GATE_%s", port, name);
+  endfunction
+
+  task gate_list(int port, bit [7:0] masks[$], longint intervals[$], longint base, longint cycle,
+                 longint extension, longint change);
+    bit [31:0] status;
+    foreach (masks[i]) begin
+      reg_write(gate_reg(port, "LIST_ADDR"), i);
+      reg_write(gate_reg(port, "LIST_MASK"), masks[i]);
+      reg_write(gate_reg(port, "LIST_IVL"), 32'(intervals[i]));
+      reg_write(gate_reg(port, "LIST_CMD"), 1);
+      wait_not_busy(gate_reg(port, "LIST_STATUS"), status);
+    end
+    reg_write(gate_reg(port, "ADMIN_LEN"), masks.size());
+    reg_write(gate_reg(port, "ADMIN_BASE_LO"), base[31:0]);
+    reg_write(gate_reg(port, "ADMIN_BASE_HI"), base[63:32]);
+    reg_write(gate_reg(port, "ADMIN_CYCLE"), 32'(cycle));
+    reg_write(gate_reg(port, "ADMIN_EXT"), 32'(extension));
+    reg_write(gate_reg(port, "CHANGE_LO"), change[31:0]);
+    reg_write(gate_reg(port, "CHANGE_HI"), change[63:32]);
+    reg_write(gate_reg(port, "CMD"), 1);
+  endtask
+
+  task gate_enable(int port);
+    reg_write(gate_reg(port, "CTRL"), 32'h0000_FF01);
+  endtask
+
+  task gate_status(int port, output bit [31:0] status);
+    reg_read(gate_reg(port, "STATUS"), status);
+  endtask
+
+  // After a change time has passed: no change pending, the new cycle time
+  // operational and GATE_SWITCH raised (interface specification, 10.2).
+  task check_switched(int port, longint cycle, string what);
+    bit [31:0] data;
+    gate_status(port, data);
+    void'(lq_tb_log::check(data[0] == 0, "tb", $sformatf("port %0d: change still pending after %s", port, what)));
+    reg_read(gate_reg(port, "OPER_CYCLE"), data);
+    void'(lq_tb_log::check(data == 32'(cycle), "tb", $sformatf(
+                           "port %0d: operational cycle %0d after %s, expected %0d", port, data, what, cycle)));
+    reg_read("LQ_UNIT_CSR + LQ_IRQ_STATUS", data);
+    void'(lq_tb_log::check(data[6], "tb", $sformatf("GATE_SWITCH not raised after %s", what)));
+    reg_write("LQ_UNIT_CSR + LQ_IRQ_STATUS", 32'h40);
+  endtask
+
+  // Polls the current gate states of LQ_GATE_STATUS until the count reaches
+  // limit and compares each class with the model wherever the model's state
+  // is the same from the read's address handshake to its data.
+  task watch_gates(int port, longint limit);
+    bit [31:0] data;
+    int        compared;
+    int        wrong;
+    while (sched_now() < limit) begin
+      longint from_ps = now_ps() - 10000;
+      longint to_ps;
+      gate_status(port, data);
+      to_ps = now_ps() + 10000;
+      for (int klass = 0; klass < 8; klass++) begin
+        int state = lq_ref_sched_gate(port, klass, from_ps);
+        if (state == 2 || state != lq_ref_sched_gate(port, klass, to_ps)) continue;
+        if (state != lq_ref_sched_gate(port, klass, (from_ps + to_ps) / 2)) continue;
+        compared++;
+        if (data[8+klass] != state[0]) begin
+          wrong++;
+          if (wrong <= 5)
+            lq_tb_log::error("tb", $sformatf("port %0d class %0d gate %0d at %0.1f ns, model %0d", port, klass,
+                                             data[8+klass], to_ps / 1000.0, state));
+        end
+      end
+    end
+    lq_tb_log::note("tb", $sformatf("port %0d: %0d gate states compared with the model, %0d differ", port, compared,
+                                    wrong));
+    void'(lq_tb_log::check(compared > 0, "tb", "no gate state was compared"));
+  endtask
+
+  task check_pending(int port, string what);
+    bit [31:0] data;
+    gate_status(port, data);
+    void'(lq_tb_log::check(data[0] == 1, "tb", $sformatf("port %0d: change no longer pending %s", port, what)));
+  endtask
+
+  // ==========================================================================
+  // Traffic
+  // ==========================================================================
+  function int rx_backlog(int port);
+    if (port < GMII_PORTS) return gmii_rx[port].pending.num() + gmii_rx[port].busy;
+    return xgmii_rx[port-GMII_PORTS].pending.num() + xgmii_rx[port-GMII_PORTS].busy;
+  endfunction
+
+  // Class c frame in VLAN 1 at PCP c. VLAN 1 is untagged on every port, so
+  // the tag is removed at egress and the stored egress length is four bytes
+  // shorter than the stored ingress length.
+  function lq_frame class_frame(int length, int destination, int source, int klass);
+    return make_frame(length, station(destination), station(source), PCP_VID, klass);
+  endfunction
+
+  function int egress_length(int length);
+    return length - 8;
+  endfunction
+
+  // Back-to-back best-effort frames from source to destination until the
+  // flows are stopped, never more than one frame queued in the PHY model.
+  task best_effort_flow(int source, int destination, int shortest, int longest);
+    flows_running++;
+    while (!flows_stop) begin
+      while (rx_backlog(source) > 1 && !flows_stop) #(source < GMII_PORTS ? 200ns : 40ns);
+      if (flows_stop) break;
+      send(source, make_frame($urandom_range(shortest, longest), station(destination), station(source)));
+      #1ns;
+    end
+    flows_running--;
+  endtask
+
+  task start_flow(int source, int destination, int shortest = 64, int longest = 1518);
+    fork
+      best_effort_flow(source, destination, shortest, longest);
+    join_none
+    #0;
+  endtask
+
+  task stop_flows();
+    flows_stop = 1;
+    while (flows_running != 0) #(100ns);
+    flows_stop = 0;
+  endtask
+
+  // The serial that make_frame writes after the EtherType, at byte 14 of an
+  // untagged egress frame.
+  function int serial_of(lq_frame frame, int offset);
+    if (frame.data.size() < offset + 4) return -1;
+    return {frame.data[offset], frame.data[offset+1], frame.data[offset+2], frame.data[offset+3]};
+  endfunction
+
+  function lq_frame find_tx(int port, lq_frame sent);
+    int     serial = serial_of(sent, sent.data.size() > 18 && sent.data[12] == 8'h81 ? 18 : 14);
+    lq_frame seen[$];
+    seen = port < GMII_PORTS ? gmii_tx[port].frames : xgmii_tx[port-GMII_PORTS].frames;
+    for (int i = seen.size() - 1; i >= 0; i--) if (serial_of(seen[i], 14) == serial) return seen[i];
+    return null;
+  endfunction
+
+  function realtime port_clock(int port);
+    return port < GMII_PORTS ? 8.0 : 6.4;
+  endfunction
+
+  function realtime byte_time(int port);
+    return port < GMII_PORTS ? 8.0 : 0.8;
+  endfunction
+
+  // Common start: ports learned, the time base set and counted.
+  task sched_setup(longint start_time);
+    power_up();
+    fork
+      track_schedule();
+    join_none
+    vlan_all(11'h3FF);
+    learn_ports(11'h3FF);
+    time_set(start_time);
+    repeat (20) @(posedge ctl.clk);
+    time_capture_check();
+  endtask
+
+  // A change time at least 40 us ahead, past the range the gates scan ahead.
+  function longint change_ahead(longint cycle, longint ahead = 40000);
+    return sched_now() + ahead + $urandom_range(0, int'(cycle - 1));
+  endfunction
+
+  // ==========================================================================
+  // Launch results
+  // ==========================================================================
+  // Held launches against the launch latency of the interface specification,
+  // section 12.3, which the model checks frame by frame. The worst error and
+  // the spread are reported here.
+  function void report_launches(int kind, int least);
+    longint low;
+    longint high;
+    longint mean;
+    longint nominal;
+    int     count = lq_ref_sched_launches(kind, low, high, mean, nominal);
+    real    clock = kind == 0 ? 8.0 : 6.4;
+    real    worst;
+    string  what = kind == 0 ? "1G" : "10G";
+    if (count == 0) begin
+      lq_tb_log::error("tb", $sformatf("%s: no held launch was measured", what));
+      return;
+    end
+    worst = (high - nominal > nominal - low ? high - nominal : nominal - low) / 1000.0;
+    lq_tb_log::note("tb", $sformatf(
+                    "%s held launches: %0d, SFD after window open %0.3f to %0.3f ns, mean %0.3f ns, spread %0.3f ns",
+                    what, count, low / 1000.0, high / 1000.0, mean / 1000.0, (high - low) / 1000.0));
+    lq_tb_log::note("tb", $sformatf("%s worst launch error against %0.1f ns: %0.3f ns (target %0.1f ns)", what,
+                                    nominal / 1000.0, worst, clock));
+    void'(lq_tb_log::check(count >= least, "tb", $sformatf("%s: %0d held launches measured, expected at least %0d",
+                                                           what, count, least)));
+    void'(lq_tb_log::check(worst <= clock, "tb", $sformatf("%s: worst launch error %0.3f ns", what, worst)));
+  endfunction
+
+  // ==========================================================================
+  // Launch target under full best-effort load
+  // ==========================================================================
+  // Port 1 (1G) and port 9 (10G) run lists with a class 7 window and a
+  // best-effort window. Every GMII port sends to the next one at line rate
+  // and the XGMII ports to each other, so every egress is fully loaded.
+  // Class 7 frames ride on the XGMII ingress streams, one a cycle, posted
+  // well before their window.
+  task test_sched_launch(int windows_1g);
+    longint cycle_1g = 8000;
+    longint cycle_10g = 5000;
+    longint start_1g;
+    longint start_10g;
+    longint finish;
+    power_up_sched();
+    start_1g  = change_ahead(cycle_1g);
+    start_10g = change_ahead(cycle_10g);
+    gate_list(1, '{8'h80, 8'h7F}, '{1500, cycle_1g - 1500}, start_1g, cycle_1g, 0, start_1g);
+    gate_list(9, '{8'h80, 8'h7F}, '{1000, cycle_10g - 1000}, start_10g, cycle_10g, 0, start_10g);
+    gate_enable(1);
+    gate_enable(9);
+
+    for (int port = 0; port < GMII_PORTS; port++) start_flow(port, (port + 1) % GMII_PORTS);
+    start_flow(8, 9, 64, 600);
+    start_flow(9, 8, 64, 600);
+
+    finish = start_1g + windows_1g * cycle_1g;
+    fork
+      for (longint open = start_1g + cycle_1g; open < finish; open += cycle_1g) begin
+        wait_sched(open - 5000);
+        send(9, class_frame($urandom_range(64, 200), 1, 9, 7));
+      end
+      for (longint open = start_10g + cycle_10g; open < finish; open += cycle_10g) begin
+        wait_sched(open - 3000);
+        send(8, class_frame($urandom_range(64, 200), 9, 8, 7));
+      end
+    join
+    wait_sched(finish);
+    stop_flows();
+    end_check();
+    report_launches(0, windows_1g / 2);
+    report_launches(1, windows_1g);
+  endtask
+
+  task power_up_sched();
+    sched_setup(64'd1_000_000_000 + 64'($urandom_range(0, 999_999)));
+  endtask
+
+  // ==========================================================================
+  // Fit rule and back-to-back launch
+  // ==========================================================================
+  // One cycle of 20 us holds a class 6 window just long enough for a frame
+  // of length, a longer class 6 window, and a class 5 window for two frames
+  // back to back with one port clock to spare. Frame A of length leaves in
+  // the first window, frame B one byte longer in the second, and C and D
+  // leave back to back in the third.
+  task test_sched_fit(int port, int length);
+    int      source = port < GMII_PORTS ? (port + 1) % GMII_PORTS : (port == 8 ? 9 : 8);
+    longint  cycle = 20000;
+    longint  fill;
+    longint  pair;
+    longint  start;
+    lq_frame a;
+    lq_frame b;
+    lq_frame c;
+    lq_frame d;
+    lq_frame seen_a;
+    lq_frame seen_b;
+    lq_frame seen_c;
+    lq_frame seen_d;
+    longint  intervals[$];
+    bit [7:0] masks[$];
+    longint  open_ps [3];
+    longint  close_ps[3];
+    longint  cycle_ps;
+    realtime cycle_1_at;
+    power_up_sched();
+
+    fill = (lq_ref_sched_occupancy(port, egress_length(length)) + 999) / 1000;
+    pair = (lq_ref_sched_occupancy(port, egress_length(length)) + lq_ref_sched_occupancy(
+        port, egress_length(length + 20)) + 999) / 1000 + longint'(port_clock(port)) + 1;
+    lq_tb_log::note("tb", $sformatf("port %0d: window of %0d ns for %0d bytes, %0d ns for two frames", port, fill,
+                                    length, pair));
+    masks     = '{8'h40, 8'h00, 8'h40, 8'h00, 8'h20, 8'h00};
+    intervals = '{fill, 3000 - fill, 3000, 2000, pair, cycle - 8000 - pair};
+    start     = change_ahead(cycle);
+    gate_list(port, masks, intervals, start, cycle, 0, start);
+    gate_enable(port);
+
+    // cycle 1: A and the pair, cycle 2: B
+    wait_sched(start + cycle - 4000);
+    a = class_frame(length, port, source, 6);
+    c = class_frame(length, port, source, 5);
+    d = class_frame(length + 20, port, source, 5);
+    send(source, a);
+    send(source, c);
+    send(source, d);
+    wait_sched(start + cycle);
+    cycle_1_at = $realtime;
+    watch_gates(port, start + 2 * cycle - 5000);
+    wait_sched(start + 2 * cycle - 4000);
+    b = class_frame(length + 1, port, source, 6);
+    send(source, b);
+    wait_sched(start + 3 * cycle);
+    end_check();
+
+    seen_a = find_tx(port, a);
+    seen_b = find_tx(port, b);
+    seen_c = find_tx(port, c);
+    seen_d = find_tx(port, d);
+    lq_tb_log::note("tb", $sformatf("cycle 1 starts at %0.3f ns; SFD less cycle start: A %0.1f, B %0.1f (next cycle), C %0.1f, D %0.1f ns",
+                                    cycle_1_at, seen_a == null ? -1.0 : seen_a.sfd_time - cycle_1_at,
+                                    seen_b == null ? -1.0 : seen_b.sfd_time - cycle_1_at - cycle,
+                                    seen_c == null ? -1.0 : seen_c.sfd_time - cycle_1_at,
+                                    seen_d == null ? -1.0 : seen_d.sfd_time - cycle_1_at));
+    if (seen_a == null || seen_b == null || seen_c == null || seen_d == null) begin
+      lq_tb_log::error("tb", "a frame of the fit test was not found on the wire");
+      return;
+    end
+
+    // windows of cycle 1 for A, C, D and of cycle 2 for B, as the model has them
+    open_ps[0] = lq_ref_sched_window(port, 6, lq_scoreboard::to_ps(seen_a.sfd_time) - 3000000, close_ps[0]);
+    open_ps[1] = lq_ref_sched_window(port, 6, close_ps[0], close_ps[1]);
+    open_ps[2] = lq_ref_sched_window(port, 5, open_ps[0], close_ps[2]);
+    lq_tb_log::note("tb", $sformatf("A SFD %0.1f ns after the first window opens, C %0.1f ns after the third",
+                                    seen_a.sfd_time - open_ps[0] / 1000.0, seen_c.sfd_time - open_ps[2] / 1000.0));
+    void'(lq_tb_log::check(lq_scoreboard::to_ps(seen_a.sfd_time) < open_ps[1], "tb", $sformatf(
+                           "frame A of %0d bytes, which fills its window exactly, did not leave in it", length)));
+    cycle_ps = lq_scoreboard::to_ps(seen_b.sfd_time) - lq_scoreboard::to_ps(seen_a.sfd_time);
+    void'(lq_tb_log::check(cycle_ps > (cycle + 3000 - fill) * 1000 - 1000000 && cycle_ps < (cycle + 3000) * 1000 +
+                           1000000, "tb", $sformatf(
+                           "frame B of %0d bytes left %0.1f ns after A, not in the second window of the next cycle",
+                           length + 1, cycle_ps / 1000.0)));
+    void'(lq_tb_log::check(seen_c.sfd_time < seen_d.sfd_time, "tb", "C and D out of order"));
+    void'(lq_tb_log::check(seen_d.start_time - seen_c.end_time <= 12 * byte_time(port) + 2 * port_clock(port), "tb",
+                           $sformatf("D started %0.1f ns after C ended, not back to back",
+                                     seen_d.start_time - seen_c.end_time)));
+    void'(lq_tb_log::check(lq_scoreboard::to_ps(seen_d.sfd_time) < close_ps[2] + 2000000, "tb",
+                           "D did not leave in the window of C"));
+  endtask
+
+  // ==========================================================================
+  // List changes
+  // ==========================================================================
+  // List A (class 7 window, 10 us) and list B (class 6 window, 7 us) take
+  // turns on port 3: first a cut in mid-cycle, then a change 1 us before the
+  // end of the running cycle, then one 1 us after a cycle start, both within
+  // a cycle extension of 3 us. Best-effort frames and the scheduled frames
+  // of both classes run throughout.
+  task scheduled_sender(int source, int port, int klass, longint period);
+    flows_running++;
+    while (!sender_stop[klass]) begin
+      send(source, class_frame($urandom_range(64, 100), port, source, klass));
+      wait_sched(sched_now() + period);
+    end
+    flows_running--;
+  endtask
+
+  task test_sched_change();
+    int     port = 3;
+    int     source = 4;
+    longint cycle_a = 10000;
+    longint cycle_b = 7000;
+    longint change;
+    longint base;
+    power_up_sched();
+    start_flow(5, port, 64, 300);
+
+    change = change_ahead(cycle_a);
+    gate_list(port, '{8'h80, 8'h01}, '{3000, 7000}, change, cycle_a, 0, change);
+    gate_enable(port);
+    fork
+      scheduled_sender(source, port, 7, 20000);
+      scheduled_sender(source, port, 6, 14000);
+    join_none
+    wait_sched(change + 1000);
+    check_switched(port, cycle_a, "the first change");
+
+    // cut in mid-cycle
+    base = change + 6 * cycle_a + 4000;
+    gate_list(port, '{8'h40, 8'h01}, '{2500, 4500}, base, cycle_b, 3000, base);
+    check_pending(port, "before the mid-cycle change");
+    wait_sched(base + 1000);
+    check_switched(port, cycle_b, "the mid-cycle change");
+
+    // the running B cycle ends 1 us after the change time
+    change = base + 7 * cycle_b + 6000;
+    gate_list(port, '{8'h80, 8'h01}, '{3000, 7000}, change, cycle_a, 3000, change);
+    wait_sched(change + cycle_b + 1000);
+    check_switched(port, cycle_a, "the change within the extension before a cycle end");
+
+    // 1 us after an A cycle start, which would leave a short last cycle
+    base = change + 5 * cycle_a + 1000;
+    gate_list(port, '{8'h40, 8'h01}, '{2500, 4500}, base, cycle_b, 3000, base);
+    wait_sched(base - 2 * cycle_a);
+    sender_stop[7] = 1;
+    wait_sched(base + cycle_a + 1000);
+    check_switched(port, cycle_b, "the change 1 us after a cycle start");
+    wait_sched(base + 5 * cycle_b);
+    sender_stop[6] = 1;
+    stop_flows();
+    end_check();
+    report_launches(0, 8);
+  endtask
+
+  // ==========================================================================
+  // Time steps
+  // ==========================================================================
+  // Port 5 (1G) holds one class 7 frame for a window 1.2 us after the step
+  // and nothing else, so the step surely discards it. Port 8 (10G) has
+  // best-effort traffic and scheduled frames at once, so its discards are a
+  // range. After each step a class 7 frame for port 5 must leave in the first
+  // window of the restarted list.
+  task test_sched_step();
+    longint    cycle_1g = 10000;
+    longint    cycle_10g = 5000;
+    longint    start_1g;
+    longint    start_10g;
+    longint    offsets[2] = '{-5000, 5000};
+    bit [31:0] drops;
+    bit [31:0] data;
+    power_up_sched();
+    start_1g  = change_ahead(cycle_1g);
+    start_10g = change_ahead(cycle_10g);
+    gate_list(5, '{8'h80, 8'h01}, '{1500, cycle_1g - 1500}, start_1g, cycle_1g, 0, start_1g);
+    gate_list(8, '{8'h80, 8'h01}, '{1000, cycle_10g - 1000}, start_10g, cycle_10g, 0, start_10g);
+    gate_enable(5);
+    gate_enable(8);
+    start_flow(9, 8, 64, 1518);
+    wait_sched(start_1g + 2 * cycle_1g);
+
+    foreach (offsets[i]) begin
+      longint  open = start_1g + ((sched_now() - start_1g) / cycle_1g + 2) * cycle_1g;
+      longint  first_open;
+      longint  first_close;
+      lq_frame held;
+      lq_frame after;
+      lq_frame seen;
+      time_step(offsets[i]);
+      held = class_frame($urandom_range(64, 128), 5, 6, 7);
+      wait_sched(open - 5000);
+      send(6, held);
+      send(9, class_frame(100, 8, 9, 7));
+      wait_sched(open - 1200);
+      time_step_go();
+      lq_tb_log::note("tb", $sformatf("step of %0d ns written 1.2 us before a class 7 window of port 5", offsets[i]));
+      time_wait_done();
+      after = class_frame(80, 5, 6, 7);
+      send(6, after);
+      #(30us);
+      void'(lq_tb_log::check(find_tx(5, held) == null, "tb", "the held frame of port 5 left after the step"));
+      seen = find_tx(5, after);
+      first_open = lq_ref_sched_window(5, 7, lq_scoreboard::to_ps($realtime) - 29000000, first_close);
+      if (seen == null) lq_tb_log::error("tb", "port 5 sent nothing in the first window after the step");
+      else
+        void'(lq_tb_log::check(lq_scoreboard::to_ps(seen.sfd_time) < first_close + 2000000, "tb", $sformatf(
+                               "port 5 resumed at %0.1f ns, after the first restarted window (%0.1f to %0.1f ns)",
+                               seen.sfd_time, first_open / 1000.0, first_close / 1000.0)));
+      time_capture_check();
+    end
+
+    stop_flows();
+    end_check();
+    reg_read("LQ_UNIT_EGR + LQ_EGR_PORT(5) + LQ_EGR_STEP_DROPS", drops);
+    lq_tb_log::note("tb", $sformatf("time step drops: port 5 %0d, model at least %0d over all ports", drops,
+                                    lq_ref_drops(int'(lq_regs::get("LQ_REASON_TIME_STEP")))));
+    void'(lq_tb_log::check(drops == 2, "tb", $sformatf("port 5 counted %0d time step drops, expected 2", drops)));
+    void'(lq_tb_log::check(lq_ref_drops(int'(lq_regs::get("LQ_REASON_TIME_STEP"))) >= 2, "tb",
+                           "the model predicted fewer than two sure time step drops"));
+    reg_read("LQ_UNIT_CSR + LQ_IRQ_STATUS", data);
+    void'(lq_tb_log::check(data[5], "tb", "TIME_STEP cause not raised"));
+    report_launches(0, 4);
+  endtask
+
+  // ==========================================================================
+  // Far times
+  // ==========================================================================
+  // The count starts just below 2^32 ns. A change is requested 3 s ahead
+  // and must stay pending while the old list runs; the time is then set
+  // 30 us before it. The new list keeps class 7 open for 50 us and closed
+  // for 2.2 s, and a frame queued in the closed part must wait until a set
+  // brings the count to the next cycle.
+  task test_sched_far();
+    int      port = 6;
+    int      source = 7;
+    longint  cycle_a = 10000;
+    longint  cycle_b = 64'd2_200_050_000;
+    longint  start;
+    longint  far;
+    lq_frame waiting;
+    lq_frame early;
+    sched_setup(64'd4_294_900_000);
+    start = change_ahead(cycle_a);
+    gate_list(port, '{8'h80, 8'h01}, '{1500, 8500}, start, cycle_a, 0, start);
+    gate_enable(port);
+    start_flow(source, port, 64, 300);
+    wait_sched(start + 1000);
+    check_switched(port, cycle_a, "the first change");
+
+    far = start + 64'd3_000_000_000;
+    gate_list(port, '{8'h80, 8'h01}, '{50000, 2_200_000_000}, far, cycle_b, 0, far);
+    for (int i = 0; i < 6; i++) begin
+      longint open = start + ((sched_now() - start) / cycle_a + 1) * cycle_a;
+      wait_sched(open - 4000);
+      send(source, class_frame(100, port, source, 7));
+    end
+    check_pending(port, "3 s before its change time");
+    lq_tb_log::note("tb", $sformatf("schedule count %0d, past 2^32 ns: %0d", sched_now(), sched_now() > 64'hFFFF_FFFF));
+
+    time_set(far - 30000);
+    wait_sched(far + 1000);
+    check_switched(port, cycle_b, "the change 3 s ahead");
+    early = class_frame(100, port, source, 7);
+    send(source, early);
+    wait_sched(far + 60000);
+    waiting = class_frame(100, port, source, 7);
+    send(source, waiting);
+    wait_sched(far + 100000);
+    void'(lq_tb_log::check(find_tx(port, early) != null, "tb", "no class 7 frame left in the 50 us window"));
+    void'(lq_tb_log::check(find_tx(port, waiting) == null, "tb", "a class 7 frame left while its gate is closed for 2.2 s"));
+
+    time_set(far + cycle_b - 30000);
+    wait_sched(far + cycle_b + 10000);
+    void'(lq_tb_log::check(find_tx(port, waiting) != null, "tb", "the waiting class 7 frame did not leave in the next cycle"));
+    stop_flows();
+    end_check();
+  endtask
+
+  // ==========================================================================
+  // 10G line rate under a running list
+  // ==========================================================================
+  // Ports 8 and 9 send 64- and 65-byte frames to each other back to back
+  // with the deficit idle count, while both egresses run a list that keeps
+  // every gate open. Egress must keep up: no drop, and the last frame leaves
+  // within 3 us of its arrival.
+  task test_sched_line_10g(longint duration_ns);
+    longint  cycle = 5000;
+    longint  start;
+    int      sent [2];
+    lq_frame last [2];
+    power_up_sched();
+    start = change_ahead(cycle);
+    gate_list(8, '{8'hFF, 8'hFF}, '{3000, 2000}, start, cycle, 0, start);
+    gate_list(9, '{8'hFF, 8'hFF}, '{3000, 2000}, start, cycle, 0, start);
+    gate_enable(8);
+    gate_enable(9);
+    wait_sched(start + 1000);
+    xgmii_rx[0].start_mode = START_DIC;
+    xgmii_rx[1].start_mode = START_DIC;
+
+    for (int side = 0; side < 2; side++) begin
+      automatic int index = side;
+      fork
+        begin
+          int source = 8 + index;
+          int destination = 9 - index;
+          flows_running++;
+          while (sched_now() < start + duration_ns) begin
+            while (rx_backlog(source) > 2) #(30ns);
+            last[index] = make_frame(64 + sent[index] % 2, station(destination), station(source));
+            send(source, last[index]);
+            sent[index]++;
+          end
+          flows_running--;
+        end
+      join_none
+    end
+    #0;
+    while (flows_running != 0) #(100ns);
+    wait_rx_idle();
+    #(3us);
+    for (int side = 0; side < 2; side++) begin
+      lq_frame seen = find_tx(9 - side, last[side]);
+      lq_tb_log::note("tb", $sformatf("port %0d: %0d frames of 64 and 65 bytes sent", 8 + side, sent[side]));
+      if (seen == null) lq_tb_log::error("tb", $sformatf("port %0d: last frame not sent within 3 us", 9 - side));
+      else
+        lq_tb_log::note("tb", $sformatf("port %0d: last frame left %0.1f ns after its arrival", 9 - side,
+                                        seen.sfd_time - last[side].end_time));
+    end
+    end_check();
+  endtask
+
+  // ==========================================================================
+  // Transmit clocks at the ppm limits
+  // ==========================================================================
+  // Run with +lq_tx_ppm=100 or -100. Ports 1 (1G) and 9 (10G) carry
+  // back-to-back best-effort frames for be_ns, then a class 7 window. The
+  // model checks that no best-effort byte overruns its gate and that the
+  // scheduled frames launch at one latency.
+  task test_sched_ppm(longint be_ns, int cycles);
+    longint start_1g;
+    longint start_10g;
+    longint cycle_1g = be_ns + 3000;
+    longint cycle_10g = be_ns + 2000;
+    longint finish;
+    power_up_sched();
+    start_1g  = change_ahead(cycle_1g);
+    start_10g = change_ahead(cycle_10g);
+    gate_list(1, '{8'h01, 8'h80}, '{be_ns, 3000}, start_1g, cycle_1g, 0, start_1g);
+    gate_list(9, '{8'h01, 8'h80}, '{be_ns, 2000}, start_10g, cycle_10g, 0, start_10g);
+    gate_enable(1);
+    gate_enable(9);
+    start_flow(0, 1);
+    start_flow(8, 9);
+    finish = (start_1g > start_10g ? start_1g : start_10g) + cycles * (cycle_1g > cycle_10g ? cycle_1g : cycle_10g);
+    fork
+      for (longint open = start_1g + be_ns; open < finish; open += cycle_1g) begin
+        wait_sched(open - 5000);
+        send(2, class_frame($urandom_range(64, 200), 1, 2, 7));
+      end
+      for (longint open = start_10g + be_ns; open < finish; open += cycle_10g) begin
+        wait_sched(open - 5000);
+        send(3, class_frame($urandom_range(64, 200), 9, 3, 7));
+      end
+    join
+    wait_sched(finish);
+    stop_flows();
+    end_check();
+    report_launches(0, cycles - 1);
+    report_launches(1, cycles - 1);
+  endtask
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+  task run_sched(string name, output bit found);
+    int value;
+    found = 1;
+    case (name)
+      "sched_launch":      test_sched_launch($value$plusargs("windows=%d", value) ? value : 6);
+      "sched_fit_1g":      test_sched_fit(2, 100);
+      "sched_fit_10g":     test_sched_fit(8, 102);
+      "sched_change":      test_sched_change();
+      "sched_step":        test_sched_step();
+      "sched_far":         test_sched_far();
+      "sched_line_10g":    test_sched_line_10g($value$plusargs("duration_ns=%d", value) ? value : 30000);
+      "sched_ppm": begin
+        int cycles = 3;
+        void'($value$plusargs("cycles=%d", cycles));
+        test_sched_ppm($value$plusargs("be_ns=%d", value) ? value : 60000, cycles);
+      end
+      default:             found = 0;
+    endcase
+  endtask
+endclass
