@@ -233,6 +233,64 @@ status. The review cases are those of the design review document.
        random two-state initial state.
      - reset from random state
      - passes as ``top_random_init_sim``
+   * - ``sched_launch``
+     - Every GMII port sends to the next one and the XGMII ports to each
+       other at line rate with 64- to 1,518-byte frames. Port 1 runs an 8 us
+       list with a 1.5 us class 7 window and port 9 a 5 us list with a 1 us
+       window, at random phases. One class 7 frame per window reaches each
+       of them ahead of its window. Held launches are measured and every
+       frame is checked against its gate (section 8).
+     - launch target, gate invariant
+     - fails (8.3)
+   * - ``sched_fit_1g``, ``sched_fit_10g``
+     - A class 6 window sized to the planned occupancy of a 100-byte (10G:
+       102-byte) frame rounded up to the next nanosecond, a longer class 6
+       window and a class 5 window for two frames with one port clock to
+       spare. The frame that fills the first window leaves in it, a frame a
+       byte longer in the second, and the two class 5 frames back to back.
+       The gate states of ``LQ_GATE_STATUS`` are compared with the model
+       throughout a cycle.
+     - fit rule, held frame, back to back
+     - 1G fails (8.3), 10G see 8.2
+   * - ``sched_change``
+     - Lists A (10 us) and B (7 us) alternate on port 3: a change cut in
+       mid-cycle, a change 1 us before the end of a running cycle and one
+       1 us after a cycle start, both with a 3 us extension. Pending flag,
+       operational cycle and GATE_SWITCH after each change, best-effort and
+       scheduled frames of both lists throughout.
+     - list change, cycle extension
+     - fails (8.3)
+   * - ``sched_step``
+     - A 5 us backward and a 5 us forward step, each written 1.2 us before
+       a class 7 window on port 5 for which one frame is held, while port 8
+       runs best-effort and scheduled traffic. The held frame is discarded
+       and counted in ``LQ_EGR_STEP_DROPS``, TIME_STEP is raised, the next
+       class 7 frame leaves in the first window of the restarted list, and
+       the captured schedule count matches the testbench's count.
+     - DR-6, time step
+     - fails (8.3)
+   * - ``sched_far``
+     - The count starts 67 us below 2^32 ns. A change requested 3 s ahead
+       stays pending while the old list runs, and takes effect after a set
+       to 30 us before it. The new list closes class 7 for 2.2 s: a frame
+       queued then stays, and leaves once a set brings the next cycle.
+     - DR-11
+     - fails (8.3)
+   * - ``sched_line_10g``
+     - Both XGMII ports send 64- and 65-byte frames to each other at line
+       rate with the deficit idle count for 30 us (1 ms in
+       ``dv/tests_long.list``) while a list with every gate open runs on
+       both. No drop, and the last frame leaves within 3 us of its arrival.
+     - DR-12, line rate
+     - passes (30 us); 1 ms run not made
+   * - ``sched_ppm`` (``+lq_tx_ppm=-100`` and ``+100``)
+     - Every transmit clock held at the ppm limit. Ports 1 and 9 carry
+       back-to-back best-effort frames for 60 us (520 us in
+       ``dv/tests_long.list``) before a class 7 window, three cycles. No
+       best-effort byte overruns its gate and the class 7 frames launch at
+       one latency.
+     - DR-5
+     - -100 ppm fails (8.3), +100 ppm see 8.2
 
 3 Cover points
 ==============
@@ -281,18 +339,15 @@ that the reference model does not predict. They are not written.
 
    * - Test
      - Reason
-   * - Gate control lists with real schedules, list change with cycle
-       extension, a frame that exactly fills its window
-     - the model predicts only fixed gate states
-   * - Scheduled frame SFD within one port clock of gate opening, DR-5, DR-12
-     - needs gate lists and launch in the model
+   * - Credit shaper at the top level, several shaped queues with gates
+       opening and closing, idle periods past the finite-bit overflow, and
+       the same traffic unshaped in the reduced build
+     - the model does not predict departures behind the shaper yet
    * - Timestamps within ±3 ns, timestamp FIFOs, DR-7 timestamp check
      - the model does not predict timestamps
-   * - Time step and set, slew, nanosecond rollover, DR-6, DR-11
-     - time base is not modelled
+   * - Slew, nanosecond rollover
+     - time base registers are not modelled
    * - Stream gates and flow meters, DR-10
-     - not modelled
-   * - Credit shaper
      - not modelled
    * - Full line rate on both XGMII ports, 65-byte uplink frames while the
        1G ports flood multicast to one port
@@ -605,3 +660,98 @@ time zero, ``s_axis_tready`` is high at the first core clock edge, and the
 checker of the buffer's counter RAM sees an enable with an address past
 its depth at the same edge. Section 3 allows no transfer while the core is
 in reset, so these outputs must be cleared by the asynchronous reset itself.
+
+8 Scheduled traffic
+===================
+
+8.1 Schedule count and gate check
+---------------------------------
+
+The scheduled traffic tests set the time base first. The testbench counts
+the addend of section 16 of the interface specification on every core
+edge from the write cycle of that set, taken at the AXI4-Lite pins, adds
+the offset of each step at its write cycle, and hands the count to the
+model every 256 core cycles and at each step or set. A capture command
+after the set and after each step compares ``LQ_TIME_CAP_SCHED_*`` with the
+testbench's count at the write, within 60 ns.
+
+The model follows every gate list from the register writes and checks each
+frame seen on an Ethernet port while a list runs: its preamble, SFD, frame
+and FCS, planned from its start time (SFD less the launch latency of
+section 12.3 of the interface specification), must lie inside one open
+window of its class within one port clock. This is the invariant "no byte
+of a class is on the wire while its gate is closed, and no frame starts
+that cannot end before the gate closes", and it runs in every test that
+runs a gate list. A held frame must in addition have its SFD within one port
+clock of window open plus the launch latency. ``sched_fit_*`` also polls
+``LQ_GATE_STATUS`` through a cycle and compares the gate states with the
+model wherever the model's state is the same over the whole read.
+
+8.2 Results
+-----------
+
+The runs below were made on the design of this branch after the last merge
+of the scheduling design. Each figure is from the test's log.
+
+.. list-table:: Scheduled traffic results
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Test
+     - Result
+     - Status
+   * - ``top_sched_line_10g_sim``
+     - 432 frames of 64 and 65 bytes each way in 30 us, no drop, last frames
+       left 255.5 and 268.0 ns after their arrival
+     - passes
+   * - Held launches, all runs
+     - SFD after window open 94.2 to 101.7 ns on 1G (21 launches) and 44.3
+       to 50.5 ns on 10G (13 launches), against 85.5 ns and 35.9 ns. The
+       spread is 7.5 ns and 6.2 ns, within one port clock of 97.95 ns and
+       47.4 ns, so only the constant differs. Two 10G held frames launched
+       1,047.6 and 1,047.8 ns after their window opened.
+     - fails against section 12.3
+   * - Gate states of ``LQ_GATE_STATUS``
+     - 5,302 (1G) and 5,310 (10G) class states compared with the model over
+       a 20 us cycle, none differs
+     - passes
+   * - Schedule count capture
+     - within 1 ns of the testbench's count after every set and step
+     - passes
+   * - ``top_sched_fit_10g_sim``, ``top_sched_ppm_fast_sim``
+     - no error by the last report; the runs had not ended when this was
+       written, on a machine loaded about seven times over
+     - not decided
+   * - Wall time
+     - under that load every run took 20 to 40 minutes and four ended at the
+       40-minute limit of ``make test`` while draining frames that never
+       left. The limit of two minutes per CI test is not met under load; an
+       idle-machine time was not measured.
+     - not measured
+
+8.3 Open failures
+-----------------
+
+Each failure below is listed in ``dv/known_fail.list``. The gate states the
+design reports in ``LQ_GATE_STATUS`` agree with the model, so the failures
+are in selection and launch.
+
+1. ``sched_launch``: every held launch is 94 to 102 ns (1G) or 44 to 51 ns
+   (10G) after window open, against the launch latency of section 12.3
+   within one port clock. A 10G class 7 frame held for a 1 us window left
+   1,047.6 ns after it opened, one window length late.
+2. ``sched_fit_1g``: on port 2, with the list (mask, ns) 0x40 929, 0x00
+   2,071, 0x40 3,000, 0x00 2,000, 0x20 2,026, 0x00 9,974, a 100-byte class
+   6 frame queued 4 us before the cycle left 8,096 ns into the cycle, in the
+   class 5 entry, and a 120-byte class 5 frame 3,096 ns into the next cycle,
+   in a class 6 entry. A 101-byte class 6 frame never left.
+3. ``sched_change``: on port 3, a 100-byte class 7 frame started 5 ns after
+   the end of its 3 us window (SFD 101 ns after it).
+4. ``sched_step``: after the forward step the egress assertion
+   ``a_tx_sof_first`` of port 5 failed, and port 5 sent nothing in the first
+   window of the restarted list.
+5. ``sched_far``: after the change 3 s ahead took effect (pending flag
+   clear, cycle 2,200,050,000 ns, GATE_SWITCH raised) no class 7 frame left
+   in the 50 us class 7 window, nor in the next cycle reached by a set.
+6. ``sched_ppm`` at -100 ppm: on port 9 a 120-byte class 7 frame started
+   after its 2 us window closed (SFD 49 ns after the close).
