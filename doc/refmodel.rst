@@ -401,6 +401,31 @@ listed below.
      - Host copy with its tuser, double-tagged PTP frame, direct frame,
        host runt.
 
+``dv/model/lq_ref_sched_selftest.c`` does the same for gate lists and
+launch, built from ``dv/model/lq_ref_sched_selftest.f``. Its cases are
+listed below.
+
+.. list-table:: Scheduling self-test cases
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Checks
+   * - Gate states
+     - Free states before the first change, entries, the last entry held to
+       the cycle end, fixed states of a port without a list, the next
+       window, planned occupancy on 1G and 10G.
+   * - Change
+     - A change cut in mid-cycle, and the free cycle of a change 500 ns
+       after a cycle start within the extension.
+   * - Launch
+     - A held frame at window open plus the 1G launch latency, one 12 ns
+       late refused, a best-effort frame inside its window and one across
+       its gate's close refused.
+   * - Step
+     - A frame held for a window 1.2 us after a step is surely discarded and
+       counted; with a second frame queued the count is 0 or 1.
+
 7 Weaknesses
 ============
 

@@ -1,0 +1,281 @@
+/* ============================================================================
+ * lq_ref_sched_selftest.c : hand-checked gate list and launch cases
+ * ============================================================================
+ */
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "lq_ref.h"
+#include "../../sw/lq_regs.h"
+
+/* The self-test passes a plain byte pointer as the open array handle. */
+void *svGetArrayPtr(const svOpenArrayHandle handle) { return (void *)handle; }
+int svLow(const svOpenArrayHandle handle, int dimension) {
+  (void)handle;
+  (void)dimension;
+  return 0;
+}
+void *svGetArrElemPtr1(const svOpenArrayHandle handle, int index) { return (uint8_t *)handle + index; }
+
+/* ============================================================================
+ * Checks and helpers
+ * ============================================================================
+ */
+static int checks;
+static int failures;
+
+static void check(int ok, const char *what) {
+  checks++;
+  if (ok) return;
+  failures++;
+  printf("FAIL: %s\n", what);
+}
+
+static void check_value(long long got, long long want, const char *what) {
+  char text[300];
+  snprintf(text, sizeof text, "%s: got %lld, expected %lld", what, got, want);
+  check(got == want, text);
+}
+
+static void check_near(long long got, long long want, long long tolerance, const char *what) {
+  char text[300];
+  snprintf(text, sizeof text, "%s: got %lld, expected %lld within %lld", what, got, want, tolerance);
+  check(got >= want - tolerance && got <= want + tolerance, text);
+}
+
+#define BASE_NS 1000000000LL
+
+static int64_t now;
+static int64_t anchor_ps;
+static int64_t anchor_ns;
+
+static void reg_write(uint32_t address, uint32_t data) { lq_ref_reg_write((int)address, (int)data); }
+
+/* The count runs at one ns per 1,000 ps from BASE_NS at time 0, reported to
+ * the model every microsecond as the testbench does. */
+static void advance_to(int64_t ps) {
+  while (anchor_ps + 1000000 <= ps) {
+    anchor_ps += 1000000;
+    anchor_ns += 1000;
+    lq_ref_sched_anchor(anchor_ps, anchor_ns, 0, 0);
+  }
+  now = ps;
+  lq_ref_time(now);
+}
+
+/* A step of offset ns written now: the count jumps at once. */
+static void step(int64_t offset) {
+  anchor_ns += (now - anchor_ps) / 1000 + offset;
+  anchor_ps = now;
+  lq_ref_sched_anchor(anchor_ps, anchor_ns, 0, 1);
+  reg_write(LQ_UNIT_TIME + LQ_TIME_SET_NS, (offset < 0 ? 0x80000000u : 0) | (uint32_t)(offset < 0 ? -offset : offset));
+  reg_write(LQ_UNIT_TIME + LQ_TIME_CMD, 2);
+}
+
+static int64_t ps_at(int64_t count) { return (count - BASE_NS) * 1000; }
+
+static uint32_t gate(int port, uint32_t offset) { return LQ_UNIT_GATE + LQ_GATE_PORT(port) + offset; }
+
+static void gate_list(int port, const uint8_t *masks, const uint32_t *intervals, int length, int64_t base,
+                      uint32_t cycle, uint32_t extension, int64_t change) {
+  for (int i = 0; i < length; i++) {
+    reg_write(gate(port, LQ_GATE_LIST_ADDR), (uint32_t)i);
+    reg_write(gate(port, LQ_GATE_LIST_MASK), masks[i]);
+    reg_write(gate(port, LQ_GATE_LIST_IVL), intervals[i]);
+    reg_write(gate(port, LQ_GATE_LIST_CMD), 1);
+  }
+  reg_write(gate(port, LQ_GATE_ADMIN_LEN), (uint32_t)length);
+  reg_write(gate(port, LQ_GATE_ADMIN_BASE_LO), (uint32_t)base);
+  reg_write(gate(port, LQ_GATE_ADMIN_BASE_HI), (uint32_t)(base >> 32));
+  reg_write(gate(port, LQ_GATE_ADMIN_CYCLE), cycle);
+  reg_write(gate(port, LQ_GATE_ADMIN_EXT), extension);
+  reg_write(gate(port, LQ_GATE_CHANGE_LO), (uint32_t)change);
+  reg_write(gate(port, LQ_GATE_CHANGE_HI), (uint32_t)(change >> 32));
+  reg_write(gate(port, LQ_GATE_CMD), 1);
+}
+
+typedef struct {
+  uint8_t bytes[256];
+  int     length;
+} frame_t;
+
+/* Frame from port 0 to the station on port 1 in VLAN 1 at PCP pcp, with
+ * FCS; the egress copy has the tag removed. */
+static frame_t class_frame(int pcp, int stored, int serial, frame_t *egress) {
+  static const uint8_t header[12] = {0x02, 0, 0, 0, 0, 0x01, 0x02, 0, 0, 0, 0, 0x00};
+  frame_t  frame;
+  uint32_t fcs;
+  memset(&frame, 0, sizeof frame);
+  memcpy(frame.bytes, header, 12);
+  frame.bytes[12] = 0x81;
+  frame.bytes[13] = 0x00;
+  frame.bytes[14] = (uint8_t)(pcp << 5);
+  frame.bytes[15] = 0x01;
+  frame.bytes[16] = 0x88;
+  frame.bytes[17] = 0xB5;
+  frame.length    = 18;
+  while (frame.length < stored) frame.bytes[frame.length] = (uint8_t)(serial + frame.length), frame.length++;
+  memset(egress, 0, sizeof *egress);
+  memcpy(egress->bytes, frame.bytes, 12);
+  memcpy(egress->bytes + 12, frame.bytes + 16, (size_t)(frame.length - 16));
+  egress->length = frame.length - 4;
+  fcs = (uint32_t)crc32(0L, frame.bytes, (uInt)frame.length);
+  for (int i = 0; i < 4; i++) frame.bytes[frame.length++] = (uint8_t)(fcs >> (8 * i));
+  fcs = (uint32_t)crc32(0L, egress->bytes, (uInt)egress->length);
+  for (int i = 0; i < 4; i++) egress->bytes[egress->length++] = (uint8_t)(fcs >> (8 * i));
+  return frame;
+}
+
+static void rx(const frame_t *frame) {
+  int64_t sfd = now;
+  int64_t end = sfd + (int64_t)frame->length * 8000;
+  advance_to(end);
+  lq_ref_rx_frame(0, (svOpenArrayHandle)frame->bytes, frame->length, 0, sfd, end, 0);
+}
+
+/* Switch with ports 0 and 1 in VLAN 1, untagged, station 02:00:00:00:00:01
+ * on port 1, and port 1 running the list (0x80 1,000 ns, 0x01 4,000 ns)
+ * from count BASE_NS + 20 us. */
+static void start(void) {
+  static const uint8_t  masks[2] = {0x80, 0x01};
+  static const uint32_t intervals[2] = {1000, 4000};
+  lq_ref_init(1, 1);
+  now       = 0;
+  anchor_ps = 0;
+  anchor_ns = BASE_NS;
+  lq_ref_sched_anchor(0, anchor_ns, 0, 1);
+  lq_ref_time(0);
+  reg_write(LQ_UNIT_FWD + LQ_VLAN_ADDR, 1);
+  reg_write(LQ_UNIT_FWD + LQ_VLAN_DATA, 0x3u | 0x3u << 16);
+  reg_write(LQ_UNIT_FWD + LQ_VLAN_CMD, 1);
+  reg_write(LQ_UNIT_FWD + LQ_MACT_KEY0, 0x00000001u);
+  reg_write(LQ_UNIT_FWD + LQ_MACT_KEY1, 0x0200u | 1u << 16);
+  reg_write(LQ_UNIT_FWD + LQ_MACT_DATA, 1u | 0x2000u | 0x8000u);
+  reg_write(LQ_UNIT_FWD + LQ_MACT_CMD, LQ_TBL_OP_INSERT);
+  gate_list(1, masks, intervals, 2, BASE_NS + 20000, 5000, 0, BASE_NS + 20000);
+  reg_write(gate(1, LQ_GATE_CTRL), 0xFF01u);
+}
+
+/* ============================================================================
+ * Cases
+ * ============================================================================
+ */
+static void case_gate_states(void) {
+  int64_t close_ps;
+  int64_t open_ps;
+  start();
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 10000)), 2, "before the first change: free");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 20500)), 1, "class 7 open in entry 0");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 20500)), 0, "class 0 closed in entry 0");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 21500)), 0, "class 7 closed in entry 1");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 24900)), 1, "class 0 open to the cycle end");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 125200)), 1, "class 7 open in cycle 21");
+  check_value(lq_ref_sched_gate(0, 7, ps_at(BASE_NS + 21500)), 1, "port 0 fixed open");
+  /* ahead of the last anchor the model runs at the nominal addend, 1 ppm
+   * slower than this count */
+  open_ps = lq_ref_sched_window(1, 7, ps_at(BASE_NS + 21500), &close_ps);
+  check_near(open_ps, ps_at(BASE_NS + 25000), 50, "next class 7 window opens");
+  check_near(close_ps, ps_at(BASE_NS + 26000), 50, "and closes 1 us later");
+  check_value(lq_ref_sched_occupancy(1, 96), 960096, "1G occupancy of 96 stored bytes");
+  check_value(lq_ref_sched_occupancy(8, 96), 98409, "10G occupancy of 96 stored bytes");
+  check_value(lq_ref_sched_occupancy(1, 40), 672067, "1G occupancy of a short frame");
+}
+
+/* A change at BASE_NS + 52,500 to (0x40 2,000, 0x01 1,000) cut in mid-cycle
+ * with no extension, and a change 500 ns after a cycle start with a 1 us
+ * extension, whose cycle is free. */
+static void case_change(void) {
+  static const uint8_t  masks[2] = {0x40, 0x01};
+  static const uint32_t intervals[2] = {2000, 1000};
+  int64_t               close_ps;
+  start();
+  advance_to(ps_at(BASE_NS + 21000));
+  gate_list(1, masks, intervals, 2, BASE_NS + 52500, 3000, 1000, BASE_NS + 52500);
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 50500)), 1, "old list before the change");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 52000)), 1, "old list up to the change");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 53000)), 1, "new list from the change");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 53000)), 0, "class 7 closed in the new list");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 55000)), 1, "new list entry 1");
+  check_near(lq_ref_sched_window(1, 6, ps_at(BASE_NS + 55000), &close_ps), ps_at(BASE_NS + 55500), 50,
+             "next class 6 window in the new list");
+
+  advance_to(ps_at(BASE_NS + 56000));
+  gate_list(1, masks, intervals, 2, BASE_NS + 1000, 3000, 1000, BASE_NS + 100000);
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 99800)), 2, "cycle that holds the change is free");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 100500)), 2, "up to the new list's cycle start");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 101500)), 1, "new list from its first cycle start");
+}
+
+/* One class 7 frame launched at window open plus the 1G launch latency, one
+ * 12 ns late, one best-effort frame inside its window and one across the
+ * close. */
+static void case_launch(void) {
+  frame_t frame;
+  frame_t egress;
+  int64_t open_sfd = ps_at(BASE_NS + 30000) + 85500;
+  start();
+  advance_to(ps_at(BASE_NS + 26000));
+  frame = class_frame(7, 100, 1, &egress);
+  rx(&frame);
+  advance_to(open_sfd + 2000000);
+  check_value(lq_ref_tx_bytes(1, egress.bytes, egress.length, open_sfd, 0), 0, "held launch on time");
+
+  frame = class_frame(7, 100, 2, &egress);
+  rx(&frame);
+  advance_to(open_sfd + 5000000 + 2000000);
+  check(lq_ref_tx_bytes(1, egress.bytes, egress.length, open_sfd + 5000000 + 12000, 0) != 0,
+        "held launch 12 ns late refused");
+
+  advance_to(ps_at(BASE_NS + 41200));
+  frame = class_frame(0, 200, 3, &egress);
+  rx(&frame);
+  advance_to(ps_at(BASE_NS + 44000));
+  check_value(lq_ref_tx_bytes(1, egress.bytes, egress.length, ps_at(BASE_NS + 42000), 0), 0,
+              "best-effort frame inside its window");
+  frame = class_frame(0, 200, 4, &egress);
+  rx(&frame);
+  advance_to(ps_at(BASE_NS + 46000));
+  check(lq_ref_tx_bytes(1, egress.bytes, egress.length, ps_at(BASE_NS + 44900), 0) != 0,
+        "best-effort frame across its gate's close refused");
+}
+
+/* A frame held for a window 1.2 us after a step is surely discarded; with a
+ * best-effort frame queued as well both outcomes are free. */
+static void case_step(void) {
+  frame_t  frame;
+  frame_t  egress;
+  uint32_t drops = LQ_UNIT_EGR + LQ_EGR_PORT(1) + LQ_EGR_STEP_DROPS;
+  start();
+  advance_to(ps_at(BASE_NS + 36000));
+  frame = class_frame(7, 100, 5, &egress);
+  rx(&frame);
+  advance_to(ps_at(BASE_NS + 38800));
+  step(-5000);
+  check_value(lq_ref_drops(LQ_REASON_TIME_STEP), 1, "held frame surely discarded");
+  check(lq_ref_reg_check((int)drops, 1), "step drop counter 1 accepted");
+  check(!lq_ref_reg_check((int)drops, 0), "step drop counter 0 refused");
+  check_value(lq_ref_pending(1), 0, "nothing left to send");
+
+  start();
+  advance_to(ps_at(BASE_NS + 36000));
+  frame = class_frame(7, 100, 6, &egress);
+  rx(&frame);
+  frame = class_frame(0, 100, 7, &egress);
+  rx(&frame);
+  advance_to(ps_at(BASE_NS + 38800));
+  step(-5000);
+  check_value(lq_ref_drops(LQ_REASON_TIME_STEP), 0, "no sure drop with two frames queued");
+  check(lq_ref_reg_check((int)drops, 0) && lq_ref_reg_check((int)drops, 1), "step drop counter 0 or 1");
+}
+
+int main(void) {
+  case_gate_states();
+  case_change();
+  case_launch();
+  case_step();
+  printf("summary: %d checks, %d failures\n", checks, failures);
+  printf(failures == 0 && checks > 0 ? "TEST PASSED\n" : "TEST FAILED\n");
+  return failures == 0 ? 0 : 1;
+}
