@@ -71,7 +71,7 @@ The findings of both reviews are listed in the table below.
      - The wire-free time is set again from every egress SFD stamp, and
        frames not yet stamped are planned at +100 ppm plus 3 bytes of deficit
        idle count.
-     - ``tsel_select_*`` (re-anchor on an egress stamp). ``top_sched_ppm_slow_sim`` fails: at -100 ppm a 10G class 7 frame starts after its window closes. ``top_sched_ppm_fast_sim`` had not ended. The 520 us runs of ``dv/tests_long.list`` were not made.
+     - ``tsel_select_*`` (re-anchor on an egress stamp). ``top_sched_ppm_slow_sim`` fails: at -100 ppm a 10G class 7 frame starts after its window closes. ``top_sched_ppm_fast_sim`` fails on the launch latency only: held launches are 10 to 15 ns later than section 12.3 gives, and no gate overrun was seen. The 520 us runs of ``dv/tests_long.list`` were not made.
    * - DR-6
      - A frame held for 100.0 us meets a step at 99.95 us. It launches while
        every gate is closed, or after its window, and a wire-free time in the

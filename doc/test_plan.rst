@@ -290,7 +290,7 @@ status. The review cases are those of the design review document.
        best-effort byte overruns its gate and the class 7 frames launch at
        one latency.
      - DR-5
-     - -100 ppm fails (8.3), +100 ppm see 8.2
+     - both fail (8.3)
 
 3 Cover points
 ==============
@@ -718,9 +718,14 @@ of the scheduling design. Each figure is from the test's log.
    * - Schedule count capture
      - within 1 ns of the testbench's count after every set and step
      - passes
-   * - ``top_sched_fit_10g_sim``, ``top_sched_ppm_fast_sim``
-     - no error by the last report; the runs had not ended when this was
-       written, on a machine loaded about seven times over
+   * - ``top_sched_ppm_fast_sim``
+     - held launches 94 to 100 ns (1G) and 45 to 51 ns (10G) after window
+       open, no gate overrun
+     - fails against section 12.3
+   * - ``top_sched_fit_10g_sim``
+     - 5,310 gate states agree with the model and no frame error by the
+       last report; the run had not ended when this was written, on a
+       machine loaded about seven times over
      - not decided
    * - Wall time
      - under that load every run took 20 to 40 minutes and four ended at the
@@ -754,4 +759,5 @@ are in selection and launch.
    clear, cycle 2,200,050,000 ns, GATE_SWITCH raised) no class 7 frame left
    in the 50 us class 7 window, nor in the next cycle reached by a set.
 6. ``sched_ppm`` at -100 ppm: on port 9 a 120-byte class 7 frame started
-   after its 2 us window closed (SFD 49 ns after the close).
+   after its 2 us window closed (SFD 49 ns after the close). At +100 ppm
+   only the launch latency of item 1 fails.
