@@ -153,8 +153,11 @@ The model predicts the functions in the table below.
        within one port clock. A held frame, whose window opened at least
        1 us after its commit and which followed more than a gap of idle,
        must have its SFD within one port clock of window open plus the
-       launch latency of the interface specification, section 12.3
-       (85.5 ns on 1G, 30.3 ns plus seven lanes of 0.8 ns on 10G). The
+       launch latency of the interface specification, section 12.3. Those
+       figures are to the edge that drives the SFD, and the transmit models
+       record the edge one port clock later that samples it, with seven
+       lanes of 0.8 ns on 10G, so the model expects 93.5 ns on 1G and
+       42.3 ns on 10G. The
        model keeps the range of held launches for the report. A frame on
        the wire when a step lands completes, and one that starts within
        1 us after the landing is free.
@@ -319,10 +322,14 @@ compile switch of the model, so a different answer is a rebuild.
        found nothing, or a flush?
      - Unspecified, not compared.
      - none
-   * - Is the 10G launch latency of section 12.3, given to the word holding
-       the SFD in lane 7, meant to the SFD instant of section 12.1?
-     - Yes, so the seven lanes before the SFD are added (5.6 ns).
-     - ``LAUNCH_10G_PS``
+   * - Section 12.1 defines the true SFD instant as the edge at which the
+       SFD is presented at the pins, and section 12.3 takes the edge that
+       drives it, one port clock before a PHY samples it. Which one do the
+       timestamp target and the launch target refer to?
+     - The launch latency is to the driving edge, so one port clock is added
+       for the sampling edge the transmit models record, and seven lanes on
+       10G.
+     - ``LAUNCH_1G_PS``, ``LAUNCH_10G_PS``
    * - What becomes of a frame that is not held but was handed to the egress
        before a step, when it would start after the gates closed for the
        restart?
@@ -419,7 +426,7 @@ listed below.
      - A change cut in mid-cycle, and the free cycle of a change 500 ns
        after a cycle start within the extension.
    * - Launch
-     - A held frame at window open plus the 1G launch latency, one 12 ns
+     - A held frame at window open plus the 1G launch latency, one 9 ns
        late refused, a best-effort frame inside its window and one across
        its gate's close refused.
    * - Step

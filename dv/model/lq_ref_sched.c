@@ -34,11 +34,12 @@
 #define PRIOR_HI_PS    2000000   /* search range before the SFD */
 
 /* Launch latency from a held frame's start time to its SFD, interface
- * specification, section 12.3. The 10G figure there is to the word holding
- * the SFD in lane 7, so the seven lanes before it are added to reach the SFD
- * instant of section 12.1. */
-#define LAUNCH_1G_PS   85500
-#define LAUNCH_10G_PS  (30300 + 7 * 800)
+ * specification, section 12.3. Those figures are to the edge at which the
+ * switch drives the SFD, and the transmit models record the edge at which
+ * they sample it, one port clock later. The 10G figure is to the word
+ * holding the SFD in lane 7, and the models add the seven lanes before it. */
+#define LAUNCH_1G_PS   (85500 + 8000)
+#define LAUNCH_10G_PS  (30300 + 6400 + 7 * 800)
 
 enum { SEG_FIXED, SEG_LIST, SEG_CLOSED, SEG_FREE };
 enum { GATE_CLOSED, GATE_OPEN, GATE_FREE };

@@ -209,12 +209,12 @@ static void case_change(void) {
 }
 
 /* One class 7 frame launched at window open plus the 1G launch latency, one
- * 12 ns late, one best-effort frame inside its window and one across the
+ * 9 ns late, one best-effort frame inside its window and one across the
  * close. */
 static void case_launch(void) {
   frame_t frame;
   frame_t egress;
-  int64_t open_sfd = ps_at(BASE_NS + 30000) + 85500;
+  int64_t open_sfd = ps_at(BASE_NS + 30000) + 93500;
   start();
   advance_to(ps_at(BASE_NS + 26000));
   frame = class_frame(7, 100, 1, &egress);
@@ -225,8 +225,8 @@ static void case_launch(void) {
   frame = class_frame(7, 100, 2, &egress);
   rx(&frame);
   advance_to(open_sfd + 5000000 + 2000000);
-  check(lq_ref_tx_bytes(1, egress.bytes, egress.length, open_sfd + 5000000 + 12000, 0) != 0,
-        "held launch 12 ns late refused");
+  check(lq_ref_tx_bytes(1, egress.bytes, egress.length, open_sfd + 5000000 + 9000, 0) != 0,
+        "held launch 9 ns late refused");
 
   advance_to(ps_at(BASE_NS + 41200));
   frame = class_frame(0, 200, 3, &egress);
