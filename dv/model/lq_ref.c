@@ -1937,6 +1937,7 @@ int lq_ref_tx_frame(int port, const svOpenArrayHandle bytes_handle, int nbytes, 
 int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, int64_t host_tuser) {
   char    heads[512];
   int64_t end = sfd_ps + (int64_t)nbytes * port_byte_ps(port);
+  int     launch_error;
 
   if (port < 0 || port >= PORTS) {
     set_error("frame seen on port %d", port);
@@ -1955,10 +1956,7 @@ int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, 
 
   frame_t *frame = copy->frame;
   int64_t  bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
-  if (launch_window(copy, nbytes, sfd_ps)) {
-    take(copy, 1, end);
-    return 4;
-  }
+  launch_error = launch_window(copy, nbytes, sfd_ps);
   if (bound != 0 && port != HOST) {
     int64_t limit = frame->sfd + bound + (int64_t)(bound * PPM_TOL) + 10000 + RES_GRACE_PS + selection_slack_ps(port);
     if (sfd_ps > limit) {
@@ -1986,7 +1984,7 @@ int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, 
     else if (bytes[0] & 1) rmon(port, LQ_RMON_TX_MCAST, 1);
   }
   take(copy, 1, end);
-  return 0;
+  return launch_error ? 4 : 0;
 }
 
 /* A frame cut off by a transmit reset: the bytes seen before the cut. */
