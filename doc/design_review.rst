@@ -71,7 +71,7 @@ The findings of both reviews are listed in the table below.
      - The wire-free time is set again from every egress SFD stamp, and
        frames not yet stamped are planned at +100 ppm plus 3 bytes of deficit
        idle count.
-     - ``tsel_select_*`` (re-anchor on an egress stamp). ``top_sched_ppm_slow_sim`` fails: at -100 ppm a 10G class 7 frame starts after its window closes. ``top_sched_ppm_fast_sim`` fails on the launch latency only: held launches are 10 to 15 ns later than section 12.3 gives, and no gate overrun was seen. The 520 us runs of ``dv/tests_long.list`` were not made.
+     - ``tsel_select_*`` (re-anchor on an egress stamp). ``top_sched_ppm_slow_sim`` and ``top_sched_ppm_fast_sim`` run both limits: no frame overruns its gate in the last run, but both fail because 10G held launches are up to 10 ns later than section 12.3 of the specification gives. The 520 us runs of ``dv/tests_long.list`` were not made.
    * - DR-6
      - A frame held for 100.0 us meets a step at 99.95 us. It launches while
        every gate is closed, or after its window, and a wire-free time in the
@@ -80,7 +80,7 @@ The findings of both reviews are listed in the table below.
      - The step shifts the wire-free time in the same cycle, start times are
        in the schedule count, and held frames not yet launched are discarded
        with reason TIME_STEP.
-     - ``gate_lists_*`` (restart after a step). ``top_sched_step_sim`` fails: after a forward step the egress start-of-frame assertion fails and the port stays silent in the first restarted window.
+     - ``gate_lists_*`` (restart after a step). ``top_sched_step_sim`` fails: after a forward step the held frame is sent instead of discarded, and an egress assertion fails.
    * - DR-7
      - A transmit reset clears the MAC side of the launch toggle while the
        core side is 1, so every later held frame launches one frame early. A
@@ -118,7 +118,7 @@ The findings of both reviews are listed in the table below.
      - high
      - The schedule count and every base, change, open and close time compared
        with it are 64 bits.
-     - ``gate_lists_*`` (64-bit times). ``top_sched_far_sim`` fails: the change 3 s ahead stays pending and then takes effect, but no class 7 frame leaves in the new list's windows.
+     - ``gate_lists_*`` (64-bit times). ``top_sched_far_sim`` fails on the design before the last merge: the change 3 s ahead stays pending and then takes effect, but no class 7 frame leaves in the new list's windows.
    * - DR-12
      - Back-to-back 10G frames are held to a start time padded by the deficit
        idle allowance, so egress runs 3.4 % below line rate and the
