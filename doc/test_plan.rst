@@ -756,11 +756,11 @@ Each failure below is listed in ``dv/known_fail.list``.
    cycles) and the launch toggle checks fail under full load.
 2. ``sched_change``: the same MAC assertion fails on port 3 when a list
    change meets a held launch.
-3. ``sched_step``: no error is seen after the backward step. After the forward step,
-   written 1.2 us before a class 7 window with one frame held for it, the
-   held frame is sent in the first window of the restarted list instead of
-   being discarded with reason TIME_STEP, and the egress assertion
-   ``a_tx_sof_first`` fails.
+3. ``sched_step``: no error is seen after the backward step. After the
+   forward step, written 1.2 us before a class 7 window with one frame held
+   for it, the held frame is sent in the first window of the restarted
+   list instead of being discarded with reason TIME_STEP, and the egress
+   assertion ``a_tx_sof_first`` fails.
 4. ``sched_far``: on the design before the last merge, after the change
    3 s ahead took effect (pending flag clear, cycle 2,200,050,000 ns,
    GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
