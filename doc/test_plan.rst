@@ -251,7 +251,7 @@ status. The review cases are those of the design review document.
        The gate states of ``LQ_GATE_STATUS`` are compared with the model
        throughout a cycle.
      - fit rule, held frame, back to back
-     - passes
+     - 1G passes, 10G fails (8.3)
    * - ``sched_change``
      - Lists A (10 us) and B (7 us) alternate on port 3: a change cut in
        mid-cycle, a change 1 us before the end of a running cycle and one
@@ -710,12 +710,12 @@ the test's log.
    * - ``top_sched_fit_10g_sim``
      - the 102-byte frame in its 97 ns window 47.3 ns after the cycle start,
        the 103-byte frame at 3,047.1 ns of the next cycle, the pair at
-       8,046.6 and 8,139.4 ns; 5,310 gate states agree
-     - passes
+       8,046.6 and 8,139.4 ns; 5,310 gate states agree. The MAC launch
+       assertions fail when the pair is launched.
+     - fails (8.3)
    * - ``top_sched_line_10g_sim``
      - 432 frames of 64 and 65 bytes each way in 30 us, no drop, last frames
-       left 255.5 and 268.0 ns after their arrival (design of the first
-       merge)
+       left 255.5 and 268.0 ns after their arrival
      - passes
    * - Held launches, 1G
      - 94.9 to 100.9 ns after window open in ``top_sched_ppm_slow_sim``, 94.2
@@ -754,8 +754,9 @@ Each failure below is listed in ``dv/known_fail.list``.
    after window open, against 42.3 ns within one port clock. On port 9 the
    MAC assertion ``a_launch_spacing`` (launch pulses closer than seven
    cycles) and the launch toggle checks fail under full load.
-2. ``sched_change``: the same MAC assertion fails on port 3 when a list
-   change meets a held launch.
+2. ``sched_change``, ``sched_fit_10g``: the same MAC assertion fails on
+   port 3 during the list changes, and on port 8 when two frames held for
+   one class 5 window leave back to back (8,010 ns into the cycle).
 3. ``sched_step``: no error is seen after the backward step. After the
    forward step, written 1.2 us before a class 7 window with one frame held
    for it, the held frame is sent in the first window of the restarted
