@@ -765,5 +765,5 @@ Each failure below is listed in ``dv/known_fail.list``.
 4. ``sched_far``: on the design before the last merge, after the change
    3 s ahead took effect (pending flag clear, cycle 2,200,050,000 ns,
    GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
-   nor in the next cycle reached by a set. The run on the last merge had
-   not ended.
+   nor in the next cycle reached by a set. The run on the last merge ended
+   at the 40-minute limit before it reached these checks.
