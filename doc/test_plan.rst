@@ -718,14 +718,14 @@ the test's log.
        left 255.5 and 268.0 ns after their arrival
      - passes
    * - Held launches, 1G
-     - 94.9 to 100.9 ns after window open in ``top_sched_ppm_slow_sim``, 94.2
-       to 101.7 ns over all runs, against 93.5 ns (85.5 ns of section 12.3
-       plus the port clock to the sampling edge); worst error 7.4 and 8.2 ns
-     - passes in the last run, one launch of an earlier design 0.2 ns over
+     - 94.9 to 100.9 ns after window open at -100 ppm and 96.3 to 102.7 ns
+       at +100 ppm, against 93.5 ns (85.5 ns of section 12.3 plus the port
+       clock to the sampling edge); worst error 9.2 ns, spread 6.3 ns
+     - fails at +100 ppm
    * - Held launches, 10G
-     - 46.1 to 52.3 ns after window open against 42.3 ns (30.3 ns of section
-       12.3 plus the port clock and seven lanes); worst error 10.0 ns,
-       spread 6.1 ns
+     - 46.1 to 52.3 ns after window open at -100 ppm and 45.6 to 50.5 ns at
+       +100 ppm against 42.3 ns (30.3 ns of section 12.3 plus the port clock
+       and seven lanes); worst error 10.0 ns, spread 6.1 ns
      - fails
    * - Gate overrun at the ppm limits
      - none at -100 ppm in the last run; one 10G class 7 frame started
@@ -751,7 +751,10 @@ the test's log.
 Each failure below is listed in ``dv/known_fail.list``.
 
 1. ``sched_launch``, ``sched_ppm``: every 10G held launch is 46 to 52 ns
-   after window open, against 42.3 ns within one port clock. On port 9 the
+   after window open, against 42.3 ns within one port clock, and at
+   +100 ppm one 1G held launch is 102.7 ns after it, against 93.5 ns. The
+   spread of each kind is within one port clock, so the constants of
+   section 12.3 are about 6 ns (1G) and 6 ns (10G) short of the design. On port 9 the
    MAC assertion ``a_launch_spacing`` (launch pulses closer than seven
    cycles) and the launch toggle checks fail under full load.
 2. ``sched_change``, ``sched_fit_10g``: the same MAC assertion fails on
