@@ -690,9 +690,10 @@ model wherever the model's state is the same over the whole read.
 8.2 Results
 -----------
 
-The runs below were made on the design after the last merge of the
-scheduling design, except where a row says otherwise. Each figure is from
-the test's log.
+The runs below were made on the design before the last merge of the
+scheduling design, which keeps launch pulses apart and starts no held frame
+in a step cycle. The failing tests have not been run on that merge yet.
+Each figure is from the test's log.
 
 .. list-table:: Scheduled traffic results
    :header-rows: 1
