@@ -80,7 +80,7 @@ The findings of both reviews are listed in the table below.
      - The step shifts the wire-free time in the same cycle, start times are
        in the schedule count, and held frames not yet launched are discarded
        with reason TIME_STEP.
-     - ``gate_lists_*`` (restart after a step). ``top_sched_step_sim`` fails: after a forward step the held frame is sent instead of discarded, and an egress assertion fails.
+     - ``gate_lists_*`` (restart after a step). ``top_sched_step_sim``: on the last design merge a backward and a forward step each discard the held frame and count it, and the port resumes in the first restarted window. The test still fails, on the launch latency of section 12.3 only.
    * - DR-7
      - A transmit reset clears the MAC side of the launch toggle while the
        core side is 1, so every later held frame launches one frame early. A

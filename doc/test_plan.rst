@@ -251,7 +251,7 @@ status. The review cases are those of the design review document.
        The gate states of ``LQ_GATE_STATUS`` are compared with the model
        throughout a cycle.
      - fit rule, held frame, back to back
-     - 1G passes, 10G fails (8.3)
+     - passes
    * - ``sched_change``
      - Lists A (10 us) and B (7 us) alternate on port 3: a change cut in
        mid-cycle, a change 1 us before the end of a running cycle and one
@@ -712,8 +712,15 @@ Each figure is from the test's log.
      - the 102-byte frame in its 97 ns window 47.3 ns after the cycle start,
        the 103-byte frame at 3,047.1 ns of the next cycle, the pair at
        8,046.6 and 8,139.4 ns; 5,310 gate states agree. The MAC launch
-       assertions fail when the pair is launched.
-     - fails (8.3)
+       assertions failed when the pair was launched before the last merge,
+       and pass on it.
+     - passes on the last merge
+   * - ``top_sched_step_sim``
+     - on the last merge both steps discard the held frame, port 5 counts 2
+       time step drops as the model predicts, and the next class 7 frame
+       leaves in the first restarted window. Held launches are 99.3 to
+       103.2 ns (1G) after window open.
+     - fails on the launch latency only
    * - ``top_sched_line_10g_sim``
      - 432 frames of 64 and 65 bytes each way in 30 us, no drop, last frames
        left 255.5 and 268.0 ns after their arrival
@@ -758,14 +765,16 @@ Each failure below is listed in ``dv/known_fail.list``.
    section 12.3 are about 6 ns (1G) and 6 ns (10G) short of the design. On port 9 the
    MAC assertion ``a_launch_spacing`` (launch pulses closer than seven
    cycles) and the launch toggle checks fail under full load.
-2. ``sched_change``, ``sched_fit_10g``: the same MAC assertion fails on
-   port 3 during the list changes, and on port 8 when two frames held for
-   one class 5 window leave back to back (8,010 ns into the cycle).
-3. ``sched_step``: no error is seen after the backward step. After the
-   forward step, written 1.2 us before a class 7 window with one frame held
-   for it, the held frame is sent in the first window of the restarted
-   list instead of being discarded with reason TIME_STEP, and the egress
-   assertion ``a_tx_sof_first`` fails.
+2. ``sched_change``: the same MAC assertion fails on port 3 during the
+   list changes (before the last merge, which passes ``sched_fit_10g``,
+   where it failed on port 8 when two frames held for one window left back
+   to back).
+3. ``sched_step``: before the last merge, after the forward step, written
+   1.2 us before a class 7 window with one frame held for it, the held
+   frame was sent in the first window of the restarted list instead of
+   being discarded with reason TIME_STEP, and the egress assertion
+   ``a_tx_sof_first`` failed. On the last merge only the launch latency of
+   item 1 fails.
 4. ``sched_far``: on the design before the last merge, after the change
    3 s ahead took effect (pending flag clear, cycle 2,200,050,000 ns,
    GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,

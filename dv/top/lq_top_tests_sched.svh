@@ -652,7 +652,7 @@ class lq_top_sched extends lq_top_env;
                            "the model predicted fewer than two sure time step drops"));
     reg_read("LQ_UNIT_CSR + LQ_IRQ_STATUS", data);
     void'(lq_tb_log::check(data[5], "tb", "TIME_STEP cause not raised"));
-    report_launches(0, 4);
+    report_launches(0, 2);
   endtask
 
   // ==========================================================================
