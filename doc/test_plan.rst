@@ -765,10 +765,11 @@ Each failure below is listed in ``dv/known_fail.list``.
    section 12.3 are about 6 ns (1G) and 6 ns (10G) short of the design. On port 9 the
    MAC assertion ``a_launch_spacing`` (launch pulses closer than seven
    cycles) and the launch toggle checks fail under full load.
-2. ``sched_change``: the same MAC assertion fails on port 3 during the
-   list changes (before the last merge, which passes ``sched_fit_10g``,
-   where it failed on port 8 when two frames held for one window left back
-   to back).
+2. ``sched_change``: before the last merge the same MAC assertion failed
+   on port 3 during the list changes, and on port 8 in ``sched_fit_10g``.
+   On the last merge every change behaves (70 held launches, no gate
+   overrun, pending flag, cycle and GATE_SWITCH as specified) and only the
+   launch latency of item 1 fails, three launches by up to 0.3 ns.
 3. ``sched_step``: before the last merge, after the forward step, written
    1.2 us before a class 7 window with one frame held for it, the held
    frame was sent in the first window of the restarted list instead of
