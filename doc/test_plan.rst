@@ -692,7 +692,8 @@ model wherever the model's state is the same over the whole read.
 
 The runs below were made on the design before the last merge of the
 scheduling design, which keeps launch pulses apart and starts no held frame
-in a step cycle. The failing tests have not been run on that merge yet.
+in a step cycle. Rows and items that name the last merge were run on it;
+the launch, far-time and ppm tests were not.
 Each figure is from the test's log.
 
 .. list-table:: Scheduled traffic results
