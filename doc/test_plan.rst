@@ -378,6 +378,64 @@ status. The review cases are those of the design review document.
        random two-state start (``top_host_held_2s_sim``).
      - host input in reset
      - passes, fails from a random start (section 6.12)
+   * - ``sched_launch``
+     - Every GMII port sends to the next one and the XGMII ports to each
+       other at line rate with 64- to 1,518-byte frames. Port 1 runs an 8 us
+       list with a 1.5 us class 7 window and port 9 a 5 us list with a 1 us
+       window, at random phases. One class 7 frame per window reaches each
+       of them ahead of its window. Held launches are measured and every
+       frame is checked against its gate (section 8).
+     - launch target, gate invariant
+     - fails (8.3)
+   * - ``sched_fit_1g``, ``sched_fit_10g``
+     - A class 6 window sized to the planned occupancy of a 100-byte (10G:
+       102-byte) frame rounded up to the next nanosecond, a longer class 6
+       window and a class 5 window for two frames with one port clock to
+       spare. The frame that fills the first window leaves in it, a frame a
+       byte longer in the second, and the two class 5 frames back to back.
+       The gate states of ``LQ_GATE_STATUS`` are compared with the model
+       throughout a cycle.
+     - fit rule, held frame, back to back
+     - passes
+   * - ``sched_change``
+     - Lists A (10 us) and B (7 us) alternate on port 3: a change cut in
+       mid-cycle, a change 1 us before the end of a running cycle and one
+       1 us after a cycle start, both with a 3 us extension. Pending flag,
+       operational cycle and GATE_SWITCH after each change, best-effort and
+       scheduled frames of both lists throughout.
+     - list change, cycle extension
+     - fails (8.3)
+   * - ``sched_step``
+     - A 5 us backward and a 5 us forward step, each written 1.2 us before
+       a class 7 window on port 5 for which one frame is held, while port 8
+       runs best-effort and scheduled traffic. The held frame is discarded
+       and counted in ``LQ_EGR_STEP_DROPS``, TIME_STEP is raised, the next
+       class 7 frame leaves in the first window of the restarted list, and
+       the captured schedule count matches the testbench's count.
+     - DR-6, time step
+     - fails (8.3)
+   * - ``sched_far``
+     - The count starts 67 us below 2^32 ns. A change requested 3 s ahead
+       stays pending while the old list runs, and takes effect after a set
+       to 30 us before it. The new list closes class 7 for 2.2 s: a frame
+       queued then stays, and leaves once a set brings the next cycle.
+     - DR-11
+     - fails (8.3)
+   * - ``sched_line_10g``
+     - Both XGMII ports send 64- and 65-byte frames to each other at line
+       rate with the deficit idle count for 30 us (1 ms in
+       ``dv/tests_long.list``) while a list with every gate open runs on
+       both. No drop, and the last frame leaves within 3 us of its arrival.
+     - DR-12, line rate
+     - passes (30 us); 1 ms run not made
+   * - ``sched_ppm`` (``+lq_tx_ppm=-100`` and ``+100``)
+     - Every transmit clock held at the ppm limit. Ports 1 and 9 carry
+       back-to-back best-effort frames for 60 us (520 us in
+       ``dv/tests_long.list``) before a class 7 window, three cycles. No
+       best-effort byte overruns its gate and the class 7 frames launch at
+       one latency.
+     - DR-5
+     - fails (8.3)
 
 3 Cover points
 ==============
@@ -433,17 +491,24 @@ that the reference model does not predict. They are not written.
 
    * - Test
      - Reason
-   * - Gate control lists with real schedules, list change with cycle
-       extension, a frame that exactly fills its window
-     - the model predicts only fixed gate states
-   * - Scheduled frame SFD within one port clock of gate opening, DR-5, DR-12
-     - needs gate lists and launch in the model
+   * - Credit shaper at the top level, several shaped queues with gates
+       opening and closing, idle periods past the finite-bit overflow, and
+       the same traffic unshaped in the reduced build
+     - the model does not predict departures behind the shaper yet
    * - Timestamps within ±3 ns, timestamp FIFOs, DR-7 timestamp check
      - the model does not predict timestamps
    * - Time step and set, slew, nanosecond rollover, DR-6, DR-11
      - time base is not modelled
    * - Credit shaper
      - not modelled
+   * - Slew, nanosecond rollover
+     - time base registers are not modelled
+   * - Stream gates and flow meters, DR-10
+     - not modelled
+   * - Full line rate on both XGMII ports, 65-byte uplink frames while the
+       1G ports flood multicast to one port
+     - not written. The XGMII ports carry traffic only in
+       ``unicast_flood_10g`` and ``dr2_phases_10g``
    * - Latency on every port pair including the host and the XGMII ports,
        DR-9
      - the latency test covers the 1G pairs only
@@ -846,8 +911,7 @@ IEEE 802.3 lets the gap shrink to 5 bytes at a receiver, so the outcome
 below 5 bytes is open. Every frame lost should at least be counted.
 
 8 Flow meter unit testbench
-===========================
-
+====================
 ``tb_psfp_meter_model`` (``dv/unit/psfp``, test ``psfp_meter_model_sim``)
 drives ``lq_psfp_meter`` at the ports of the unit interfaces, section 16, and
 compares every answer with ``lq_ref_meter_update`` of the reference model over
@@ -1031,3 +1095,125 @@ port do. The run was stopped after 12 such errors. The specification lets a
 frame that egress was still handing to the MAC be lost, and frames waiting
 whole in the transmit FIFO, but the model is told only of the cut frame, so
 it still expects the next one.
+=======
+8 Scheduled traffic
+===================
+
+8.1 Schedule count and gate check
+---------------------------------
+
+The scheduled traffic tests set the time base first. The testbench counts
+the addend of section 16 of the interface specification on every core
+edge from the write cycle of that set, taken at the AXI4-Lite pins, adds
+the offset of each step at its write cycle, and hands the count to the
+model every 256 core cycles and at each step or set. A capture command
+after the set and after each step compares ``LQ_TIME_CAP_SCHED_*`` with the
+testbench's count at the write, within 60 ns.
+
+The model follows every gate list from the register writes and checks each
+frame seen on an Ethernet port while a list runs: its preamble, SFD, frame
+and FCS, planned from its start time (SFD less the launch latency of
+section 12.3 of the interface specification), must lie inside one open
+window of its class within one port clock. This is the invariant "no byte
+of a class is on the wire while its gate is closed, and no frame starts
+that cannot end before the gate closes", and it runs in every test that
+runs a gate list. A held frame must in addition have its SFD within one port
+clock of window open plus the launch latency. ``sched_fit_*`` also polls
+``LQ_GATE_STATUS`` through a cycle and compares the gate states with the
+model wherever the model's state is the same over the whole read.
+
+8.2 Results
+-----------
+
+The runs below were made on the design before the last merge of the
+scheduling design, which keeps launch pulses apart and starts no held frame
+in a step cycle. Rows and items that name the last merge were run on it;
+the launch, far-time and ppm tests were not.
+Each figure is from the test's log.
+
+.. list-table:: Scheduled traffic results
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Test
+     - Result
+     - Status
+   * - ``top_sched_fit_1g_sim``
+     - the 100-byte frame in its 929 ns window 96.6 ns after the cycle
+       start, the 101-byte frame in the second window of the next cycle
+       (3,096.4 ns), the class 5 pair at 8,096.5 and 9,024.5 ns, back to
+       back; 5,302 gate states agree with the model
+     - passes
+   * - ``top_sched_fit_10g_sim``
+     - the 102-byte frame in its 97 ns window 47.3 ns after the cycle start,
+       the 103-byte frame at 3,047.1 ns of the next cycle, the pair at
+       8,046.6 and 8,139.4 ns; 5,310 gate states agree. The MAC launch
+       assertions failed when the pair was launched before the last merge,
+       and pass on it.
+     - passes on the last merge
+   * - ``top_sched_step_sim``
+     - on the last merge both steps discard the held frame, port 5 counts 2
+       time step drops as the model predicts, and the next class 7 frame
+       leaves in the first restarted window. Held launches are 99.3 to
+       103.2 ns (1G) after window open.
+     - fails on the launch latency only
+   * - ``top_sched_line_10g_sim``
+     - 432 frames of 64 and 65 bytes each way in 30 us, no drop, last frames
+       left 255.5 and 268.0 ns after their arrival
+     - passes
+   * - Held launches, 1G
+     - 94.9 to 100.9 ns after window open at -100 ppm and 96.3 to 102.7 ns
+       at +100 ppm, against 93.5 ns (85.5 ns of section 12.3 plus the port
+       clock to the sampling edge); worst error 9.2 ns, spread 6.3 ns
+     - fails at +100 ppm
+   * - Held launches, 10G
+     - 46.1 to 52.3 ns after window open at -100 ppm and 45.6 to 50.5 ns at
+       +100 ppm against 42.3 ns (30.3 ns of section 12.3 plus the port clock
+       and seven lanes); worst error 10.0 ns, spread 6.1 ns
+     - fails
+   * - Gate overrun at the ppm limits
+     - none at -100 ppm in the last run; one 10G class 7 frame started
+       after its window closed on the design before the last merge
+     - passes in the last run
+   * - Schedule count capture
+     - within 1 ns of the testbench's count after every set and step
+     - passes
+   * - Wall time
+     - on a machine loaded five to seven times over, runs took 20 to 40
+       minutes, and several ended at the 40-minute limit of ``make test``
+       while draining frames that never left. The limit of two minutes per
+       CI test is not met under such load; an idle-machine time was not
+       measured.
+     - not measured
+   * - Long runs of ``dv/tests_long.list``
+     - not made
+     - not run
+
+8.3 Open failures
+-----------------
+
+Each failure below is listed in ``dv/known_fail.list``.
+
+1. ``sched_launch``, ``sched_ppm``: every 10G held launch is 46 to 52 ns
+   after window open, against 42.3 ns within one port clock, and at
+   +100 ppm one 1G held launch is 102.7 ns after it, against 93.5 ns. The
+   spread of each kind is within one port clock, so the constants of
+   section 12.3 are about 6 ns (1G) and 6 ns (10G) short of the design. On port 9 the
+   MAC assertion ``a_launch_spacing`` (launch pulses closer than seven
+   cycles) and the launch toggle checks fail under full load.
+2. ``sched_change``: before the last merge the same MAC assertion failed
+   on port 3 during the list changes, and on port 8 in ``sched_fit_10g``.
+   On the last merge every change behaves (70 held launches, no gate
+   overrun, pending flag, cycle and GATE_SWITCH as specified) and only the
+   launch latency of item 1 fails, three launches by up to 0.3 ns.
+3. ``sched_step``: before the last merge, after the forward step, written
+   1.2 us before a class 7 window with one frame held for it, the held
+   frame was sent in the first window of the restarted list instead of
+   being discarded with reason TIME_STEP, and the egress assertion
+   ``a_tx_sof_first`` failed. On the last merge only the launch latency of
+   item 1 fails.
+4. ``sched_far``: on the design before the last merge, after the change
+   3 s ahead took effect (pending flag clear, cycle 2,200,050,000 ns,
+   GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
+   nor in the next cycle reached by a set. The run on the last merge ended
+   at the 40-minute limit before it reached these checks.
