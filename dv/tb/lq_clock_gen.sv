@@ -7,7 +7,8 @@
 // (DRIFT 1) or a triangular sweep (DRIFT 2), reflected at the limits. Edges
 // are placed on an absolute time line, so rounding to 1 fs never accumulates.
 // The draws come from a private xorshift generator seeded by SEED, so every
-// simulator gives the same edges.
+// simulator gives the same edges. +lq_clock_seed=N mixes N into every seed,
+// so that a test can draw other phases and offsets.
 module lq_clock_gen #(
     parameter real PERIOD_NS  = 8.0,
     parameter int  SEED       = 1,
@@ -26,6 +27,7 @@ module lq_clock_gen #(
   real             next_edge;
   longint unsigned edges;
   real             sweep_direction;
+  int unsigned     salt;
 
   function automatic real uniform();
     state = state ^ (state << 13);
@@ -58,6 +60,7 @@ module lq_clock_gen #(
 
   initial begin
     state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(SEED) * 64'hBF58_476D_1CE4_E5B9);
+    if ($value$plusargs("lq_clock_seed=%d", salt)) state ^= longint'(salt) * 64'h94D0_49BB_1331_11EB;
     if (state == 0) state = 1;
     limit_ppm       = LIMIT_PPM;
     step_ppm        = STEP_PPM;

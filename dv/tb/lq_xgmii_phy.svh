@@ -115,6 +115,7 @@ class lq_xgmii_rx_phy extends lq_phy_base;
     repeat (start - lane_count) push(XGMII_IDLE, 1'b1);
 
     // start and preamble
+    frame.start_time = $realtime;
     push(XGMII_START, 1'b1);
     idle_run = 0;
     for (int i = 0; i < 6; i++) push(frame.bad_preamble && i == 2 ? 8'h5D : PREAMBLE_BYTE, 1'b0);

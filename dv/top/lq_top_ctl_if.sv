@@ -16,6 +16,13 @@ interface lq_top_ctl_if (
   logic [1:0] xgmii_rx_rst_n;
   logic [1:0] xgmii_tx_rst_n;
 
+  // time base pins, and the offset plan of the port clocks (-1 keeps the
+  // generators' own drift)
+  logic [3:0] evt_in;
+  logic       pps_out;
+  logic       irq;
+  int         clock_plan;
+
   // High at time zero and low shortly after, so that the asynchronous
   // resets see a falling edge before the first clock edge, also when the
   // design starts from a random two-state value drawn at time zero.
@@ -25,6 +32,8 @@ interface lq_top_ctl_if (
     gmii_tx_rst_n  = '1;
     xgmii_rx_rst_n = '1;
     xgmii_tx_rst_n = '1;
+    evt_in         = '0;
+    clock_plan     = -1;
     #10ps;
     rst_n          = 1'b0;
     gmii_rx_rst_n  = '0;

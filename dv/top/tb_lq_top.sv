@@ -76,6 +76,52 @@ module tb_lq_top;
       .xgmii_tx_clk(xgmii_tx_clk)
   );
 
+  // Offset plan of the port clocks for the timestamp tests: clock i (receive
+  // of port i, transmit of port i at 10 + i) is held at +100 ppm, at -100 ppm
+  // or swept between the two, by (i + plan) mod 3.
+  for (genvar g = 0; g < GMII_PORTS + XGMII_PORTS; g++) begin : g_clock_plan
+    localparam real PLAN_SWEEP_PPM = 10.0;
+    always @(ctl.clock_plan) begin
+      if (ctl.clock_plan >= 0) begin
+        if (g < GMII_PORTS) begin
+          case ((g + ctl.clock_plan) % 3)
+            0: g_gmii_clock[g%GMII_PORTS].u_rx_clock.set_offset(100.0, 0);
+            1: g_gmii_clock[g%GMII_PORTS].u_rx_clock.set_offset(-100.0, 0);
+            default: begin
+              g_gmii_clock[g%GMII_PORTS].u_rx_clock.step_ppm = PLAN_SWEEP_PPM;
+              g_gmii_clock[g%GMII_PORTS].u_rx_clock.set_offset(g_gmii_clock[g%GMII_PORTS].u_rx_clock.offset_ppm, 2);
+            end
+          endcase
+          case ((10 + g + ctl.clock_plan) % 3)
+            0: g_gmii_clock[g%GMII_PORTS].u_tx_clock.set_offset(100.0, 0);
+            1: g_gmii_clock[g%GMII_PORTS].u_tx_clock.set_offset(-100.0, 0);
+            default: begin
+              g_gmii_clock[g%GMII_PORTS].u_tx_clock.step_ppm = PLAN_SWEEP_PPM;
+              g_gmii_clock[g%GMII_PORTS].u_tx_clock.set_offset(g_gmii_clock[g%GMII_PORTS].u_tx_clock.offset_ppm, 2);
+            end
+          endcase
+        end else begin
+          case ((g + ctl.clock_plan) % 3)
+            0: g_xgmii_clock[g%XGMII_PORTS].u_rx_clock.set_offset(100.0, 0);
+            1: g_xgmii_clock[g%XGMII_PORTS].u_rx_clock.set_offset(-100.0, 0);
+            default: begin
+              g_xgmii_clock[g%XGMII_PORTS].u_rx_clock.step_ppm = PLAN_SWEEP_PPM;
+              g_xgmii_clock[g%XGMII_PORTS].u_rx_clock.set_offset(g_xgmii_clock[g%XGMII_PORTS].u_rx_clock.offset_ppm, 2);
+            end
+          endcase
+          case ((10 + g + ctl.clock_plan) % 3)
+            0: g_xgmii_clock[g%XGMII_PORTS].u_tx_clock.set_offset(100.0, 0);
+            1: g_xgmii_clock[g%XGMII_PORTS].u_tx_clock.set_offset(-100.0, 0);
+            default: begin
+              g_xgmii_clock[g%XGMII_PORTS].u_tx_clock.step_ppm = PLAN_SWEEP_PPM;
+              g_xgmii_clock[g%XGMII_PORTS].u_tx_clock.set_offset(g_xgmii_clock[g%XGMII_PORTS].u_tx_clock.offset_ppm, 2);
+            end
+          endcase
+        end
+      end
+    end
+  end
+
   wire                   rst_n = ctl.rst_n;
   wire [ GMII_PORTS-1:0] gmii_rx_rst_n = ctl.gmii_rx_rst_n;
   wire [ GMII_PORTS-1:0] gmii_tx_rst_n = ctl.gmii_tx_rst_n;
@@ -97,7 +143,10 @@ module tb_lq_top;
   wire  [           15:0] xgmii_txc;
   wire                    pps_out;
   wire                    irq;
-  logic [            3:0] evt_in = '0;
+  wire  [            3:0] evt_in = ctl.evt_in;
+
+  assign ctl.pps_out = pps_out;
+  assign ctl.irq     = irq;
 
   lq_axil_if axil (
       .clk  (clk),
