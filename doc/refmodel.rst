@@ -169,7 +169,9 @@ depends on what it taught the table.
 ==============
 
 Flow meters, stream gates, the credit shaper, timestamps and the time base,
-and gate control lists are not modelled. Their registers are unknown to the
+and gate control lists are not modelled in the C model. The time base and
+the timestamps are predicted by the testbench's own time model
+(``dv/tb/lq_time_model.svh``, section 8). Their registers are unknown to the
 model, so the scoreboard never compares them. A frame that reaches a stream
 gate or a flow meter, a running gate list, and a residence bound behind an
 enabled shaper are reported through ``lq_ref_status``, which fails the test.
@@ -306,3 +308,42 @@ checked through ``LQ_OQ_DEPTH`` alone. A register operation and a learn
 request on one set are applied in the order the testbench reports them,
 although the specification leaves their order free. Inter-class order and
 every timing (launch windows, latency) are outside the model.
+
+8 Time base model
+=================
+
+The time base is predicted by a SystemVerilog model of its own, written from
+section 16 of the interface specification. It needs the core clock edges,
+which the transaction-level C model does not see. The model counts the edges
+and decodes the completed register writes at the AXI4-Lite pins, and it
+answers with the PTP time at any instant, interpolated between two edges.
+``dv/tb/README.rst`` describes its use. Its rules are given in the following
+table.
+
+.. list-table:: Time model rules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Rule
+   * - Every core edge
+     - The time advances by the addend, ``LQ_TIME_ADDEND_NS`` plus
+       ``LQ_TIME_ADDEND_FRAC`` / 2^32 ns. Seconds are the time over 10^9 ns.
+   * - Set
+     - The time equals the operand, fraction zero, at the edge that completes
+       the write of ``LQ_TIME_CMD``. Before the first set the time is unknown.
+   * - Step
+     - The offset is added. Either time is accepted from 64 edges before the
+       write to 41 after it.
+   * - Addend write
+     - The new addend takes over at an unknown edge within 64 edges.
+   * - Slew
+     - The time lies between the unslewed time and the unslewed time plus the
+       offset, and moves from the former by at most ``LQ_TIME_SLEW_RATE`` /
+       2^32 ns per edge, until the switch reports the slew done. From then on
+       it is the unslewed time plus the offset.
+   * - Core reset
+     - The time is unknown again.
+
+The model predicts no stamp latency. The tests compare each stamp with the
+model's time at the true SFD instant or event edge.

@@ -59,5 +59,6 @@ package lq_tb_pkg;
   `include "lq_xgmii_phy.svh"
   `include "lq_axil_master.svh"
   `include "lq_axis_bfm.svh"
+  `include "lq_time_model.svh"
 
 endpackage
