@@ -865,7 +865,13 @@ class lq_top_tests extends lq_top_env;
       "dr8_aligned":       test_dr8_aligned();
       "dr15_bad_fcs":      test_dr15_bad_fcs();
       "reduced_regs":      test_reduced_regs();
-      default:             lq_tb_log::error("tb", {"unknown test ", name});
+      default: begin
+        bit found;
+        run_time_test(name, found);
+        if (!found) lq_tb_log::error("tb", {"unknown test ", name});
+      end
     endcase
   endtask
+
+`include "lq_top_tests_time.svh"
 endclass
