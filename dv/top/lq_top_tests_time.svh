@@ -261,6 +261,9 @@
         continue;
       end
       void'(tsf_expected[port][tx].pop_front());
+      if (optional_has(optional, sequence_id))
+        lq_tb_log::note("time", $sformatf("port %0d %s FIFO holds an entry for lost frame seq %0d", port, direction,
+                                          sequence_id));
       void'(lq_tb_log::check(message_type == ptp_sent[sequence_id].ptp_type, "time", $sformatf(
                              "port %0d %s FIFO seq %0d message type %0d, expected %0d", port, direction, sequence_id,
                              message_type, ptp_sent[sequence_id].ptp_type)));
@@ -511,6 +514,8 @@
       repeat ($urandom_range(10, 60)) @(posedge ctl.clk);
       #($urandom_range(2999) * 1ps);
       rx_reset_at[port] = $realtime;
+      lq_tb_log::note("time", $sformatf("port %0d: receive reset %0.1f ns after the SFD of a PTP frame", port,
+                                        $realtime - cut.sfd_time));
       if (port < GMII_PORTS) ctl.gmii_rx_rst_n[port] = 1'b0;
       else ctl.xgmii_rx_rst_n[port-GMII_PORTS] = 1'b0;
       while (cut.end_time < 0) #(10ns);
@@ -778,16 +783,34 @@
                            "%s: PTP time moved %0.1f ns beyond the monotonic count and the step", what, difference)));
   endfunction
 
-  // PTP time in ns less the monotonic count, modulo 2^32.
-  function int mono_gap(bit [47:0] seconds, bit [29:0] ns, bit [31:0] mono);
-    bit [63:0] linear = seconds * 64'd1_000_000_000 + ns;
-    return int'(linear[31:0] - mono);
-  endfunction
+  // Mean error of the ingress times of frames from ports 0 and 8 to the
+  // host, per port kind.
+  task host_stamp_means(int count, output real mean_1g, output real mean_10g);
+    real         sum_1g    = stamp_stats["rx 1G host"].sum;
+    real         sum_10g   = stamp_stats["rx 10G host"].sum;
+    int unsigned count_1g  = stamp_stats["rx 1G host"].count;
+    int unsigned count_10g = stamp_stats["rx 10G host"].count;
+    for (int k = 0; k < count; k++) begin
+      send_ptp(0, HOST, $urandom_range(64, 128));
+      send_ptp(8, HOST, $urandom_range(64, 128));
+      #(300ns + $urandom_range(300) * 1ns);
+      if (k % 5 == 4 || k == count - 1) begin
+        wait_quiet();
+        tsf_drain(0, 0);
+        tsf_drain(8, 0);
+      end
+    end
+    check_host_stamps();
+    mean_1g  = (stamp_stats["rx 1G host"].sum - sum_1g) / (stamp_stats["rx 1G host"].count - count_1g);
+    mean_10g = (stamp_stats["rx 10G host"].sum - sum_10g) / (stamp_stats["rx 10G host"].count - count_10g);
+  endtask
 
-  // Slew of a few ns at the largest rate, each way, or of +slew_ns=N alone. The PTP time less the
-  // monotonic count is traced by captures. It must move towards the offset,
-  // never by more than the rate allows since the command, and end exactly at
-  // the offset, and the slew must take at least as long as the rate allows.
+  // Slew of a few ns at the largest rate, each way, or of +slew_ns=N alone.
+  // The monotonic count advances by the slewed addend too, so the slew is
+  // seen in the stamps. The mean error of 40 ingress times per port kind,
+  // against the model of the time without the slew before it and with it
+  // after, must not move by more than 0.5 ns. The slew must last at least
+  // as long as the rate allows, and SLEW_DONE must reach the irq pin.
   task test_time_slew();
     int          offsets [$] = '{3, -2};
     int          single;
@@ -799,9 +822,10 @@
     bit   [31:0] status;
     longint      cycle;
     longint      start;
-    int          origin;
-    int          moved;
-    int          last_moved;
+    real         before_1g;
+    real         before_10g;
+    real         after_1g;
+    real         after_10g;
     void'($value$plusargs("slew_rate=%d", rate));
     if ($value$plusargs("slew_ns=%d", single)) offsets = '{single};
     time_start();
@@ -816,9 +840,7 @@
       int  magnitude = offsets[i] < 0 ? -offsets[i] : offsets[i];
       real minimum_cycles = magnitude * 4294967296.0 / rate;
       int  traced = 0;
-      time_capture(seconds, ns, schedule, mono, cycle);
-      origin     = mono_gap(seconds, ns, mono);
-      last_moved = 0;
+      host_stamp_means(20, before_1g, before_10g);
       time_write("LQ_TIME_SLEW_RATE", rate);
       time_write("LQ_TIME_SLEW_NS", offsets[i]);
       time_write("LQ_TIME_CMD", 32'h8);
@@ -826,18 +848,9 @@
       lq_tb_log::note("time", $sformatf("slew of %0d ns at rate %0d, at least %0.0f cycles", offsets[i], rate,
                                         minimum_cycles));
       forever begin
-        real allowed;
         repeat (2000 + $urandom_range(2000)) @(posedge ctl.clk);
         time_capture(seconds, ns, schedule, mono, cycle);
-        moved   = mono_gap(seconds, ns, mono) - origin;
-        allowed = 1.0 + real'(cycle + 40 - start) * rate / 4294967296.0;
         traced++;
-        void'(lq_tb_log::check((offsets[i] >= 0 ? moved >= last_moved && moved <= offsets[i]
-                                                : moved <= last_moved && moved >= offsets[i])
-                               && (moved < 0 ? -moved : moved) <= allowed, "time", $sformatf(
-                               "slew of %0d ns: PTP time moved %0d ns against the monotonic count after %0d cycles (before %0d, at most %0.2f)",
-                               offsets[i], moved, cycle - start, last_moved, allowed)));
-        last_moved = moved;
         time_read("LQ_TIME_STATUS", status);
         if (!status[1]) break;
         if (time_model.edges - start > 4 * minimum_cycles + 100000) begin
@@ -847,20 +860,23 @@
         end
       end
       time_model.slew_finished(time_model.edges);
-      lq_tb_log::note("time", $sformatf("slew of %0d ns done into_second %0d cycles, %0d captures", offsets[i],
+      lq_tb_log::note("time", $sformatf("slew of %0d ns done within %0d cycles, %0d captures", offsets[i],
                                         time_model.edges - start, traced));
       void'(lq_tb_log::check(real'(time_model.edges - start) >= minimum_cycles - 100, "time", $sformatf(
                              "slew of %0d ns done after %0d cycles, faster than the rate allows", offsets[i],
                              time_model.edges - start)));
       expect_irq(1, 20, "SLEW_DONE cause");
       irq_clear("SLEW_DONE", "SLEW_DONE cleared");
-      time_capture(seconds, ns, schedule, mono, cycle);
-      moved = mono_gap(seconds, ns, mono) - origin;
-      void'(lq_tb_log::check(moved == offsets[i], "time", $sformatf(
-                             "slew of %0d ns moved the PTP time %0d ns against the monotonic count", offsets[i],
-                             moved)));
-      time_traffic(6);
+      host_stamp_means(20, after_1g, after_10g);
+      lq_tb_log::note("time", $sformatf(
+                      "slew of %0d ns: mean ingress time error %0.3f to %0.3f ns on 1G, %0.3f to %0.3f ns on 10G",
+                      offsets[i], before_1g, after_1g, before_10g, after_10g));
+      void'(lq_tb_log::check(after_1g - before_1g <= 0.5 && after_1g - before_1g >= -0.5
+                             && after_10g - before_10g <= 0.5 && after_10g - before_10g >= -0.5, "time",
+                             $sformatf("slew of %0d ns: the stamps moved by %0.3f (1G) and %0.3f ns (10G) off the slew",
+                                       offsets[i], after_1g - before_1g, after_10g - before_10g)));
     end
+    time_traffic(4);
     report_stamps('{"rx 1G host", "rx 10G host", "rx 1G fifo", "tx 10G fifo"});
     end_check();
   endtask
