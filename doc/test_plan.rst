@@ -233,6 +233,97 @@ status. The review cases are those of the design review document.
        random two-state initial state.
      - reset from random state
      - passes as ``top_random_init_sim``
+   * - ``time_accuracy``
+     - PTP frames of 64 to 1,522 bytes, some tagged, between all ten
+       Ethernet ports and to the host, in rounds that fill no timestamp
+       FIFO, 300 frames (``top_time_accuracy_sim``) or 10,000
+       (``top_time_accuracy_long_sim`` in ``dv/tests_long.list``). The port
+       clocks follow three offset plans in turn (section 2.1), and one XGMII
+       port starts frames in lane 0 or 4 at random. Every receive stamp is
+       checked in its port's FIFO and on ``m_axis``, every transmit stamp in
+       its port's FIFO, against the time model at the true SFD instant.
+       Prints the error range, mean, spread and worst error per kind.
+     - timestamp target, 12.4
+     - fails (6.10), listed in the known issues
+   * - ``time_pairing``
+     - On a 1G and a 10G port, PTP frames around a bad preamble, a missing
+       SFD, a bad FCS, a receive error, a runt and a receive reset in
+       mid-frame, and on a 1G port a transmit reset that cuts a PTP frame.
+       Every FIFO entry and ingress time must be its own frame's, the good
+       frames after each loss must all be stamped, and the stamp of a frame
+       dropped at commit or cut by a reset may be present or missing.
+     - DR-7, stamp pairing
+     - fails (6.12), listed in the known issues
+   * - ``time_rollover``
+     - Addend 3 ns plus a random fraction above one half, the time set
+       20 us before five second boundaries (into seconds 7, 8, 2^32,
+       2^32 + 4 and 1). Stamps on ``m_axis`` and in the FIFOs across each
+       boundary, captures before and after it, one ``pps_out`` pulse of the
+       programmed width at the model's boundary, and PPS on the irq pin.
+     - 10^9 rollover, PPS
+     - passes, PPS within one edge (6.11)
+   * - ``time_step``
+     - Steps of +123,457, -77,001, +5,000,003 and -999,999 ns, a step of
+       1.00002 s across a second boundary and one back over it, and a set,
+       each under traffic. Stamps near a command may carry the old or the
+       new time, all others the new. Captures before and after each step
+       check that the schedule count follows the PTP time and the monotonic
+       count does not, the busy flag clears within 40 cycles, TIME_STEP
+       reaches the irq pin, and ``pps_out`` pulses when the boundary comes
+       again.
+     - step, set, DR-6 in part
+     - passes
+   * - ``time_slew``
+     - A slew of +1 ns at the largest rate (``top_time_slew_sim``), or of
+       +3 and -2 ns (``top_time_slew_long_sim``). It must last at least the
+       offset over the rate, and SLEW_DONE must reach the irq pin. The mean
+       error of 20 ingress times per port kind, against the model without
+       the slew before it and with it after, must not move by more than
+       0.5 ns. The monotonic count advances by the slewed addend too, so
+       captures cannot show the slew.
+     - bounded slew
+     - see 6.13
+   * - ``time_events``
+     - Events on all four inputs at random instants, rising or falling edge
+       selected, four deep, three rounds, a disabled input, six events into
+       one FIFO, EVENT_TS on the irq pin. Then nine PTP frames from a 1G
+       port to another and from a 10G port to the other: each FIFO keeps the
+       first eight entries, PTP_TS reaches the irq pin, and a frame after
+       reading is stamped again.
+     - event inputs, 12.4 full FIFO
+     - passes
+
+2.1 Time base tests
+-------------------
+
+The time tests use a model of the time base, ``lq_time_model`` in
+``dv/tb/lq_time_model.svh``, written from section 16 of the interface
+specification. It counts core clock edges and watches the AXI4-Lite pins.
+A set makes the time equal to its operand at the edge that completes the
+write of ``LQ_TIME_CMD``, with a zero fraction, and the time then advances
+by the addend at every edge. A step adds its offset. Because a step or set
+may be applied up to 40 cycles after the write, a stamp of an SFD from 64
+cycles before the write to 41 cycles after it may carry either time. The
+true time at an instant between two edges is interpolated between them.
+
+The true SFD instant is the one the PHY models record: the port clock edge
+at which the receiving side samples the SFD, plus 0.8 ns per lane before the
+SFD lane on XGMII. In ``time_accuracy`` a stamp passes within ±3 ns of it.
+The other time tests check the time base through the stamps and take a
+limit of 20 ns, which still fails a stamp of another frame (frames are at
+least 67 ns apart) or a step not applied, and they print the same figures.
+Every test also prints the errors against the edge one port clock earlier,
+at which the SFD is driven, for the question of section 6.10. An event
+stamp passes within two core cycles and 1 ns of its edge, and the event
+stamps of a run must spread over no more than one core cycle and 1 ns,
+because the specification gives no accuracy for them.
+
+The offset plan of the port clocks is set through ``clock_plan`` of the
+control interface. Clock i, the receive clock of port i or the transmit
+clock of port i - 10, is held at +100 ppm when (i + plan) mod 3 is 0, at
+-100 ppm when it is 1, and swept between the two limits by 10 ppm every
+1,000 edges otherwise. ``+lq_clock_seed=N`` gives every clock another phase
+and starting offset.
 
 3 Cover points
 ==============
@@ -268,6 +359,23 @@ checked by the test named, which fails if the event is missing.
    * - Shared pool exhausted while a reserved class receives
      - PPD or THRESH counted, reserved frames all delivered
      - ``dr3_shared``
+   * - Receive and transmit stamps of 1G and 10G ports, in the FIFO and on
+       ``m_axis``
+     - a stamp count above zero per kind
+     - ``time_accuracy``, ``time_pairing``
+   * - Port clocks at +100 ppm, -100 ppm and swept, on both directions of
+       both port kinds
+     - three clock plans in one run
+     - ``time_accuracy``
+   * - Nanosecond rollover with seconds carrying into bit 32
+     - captured seconds after the boundary
+     - ``time_rollover``
+   * - Stamps inside a step or set window
+     - count printed, either time accepted
+     - ``time_step``
+   * - Timestamp FIFO full, event FIFO full
+     - ninth frame and fifth event refused
+     - ``time_events``
 
 4 Not written
 =============
@@ -286,10 +394,12 @@ that the reference model does not predict. They are not written.
      - the model predicts only fixed gate states
    * - Scheduled frame SFD within one port clock of gate opening, DR-5, DR-12
      - needs gate lists and launch in the model
-   * - Timestamps within ±3 ns, timestamp FIFOs, DR-7 timestamp check
-     - the model does not predict timestamps
-   * - Time step and set, slew, nanosecond rollover, DR-6, DR-11
-     - time base is not modelled
+   * - Held frames discarded by a time step, gates restarted after a step,
+       DR-6, DR-11
+     - gate lists and launch are not modelled
+   * - Receive FIFO overflow between PTP frames
+     - section 4.2 says the switch never causes it, so it cannot be caused
+       at the pins
    * - Stream gates and flow meters, DR-10
      - not modelled
    * - Credit shaper
@@ -330,6 +440,24 @@ figures below were measured.
    * - Init done after the core reset
      - about 16,400 core cycles
      - every test
+   * - Receive stamp error, 1G, FIFO and ``m_axis``, 320 stamps
+     - -3.47 to +0.27 ns, mean -1.75, spread 3.73
+     - ``top_time_accuracy_sim``
+   * - Receive stamp error, 10G, FIFO and ``m_axis``, 80 stamps
+     - -4.05 to -0.66 ns, mean -2.23, spread 3.39
+     - ``top_time_accuracy_sim``
+   * - Transmit stamp error, 1G, FIFO, 240 stamps
+     - -11.49 to -7.84 ns, mean -9.69, spread 3.66
+     - ``top_time_accuracy_sim``
+   * - Transmit stamp error, 10G, FIFO, 60 stamps
+     - -9.64 to -6.52 ns, mean -7.89, spread 3.12
+     - ``top_time_accuracy_sim``
+   * - Event stamp error, 52 events
+     - -3.98 to -0.55 ns, mean -2.30, spread 3.44
+     - ``top_time_events_sim``
+   * - ``pps_out`` rise after the model's second boundary
+     - 1.00 to 1.02 core cycles
+     - ``top_time_rollover_sim``, ``top_time_step_sim``
 
 6 Open failures
 ===============
@@ -605,3 +733,58 @@ time zero, ``s_axis_tready`` is high at the first core clock edge, and the
 checker of the buffer's counter RAM sees an enable with an address past
 its depth at the same edge. Section 3 allows no transfer while the core is
 in reset, so these outputs must be cleared by the asynchronous reset itself.
+
+6.10 Timestamp accuracy
+-----------------------
+
+Stimulus: ``top_time_accuracy_sim``, 350 PTP frames between all Ethernet
+ports and to the host, the time set once, the compensation registers at
+their reset values (receive 18 ns on 1G and 17 ns on 10G, transmit 10 ns on
+both). Expected: every stamp within ±3 ns of the true SFD instant of section
+2.1. Seen: the figures of section 5. Every transmit stamp is 6.5 to 11.5 ns
+early, and about one receive stamp in ten is more than 3 ns early.
+
+Section 12.1 of the interface specification calls the true instant the edge
+"at which the SFD byte is presented at the pins". The PHY models take the
+edge at which the receiving side samples it. Against the edge one port clock
+earlier, at which the SFD is driven, the transmit stamps fall within 3.5 ns,
+but the receive stamps are 4.5 to 8.3 ns late on 1G and 2.4 to 5.7 ns late
+on 10G. The receive and transmit compensations therefore refer to different
+edges, and no reading of section 12.1 puts both within the target. The
+spread of every kind, 3.1 to 3.8 ns, is within the 6 ns that the target
+allows, so constants alone can meet it once the edge is settled. Section 12.3
+gives no compensation values to check against.
+
+6.11 Edge of a set
+------------------
+
+The model takes a set's operand at the edge that completes the write of
+``LQ_TIME_CMD`` on the AXI4-Lite pins. ``pps_out`` rises 1.00 to 1.02 core
+cycles after the model's second boundary, and event stamps lie 0.5 to 4.0 ns
+before their edges, where sampling alone would put them after. Both fit a
+switch that takes the operand one edge later. Section 16 does not name the
+edge, so PPS is accepted one edge either side of the model's boundary. With
+the operand taken one edge later every stamp error above grows by 3.0 ns:
+receive stamps then lie within -1.1 to +3.3 ns and transmit stamps remain
+3.5 to 8.5 ns early.
+
+6.12 Receive reset early in a frame
+-----------------------------------
+
+In ``top_time_pairing_sim`` the receive reset of port 2 comes 93.2 ns after
+the SFD of a 1,000-byte PTP frame, about 11 bytes into it. Section 3 says the
+frame is lost with status ABORT and counted with reason RX_ABORT. The model
+expects one RX_ABORT drop on port 2, and ``LQ_BUF_DROP(2, 6)`` reads 0, and
+the frame leaves no timestamp FIFO entry. The same reset 78.0 ns into a
+frame on XGMII port 8 is counted, and that frame's entry is present and
+correct. The stamps of the frames after either reset are their own. Frames
+dropped at commit for their FCS, a receive error or a runt length leave a
+receive FIFO entry with their own stamp.
+
+6.13 Slew
+---------
+
+A slew of 1 ns at the largest rate took 68,541 core cycles against the
+65,537 that the rate allows, and raised SLEW_DONE. The PTP time less the
+monotonic count did not move, because both advance by the slewed addend
+(section 16). The slew is therefore checked through the stamps.
