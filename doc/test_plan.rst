@@ -784,7 +784,13 @@ receive FIFO entry with their own stamp.
 6.13 Slew
 ---------
 
-A slew of 1 ns at the largest rate took 68,541 core cycles against the
-65,537 that the rate allows, and raised SLEW_DONE. The PTP time less the
-monotonic count did not move, because both advance by the slewed addend
-(section 16). The slew is therefore checked through the stamps.
+A first version of ``time_slew`` traced the PTP time less the monotonic
+count through captures and expected it to move by the offset. It did not
+move, because section 16 has both advance by the same addend, and the slew
+changes the addend. The test now measures the slew through the stamps. A
+slew of 1 ns at the largest rate took 66,726 core cycles against the 65,537
+that the rate allows and raised SLEW_DONE. The mean ingress time error
+against the model, without the slew before it and with it after, went from
+-1.63 to -1.79 ns on 1G and from -2.37 to -2.47 ns on 10G, so the switch
+absorbed the offset within 0.2 ns. The +3 and -2 ns slews of
+``top_time_slew_long_sim`` were not run.
