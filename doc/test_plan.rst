@@ -289,8 +289,9 @@ status. The review cases are those of the design review document.
        one FIFO, EVENT_TS on the irq pin. Then nine PTP frames from a 1G
        port to another and from a 10G port to the other: each FIFO keeps the
        first eight entries, PTP_TS reaches the irq pin, and a frame after
-       reading is stamped again.
-     - event inputs, 12.4 full FIFO
+       reading is stamped again. Last, ``LQ_PARSE_PTP_ETYPE`` is set to
+       0x88B6: frames of that type are stamped and 0x88F7 frames no longer.
+     - event inputs, 12.4 full FIFO, programmed EtherType
      - passes
 
 2.1 Time base tests

@@ -10,7 +10,6 @@
   localparam real PAIRING_LIMIT_NS = 20.0;
   localparam int  TSF_DEPTH = 8;
   localparam int  EVENT_DEPTH = 4;
-  localparam int  PTP_ETHERTYPE = 16'h88F7;
 
   lq_time_model          time_model;
   lq_time_stats          stamp_stats     [string];
@@ -26,6 +25,7 @@
   int unsigned           stamps_unchecked;
   int unsigned           entries_read;
   real                   stamp_limit     = PAIRING_LIMIT_NS;
+  bit        [15:0]      ptp_ethertype   = 16'h88F7;
 
   // ==========================================================================
   // Set-up
@@ -128,7 +128,7 @@
     int      sequence_id = ptp_sequence[15:0];
     if (message_type < 0) message_type = $urandom_range(15);
     frame                  = make_frame(length, station(destination), station(source), vid, $urandom_range(7), -1,
-                                        0, 16'(PTP_ETHERTYPE));
+                                        0, ptp_ethertype);
     frame.data[offset+2]   = {4'h0, 4'(message_type)};
     frame.data[offset+3]   = 8'h02;
     frame.data[offset+32]  = 8'(sequence_id >> 8);
@@ -149,7 +149,7 @@
       if (type_field == 16'h8100 || type_field == 16'h88A8) offset += 4;
     end
     if (frame.data.size() < offset + 34) return 0;
-    if ({frame.data[offset], frame.data[offset+1]} != 16'(PTP_ETHERTYPE)) return 0;
+    if ({frame.data[offset], frame.data[offset+1]} != ptp_ethertype) return 0;
     message_type = frame.data[offset+2][3:0];
     sequence_id     = {frame.data[offset+32], frame.data[offset+33]};
     return 1;
@@ -887,7 +887,8 @@
   // Events on all four inputs at random instants, on the rising or the
   // selected falling edge, four deep, a disabled input, an overflow of the
   // event FIFO, and the PTP timestamp FIFOs of a 1G and a 10G port filled
-  // past eight entries, with EVENT_TS and PTP_TS seen on the irq pin.
+  // past eight entries, with EVENT_TS and PTP_TS seen on the irq pin. Then
+  // another PTP EtherType is programmed.
   task test_time_events();
     realtime instants [4][$];
     bit      falling  [4];
@@ -895,6 +896,8 @@
     bit [31:0] seconds;
     bit [31:0] data;
     lq_time_stats event_stats = new("event inputs", 2 * 3.003 + 1.0);
+    realtime      written;
+    int           first;
     time_start();
     power_up();
     host_sink.ready_percent = 100;
@@ -972,6 +975,27 @@
 
     tsf_full(1, 5);
     tsf_full(8, 9);
+
+    // another EtherType programmed: its frames are stamped, 0x88F7 frames
+    // no longer
+    reg_write("LQ_UNIT_PARSE + LQ_PARSE_PTP_ETYPE", 32'h88B6);
+    written = $realtime;
+    ptp_ethertype = 16'h88B6;
+    first = ptp_sequence[15:0];
+    for (int k = 0; k < 6; k++) begin
+      if (k % 2) begin
+        ptp_ethertype = 16'h88F7;
+        send(1, ptp_frame(70 + k, 5, 1));
+        ptp_ethertype = 16'h88B6;
+      end else begin
+        send_ptp(1, 5, 70 + k);
+      end
+    end
+    wait_quiet();
+    lq_tb_log::note("time", $sformatf("first frame of EtherType 0x88B6 has its SFD %0.1f ns after the register write",
+                                      ptp_sent[first].sfd_time - written));
+    tsf_drain(1, 0);
+    tsf_drain(5, 1);
     report_stamps('{"rx 1G fifo", "tx 1G fifo", "rx 10G fifo", "tx 10G fifo"});
     end_check();
   endtask
