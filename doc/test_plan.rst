@@ -307,17 +307,20 @@ may be applied up to 40 cycles after the write, a stamp of an SFD from 64
 cycles before the write to 41 cycles after it may carry either time. The
 true time at an instant between two edges is interpolated between them.
 
-The true SFD instant is the one the PHY models record: the port clock edge
-at which the receiving side samples the SFD, plus 0.8 ns per lane before the
-SFD lane on XGMII. In ``time_accuracy`` a stamp passes within ±3 ns of it.
-The other time tests check the time base through the stamps and take a
-limit of 20 ns, which still fails a stamp of another frame (frames are at
-least 67 ns apart) or a step not applied, and they print the same figures.
-Every test also prints the errors against the edge one port clock earlier,
-at which the SFD is driven, for the question of section 6.10. An event
-stamp passes within two core cycles and 1 ns of its edge, and the event
-stamps of a run must spread over no more than one core cycle and 1 ns,
-because the specification gives no accuracy for them.
+The PHY models record the SFD at the port clock edge at which the receiving
+side samples it, plus 0.8 ns per lane before the SFD lane on XGMII. On
+receive that edge is the true SFD instant. On transmit the true instant is
+the edge one port clock earlier, at which the switch drives the SFD, as
+section 12.3 of the interface specification states for the transmit
+figures. In ``time_accuracy`` a stamp passes within ±3 ns of the true
+instant. The other time tests check the time base through the stamps and
+take a limit of 20 ns, which still fails a stamp of another frame (frames
+are at least 67 ns apart) or a step not applied, and they print the same
+figures. Every test also prints the errors against the other edge of each
+direction, for the question of section 6.10. An event stamp passes within
+two core cycles and 1 ns of its edge, and the event stamps of a run must
+spread over no more than one core cycle and 1 ns, because the specification
+gives no accuracy for them.
 
 The offset plan of the port clocks is set through ``clock_plan`` of the
 control interface. Clock i, the receive clock of port i or the transmit
@@ -442,16 +445,16 @@ figures below were measured.
      - about 16,400 core cycles
      - every test
    * - Receive stamp error, 1G, FIFO and ``m_axis``, 320 stamps
-     - -3.47 to +0.27 ns, mean -1.75, spread 3.73
+     - -3.63 to +0.22 ns, mean -1.74, spread 3.86
      - ``top_time_accuracy_sim``
    * - Receive stamp error, 10G, FIFO and ``m_axis``, 80 stamps
-     - -4.05 to -0.66 ns, mean -2.23, spread 3.39
+     - -3.87 to -0.65 ns, mean -2.25, spread 3.22
      - ``top_time_accuracy_sim``
    * - Transmit stamp error, 1G, FIFO, 240 stamps
-     - -11.49 to -7.84 ns, mean -9.69, spread 3.66
+     - -3.65 to +0.23 ns, mean -1.79, spread 3.88
      - ``top_time_accuracy_sim``
    * - Transmit stamp error, 10G, FIFO, 60 stamps
-     - -9.64 to -6.52 ns, mean -7.89, spread 3.12
+     - -3.51 to -0.12 ns, mean -1.67, spread 3.39
      - ``top_time_accuracy_sim``
    * - Event stamp error, 52 events
      - -3.98 to -0.55 ns, mean -2.30, spread 3.44
@@ -742,19 +745,19 @@ Stimulus: ``top_time_accuracy_sim``, 350 PTP frames between all Ethernet
 ports and to the host, the time set once, the compensation registers at
 their reset values (receive 18 ns on 1G and 17 ns on 10G, transmit 10 ns on
 both). Expected: every stamp within ±3 ns of the true SFD instant of section
-2.1. Seen: the figures of section 5. Every transmit stamp is 6.5 to 11.5 ns
-early, and about one receive stamp in ten is more than 3 ns early.
+2.1. Seen: the figures of section 5. Every kind lies 1.7 to 2.3 ns early on
+average, and about one stamp in ten is more than 3 ns early, the worst by
+3.87 ns. The spread of every kind, 3.2 to 3.9 ns, is within the 6 ns that
+the target allows, so compensations centred on the measured means would meet
+it.
 
 Section 12.1 of the interface specification calls the true instant the edge
-"at which the SFD byte is presented at the pins". The PHY models take the
-edge at which the receiving side samples it. Against the edge one port clock
-earlier, at which the SFD is driven, the transmit stamps fall within 3.5 ns,
-but the receive stamps are 4.5 to 8.3 ns late on 1G and 2.4 to 5.7 ns late
-on 10G. The receive and transmit compensations therefore refer to different
-edges, and no reading of section 12.1 puts both within the target. The
-spread of every kind, 3.1 to 3.8 ns, is within the 6 ns that the target
-allows, so constants alone can meet it once the edge is settled. Section 12.3
-gives no compensation values to check against.
+"at which the SFD byte is presented at the pins", and section 12.3 takes the
+transmit SFD at the edge at which the switch drives it. Nothing names the
+receive edge. The tests take the edge at which the switch samples it. Against
+the edge one port clock earlier, at which the PHY drives it, the receive
+stamps would be 4.4 to 8.2 ns late on 1G and 2.5 to 5.8 ns late on 10G.
+Section 12.3 gives no compensation values to check against.
 
 6.11 Edge of a set
 ------------------
@@ -766,8 +769,7 @@ before their edges, where sampling alone would put them after. Both fit a
 switch that takes the operand one edge later. Section 16 does not name the
 edge, so PPS is accepted one edge either side of the model's boundary. With
 the operand taken one edge later every stamp error above grows by 3.0 ns:
-receive stamps then lie within -1.1 to +3.3 ns and transmit stamps remain
-3.5 to 8.5 ns early.
+the stamps then lie within -0.9 to +3.2 ns, 0.8 to 1.3 ns late on average.
 
 6.12 Receive reset early in a frame
 -----------------------------------

@@ -13,7 +13,7 @@
 
   lq_time_model          time_model;
   lq_time_stats          stamp_stats     [string];
-  lq_time_stats          launch_stats    [string];
+  lq_time_stats          other_stats     [string];
   lq_frame               ptp_sent        [int];
   int unsigned           ptp_sequence;
   realtime               tx_sfd          [int][int];
@@ -181,19 +181,25 @@
   // ==========================================================================
   // Stamp checks
   // ==========================================================================
-  // The true SFD instant is the edge at which the receiving side samples the
-  // SFD, as the PHY models record it. The errors against the edge one port
-  // clock earlier, at which the SFD is driven, are kept for the report only.
+  // The PHY models record the SFD at the port clock edge at which the
+  // receiving side samples it. On receive that is the true SFD instant. On
+  // transmit the true instant is the edge one port clock earlier, at which
+  // the switch drives the SFD (section 12.3). The errors against the other
+  // edge of each direction are kept for the report only.
   function void check_stamp(string category, string what, realtime instant, bit [47:0] seconds, int second_bits,
                             bit [29:0] ns);
-    real error;
+    real     error;
+    realtime period = category.substr(3, 5) == "10G" ? 6.4 : 8.0;
+    bit      transmit = category.substr(0, 1) == "tx";
+    if (transmit) instant -= period;
     if (!time_model.stamp_error(instant, seconds, second_bits, ns, error)) begin
       stamps_unchecked++;
       return;
     end
     if (!stamp_stats.exists(category)) stamp_stats[category] = new(category, stamp_limit);
-    if (!launch_stats.exists(category)) launch_stats[category] = new({category, ", launch edge"}, stamp_limit);
-    void'(launch_stats[category].add(error + (category.substr(3, 5) == "10G" ? 6.4 : 8.0)));
+    if (!other_stats.exists(category))
+      other_stats[category] = new({category, transmit ? ", sampling edge" : ", driving edge"}, stamp_limit);
+    void'(other_stats[category].add(transmit ? error - period : error + period));
     if (!stamp_stats[category].add(error) && stamp_stats[category].failures <= 5)
       lq_tb_log::error("time", $sformatf("%s: %s stamp %0d.%09d off the true SFD instant %0.3f ns by %0.3f ns",
                                          category, what, seconds, ns, instant, error));
@@ -310,7 +316,7 @@
         lq_tb_log::error("time", $sformatf("%s: %0d stamps beyond %0.1f ns in all", name, stamp_stats[name].failures,
                                            stamp_limit));
     end
-    foreach (launch_stats[name]) lq_tb_log::note("time", {launch_stats[name].text(), " (not checked)"});
+    foreach (other_stats[name]) lq_tb_log::note("time", {other_stats[name].text(), " (not checked)"});
     foreach (required[i])
       void'(lq_tb_log::check(stamp_stats.exists(required[i]) && stamp_stats[required[i]].count > 0, "time",
                              {"no stamp checked of kind ", required[i]}));
