@@ -456,6 +456,12 @@ figures below were measured.
    * - Transmit stamp error, 10G, FIFO, 60 stamps
      - -3.51 to -0.12 ns, mean -1.67, spread 3.39
      - ``top_time_accuracy_sim``
+   * - Stamp errors over 3,010 frames, ``time_accuracy`` run by hand with
+       ``+frames=3000 +lq_clock_seed=252``, all three clock plans
+     - receive 1G -3.70 to +0.26 ns (mean -1.73), receive 10G -4.22 to
+       -0.44 ns (mean -2.37), transmit 1G -3.69 to +0.23 ns (mean -1.79),
+       transmit 10G -3.67 to +0.24 ns (mean -1.70), spread 3.5 to 4.0 ns
+     - by hand
    * - Event stamp error, 52 events
      - -3.98 to -0.55 ns, mean -2.30, spread 3.44
      - ``top_time_events_sim``
