@@ -462,6 +462,12 @@ figures below were measured.
        -0.44 ns (mean -2.37), transmit 1G -3.69 to +0.23 ns (mean -1.79),
        transmit 10G -3.67 to +0.24 ns (mean -1.70), spread 3.5 to 4.0 ns
      - by hand
+   * - Stamp errors over the first 9,800 frames of
+       ``top_time_accuracy_long_sim``, clock plans 0 to 2
+     - receive 1G -3.68 to +0.28 ns (mean -1.70), receive 10G -4.25 to
+       -0.32 ns (mean -2.33), transmit 1G -3.68 to +0.28 ns (mean -1.75),
+       transmit 10G -3.67 to +0.20 ns (mean -1.67), spread 3.7 to 4.0 ns
+     - ``top_time_accuracy_long_sim``
    * - Event stamp error, 52 events
      - -3.98 to -0.55 ns, mean -2.30, spread 3.44
      - ``top_time_events_sim``
@@ -801,5 +807,9 @@ slew of 1 ns at the largest rate took 66,726 core cycles against the 65,537
 that the rate allows and raised SLEW_DONE. The mean ingress time error
 against the model, without the slew before it and with it after, went from
 -1.63 to -1.79 ns on 1G and from -2.37 to -2.47 ns on 10G, so the switch
-absorbed the offset within 0.2 ns. The +3 and -2 ns slews of
-``top_time_slew_long_sim`` were not run.
+absorbed the offset within 0.2 ns. In ``top_time_slew_long_sim`` a slew of
++3 ns took 198,370 cycles against 196,611, and the mean errors moved by
+-0.34 ns on 1G and -0.51 ns on 10G against the model with the slew, just
+beyond the 0.5 ns allowed. A mean of 20 stamps carries about 0.2 ns of
+noise, so this is not yet decided. Both slews fell short of the offset by a
+few tenths of a ns, and the test needs more stamps per mean to tell.
