@@ -811,5 +811,8 @@ absorbed the offset within 0.2 ns. In ``top_time_slew_long_sim`` a slew of
 +3 ns took 198,370 cycles against 196,611, and the mean errors moved by
 -0.34 ns on 1G and -0.51 ns on 10G against the model with the slew, just
 beyond the 0.5 ns allowed. A mean of 20 stamps carries about 0.2 ns of
-noise, so this is not yet decided. Both slews fell short of the offset by a
-few tenths of a ns, and the test needs more stamps per mean to tell.
+noise, so that alone is not decided. The following slew of -2 ns took
+132,782 cycles against 131,074 and raised SLEW_DONE, but the mean errors
+moved by +2.82 ns on 1G and +2.56 ns on 10G against the model with the slew:
+the time did not go back by 2 ns. ``LQ_TIME_SLEW_NS`` is a signed offset, so
+a negative slew fails.
