@@ -812,7 +812,8 @@ absorbed the offset within 0.2 ns. In ``top_time_slew_long_sim`` a slew of
 -0.34 ns on 1G and -0.51 ns on 10G against the model with the slew, just
 beyond the 0.5 ns allowed. A mean of 20 stamps carries about 0.2 ns of
 noise, so that alone is not decided. The following slew of -2 ns took
-132,782 cycles against 131,074 and raised SLEW_DONE, but the mean errors
-moved by +2.82 ns on 1G and +2.56 ns on 10G against the model with the slew:
-the time did not go back by 2 ns. ``LQ_TIME_SLEW_NS`` is a signed offset, so
-a negative slew fails.
+132,782 cycles against 131,074 and raised SLEW_DONE. That run's model
+dropped the first slew when it started the second, which put the stamps
+2.6 to 2.8 ns off, about the 3 ns it dropped. The model now carries a
+finished slew into the next span, and the long slew has not been run again
+with it.

@@ -42,6 +42,18 @@ class lq_time_span;
     return other;
   endfunction
 
+  // Copy with a finished slew folded into the reference time, as the start
+  // of the next span.
+  function lq_time_span settled();
+    lq_time_span other = copy();
+    if (slewing && slew_end >= 0) begin
+      other.ref_lo += slew_total;
+      other.ref_hi += slew_total;
+      other.slewing = 0;
+    end
+    return other;
+  endfunction
+
   function void value(longint cycle, output lq_time_t lo, output lq_time_t hi);
     lq_time_t advance = lq_time_t'(cycle - ref_edge) * addend;
     lq_time_t bound;
@@ -265,7 +277,7 @@ class lq_time_model;
     if (!anchored()) return;
     latest().value(cycle, old_lo, old_hi);
     latest().value(cycle + ADDEND_CYCLES, end_lo, end_hi);
-    span          = latest().copy();
+    span          = latest().settled();
     span.first    = cycle;
     span.sure     = cycle + ADDEND_CYCLES;
     span.separate = 0;
@@ -300,7 +312,7 @@ class lq_time_model;
     lq_time_t    offset = operand();
     if (!anchored()) return;
     if (set_ns[31]) offset = -offset;
-    span          = latest().copy();
+    span          = latest().settled();
     span.first    = cycle - STAMP_MARGIN;
     span.sure     = cycle + COMMAND_CYCLES + 1;
     span.separate = 1;
@@ -312,7 +324,7 @@ class lq_time_model;
   function void slew(longint cycle);
     lq_time_span span;
     if (!anchored()) return;
-    span            = latest().copy();
+    span            = latest().settled();
     span.first      = cycle;
     span.sure       = cycle;
     span.separate   = 0;
