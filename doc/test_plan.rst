@@ -812,8 +812,7 @@ absorbed the offset within 0.2 ns. In ``top_time_slew_long_sim`` a slew of
 -0.34 ns on 1G and -0.51 ns on 10G against the model with the slew, just
 beyond the 0.5 ns allowed. A mean of 20 stamps carries about 0.2 ns of
 noise, so that alone is not decided. The following slew of -2 ns took
-132,782 cycles against 131,074 and raised SLEW_DONE. That run's model
-dropped the first slew when it started the second, which put the stamps
-2.6 to 2.8 ns off, about the 3 ns it dropped. The model now carries a
-finished slew into the next span, and the long slew has not been run again
-with it.
+132,782 cycles against 131,074 and raised SLEW_DONE, and the mean errors
+moved by -0.18 ns on 1G and -0.45 ns on 10G. Every slew so far leaves the
+stamps 0.1 to 0.5 ns earlier against the model, and more stamps per mean
+are needed to tell a shortfall of the switch from noise.
