@@ -436,6 +436,101 @@ status. The review cases are those of the design review document.
        one latency.
      - DR-5
      - fails (8.3)
+   * - ``time_accuracy``
+     - PTP frames of 64 to 1,522 bytes, some tagged, between all ten
+       Ethernet ports and to the host, in rounds that fill no timestamp
+       FIFO, 300 frames (``top_time_accuracy_sim``) or 10,000
+       (``top_time_accuracy_long_sim`` in ``dv/tests_long.list``). The port
+       clocks follow three offset plans in turn (section 2.1), and one XGMII
+       port starts frames in lane 0 or 4 at random. Every receive stamp is
+       checked in its port's FIFO and on ``m_axis``, every transmit stamp in
+       its port's FIFO, against the time model at the true SFD instant.
+       Prints the error range, mean, spread and worst error per kind.
+     - timestamp target, 12.4
+     - fails (6.10), listed in the known issues
+   * - ``time_pairing``
+     - On a 1G and a 10G port, PTP frames around a bad preamble, a missing
+       SFD, a bad FCS, a receive error, a runt and a receive reset in
+       mid-frame, and on a 1G port a transmit reset that cuts a PTP frame.
+       Every FIFO entry and ingress time must be its own frame's, the good
+       frames after each loss must all be stamped, and the stamp of a frame
+       dropped at commit or cut by a reset may be present or missing.
+     - DR-7, stamp pairing
+     - fails (6.12), listed in the known issues
+   * - ``time_rollover``
+     - Addend 3 ns plus a random fraction above one half, the time set
+       20 us before five second boundaries (into seconds 7, 8, 2^32,
+       2^32 + 4 and 1). Stamps on ``m_axis`` and in the FIFOs across each
+       boundary, captures before and after it, one ``pps_out`` pulse of the
+       programmed width at the model's boundary, and PPS on the irq pin.
+     - 10^9 rollover, PPS
+     - passes, PPS within one edge (6.11)
+   * - ``time_step``
+     - Steps of +123,457, -77,001, +5,000,003 and -999,999 ns, a step of
+       1.00002 s across a second boundary and one back over it, and a set,
+       each under traffic. Stamps near a command may carry the old or the
+       new time, all others the new. Captures before and after each step
+       check that the schedule count follows the PTP time and the monotonic
+       count does not, the busy flag clears within 40 cycles, TIME_STEP
+       reaches the irq pin, and ``pps_out`` pulses when the boundary comes
+       again.
+     - step, set, DR-6 in part
+     - passes
+   * - ``time_slew``
+     - A slew of +1 ns at the largest rate (``top_time_slew_sim``), or of
+       +3 and -2 ns (``top_time_slew_long_sim``). It must last at least the
+       offset over the rate, and SLEW_DONE must reach the irq pin. The mean
+       error of 20 ingress times per port kind, against the model without
+       the slew before it and with it after, must not move by more than
+       0.5 ns. The monotonic count advances by the slewed addend too, so
+       captures cannot show the slew.
+     - bounded slew
+     - see 6.13
+   * - ``time_events``
+     - Events on all four inputs at random instants, rising or falling edge
+       selected, four deep, three rounds, a disabled input, six events into
+       one FIFO, EVENT_TS on the irq pin. Then nine PTP frames from a 1G
+       port to another and from a 10G port to the other: each FIFO keeps the
+       first eight entries, PTP_TS reaches the irq pin, and a frame after
+       reading is stamped again. Last, ``LQ_PARSE_PTP_ETYPE`` is set to
+       0x88B6: frames of that type are stamped and 0x88F7 frames no longer.
+     - event inputs, 12.4 full FIFO, programmed EtherType
+     - passes
+
+2.1 Time base tests
+-------------------
+
+The time tests use a model of the time base, ``lq_time_model`` in
+``dv/tb/lq_time_model.svh``, written from section 16 of the interface
+specification. It counts core clock edges and watches the AXI4-Lite pins.
+A set makes the time equal to its operand at the edge that completes the
+write of ``LQ_TIME_CMD``, with a zero fraction, and the time then advances
+by the addend at every edge. A step adds its offset. Because a step or set
+may be applied up to 40 cycles after the write, a stamp of an SFD from 64
+cycles before the write to 41 cycles after it may carry either time. The
+true time at an instant between two edges is interpolated between them.
+
+The PHY models record the SFD at the port clock edge at which the receiving
+side samples it, plus 0.8 ns per lane before the SFD lane on XGMII. On
+receive that edge is the true SFD instant. On transmit the true instant is
+the edge one port clock earlier, at which the switch drives the SFD, as
+section 12.3 of the interface specification states for the transmit
+figures. In ``time_accuracy`` a stamp passes within ±3 ns of the true
+instant. The other time tests check the time base through the stamps and
+take a limit of 20 ns, which still fails a stamp of another frame (frames
+are at least 67 ns apart) or a step not applied, and they print the same
+figures. Every test also prints the errors against the other edge of each
+direction, for the question of section 6.10. An event stamp passes within
+two core cycles and 1 ns of its edge, and the event stamps of a run must
+spread over no more than one core cycle and 1 ns, because the specification
+gives no accuracy for them.
+
+The offset plan of the port clocks is set through ``clock_plan`` of the
+control interface. Clock i, the receive clock of port i or the transmit
+clock of port i - 10, is held at +100 ppm when (i + plan) mod 3 is 0, at
+-100 ppm when it is 1, and swept between the two limits by 10 ppm every
+1,000 edges otherwise. ``+lq_clock_seed=N`` gives every clock another phase
+and starting offset.
 
 3 Cover points
 ==============
@@ -478,6 +573,23 @@ checked by the test named, which fails if the event is missing.
    * - Shared pool exhausted while a reserved class receives
      - PPD or THRESH counted, reserved frames all delivered
      - ``dr3_shared``
+   * - Receive and transmit stamps of 1G and 10G ports, in the FIFO and on
+       ``m_axis``
+     - a stamp count above zero per kind
+     - ``time_accuracy``, ``time_pairing``
+   * - Port clocks at +100 ppm, -100 ppm and swept, on both directions of
+       both port kinds
+     - three clock plans in one run
+     - ``time_accuracy``
+   * - Nanosecond rollover with seconds carrying into bit 32
+     - captured seconds after the boundary
+     - ``time_rollover``
+   * - Stamps inside a step or set window
+     - count printed, either time accepted
+     - ``time_step``
+   * - Timestamp FIFO full, event FIFO full
+     - ninth frame and fifth event refused
+     - ``time_events``
 
 4 Not written
 =============
@@ -499,6 +611,19 @@ that the reference model does not predict. They are not written.
      - the model does not predict timestamps
    * - Time step and set, slew, nanosecond rollover, DR-6, DR-11
      - time base is not modelled
+   * - Gate control lists with real schedules, list change with cycle
+       extension, a frame that exactly fills its window
+     - the model predicts only fixed gate states
+   * - Scheduled frame SFD within one port clock of gate opening, DR-5, DR-12
+     - needs gate lists and launch in the model
+   * - Held frames discarded by a time step, gates restarted after a step,
+       DR-6, DR-11
+     - gate lists and launch are not modelled
+   * - Receive FIFO overflow between PTP frames
+     - section 4.2 says the switch never causes it, so it cannot be caused
+       at the pins
+   * - Stream gates and flow meters, DR-10
+     - not modelled
    * - Credit shaper
      - not modelled
    * - Slew, nanosecond rollover
@@ -582,6 +707,36 @@ figures below were measured.
    * - Multicast copies removed by their bound at line rate
      - 5,304 of 884 frames to six ports, as predicted
      - ``top_dr13_expiry_sim``
+   * - Receive stamp error, 1G, FIFO and ``m_axis``, 320 stamps
+     - -3.63 to +0.22 ns, mean -1.74, spread 3.86
+     - ``top_time_accuracy_sim``
+   * - Receive stamp error, 10G, FIFO and ``m_axis``, 80 stamps
+     - -3.87 to -0.65 ns, mean -2.25, spread 3.22
+     - ``top_time_accuracy_sim``
+   * - Transmit stamp error, 1G, FIFO, 240 stamps
+     - -3.65 to +0.23 ns, mean -1.79, spread 3.88
+     - ``top_time_accuracy_sim``
+   * - Transmit stamp error, 10G, FIFO, 60 stamps
+     - -3.51 to -0.12 ns, mean -1.67, spread 3.39
+     - ``top_time_accuracy_sim``
+   * - Stamp errors over 3,010 frames, ``time_accuracy`` run by hand with
+       ``+frames=3000 +lq_clock_seed=252``, all three clock plans
+     - receive 1G -3.70 to +0.26 ns (mean -1.73), receive 10G -4.22 to
+       -0.44 ns (mean -2.37), transmit 1G -3.69 to +0.23 ns (mean -1.79),
+       transmit 10G -3.67 to +0.24 ns (mean -1.70), spread 3.5 to 4.0 ns
+     - by hand
+   * - Stamp errors over the first 9,800 frames of
+       ``top_time_accuracy_long_sim``, clock plans 0 to 2
+     - receive 1G -3.68 to +0.28 ns (mean -1.70), receive 10G -4.25 to
+       -0.32 ns (mean -2.33), transmit 1G -3.68 to +0.28 ns (mean -1.75),
+       transmit 10G -3.67 to +0.20 ns (mean -1.67), spread 3.7 to 4.0 ns
+     - ``top_time_accuracy_long_sim``
+   * - Event stamp error, 52 events
+     - -3.98 to -0.55 ns, mean -2.30, spread 3.44
+     - ``top_time_events_sim``
+   * - ``pps_out`` rise after the model's second boundary
+     - 1.00 to 1.02 core cycles
+     - ``top_time_rollover_sim``, ``top_time_step_sim``
 
 6 Open failures
 ===============
@@ -911,8 +1066,7 @@ IEEE 802.3 lets the gap shrink to 5 bytes at a receiver, so the outcome
 below 5 bytes is open. Every frame lost should at least be counted.
 
 8 Flow meter unit testbench
-====================
-``tb_psfp_meter_model`` (``dv/unit/psfp``, test ``psfp_meter_model_sim``)
+=============``tb_psfp_meter_model`` (``dv/unit/psfp``, test ``psfp_meter_model_sim``)
 drives ``lq_psfp_meter`` at the ports of the unit interfaces, section 16, and
 compares every answer with ``lq_ref_meter_update`` of the reference model over
 DPI, with t taken from ``time_mono`` in the request cycle. The monotonic count
@@ -1217,3 +1371,70 @@ Each failure below is listed in ``dv/known_fail.list``.
    GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
    nor in the next cycle reached by a set. The run on the last merge ended
    at the 40-minute limit before it reached these checks.
+=======
+6.10 Timestamp accuracy
+-----------------------
+
+Stimulus: ``top_time_accuracy_sim``, 350 PTP frames between all Ethernet
+ports and to the host, the time set once, the compensation registers at
+their reset values (receive 18 ns on 1G and 17 ns on 10G, transmit 10 ns on
+both). Expected: every stamp within ±3 ns of the true SFD instant of section
+2.1. Seen: the figures of section 5. Every kind lies 1.7 to 2.3 ns early on
+average, and about one stamp in ten is more than 3 ns early, the worst by
+3.87 ns. The spread of every kind, 3.2 to 3.9 ns, is within the 6 ns that
+the target allows, so compensations centred on the measured means would meet
+it.
+
+Section 12.1 of the interface specification calls the true instant the edge
+"at which the SFD byte is presented at the pins", and section 12.3 takes the
+transmit SFD at the edge at which the switch drives it. Nothing names the
+receive edge. The tests take the edge at which the switch samples it. Against
+the edge one port clock earlier, at which the PHY drives it, the receive
+stamps would be 4.4 to 8.2 ns late on 1G and 2.5 to 5.8 ns late on 10G.
+Section 12.3 gives no compensation values to check against.
+
+6.11 Edge of a set
+------------------
+
+The model takes a set's operand at the edge that completes the write of
+``LQ_TIME_CMD`` on the AXI4-Lite pins. ``pps_out`` rises 1.00 to 1.02 core
+cycles after the model's second boundary, and event stamps lie 0.5 to 4.0 ns
+before their edges, where sampling alone would put them after. Both fit a
+switch that takes the operand one edge later. Section 16 does not name the
+edge, so PPS is accepted one edge either side of the model's boundary. With
+the operand taken one edge later every stamp error above grows by 3.0 ns:
+the stamps then lie within -0.9 to +3.2 ns, 0.8 to 1.3 ns late on average.
+
+6.12 Receive reset early in a frame
+-----------------------------------
+
+In ``top_time_pairing_sim`` the receive reset of port 2 comes 93.2 ns after
+the SFD of a 1,000-byte PTP frame, about 11 bytes into it. Section 3 says the
+frame is lost with status ABORT and counted with reason RX_ABORT. The model
+expects one RX_ABORT drop on port 2, and ``LQ_BUF_DROP(2, 6)`` reads 0, and
+the frame leaves no timestamp FIFO entry. The same reset 78.0 ns into a
+frame on XGMII port 8 is counted, and that frame's entry is present and
+correct. The stamps of the frames after either reset are their own. Frames
+dropped at commit for their FCS, a receive error or a runt length leave a
+receive FIFO entry with their own stamp.
+
+6.13 Slew
+---------
+
+A first version of ``time_slew`` traced the PTP time less the monotonic
+count through captures and expected it to move by the offset. It did not
+move, because section 16 has both advance by the same addend, and the slew
+changes the addend. The test now measures the slew through the stamps. A
+slew of 1 ns at the largest rate took 66,726 core cycles against the 65,537
+that the rate allows and raised SLEW_DONE. The mean ingress time error
+against the model, without the slew before it and with it after, went from
+-1.63 to -1.79 ns on 1G and from -2.37 to -2.47 ns on 10G, so the switch
+absorbed the offset within 0.2 ns. In ``top_time_slew_long_sim`` a slew of
++3 ns took 198,370 cycles against 196,611, and the mean errors moved by
+-0.34 ns on 1G and -0.51 ns on 10G against the model with the slew, just
+beyond the 0.5 ns allowed. A mean of 20 stamps carries about 0.2 ns of
+noise, so that alone is not decided. The following slew of -2 ns took
+132,782 cycles against 131,074 and raised SLEW_DONE, and the mean errors
+moved by -0.18 ns on 1G and -0.45 ns on 10G. Every slew so far leaves the
+stamps 0.1 to 0.5 ns earlier against the model, and more stamps per mean
+are needed to tell a shortfall of the switch from noise.

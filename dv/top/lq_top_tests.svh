@@ -903,8 +903,11 @@ class lq_top_tests extends lq_top_sched;
       default: begin
         bit found;
         run_sched(name, found);
+        if (!found) run_time_test(name, found);
         if (!found) run_load_test(name);
       end
     endcase
   endtask
+
+`include "lq_top_tests_time.svh"
 endclass
