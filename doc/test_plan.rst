@@ -768,6 +768,135 @@ refusals where the model allows 11 to 14 and 0 to 3. With another seed one
 1,518-byte frame that the model counts as admitted never left. The
 reserved class loses no frame in either run.
 
+6.9 Host input ready from a random initial state
+------------------------------------------------
+
+Started from a random two-state value, with ``rst_n`` falling 1 ps after
+time zero, ``s_axis_tready`` is high at the first core clock edge, and the
+checker of the buffer's counter RAM sees an enable with an address past
+its depth at the same edge. Section 3 allows no transfer while the core is
+in reset, so these outputs must be cleared by the asynchronous reset itself.
+
+The readies of both host and register ports are now gated by the reset
+itself, and the core reset synchronizer asserts its output from its input,
+so the core is in reset from time 0 (``csr_power_on_sim``).
+
+6.10 Host frames in uplink order
+--------------------------------
+
+In ``load_host_order`` the host sends untagged frames to class 0 of the
+uplinks while each uplink sends to the other at line rate. Port 8 sends a
+127-byte frame (frame 69 of the model) at 66.87 us ahead of a 65-byte
+frame (frame 57) that the model places first, more than 24 core cycles
+earlier by last byte. Section 9.3 orders such frames by arrival. The
+testbench does not log the sources of the two frames, but the same run
+with the host frames in class 1 (``load_sweep``) passes, so one of them is
+a host frame. It is not settled whether the arrival of a host frame is the
+acceptance of its last beat, as the model takes it, or its commit.
+
+6.11 Multicast expiry at line rate
+----------------------------------
+
+In ``dr13_expiry`` both uplinks send 884 multicast frames of 65 bytes at
+line rate to ports 0 to 5, whose class 0 gates are fixed closed. All 5,304
+copies are counted as RESIDENCE, as the model predicts, and ``LQ_BUF_FREE``
+returns to 16,362. ``LQ_BUF_SHARED_USED`` still reads 1,738 after the run,
+and ``LQ_BUF_Q_CHUNKS`` of class 0 on ports 0 to 5 reads 194, 192, 188, 184,
+180 and 176, where section 8.1 requires 0 once the queues are empty. The
+shared pool seen by admission therefore shrinks with every such burst.
+
+6.12 Counter RAM in reset from a random start
+---------------------------------------------
+
+``host_held`` from a random two-state start (seed 11) keeps
+``s_axis_tready`` low through 3,000 reset cycles and takes no beat, but
+the bound checker of the buffer's counter RAM sees an enable with an
+address past its depth of 352 at the first core clock edge, while the core
+reset is asserted.
+
+6.13 XGMII frames after a short gap
+-----------------------------------
+
+In ``overflow_xgmii`` port 8 receives 1,500 frames of 65 bytes with a
+terminate and the idles up to the next start lane only, a gap of 3 bytes.
+The switch receives 750 of them (``RX_FRAMES`` and the 65 to 127 bin each
+750 above the learn frame) and delivers them, while the other 750 are
+counted in no RMON counter and no drop counter, and no receive FIFO
+overflows. A run of 3,000 frames with a wanted gap of 5, which the deficit
+idle count shortens to 3, loses exactly half in the same way. In both runs
+every second frame starts in the word that holds the previous terminate,
+by the lane arithmetic, which suggests that such a start is missed. The specification gives no minimum receive gap for XGMII, and
+IEEE 802.3 lets the gap shrink to 5 bytes at a receiver, so the outcome
+below 5 bytes is open. Every frame lost should at least be counted.
+
+6.14 Timestamp accuracy
+-----------------------
+
+Stimulus: ``top_time_accuracy_sim``, 350 PTP frames between all Ethernet
+ports and to the host, the time set once, the compensation registers at
+their reset values (receive 18 ns on 1G and 17 ns on 10G, transmit 10 ns on
+both). Expected: every stamp within ±3 ns of the true SFD instant of section
+2.1. Seen: the figures of section 5. Every kind lies 1.7 to 2.3 ns early on
+average, and about one stamp in ten is more than 3 ns early, the worst by
+3.87 ns. The spread of every kind, 3.2 to 3.9 ns, is within the 6 ns that
+the target allows, so compensations centred on the measured means would meet
+it.
+
+Section 12.1 of the interface specification calls the true instant the edge
+"at which the SFD byte is presented at the pins", and section 12.3 takes the
+transmit SFD at the edge at which the switch drives it. Nothing names the
+receive edge. The tests take the edge at which the switch samples it. Against
+the edge one port clock earlier, at which the PHY drives it, the receive
+stamps would be 4.4 to 8.2 ns late on 1G and 2.5 to 5.8 ns late on 10G.
+Section 12.3 gives no compensation values to check against.
+
+6.15 Edge of a set
+------------------
+
+The model takes a set's operand at the edge that completes the write of
+``LQ_TIME_CMD`` on the AXI4-Lite pins. ``pps_out`` rises 1.00 to 1.02 core
+cycles after the model's second boundary, and event stamps lie 0.5 to 4.0 ns
+before their edges, where sampling alone would put them after. Both fit a
+switch that takes the operand one edge later. Section 16 does not name the
+edge, so PPS is accepted one edge either side of the model's boundary. With
+the operand taken one edge later every stamp error above grows by 3.0 ns:
+the stamps then lie within -0.9 to +3.2 ns, 0.8 to 1.3 ns late on average.
+
+6.16 Receive reset early in a frame
+-----------------------------------
+
+In ``top_time_pairing_sim`` the receive reset of port 2 comes 93.2 ns after
+the SFD of a 1,000-byte PTP frame, about 11 bytes into it. Section 3 says the
+frame is lost with status ABORT and counted with reason RX_ABORT. The model
+expects one RX_ABORT drop on port 2, and ``LQ_BUF_DROP(2, 6)`` reads 0, and
+the frame leaves no timestamp FIFO entry. The same reset 78.0 ns into a
+frame on XGMII port 8 is counted, and that frame's entry is present and
+correct. The stamps of the frames after either reset are their own. Frames
+dropped at commit for their FCS, a receive error or a runt length leave a
+receive FIFO entry with their own stamp.
+
+6.17 Slew
+---------
+
+A first version of ``time_slew`` traced the PTP time less the monotonic
+count through captures and expected it to move by the offset. It did not
+move, because section 16 has both advance by the same addend, and the slew
+changes the addend. The test now measures the slew through the stamps. A
+slew of 1 ns at the largest rate took 66,726 core cycles against the 65,537
+that the rate allows and raised SLEW_DONE. The mean ingress time error
+against the model, without the slew before it and with it after, went from
+-1.63 to -1.79 ns on 1G and from -2.37 to -2.47 ns on 10G, so the switch
+absorbed the offset within 0.2 ns. In ``top_time_slew_long_sim`` a slew of
++3 ns took 198,370 cycles against 196,611, and the mean errors moved by
+-0.34 ns on 1G and -0.51 ns on 10G against the model with the slew, just
+beyond the 0.5 ns allowed. A mean of 20 stamps carries about 0.2 ns of
+noise, so that alone is not decided. The following slew of -2 ns took
+132,782 cycles against 131,074 and raised SLEW_DONE, and the mean errors
+moved by -0.18 ns on 1G and -0.45 ns on 10G. Every slew so far leaves the
+stamps 0.1 to 0.5 ns earlier against the model, and more stamps per mean
+are needed to tell a shortfall of the switch from noise.
+
+
 7 lq_buf unit testbench
 =======================
 
@@ -1004,69 +1133,10 @@ simulators. The results are given in the following table.
   are not exercised.
 * No run starts from a random initial state.
 
-6.9 Host input ready from a random initial state
-------------------------------------------------
-
-Started from a random two-state value, with ``rst_n`` falling 1 ps after
-time zero, ``s_axis_tready`` is high at the first core clock edge, and the
-checker of the buffer's counter RAM sees an enable with an address past
-its depth at the same edge. Section 3 allows no transfer while the core is
-in reset, so these outputs must be cleared by the asynchronous reset itself.
-
-The readies of both host and register ports are now gated by the reset
-itself, and the core reset synchronizer asserts its output from its input,
-so the core is in reset from time 0 (``csr_power_on_sim``).
-
-6.10 Host frames in uplink order
---------------------------------
-
-In ``load_host_order`` the host sends untagged frames to class 0 of the
-uplinks while each uplink sends to the other at line rate. Port 8 sends a
-127-byte frame (frame 69 of the model) at 66.87 us ahead of a 65-byte
-frame (frame 57) that the model places first, more than 24 core cycles
-earlier by last byte. Section 9.3 orders such frames by arrival. The
-testbench does not log the sources of the two frames, but the same run
-with the host frames in class 1 (``load_sweep``) passes, so one of them is
-a host frame. It is not settled whether the arrival of a host frame is the
-acceptance of its last beat, as the model takes it, or its commit.
-
-6.11 Multicast expiry at line rate
-----------------------------------
-
-In ``dr13_expiry`` both uplinks send 884 multicast frames of 65 bytes at
-line rate to ports 0 to 5, whose class 0 gates are fixed closed. All 5,304
-copies are counted as RESIDENCE, as the model predicts, and ``LQ_BUF_FREE``
-returns to 16,362. ``LQ_BUF_SHARED_USED`` still reads 1,738 after the run,
-and ``LQ_BUF_Q_CHUNKS`` of class 0 on ports 0 to 5 reads 194, 192, 188, 184,
-180 and 176, where section 8.1 requires 0 once the queues are empty. The
-shared pool seen by admission therefore shrinks with every such burst.
-
-6.12 Counter RAM in reset from a random start
----------------------------------------------
-
-``host_held`` from a random two-state start (seed 11) keeps
-``s_axis_tready`` low through 3,000 reset cycles and takes no beat, but
-the bound checker of the buffer's counter RAM sees an enable with an
-address past its depth of 352 at the first core clock edge, while the core
-reset is asserted.
-
-6.13 XGMII frames after a short gap
------------------------------------
-
-In ``overflow_xgmii`` port 8 receives 1,500 frames of 65 bytes with a
-terminate and the idles up to the next start lane only, a gap of 3 bytes.
-The switch receives 750 of them (``RX_FRAMES`` and the 65 to 127 bin each
-750 above the learn frame) and delivers them, while the other 750 are
-counted in no RMON counter and no drop counter, and no receive FIFO
-overflows. A run of 3,000 frames with a wanted gap of 5, which the deficit
-idle count shortens to 3, loses exactly half in the same way. In both runs
-every second frame starts in the word that holds the previous terminate,
-by the lane arithmetic, which suggests that such a start is missed. The specification gives no minimum receive gap for XGMII, and
-IEEE 802.3 lets the gap shrink to 5 bytes at a receiver, so the outcome
-below 5 bytes is open. Every frame lost should at least be counted.
-
 8 Flow meter unit testbench
-=============``tb_psfp_meter_model`` (``dv/unit/psfp``, test ``psfp_meter_model_sim``)
+===========================
+
+``tb_psfp_meter_model`` (``dv/unit/psfp``, test ``psfp_meter_model_sim``)
 drives ``lq_psfp_meter`` at the ports of the unit interfaces, section 16, and
 compares every answer with ``lq_ref_meter_update`` of the reference model over
 DPI, with t taken from ``time_mono`` in the request cycle. The monotonic count
@@ -1249,12 +1319,11 @@ port do. The run was stopped after 12 such errors. The specification lets a
 frame that egress was still handing to the MAC be lost, and frames waiting
 whole in the transmit FIFO, but the model is told only of the cut frame, so
 it still expects the next one.
-=======
-8 Scheduled traffic
-===================
+10 Scheduled traffic
+====================
 
-8.1 Schedule count and gate check
----------------------------------
+10.1 Schedule count and gate check
+----------------------------------
 
 The scheduled traffic tests set the time base first. The testbench counts
 the addend of section 16 of the interface specification on every core
@@ -1276,8 +1345,8 @@ clock of window open plus the launch latency. ``sched_fit_*`` also polls
 ``LQ_GATE_STATUS`` through a cycle and compares the gate states with the
 model wherever the model's state is the same over the whole read.
 
-8.2 Results
------------
+10.2 Results
+------------
 
 The runs below were made on the design before the last merge of the
 scheduling design, which keeps launch pulses apart and starts no held frame
@@ -1343,8 +1412,8 @@ Each figure is from the test's log.
      - not made
      - not run
 
-8.3 Open failures
------------------
+10.3 Open failures
+------------------
 
 Each failure below is listed in ``dv/known_fail.list``.
 
@@ -1371,70 +1440,3 @@ Each failure below is listed in ``dv/known_fail.list``.
    GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
    nor in the next cycle reached by a set. The run on the last merge ended
    at the 40-minute limit before it reached these checks.
-=======
-6.10 Timestamp accuracy
------------------------
-
-Stimulus: ``top_time_accuracy_sim``, 350 PTP frames between all Ethernet
-ports and to the host, the time set once, the compensation registers at
-their reset values (receive 18 ns on 1G and 17 ns on 10G, transmit 10 ns on
-both). Expected: every stamp within ±3 ns of the true SFD instant of section
-2.1. Seen: the figures of section 5. Every kind lies 1.7 to 2.3 ns early on
-average, and about one stamp in ten is more than 3 ns early, the worst by
-3.87 ns. The spread of every kind, 3.2 to 3.9 ns, is within the 6 ns that
-the target allows, so compensations centred on the measured means would meet
-it.
-
-Section 12.1 of the interface specification calls the true instant the edge
-"at which the SFD byte is presented at the pins", and section 12.3 takes the
-transmit SFD at the edge at which the switch drives it. Nothing names the
-receive edge. The tests take the edge at which the switch samples it. Against
-the edge one port clock earlier, at which the PHY drives it, the receive
-stamps would be 4.4 to 8.2 ns late on 1G and 2.5 to 5.8 ns late on 10G.
-Section 12.3 gives no compensation values to check against.
-
-6.11 Edge of a set
-------------------
-
-The model takes a set's operand at the edge that completes the write of
-``LQ_TIME_CMD`` on the AXI4-Lite pins. ``pps_out`` rises 1.00 to 1.02 core
-cycles after the model's second boundary, and event stamps lie 0.5 to 4.0 ns
-before their edges, where sampling alone would put them after. Both fit a
-switch that takes the operand one edge later. Section 16 does not name the
-edge, so PPS is accepted one edge either side of the model's boundary. With
-the operand taken one edge later every stamp error above grows by 3.0 ns:
-the stamps then lie within -0.9 to +3.2 ns, 0.8 to 1.3 ns late on average.
-
-6.12 Receive reset early in a frame
------------------------------------
-
-In ``top_time_pairing_sim`` the receive reset of port 2 comes 93.2 ns after
-the SFD of a 1,000-byte PTP frame, about 11 bytes into it. Section 3 says the
-frame is lost with status ABORT and counted with reason RX_ABORT. The model
-expects one RX_ABORT drop on port 2, and ``LQ_BUF_DROP(2, 6)`` reads 0, and
-the frame leaves no timestamp FIFO entry. The same reset 78.0 ns into a
-frame on XGMII port 8 is counted, and that frame's entry is present and
-correct. The stamps of the frames after either reset are their own. Frames
-dropped at commit for their FCS, a receive error or a runt length leave a
-receive FIFO entry with their own stamp.
-
-6.13 Slew
----------
-
-A first version of ``time_slew`` traced the PTP time less the monotonic
-count through captures and expected it to move by the offset. It did not
-move, because section 16 has both advance by the same addend, and the slew
-changes the addend. The test now measures the slew through the stamps. A
-slew of 1 ns at the largest rate took 66,726 core cycles against the 65,537
-that the rate allows and raised SLEW_DONE. The mean ingress time error
-against the model, without the slew before it and with it after, went from
--1.63 to -1.79 ns on 1G and from -2.37 to -2.47 ns on 10G, so the switch
-absorbed the offset within 0.2 ns. In ``top_time_slew_long_sim`` a slew of
-+3 ns took 198,370 cycles against 196,611, and the mean errors moved by
--0.34 ns on 1G and -0.51 ns on 10G against the model with the slew, just
-beyond the 0.5 ns allowed. A mean of 20 stamps carries about 0.2 ns of
-noise, so that alone is not decided. The following slew of -2 ns took
-132,782 cycles against 131,074 and raised SLEW_DONE, and the mean errors
-moved by -0.18 ns on 1G and -0.45 ns on 10G. Every slew so far leaves the
-stamps 0.1 to 0.5 ns earlier against the model, and more stamps per mean
-are needed to tell a shortfall of the switch from noise.
