@@ -67,17 +67,7 @@ module lq_buf_rdeng (
 
   wire                   accept = rreq_valid && rreq_ready;
   wire                   last_grant = grant && cand_last;
-  wire                   free_to_load = !active_q || last_grant;
-
-  // An idle engine loads a new request at once, without the holding register
-  wire                   load_direct = accept && free_to_load;
-  wire                   load = (pend_valid_q && free_to_load) || load_direct;
-
-  wire [ LQ_CHUNK_W-1:0] load_first = pend_valid_q ? pend_first_q : rreq_rec[LQ_RREQ_FIRST_LSB+:LQ_CHUNK_W];
-  wire [  LQ_CCNT_W-1:0] load_ccnt = pend_valid_q ? pend_ccnt_q : rreq_rec[LQ_RREQ_CCNT_LSB+:LQ_CCNT_W];
-  wire [LQ_COPIES_W-1:0] load_copies = pend_valid_q ? pend_copies_q :
-                                       rreq_rec[LQ_RREQ_COPIES_LSB+:LQ_COPIES_W];
-  wire [ LQ_CLASS_W-1:0] load_class = pend_valid_q ? pend_class_q : rreq_rec[LQ_RREQ_CLASS_LSB+:LQ_CLASS_W];
+  wire                   load = pend_valid_q && (!active_q || last_grant);
 
   // no request is taken while the engine is in reset
   reg live_q;
@@ -111,7 +101,7 @@ module lq_buf_rdeng (
       credit_q <= credit_q - {{(CREDIT_W - 1) {1'b0}}, grant} + {{(CREDIT_W - 1) {1'b0}}, rd_credit};
 
       // request
-      if (accept && !load_direct) begin
+      if (accept) begin
         pend_valid_q  <= 1'b1;
         pend_first_q  <= rreq_rec[LQ_RREQ_FIRST_LSB+:LQ_CHUNK_W];
         pend_ccnt_q   <= rreq_rec[LQ_RREQ_CCNT_LSB+:LQ_CCNT_W];
@@ -123,13 +113,13 @@ module lq_buf_rdeng (
 
       // chunk walk
       if (load) begin
-        active_q <= (load_ccnt != {LQ_CCNT_W{1'b0}});
+        active_q <= (pend_ccnt_q != {LQ_CCNT_W{1'b0}});
         known_q  <= 1'b1;
-        chunk_q  <= load_first;
+        chunk_q  <= pend_first_q;
         index_q  <= {LQ_CCNT_W{1'b0}};
-        ccnt_q   <= load_ccnt;
-        copies_q <= load_copies;
-        class_q  <= load_class;
+        ccnt_q   <= pend_ccnt_q;
+        copies_q <= pend_copies_q;
+        class_q  <= pend_class_q;
       end else if (grant) begin
         index_q <= index_q + 1'b1;
         known_q <= 1'b0;
