@@ -134,6 +134,8 @@ int64_t  lq_ref_meter_tolerance(uint32_t burst, uint32_t rate);
 uint32_t lq_ref_meter_ratio(uint32_t cir, uint32_t eir);
 int      lq_ref_meter_update(uint32_t cir, uint32_t cbs, uint32_t eir, uint32_t ebs, uint32_t cfg, int length,
                              int dei, int64_t t, int64_t *tat_c, int64_t *tat_e, int *marked);
+
+/* ---------------------------------------------------------------------------
  * Gate lists and launch windows
  * ------------------------------------------------------------------------- */
 
