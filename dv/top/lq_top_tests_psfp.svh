@@ -80,7 +80,7 @@
   longint  sched_origin;
   realtime sched_origin_at;
 
-  task time_set(longint value);
+  task psfp_time_set(longint value);
     reg_write("LQ_UNIT_TIME + LQ_TIME_SET_SEC_HI", 32'(value / 1000000000 >> 32));
     reg_write("LQ_UNIT_TIME + LQ_TIME_SET_SEC_LO", 32'(value / 1000000000));
     reg_write("LQ_UNIT_TIME + LQ_TIME_SET_NS", 32'(value % 1000000000));
@@ -91,7 +91,7 @@
   endtask
 
   // Signed step of the schedule count.
-  task time_step(longint delta);
+  task psfp_time_step(longint delta);
     longint size = delta < 0 ? -delta : delta;
     reg_write("LQ_UNIT_TIME + LQ_TIME_SET_SEC_HI", 32'(size / 1000000000 >> 32));
     reg_write("LQ_UNIT_TIME + LQ_TIME_SET_SEC_LO", 32'(size / 1000000000));
@@ -419,7 +419,7 @@
     for (int c = 0; c < 8; c++) pcp_map[3*c+:3] = 3'(7 - c);
     reg_write("LQ_UNIT_EGR + LQ_EGR_PORT(4) + LQ_EGR_PCP_MAP", pcp_map);
     reg_write("LQ_UNIT_EGR + LQ_EGR_PORT(4) + LQ_EGR_CFG", 1);
-    time_set(T0);
+    psfp_time_set(T0);
 
     pool_list(0, '{1, 0, 1, 0}, '{-1, -1, 5, -1}, '{5000, 5000, 4000, 1000});
     pool_list(8, '{1, 0, 1, 0, 1}, '{-1, -1, -1, -1, 3}, '{1000, 1000, 1000, 1000, 16000});
@@ -479,7 +479,7 @@
     longint times[$];
     longint open_times[$];
     psfp_setup(11'h0FF);
-    time_set(T0);
+    psfp_time_set(T0);
     pool_list(0, '{1, 0}, '{-1, -1}, '{6000, 4000});
     stream_filter(station(4), 100, 0, 52, 0, gate_data1(1));
     stream_filter(station(5), 100, 0, 53, 0, gate_data1(2));
@@ -492,7 +492,7 @@
       gated_frames(1, 5, open_times, 0);
     join
     wait_sched(T0 + 150000);
-    time_step(-50000);
+    psfp_time_step(-50000);
     times.delete();
     open_times.delete();
     times = {times, spread(T0 + 101000, T0 + 260000, 1300, 200)};

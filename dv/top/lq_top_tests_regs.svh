@@ -326,7 +326,7 @@
 
   // Every cause at once unmasked, for causes that can come back by
   // themselves (PPS), to show them in the log.
-  task time_capture(string when);
+  task regs_time_capture(string when);
     bit [31:0] seconds;
     bit [31:0] nanoseconds;
     reg_write("LQ_UNIT_TIME + LQ_TIME_CMD", 1);
@@ -342,7 +342,7 @@
     bit [47:0] crowd[5];
     int        set;
     power_up();
-    time_capture("after power-up");
+    regs_time_capture("after power-up");
 
     // INIT_DONE, left by power-up
     reg_read("LQ_UNIT_CSR + LQ_IRQ_STATUS", data);
@@ -369,7 +369,7 @@
     reg_write("LQ_UNIT_TIME + LQ_TIME_CMD", 4);
     irq_expect("TIME_STEP");
     irq_expect("PPS");
-    time_capture("after the second advanced");
+    regs_time_capture("after the second advanced");
     irq_quiet();
 
     // EVENT_TS: rising edge of event input 2
@@ -547,7 +547,7 @@
 
   // The bytes that an XGMII transmit model has taken after the SFD are the
   // part of the frame on the wire when the reset cuts it.
-  task xgmii_tx_reset_assert(int port);
+  task regs_xgmii_tx_reset_assert(int port);
     lq_frame cut;
     int      index = port - GMII_PORTS;
     #($urandom_range(6399) * 1ps);
@@ -591,7 +591,7 @@
     while (!tx_in_frame(port, 100)) wait_tx_clock(port);
     wait_tx_clock(port, $urandom_range(0, 60));
     if (port < GMII_PORTS) tx_reset_assert(port);
-    else xgmii_tx_reset_assert(port);
+    else regs_xgmii_tx_reset_assert(port);
     #(3us);
 
     tx_reset_release(port);
