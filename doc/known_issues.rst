@@ -73,9 +73,75 @@ in ``dv/known_fail.list``.
      - From a random two-state start the buffer's counter RAM is enabled with
        an address past its depth at the first core clock edge while the core
        reset is asserted. ``s_axis_tready`` stays low in reset.
+   * - Latency, 10G and host ingress
+     - The limit is 120 core cycles from last ingress byte to egress SFD.
+       ``top_latency_short_sim`` (``make test``) measures 124.9 for 10G to
+       1G, and ``top_latency_pairs_sim`` (``make test-long``) 142.1 and 157.4
+       for 1,522-byte host frames to 1G and 10G. The excess lies in the XGMII
+       receive path (about 17 cycles against 10), the GMII transmitter, which
+       waits for four words before it starts an unheld frame (about 8
+       cycles), and the host receive path (the last beat is taken about 39
+       cycles before the write engine has the last word). 1G to 1G measures
+       112.6 (``top_latency_sim``). No test measures latency under load.
+   * - Launch latency of held frames
+     - Held frames start their SFD 4 to 10 ns later than the fixed launch
+       latency of the interface specification, section 12.3 (1G 93.3 to
+       102.7 ns, 10G 45.6 to 52.3 ns after window open at the testbench's
+       sampling edge), each port kind within one port clock of its own
+       mean. ``top_sched_launch_sim``, ``top_sched_change_sim``,
+       ``top_sched_step_sim`` and the two ppm runs fail on this alone. The
+       specification names the driving edge in section 12.3 and the pins in
+       section 12.1, and which instant the targets refer to is not settled.
+   * - ``top_sched_far_sim``
+     - After a list change requested 3 s ahead took effect, no class 7 frame
+       left in the new list's class 7 windows. Not analysed.
+   * - Timestamp accuracy
+     - ``top_time_accuracy_sim`` and ``top_time_accuracy_long_sim`` (10,010
+       frames, ``make test-long``): every kind lies 1.7 to 2.3 ns early on
+       average and about one stamp in ten more than 3 ns early (worst 4.25 ns,
+       10G receive) against ±3 ns. The spread, at most 4.0 ns, would fit once
+       the compensation reset values are centred. The edge at which a time
+       set takes effect (section 16) and the receive edge of section 12.1
+       are not settled.
+   * - Receive reset early in a frame
+     - A GMII receive reset within about the first 340 ns of a frame loses it
+       without the RX_ABORT drop that section 3 requires
+       (``top_reset_gmii_rx_sim``, ``top_time_pairing_sim``). Later resets
+       and XGMII resets are counted. Every stamp pairs with its own frame.
+   * - Interrupts
+     - PPS is set after the core reset although the seconds count has not
+       advanced, and ``LQ_IRQ_MASK`` bits 15 to 13 hold written ones where
+       only 13 causes are defined (``top_regs_map_sim``,
+       ``top_regs_map_reduced_sim``).
+   * - ``mac_traffic_b_vlt``
+     - XGMII port 8 leaves a mean gap of 10.64 bytes over 11 back-to-back
+       frames against at least 11.5 (seed 42). The design before the
+       transmit-disable and transmit counter changes of the MAC passes the
+       same test. Not yet analysed.
+   * - ``top_reset_gmii_tx_sim``
+     - After a transmit reset cuts a frame, the next frame for the port is
+       lost with it, which the specification allows, but the reference model
+       is told only of the cut frame and still expects the next one. The
+       model, not the design, is short.
+   * - ``top_time_slew_long_sim``
+     - A slew of +3 ns leaves the mean 10G stamp 0.51 ns off the model
+       against the 0.5 ns the test allows. Twenty stamps per mean leave about
+       0.2 ns of noise, so the test needs a larger sample to decide.
+   * - Credit shaper at the top level
+     - No top-level test and no model prediction of departures behind the
+       shaper. Section 13 of the specification does not give the frame
+       length, the departure instant, the level units or the count width
+       that a model needs.
    * - Synthesis timing of the core clock
-     - ``make synth`` measures the slack of every clock. See the README for
-       the figure of the last run and section 4 for the paths.
+     - ``make synth`` (default build) gives a worst setup slack of -382 ps
+       on the core clock by static timing of the netlist before buffering,
+       in the time base seconds counter, the gate walker's cycle and offset
+       stages, the shaper's length products and bucket sizes, the meter's
+       coupling credit and the stream gate sweep. The synthesis tool's own
+       layout estimate, which buffers wide nets, meets the clock with 32 ps
+       to spare. Every port clock has over 2 ns of slack. One pipelining
+       pass (the shaper's wait stage, -410 ps before) has been made. The
+       reduced build was not synthesized.
    * - Continuous integration time
      - The aim is ten minutes for ``make lint test elab``. The suite needs
        about 81 processor-minutes before the tests added with the stream
@@ -108,6 +174,28 @@ verifiers or by reasoning.
 
    * - Area
      - Weakness
+   * - Gate look-ahead
+     - The launch target holds after a closed gap down to 1 ns only while
+       every window and closed gap of the port's list lasts at least 80 ns.
+       The 80 ns figure is reasoned, not measured.
+   * - Gate change
+     - A change time earlier than the end of the scanned range (up to
+       32,768 ns plus two or three entries ahead), or earlier than now plus
+       8,192 ns, is taken as that point, while the specification takes a past
+       change time as now. A request that replaces a pending one after the
+       walker has finished the cycle it cut for the old one, or has emitted
+       its extension, leaves that cycle cut or extended.
+   * - Presentation time
+     - A head received less than 8 ns per byte plus 384 ns ago is planned with
+       the longest chunk-write wait, and a window that opens between the
+       earliest and latest presentation time makes its queue wait, by up to
+       about 140 ns on 1G or host ports and 290 ns on 10G ports, after which
+       the frame leaves unheld. The latest presentation time assumes an idle
+       read engine, so a held frame chosen while a long frame is still being
+       read may launch late.
+   * - Commit latency
+     - Last word to enqueue takes 11 cycles against 10 in the budget for 10G
+       and host ingress. Selection and egress were shortened by 7 cycles.
    * - Stream gates, short entries
      - An entry shorter than 1 us makes the state that frames within 2 us of
        it find free (interface specification, section 7.3). Two consecutive

@@ -36,10 +36,12 @@ What is built and tested, unit by unit and through the whole switch:
   8,192-entry four-way MAC table with learning at commit, aging and static
   entries, a 4,096-entry VLAN table with ingress filtering and untagged sets,
   256 multicast group masks, flooding and source pruning.
-- 256 stream filters with maximum SDU and their five counters, and 128
-  stream gates with a shared 1,024-entry list pool, change at a change time
-  with cycle extension, internal priority values and the invalid-receive
-  latch.
+- 256 stream filters with maximum SDU and their five counters, 128 stream
+  gates with a shared 1,024-entry list pool, change at a change time with
+  cycle extension, internal priority values and the invalid-receive latch,
+  and 256 dual-bucket flow meters in the generic cell rate algorithm's form
+  with colour-aware and colour-blind modes, coupling, drop-on-yellow,
+  mark-all-red and per-colour counters. Yellow frames leave drop eligible.
 - Shared buffer of 16,384 chunks on the 42-slot calendar: eleven write and
   eleven read engines, free chunk FIFO, multicast done counts, discard
   walker, admission with reserves, the dynamic threshold and early and
@@ -48,33 +50,43 @@ What is built and tested, unit by unit and through the whole switch:
 - Time base with 10^9 rollover under a fractional addend, step, set, bounded
   slew, PPS, four event inputs, SFD stamps and timestamp FIFOs.
 - Gate control lists with administrative and operational banks, change at a
-  change time with cycle extension, and per-class window look-ahead.
-- Transmission selection by window, fit and strict priority, with the
-  credit shaper; held-frame launch; tag insert, remove and PCP rewrite.
+  change time with cycle extension, and a look-ahead of the current and next
+  window of every class.
+- Transmission selection by window, fit and strict priority, with
+  presentation times from the calendar position and the credit shaper;
+  held-frame launch; tag insert, remove and PCP rewrite.
 - AXI4-Lite registers with interrupts, and the AXI4-Stream host port.
 
-Flow meters are not built. `doc/known_issues.rst` lists them with every
-other open point.
+Several of these fail top-level tests. `doc/known_issues.rst` lists every
+failing test, missed target and open point, among them the latency of 10G
+and host ingress, the launch latency of held frames, timestamp accuracy,
+the shared-pool charges after residence drops, the formal proofs, coverage
+and layout.
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it. Figures from
+`make test-long` and `make synth` were taken once on the development
+machine and are not part of continuous integration.
 
 | Figure | Result | Target |
 |---|---|---|
 | Verilator `-Wall` and slang, default and reduced build | clean | `make lint` |
 | Synthesis lint: latches, loops, undriven or multiply driven nets, both builds | clean | `make elab` |
 | Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped | `make test` (`top_line_rate_sim`) |
-| Worst latency, last ingress byte to egress SFD, 1G to 1G, gate open, queue empty | 120.0 to 120.2 core cycles, limit 120: missed | `make test` (`top_latency_sim`) |
+| All eleven ports loaded at once, both directions | no drop or overflow, class 7 delivered, 10G egress 9.9997 to 10.0013 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
+| Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 112.6; 10G to 1G 124.9: missed; other pairs at 64 and 65 bytes 71.9 to 116.6 | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
+| Latency of 1,522-byte host frames | 142.1 to 1G, 157.4 to 10G: missed | `make test-long` (`top_latency_pairs_sim`) |
+| Timestamp error against the true SFD instant, limit ±3 ns | worst -4.25 ns, means -1.7 to -2.3 ns, spread at most 4.0 ns: missed | `make test-long` (`top_time_accuracy_long_sim`, 10,010 frames) |
+| Held-frame launch after window open, limit one port clock around the documented latency | 1G 93.3 to 102.7 ns, 10G 45.6 to 52.3 ns against 85.5 and 30.3 ns plus one edge: missed | `make test` (`top_sched_change_sim`, `top_sched_ppm_*`) |
+| Whole design at 333 MHz, ASAP7 slow corner, default build | 1,527,958 cells, 369,485 registers; core clock -382 ps by netlist timing before buffering: missed; port clocks over 2 ns of slack | `make synth` |
 | Buffer protocol models | message model 1,255,596 states in 134 s, pipeline model 417,374 states in 129 s, no violation | `make model` |
-| Mutants of `dv/mutants/mutants.tsv` | 18 of 30 killed | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | 20 of 30 killed | `make mutants` |
 
-Timing at 333 MHz has not been measured for the whole design; there is no
-`make synth` or `make pnr` yet.
-
-`.ci/run` ran 99 tests with 0 failures, plus two failing tests listed as
-known issues (`top_latency_sim`, `top_dr3_shared_sim`), and lint and elab
-clean, in 59 minutes on eight cores.
+`make lint test elab` took 74 minutes of wall time with four test jobs on
+a shared eight-core machine (load average 33 to 43) before the last tests
+were added, and about 81 processor-minutes. `make mutants` took 34
+minutes. The aim for continuous integration is ten minutes and is not met.
 
 ## Documents
 
@@ -97,5 +109,11 @@ The test command, which `.ci/run` also calls, is
 make lint test elab
 ```
 
-`make model` runs the Murphi models (outside CI). The tool commands live in
-`tools/`.
+`make test` builds the model of each testbench top once, all models in
+parallel, and then runs the tests of `dv/tests.list` from them, `TEST_JOBS`
+at a time. `make test-long` runs `dv/tests_long.list` the same way, outside
+continuous integration: the whole-switch tests on Verilator, the 10,000-frame
+timestamp run, the full frame-size sweeps and the millisecond runs.
+`make model` runs the Murphi models, `make mutants` the mutant table and
+`make synth` the whole-design synthesis, all outside `make lint test elab`.
+Constraints are in `syn/`. The tool commands live in `tools/`.
