@@ -103,7 +103,11 @@ The findings of both reviews are listed in the table below.
      - high
      - The host port is served with the 10G ports in header and commit
        arbitration.
-     - not written yet (latency of host and 10G pairs)
+     - ``top_latency_short_sim`` measures every pair kind at 64 and 65 bytes
+       with the switch otherwise idle and fails on 10G to 1G (124.9 cycles);
+       the host pairs measure 71.9 to 116.6. ``top_latency_pairs_sim``
+       (``make test-long``) fails on 1,522-byte host frames (142.1 and 157.4).
+       No test measures latency with aligned arrivals on the other ports.
    * - DR-10
      - A metered commit reads and writes two arrival times in a single-port
        RAM, and a same-meter bypass closes a loop of 2.9 ns against 3.0 ns.
