@@ -94,7 +94,9 @@ in ``dv/known_fail.list``.
        section 12.1, and which instant the targets refer to is not settled.
    * - ``top_sched_far_sim``
      - After a list change requested 3 s ahead took effect, no class 7 frame
-       left in the new list's class 7 windows. Not analysed.
+       left in the new list's class 7 windows. Not analysed. The test runs
+       past the 40-minute wall-clock limit of the runner, so it is in
+       ``make test-long``.
    * - Timestamp accuracy
      - ``top_time_accuracy_sim`` and ``top_time_accuracy_long_sim`` (10,010
        frames, ``make test-long``): every kind lies 1.7 to 2.3 ns early on
