@@ -124,7 +124,8 @@ in ``dv/known_fail.list``.
      - After a transmit reset cuts a frame, the next frame for the port is
        lost with it, which the specification allows, but the reference model
        is told only of the cut frame and still expects the next one. The
-       model, not the design, is short.
+       model, not the design, is short. The test runs past 17 minutes, so it
+       is in ``make test-long``.
    * - ``top_time_slew_long_sim``
      - A slew of +3 ns leaves the mean 10G stamp 0.51 ns off the model
        against the 0.5 ns the test allows. Twenty stamps per mean leave about
