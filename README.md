@@ -83,10 +83,11 @@ machine and are not part of continuous integration.
 | Buffer protocol models | message model 1,255,596 states in 134 s, pipeline model 417,374 states in 129 s, no violation | `make model` |
 | Mutants of `dv/mutants/mutants.tsv` | 20 of 30 killed | `make mutants` |
 
-`make lint test elab` took 74 minutes of wall time with four test jobs on
-a shared eight-core machine (load average 33 to 43) before the last tests
-were added, and about 81 processor-minutes. `make mutants` took 34
-minutes. The aim for continuous integration is ten minutes and is not met.
+On the development machine (eight cores, otherwise idle), `make test`
+built its models in 9 minutes and ran the suite in 42 minutes of wall time
+with eight jobs, two tests that have since moved to `make test-long` taking
+17 and 14 minutes of it. The aim for continuous integration is ten minutes
+for `make lint test elab` and is not met.
 
 ## Documents
 
