@@ -81,7 +81,7 @@ machine and are not part of continuous integration.
 | Held-frame launch after window open, limit one port clock around the documented latency | 1G 93.3 to 102.7 ns, 10G 45.6 to 52.3 ns against 85.5 and 30.3 ns plus one edge: missed | `make test` (`top_sched_change_sim`, `top_sched_ppm_*`) |
 | Whole design at 333 MHz, ASAP7 slow corner, default build | 1,527,958 cells, 369,485 registers; core clock -382 ps by netlist timing before buffering: missed; port clocks over 2 ns of slack | `make synth` |
 | Buffer protocol models | message model 1,255,596 states in 134 s, pipeline model 417,374 states in 129 s, no violation | `make model` |
-| Mutants of `dv/mutants/mutants.tsv` | 20 of 30 killed | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | 24 of 30 killed, in 108 s with eight jobs | `make mutants` |
 
 On the development machine (eight cores, otherwise idle), `make test`
 built its models in 9 minutes and ran the suite in 42 minutes of wall time
