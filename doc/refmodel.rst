@@ -395,6 +395,7 @@ compile switch of the model, so a different answer is a rebuild.
        or after X + 65,536 ns and that lies before the base time, is it the
        base time or a cycle start before it?
      - Not predicted.
+     - none
    * - Section 12.1 defines the true SFD instant as the edge at which the
        SFD is presented at the pins, and section 12.3 takes the edge that
        drives it, one port clock before a PHY samples it. Which one do the
