@@ -376,20 +376,20 @@ the write in flight.
 
 The per-gate flags, all in flops, are listed below.
 
-================  ===============================================================
-Flag              Meaning
-================  ===============================================================
-``ctrl``          ``LQ_SG_CTRL``, written by a gate command
-``latch``         closed by invalid receive
-``pend``          change requested, waiting for the engine
-``from_step``     the change is timed from the last step, not its request
-``armed``         change time S in the next row, waiting for the sweep
-``switch_wait``   the sweep has placed the new list, the time has not reached S
-``restart``       restart requested by a time step, waiting for the engine
-``restart_ready`` restart time R in the next row, waiting for the sweep
-``row_valid``     the segment row is valid, otherwise the gate is closed
-``list``          an operational list is installed
-================  ===============================================================
+==================  ===============================================================
+Flag                Meaning
+==================  ===============================================================
+``ctrl``            ``LQ_SG_CTRL``, written by a gate command
+``latch``           closed by invalid receive
+``pend``            change requested, waiting for the engine
+``from_step``       the change is timed from the last step, not its request
+``armed``           change time S in the next row, waiting for the sweep
+``switch_wait``     the sweep has placed the new list, the time has not reached S
+``restart``         restart requested by a time step, waiting for the engine
+``restart_ready``   restart time R in the next row, waiting for the sweep
+``row_valid``       the segment row is valid, otherwise the gate is closed
+``list``            an operational list is installed
+==================  ===============================================================
 
 **Sweep.** A visit starts every even cycle and takes the gates in order, so
 each gate is visited every 256 cycles (769 ns) plus the few cycles the engine
@@ -529,7 +529,7 @@ VLAN table          4,096 x 22    section 3.1                  4,096
 group masks         256 x 11      section 3.1 (flops)          256
 filters             256 x 29      header read first, then ops  256
 filter counters     256 x 160     read, then write per count   256
-meter configuration 256 x 289     one read per metered commit  256
+meter config        256 x 289     one read per metered commit  256
 gate admin rows     128 x 277     sweep, commands, engine      128
 gate next rows      128 x 213     sweep read, engine write     none
 gate walk rows      128 x 399     sweep, engine read           none

@@ -181,13 +181,13 @@ register request to ``rb_ack``                  2
 
 The registers of the unit window are given in the following table.
 
-=====================  ======  ===========================  ============
-Register               Access  Contents                     Reset
-=====================  ======  ===========================  ============
-``LQ_OQ_BOUND(q)``     RW      [23:0] bound in 64 ns units  0 (none)
-``LQ_OQ_RES_DROPS(q)`` RO      residence drops, wraps       0
-``LQ_OQ_DEPTH(q)``     RO      [11:0] frames in the queue   0
-=====================  ======  ===========================  ============
+======================  ======  ===========================  ============
+Register                Access  Contents                     Reset
+======================  ======  ===========================  ============
+``LQ_OQ_BOUND(q)``      RW      [23:0] bound in 64 ns units  0 (none)
+``LQ_OQ_RES_DROPS(q)``  RO      residence drops, wraps       0
+``LQ_OQ_DEPTH(q)``      RO      [11:0] frames in the queue   0
+======================  ======  ===========================  ============
 
 Queue indices run from 0 to 87. Offsets past queue 87, unaligned offsets and
 everything outside the three arrays answer ``rb_err``. Writes to the
