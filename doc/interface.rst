@@ -269,7 +269,10 @@ bins count OK frames by frame length: 64, 65 to 127, 128 to 255, 256 to 511,
 more 0x55 bytes and the SFD. A frame with any other byte before the SFD, or
 whose carrier ends before an SFD, is not received and is counted in
 ``RX_PREAMBLE``. Every such frame is counted, also when several arrive
-close together.
+close together. An XGMII frame whose start character lies in the word of
+the previous frame's terminate, a gap below the 5 bytes that IEEE 802.3
+allows at a receiver, is not received and is counted in ``RX_PREAMBLE``.
+Every frame after a gap of 5 bytes or more is received.
 
 ``LQ_MAC_MAXLEN`` holds 11 bits, so the maximum length is at most 2,047
 bytes and a stored frame at most 2,043 bytes. A tag inserted at egress
@@ -972,7 +975,8 @@ different ingress ports that commit in the same cycle window are appended in
 commit order, which follows the arbitration of 9.1. Two frames whose last
 bytes arrive on different ports within 24 core cycles of each other may
 therefore be appended in either order, and the testbench treats that order
-as free. Queues of one port and different classes have no order between
+as free. The arrival of a host frame is its last accepted beat on
+``s_axis``. Queues of one port and different classes have no order between
 them.
 
 9.4 Residence bound
@@ -1024,6 +1028,12 @@ extended to the change time, as in IEEE 802.1Qbv. Otherwise the old cycle is
 cut at the change time. A change time in the past is taken as now. The banks
 swap at the change, so the administrative list then holds the previous
 operational list. GATE_SWITCH is raised when the new list starts.
+
+While ``LQ_GATE_STATUS[0]`` of a port is set, a write to that port's
+administrative list entries, length, base time, cycle time or cycle
+extension is refused with SLVERR and changes nothing, so the pending list is
+exactly the one written before the request. The change time and
+``LQ_GATE_CMD`` stay writable, and a new request replaces the pending one.
 
 If a list has a cycle time of 0, length 0, or a base time whose first cycle
 start lies more than 2^62 ns away, the change is refused, GATE_ERROR is
@@ -1172,7 +1182,9 @@ instant with random clock phase and ±100 ppm port clocks.
 The true SFD instant of a GMII frame is the rising edge of the port clock at
 which the SFD byte is presented at the pins. On XGMII it is the rising edge
 at which the word holding the SFD is presented, plus 0.8 ns for every lane
-before the SFD's lane, because lane 0 is first on the wire.
+before the SFD's lane, because lane 0 is first on the wire. In both
+directions this is the edge after which the pins carry the SFD, one port
+clock before the edge at which the receiving side samples it.
 
 12.2 Compensation
 -----------------
