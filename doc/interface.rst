@@ -1223,15 +1223,209 @@ is raised when an entry is added.
 13 Credit shaper
 ================
 
-In the default build every queue has a credit shaper, enabled per class by
-``LQ_TSEL_CTRL``. It is the departure-event-driven shaper of "Quality of
-service control in high-speed networks". At each departure of a frame of L
-bytes the bucket level is drained by the elapsed time and raised by L x Ta.
-The next head conforms when the level is at most B = M x (Ta - Tp), where Ta
-and Tp are the average-rate and peak-rate intervals per byte
-(``LQ_TSEL_SH_TA``, ``LQ_TSEL_SH_TP``, ns x 2^-16) and M the burst in bytes
-(``LQ_TSEL_SH_M``). A queue idle for more than half the count range is
-treated as conforming.
+In the default build every queue has a credit shaper in front of it, the
+departure-event-driven dual leaky bucket of "Quality of Service Control in
+High-Speed Networks" (sections 3.2.2 and 3.3.1). A shaper is updated only
+when a frame leaves its queue. It then computes the queue's due time, and
+the next head of the queue is not selected before that time. Arrivals do not
+change a shaper, so a frame that arrives after the due time conforms at
+once. Bit c of ``LQ_TSEL_CTRL`` enables the shaper of class c of the port. A
+disabled shaper passes every head.
+
+13.1 Registers
+--------------
+
+Each port has the registers below. The last three are repeated for every
+class at ``LQ_TSEL_SHAPER(c)``. Every bit listed reads back as written. The
+time unit u is 2^-16 ns.
+
+.. list-table:: Shaper registers
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Register
+     - Reset
+     - Contents
+   * - ``LQ_TSEL_CTRL``
+     - 0
+     - [7:0] shaper enable, bit c for class c
+   * - ``LQ_TSEL_SH_TA``
+     - 0
+     - [31:0] average-rate interval Ta, u per byte
+   * - ``LQ_TSEL_SH_TP``
+     - 0
+     - [31:0] peak-rate interval Tp, u per byte
+   * - ``LQ_TSEL_SH_M``
+     - 0
+     - [31:0] burst M in bytes, used as min(M, 65,535)
+
+An interval is the time one byte takes at the rate, so a rate of R bit/s is
+programmed as 8 x 10^9 x 2^16 / R u per byte (5,242,880 for 100 Mbit/s). An
+interval of 0 disables its bucket. The bucket size is
+B = min(M, 65,535) x max(Ta - Tp, 0) u, held exactly.
+
+13.2 Frame length and departure instant
+---------------------------------------
+
+The length L charged for a frame is its egress length after tag edits
+(section 11.2), raised to 60 when shorter, plus 24 bytes for the preamble
+and SFD, the FCS and the gap. The rule is the same on every port kind, the
+host port included, and a 10G port adds no deficit idle bytes.
+
+The departure instant t_d of a frame is the monotonic count (section 16), in
+whole nanoseconds, in the core cycle in which its queue answers the dequeue.
+That is two core cycles after selection chooses the frame. A dequeued frame
+counts as departed even when it never reaches the pins, as a held frame
+discarded by a time step (section 11.3) or a frame cut off at transmit
+(section 11.5). A head removed by its residence bound (section 9.4) is not a
+departure. Time steps and sets leave the shaper unchanged, because the
+monotonic count is never stepped. A slew changes the count's rate and so the
+shaper's.
+
+13.3 Update at a departure
+--------------------------
+
+Each shaper holds an average level Xa and a peak level Xp, both 48-bit
+unsigned numbers in u, the last departure instant t_l, the due time T and an
+expired flag. At the departure of a frame of length L at t_d the shaper
+takes these steps in order:
+
+1. When the expired flag is set, Xa and Xp are taken as 0. Otherwise the
+   elapsed time is E = (t_d - t_l) mod 2^32 ns.
+2. Both levels are drained, Xa = max(0, Xa - E x 2^16) and likewise Xp.
+3. Both levels are charged, Xa = min(Xa + L x Ta, 2^47 - 1) and
+   Xp = min(Xp + L x Tp, 2^47 - 1).
+4. The wait is W = max(0, Xa - B, Xp) u.
+5. The due time becomes T = (t_d + ceil(W / 2^16)) mod 2^32 ns, t_l becomes
+   t_d and the expired flag is cleared.
+
+Every product and difference is exact. The levels keep their fraction, so
+the rounding of T does not accumulate over a run of frames. The peak bucket
+has no tolerance, so two departures of a queue are at least L x Tp apart,
+with L of the earlier frame.
+
+Starting from empty levels, a frame is held back only by the peak bucket
+while the lengths L of the frames sent before it in the burst total at most
+M. Later frames wait for the average bucket, and the run settles at L x Ta
+per frame. For example, with M = 300 and Ta above Tp, the first three frames
+of 100 bytes (L = 124) leave at the peak spacing and the fourth waits for
+the average bucket.
+
+13.4 Conformance test
+---------------------
+
+The head of a queue with an enabled shaper conforms in a core cycle when the
+shaper is not updating and either the expired flag is set or
+(c - T) mod 2^32 < 2^31, where c is the monotonic count of that cycle. A
+shaper updates for seven core cycles from the dequeue answer. The test is
+repeated in every core cycle, independently of the window test of section
+11.1, and both must pass in the same cycle. A head that does not conform is
+not eligible. Lower classes of the port can be selected meanwhile, and the
+frames behind the head wait.
+
+A frame held back by nothing but its shaper departs 6 to 10 ns after T,
+because the count advances by 3 or 4 ns per core cycle and the dequeue is
+answered two cycles after the choice. Selection pauses for up to 25 core
+cycles while it re-anchors its wire plan on a transmit stamp (section 11.1),
+so a stamp that arrives near T can delay the departure by up to 75 ns more.
+Departures of one port are at least ten core cycles apart.
+
+The levels drain whether or not the gate is open. Unlike the credit-based
+shaper of IEEE 802.1Q, no credit is frozen while a gate is closed. A queue
+that waits for its gate gains at most empty levels, which allow a burst at
+the peak rate as above.
+
+13.5 Idle queues and count overflow
+-----------------------------------
+
+All shaper times are 32-bit counts, which wrap every 4.29 s. As in the
+periodic purge of the reference (section 3.2.4), a sweep visits the eight
+shapers of a port in turn, one per core cycle. It sets the expired flag of a
+shaper that is not updating and whose last departure lies at least 2^30 ns
+back, that is (c - t_l) mod 2^32 >= 2^30. The flag is therefore set between
+2^30 ns and 2^30 ns plus eight core cycles after t_l, whether or not the
+shaper is enabled, and stays set until the next departure. An expired
+shaper conforms, and its next departure starts from empty levels. Core reset
+clears both levels, t_l and T, and sets every expired flag.
+
+While the registers are not written under traffic, a departure never comes
+before its due time, so W stays below L x max(Ta, Tp), which is under
+2^28 ns. With B below 2^29 ns both levels stay below 2^30 ns and are empty
+by the time a shaper expires. A reference model may then compute in
+unbounded time and ignore the expired flag, however long a queue stays idle.
+
+13.6 Departure at the pins
+--------------------------
+
+The departure instant is the dequeue, not the frame's start on the wire. A
+frame that is not held for its window (section 11.3), finds the wire free
+and has been completely written has its SFD at the pins 120 to 265 ns after
+t_d on a 1G port and 84 to 124 ns after it on a 10G port. The spread comes
+from the wait for the port's read slot in the buffer calendar, up to 41 core
+cycles on a 1G port and 6 on a 10G port, and from the fixed latency of
+section 12.3. For the host port only t_d is specified.
+
+A test at the pins can therefore estimate each t_d as the SFD instant less
+192.5 ns (1G) or 104 ns (10G), to within ±72.5 ns or ±20 ns. Each due time
+depends on one earlier departure instant, the previous one while the peak
+bucket limits and the first of the busy period while the average bucket
+does, so its estimate has the same tolerance and the error does not grow
+over a long run. The SFD of a frame held back by nothing but its shaper then
+lies 50 to 425 ns after its estimated due time on a 1G port and 70 to 230 ns
+after it on a 10G port. So that every shaped frame meets the conditions
+above, the test must keep the gate open, send no other traffic to the port,
+and set Tp so that L x Tp exceeds the frame's wire occupancy (section 11.1)
+by at least 300 ns.
+
+13.7 Register writes under traffic
+----------------------------------
+
+The registers may be written while shaped traffic flows. A write changes
+neither the levels nor a due time already computed. A departure answered
+from ten core cycles after the write response on uses the new Ta, Tp and B,
+because hardware recomputes the bucket sizes of a port's eight classes in
+turn. An earlier departure may use the old values, the new ones or both.
+Lowering B while the average level is high can make W longer than
+2^30 ns. The head then conforms at expiry and the next departure starts from
+empty levels.
+
+Clearing an enable bit makes the class's heads conform at once and stops
+its departures from being recorded. The levels, t_l, T and the flag are kept
+and the sweep goes on. When the bit is set again, the head is tested
+against the kept T and flag, and the next departure drains the kept levels
+by the time since t_l.
+
+13.8 Reduced build
+------------------
+
+With ``LQ_HAS_CBS`` = 0 no shaper is built and every head conforms.
+``LQ_CAPABILITY[1]`` reads 0, and ``LQ_TSEL_CTRL`` and the
+``LQ_TSEL_SHAPER`` registers answer SLVERR as section 2.1 states.
+``LQ_TSEL_LEAD`` is present in both builds.
+
+13.9 Differences from the reference
+-----------------------------------
+
+The design differs from the reference in the two points below.
+
+.. list-table:: Differences from the reference
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Reference
+     - Design
+   * - A packet departs when its last bit leaves (section 3.3.1.1), so the
+       shaped stream conforms on the wire.
+     - A frame departs when it is dequeued. A frame held for its window, or
+       waiting for the wire, starts later than its departure instant. The
+       next frame of its class can then follow it at the pins closer than
+       the shaper allows, by as much as that wait, which can reach
+       ``LQ_TSEL_LEAD`` plus the wire occupancy of one frame. The stream
+       conforms exactly at the dequeue and at the pins only within that
+       wait.
+   * - A packet's charge is added before the drain (section 3.3.1.3).
+     - The drain comes first, as in the cell shaper of section 3.2.2.3, so
+       idle time before a departure never offsets that frame's own charge.
 
 14 Host port
 ============

@@ -288,12 +288,12 @@
  * Transmission selection and credit shaper, ports 0 to 10, stride 0x100
  * ------------------------------------------------------------------------- */
 #define LQ_TSEL_PORT(p)            (0x100u * (p))
-#define LQ_TSEL_CTRL               0x000u   /* RW [7:0] shaper enable per class */
+#define LQ_TSEL_CTRL               0x000u   /* RW [7:0] shaper enable per class, reset 0 */
 #define LQ_TSEL_LEAD               0x004u   /* RW look-ahead L_lead, ns, reset 2000 */
 #define LQ_TSEL_SHAPER(c)          (0x010u + 0x10u * (c))
-#define LQ_TSEL_SH_TA              0x000u   /* RW average-rate interval per byte, ns x 2^-16 */
-#define LQ_TSEL_SH_TP              0x004u   /* RW peak-rate interval per byte, ns x 2^-16 */
-#define LQ_TSEL_SH_M               0x008u   /* RW burst M, bytes */
+#define LQ_TSEL_SH_TA              0x000u   /* RW average-rate interval per byte, ns x 2^-16, reset 0 */
+#define LQ_TSEL_SH_TP              0x004u   /* RW peak-rate interval per byte, ns x 2^-16, reset 0 */
+#define LQ_TSEL_SH_M               0x008u   /* RW burst M, bytes, above 65535 used as 65535, reset 0 */
 
 /* ---------------------------------------------------------------------------
  * Egress, ports 0 to 10, stride 0x10
