@@ -459,6 +459,11 @@ at the next window after closed gaps of 1, 10, 100 and 300 ns on the same
 three ports, the hold rule, re-anchoring with a late and an early wire, no
 choice while ``tx_up`` is low, the shaper against a dual-bucket model, and
 random traffic on three ports with residence removals racing the dequeues.
+The shaper cases are a burst, an idle time across a whole wrap of the
+monotonic count, a burst across the wrap, an average level that saturates,
+rates and burst written under traffic, and the enable cleared and set again
+with a due time pending. The testbench moves the monotonic count ahead in
+steps of 2^30 ns to stand for long idle times.
 Its MAC model starts every frame on a wire at -100 to +100 ppm and fails the
 test if any frame starts outside its window or ends after its close.
 
@@ -479,7 +484,7 @@ test if any frame starts outside its window or ends after its close.
      - pass
    * - ``tsel_select_sim``
      - the simulator, seed 114
-     - pass, 6,417 checks, 3 refused dequeues, 703 holds
+     - pass, 6,734 checks, 4 refused dequeues, 874 holds
 
 The gate test takes about 35 s in Verilator and simulates 2.2 ms. Seeds 2 to
 5 of the gate test ran before ``lq_gate_fetch`` was split out of

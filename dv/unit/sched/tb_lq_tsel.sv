@@ -60,14 +60,23 @@ module tb_lq_tsel;
 
   always #1.5015 clk = !clk;
 
+  // A nonzero mono_skip moves the monotonic count ahead in one cycle. It
+  // stands for a long idle time, which would take minutes to simulate.
+  // mono_ext is the same count without the 32-bit wrap.
+  logic   [31:0] mono_skip = '0;
+  longint        mono_ext;
+  wire    [31:0] mono_step = 32'd3 + 32'(({1'b0, frac} + 33'h00C4CE08) >> 32);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_sched <= 64'd5_000_000_000_000;
       time_mono  <= 32'hFFF0_0000;
+      mono_ext   <= 64'h0000_0000_FFF0_0000;
       frac       <= 32'd0;
     end else begin
       {time_sched, frac} <= {time_sched, frac} + {64'd3, 32'h00C4CE08};
-      time_mono          <= time_mono + 32'd3 + 32'(({1'b0, frac} + 33'h00C4CE08) >> 32);
+      time_mono          <= time_mono + mono_step + mono_skip;
+      mono_ext           <= mono_ext + longint'(mono_step) + longint'(mono_skip);
     end
   end
 
@@ -214,10 +223,11 @@ module tb_lq_tsel;
   bit     shaped      [NP] [8];
   longint departs     [ $];
   int     depart_class[ $];
+  longint arrivals    [ $];
 
   always @(posedge clk) begin
     if (rst_n && deq_ack[P10G] && shaped[P10G][deq_class[P10G*3+:3]]) begin
-      departs.push_back(longint'(time_mono));
+      departs.push_back(mono_ext);
       depart_class.push_back(deq_class[P10G*3+:3]);
     end
   end
@@ -470,6 +480,78 @@ module tb_lq_tsel;
         always_open[p][c] = 0;
       end
     end
+  endfunction
+
+  // ==========================================================================
+  // Shaper model
+  // ==========================================================================
+  task automatic shaper_setup(int c, longint ta, longint tp, longint m);
+    logic [31:0] data;
+    bit err;
+    rb_access(1, P10G * 256 + 16 + 16 * c + 0, 32'(ta), data, err);
+    rb_access(1, P10G * 256 + 16 + 16 * c + 4, 32'(tp), data, err);
+    rb_access(1, P10G * 256 + 16 + 16 * c + 8, 32'(m), data, err);
+    rb_access(1, P10G * 256 + 0, 32'(1 << c), data, err);
+  endtask
+
+  task automatic mono_jump(longint ns);
+    @(negedge clk);
+    mono_skip = 32'(ns);
+    @(negedge clk);
+    mono_skip = '0;
+  endtask
+
+  // Due times of the recorded departures from the dual bucket in unbounded
+  // time, all frames of lbytes. Departures after change_at use the second
+  // set of values. Every departure must come at least 6 ns after its due
+  // time. Where the due time lies more than free_ns after the previous
+  // departure and after the frame's arrival, nothing but the shaper holds
+  // the frame, and it must leave within 85 ns of it. Returns the number of
+  // such departures.
+  function automatic int shaper_model(string name, longint ta, longint tp, longint m,
+                                      longint lbytes, longint free_ns,
+                                      longint change_at = 64'h7FFF_FFFF_FFFF_FFFF,
+                                      longint ta_new = 0, longint tp_new = 0, longint m_new = 0);
+    longint level_max = (longint'(1) << 47) - 1;
+    longint xa = 0;
+    longint xp = 0;
+    longint due = 0;
+    longint last = 0;
+    longint t, wait_u, a, p, b;
+    int held = 0;
+
+    foreach (departs[i]) begin
+      t = departs[i];
+      a = (t > change_at) ? ta_new : ta;
+      p = (t > change_at) ? tp_new : tp;
+      b = (t > change_at) ? m_new : m;
+      b = ((b > 65535) ? 65535 : b) * ((a > p) ? a - p : 0);
+
+      if (i > 0) begin
+        void'(lq_tb_log::check(
+            t >= due + 6, name, $sformatf("departure %0d at %0d, before its due %0d + 6", i, t, due)
+        ));
+        if (due > last + free_ns && i < arrivals.size() && due > arrivals[i]) begin
+          held++;
+          void'(lq_tb_log::check(
+              t <= due + 85, name, $sformatf("departure %0d at %0d, due %0d", i, t, due)
+          ));
+        end
+        xa = (xa > (t - last) * 65536) ? xa - (t - last) * 65536 : 0;
+        xp = (xp > (t - last) * 65536) ? xp - (t - last) * 65536 : 0;
+      end
+
+      xa = xa + lbytes * a;
+      xp = xp + lbytes * p;
+      if (xa > level_max) xa = level_max;
+      if (xp > level_max) xp = level_max;
+
+      wait_u = xp;
+      if (xa - b > wait_u) wait_u = xa - b;
+      due  = t + (wait_u + 65535) / 65536;
+      last = t;
+    end
+    return held;
   endfunction
 
   function automatic int sent_index(int id);
@@ -870,6 +952,229 @@ module tb_lq_tsel;
     $display("acks %0d naks %0d drops %0d stamps %0d holds %0d", acks, naks, drops, stamps, holds);
     void'(lq_tb_log::check(naks > 0, "coverage", "no dequeue refused"));
     void'(lq_tb_log::check(stamps > 100, "coverage", "few stamps"));
+    clear_all();
+    run_ns(3000);
+
+    // ------------------------------------------------------------------------
+    // Shaper: idle across a whole count wrap
+    // ------------------------------------------------------------------------
+    // Two frames leave a due time 4.96 us ahead. The count then moves ahead
+    // by 2^32 ns in four steps, so the modular elapsed time is only the real
+    // one. Only the expiry sweep can tell that the level has drained.
+    begin
+      longint ta, tp, pushed;
+      int held;
+      ta = 40 * 65536;
+      tp = 2 * 65536;
+      shaper_setup(3, ta, tp, 0);
+      shaped[P10G][3] = 1;
+      always_open[P10G][3] = 1;
+      departs.delete();
+      arrivals.delete();
+      for (int n = 0; n < 2; n++) begin
+        push_frame(P10G, 3, 100);
+        arrivals.push_back(mono_ext);
+      end
+      run_ns(8000);
+      void'(lq_tb_log::check(departs.size() == 2, "shaper_purge", "first pair did not leave"));
+      for (int n = 0; n < 4; n++) begin
+        mono_jump(longint'(1) << 30);
+        repeat (30) @(posedge clk);
+      end
+      pushed = mono_ext;
+      for (int n = 0; n < 2; n++) begin
+        push_frame(P10G, 3, 100);
+        arrivals.push_back(mono_ext);
+      end
+      run_ns(8000);
+      void'(lq_tb_log::check(
+          departs.size() == 4,
+          "shaper_purge",
+          $sformatf("%0d of 4 frames left", departs.size())
+      ));
+      if (departs.size() == 4) begin
+        void'(lq_tb_log::check(
+            departs[2] - pushed < 300,
+            "shaper_purge",
+            $sformatf("frame after the idle time left %0d ns after its arrival", departs[2] - pushed)
+        ));
+        held = shaper_model("shaper_purge", ta, tp, 0, 124, 500);
+        void'(lq_tb_log::check(held == 2, "shaper_purge", $sformatf("%0d frames held", held)));
+      end
+      shaped[P10G][3] = 0;
+      rb_access(1, P10G * 256 + 0, 32'h0, data, err);
+      clear_all();
+    end
+
+    // ------------------------------------------------------------------------
+    // Shaper: a burst across the 32-bit wrap of the count
+    // ------------------------------------------------------------------------
+    begin
+      longint ta, tp, m;
+      int held;
+      ta = 10 * 65536;
+      tp = 65536 + 999;
+      m  = 200;
+      run_ns(1000);
+      mono_jump((longint'(1) << 32) - 2500 - longint'(time_mono));
+      shaper_setup(4, ta, tp, m);
+      shaped[P10G][4] = 1;
+      always_open[P10G][4] = 1;
+      departs.delete();
+      arrivals.delete();
+      for (int n = 0; n < 10; n++) begin
+        push_frame(P10G, 4, 60);
+        arrivals.push_back(mono_ext);
+      end
+      run_ns(12000);
+      void'(lq_tb_log::check(
+          departs.size() == 10,
+          "shaper_wrap",
+          $sformatf("%0d of 10 frames left", departs.size())
+      ));
+      void'(lq_tb_log::check(
+          departs.size() == 10 && departs[0] < (mono_ext & ~64'hFFFF_FFFF) &&
+          departs[9] >= (mono_ext & ~64'hFFFF_FFFF),
+          "shaper_wrap",
+          "the burst does not straddle the wrap"
+      ));
+      held = shaper_model("shaper_wrap", ta, tp, m, 84, 200);
+      void'(lq_tb_log::check(held >= 6, "shaper_wrap", $sformatf("only %0d frames held", held)));
+      shaped[P10G][4] = 0;
+      rb_access(1, P10G * 256 + 0, 32'h0, data, err);
+      clear_all();
+    end
+
+    // ------------------------------------------------------------------------
+    // Shaper: average level saturating at 2^31 ns
+    // ------------------------------------------------------------------------
+    // B is 2^32 + 32,766 u below the saturated level, so once the level
+    // saturates every frame waits 65,537 ns. Without saturation the wait
+    // would be about 50 ms.
+    begin
+      longint ta, m;
+      int held;
+      ta = 64'hFFFF_FFFF;
+      m  = 32767;
+      shaper_setup(5, ta, 0, m);
+      shaped[P10G][5] = 1;
+      always_open[P10G][5] = 1;
+      departs.delete();
+      arrivals.delete();
+      for (int n = 0; n < 24; n++) begin
+        push_frame(P10G, 5, 1500);
+        arrivals.push_back(mono_ext);
+      end
+      run_ns(24 * 1300 + 2 * 65537 + 5000);
+      void'(lq_tb_log::check(
+          departs.size() == 24,
+          "shaper_saturate",
+          $sformatf("%0d of 24 frames left", departs.size())
+      ));
+      held = shaper_model("shaper_saturate", ta, 0, m, 1524, 2000);
+      void'(lq_tb_log::check(held == 2, "shaper_saturate", $sformatf("%0d frames held", held)));
+      if (departs.size() == 24)
+        void'(lq_tb_log::check(
+            departs[23] - departs[22] >= 65537 && departs[23] - departs[22] <= 65537 + 85,
+            "shaper_saturate",
+            $sformatf("saturated wait %0d ns", departs[23] - departs[22])
+        ));
+      shaped[P10G][5] = 0;
+      rb_access(1, P10G * 256 + 0, 32'h0, data, err);
+      clear_all();
+    end
+
+    // ------------------------------------------------------------------------
+    // Shaper: rates and burst written under traffic
+    // ------------------------------------------------------------------------
+    // The write lands between two departures. The due time already set
+    // stands, and the next departure is charged with the new values.
+    begin
+      longint ta, tp, ta_new, m_new, change_at;
+      int held;
+      ta     = 20 * 65536;
+      tp     = 65536;
+      ta_new = 40 * 65536;
+      m_new  = 300;
+      shaper_setup(7, ta, tp, 0);
+      shaped[P10G][7] = 1;
+      always_open[P10G][7] = 1;
+      departs.delete();
+      arrivals.delete();
+      for (int n = 0; n < 8; n++) begin
+        push_frame(P10G, 7, 100);
+        arrivals.push_back(mono_ext);
+      end
+      while (departs.size() < 3) @(posedge clk);
+      run_ns(300);
+      rb_access(1, P10G * 256 + 16 + 16 * 7 + 0, 32'(ta_new), data, err);
+      rb_access(1, P10G * 256 + 16 + 16 * 7 + 8, 32'(m_new), data, err);
+      change_at = mono_ext + 31;
+      void'(lq_tb_log::check(
+          departs.size() == 3, "shaper_write", "a departure came too close to the write"
+      ));
+      run_ns(40000);
+      void'(lq_tb_log::check(
+          departs.size() == 8,
+          "shaper_write",
+          $sformatf("%0d of 8 frames left", departs.size())
+      ));
+      held = shaper_model("shaper_write", ta, tp, 0, 124, 200, change_at, ta_new, tp, m_new);
+      void'(lq_tb_log::check(held >= 5, "shaper_write", $sformatf("only %0d frames held", held)));
+      shaped[P10G][7] = 0;
+      rb_access(1, P10G * 256 + 0, 32'h0, data, err);
+      clear_all();
+    end
+
+    // ------------------------------------------------------------------------
+    // Shaper: enable cleared and set again with a due time pending
+    // ------------------------------------------------------------------------
+    // While disabled the class passes at once and its departures are not
+    // recorded. Enabled again, its head waits for the kept due time.
+    begin
+      longint ta, tp, pending_due;
+      int held;
+      ta = 50 * 65536;
+      tp = 2 * 65536;
+      shaper_setup(6, ta, tp, 0);
+      shaped[P10G][6] = 1;
+      always_open[P10G][6] = 1;
+      departs.delete();
+      arrivals.delete();
+      for (int n = 0; n < 2; n++) begin
+        push_frame(P10G, 6, 100);
+        arrivals.push_back(mono_ext);
+      end
+      while (departs.size() < 2) @(posedge clk);
+      pending_due = departs[1] + 124 * 50;
+      run_ns(500);
+      rb_access(1, P10G * 256 + 0, 32'h0, data, err);
+      shaped[P10G][6] = 0;
+      for (int n = 0; n < 3; n++) push_frame(P10G, 6, 100);
+      run_ns(1500);
+      void'(lq_tb_log::check(
+          queue_q[P10G][6].size() == 0 && mono_ext < pending_due,
+          "shaper_enable",
+          "frames of a disabled class held back"
+      ));
+      shaped[P10G][6] = 1;
+      rb_access(1, P10G * 256 + 0, 32'h40, data, err);
+      for (int n = 0; n < 2; n++) begin
+        push_frame(P10G, 6, 100);
+        arrivals.push_back(mono_ext);
+      end
+      run_ns(16000);
+      void'(lq_tb_log::check(
+          departs.size() == 4,
+          "shaper_enable",
+          $sformatf("%0d of 4 recorded frames left", departs.size())
+      ));
+      held = shaper_model("shaper_enable", ta, tp, 0, 124, 200);
+      void'(lq_tb_log::check(held == 3, "shaper_enable", $sformatf("%0d frames held", held)));
+      shaped[P10G][6] = 0;
+      rb_access(1, P10G * 256 + 0, 32'h0, data, err);
+      clear_all();
+    end
     lq_tb_log::finish();
   end
 
