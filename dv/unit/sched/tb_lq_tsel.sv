@@ -1088,7 +1088,7 @@ module tb_lq_tsel;
     // Shaper: rates and burst written under traffic
     // ------------------------------------------------------------------------
     // The write lands between two departures. The due time already set
-    // stands, and the next departure is charged with the new values.
+    // stands, and the next departure is charged with the new Ta and B.
     begin
       longint ta, tp, ta_new, m_new, change_at;
       int held;
@@ -1096,7 +1096,7 @@ module tb_lq_tsel;
       tp     = 65536;
       ta_new = 40 * 65536;
       m_new  = 300;
-      shaper_setup(7, ta, tp, 0);
+      shaper_setup(7, ta, tp, 100);
       shaped[P10G][7] = 1;
       always_open[P10G][7] = 1;
       departs.delete();
@@ -1119,7 +1119,7 @@ module tb_lq_tsel;
           "shaper_write",
           $sformatf("%0d of 8 frames left", departs.size())
       ));
-      held = shaper_model("shaper_write", ta, tp, 0, 124, 200, change_at, ta_new, tp, m_new);
+      held = shaper_model("shaper_write", ta, tp, 100, 124, 200, change_at, ta_new, tp, m_new);
       void'(lq_tb_log::check(held >= 5, "shaper_write", $sformatf("only %0d frames held", held)));
       shaped[P10G][7] = 0;
       rb_access(1, P10G * 256 + 0, 32'h0, data, err);
