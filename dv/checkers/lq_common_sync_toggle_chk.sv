@@ -37,9 +37,10 @@ module lq_common_sync_toggle_chk (
       src_pulse && src_ready |-> gap_count >= min_gap)
   else $error("sync toggle: pulses %0d source cycles apart, minimum %0d", gap_count, min_gap);
 
-  // Every toggle level is seen by the destination
+  // Every toggle level is seen by the destination. A source reset may clear
+  // a toggle that has just flipped, which the destination then never sees.
   a_toggle_seen :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || dst_clear)
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || dst_clear || !src_rst_n)
       $changed(src_toggle_q) |=> $stable(src_toggle_q))
   else $error("sync toggle: toggle changed twice within one destination cycle");
 

@@ -257,6 +257,7 @@ module lq_mac_port #(
       .core_ready    (core_ready),
       .rx_enable     (rx_enable),
       .rx_up         (rx_domain_up),
+      .sfd_pulse     (rx_sfd),
       .fifo_rd_valid (rx_fifo_rd_valid),
       .fifo_rd_data  (rx_fifo_rd_data),
       .fifo_rd_ready (rx_fifo_rd_ready),

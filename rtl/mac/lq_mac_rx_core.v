@@ -10,6 +10,7 @@ module lq_mac_rx_core #(
     input  wire              core_ready,
     input  wire              rx_enable,
     input  wire              rx_up,
+    input  wire              sfd_pulse,
     // rx FIFO read side
     input  wire              fifo_rd_valid,
     input  wire [FIFO_W-1:0] fifo_rd_data,
@@ -130,6 +131,20 @@ module lq_mac_rx_core #(
   wire head_mcast = head_data[0] && !head_bcast;
 
   // ==========================================================================
+  // Frames lost to a receive reset
+  // ==========================================================================
+  // The MAC numbers its SFDs as the stamps are numbered. An SFD whose first
+  // word has not been read when the rx domain goes down belongs to a frame
+  // that the FIFO clear throws away, and each such frame is still ended here
+  // as a one-word frame of status ABORT.
+  localparam integer OWED_W = 3;
+
+  reg [SEQ_W-1:0] sfd_seq_q;
+  reg [SEQ_W-1:0] first_seq_q;
+  reg [OWED_W-1:0] abort_owed_q;
+  wire [SEQ_W-1:0] sfd_unread = sfd_seq_q - first_seq_q;
+
+  // ==========================================================================
   // Frame gating
   // ==========================================================================
   reg pass_q;
@@ -166,6 +181,8 @@ module lq_mac_rx_core #(
   reg emit;
   reg emit_held;
   reg emit_abort;
+  reg emit_lost;
+  reg abandon;
   reg start_pass;
   reg start_drop;
   reg start_collect;
@@ -180,6 +197,8 @@ module lq_mac_rx_core #(
     emit          = 1'b0;
     emit_held     = 1'b0;
     emit_abort    = 1'b0;
+    emit_lost     = 1'b0;
+    abandon       = 1'b0;
     start_pass    = 1'b0;
     start_drop    = 1'b0;
     start_collect = 1'b0;
@@ -193,9 +212,10 @@ module lq_mac_rx_core #(
       // rx reset in mid-frame
       emit_abort = out_free && ev_ok;
     end else if ((collect_q || release_q) && !rx_up) begin
-      // nothing of the frame has left yet
+      // nothing of the frame has left yet, so it is owed as a lost frame
       collect_clear = collect_q;
       release_clear = release_q;
+      abandon       = 1'b1;
     end else if (release_q) begin
       emit_held = out_free;
     end else if (collect_q) begin
@@ -212,6 +232,9 @@ module lq_mac_rx_core #(
           pop          = 1'b1;
         end
       end
+    end else if ((abort_owed_q != {OWED_W{1'b0}}) && !pass_q) begin
+      emit_lost = out_free && ev_ok;
+      pop       = fifo_rd_valid && !head_sof;
     end else if (fifo_rd_valid) begin
       if (pass_q) begin
         if (head_sof) begin
@@ -224,6 +247,10 @@ module lq_mac_rx_core #(
         pop = !head_sof;
       end else if (!head_sof) begin
         pop = 1'b1;
+      end else if (!rx_up) begin
+        // left over from before the FIFO clear, already owed
+        pop        = 1'b1;
+        start_drop = 1'b1;
       end else if (stamp_stale) begin
         stamp_pop = 1'b1;
       end else if (stamp_match || stamp_gaveup) begin
@@ -277,6 +304,32 @@ module lq_mac_rx_core #(
           hold_data_q[hold_index] <= head_data;
         end
       end
+    end
+  end
+
+  // SFD count and owed aborts
+  wire [OWED_W-1:0] owed_add = (abandon ? {{(OWED_W - 1) {1'b0}}, 1'b1} : {OWED_W{1'b0}}) +
+                               ((!rx_up && accept_frame) ? {{(OWED_W - SEQ_W) {1'b0}}, sfd_unread} :
+                                                           {OWED_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_seq_q    <= {SEQ_W{1'b0}};
+      first_seq_q  <= {SEQ_W{1'b0}};
+      abort_owed_q <= {OWED_W{1'b0}};
+    end else begin
+      if (!rx_up) begin
+        sfd_seq_q   <= {SEQ_W{1'b0}};
+        first_seq_q <= {SEQ_W{1'b0}};
+      end else begin
+        if (sfd_pulse) begin
+          sfd_seq_q <= sfd_seq_q + 1'b1;
+        end
+        if (pop && head_sof) begin
+          first_seq_q <= head_seq + 1'b1;
+        end
+      end
+      abort_owed_q <= abort_owed_q + owed_add - {{(OWED_W - 1) {1'b0}}, emit_lost};
     end
   end
 
@@ -389,10 +442,10 @@ module lq_mac_rx_core #(
       rx_nbytes <= head_nbytes;
       rx_status <= head_eof ? head_status : LQ_RXST_OK;
       rx_stamp  <= (start_pass && stamp_match) ? queue_head_stamp : {LQ_STAMP_W{1'b0}};
-    end else if (emit_abort) begin
+    end else if (emit_abort || emit_lost) begin
       rx_valid  <= 1'b1;
       rx_data   <= {LQ_WORD_W{1'b0}};
-      rx_sof    <= 1'b0;
+      rx_sof    <= emit_lost;
       rx_eof    <= 1'b1;
       rx_nbytes <= 4'd1;
       rx_status <= LQ_RXST_ABORT;
@@ -421,7 +474,7 @@ module lq_mac_rx_core #(
       ev_nostamp <= 1'b0;
       overflow   <= 1'b0;
     end else begin
-      if (emit_end || emit_abort || drop_runt) begin
+      if (emit_end || emit_abort || emit_lost || drop_runt) begin
         ev_valid <= 1'b1;
       end else if (ev_ready) begin
         ev_valid <= 1'b0;
@@ -440,13 +493,13 @@ module lq_mac_rx_core #(
         ev_mcast   <= start_pass ? head_mcast : mcast_q;
         ev_lost    <= head_lost;
         ev_nostamp <= start_pass ? !stamp_match : nostamp_q;
-      end else if (emit_abort) begin
+      end else if (emit_abort || emit_lost) begin
         ev_status  <= LQ_RXST_ABORT;
         ev_len     <= 12'd0;
         ev_bcast   <= 1'b0;
         ev_mcast   <= 1'b0;
         ev_lost    <= {LOST_W{1'b0}};
-        ev_nostamp <= nostamp_q;
+        ev_nostamp <= emit_abort && nostamp_q;
       end
       overflow <= pop && head_eof && (head_status == LQ_RXST_OFLOW);
     end

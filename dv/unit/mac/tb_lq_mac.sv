@@ -442,6 +442,7 @@ module tb_lq_mac;
   for (genvar gx = 0; gx < 2; gx++) begin : g_xrx
     initial begin
       automatic bit marked = 0;
+      automatic int popped = 0;
       forever begin
         @(posedge xrx_clk[gx]);
         if (marked) begin
@@ -451,16 +452,21 @@ module tb_lq_mac;
           rx_expect[NG+gx].push_back(f);
         end
         marked = 0;
+        popped = 0;
         for (int lane = 0; lane < 8; lane++) begin
           if (xq_data[gx].size() > 0) begin
             xrxd_a[gx][lane*8+:8] <= xq_data[gx].pop_front();
             xrxc_a[gx][lane]      <= xq_ctrl[gx].pop_front();
             if (xq_mark[gx].pop_front()) marked = 1;
+            popped++;
           end else begin
             xrxd_a[gx][lane*8+:8] <= 8'h07;
             xrxc_a[gx][lane]      <= 1'b1;
           end
         end
+        // Idle lanes after the queue ran dry count as pushed, so the next
+        // start still lands in lane 0 or 4.
+        if (popped > 0 && popped < 8) xq_pushed[gx] += 8 - popped;
       end
     end
   end
@@ -485,7 +491,9 @@ module tb_lq_mac;
       LQ_RXST_OFLOW: rmon_model[p][RX_OVERFLOW]++;
       default:       rmon_model[p][RX_ABORT]++;
     endcase
-    if (nostamp) rmon_model[p][RX_NOSTAMP]++;
+    // a frame lost to a receive reset before its first word reached the
+    // core is ended by one word without a stamp, and its SFD was not lost
+    if (nostamp && !(status == LQ_RXST_ABORT && n <= 1)) rmon_model[p][RX_NOSTAMP]++;
   endfunction
 
   // Record check against the head of the expected list
@@ -1216,6 +1224,58 @@ module tb_lq_mac;
     tx_reset_port(8);
   endtask
 
+  // ==========================================================================
+  // Receive reset early in a frame
+  // ==========================================================================
+  // The reset comes 2 to 60 bytes (XGMII: 2 to 9 words) after the SFD is
+  // sampled, while nothing or only the held first words of the frame have
+  // reached the core. Every cut frame must end in exactly one ABORT record,
+  // and the frame after it is whole. A reset within about 13 ns of the SFD
+  // clears the SFD toggle before the core sees it, so it is not tried here.
+  task automatic rx_reset_early_port(int p, int offset);
+    byte unsigned data[$];
+    int aborts_before  = rx_abort_records[p];
+    int skipped_before = rx_skipped[p];
+    int expected_size  = rx_expect[p].size();
+    bit xgmii          = (p >= NG);
+    rx_reset_window[p] = 1;
+    random_frame(data, $urandom_range(100, 300));
+    fork
+      rx_send(p, data, 0, -1, 12);
+      begin
+        wait (rx_expect[p].size() > expected_size);
+        if (xgmii) repeat (offset / 8 + 2) @(posedge xrx_clk[p-NG]);
+        else repeat (offset) @(posedge rx_clk[p]);
+        #($urandom_range(xgmii ? 6399 : 7999) * 1ps);
+        if (xgmii) xrx_rst_n[p-NG] = 1'b0;
+        else rx_rst_n[p] = 1'b0;
+        $display("%0t port %0d: receive reset %0d bytes after the SFD", $realtime, p, offset);
+        #($urandom_range(20000, 120000) * 1ps);
+        if (xgmii) xrx_rst_n[p-NG] = 1'b1;
+        else rx_rst_n[p] = 1'b1;
+      end
+    join
+    #(1000000);
+    rx_reset_window[p] = 0;
+    random_frame(data, $urandom_range(60, 200));
+    rx_send(p, data, 0, -1, 12);
+    wait_rx_drained(p);
+    if (rx_abort_records[p] != aborts_before + 1 || rx_skipped[p] != skipped_before)
+      fail($sformatf("port %0d: reset %0d bytes after the SFD gave %0d aborts and %0d lost frames", p,
+                     offset, rx_abort_records[p] - aborts_before, rx_skipped[p] - skipped_before));
+  endtask
+
+  task automatic test_rx_reset();
+    for (int offset = 2; offset <= 60; offset += 3) begin
+      fork
+        rx_reset_early_port(0, offset);
+        rx_reset_early_port(1, offset + 1);
+        rx_reset_early_port(8, offset);
+        rx_reset_early_port(9, offset + 1);
+      join
+    end
+  endtask
+
   task automatic scenario_end();
     $display("%0t counters", $realtime);
     for (int p = 0; p < NP; p++) rmon_model[p][RX_PREAMBLE] = preamble_errors_sent[p];
@@ -1331,6 +1391,7 @@ module tb_lq_mac;
         "preamble":   test_preamble();
         "tx_disable": test_tx_disable();
         "tx_reset":   test_tx_reset();
+        "rx_reset":   test_rx_reset();
         default:      fail({"unknown test ", test_name});
       endcase
       scenario_end();
@@ -1548,12 +1609,17 @@ module tb_lq_mac;
     $finish;
   endtask
 
-  // Directed scenarios end in about 25 us; a hang ends them as failures
-  // long before the watchdog of the full sequence.
+  // Directed scenarios end in about 25 us, the receive reset sweep in about
+  // 120 us; a hang ends them as failures long before the watchdog of the
+  // full sequence.
   initial begin
     string name;
     if ($value$plusargs("test=%s", name)) begin
-      #(100_000_000.0);
+      #((name == "rx_reset") ? 300_000_000.0 : 100_000_000.0);
+      for (int p = 0; p < NP; p++)
+        if (active[p])
+          $display("port %0d: %0d frames expected, %0d matched, %0d aborts, %0d lost", p, rx_expect[p].size(),
+                   rx_matched[p], rx_abort_records[p], rx_skipped[p]);
       fail("scenario watchdog");
       $display("TEST FAILED");
       $finish;
