@@ -42,10 +42,10 @@ module lq_mac_xgmii_rx #(
   localparam integer COUNT_W = 12;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_PRE4 = 2'd1;
-  localparam [1:0] ST_DATA = 2'd2;
-  localparam [1:0] ST_SKIP = 2'd3;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_PREAMBLE4 = 2'd1;
+  localparam [1:0] STATE_DATA = 2'd2;
+  localparam [1:0] STATE_SKIP = 2'd3;
 
   // ==========================================================================
   // Input flops and lane decode
@@ -63,57 +63,53 @@ module lq_mac_xgmii_rx #(
     end
   end
 
-  reg [7:0] is_pre;
+  reg [7:0] is_preamble;
   reg [7:0] is_error;
   reg [7:0] is_end;
 
   integer lane;
   always @(*) begin
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      is_pre[lane]   = !rxc_q[lane] && (rxd_q[lane*8+:8] == PREAMBLE_BYTE);
-      is_error[lane] = rxc_q[lane] && (rxd_q[lane*8+:8] == ERROR_CHAR);
+      is_preamble[lane] = !rxc_q[lane] && (rxd_q[lane*8+:8] == PREAMBLE_BYTE);
+      is_error[lane]    = rxc_q[lane] && (rxd_q[lane*8+:8] == ERROR_CHAR);
       // any other control character ends the data
-      is_end[lane]   = rxc_q[lane] && (rxd_q[lane*8+:8] != ERROR_CHAR);
+      is_end[lane]      = rxc_q[lane] && (rxd_q[lane*8+:8] != ERROR_CHAR);
     end
   end
 
-  wire              start_lane0 = rxc_q[0] && (rxd_q[7:0] == START_CHAR);
-  wire              start_lane4 = rxc_q[4] && (rxd_q[39:32] == START_CHAR);
-  wire              sfd_lane3 = !rxc_q[3] && (rxd_q[31:24] == SFD_BYTE);
-  wire              sfd_lane7 = !rxc_q[7] && (rxd_q[63:56] == SFD_BYTE);
+  wire                 start_in_lane0 = rxc_q[0] && (rxd_q[7:0] == START_CHAR);
+  wire                 start_in_lane4 = rxc_q[4] && (rxd_q[39:32] == START_CHAR);
+  wire                 sfd_in_lane3 = !rxc_q[3] && (rxd_q[31:24] == SFD_BYTE);
+  wire                 sfd_in_lane7 = !rxc_q[7] && (rxd_q[63:56] == SFD_BYTE);
 
   // ==========================================================================
   // Start, preamble and SFD
   // ==========================================================================
-  reg  [       1:0] state_q;
-  reg  [ SEQ_W-1:0] seq_q;
-  reg               pend_q;
-  reg  [FIFO_W-1:0] pend_word_q;
+  reg     [       1:0] state_q;
+  reg     [ SEQ_W-1:0] seq_q;
+  reg                  pending_q;
+  reg     [FIFO_W-1:0] pending_word_q;
 
-  wire              start0 = (state_q == ST_IDLE) && start_lane0;
-  wire              start4 = (state_q == ST_IDLE) && !start_lane0 && start_lane4;
-  wire              pre0_ok = (&is_pre[6:1]) && sfd_lane7;
-  wire              pre4_ok = &is_pre[7:5];
-  wire              sfd4_ok = (&is_pre[2:0]) && sfd_lane3;
-  wire              sfd0_seen = start0 && pre0_ok;
-  wire              sfd4_seen = (state_q == ST_PRE4) && sfd4_ok;
-  wire              sfd_seen = sfd0_seen || sfd4_seen;
-  wire              frame_start = sfd_seen && link_ready && !pend_q;
-  wire              frame_lost = sfd_seen && link_ready && pend_q;
-
-  assign sfd_pulse = frame_start;
-  assign preamble_error = (start0 && !pre0_ok) || (start4 && !pre4_ok) ||
-                          ((state_q == ST_PRE4) && !sfd4_ok);
+  wire                 lane0_start = (state_q == STATE_IDLE) && start_in_lane0;
+  wire                 lane4_start = (state_q == STATE_IDLE) && !start_in_lane0 && start_in_lane4;
+  wire                 lane0_preamble_ok = (&is_preamble[6:1]) && sfd_in_lane7;
+  wire                 lane4_preamble_ok = &is_preamble[7:5];
+  wire                 lane4_sfd_ok = (&is_preamble[2:0]) && sfd_in_lane3;
+  wire                 lane0_sfd_seen = lane0_start && lane0_preamble_ok;
+  wire                 lane4_sfd_seen = (state_q == STATE_PREAMBLE4) && lane4_sfd_ok;
+  wire                 sfd_seen = lane0_sfd_seen || lane4_sfd_seen;
+  wire                 frame_start = sfd_seen && link_ready && !pending_q;
+  wire                 frame_lost = sfd_seen && link_ready && pending_q;
 
   // ==========================================================================
   // Data lanes of this cycle
   // ==========================================================================
   // The first data lane is 4 in the SFD cycle of a frame started in lane 4.
-  wire    [7:0] considered = sfd4_seen ? 8'hF0 : 8'hFF;
-  wire    [7:0] end_lanes = is_end & considered;
-  wire          end_found = |end_lanes;
-  reg     [3:0] end_lane;
-  integer       bit_index;
+  wire    [       7:0] considered = lane4_sfd_seen ? 8'hF0 : 8'hFF;
+  wire    [       7:0] end_lanes = is_end & considered;
+  wire                 end_found = |end_lanes;
+  reg     [       3:0] end_lane;
+  integer              bit_index;
 
   always @(*) begin
     end_lane = 4'd8;
@@ -124,137 +120,154 @@ module lq_mac_xgmii_rx #(
     end
   end
 
-  wire [      7:0] below_end = end_found ? ((8'd1 << end_lane[2:0]) - 8'd1) : 8'hFF;
-  wire             end_is_term = !end_found || (rxd_q[{end_lane[2:0], 3'b000}+:8] == TERM_CHAR);
-  wire             error_now = (|(is_error & considered & below_end)) || !end_is_term;
-  wire [      3:0] first_lane = sfd4_seen ? 4'd4 : 4'd0;
-  wire [      3:0] lane_count = end_lane - first_lane;
+  wire [7:0] below_end = end_found ? ((8'd1 << end_lane[2:0]) - 8'd1) : 8'hFF;
+  wire end_is_term = !end_found || (rxd_q[{end_lane[2:0], 3'b000}+:8] == TERM_CHAR);
+  wire error_now = (|(is_error & considered & below_end)) || !end_is_term;
+  wire [3:0] first_lane = lane4_sfd_seen ? 4'd4 : 4'd0;
+  wire [3:0] lane_count = end_lane - first_lane;
+
+  // A start in lane 4 of the word that ends the frame before it leaves a gap
+  // below 5 bytes. That frame is skipped and counted as a preamble error.
+  wire       short_gap_start = start_in_lane4 &&
+                               (((state_q == STATE_DATA) && end_found && !end_lane[2]) ||
+                                ((state_q == STATE_SKIP) && (|rxc_q[3:0])));
+
+  assign sfd_pulse = frame_start;
+  assign preamble_error = (lane0_start && !lane0_preamble_ok) ||
+                          (lane4_start && !lane4_preamble_ok) ||
+                          ((state_q == STATE_PREAMBLE4) && !lane4_sfd_ok) || short_gap_start;
 
   // ==========================================================================
   // Word alignment
   // ==========================================================================
-  reg              phase4_q;
-  reg  [     31:0] part_q;
+  // The aligned word is not registered, so the FCS check below sees a word
+  // in the cycle after it arrives at the pins.
+  reg              lane4_phase_q;
+  reg  [     31:0] upper_half_q;
   reg              first_q;
   reg              tail_q;
   reg  [      3:0] tail_count_q;
+  reg  [SEQ_W-1:0] frame_seq_q;
 
-  reg              a_valid_q;
-  reg  [     63:0] a_word_q;
-  reg  [      3:0] a_count_q;
-  reg              a_first_q;
-  reg              a_last_q;
-  reg              a_error_q;
-  reg  [SEQ_W-1:0] a_seq_q;
+  reg              aligned_valid;
+  reg  [     63:0] aligned_word;
+  reg  [      3:0] aligned_count;
+  reg              aligned_first;
+  reg              aligned_last;
+  reg              aligned_error;
+  wire [SEQ_W-1:0] aligned_seq = frame_start ? seq_q : frame_seq_q;
 
-  wire             in_data = (state_q == ST_DATA);
+  wire             in_data = (state_q == STATE_DATA);
+
+  always @(*) begin
+    aligned_valid = 1'b0;
+    aligned_word  = 64'd0;
+    aligned_count = 4'd0;
+    aligned_first = 1'b0;
+    aligned_last  = 1'b0;
+    aligned_error = 1'b0;
+    if (frame_start && lane4_sfd_seen) begin
+      if (end_found) begin
+        aligned_valid = 1'b1;
+        aligned_word  = {32'd0, rxd_q[63:32]};
+        aligned_count = lane_count;
+        aligned_first = 1'b1;
+        aligned_last  = 1'b1;
+        aligned_error = error_now;
+      end
+    end else if (in_data && !lane4_phase_q) begin
+      aligned_valid = 1'b1;
+      aligned_word  = rxd_q;
+      aligned_count = lane_count;
+      aligned_first = first_q;
+      aligned_last  = end_found;
+      aligned_error = error_now;
+    end else if (in_data) begin
+      aligned_valid = 1'b1;
+      aligned_word  = {rxd_q[31:0], upper_half_q};
+      aligned_first = first_q;
+      aligned_error = error_now;
+      if (!end_found || (lane_count > 4'd4)) begin
+        aligned_count = 4'd8;
+      end else begin
+        aligned_count = lane_count + 4'd4;
+        aligned_last  = 1'b1;
+      end
+    end else if (tail_q) begin
+      aligned_valid = 1'b1;
+      aligned_word  = {32'd0, upper_half_q};
+      aligned_count = tail_count_q;
+      aligned_last  = 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       // a frame already under way at reset is skipped
-      state_q      <= ST_SKIP;
-      seq_q        <= {SEQ_W{1'b0}};
-      sfd_lane     <= 3'd0;
-      phase4_q     <= 1'b0;
-      part_q       <= 32'd0;
-      first_q      <= 1'b0;
-      tail_q       <= 1'b0;
-      tail_count_q <= 4'd0;
-      a_valid_q    <= 1'b0;
-      a_word_q     <= 64'd0;
-      a_count_q    <= 4'd0;
-      a_first_q    <= 1'b0;
-      a_last_q     <= 1'b0;
-      a_error_q    <= 1'b0;
-      a_seq_q      <= {SEQ_W{1'b0}};
+      state_q       <= STATE_SKIP;
+      seq_q         <= {SEQ_W{1'b0}};
+      frame_seq_q   <= {SEQ_W{1'b0}};
+      sfd_lane      <= 3'd0;
+      lane4_phase_q <= 1'b0;
+      upper_half_q  <= 32'd0;
+      first_q       <= 1'b0;
+      tail_q        <= 1'b0;
+      tail_count_q  <= 4'd0;
     end else begin
-      a_valid_q <= 1'b0;
-      a_first_q <= 1'b0;
-      a_last_q  <= 1'b0;
-      a_error_q <= 1'b0;
-      tail_q    <= 1'b0;
+      tail_q <= 1'b0;
 
       // state
       case (state_q)
-        ST_IDLE: begin
+        STATE_IDLE: begin
           if (frame_start) begin
-            state_q <= ST_DATA;
-          end else if (start4 && pre4_ok) begin
-            state_q <= ST_PRE4;
-          end else if (start0 || start4) begin
-            state_q <= ST_SKIP;
+            state_q <= STATE_DATA;
+          end else if (lane4_start && lane4_preamble_ok) begin
+            state_q <= STATE_PREAMBLE4;
+          end else if (lane0_start || lane4_start) begin
+            state_q <= STATE_SKIP;
           end
         end
-        ST_PRE4: begin
+        STATE_PREAMBLE4: begin
           if (frame_start && !end_found) begin
-            state_q <= ST_DATA;
+            state_q <= STATE_DATA;
           end else if (frame_start) begin
-            state_q <= ST_IDLE;
+            state_q <= STATE_IDLE;
           end else begin
-            state_q <= ST_SKIP;
+            state_q <= STATE_SKIP;
           end
         end
-        ST_DATA: begin
-          if (end_found) begin
-            state_q <= ST_IDLE;
+        STATE_DATA: begin
+          if (short_gap_start) begin
+            state_q <= STATE_SKIP;
+          end else if (end_found) begin
+            state_q <= STATE_IDLE;
           end
         end
         default: begin
-          if (|rxc_q) begin
-            state_q <= ST_IDLE;
+          if ((|rxc_q) && !short_gap_start) begin
+            state_q <= STATE_IDLE;
           end
         end
       endcase
 
       // frame start
       if (frame_start) begin
-        seq_q    <= seq_q + 1'b1;
-        a_seq_q  <= seq_q;
-        sfd_lane <= sfd4_seen ? 3'd3 : 3'd7;
-        phase4_q <= sfd4_seen;
-        first_q  <= 1'b1;
+        seq_q         <= seq_q + 1'b1;
+        frame_seq_q   <= seq_q;
+        sfd_lane      <= lane4_sfd_seen ? 3'd3 : 3'd7;
+        lane4_phase_q <= lane4_sfd_seen;
+        first_q       <= 1'b1;
+      end else if (in_data) begin
+        first_q <= 1'b0;
       end
 
-      // words
-      if (frame_start && sfd4_seen) begin
-        part_q <= rxd_q[63:32];
-        if (end_found) begin
-          a_valid_q <= 1'b1;
-          a_word_q  <= {32'd0, rxd_q[63:32]};
-          a_count_q <= lane_count;
-          a_first_q <= 1'b1;
-          a_last_q  <= 1'b1;
-          a_error_q <= error_now;
-        end
-      end else if (in_data && !phase4_q) begin
-        a_valid_q <= 1'b1;
-        a_word_q  <= rxd_q;
-        a_count_q <= lane_count;
-        a_first_q <= first_q;
-        a_last_q  <= end_found;
-        a_error_q <= error_now;
-        first_q   <= 1'b0;
-      end else if (in_data) begin
-        a_valid_q <= 1'b1;
-        a_word_q  <= {rxd_q[31:0], part_q};
-        a_first_q <= first_q;
-        a_error_q <= error_now;
-        first_q   <= 1'b0;
-        part_q    <= rxd_q[63:32];
-        if (!end_found || (lane_count > 4'd4)) begin
-          a_count_q <= 4'd8;
-          a_last_q  <= 1'b0;
-          tail_q    <= end_found;
-        end else begin
-          a_count_q <= lane_count + 4'd4;
-          a_last_q  <= 1'b1;
-        end
+      // upper half of a lane 4 frame
+      if (frame_start && lane4_sfd_seen) begin
+        upper_half_q <= rxd_q[63:32];
+      end else if (in_data && lane4_phase_q) begin
+        upper_half_q <= rxd_q[63:32];
+        tail_q       <= end_found && (lane_count > 4'd4);
         tail_count_q <= lane_count - 4'd4;
-      end else if (tail_q) begin
-        a_valid_q <= 1'b1;
-        a_word_q  <= {32'd0, part_q};
-        a_count_q <= tail_count_q;
-        a_last_q  <= 1'b1;
       end
 
       // crossing held in reset
@@ -268,10 +281,11 @@ module lq_mac_xgmii_rx #(
   // FCS check and strip
   // ==========================================================================
   // The last four bytes are the FCS. The word before the last is held, so
-  // the FCS can straddle two words. The end word is written one cycle after
-  // the last word, from the registered CRC, and a remainder after that.
+  // the FCS can straddle two words. The end word is written in the cycle of
+  // the last aligned word, or after the held word when the FCS leaves more
+  // than four bytes in the last word.
   reg [31:0] crc_q;
-  wire [31:0] crc_base = a_first_q ? CRC_INIT : crc_q;
+  wire [31:0] crc_base = aligned_first ? CRC_INIT : crc_q;
   wire [31:0] crc_byte[0:8];
 
   assign crc_byte[0] = crc_base;
@@ -281,41 +295,50 @@ module lq_mac_xgmii_rx #(
     for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin : g_crc
       lq_mac_crc8 u_crc (
           .crc_in (crc_byte[byte_index]),
-          .data   (a_word_q[byte_index*8+:8]),
+          .data   (aligned_word[byte_index*8+:8]),
           .crc_out(crc_byte[byte_index+1])
       );
     end
   endgenerate
 
-  reg  [  COUNT_W-1:0] count_q;
-  reg                  error_q;
-  reg                  trunc_q;
-  reg  [         63:0] held_q;
-  reg                  held_valid_q;
-  reg                  held_sof_q;
-  reg                  end_q;
-  reg  [         63:0] last_q;
-  reg  [          3:0] last_count_q;
-  reg                  rest_q;
-  reg  [    SEQ_W-1:0] word_seq_q;
-  reg  [LQ_RXST_W-1:0] rest_status_q;
+  // aligned_count never exceeds 8, so bit 3 alone selects the last stage
+  wire [31:0] crc_next = aligned_count[3] ? crc_byte[8] : crc_byte[{1'b0, aligned_count[2:0]}];
 
-  wire [  COUNT_W-1:0] count_base = a_first_q ? {COUNT_W{1'b0}} : count_q;
-  wire [    COUNT_W:0] count_sum = {1'b0, count_base} + {{(COUNT_W - 3) {1'b0}}, a_count_q};
-  wire [  COUNT_W-1:0] count_next = count_sum[COUNT_W] ? COUNT_MAX : count_sum[COUNT_W-1:0];
+  reg [COUNT_W-1:0] count_q;
+  reg error_q;
+  reg truncated_q;
+  reg [63:0] held_q;
+  reg held_valid_q;
+  reg held_sof_q;
+  reg rest_q;
+  reg [63:0] rest_word_q;
+  reg [3:0] rest_count_q;
+  reg [LQ_RXST_W-1:0] rest_status_q;
+  reg [SEQ_W-1:0] word_seq_q;
+
+  wire [COUNT_W-1:0] count_base = aligned_first ? {COUNT_W{1'b0}} : count_q;
+  wire [COUNT_W:0] count_sum = {1'b0, count_base} + {{(COUNT_W - 3) {1'b0}}, aligned_count};
+  wire [COUNT_W-1:0] count_next = count_sum[COUNT_W] ? COUNT_MAX : count_sum[COUNT_W-1:0];
+  wire error_next = (aligned_first ? 1'b0 : error_q) | aligned_error;
+
+  // A frame whose first word finds an end word still pending is lost and
+  // counted with that end word.
+  wire truncated = aligned_first ? pending_q : truncated_q;
+  wire held_ready = held_valid_q && !aligned_first;
+  wire [SEQ_W-1:0] write_seq = aligned_first ? aligned_seq : word_seq_q;
 
   // middle words past MAXLEN are not stored
-  wire                 keep_middle = ({1'b0, count_q} + 13'd8) <= {2'b00, maxlen};
+  wire keep_middle = ({1'b0, count_q} + 13'd8) <= {2'b00, maxlen};
 
-  reg  [LQ_RXST_W-1:0] end_status;
+  reg [LQ_RXST_W-1:0] end_status;
   always @(*) begin
-    if (error_q) begin
+    if (error_next) begin
       end_status = LQ_RXST_PHY;
-    end else if (count_q > {1'b0, maxlen}) begin
+    end else if (count_next > {1'b0, maxlen}) begin
       end_status = LQ_RXST_OVER;
-    end else if (count_q < LQ_MINLEN[COUNT_W-1:0]) begin
+    end else if (count_next < LQ_MINLEN[COUNT_W-1:0]) begin
       end_status = LQ_RXST_RUNT;
-    end else if (crc_q != CRC_RESIDUE) begin
+    end else if (crc_next != CRC_RESIDUE) begin
       end_status = LQ_RXST_FCS;
     end else begin
       end_status = LQ_RXST_OK;
@@ -325,128 +348,118 @@ module lq_mac_xgmii_rx #(
   // Write selection
   reg              write_want;
   reg [FIFO_W-1:0] write_word;
-  reg              write_rest_next;
+  reg              rest_next;
 
   always @(*) begin
     write_want               = 1'b0;
-    write_rest_next          = 1'b0;
+    rest_next                = 1'b0;
     write_word               = {FIFO_W{1'b0}};
-    write_word[W_SEQ+:SEQ_W] = word_seq_q;
+    write_word[W_SEQ+:SEQ_W] = write_seq;
     if (rest_q) begin
-      write_want                        = !trunc_q;
-      write_word[63:0]                  = last_q;
+      write_want                        = !truncated_q;
+      write_word[63:0]                  = rest_word_q;
       write_word[W_EOF]                 = 1'b1;
-      write_word[W_NBYTES+:LQ_NBYTES_W] = last_count_q - 4'd4;
+      write_word[W_NBYTES+:LQ_NBYTES_W] = rest_count_q - 4'd4;
       write_word[W_STATUS+:LQ_RXST_W]   = rest_status_q;
-    end else if (end_q) begin
-      write_want                      = !trunc_q;
+    end else if (aligned_valid && aligned_last) begin
+      write_want                      = !truncated;
+      write_word[W_EOF]               = 1'b1;
       write_word[W_STATUS+:LQ_RXST_W] = end_status;
-      if ((last_count_q > 4'd4) && held_valid_q) begin
+      if ((aligned_count > 4'd4) && held_ready) begin
         write_word[63:0]                  = held_q;
         write_word[W_SOF]                 = held_sof_q;
+        write_word[W_EOF]                 = 1'b0;
         write_word[W_STATUS+:LQ_RXST_W]   = LQ_RXST_OK;
         write_word[W_NBYTES+:LQ_NBYTES_W] = 4'd8;
-        write_rest_next                   = 1'b1;
-      end else if (last_count_q > 4'd4) begin
-        write_word[63:0]                  = last_q;
+        rest_next                         = 1'b1;
+      end else if (aligned_count > 4'd4) begin
+        write_word[63:0]                  = aligned_word;
         write_word[W_SOF]                 = 1'b1;
-        write_word[W_EOF]                 = 1'b1;
-        write_word[W_NBYTES+:LQ_NBYTES_W] = last_count_q - 4'd4;
-      end else if (held_valid_q) begin
+        write_word[W_NBYTES+:LQ_NBYTES_W] = aligned_count - 4'd4;
+      end else if (held_ready) begin
         write_word[63:0]                  = held_q;
         write_word[W_SOF]                 = held_sof_q;
-        write_word[W_EOF]                 = 1'b1;
-        write_word[W_NBYTES+:LQ_NBYTES_W] = last_count_q + 4'd4;
+        write_word[W_NBYTES+:LQ_NBYTES_W] = aligned_count + 4'd4;
       end else begin
         // four bytes or fewer after the SFD, one zero byte stands in
         write_word[W_SOF]                 = 1'b1;
-        write_word[W_EOF]                 = 1'b1;
         write_word[W_NBYTES+:LQ_NBYTES_W] = 4'd1;
       end
-    end else if (a_valid_q && !a_last_q && held_valid_q) begin
-      write_want                        = !trunc_q && keep_middle;
+    end else if (aligned_valid && held_ready) begin
+      write_want                        = !truncated && keep_middle;
       write_word[63:0]                  = held_q;
       write_word[W_SOF]                 = held_sof_q;
       write_word[W_NBYTES+:LQ_NBYTES_W] = 4'd8;
     end
   end
 
-  wire pend_write = pend_q && link_ready && !fifo_wr_full;
+  wire pending_write = pending_q && link_ready && !fifo_wr_full;
   wire write_fail = write_want && fifo_wr_full;
 
-  assign fifo_wr_en   = pend_write || (write_want && !fifo_wr_full);
-  assign fifo_wr_data = pend_q ? pend_word_q : write_word;
+  assign fifo_wr_en   = pending_write || (write_want && !fifo_wr_full);
+  assign fifo_wr_data = pending_q ? pending_word_q : write_word;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_q         <= CRC_INIT;
-      count_q       <= {COUNT_W{1'b0}};
-      error_q       <= 1'b0;
-      trunc_q       <= 1'b1;
-      held_q        <= 64'd0;
-      held_valid_q  <= 1'b0;
-      held_sof_q    <= 1'b0;
-      end_q         <= 1'b0;
-      last_q        <= 64'd0;
-      last_count_q  <= 4'd0;
-      rest_q        <= 1'b0;
-      rest_status_q <= LQ_RXST_OK;
-      word_seq_q    <= {SEQ_W{1'b0}};
-      pend_q        <= 1'b0;
-      pend_word_q   <= {FIFO_W{1'b0}};
+      crc_q          <= CRC_INIT;
+      count_q        <= {COUNT_W{1'b0}};
+      error_q        <= 1'b0;
+      truncated_q    <= 1'b1;
+      held_q         <= 64'd0;
+      held_valid_q   <= 1'b0;
+      held_sof_q     <= 1'b0;
+      rest_q         <= 1'b0;
+      rest_word_q    <= 64'd0;
+      rest_count_q   <= 4'd0;
+      rest_status_q  <= LQ_RXST_OK;
+      word_seq_q     <= {SEQ_W{1'b0}};
+      pending_q      <= 1'b0;
+      pending_word_q <= {FIFO_W{1'b0}};
     end else begin
-      end_q  <= 1'b0;
-      rest_q <= write_rest_next;
-      if (write_rest_next) begin
+      rest_q <= rest_next;
+      if (rest_next) begin
+        rest_word_q   <= aligned_word;
+        rest_count_q  <= aligned_count;
         rest_status_q <= end_status;
       end
 
-      if (a_valid_q) begin
-        // a_count_q never exceeds 8, so bit 3 alone selects the last stage
-        crc_q   <= a_count_q[3] ? crc_byte[8] : crc_byte[{1'b0, a_count_q[2:0]}];
+      if (aligned_valid) begin
+        crc_q   <= crc_next;
         count_q <= count_next;
-        error_q <= (a_first_q ? 1'b0 : error_q) | a_error_q;
-        // A frame whose first word finds an end word still pending is lost
-        // and counted with that end word.
-        if (a_first_q) begin
-          trunc_q      <= pend_q;
+        error_q <= error_next;
+        if (aligned_first) begin
+          truncated_q <= pending_q;
+          word_seq_q  <= aligned_seq;
+        end
+        if (aligned_last) begin
           held_valid_q <= 1'b0;
-          word_seq_q   <= a_seq_q;
-        end
-        if (a_last_q) begin
-          end_q        <= 1'b1;
-          last_q       <= a_word_q;
-          last_count_q <= a_count_q;
         end else begin
-          held_q       <= a_word_q;
+          held_q       <= aligned_word;
           held_valid_q <= 1'b1;
-          held_sof_q   <= a_first_q;
+          held_sof_q   <= aligned_first;
         end
-      end
-      if (end_q) begin
-        held_valid_q <= 1'b0;
       end
 
       // truncation
       if (write_fail) begin
-        trunc_q                          <= 1'b1;
-        pend_q                           <= 1'b1;
-        pend_word_q                      <= write_word;
-        pend_word_q[W_EOF]               <= 1'b1;
-        pend_word_q[W_STATUS+:LQ_RXST_W] <= LQ_RXST_OFLOW;
-        pend_word_q[W_LOST+:LOST_W]      <= {LOST_W{1'b0}};
-      end else if (pend_write) begin
-        pend_q <= 1'b0;
+        truncated_q                         <= 1'b1;
+        pending_q                           <= 1'b1;
+        pending_word_q                      <= write_word;
+        pending_word_q[W_EOF]               <= 1'b1;
+        pending_word_q[W_STATUS+:LQ_RXST_W] <= LQ_RXST_OFLOW;
+        pending_word_q[W_LOST+:LOST_W]      <= {LOST_W{1'b0}};
+      end else if (pending_write) begin
+        pending_q <= 1'b0;
       end
 
-      if ((frame_lost || (a_valid_q && a_first_q && pend_q)) &&
-          (pend_word_q[W_LOST+:LOST_W] != {LOST_W{1'b1}})) begin
-        pend_word_q[W_LOST+:LOST_W] <= pend_word_q[W_LOST+:LOST_W] + 1'b1;
+      if ((frame_lost || (aligned_valid && aligned_first && pending_q)) &&
+          (pending_word_q[W_LOST+:LOST_W] != {LOST_W{1'b1}})) begin
+        pending_word_q[W_LOST+:LOST_W] <= pending_word_q[W_LOST+:LOST_W] + 1'b1;
       end
 
       if (!link_ready) begin
-        pend_q  <= 1'b0;
-        trunc_q <= 1'b1;
+        pending_q   <= 1'b0;
+        truncated_q <= 1'b1;
       end
     end
   end
