@@ -222,10 +222,10 @@ endmodule
 module lq_mac_rmon_chk (
     input logic       clk,
     input logic       rst_n,
-    input logic       rx_ev_valid,
-    input logic       rx_ev_ready,
-    input logic       tx_ev_valid,
-    input logic       tx_ev_ready,
+    input logic       rx_event_valid,
+    input logic       rx_event_ready,
+    input logic       tx_event_valid,
+    input logic       tx_event_ready,
     input logic       rd_req,
     input logic       rd_ack,
     input logic       preamble_event,
@@ -241,11 +241,11 @@ module lq_mac_rmon_chk (
 
   // an event waits until the counters take it, at most 20 cycles
   a_rx_event_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_ev_valid |-> ##[0:20] rx_ev_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) rx_event_valid |-> ##[0:20] rx_event_ready)
   else $error("mac rmon: rx event not taken in 20 cycles");
 
   a_tx_event_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_ev_valid |-> ##[0:20] tx_ev_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) tx_event_valid |-> ##[0:20] tx_event_ready)
   else $error("mac rmon: tx event not taken in 20 cycles");
 
   a_read_answered :

@@ -240,46 +240,46 @@ module lq_mac_port #(
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  wire                 rx_ev_valid;
-  wire                 rx_ev_ready;
-  wire [LQ_RXST_W-1:0] rx_ev_status;
-  wire [         11:0] rx_ev_len;
-  wire                 rx_ev_bcast;
-  wire                 rx_ev_mcast;
-  wire [          3:0] rx_ev_lost;
-  wire                 rx_ev_nostamp;
+  wire                 rx_event_valid;
+  wire                 rx_event_ready;
+  wire [LQ_RXST_W-1:0] rx_event_status;
+  wire [         11:0] rx_event_len;
+  wire                 rx_event_broadcast;
+  wire                 rx_event_multicast;
+  wire [          3:0] rx_event_lost;
+  wire                 rx_event_nostamp;
 
   lq_mac_rx_core #(
       .FIFO_W(RX_FIFO_W)
   ) u_rx_core (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .core_ready    (core_ready),
-      .rx_enable     (rx_enable),
-      .rx_up         (rx_domain_up),
-      .sfd_pulse     (rx_sfd),
-      .fifo_rd_valid (rx_fifo_rd_valid),
-      .fifo_rd_data  (rx_fifo_rd_data),
-      .fifo_rd_ready (rx_fifo_rd_ready),
-      .stamp_in_valid(rx_stamp_in_valid),
-      .stamp_in      (rx_stamp_in),
-      .rx_valid      (rx_valid),
-      .rx_ready      (rx_ready),
-      .rx_data       (rx_data),
-      .rx_sof        (rx_sof),
-      .rx_eof        (rx_eof),
-      .rx_nbytes     (rx_nbytes),
-      .rx_status     (rx_status),
-      .rx_stamp      (rx_stamp),
-      .ev_valid      (rx_ev_valid),
-      .ev_ready      (rx_ev_ready),
-      .ev_status     (rx_ev_status),
-      .ev_len        (rx_ev_len),
-      .ev_bcast      (rx_ev_bcast),
-      .ev_mcast      (rx_ev_mcast),
-      .ev_lost       (rx_ev_lost),
-      .ev_nostamp    (rx_ev_nostamp),
-      .overflow      (overflow)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .core_ready     (core_ready),
+      .rx_enable      (rx_enable),
+      .rx_up          (rx_domain_up),
+      .sfd_pulse      (rx_sfd),
+      .fifo_rd_valid  (rx_fifo_rd_valid),
+      .fifo_rd_data   (rx_fifo_rd_data),
+      .fifo_rd_ready  (rx_fifo_rd_ready),
+      .stamp_in_valid (rx_stamp_in_valid),
+      .stamp_in       (rx_stamp_in),
+      .rx_valid       (rx_valid),
+      .rx_ready       (rx_ready),
+      .rx_data        (rx_data),
+      .rx_sof         (rx_sof),
+      .rx_eof         (rx_eof),
+      .rx_nbytes      (rx_nbytes),
+      .rx_status      (rx_status),
+      .rx_stamp       (rx_stamp),
+      .event_valid    (rx_event_valid),
+      .event_ready    (rx_event_ready),
+      .event_status   (rx_event_status),
+      .event_len      (rx_event_len),
+      .event_broadcast(rx_event_broadcast),
+      .event_multicast(rx_event_multicast),
+      .event_lost     (rx_event_lost),
+      .event_nostamp  (rx_event_nostamp),
+      .overflow       (overflow)
   );
 
   assign rx_up       = rx_domain_up;
@@ -336,12 +336,12 @@ module lq_mac_port #(
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  wire        tx_ev_valid;
-  wire        tx_ev_ready;
-  wire [11:0] tx_ev_len;
-  wire        tx_ev_bcast;
-  wire        tx_ev_mcast;
-  wire        tx_ev_abort;
+  wire        tx_event_valid;
+  wire        tx_event_ready;
+  wire [11:0] tx_event_len;
+  wire        tx_event_broadcast;
+  wire        tx_event_multicast;
+  wire        tx_event_abort;
 
   lq_mac_tx_core #(
       .FIFO_W(TX_FIFO_W)
@@ -361,12 +361,12 @@ module lq_mac_port #(
       .fifo_wr_data(tx_fifo_wr_data),
       .fifo_wr_full(tx_fifo_wr_full),
       .frame_done  (tx_done),
-      .ev_valid    (tx_ev_valid),
-      .ev_ready    (tx_ev_ready),
-      .ev_len      (tx_ev_len),
-      .ev_bcast    (tx_ev_bcast),
-      .ev_mcast    (tx_ev_mcast),
-      .ev_abort    (tx_ev_abort)
+      .ev_valid    (tx_event_valid),
+      .ev_ready    (tx_event_ready),
+      .ev_len      (tx_event_len),
+      .ev_bcast    (tx_event_broadcast),
+      .ev_mcast    (tx_event_multicast),
+      .ev_abort    (tx_event_abort)
   );
 
   lq_async_fifo #(
@@ -442,28 +442,28 @@ module lq_mac_port #(
   // Counters
   // ==========================================================================
   lq_mac_rmon u_rmon (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rx_ev_valid      (rx_ev_valid),
-      .rx_ev_ready      (rx_ev_ready),
-      .rx_ev_status     (rx_ev_status),
-      .rx_ev_len        (rx_ev_len),
-      .rx_ev_bcast      (rx_ev_bcast),
-      .rx_ev_mcast      (rx_ev_mcast),
-      .rx_ev_lost       (rx_ev_lost),
-      .rx_ev_nostamp    (rx_ev_nostamp),
-      .rx_preamble_error(rx_preamble_core),
-      .tx_ev_valid      (tx_ev_valid),
-      .tx_ev_ready      (tx_ev_ready),
-      .tx_ev_len        (tx_ev_len),
-      .tx_ev_bcast      (tx_ev_bcast),
-      .tx_ev_mcast      (tx_ev_mcast),
-      .tx_ev_abort      (tx_ev_abort),
-      .rd_req           (rmon_rd_req),
-      .rd_index         (rmon_rd_index),
-      .rd_ack           (rmon_rd_ack),
-      .rd_data          (rmon_rd_data),
-      .init_done        (rmon_done)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rx_event_valid    (rx_event_valid),
+      .rx_event_ready    (rx_event_ready),
+      .rx_event_status   (rx_event_status),
+      .rx_event_len      (rx_event_len),
+      .rx_event_broadcast(rx_event_broadcast),
+      .rx_event_multicast(rx_event_multicast),
+      .rx_event_lost     (rx_event_lost),
+      .rx_event_nostamp  (rx_event_nostamp),
+      .rx_preamble_error (rx_preamble_core),
+      .tx_event_valid    (tx_event_valid),
+      .tx_event_ready    (tx_event_ready),
+      .tx_event_len      (tx_event_len),
+      .tx_event_broadcast(tx_event_broadcast),
+      .tx_event_multicast(tx_event_multicast),
+      .tx_event_abort    (tx_event_abort),
+      .rd_req            (rmon_rd_req),
+      .rd_index          (rmon_rd_index),
+      .rd_ack            (rmon_rd_ack),
+      .rd_data           (rmon_rd_data),
+      .init_done         (rmon_done)
   );
 
 endmodule

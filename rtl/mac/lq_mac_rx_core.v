@@ -28,14 +28,14 @@ module lq_mac_rx_core #(
     output reg  [       2:0] rx_status,
     output reg  [     109:0] rx_stamp,
     // counter event at every end word sent
-    output reg               ev_valid,
-    input  wire              ev_ready,
-    output reg  [       2:0] ev_status,
-    output reg  [      11:0] ev_len,
-    output reg               ev_bcast,
-    output reg               ev_mcast,
-    output reg  [       3:0] ev_lost,
-    output reg               ev_nostamp,
+    output reg               event_valid,
+    input  wire              event_ready,
+    output reg  [       2:0] event_status,
+    output reg  [      11:0] event_len,
+    output reg               event_broadcast,
+    output reg               event_multicast,
+    output reg  [       3:0] event_lost,
+    output reg               event_nostamp,
     output reg               overflow
 );
 
@@ -175,7 +175,7 @@ module lq_mac_rx_core #(
 
   // The event register holds one event until the counters take it. A
   // second end word waits while it is still full.
-  wire ev_ok = !ev_valid || ev_ready;
+  wire event_free = !event_valid || event_ready;
 
   reg pop;
   reg emit;
@@ -210,7 +210,7 @@ module lq_mac_rx_core #(
     stamp_pop     = 1'b0;
     if ((pass_q || (release_q && !release_first)) && !rx_up) begin
       // rx reset in mid-frame
-      emit_abort = out_free && ev_ok;
+      emit_abort = out_free && event_free;
     end else if ((collect_q || release_q) && !rx_up) begin
       // nothing of the frame has left yet, so it is owed as a lost frame
       collect_clear = collect_q;
@@ -223,8 +223,8 @@ module lq_mac_rx_core #(
         if (head_sof) begin
           collect_clear = 1'b1;
         end else if (head_runt) begin
-          drop_runt = ev_ok;
-          pop       = ev_ok;
+          drop_runt = event_free;
+          pop       = event_free;
         end else if (head_eof || (hold_count_q == HOLD_DEPTH[HOLD_W-1:0])) begin
           collect_done = 1'b1;
         end else begin
@@ -233,14 +233,14 @@ module lq_mac_rx_core #(
         end
       end
     end else if ((abort_owed_q != {OWED_W{1'b0}}) && !pass_q) begin
-      emit_lost = out_free && ev_ok;
+      emit_lost = out_free && event_free;
       pop       = fifo_rd_valid && !head_sof;
     end else if (fifo_rd_valid) begin
       if (pass_q) begin
         if (head_sof) begin
-          emit_abort = out_free && ev_ok;
+          emit_abort = out_free && event_free;
         end else begin
-          emit = out_free && (ev_ok || !head_eof);
+          emit = out_free && (event_free || !head_eof);
           pop  = emit;
         end
       end else if (drop_q) begin
@@ -259,11 +259,11 @@ module lq_mac_rx_core #(
           start_drop = 1'b1;
           stamp_pop  = stamp_match;
         end else if (head_runt) begin
-          drop_runt = ev_ok;
-          pop       = ev_ok;
-          stamp_pop = ev_ok && stamp_match;
+          drop_runt = event_free;
+          pop       = event_free;
+          stamp_pop = event_free && stamp_match;
         end else if (head_eof) begin
-          emit       = out_free && ev_ok;
+          emit       = out_free && event_free;
           pop        = emit;
           start_pass = emit;
           stamp_pop  = emit && stamp_match;
@@ -465,41 +465,41 @@ module lq_mac_rx_core #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_valid   <= 1'b0;
-      ev_status  <= {LQ_RXST_W{1'b0}};
-      ev_len     <= 12'd0;
-      ev_bcast   <= 1'b0;
-      ev_mcast   <= 1'b0;
-      ev_lost    <= {LOST_W{1'b0}};
-      ev_nostamp <= 1'b0;
-      overflow   <= 1'b0;
+      event_valid     <= 1'b0;
+      event_status    <= {LQ_RXST_W{1'b0}};
+      event_len       <= 12'd0;
+      event_broadcast <= 1'b0;
+      event_multicast <= 1'b0;
+      event_lost      <= {LOST_W{1'b0}};
+      event_nostamp   <= 1'b0;
+      overflow        <= 1'b0;
     end else begin
       if (emit_end || emit_abort || emit_lost || drop_runt) begin
-        ev_valid <= 1'b1;
-      end else if (ev_ready) begin
-        ev_valid <= 1'b0;
+        event_valid <= 1'b1;
+      end else if (event_ready) begin
+        event_valid <= 1'b0;
       end
       if (drop_runt) begin
-        ev_status  <= LQ_RXST_RUNT;
-        ev_len     <= runt_len;
-        ev_bcast   <= 1'b0;
-        ev_mcast   <= 1'b0;
-        ev_lost    <= head_lost;
-        ev_nostamp <= runt_nostamp;
+        event_status    <= LQ_RXST_RUNT;
+        event_len       <= runt_len;
+        event_broadcast <= 1'b0;
+        event_multicast <= 1'b0;
+        event_lost      <= head_lost;
+        event_nostamp   <= runt_nostamp;
       end else if (emit_end) begin
-        ev_status  <= head_status;
-        ev_len     <= (start_pass ? 12'd0 : len_q) + {8'd0, head_nbytes} + LQ_FCS_BYTES[11:0];
-        ev_bcast   <= start_pass ? head_bcast : bcast_q;
-        ev_mcast   <= start_pass ? head_mcast : mcast_q;
-        ev_lost    <= head_lost;
-        ev_nostamp <= start_pass ? !stamp_match : nostamp_q;
+        event_status    <= head_status;
+        event_len       <= (start_pass ? 12'd0 : len_q) + {8'd0, head_nbytes} + LQ_FCS_BYTES[11:0];
+        event_broadcast <= start_pass ? head_bcast : bcast_q;
+        event_multicast <= start_pass ? head_mcast : mcast_q;
+        event_lost      <= head_lost;
+        event_nostamp   <= start_pass ? !stamp_match : nostamp_q;
       end else if (emit_abort || emit_lost) begin
-        ev_status  <= LQ_RXST_ABORT;
-        ev_len     <= 12'd0;
-        ev_bcast   <= 1'b0;
-        ev_mcast   <= 1'b0;
-        ev_lost    <= {LOST_W{1'b0}};
-        ev_nostamp <= emit_abort && nostamp_q;
+        event_status    <= LQ_RXST_ABORT;
+        event_len       <= 12'd0;
+        event_broadcast <= 1'b0;
+        event_multicast <= 1'b0;
+        event_lost      <= {LOST_W{1'b0}};
+        event_nostamp   <= emit_abort && nostamp_q;
       end
       overflow <= pop && head_eof && (head_status == LQ_RXST_OFLOW);
     end

@@ -1081,10 +1081,10 @@ module tb_lq_mac;
 
   always @(posedge clk) begin
     if (u_dut.g_port[0].u_port.u_rmon.rx_preamble_error &&
-        u_dut.g_port[0].u_port.u_rmon.pend_q[RX_PREAMBLE])
+        u_dut.g_port[0].u_port.u_rmon.pending_q[RX_PREAMBLE])
       preamble_while_pending[0]++;
     if (u_dut.g_port[8].u_port.u_rmon.rx_preamble_error &&
-        u_dut.g_port[8].u_port.u_rmon.pend_q[RX_PREAMBLE])
+        u_dut.g_port[8].u_port.u_rmon.pending_q[RX_PREAMBLE])
       preamble_while_pending[8]++;
   end
 
