@@ -293,6 +293,15 @@ accepted. ``s_axis_tready`` is high when the slice has room and either a frame
 is in progress or ``core_ready`` and ``HOST_CTRL[0]`` are both set. A frame in
 progress is thus always finished, and the port closes only between frames.
 
+The buffer takes a host word only while its write engine has an open chunk,
+and it can stop only after a word that closes a 32-byte chunk (the fourth
+word of a chunk or the last word of a frame). After such a word is accepted,
+``s_axis_tready`` stays low until the slice is empty and the buffer's ready is
+high again. No beat therefore waits in the slice for a write slot, and the
+last beat of a frame reaches the buffer one or two cycles after it is
+accepted. The pause costs about three cycles a chunk, far below the one write
+slot in 42 cycles that the host port has.
+
 Each word carries the following.
 
 =============  ==============================================================

@@ -45,15 +45,17 @@ module lq_csr_host_rx (
   reg         in_frame_q;
   reg         discard_q;
   reg  [10:0] count_q;
+  reg  [ 1:0] chunk_word_q;
+  reg         settle_q;
 
   wire        slice_ready;
   wire        admit = in_frame_q | (core_ready & rx_enable);
-  wire        push = s_axis_tvalid & admit & ~discard_q;
+  wire        push = s_axis_tvalid & slice_ready & admit & ~settle_q & ~discard_q;
   wire        accept = s_axis_tvalid & s_axis_tready;
 
   // The reset input gates tready directly, so no beat is taken before the
   // first edge of a reset whose flops have not yet been cleared.
-  assign s_axis_tready = rst_n & (discard_q | (slice_ready & admit));
+  assign s_axis_tready = rst_n & (discard_q | (slice_ready & admit & ~settle_q));
 
   // bytes in the beat, from the highest kept byte
   reg [3:0] keep_bytes;
@@ -78,6 +80,34 @@ module lq_csr_host_rx (
   wire         beat_eof = s_axis_tlast | too_long;
   wire [  2:0] beat_status = too_long ? LQ_RXST_OVER : too_short ? LQ_RXST_RUNT : LQ_RXST_OK;
   wire [109:0] beat_stamp = {time_sec, time_ns, time_mono};
+
+  // ==========================================================================
+  // Chunk pacing
+  // ==========================================================================
+  // The buffer can stall only after a word that closes a 32-byte chunk. After
+  // such a word no beat is taken until the slice has drained and the buffer
+  // is ready again, so no beat waits in the slice for a write slot and the
+  // last beat of a frame reaches the buffer one or two cycles after it is
+  // accepted.
+  wire         chunk_close = push & (beat_eof | (chunk_word_q == 2'd3));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_word_q <= 2'd0;
+      settle_q     <= 1'b0;
+    end else begin
+      if (chunk_close) begin
+        chunk_word_q <= 2'd0;
+      end else if (push) begin
+        chunk_word_q <= chunk_word_q + 1'b1;
+      end
+      if (chunk_close) begin
+        settle_q <= 1'b1;
+      end else if (!rx_valid && rx_ready) begin
+        settle_q <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
