@@ -101,6 +101,9 @@ class lq_top_latency extends lq_top_tests;
                                 "%0d-byte frame from %0d to %0d never left", sizes[s], source, destination)))
             continue;
           cycles = (egress_time(destination) - frame.end_time) / CORE_PERIOD_NS;
+          if ($test$plusargs("lat_probe"))
+            lq_tb_log::note("probe", $sformatf("frame from %0d to %0d, %0d bytes: last byte %0.3f ns, %0.1f cycles",
+                                               source, destination, sizes[s], frame.end_time, cycles));
           void'(lq_tb_log::check(cycles <= LATENCY_LIMIT, "tb", $sformatf(
                                  "latency %0.1f cycles, %0d bytes from port %0d to %0d at phase %0d", cycles,
                                  sizes[s], source, destination, phase)));
