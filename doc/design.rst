@@ -195,8 +195,8 @@ are given in the table below, in core cycles.
      - 10G to 1G
    * - last byte at the pins to last word in the core
      - 11
-     - about 15
-     - about 17
+     - 9.3 to 10.3
+     - 10.5 to 13.4
    * - last word to enqueue
      - 26 (with arbitration)
      - 11 (idle switch)
@@ -218,15 +218,52 @@ are given in the table below, in core cycles.
      - 37 to 40
      - 37 to 40
 
-The receive MAC takes four to seven cycles more than the budget from the
-last byte to the last word in the core, and the GMII transmitter starts a
-frame only when four words are in its prefetch queue, which costs about
-eight cycles that the budget does not hold. Both lie in lq_mac. The budget's
+The GMII transmitter starts a frame only when four words are in its
+prefetch queue, which costs about eight cycles that the budget does not
+hold. The budget's
 commit row of 26 includes waiting behind the 10G and host ports, which the
 idle test does not see, so the worst case under load is larger than
 measured. Commit latency for 10G and host ingress is 11 cycles against 10 in
 the budget, and the cycles taken back between enqueue and the first word
 repay it.
+
+The receive paths were shortened as well. The XGMII receiver no longer
+registers the aligned word and writes the end word in the cycle of the last
+aligned word, which saves two receive clocks. The host receive path stops
+taking beats after each beat that closes a chunk until the buffer is ready
+again, so the last beat no longer waits in the register slice for a write
+slot. The table below gives the time from the last byte at the pins (for the
+host, the last accepted beat) to the cycle in which the buffer takes the
+last word, in core cycles. It was measured with the probe on the test and
+seed of ``top_latency_short_sim`` and of ``top_latency_pairs_sim``, on the
+design before and after the change.
+
+.. list-table:: Receive paths, last byte to last word in the buffer
+   :header-rows: 1
+
+   * - Path
+     - Budget
+     - Before
+     - After
+   * - GMII
+     - 11
+     - 9.3 to 10.2
+     - 9.3 to 10.3
+   * - XGMII
+     - 10
+     - 14.7 to 17.8
+     - 10.5 to 13.4
+   * - host
+     - 10
+     - 1.0 to 39.0
+     - 1.0
+
+The XGMII path is still up to 3.4 cycles over its budget. It takes two
+receive clocks (input flop and FIFO write), a third when the FCS leaves more
+than four bytes in the last word, three flops of the pointer crossing and the
+output register of the receive core. The 39 cycles of the host path before
+the change were the wait of a 1,518-byte or longer frame's last beat for the
+next write slot of the host port.
 
 The latencies measured by ``top_latency_sim`` and ``top_latency_short_sim``
 (``make test``) and ``top_latency_pairs_sim`` (``make test-long``) are given
@@ -240,27 +277,27 @@ in the table below as the worst over each run, in core cycles.
      - ``top_latency_pairs_sim``, 64 to 1,522 bytes
    * - 1G to 1G
      - 104.8
-     - 104.7
+     - 90.5
    * - 1G to 10G
      - 80.1
      - 96.2
    * - 10G to 1G
-     - 124.9 (over)
+     - 130.4 (over)
      - 123.0 (over)
    * - 10G to 10G
-     - 79.5
-     - 75.5
+     - 84.0
+     - 81.9
    * - host to 1G
-     - 116.6
-     - 142.1 at 1,522 bytes (over)
+     - 118.7
+     - 105.7
    * - 1G to host
-     - 71.9
+     - 72.1
      - 71.2
    * - host to 10G
-     - 107.9
-     - 157.4 at 1,522 bytes (over)
+     - 105.6
+     - 117.4 at 1,522 bytes
    * - 10G to host
-     - 78.1
+     - 77.7
      - 81.7
 
 ``top_latency_sim`` (``make test``, 1G to 1G, 64 and 65 bytes over all 42
@@ -268,15 +305,19 @@ calendar phases) measures 112.6, against 120.2 before the path was
 shortened. ``top_latency_short_sim`` runs four frames per pair and size with
 seed 231, and ``top_latency_pairs_sim`` one frame per pair and size with seed
 301, so neither covers every calendar phase of every pair.
-``top_latency_pairs_b_sim`` runs twelve and was not run.
+``top_latency_pairs_b_sim`` runs twelve and was not run. The figures of
+``top_latency_pairs_sim`` come from the probe build of the same test and
+seed, whose probe only prints. Before the receive paths were shortened the
+same runs gave 130.4 and 123.0 for 10G to 1G, 120.7 and 140.7 for host to
+1G, and 107.6 and 157.9 for host to 10G.
 
-10G to 1G is over the limit at short frames by up to five cycles. The
-cycles over the budget on that path all lie in lq_mac (see the stage
-table). Long host frames are over the limit
-to both port kinds. The host stream accepts the last beat about 39 cycles
-before the write engine receives the last word, because the beats wait in
-the host receive path for the host port's write slots, and a 10G egress
-then also waits for the last chunks to be written.
+10G to 1G is still over the limit at short frames, by up to 10.4 cycles.
+The four cycles saved in the XGMII receiver did not change the worst frames
+of either run. Each of them now waits 38 to 46 cycles from its read request
+for the 1G port's read slot, four cycles longer than before, and reads the
+same slot. The rest of the excess lies in the GMII transmit start of the
+stage table.
+Host frames of every length are now within the limit to both port kinds.
 
 The fixed latency from ``tx_launch`` to the SFD at the pins was measured by
 ``mac_traffic_vlt`` (``make test``, ``doc/units/mac.rst`` section 5): 80.13

@@ -56,8 +56,10 @@ A GMII frame starts after zero or more 0x55 bytes and 0xD5. An XGMII frame
 starts with /S/ (0xFB, control) in lane 0 or lane 4, six 0x55 and 0xD5, so
 the SFD is in lane 7 or lane 3. A byte other than 0x55 before the SFD, or
 carrier that ends before it, is a preamble error: the frame is not received
-and RX_PREAMBLE counts it. A GMII frame ends when rx_dv falls. An XGMII frame
-ends at the first control character other than /E/. The last four bytes are
+and RX_PREAMBLE counts it. An XGMII /S/ in lane 4 of the word that holds the
+end of the previous frame leaves a gap below 5 bytes. That frame is skipped
+and counted as a preamble error as well. A GMII frame ends when rx_dv falls.
+An XGMII frame ends at the first control character other than /E/. The last four bytes are
 the FCS and are never stored. After a reset of the rx domain the MAC waits for
 the end of a frame already on the wire.
 
@@ -93,7 +95,11 @@ fewer (36 with FCS), which the core part drops itself (section 2.4).
 
 The rx FIFO is 16 words of 79 bits: data, sof, eof, byte count, status, the
 2-bit SFD sequence number and a 4-bit lost count. A frame's words are written
-as they fill, the last word once the end status is known. When a word meets a
+as they fill, the last word once the end status is known. On XGMII the
+aligned word, its CRC and the end status are worked out in the cycle after
+the word is sampled at the pins, and the end word is written in that cycle.
+A second end word follows one cycle later when the FCS leaves more than four
+bytes in the last word. When a word meets a
 full FIFO, it becomes the frame's end word with status OFLOW, is held in the
 MAC and is written as soon as there is room. The rest of the frame is
 dropped. An SFD that arrives while such an end word still waits is not
@@ -138,8 +144,15 @@ it arrives. Each header thus costs the header pipeline at least 37 bytes of
 line time. The words arrive far slower than the core takes them, so the
 release has caught up before the fifth word on GMII and the eighth on XGMII,
 and the end of a frame of 64 bytes or more is not delayed. The first three
-words are delayed by up to 3 core cycles on XGMII and 21 on GMII. A receive
-reset while the words are held discards them without a record.
+words are delayed by up to 3 core cycles on XGMII and 21 on GMII.
+
+A receive reset ends every frame whose SFD pulse has reached the core. A
+frame already passed on in part gets an end word of status ABORT (one zero
+byte). A frame whose words are held, or whose first word has not been read
+when the FIFO is cleared, is passed on as one word with sof, eof, one zero
+byte and status ABORT, without a stamp. The core finds the second kind by
+comparing its count of SFD pulses with the sequence number of the last first
+word it read. Both kinds count in counter 28 and not in counter 27.
 
 3 Transmit
 ==========
@@ -223,7 +236,7 @@ The effect of each reset is given in the table below.
    * - core ``rst_n``
      - counters swept (32 cycles, then ``init_done``), settings to reset values, every crossing cleared. rx frames are discarded whole until ``core_ready``. A frame on the tx wire is ended with an error and the MAC sends idle until words arrive again.
    * - port rx reset
-     - the frame on the wire is lost. If its first word had reached the core, the core ends it with an extra end word of status ABORT (one zero byte), which counter 28 counts. Stamps and sequence counts restart.
+     - the frame on the wire is lost and ends with status ABORT (section 2.4), which counter 28 counts. A reset within about 13 ns of the SFD can clear the SFD toggle before the core sees it, and that frame is lost without a record. Stamps and sequence counts restart.
    * - port tx reset
      - the frame on the wire is cut off. The core ends the frame it is taking as soon as the port is down to lq_egr (transmit domain down or transmit disabled), counts TX_ABORT and discards any word offered while the port is down. Frames already whole in the tx FIFO are lost and counted in TX_ABORT, as is the frame on the wire.
 
@@ -401,8 +414,8 @@ The phases of the test are listed below.
 Short directed scenarios of the same testbench run with ``+test=NAME``
 instead of the phases. Each ends by comparing all 32 counters of every
 active port, resetting the core and checking that every counter reads zero.
-A scenario that hangs fails after 100 us of simulated time. The scenarios
-are listed below.
+A scenario that hangs fails after 100 us of simulated time (300 us for
+``rx_reset``). The scenarios are listed below.
 
 .. list-table:: Directed scenarios
    :header-rows: 1
@@ -422,23 +435,32 @@ are listed below.
      - a held frame that is never launched and a whole frame behind it in
        the crossing of port 0 and of port 8, then a transmit reset; both
        count in TX_ABORT and none in TX_FRAMES
+   * - ``rx_reset``
+     - receive resets of ports 0, 1, 8 and 9, 2 to 60 bytes after the SFD
+       on GMII and 2 to 9 words after the SFD word on XGMII, 20 of each;
+       every cut frame must give exactly one ABORT record and the frame
+       after it must arrive whole
 
 Against the RTL before the changes of sections 2.4, 3.1 and 6.2, the three
 scenarios failed: RX_PREAMBLE lost 2 of 314 errors on port 0 and 16 of 91 on
 port 8, the cut frame on port 0 left as 322 bytes without an error and the
 scenario hung, and TX_FRAMES counted the two lost frames of each port.
+Against the core part before the ABORT frames of section 2.4, ``rx_reset``
+failed on all four ports, with cut frames lost without a record.
 
 9 Not built and known limits
 ============================
 
 - Counters 27 (receive without stamp) and 28 (receive abort) have no names in
   the register map yet.
-- An XGMII start in the same column as the previous /T/ is not detected.
-  Such a gap is below the 5 bytes a receiver must accept.
 - Frames discarded while rx or tx is disabled or before ``core_ready`` are
   not counted.
-- The unit test does not reset an XGMII domain and does not overflow an XGMII
-  rx FIFO. Resets and overflow run on GMII ports only.
+- The unit test does not overflow an XGMII rx FIFO, and XGMII receive
+  resets run only in the ``rx_reset`` scenario.
+- The unit test does not send an XGMII frame whose /S/ shares a word with
+  the previous /T/. The top-level tests send such frames.
+- A receive reset clears the rx FIFO, so a whole frame still in it is lost
+  and counted as ABORT too.
 - Mutants M18, M31 and M34 of the mutant table survive their tests. Each is
   argued equivalent in ``dv/mutants/known_survivors.tsv``, with no proof yet.
 - The unit test never produces a stale or a late stamp, so the pairing by
