@@ -440,13 +440,20 @@ A scenario that hangs fails after 100 us of simulated time (300 us for
        on GMII and 2 to 9 words after the SFD word on XGMII, 20 of each;
        every cut frame must give exactly one ABORT record and the frame
        after it must arrive whole
+   * - ``short_gap``
+     - 60 frames of 60 to 200 bytes on each of ports 8 and 9 with 0 to 4
+       idle bytes before start alignment; a frame whose /S/ lands in the
+       word of the previous /T/ must count in RX_PREAMBLE and every other
+       frame must arrive
 
 Against the RTL before the changes of sections 2.4, 3.1 and 6.2, the three
 scenarios failed: RX_PREAMBLE lost 2 of 314 errors on port 0 and 16 of 91 on
 port 8, the cut frame on port 0 left as 322 bytes without an error and the
 scenario hung, and TX_FRAMES counted the two lost frames of each port.
 Against the core part before the ABORT frames of section 2.4, ``rx_reset``
-failed on all four ports, with cut frames lost without a record.
+failed on all four ports, with cut frames lost without a record. Against
+the XGMII receiver before the short-gap rule of section 2.1, ``short_gap``
+failed on port 8 with records paired to the wrong frames and stamps.
 
 9 Not built and known limits
 ============================
@@ -457,8 +464,6 @@ failed on all four ports, with cut frames lost without a record.
   not counted.
 - The unit test does not overflow an XGMII rx FIFO, and XGMII receive
   resets run only in the ``rx_reset`` scenario.
-- The unit test does not send an XGMII frame whose /S/ shares a word with
-  the previous /T/. The top-level tests send such frames.
 - A receive reset clears the rx FIFO, so a whole frame still in it is lost
   and counted as ABORT too.
 - Mutants M18, M31 and M34 of the mutant table survive their tests. Each is

@@ -397,6 +397,8 @@ module tb_lq_mac;
   bit           xq_ctrl  [2] [$];
   bit           xq_mark  [2] [$];
   longint       xq_pushed[2];
+  longint       xq_last_term[2] = '{-100, -100};
+  int           short_gaps[NP];
   rx_frame_t    xq_frames[2] [$];
 
   task automatic xpush(int x, byte unsigned value, bit ctrl, bit mark = 0);
@@ -420,6 +422,11 @@ module tb_lq_mac;
     while (xq_data[x].size() > 24) @(posedge xrx_clk[x]);
     repeat (gap) xpush(x, 8'h07, 1);
     while (xq_pushed[x] % 4 != 0) xpush(x, 8'h07, 1);
+    // a start in the word of the previous terminate is a preamble error
+    if (xq_pushed[x] / 8 == xq_last_term[x] / 8) begin
+      bad_preamble = 1;
+      short_gaps[p]++;
+    end
     xpush(x, 8'hFB, 1);
     for (int i = 0; i < 6; i++) xpush(x, (bad_preamble && i == 2) ? 8'h5D : 8'h55, 0);
     xpush(x, 8'hD5, 0, !bad_preamble && !mac_drops(f.status, data.size()));
@@ -436,6 +443,7 @@ module tb_lq_mac;
       else xpush(x, data[i], 0);
     end
     for (int i = 0; i < 4; i++) xpush(x, fcs[8*i+:8], 0);
+    xq_last_term[x] = xq_pushed[x];
     xpush(x, 8'hFD, 1);
   endtask
 
@@ -1276,6 +1284,34 @@ module tb_lq_mac;
     end
   endtask
 
+  // ==========================================================================
+  // XGMII frames with short gaps
+  // ==========================================================================
+  // Frames follow each other with gaps of 0 to 4 idle bytes before start
+  // alignment. A frame whose start lands in the word of the previous
+  // terminate is counted as a preamble error and every other frame arrives.
+  task automatic test_short_gap();
+    for (int p = NG; p < NP; p++) begin
+      fork
+        automatic int port = p;
+        begin
+          byte unsigned data[$];
+          repeat (60) begin
+            random_frame(data, $urandom_range(60, 200));
+            rx_send(port, data, 0, -1, $urandom_range(0, 4));
+          end
+        end
+      join_none
+    end
+    wait fork;
+    wait_rx_drained(NG);
+    wait_rx_drained(NG + 1);
+    $display("short gaps: %0d on port 8 and %0d on port 9 of 60 frames each", short_gaps[NG],
+             short_gaps[NG+1]);
+    if (short_gaps[NG] == 0 || short_gaps[NG+1] == 0) fail("no frame started in the word of a terminate");
+    if (short_gaps[NG] == 60 || short_gaps[NG+1] == 60) fail("no frame left a gap of 5 bytes or more");
+  endtask
+
   task automatic scenario_end();
     $display("%0t counters", $realtime);
     for (int p = 0; p < NP; p++) rmon_model[p][RX_PREAMBLE] = preamble_errors_sent[p];
@@ -1392,6 +1428,7 @@ module tb_lq_mac;
         "tx_disable": test_tx_disable();
         "tx_reset":   test_tx_reset();
         "rx_reset":   test_rx_reset();
+        "short_gap":  test_short_gap();
         default:      fail({"unknown test ", test_name});
       endcase
       scenario_end();
