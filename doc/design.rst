@@ -195,7 +195,7 @@ are given in the table below, in core cycles.
      - 10G to 1G
    * - last byte at the pins to last word in the core
      - 11
-     - 9.3 to 10.3
+     - 9.4 to 10.3
      - 10.5 to 13.4
    * - last word to enqueue
      - 26 (with arbitration)
@@ -247,8 +247,8 @@ design before and after the change.
      - After
    * - GMII
      - 11
-     - 9.3 to 10.2
      - 9.3 to 10.3
+     - 9.4 to 10.3
    * - XGMII
      - 10
      - 14.7 to 17.8
