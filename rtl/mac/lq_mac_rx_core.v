@@ -10,6 +10,7 @@ module lq_mac_rx_core #(
     input  wire              core_ready,
     input  wire              rx_enable,
     input  wire              rx_up,
+    input  wire              sfd_pulse,
     // rx FIFO read side
     input  wire              fifo_rd_valid,
     input  wire [FIFO_W-1:0] fifo_rd_data,
@@ -27,14 +28,14 @@ module lq_mac_rx_core #(
     output reg  [       2:0] rx_status,
     output reg  [     109:0] rx_stamp,
     // counter event at every end word sent
-    output reg               ev_valid,
-    input  wire              ev_ready,
-    output reg  [       2:0] ev_status,
-    output reg  [      11:0] ev_len,
-    output reg               ev_bcast,
-    output reg               ev_mcast,
-    output reg  [       3:0] ev_lost,
-    output reg               ev_nostamp,
+    output reg               event_valid,
+    input  wire              event_ready,
+    output reg  [       2:0] event_status,
+    output reg  [      11:0] event_len,
+    output reg               event_broadcast,
+    output reg               event_multicast,
+    output reg  [       3:0] event_lost,
+    output reg               event_nostamp,
     output reg               overflow
 );
 
@@ -130,6 +131,20 @@ module lq_mac_rx_core #(
   wire head_mcast = head_data[0] && !head_bcast;
 
   // ==========================================================================
+  // Frames lost to a receive reset
+  // ==========================================================================
+  // The MAC numbers its SFDs as the stamps are numbered. An SFD whose first
+  // word has not been read when the rx domain goes down belongs to a frame
+  // that the FIFO clear throws away, and each such frame is still ended here
+  // as a one-word frame of status ABORT.
+  localparam integer OWED_W = 3;
+
+  reg [SEQ_W-1:0] sfd_seq_q;
+  reg [SEQ_W-1:0] first_seq_q;
+  reg [OWED_W-1:0] abort_owed_q;
+  wire [SEQ_W-1:0] sfd_unread = sfd_seq_q - first_seq_q;
+
+  // ==========================================================================
   // Frame gating
   // ==========================================================================
   reg pass_q;
@@ -160,12 +175,14 @@ module lq_mac_rx_core #(
 
   // The event register holds one event until the counters take it. A
   // second end word waits while it is still full.
-  wire ev_ok = !ev_valid || ev_ready;
+  wire event_free = !event_valid || event_ready;
 
   reg pop;
   reg emit;
   reg emit_held;
   reg emit_abort;
+  reg emit_lost;
+  reg abandon;
   reg start_pass;
   reg start_drop;
   reg start_collect;
@@ -180,6 +197,8 @@ module lq_mac_rx_core #(
     emit          = 1'b0;
     emit_held     = 1'b0;
     emit_abort    = 1'b0;
+    emit_lost     = 1'b0;
+    abandon       = 1'b0;
     start_pass    = 1'b0;
     start_drop    = 1'b0;
     start_collect = 1'b0;
@@ -191,11 +210,12 @@ module lq_mac_rx_core #(
     stamp_pop     = 1'b0;
     if ((pass_q || (release_q && !release_first)) && !rx_up) begin
       // rx reset in mid-frame
-      emit_abort = out_free && ev_ok;
+      emit_abort = out_free && event_free;
     end else if ((collect_q || release_q) && !rx_up) begin
-      // nothing of the frame has left yet
+      // nothing of the frame has left yet, so it is owed as a lost frame
       collect_clear = collect_q;
       release_clear = release_q;
+      abandon       = 1'b1;
     end else if (release_q) begin
       emit_held = out_free;
     end else if (collect_q) begin
@@ -203,8 +223,8 @@ module lq_mac_rx_core #(
         if (head_sof) begin
           collect_clear = 1'b1;
         end else if (head_runt) begin
-          drop_runt = ev_ok;
-          pop       = ev_ok;
+          drop_runt = event_free;
+          pop       = event_free;
         end else if (head_eof || (hold_count_q == HOLD_DEPTH[HOLD_W-1:0])) begin
           collect_done = 1'b1;
         end else begin
@@ -212,18 +232,25 @@ module lq_mac_rx_core #(
           pop          = 1'b1;
         end
       end
+    end else if ((abort_owed_q != {OWED_W{1'b0}}) && !pass_q) begin
+      emit_lost = out_free && event_free;
+      pop       = fifo_rd_valid && !head_sof;
     end else if (fifo_rd_valid) begin
       if (pass_q) begin
         if (head_sof) begin
-          emit_abort = out_free && ev_ok;
+          emit_abort = out_free && event_free;
         end else begin
-          emit = out_free && (ev_ok || !head_eof);
+          emit = out_free && (event_free || !head_eof);
           pop  = emit;
         end
       end else if (drop_q) begin
         pop = !head_sof;
       end else if (!head_sof) begin
         pop = 1'b1;
+      end else if (!rx_up) begin
+        // left over from before the FIFO clear, already owed
+        pop        = 1'b1;
+        start_drop = 1'b1;
       end else if (stamp_stale) begin
         stamp_pop = 1'b1;
       end else if (stamp_match || stamp_gaveup) begin
@@ -232,11 +259,11 @@ module lq_mac_rx_core #(
           start_drop = 1'b1;
           stamp_pop  = stamp_match;
         end else if (head_runt) begin
-          drop_runt = ev_ok;
-          pop       = ev_ok;
-          stamp_pop = ev_ok && stamp_match;
+          drop_runt = event_free;
+          pop       = event_free;
+          stamp_pop = event_free && stamp_match;
         end else if (head_eof) begin
-          emit       = out_free && ev_ok;
+          emit       = out_free && event_free;
           pop        = emit;
           start_pass = emit;
           stamp_pop  = emit && stamp_match;
@@ -277,6 +304,32 @@ module lq_mac_rx_core #(
           hold_data_q[hold_index] <= head_data;
         end
       end
+    end
+  end
+
+  // SFD count and owed aborts
+  wire [OWED_W-1:0] owed_add = (abandon ? {{(OWED_W - 1) {1'b0}}, 1'b1} : {OWED_W{1'b0}}) +
+                               ((!rx_up && accept_frame) ? {{(OWED_W - SEQ_W) {1'b0}}, sfd_unread} :
+                                                           {OWED_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_seq_q    <= {SEQ_W{1'b0}};
+      first_seq_q  <= {SEQ_W{1'b0}};
+      abort_owed_q <= {OWED_W{1'b0}};
+    end else begin
+      if (!rx_up) begin
+        sfd_seq_q   <= {SEQ_W{1'b0}};
+        first_seq_q <= {SEQ_W{1'b0}};
+      end else begin
+        if (sfd_pulse) begin
+          sfd_seq_q <= sfd_seq_q + 1'b1;
+        end
+        if (pop && head_sof) begin
+          first_seq_q <= head_seq + 1'b1;
+        end
+      end
+      abort_owed_q <= abort_owed_q + owed_add - {{(OWED_W - 1) {1'b0}}, emit_lost};
     end
   end
 
@@ -389,10 +442,10 @@ module lq_mac_rx_core #(
       rx_nbytes <= head_nbytes;
       rx_status <= head_eof ? head_status : LQ_RXST_OK;
       rx_stamp  <= (start_pass && stamp_match) ? queue_head_stamp : {LQ_STAMP_W{1'b0}};
-    end else if (emit_abort) begin
+    end else if (emit_abort || emit_lost) begin
       rx_valid  <= 1'b1;
       rx_data   <= {LQ_WORD_W{1'b0}};
-      rx_sof    <= 1'b0;
+      rx_sof    <= emit_lost;
       rx_eof    <= 1'b1;
       rx_nbytes <= 4'd1;
       rx_status <= LQ_RXST_ABORT;
@@ -412,41 +465,41 @@ module lq_mac_rx_core #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_valid   <= 1'b0;
-      ev_status  <= {LQ_RXST_W{1'b0}};
-      ev_len     <= 12'd0;
-      ev_bcast   <= 1'b0;
-      ev_mcast   <= 1'b0;
-      ev_lost    <= {LOST_W{1'b0}};
-      ev_nostamp <= 1'b0;
-      overflow   <= 1'b0;
+      event_valid     <= 1'b0;
+      event_status    <= {LQ_RXST_W{1'b0}};
+      event_len       <= 12'd0;
+      event_broadcast <= 1'b0;
+      event_multicast <= 1'b0;
+      event_lost      <= {LOST_W{1'b0}};
+      event_nostamp   <= 1'b0;
+      overflow        <= 1'b0;
     end else begin
-      if (emit_end || emit_abort || drop_runt) begin
-        ev_valid <= 1'b1;
-      end else if (ev_ready) begin
-        ev_valid <= 1'b0;
+      if (emit_end || emit_abort || emit_lost || drop_runt) begin
+        event_valid <= 1'b1;
+      end else if (event_ready) begin
+        event_valid <= 1'b0;
       end
       if (drop_runt) begin
-        ev_status  <= LQ_RXST_RUNT;
-        ev_len     <= runt_len;
-        ev_bcast   <= 1'b0;
-        ev_mcast   <= 1'b0;
-        ev_lost    <= head_lost;
-        ev_nostamp <= runt_nostamp;
+        event_status    <= LQ_RXST_RUNT;
+        event_len       <= runt_len;
+        event_broadcast <= 1'b0;
+        event_multicast <= 1'b0;
+        event_lost      <= head_lost;
+        event_nostamp   <= runt_nostamp;
       end else if (emit_end) begin
-        ev_status  <= head_status;
-        ev_len     <= (start_pass ? 12'd0 : len_q) + {8'd0, head_nbytes} + LQ_FCS_BYTES[11:0];
-        ev_bcast   <= start_pass ? head_bcast : bcast_q;
-        ev_mcast   <= start_pass ? head_mcast : mcast_q;
-        ev_lost    <= head_lost;
-        ev_nostamp <= start_pass ? !stamp_match : nostamp_q;
-      end else if (emit_abort) begin
-        ev_status  <= LQ_RXST_ABORT;
-        ev_len     <= 12'd0;
-        ev_bcast   <= 1'b0;
-        ev_mcast   <= 1'b0;
-        ev_lost    <= {LOST_W{1'b0}};
-        ev_nostamp <= nostamp_q;
+        event_status    <= head_status;
+        event_len       <= (start_pass ? 12'd0 : len_q) + {8'd0, head_nbytes} + LQ_FCS_BYTES[11:0];
+        event_broadcast <= start_pass ? head_bcast : bcast_q;
+        event_multicast <= start_pass ? head_mcast : mcast_q;
+        event_lost      <= head_lost;
+        event_nostamp   <= start_pass ? !stamp_match : nostamp_q;
+      end else if (emit_abort || emit_lost) begin
+        event_status    <= LQ_RXST_ABORT;
+        event_len       <= 12'd0;
+        event_broadcast <= 1'b0;
+        event_multicast <= 1'b0;
+        event_lost      <= {LOST_W{1'b0}};
+        event_nostamp   <= emit_abort && nostamp_q;
       end
       overflow <= pop && head_eof && (head_status == LQ_RXST_OFLOW);
     end
