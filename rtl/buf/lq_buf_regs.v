@@ -160,10 +160,14 @@ module lq_buf_regs (
       (incq_count_q != {(INCQ_W + 1) {1'b0}});
   wire [CNT_ADDR_W-1:0] csr_cnt_addr = {drop_p, drop_r};
 
-  wire ram_en = !counters_ready || csr_cnt_read || rmw_start || (rmw_q == RMW_WRITE);
+  wire ram_access = !counters_ready || csr_cnt_read || rmw_start || (rmw_q == RMW_WRITE);
   wire ram_we = !counters_ready || (rmw_q == RMW_WRITE);
   wire [CNT_ADDR_W-1:0] ram_addr = !counters_ready ? sweep_q :
       (rmw_q == RMW_WRITE) ? rmw_addr_q : csr_cnt_read ? csr_cnt_addr : incq_q[incq_head_q];
+
+  // The flops hold any value until the first clock edge in reset, so an
+  // access past the last counter is refused to keep the RAM in range.
+  wire ram_en = ram_access && (ram_addr <= CNT_LAST);
   wire [31:0] ram_wdata = !counters_ready ? 32'd0 : rmw_data_q;
 
   lq_ram_1p #(
