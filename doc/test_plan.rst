@@ -1070,6 +1070,15 @@ on Verilator and on the simulator, with their own seeds.
      - Every receive status, every header reason, an empty destination
        set, SDU, meter drops and a 2,100-byte frame on ports 0, 8 and 10.
      - drop reasons
+   * - ``expiry``
+     - Both 10G ports send 65-byte frames to ports 0 to 5, which hold every
+       copy, and all copies are then handed to the walker at once: 240
+       frames, then 120 of 200 bytes, each round timed with the bus
+       otherwise idle, then 200 frames while ports 6 and 7 exchange unicast.
+       After each round the free count, U and every queue charge must be
+       back at their idle values. A timed round must end within two cycles
+       per chunk plus 100.
+     - DR-13, walker rate, charge return
 
 7.4 Results
 -----------

@@ -212,8 +212,12 @@ come next, taken from ``disc_valid`` round-robin over the ports. A frame is
 walked only after no open mark names its first chunk, so every chunk it reads
 is written. In each slot that its owner leaves unused the walker reads the
 link of its current chunk and releases the chunk by the rules of section 5.
-It can use every second cycle, because the next chunk number comes from the
-link one cycle after the access.
+The link arrives in the second cycle after the grant and is used as the next
+chunk number in that same cycle, so the walker can be granted every second
+cycle. A new frame is taken in the cycle of the last grant of the previous
+one, and its first chunk can be granted two cycles later, after its
+completion check. With the bus otherwise idle the walker therefore releases
+one chunk every second cycle, also across frames (``buf_tb_expiry_*``).
 
 A copy removed by residence releases each chunk with the frame's copy count
 and uncharges its queue. A frame dropped at commit is released with a copy
@@ -506,7 +510,14 @@ built.
   234 such chunks, which the 288 chunks held back cover together with the
   48 that belong to no queue.
 * The walker walks one frame at a time, one chunk every second cycle at
-  most, and only in slots left unused.
+  most, and only in slots left unused. A multicast release also needs a
+  done-count read and a write-back, so two done-count RAM cycles per chunk
+  limit it to the same rate. Multicast copies that expire at line rate
+  need more releases than that. Both uplinks sending 65-byte frames to six
+  ports need about 1.06 releases a cycle, so the backlog grows on the
+  discard lists for as long as the load lasts. While it lasts, U and the
+  queue charges include the chunks of removed copies not yet walked, as
+  section 8.1 of the specification counts them.
 * CSR access to the packet RAM in idle slots is not built (the map has no
   register for it).
 

@@ -90,7 +90,7 @@ module lq_buf_walker (
   reg  [ LQ_CLASS_W-1:0] unc_class_q;
   reg  [  LQ_CCNT_W-1:0] unc_limit_q;
   reg  [         NP-1:0] rr_q;
-  reg  [            1:0] settle_q;
+  reg                    settle_q;
 
   wire                   last_grant = grant && cand_last;
   wire                   idle = !active_q || last_grant;
@@ -122,9 +122,11 @@ module lq_buf_walker (
   wire [ LQ_CCNT_W-1:0] disc_ccnt = disc_sel[LQ_DISC_CCNT_LSB+:LQ_CCNT_W];
   wire [LQ_PMASK_W-1:0] disc_onehot = {{(LQ_PMASK_W - 1) {1'b0}}, 1'b1} << disc_port;
 
+  // The link answer is used in the cycle it arrives, so a chunk can be walked
+  // every second cycle.
   assign job_first      = first_q;
-  assign cand_valid     = active_q && known_q && job_complete && (settle_q == 2'd0);
-  assign cand_chunk     = chunk_q;
+  assign cand_valid     = active_q && (known_q || link_valid) && job_complete && !settle_q;
+  assign cand_chunk     = known_q ? chunk_q : link_chunk;
   assign cand_copies    = copies_q;
   assign cand_last      = (index_q + 1'b1 == ccnt_q);
   // chunks above the queue charge were charged to the pool alone
@@ -141,14 +143,10 @@ module lq_buf_walker (
       index_q     <= {LQ_CCNT_W{1'b0}};
       ccnt_q      <= {LQ_CCNT_W{1'b0}};
       rr_q        <= {{(NP - 1) {1'b0}}, 1'b1};
-      settle_q    <= 2'd0;
+      settle_q    <= 1'b0;
     end else begin
-      // the completion check of a new job is registered, so it is read two cycles later
-      if (take_cd || take_disc) begin
-        settle_q <= 2'd2;
-      end else if (settle_q != 2'd0) begin
-        settle_q <= settle_q - 2'd1;
-      end
+      // completion check of a new job, registered from the cycle after the take
+      settle_q <= take_cd || take_disc;
 
       // queue
       if (cd_valid) begin

@@ -440,6 +440,70 @@
     end
   endtask
 
+  // ==========================================================================
+  // Many removed multicast copies
+  // ==========================================================================
+  // Both uplinks send short frames to ports 0 to 5, which hold every copy.
+  // All copies are then handed to the walker at once. Every charge must come
+  // back, and with the bus otherwise idle the walker must release one chunk
+  // every second cycle.
+  task automatic expiry_round(int frames, int len, bit timed);
+    int chunks = 0;
+    int v;
+    longint start;
+    longint limit;
+    for (int d = 0; d < 6; d++) eg_hold[d] = 1;
+    for (int i = 0; i < frames; i++) void'(send(8 + i % 2, len, 11'h03F, i % 3));
+    settle(200000);
+    for (int d = 0; d < 6; d++) begin
+      if (held_copies(d) != frames)
+        fail($sformatf("port %0d holds %0d copies of %0d frames", d, held_copies(d), frames));
+      for (int c = 0; c < 8; c++) foreach (oq[d][c][i]) chunks += fr[oq[d][c][i]].ccnt;
+    end
+    for (int q = 0; q < 6 * 8; q++)
+      expect_reg(LQ_BUF_Q_CHUNKS_BASE + 4 * q, m_charge[q], $sformatf("LQ_BUF_Q_CHUNKS(%0d) while held", q));
+
+    start = cyc;
+    limit = 2 * chunks + 100;
+    for (int d = 0; d < 6; d++) discard_held(d);
+    v = -1;
+    while (v != IDLE_FREE && cyc - start < 8 * limit) begin
+      rb_read(LQ_BUF_FREE, v);
+      cycles(10);
+    end
+    note($sformatf("%0d chunks of %0d removed copies released in %0d cycles", chunks, 6 * frames, cyc - start));
+    if (v != IDLE_FREE) fail($sformatf("LQ_BUF_FREE reads %0d after %0d cycles", v, cyc - start));
+    else if (timed && cyc - start > limit)
+      fail($sformatf("walker took %0d cycles for %0d chunks, limit %0d", cyc - start, chunks, limit));
+    expect_reg(LQ_BUF_SHARED_USED, 0, "LQ_BUF_SHARED_USED after the removed copies");
+    for (int q = 0; q < 6 * 8; q++)
+      expect_reg(LQ_BUF_Q_CHUNKS_BASE + 4 * q, 0, $sformatf("LQ_BUF_Q_CHUNKS(%0d) after the removed copies", q));
+  endtask
+
+  task automatic test_expiry();
+    int v;
+    hdr_lat = 12;
+    meter_pct = 0;
+    err_pct = 0;
+    filt_pct = 0;
+
+    // idle bus, timed
+    expiry_round(240, 65, 1);
+    expiry_round(120, 200, 1);
+
+    // with unicast reads between ports 6 and 7
+    fork
+      expiry_round(200, 65, 0);
+      for (int i = 0; i < 300; i++) begin
+        void'(send(6 + i % 2, urange(60, 300), i % 2 ? 11'h040 : 11'h080, rnd(8)));
+        cycles(20);
+      end
+    join
+    drain(400000);
+    final_checks();
+    if (n_disc != 6 * 560) fail($sformatf("%0d copies discarded, expected %0d", n_disc, 6 * 560));
+  endtask
+
   task automatic run_test();
     case (test_name)
       "random": test_random(0);
@@ -449,6 +513,7 @@
       "reserve": test_reserve();
       "reset": test_reset();
       "errors": test_errors();
+      "expiry": test_expiry();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
