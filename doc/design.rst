@@ -224,9 +224,9 @@ frame only when four words are in its prefetch queue, which costs about
 eight cycles that the budget does not hold. Both lie in lq_mac. The budget's
 commit row of 26 includes waiting behind the 10G and host ports, which the
 idle test does not see, so the worst case under load is larger than
-measured. Commit latency for 10G and host ingress is 11 cycles against 10 in
-the budget, and the cycles taken back between enqueue and the first word
-repay it.
+measured. Commit latency for 10G and host ingress is 10 cycles from the last
+word to enqueue in the unit's bring-up test, as the budget allows. The probe
+figures above were taken while it was still 11 cycles.
 
 The latencies measured by ``top_latency_sim`` and ``top_latency_short_sim``
 (``make test``) and ``top_latency_pairs_sim`` (``make test-long``) are given

@@ -172,7 +172,10 @@ engine has one charge request outstanding at a time, served by
   counted until the walker returns them.
 
 A frame is ready for commit when it has ended, has its decision and its last
-charge has been answered.
+charge has been answered. The answer to the final charge of the head entry
+makes it ready in the same cycle, so the commit pick can follow the answer
+directly. The bring-up test checks that its first unicast frame, decided
+before its last word, is enqueued 10 cycles after that word.
 
 4 Read engines
 ==============
@@ -421,7 +424,7 @@ pipeline.
      - 4, plus 2 per request served before it
    * - last word, decision already made
      - ``enq_valid``
-     - 11 (measured), more while other charges or commits wait
+     - 10 (measured), more while other charges or commits wait
    * - commit pick
      - ``enq_valid``
      - 5
@@ -442,8 +445,6 @@ pipeline.
 * Chunks are charged when full rather than when written.
 * The free count reads 16,362 when idle, because the engines' 22 held
   numbers are not in the free FIFO.
-* From last word to enqueue takes 11 cycles, 1 more than the budget's 10 for
-  10G and host ingress.
 * ``LQ_BUF_DROP(p, r)`` answers for every r from 0 to 18. Codes 0 and 16 to
   18 stay 0.
 * ``pcm_valid`` is sent only for a frame with a filter or a meter whose

@@ -471,7 +471,13 @@ module lq_buf_wreng (
   // ==========================================================================
   // Commit view of the head
   // ==========================================================================
-  assign cm_ready   = fq_settled && fq_ended_q[head_slot] && fq_decided_q[head_slot];
+  // The answer to the head's final charge makes it ready in the cycle it
+  // arrives, one cycle before the charge pointer moves past it.
+  wire final_ack = chg_ack && chg_pend_final_q && !chg_ppd && (chg_ptr_q == head_q);
+  wire [LQ_CCNT_W-1:0] final_count = (final_ack && !chg_pend_pool_q) ? chg_pend_count_q :
+      {LQ_CCNT_W{1'b0}};
+
+  assign cm_ready   = (fq_settled || final_ack) && fq_ended_q[head_slot] && fq_decided_q[head_slot];
   assign cm_first   = fq_first_q[head_slot];
   assign cm_ccnt    = fq_ccnt_q[head_slot];
   assign cm_len     = fq_len_q[head_slot];
@@ -481,7 +487,7 @@ module lq_buf_wreng (
   assign cm_mask    = fq_mask_q[head_slot];
   assign cm_drop    = fq_drop_q[head_slot];
   assign cm_class   = fq_class_q[head_slot];
-  assign cm_charged = fq_charged_q[head_slot];
+  assign cm_charged = fq_charged_q[head_slot] + final_count;
   assign cm_info    = fq_info_q[head_slot];
 
 endmodule

@@ -194,11 +194,14 @@ module smoke_buf_tb;
   int                      learn_count = 0;
   longint                  cycle = 0;
   longint                  last_word_cycle = 0;
+  longint                  enq_latency         [$];
   always @(posedge clk) begin
     cycle++;
     if ((rx_valid & rx_ready & rx_eof) != '0) last_word_cycle = cycle;
-    if (rst_n && enq_valid && !$test$plusargs("load"))
+    if (rst_n && enq_valid && !$test$plusargs("load")) begin
       $display("enqueue %0d cycles after the last word", cycle - last_word_cycle);
+      enq_latency.push_back(cycle - last_word_cycle);
+    end
     if (rst_n && enq_valid) begin
       enq_seen_rec.push_back(enq_rec);
       enq_seen_mask.push_back(enq_mask);
@@ -765,6 +768,8 @@ module smoke_buf_tb;
     if (rec[LQ_EREC_CLASS_LSB+:LQ_CLASS_W] != 3'd3) fail("unicast class");
     if (rec[LQ_EREC_INPORT_LSB+:LQ_PORT_W] != 4'd0) fail("unicast ingress port");
     if (learn_count != 1) fail("learn request missing");
+    if (enq_latency[0] > 10)
+      fail($sformatf("unicast enqueued %0d cycles after its last word, budget 10", enq_latency[0]));
     reg_read(LQ_BUF_Q_CHUNKS_BASE[11:0] + 12'(4 * (1 * 8 + 3)), value);
     if (value != 4) fail($sformatf("queue charge %0d, expected 4", value));
     read_copy(1, rec, frame_a);
