@@ -1071,14 +1071,16 @@ on Verilator and on the simulator, with their own seeds.
        set, SDU, meter drops and a 2,100-byte frame on ports 0, 8 and 10.
      - drop reasons
    * - ``expiry``
-     - Both 10G ports send 65-byte frames to ports 0 to 5, which hold every
-       copy, and all copies are then handed to the walker at once: 240
-       frames, then 120 of 200 bytes, each round timed with the bus
-       otherwise idle, then 200 frames while ports 6 and 7 exchange unicast.
-       After each round the free count, U and every queue charge must be
-       back at their idle values. A timed round must end within two cycles
-       per chunk plus 100.
-     - DR-13, walker rate, charge return
+     - Both 10G ports send short frames to ports 0 to 5, which hold every
+       copy. The copies are then handed to the walker in groups of ports,
+       each group once the previous one is taken: 240 65-byte frames in one
+       group, 120 200-byte frames in two, 120 65-byte frames in six, all
+       timed with the bus otherwise idle, then 200 frames in three groups
+       while ports 6 and 7 exchange unicast. After each round the free
+       count, U and every queue charge must be back at their idle values. A
+       timed round must end within two cycles per chunk walked, counting
+       one walk per frame and group, plus 200 cycles per group.
+     - DR-13, walker rate, merged and partial releases, charge return
 
 7.4 Results
 -----------

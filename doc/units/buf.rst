@@ -193,8 +193,11 @@ and its queue (port, class of the request) is uncharged by one chunk.
 
 The free FIFO hands out the bump counter's numbers 0 to 16,383 first, then
 numbers from its RAM. A pop answers in the cycle after the access. A release
-with a copy count of one pushes the chunk. A release of a multicast chunk
-reads its done count, adds one, and either writes the result back or, when it
+with a copy count of one pushes the chunk. A release carries the number of
+copies it lets go, one for a reader and one or more for the walker (section
+6). A release of every copy at once pushes the chunk without touching its
+done count. Any other release of a multicast chunk reads the done count,
+adds the number of copies, and either writes the result back or, when it
 reaches the copy count, pushes the chunk and writes zero. Write-backs wait in
 an eight-entry queue and every done-count read is answered from the newest
 queued write-back of the same chunk when there is one. A queued write-back
@@ -219,11 +222,17 @@ The link arrives in the second cycle after the grant and is used as the next
 chunk number in that same cycle, so the walker can be granted every second
 cycle. A new frame is taken in the cycle of the last grant of the previous
 one, and its first chunk can be granted two cycles later, after its
-completion check. With the bus otherwise idle the walker therefore releases
-one chunk every second cycle, also across frames (``buf_tb_expiry_*``).
+completion check. With the bus otherwise idle the walker therefore walks
+one chunk every second cycle, also across frames.
 
 A copy removed by residence releases each chunk with the frame's copy count
-and uncharges its queue. A frame dropped at commit is released with a copy
+and uncharges its queue. In the cycle after the walker takes a removed copy,
+it also takes every other port's offered copy with the same first chunk and
+class, which can only be a copy of the same frame. The walk then releases
+each chunk once for all of these copies and uncharges all their queues.
+Copies of one frame that expire together, as they do on queues with equal
+bounds and equal backlog, therefore cost one walk. ``buf_tb_expiry_*``
+checks both rates. A frame dropped at commit is released with a copy
 count of one. Its first chunks, up to the frame's queue charge, uncharge every
 admitted queue, and the rest return their pool charge.
 
@@ -511,13 +520,14 @@ built.
   234 such chunks, which the 288 chunks held back cover together with the
   48 that belong to no queue.
 * The walker walks one frame at a time, one chunk every second cycle at
-  most, and only in slots left unused. A multicast release also needs a
-  done-count read and a write-back, so two done-count RAM cycles per chunk
-  limit it to the same rate. Multicast copies that expire at line rate
-  need more releases than that. Both uplinks sending 65-byte frames to six
-  ports need about 1.06 releases a cycle, so the backlog grows on the
-  discard lists for as long as the load lasts. While it lasts, U and the
-  queue charges include the chunks of removed copies not yet walked, as
+  most, and only in slots left unused. A release of part of a multicast
+  frame's copies also needs a done-count read and a write-back, so two
+  done-count RAM cycles per chunk limit it to the same rate. Copies of one
+  frame that expire at different times are walked one by one. Both uplinks
+  sending 65-byte frames to six ports need about 1.06 such walks a cycle, so
+  if their copies did not expire together the backlog would grow on the
+  discard lists for as long as the load lasted. While a backlog lasts, U and
+  the queue charges include the chunks of removed copies not yet walked, as
   section 8.1 of the specification counts them.
 * CSR access to the packet RAM in idle slots is not built (the map has no
   register for it).

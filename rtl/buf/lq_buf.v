@@ -413,6 +413,7 @@ module lq_buf (
   wire                   wk_cand_valid;
   wire [ LQ_CHUNK_W-1:0] wk_cand_chunk;
   wire [LQ_COPIES_W-1:0] wk_cand_copies;
+  wire [LQ_COPIES_W-1:0] wk_cand_count;
   wire                   wk_cand_last;
   wire [ LQ_PMASK_W-1:0] wk_cand_unc_mask;
   wire [ LQ_CLASS_W-1:0] wk_cand_unc_class;
@@ -438,6 +439,7 @@ module lq_buf (
       .cand_valid    (wk_cand_valid),
       .cand_chunk    (wk_cand_chunk),
       .cand_copies   (wk_cand_copies),
+      .cand_count    (wk_cand_count),
       .cand_last     (wk_cand_last),
       .cand_unc_mask (wk_cand_unc_mask),
       .cand_unc_class(wk_cand_unc_class),
@@ -553,7 +555,7 @@ module lq_buf (
   wire b_rd_multi = (b_rd_copies > 4'd1);
   wire b_read = run && !cal_b_write && b_rd_ok_q && b_rd_valid &&
       push_room && (wb_room || !b_rd_multi);
-  wire b_wk_multi = (wk_cand_copies > 4'd1);
+  wire b_wk_multi = (wk_cand_copies > wk_cand_count);
   wire b_walk = run && !b_write && !b_read && wk_cand_valid && push_room &&
       (wb_room || !b_wk_multi);
   assign wr_grant  = b_write ? b_port_hot : {NP{1'b0}};
@@ -573,6 +575,7 @@ module lq_buf (
   reg                   c_pop_q;
   reg                   c_rel_q;
   reg [LQ_COPIES_W-1:0] c_rel_copies_q;
+  reg [LQ_COPIES_W-1:0] c_rel_count_q;
   reg                   c_read_q;
   reg                   c_last_q;
   reg [  LQ_PORT_W-1:0] c_port_q;
@@ -598,6 +601,7 @@ module lq_buf (
       unc_mask_q     <= {LQ_PMASK_W{1'b0}};
       unc_class_q    <= {LQ_CLASS_W{1'b0}};
       c_rel_copies_q <= {LQ_COPIES_W{1'b0}};
+      c_rel_count_q  <= {LQ_COPIES_W{1'b0}};
     end else begin
       c_pkt_en_q    <= b_write || b_read;
       c_pkt_we_q    <= b_write;
@@ -616,8 +620,10 @@ module lq_buf (
       wk_link_d_q   <= wk_link_c_q;
       if (b_read) begin
         c_rel_copies_q <= b_rd_copies;
+        c_rel_count_q  <= {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1};
       end else begin
         c_rel_copies_q <= wk_cand_copies;
+        c_rel_count_q  <= wk_cand_count;
       end
       unc_valid_q <= b_read || b_walk;
       unc_mask_q  <= b_read ? b_port_hot : wk_cand_unc_mask;
@@ -676,6 +682,7 @@ module lq_buf (
       .rel_c       (c_rel_q),
       .rel_chunk_c (c_pkt_addr_q),
       .rel_copies_c(c_rel_copies_q),
+      .rel_count_c (c_rel_count_q),
       .push_room   (push_room),
       .wb_room     (wb_room),
       .push_valid  (push_valid),

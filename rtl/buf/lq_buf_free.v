@@ -13,6 +13,7 @@ module lq_buf_free (
     rel_c,
     rel_chunk_c,
     rel_copies_c,
+    rel_count_c,
     push_room,
     wb_room,
     push_valid,
@@ -43,6 +44,7 @@ module lq_buf_free (
   input wire rel_c;
   input wire [LQ_CHUNK_W-1:0] rel_chunk_c;
   input wire [LQ_COPIES_W-1:0] rel_copies_c;
+  input wire [LQ_COPIES_W-1:0] rel_count_c;
   output wire push_room;
   output wire wb_room;
 
@@ -126,7 +128,8 @@ module lq_buf_free (
   reg [WBQ_W:0] wbq_count_q;
   reg [LQ_CHUNK_W-1:0] sweep_q;
 
-  wire rel_multi_c = rel_c && (rel_copies_c > {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1});
+  // a release of every copy at once frees the chunk without its done count
+  wire rel_multi_c = rel_c && (rel_copies_c > rel_count_c);
   wire wb_drain = init_done && !rel_multi_c && (wbq_count_q != {(WBQ_W + 1) {1'b0}});
   wire sweep = !init_done;
   wire [LQ_DONE_W-1:0] done_rdata;
@@ -149,6 +152,7 @@ module lq_buf_free (
   reg                       rel_multi_d_q;
   reg     [ LQ_CHUNK_W-1:0] rel_chunk_d_q;
   reg     [LQ_COPIES_W-1:0] rel_copies_d_q;
+  reg     [LQ_COPIES_W-1:0] rel_count_d_q;
 
   // pending write-back of the same chunk, newest wins
   reg                       bypass_hit;
@@ -168,7 +172,7 @@ module lq_buf_free (
   end
 
   wire [LQ_DONE_W-1:0] done_now = bypass_hit ? bypass_value : done_rdata;
-  wire [LQ_DONE_W-1:0] done_next = done_now + 1'b1;
+  wire [LQ_DONE_W-1:0] done_next = done_now + rel_count_d_q;
   wire                 last_copy = (done_next == rel_copies_d_q);
   wire                 wb_push = rel_d_q && rel_multi_d_q;
 
@@ -192,6 +196,7 @@ module lq_buf_free (
       rel_multi_d_q  <= rel_multi_c;
       rel_chunk_d_q  <= rel_chunk_c;
       rel_copies_d_q <= rel_copies_c;
+      rel_count_d_q  <= rel_count_c;
       if (wb_push) begin
         wbq_chunk_q[wbq_tail_q] <= rel_chunk_d_q;
         wbq_value_q[wbq_tail_q] <= last_copy ? {LQ_DONE_W{1'b0}} : done_next;

@@ -20,6 +20,7 @@ module lq_buf_walker (
     cand_valid,
     cand_chunk,
     cand_copies,
+    cand_count,
     cand_last,
     cand_unc_mask,
     cand_unc_class,
@@ -55,6 +56,7 @@ module lq_buf_walker (
   output wire cand_valid;
   output wire [LQ_CHUNK_W-1:0] cand_chunk;
   output wire [LQ_COPIES_W-1:0] cand_copies;
+  output wire [LQ_COPIES_W-1:0] cand_count;
   output wire cand_last;
   output wire [LQ_PMASK_W-1:0] cand_unc_mask;
   output wire [LQ_CLASS_W-1:0] cand_unc_class;
@@ -79,31 +81,53 @@ module lq_buf_walker (
   // ==========================================================================
   // Job being walked
   // ==========================================================================
-  reg                    active_q;
-  reg                    known_q;
-  reg  [ LQ_CHUNK_W-1:0] first_q;
-  reg  [ LQ_CHUNK_W-1:0] chunk_q;
-  reg  [  LQ_CCNT_W-1:0] index_q;
-  reg  [  LQ_CCNT_W-1:0] ccnt_q;
-  reg  [LQ_COPIES_W-1:0] copies_q;
-  reg  [ LQ_PMASK_W-1:0] unc_mask_q;
-  reg  [ LQ_CLASS_W-1:0] unc_class_q;
-  reg  [  LQ_CCNT_W-1:0] unc_limit_q;
-  reg  [         NP-1:0] rr_q;
-  reg                    settle_q;
+  reg                       active_q;
+  reg                       known_q;
+  reg     [ LQ_CHUNK_W-1:0] first_q;
+  reg     [ LQ_CHUNK_W-1:0] chunk_q;
+  reg     [  LQ_CCNT_W-1:0] index_q;
+  reg     [  LQ_CCNT_W-1:0] ccnt_q;
+  reg     [LQ_COPIES_W-1:0] copies_q;
+  reg     [LQ_COPIES_W-1:0] count_q;
+  reg                       removed_q;
+  reg     [ LQ_PMASK_W-1:0] unc_mask_q;
+  reg     [ LQ_CLASS_W-1:0] unc_class_q;
+  reg     [  LQ_CCNT_W-1:0] unc_limit_q;
+  reg     [         NP-1:0] rr_q;
+  reg                       settle_q;
 
-  wire                   last_grant = grant && cand_last;
-  wire                   idle = !active_q || last_grant;
-  wire                   cdq_any = (cdq_count_q != {(CDQ_W + 1) {1'b0}});
+  wire                      last_grant = grant && cand_last;
+  wire                      idle = !active_q || last_grant;
+  wire                      cdq_any = (cdq_count_q != {(CDQ_W + 1) {1'b0}});
 
   // residence copies round-robin, commit drops first
-  wire [       2*NP-1:0] disc_dbl = {disc_valid, disc_valid} & ~({{NP{1'b0}}, rr_q} - 1'b1);
-  wire [       2*NP-1:0] disc_hot = disc_dbl & ~(disc_dbl - 1'b1);
-  wire [         NP-1:0] disc_pick = disc_hot[NP-1:0] | disc_hot[2*NP-1:NP];
-  wire                   take_cd = idle && cdq_any;
-  wire                   take_disc = idle && !cdq_any && (disc_valid != {NP{1'b0}});
+  wire    [       2*NP-1:0] disc_dbl = {disc_valid, disc_valid} & ~({{NP{1'b0}}, rr_q} - 1'b1);
+  wire    [       2*NP-1:0] disc_hot = disc_dbl & ~(disc_dbl - 1'b1);
+  wire    [         NP-1:0] disc_pick = disc_hot[NP-1:0] | disc_hot[2*NP-1:NP];
+  wire                      take_cd = idle && cdq_any;
+  wire                      take_disc = idle && !cdq_any && (disc_valid != {NP{1'b0}});
 
-  assign disc_ready = take_disc ? disc_pick : {NP{1'b0}};
+  // Copies of the same frame that other ports offer while a removed copy is
+  // being taken are taken with it, and each chunk is then released once for
+  // all of them. Copies that expire together cost one walk instead of one
+  // walk each.
+  reg     [         NP-1:0] merge;
+  reg     [LQ_COPIES_W-1:0] merge_count;
+  integer                   m;
+  always @(*) begin
+    merge       = {NP{1'b0}};
+    merge_count = {LQ_COPIES_W{1'b0}};
+    for (m = 0; m < NP; m = m + 1) begin
+      if (active_q && removed_q && settle_q && disc_valid[m] &&
+          (disc_rec[m*LQ_DISC_W+LQ_DISC_FIRST_LSB+:LQ_CHUNK_W] == first_q) &&
+          (disc_rec[m*LQ_DISC_W+LQ_DISC_CLASS_LSB+:LQ_CLASS_W] == unc_class_q)) begin
+        merge[m]    = 1'b1;
+        merge_count = merge_count + 1'b1;
+      end
+    end
+  end
+
+  assign disc_ready = take_disc ? disc_pick : merge;
 
   reg [LQ_DISC_W-1:0] disc_sel;
   reg [LQ_PORT_W-1:0] disc_port;
@@ -128,6 +152,7 @@ module lq_buf_walker (
   assign cand_valid     = active_q && (known_q || link_valid) && job_complete && !settle_q;
   assign cand_chunk     = known_q ? chunk_q : link_chunk;
   assign cand_copies    = copies_q;
+  assign cand_count     = count_q;
   assign cand_last      = (index_q + 1'b1 == ccnt_q);
   // chunks above the queue charge were charged to the pool alone
   assign cand_unc_mask  = (index_q < unc_limit_q) ? unc_mask_q : {LQ_PMASK_W{1'b0}};
@@ -140,6 +165,7 @@ module lq_buf_walker (
       cdq_count_q <= {(CDQ_W + 1) {1'b0}};
       active_q    <= 1'b0;
       known_q     <= 1'b0;
+      removed_q   <= 1'b0;
       index_q     <= {LQ_CCNT_W{1'b0}};
       ccnt_q      <= {LQ_CCNT_W{1'b0}};
       rr_q        <= {{(NP - 1) {1'b0}}, 1'b1};
@@ -171,6 +197,8 @@ module lq_buf_walker (
         index_q     <= {LQ_CCNT_W{1'b0}};
         ccnt_q      <= cdq_ccnt[cdq_head_q];
         copies_q    <= {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1};
+        count_q     <= {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1};
+        removed_q   <= 1'b0;
         unc_mask_q  <= cdq_mask[cdq_head_q];
         unc_class_q <= cdq_class[cdq_head_q];
         unc_limit_q <= cdq_charged[cdq_head_q];
@@ -182,10 +210,15 @@ module lq_buf_walker (
         index_q     <= {LQ_CCNT_W{1'b0}};
         ccnt_q      <= disc_ccnt;
         copies_q    <= disc_sel[LQ_DISC_COPIES_LSB+:LQ_COPIES_W];
+        count_q     <= {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1};
+        removed_q   <= 1'b1;
         unc_mask_q  <= disc_onehot;
         unc_class_q <= disc_sel[LQ_DISC_CLASS_LSB+:LQ_CLASS_W];
         unc_limit_q <= disc_ccnt;
         rr_q        <= {disc_pick[NP-2:0], disc_pick[NP-1]};
+      end else if (merge != {NP{1'b0}}) begin
+        count_q    <= count_q + merge_count;
+        unc_mask_q <= unc_mask_q | merge;
       end else if (last_grant) begin
         active_q <= 1'b0;
       end else if (grant) begin

@@ -444,10 +444,12 @@
   // Many removed multicast copies
   // ==========================================================================
   // Both uplinks send short frames to ports 0 to 5, which hold every copy.
-  // All copies are then handed to the walker at once. Every charge must come
-  // back, and with the bus otherwise idle the walker must release one chunk
-  // every second cycle.
-  task automatic expiry_round(int frames, int len, bit timed);
+  // The copies are then handed to the walker in groups of ports, each group
+  // once the previous one has been taken. Copies of one frame handed over
+  // together are walked once, so a group costs one walk per frame. Every
+  // charge must come back, and with the bus otherwise idle each walk must
+  // release one chunk every second cycle.
+  task automatic expiry_round(int frames, int len, int groups, bit timed);
     int chunks = 0;
     int v;
     longint start;
@@ -464,36 +466,48 @@
       expect_reg(LQ_BUF_Q_CHUNKS_BASE + 4 * q, m_charge[q], $sformatf("LQ_BUF_Q_CHUNKS(%0d) while held", q));
 
     start = cyc;
-    limit = 2 * chunks + 100;
-    for (int d = 0; d < 6; d++) discard_held(d);
+    limit = 2 * chunks * groups / 6 + 200 * groups;
+    for (int g = 0; g < groups; g++) begin
+      for (int d = g * 6 / groups; d < (g + 1) * 6 / groups; d++) discard_held(d);
+      v = 0;
+      while (v < 8 * limit) begin
+        bit taken = 1;
+        for (int d = 0; d < 6; d++) if (dl_id[d].size() > 0) taken = 0;
+        if (taken) break;
+        cycles(1);
+        v++;
+      end
+    end
     v = -1;
     while (v != IDLE_FREE && cyc - start < 8 * limit) begin
       rb_read(LQ_BUF_FREE, v);
       cycles(10);
     end
-    note($sformatf("%0d chunks of %0d removed copies released in %0d cycles", chunks, 6 * frames, cyc - start));
+    note($sformatf("%0d chunks of %0d removed copies in %0d groups released in %0d cycles, limit %0d", chunks,
+                   6 * frames, groups, cyc - start, limit));
     if (v != IDLE_FREE) fail($sformatf("LQ_BUF_FREE reads %0d after %0d cycles", v, cyc - start));
     else if (timed && cyc - start > limit)
-      fail($sformatf("walker took %0d cycles for %0d chunks, limit %0d", cyc - start, chunks, limit));
+      fail($sformatf("walker took %0d cycles for %0d chunks in %0d groups, limit %0d", cyc - start, chunks, groups,
+                     limit));
     expect_reg(LQ_BUF_SHARED_USED, 0, "LQ_BUF_SHARED_USED after the removed copies");
     for (int q = 0; q < 6 * 8; q++)
       expect_reg(LQ_BUF_Q_CHUNKS_BASE + 4 * q, 0, $sformatf("LQ_BUF_Q_CHUNKS(%0d) after the removed copies", q));
   endtask
 
   task automatic test_expiry();
-    int v;
     hdr_lat = 12;
     meter_pct = 0;
     err_pct = 0;
     filt_pct = 0;
 
-    // idle bus, timed
-    expiry_round(240, 65, 1);
-    expiry_round(120, 200, 1);
+    // idle bus, timed: every copy at once, ports in halves, port by port
+    expiry_round(240, 65, 1, 1);
+    expiry_round(120, 200, 2, 1);
+    expiry_round(120, 65, 6, 1);
 
     // with unicast reads between ports 6 and 7
     fork
-      expiry_round(200, 65, 0);
+      expiry_round(200, 65, 3, 0);
       for (int i = 0; i < 300; i++) begin
         void'(send(6 + i % 2, urange(60, 300), i % 2 ? 11'h040 : 11'h080, rnd(8)));
         cycles(20);
@@ -501,7 +515,7 @@
     join
     drain(400000);
     final_checks();
-    if (n_disc != 6 * 560) fail($sformatf("%0d copies discarded, expected %0d", n_disc, 6 * 560));
+    if (n_disc != 6 * 680) fail($sformatf("%0d copies discarded, expected %0d", n_disc, 6 * 680));
   endtask
 
   task automatic run_test();
