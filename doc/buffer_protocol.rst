@@ -67,7 +67,10 @@ residence drop             unlocked head to the port's discard list
 read chunk                 mark check, data and link read, release
 walker takes commit drop   drop register into the walker
 walker takes removed copy  discard list head into the walker, descriptor freed
-walker step                mark check, link read, release
+walker merges copy         another port's discard list head of the same frame
+                           joins the walk before its first release, descriptor
+                           freed
+walker step                mark check, link read, one release per walked copy
 =========================  ====================================================
 
 2.2 Checks
@@ -87,6 +90,7 @@ read or walk of an unwritten or freed chunk  assertion
 read or walk follows a wrong link            assertion
 link followed before it was written          assertion
 queue releases in enqueue order              assertion at every head removal
+more copies merged than the frame has        assertion at every merge
 deadlock (no rule changes the state)         rumur deadlock detection
 ===========================================  =================================
 
@@ -212,7 +216,9 @@ RTL.
    until the walker accepts it. The walker copies first chunk, count, copy
    count and ingress port, and the descriptor is freed on that acceptance.
    Admission therefore sees removed copies as occupied descriptors, which
-   bounds the walker's backlog (DR-13 of the design review).
+   bounds the walker's backlog (DR-13 of the design review). Before its
+   first release the walker may accept other ports' removed copies of the
+   same frame and then releases each chunk once per accepted copy.
 #. The walker uses idle read slots only, because the done-count RAM is busy
    with write-backs in write slots.
 #. The done-count bypass covers exactly one pending write-back, the one
@@ -233,20 +239,24 @@ RTL.
 5 Results
 =========
 
-One run of ``make model`` (two verifier threads each) gave the following
+Runs of ``make model`` (two verifier threads each) gave the following
 results.
 
 ==============  =========  ===========  ========  ======
 Model           States     Rules fired  Time (s)  Result
 ==============  =========  ===========  ========  ======
-lq_buf_msg      1,255,596  5,854,178    134       pass
+lq_buf_msg      1,759,156  8,260,185    802       pass
 lq_buf_pipe       417,374  8,648,349    129       pass
 ==============  =========  ===========  ========  ======
 
-The whole target, with rumur and the C compiles, took 5 minutes. The times
-vary with machine load (the message model took 211 s on a busier machine), so
-a run near the 300-second limit of ``MODEL_LIMIT`` should be taken as a sign
-that the model has grown.
+The message model was last run with the merged walk of removed copies, on a
+machine with a load average of about 45 on eight cores and with
+``MODEL_LIMIT=1500``, which is why it took 802 s. Before that rule was added
+it had 1,255,596 states and took 134 s on an idle machine, so on an idle
+machine it is expected to stay within the 300-second limit. The pipeline
+model was not changed and was not run again. The times vary with machine
+load, so a run near the limit should be taken as a sign that the model has
+grown.
 
 6 Planted faults
 ================
@@ -268,6 +278,9 @@ F6     lq_buf_msg   enqueue at the head of the queue          queue does not rel
 F7     lq_buf_msg   descriptor freed at residence drop        one reference per copy                      49
 F8     lq_buf_msg   mark armed at chunk 0 write (CE-1)        read of an unwritten or freed chunk         136
 F9     lq_buf_msg   pop leaves the chunk in the free FIFO     free plus held equals total                 7
+F10    lq_buf_msg   walker merges a copy without comparing    more copies merged than the frame has       5,925
+                    its first chunk
+F10b   lq_buf_msg   F10, and that assertion removed           one reference per copy                      5,936
 P1     lq_buf_pipe  done-count bypass removed                 done count read stale                       2,531
 P1b    lq_buf_pipe  P1, and that assertion removed            chunk pushed while referenced, or never     2,531
                                                               pushed

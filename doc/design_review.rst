@@ -147,13 +147,17 @@ The findings of both reviews are listed in the table below.
      - high
      - An expired copy stays on a per-port discard list, its descriptor still
        allocated, until the walker takes it. Frames dropped at commit are
-       served first.
-     - ``oq_queues_*`` (discard back-pressure), ``buf_smoke_*`` and ``buf_tb_multicast_*`` (removed copies), ``make model``.
+       served first. The walker takes the offered copies of one frame from
+       every port together and releases each chunk once for all of them,
+       and it walks one chunk every second cycle.
+     - ``oq_queues_*`` (discard back-pressure), ``buf_smoke_*`` and ``buf_tb_multicast_*`` (removed copies),
+       ``buf_tb_expiry_*`` (walker rate, merged and partial releases, every charge back at zero), ``make model``.
        ``top_dr13_expiry_sim`` (65-byte multicast from both uplinks at
        line rate to six ports whose gates are fixed closed, every copy
-       expiring) fails: every copy is removed and ``LQ_BUF_FREE`` returns
-       to idle, but the shared occupancy and the charges of the six queues
-       stay above zero after the run.
+       expiring, 30 us) and ``top_dr13_expiry_long_sim`` (300 us) pass.
+       Before the merged walk, no charge was lost, but the walker released
+       one chunk every third cycle and was still working when the test read
+       the registers.
    * - DR-14
      - A port reset asynchronously clears core-side flops of its crossing,
        whose outputs feed running core logic, which can capture a partial

@@ -81,6 +81,8 @@ type
     index:   len_t;
     cur:     chunk_t;
     copies:  copy_t;
+    count:   copy_t;
+    removed: boolean;
     ingress: port_t;
     chain:   chain_t;
   end;
@@ -116,6 +118,22 @@ begin
   undefine oq[p].desc[d].chain;
   undefine oq[p].desc[d].next;
   undefine oq[p].desc[d].age;
+end;
+
+-- The oldest removed copy of port p leaves the discard list
+procedure take_disc(p: port_t);
+var d: desc_t;
+begin
+  d := oq[p].disc[0];
+  for i := 0 to DESCS-1 do
+    if i + 1 < oq[p].disc_count then
+      oq[p].disc[i] := oq[p].disc[i+1];
+    else
+      undefine oq[p].disc[i];
+    end;
+  end;
+  oq[p].disc_count := oq[p].disc_count - 1;
+  free_desc(p, d);
 end;
 
 -- One reference lets go of chunk c
@@ -231,7 +249,7 @@ begin
   end;
   if walk.on then
     for i: index_t do
-      if i >= walk.index & i < walk.len & walk.chain[i] = c then n := n + 1; end;
+      if i >= walk.index & i < walk.len & walk.chain[i] = c then n := n + walk.count; end;
     end;
   end;
   return n;
@@ -537,6 +555,8 @@ ruleset e: port_t do
     walk.index := 0;
     walk.cur := eng[e].drop_chain[0];
     walk.copies := 1;
+    walk.count := 1;
+    walk.removed := false;
     walk.ingress := e;
     walk.chain := eng[e].drop_chain;
     eng[e].drop_on := false;
@@ -559,17 +579,25 @@ ruleset p: port_t do
     walk.index := 0;
     walk.cur := oq[p].desc[d].chain[0];
     walk.copies := oq[p].desc[d].copies;
+    walk.count := 1;
+    walk.removed := true;
     walk.ingress := oq[p].desc[d].ingress;
     walk.chain := oq[p].desc[d].chain;
-    for i := 0 to DESCS-1 do
-      if i + 1 < oq[p].disc_count then
-        oq[p].disc[i] := oq[p].disc[i+1];
-      else
-        undefine oq[p].disc[i];
-      end;
-    end;
-    oq[p].disc_count := oq[p].disc_count - 1;
-    free_desc(p, d);
+    take_disc(p);
+  end;
+end;
+
+-- Another port's removed copy of the walked frame joins the walk before its
+-- first release, and every chunk is then released once for both copies
+ruleset p: port_t do
+  rule "walker merges copy"
+    walk.on & walk.removed & walk.index = 0 & oq[p].disc_count > 0
+    & oq[p].desc[oq[p].disc[0]].chain[0] = walk.chain[0]
+  ==>
+  begin
+    assert walk.count < walk.copies "more copies merged than the frame has";
+    walk.count := walk.count + 1;
+    take_disc(p);
   end;
 end;
 
@@ -585,7 +613,9 @@ begin
     assert !isundefined(link[c]) "walker follows a link before it was written";
     walk.cur := link[c];
   end;
-  release(c, walk.copies);
+  for k: 1..MAX_COPY do
+    if k <= walk.count then release(c, walk.copies); end;
+  end;
   walk.index := walk.index + 1;
   if walk.index = walk.len then
     undefine walk;
