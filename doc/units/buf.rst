@@ -231,8 +231,10 @@ it also takes every other port's offered copy with the same first chunk and
 class, which can only be a copy of the same frame. The walk then releases
 each chunk once for all of these copies and uncharges all their queues.
 Copies of one frame that expire together, as they do on queues with equal
-bounds and equal backlog, therefore cost one walk. ``buf_tb_expiry_*``
-checks both rates. A frame dropped at commit is released with a copy
+bounds and equal backlog, therefore cost one walk. Each port's discard list
+is a stack in lq_oq, so the copies are offered together only while the ports'
+lists hold the same frames in the same order, which removal at the same time
+keeps. ``buf_tb_expiry_*`` checks both rates. A frame dropped at commit is released with a copy
 count of one. Its first chunks, up to the frame's queue charge, uncharge every
 admitted queue, and the rest return their pool charge.
 
