@@ -1085,8 +1085,8 @@ on Verilator and on the simulator, with their own seeds.
 7.4 Results
 -----------
 
-The fourteen ``buf_tb_*`` lines were run through the test runner on both
-simulators. The results are given in the following table.
+The sixteen ``buf_tb_*`` lines were last run through the test runner on both
+simulators after the merged walk of removed copies was added. The results are given in the following table.
 
 .. list-table:: lq_buf unit test results
    :header-rows: 1
@@ -1109,21 +1109,22 @@ simulators. The results are given in the following table.
      - pass
      - none
    * - ``admission``
-     - fail
-     - fail
-     - With a 500-chunk reserve on queue 69 and k = -3, the 48th held
-       1,518-byte frame is refused by the threshold at a quiescent shared
-       occupancy of 1,756 against T = 1,758. The later steps pass.
+     - pass
+     - pass
+     - none
    * - ``reserve``
      - pass
      - pass
      - none
    * - ``reset``
-     - fail
-     - fail
-     - ``rreq_ready`` is high on every port during core reset. Operation
-       after the reset passes every check.
+     - pass
+     - pass
+     - none
    * - ``errors``
+     - pass
+     - pass
+     - none
+   * - ``expiry``
      - pass
      - pass
      - none
