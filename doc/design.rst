@@ -223,9 +223,9 @@ prefetch queue, which costs about eight cycles that the budget does not
 hold. The budget's
 commit row of 26 includes waiting behind the 10G and host ports, which the
 idle test does not see, so the worst case under load is larger than
-measured. Commit latency for 10G and host ingress is 11 cycles against 10 in
-the budget, and the cycles taken back between enqueue and the first word
-repay it.
+measured. Commit latency for 10G and host ingress is 10 cycles from the last
+word to enqueue in the unit's bring-up test, as the budget allows. The probe
+figures above were taken while it was still 11 cycles.
 
 The receive paths were shortened as well. The XGMII receiver no longer
 registers the aligned word and writes the end word in the cycle of the last

@@ -1070,12 +1070,23 @@ on Verilator and on the simulator, with their own seeds.
      - Every receive status, every header reason, an empty destination
        set, SDU, meter drops and a 2,100-byte frame on ports 0, 8 and 10.
      - drop reasons
+   * - ``expiry``
+     - Both 10G ports send short frames to ports 0 to 5, which hold every
+       copy. The copies are then handed to the walker in groups of ports,
+       each group once the previous one is taken: 240 65-byte frames in one
+       group, 120 200-byte frames in two, 120 65-byte frames in six, all
+       timed with the bus otherwise idle, then 200 frames in three groups
+       while ports 6 and 7 exchange unicast. After each round the free
+       count, U and every queue charge must be back at their idle values. A
+       timed round must end within two cycles per chunk walked, counting
+       one walk per frame and group, plus 200 cycles per group.
+     - DR-13, walker rate, merged and partial releases, charge return
 
 7.4 Results
 -----------
 
-The fourteen ``buf_tb_*`` lines were run through the test runner on both
-simulators. The results are given in the following table.
+The sixteen ``buf_tb_*`` lines were last run through the test runner on both
+simulators after the merged walk of removed copies was added. The results are given in the following table.
 
 .. list-table:: lq_buf unit test results
    :header-rows: 1
@@ -1098,21 +1109,22 @@ simulators. The results are given in the following table.
      - pass
      - none
    * - ``admission``
-     - fail
-     - fail
-     - With a 500-chunk reserve on queue 69 and k = -3, the 48th held
-       1,518-byte frame is refused by the threshold at a quiescent shared
-       occupancy of 1,756 against T = 1,758. The later steps pass.
+     - pass
+     - pass
+     - none
    * - ``reserve``
      - pass
      - pass
      - none
    * - ``reset``
-     - fail
-     - fail
-     - ``rreq_ready`` is high on every port during core reset. Operation
-       after the reset passes every check.
+     - pass
+     - pass
+     - none
    * - ``errors``
+     - pass
+     - pass
+     - none
+   * - ``expiry``
      - pass
      - pass
      - none

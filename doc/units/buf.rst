@@ -172,7 +172,10 @@ engine has one charge request outstanding at a time, served by
   counted until the walker returns them.
 
 A frame is ready for commit when it has ended, has its decision and its last
-charge has been answered.
+charge has been answered. The answer to the final charge of the head entry
+makes it ready in the same cycle, so the commit pick can follow the answer
+directly. The bring-up test checks that its first unicast frame, decided
+before its last word, is enqueued 10 cycles after that word.
 
 4 Read engines
 ==============
@@ -190,8 +193,11 @@ and its queue (port, class of the request) is uncharged by one chunk.
 
 The free FIFO hands out the bump counter's numbers 0 to 16,383 first, then
 numbers from its RAM. A pop answers in the cycle after the access. A release
-with a copy count of one pushes the chunk. A release of a multicast chunk
-reads its done count, adds one, and either writes the result back or, when it
+with a copy count of one pushes the chunk. A release carries the number of
+copies it lets go, one for a reader and one or more for the walker (section
+6). A release of every copy at once pushes the chunk without touching its
+done count. Any other release of a multicast chunk reads the done count,
+adds the number of copies, and either writes the result back or, when it
 reaches the copy count, pushes the chunk and writes zero. Write-backs wait in
 an eight-entry queue and every done-count read is answered from the newest
 queued write-back of the same chunk when there is one. A queued write-back
@@ -212,11 +218,23 @@ come next, taken from ``disc_valid`` round-robin over the ports. A frame is
 walked only after no open mark names its first chunk, so every chunk it reads
 is written. In each slot that its owner leaves unused the walker reads the
 link of its current chunk and releases the chunk by the rules of section 5.
-It can use every second cycle, because the next chunk number comes from the
-link one cycle after the access.
+The link arrives in the second cycle after the grant and is used as the next
+chunk number in that same cycle, so the walker can be granted every second
+cycle. A new frame is taken in the cycle of the last grant of the previous
+one, and its first chunk can be granted two cycles later, after its
+completion check. With the bus otherwise idle the walker therefore walks
+one chunk every second cycle, also across frames.
 
 A copy removed by residence releases each chunk with the frame's copy count
-and uncharges its queue. A frame dropped at commit is released with a copy
+and uncharges its queue. In the cycle after the walker takes a removed copy,
+it also takes every other port's offered copy with the same first chunk and
+class, which can only be a copy of the same frame. The walk then releases
+each chunk once for all of these copies and uncharges all their queues.
+Copies of one frame that expire together, as they do on queues with equal
+bounds and equal backlog, therefore cost one walk. Each port's discard list
+is a stack in lq_oq, so the copies are offered together only while the ports'
+lists hold the same frames in the same order, which removal at the same time
+keeps. ``buf_tb_expiry_*`` checks both rates. A frame dropped at commit is released with a copy
 count of one. Its first chunks, up to the frame's queue charge, uncharge every
 admitted queue, and the rest return their pool charge.
 
@@ -417,7 +435,7 @@ pipeline.
      - 4, plus 2 per request served before it
    * - last word, decision already made
      - ``enq_valid``
-     - 11 (measured), more while other charges or commits wait
+     - 10 (measured), more while other charges or commits wait
    * - commit pick
      - ``enq_valid``
      - 5
@@ -438,8 +456,6 @@ pipeline.
 * Chunks are charged when full rather than when written.
 * The free count reads 16,362 when idle, because the engines' 22 held
   numbers are not in the free FIFO.
-* From last word to enqueue takes 11 cycles, 1 more than the budget's 10 for
-  10G and host ingress.
 * ``LQ_BUF_DROP(p, r)`` answers for every r from 0 to 18. Codes 0 and 16 to
   18 stay 0.
 * ``pcm_valid`` is sent only for a frame with a filter or a meter whose
@@ -506,7 +522,15 @@ built.
   234 such chunks, which the 288 chunks held back cover together with the
   48 that belong to no queue.
 * The walker walks one frame at a time, one chunk every second cycle at
-  most, and only in slots left unused.
+  most, and only in slots left unused. A release of part of a multicast
+  frame's copies also needs a done-count read and a write-back, so two
+  done-count RAM cycles per chunk limit it to the same rate. Copies of one
+  frame that expire at different times are walked one by one. Both uplinks
+  sending 65-byte frames to six ports need about 1.06 such walks a cycle, so
+  if their copies did not expire together the backlog would grow on the
+  discard lists for as long as the load lasted. While a backlog lasts, U and
+  the queue charges include the chunks of removed copies not yet walked, as
+  section 8.1 of the specification counts them.
 * CSR access to the packet RAM in idle slots is not built (the map has no
   register for it).
 
