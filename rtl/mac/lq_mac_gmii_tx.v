@@ -25,10 +25,10 @@ module lq_mac_gmii_tx #(
 
   `include "lq_defs.vh"
 
-  localparam integer W_SOF = 64;
-  localparam integer W_EOF = 65;
-  localparam integer W_NBYTES = 66;
-  localparam integer W_HOLD = 70;
+  localparam integer FIELD_SOF = 64;
+  localparam integer FIELD_EOF = 65;
+  localparam integer FIELD_BYTE_COUNT = 66;
+  localparam integer FIELD_HOLD = 70;
 
   localparam [7:0] PREAMBLE_BYTE = 8'h55;
   localparam [7:0] SFD_BYTE = 8'hD5;
@@ -37,15 +37,15 @@ module lq_mac_gmii_tx #(
   localparam integer QUEUE_DEPTH = 4;
   localparam integer COUNT_W = 12;
   localparam [3:0] GAP_BYTES = LQ_IFG_BYTES[3:0];
-  localparam [2:0] PRE_BYTES = 3'd7;
-  localparam [COUNT_W-1:0] LAST_PAD = LQ_MIN_STORE[COUNT_W-1:0] - 1'b1;
+  localparam [2:0] PREAMBLE_BYTES = 3'd7;
+  localparam [COUNT_W-1:0] PAD_LAST_COUNT = LQ_MIN_STORE[COUNT_W-1:0] - 1'b1;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_PRE = 3'd1;
-  localparam [2:0] ST_DATA = 3'd2;
-  localparam [2:0] ST_PAD = 3'd3;
-  localparam [2:0] ST_FCS = 3'd4;
-  localparam [2:0] ST_DROP = 3'd5;
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_PREAMBLE = 3'd1;
+  localparam [2:0] STATE_DATA = 3'd2;
+  localparam [2:0] STATE_PAD = 3'd3;
+  localparam [2:0] STATE_FCS = 3'd4;
+  localparam [2:0] STATE_DROP = 3'd5;
 
   // ==========================================================================
   // Prefetch queue
@@ -53,27 +53,27 @@ module lq_mac_gmii_tx #(
   // Four words are taken ahead of the wire. A frame starts only when the
   // queue is full or holds the frame's end, which covers 40 byte times of
   // preamble and data before the egress must supply the next word.
-  reg     [FIFO_W-1:0] queue_q                                              [0:QUEUE_DEPTH-1];
-  reg     [       3:0] slot_valid_q;
-  reg     [       1:0] queue_wr_q;
-  reg     [       1:0] queue_rd_q;
-  wire    [FIFO_W-1:0] head = queue_q[queue_rd_q];
-  wire                 head_valid = slot_valid_q[queue_rd_q];
-  wire                 head_sof = head[W_SOF];
-  wire                 head_eof = head[W_EOF];
-  wire                 head_hold = head[W_HOLD];
-  wire    [       2:0] head_last = head[W_NBYTES+:3] - 3'd1;
+  reg [FIFO_W-1:0] queue_q[0:QUEUE_DEPTH-1];
+  reg [3:0] slot_valid_q;
+  reg [1:0] queue_write_q;
+  reg [1:0] queue_read_q;
+  wire [FIFO_W-1:0] head = queue_q[queue_read_q];
+  wire head_valid = slot_valid_q[queue_read_q];
+  wire head_sof = head[FIELD_SOF];
+  wire head_eof = head[FIELD_EOF];
+  wire head_hold = head[FIELD_HOLD];
+  wire [2:0] head_last_byte = head[FIELD_BYTE_COUNT+:3] - 3'd1;
   // an end word without bytes ends a frame that the core cut off
-  wire                 head_abort = head_eof && (head[W_NBYTES+:4] == 4'd0);
-  wire                 queue_full = &slot_valid_q;
-  reg     [       3:0] slot_eof;
-  wire                 queue_has_end = |(slot_valid_q & slot_eof);
-  reg                  pop;
+  wire head_abort = head_eof && (head[FIELD_BYTE_COUNT+:4] == 4'd0);
+  wire queue_full = &slot_valid_q;
+  reg [3:0] slot_eof;
+  wire queue_has_end = |(slot_valid_q & slot_eof);
+  reg pop;
 
-  integer              slot;
+  integer slot;
   always @(*) begin
     for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
-      slot_eof[slot] = queue_q[slot][W_EOF];
+      slot_eof[slot] = queue_q[slot][FIELD_EOF];
     end
   end
 
@@ -82,56 +82,56 @@ module lq_mac_gmii_tx #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= 4'd0;
-      queue_wr_q   <= 2'd0;
-      queue_rd_q   <= 2'd0;
+      slot_valid_q  <= 4'd0;
+      queue_write_q <= 2'd0;
+      queue_read_q  <= 2'd0;
       for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
         queue_q[slot] <= {FIFO_W{1'b0}};
       end
     end else if (!link_ready) begin
-      slot_valid_q <= 4'd0;
-      queue_wr_q   <= 2'd0;
-      queue_rd_q   <= 2'd0;
+      slot_valid_q  <= 4'd0;
+      queue_write_q <= 2'd0;
+      queue_read_q  <= 2'd0;
     end else begin
       if (push) begin
-        queue_q[queue_wr_q] <= fifo_rd_data;
-        queue_wr_q          <= queue_wr_q + 1'b1;
+        queue_q[queue_write_q] <= fifo_rd_data;
+        queue_write_q          <= queue_write_q + 1'b1;
       end
       if (pop) begin
-        queue_rd_q <= queue_rd_q + 1'b1;
+        queue_read_q <= queue_read_q + 1'b1;
       end
-      slot_valid_q <= (slot_valid_q & ~(pop ? (4'd1 << queue_rd_q) : 4'd0)) |
-                      (push ? (4'd1 << queue_wr_q) : 4'd0);
+      slot_valid_q <= (slot_valid_q & ~(pop ? (4'd1 << queue_read_q) : 4'd0)) |
+                      (push ? (4'd1 << queue_write_q) : 4'd0);
     end
   end
 
   // ==========================================================================
   // Framing
   // ==========================================================================
-  reg  [        2:0] state_q;
-  reg  [        3:0] gap_q;
-  reg  [        2:0] pre_q;
-  reg  [        2:0] byte_q;
-  reg  [COUNT_W-1:0] total_q;
-  reg  [        1:0] fcs_q;
-  reg  [       31:0] crc_q;
-  reg                launch_pend_q;
-  wire [       31:0] crc_next;
-  reg  [        7:0] out_byte;
-  reg                load_en;
-  reg                load_er;
-  reg                crc_step;
-  reg                start;
-  reg                sfd_now;
-  reg                short_now;
-  reg                abort_now;
-  reg                done_now;
+  reg [2:0] state_q;
+  reg [3:0] gap_count_q;
+  reg [2:0] preamble_count_q;
+  reg [2:0] byte_index_q;
+  reg [COUNT_W-1:0] data_count_q;
+  reg [1:0] fcs_index_q;
+  reg [31:0] crc_q;
+  reg launch_pending_q;
+  wire [31:0] crc_next;
+  reg [7:0] out_byte;
+  reg output_enable;
+  reg output_error;
+  reg crc_step;
+  reg start;
+  reg sfd_now;
+  reg underrun_now;
+  reg abort_now;
+  reg done_now;
 
-  wire               launch_seen = launch_pend_q || launch;
-  wire               frame_ready = head_valid && head_sof && (queue_full || queue_has_end);
-  wire               may_start = (gap_q == 4'd0) && frame_ready && (!head_hold || launch_seen);
-  wire [        7:0] head_byte = head[{1'b0, byte_q, 3'b000}+:8];
-  wire [       31:0] fcs_word = ~crc_q;
+  wire launch_seen = launch_pending_q || launch;
+  wire frame_ready = head_valid && head_sof && (queue_full || queue_has_end);
+  wire may_start = (gap_count_q == 4'd0) && frame_ready && (!head_hold || launch_seen);
+  wire [7:0] head_byte = head[{1'b0, byte_index_q, 3'b000}+:8];
+  wire [31:0] fcs_word = ~crc_q;
 
   lq_mac_crc8 u_crc (
       .crc_in (crc_q),
@@ -140,59 +140,59 @@ module lq_mac_gmii_tx #(
   );
 
   always @(*) begin
-    out_byte  = 8'h00;
-    load_en   = 1'b0;
-    load_er   = 1'b0;
-    crc_step  = 1'b0;
-    start     = 1'b0;
-    sfd_now   = 1'b0;
-    short_now = 1'b0;
-    abort_now = 1'b0;
-    done_now  = 1'b0;
-    pop       = 1'b0;
+    out_byte      = 8'h00;
+    output_enable = 1'b0;
+    output_error  = 1'b0;
+    crc_step      = 1'b0;
+    start         = 1'b0;
+    sfd_now       = 1'b0;
+    underrun_now  = 1'b0;
+    abort_now     = 1'b0;
+    done_now      = 1'b0;
+    pop           = 1'b0;
     if (!link_ready) begin
       // cut off a frame in progress
-      load_en = (state_q != ST_IDLE) && (state_q != ST_DROP);
-      load_er = load_en;
+      output_enable = (state_q != STATE_IDLE) && (state_q != STATE_DROP);
+      output_error  = output_enable;
     end else begin
       case (state_q)
-        ST_IDLE: begin
+        STATE_IDLE: begin
           if (head_valid && !head_sof) begin
             pop = 1'b1;
           end else if (may_start) begin
             start    = 1'b1;
-            load_en  = 1'b1;
+            output_enable  = 1'b1;
             out_byte = PREAMBLE_BYTE;
           end
         end
-        ST_PRE: begin
-          load_en  = 1'b1;
-          out_byte = (pre_q == PRE_BYTES) ? SFD_BYTE : PREAMBLE_BYTE;
-          sfd_now  = (pre_q == PRE_BYTES);
+        STATE_PREAMBLE: begin
+          output_enable = 1'b1;
+          out_byte = (preamble_count_q == PREAMBLE_BYTES) ? SFD_BYTE : PREAMBLE_BYTE;
+          sfd_now = (preamble_count_q == PREAMBLE_BYTES);
         end
-        ST_DATA: begin
-          load_en = 1'b1;
+        STATE_DATA: begin
+          output_enable = 1'b1;
           if (head_valid && head_abort) begin
-            abort_now = 1'b1;
-            load_er   = 1'b1;
-            pop       = 1'b1;
+            abort_now    = 1'b1;
+            output_error = 1'b1;
+            pop          = 1'b1;
           end else if (head_valid) begin
             out_byte = head_byte;
             crc_step = 1'b1;
-            pop      = (byte_q == head_last);
+            pop      = (byte_index_q == head_last_byte);
           end else begin
-            short_now = 1'b1;
-            load_er   = 1'b1;
+            underrun_now = 1'b1;
+            output_error = 1'b1;
           end
         end
-        ST_PAD: begin
-          load_en  = 1'b1;
+        STATE_PAD: begin
+          output_enable = 1'b1;
           crc_step = 1'b1;
         end
-        ST_FCS: begin
-          load_en  = 1'b1;
-          out_byte = fcs_word[{fcs_q, 3'b000}+:8];
-          done_now = (fcs_q == 2'd3);
+        STATE_FCS: begin
+          output_enable = 1'b1;
+          out_byte = fcs_word[{fcs_index_q, 3'b000}+:8];
+          done_now = (fcs_index_q == 2'd3);
         end
         default: begin
           pop      = head_valid;
@@ -204,100 +204,100 @@ module lq_mac_gmii_tx #(
 
   assign sfd_pulse  = sfd_now;
   assign done_pulse = done_now;
-  assign underrun   = short_now;
+  assign underrun   = underrun_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
-      gap_q         <= 4'd0;
-      pre_q         <= 3'd0;
-      byte_q        <= 3'd0;
-      total_q       <= {COUNT_W{1'b0}};
-      fcs_q         <= 2'd0;
-      crc_q         <= CRC_INIT;
-      launch_pend_q <= 1'b0;
-      gmii_txd      <= 8'h00;
-      gmii_tx_en    <= 1'b0;
-      gmii_tx_er    <= 1'b0;
+      state_q          <= STATE_IDLE;
+      gap_count_q      <= 4'd0;
+      preamble_count_q <= 3'd0;
+      byte_index_q     <= 3'd0;
+      data_count_q     <= {COUNT_W{1'b0}};
+      fcs_index_q      <= 2'd0;
+      crc_q            <= CRC_INIT;
+      launch_pending_q <= 1'b0;
+      gmii_txd         <= 8'h00;
+      gmii_tx_en       <= 1'b0;
+      gmii_tx_er       <= 1'b0;
     end else begin
       gmii_txd   <= out_byte;
-      gmii_tx_en <= load_en;
-      gmii_tx_er <= load_er;
+      gmii_tx_en <= output_enable;
+      gmii_tx_er <= output_error;
 
       if (crc_step) begin
-        crc_q   <= crc_next;
-        total_q <= total_q + 1'b1;
+        crc_q <= crc_next;
+        data_count_q <= data_count_q + 1'b1;
       end
 
       if (!link_ready) begin
-        launch_pend_q <= 1'b0;
+        launch_pending_q <= 1'b0;
       end else if (start && head_hold) begin
-        launch_pend_q <= 1'b0;
+        launch_pending_q <= 1'b0;
       end else if (launch) begin
-        launch_pend_q <= 1'b1;
+        launch_pending_q <= 1'b1;
       end
 
       if (!link_ready) begin
-        if ((state_q != ST_IDLE) && (state_q != ST_DROP)) begin
-          gap_q <= GAP_BYTES;
+        if ((state_q != STATE_IDLE) && (state_q != STATE_DROP)) begin
+          gap_count_q <= GAP_BYTES;
         end
-        state_q <= ST_IDLE;
+        state_q <= STATE_IDLE;
       end else begin
         case (state_q)
-          ST_IDLE: begin
+          STATE_IDLE: begin
             if (start) begin
-              state_q <= ST_PRE;
-              pre_q   <= 3'd1;
-            end else if (gap_q != 4'd0) begin
-              gap_q <= gap_q - 1'b1;
+              state_q <= STATE_PREAMBLE;
+              preamble_count_q <= 3'd1;
+            end else if (gap_count_q != 4'd0) begin
+              gap_count_q <= gap_count_q - 1'b1;
             end
           end
-          ST_PRE: begin
+          STATE_PREAMBLE: begin
             if (sfd_now) begin
-              state_q <= ST_DATA;
-              byte_q  <= 3'd0;
-              total_q <= {COUNT_W{1'b0}};
-              crc_q   <= CRC_INIT;
+              state_q <= STATE_DATA;
+              byte_index_q <= 3'd0;
+              data_count_q <= {COUNT_W{1'b0}};
+              crc_q <= CRC_INIT;
             end else begin
-              pre_q <= pre_q + 1'b1;
+              preamble_count_q <= preamble_count_q + 1'b1;
             end
           end
-          ST_DATA: begin
+          STATE_DATA: begin
             if (abort_now) begin
-              state_q <= ST_IDLE;
-              gap_q   <= GAP_BYTES;
-            end else if (short_now) begin
-              state_q <= ST_DROP;
-              gap_q   <= GAP_BYTES;
+              state_q <= STATE_IDLE;
+              gap_count_q <= GAP_BYTES;
+            end else if (underrun_now) begin
+              state_q <= STATE_DROP;
+              gap_count_q <= GAP_BYTES;
             end else if (pop) begin
-              byte_q <= 3'd0;
+              byte_index_q <= 3'd0;
               if (head_eof) begin
-                state_q <= (total_q < LAST_PAD) ? ST_PAD : ST_FCS;
-                fcs_q   <= 2'd0;
+                state_q <= (data_count_q < PAD_LAST_COUNT) ? STATE_PAD : STATE_FCS;
+                fcs_index_q <= 2'd0;
               end
             end else begin
-              byte_q <= byte_q + 1'b1;
+              byte_index_q <= byte_index_q + 1'b1;
             end
           end
-          ST_PAD: begin
-            if (total_q == LAST_PAD) begin
-              state_q <= ST_FCS;
-              fcs_q   <= 2'd0;
+          STATE_PAD: begin
+            if (data_count_q == PAD_LAST_COUNT) begin
+              state_q <= STATE_FCS;
+              fcs_index_q <= 2'd0;
             end
           end
-          ST_FCS: begin
-            fcs_q <= fcs_q + 1'b1;
-            if (fcs_q == 2'd3) begin
-              state_q <= ST_IDLE;
-              gap_q   <= GAP_BYTES;
+          STATE_FCS: begin
+            fcs_index_q <= fcs_index_q + 1'b1;
+            if (fcs_index_q == 2'd3) begin
+              state_q <= STATE_IDLE;
+              gap_count_q <= GAP_BYTES;
             end
           end
           default: begin
-            if (gap_q != 4'd0) begin
-              gap_q <= gap_q - 1'b1;
+            if (gap_count_q != 4'd0) begin
+              gap_count_q <= gap_count_q - 1'b1;
             end
             if (pop && head_eof) begin
-              state_q <= ST_IDLE;
+              state_q <= STATE_IDLE;
             end
           end
         endcase
