@@ -126,7 +126,10 @@ module lq_mac_gmii_tx_chk (
     input logic link_ready,
     input logic underrun,
     input logic gmii_tx_en,
-    input logic gmii_tx_er
+    input logic gmii_tx_er,
+    input logic sfd_now,
+    input logic queue_full,
+    input logic queue_has_end
 );
 
   logic [4:0] idle_q;
@@ -147,6 +150,13 @@ module lq_mac_gmii_tx_chk (
   a_tx_no_underrun :
   assert property (@(posedge clk) disable iff (!rst_n || !link_ready) !underrun)
   else $error("mac tx: FIFO ran dry in mid-frame");
+
+  // An unheld frame starts on its first word, so the rest of chunk 0 must
+  // have followed by the SFD
+  a_tx_chunk0_by_sfd :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_ready)
+      sfd_now |-> queue_full || queue_has_end)
+  else $error("mac tx: fewer than four words of the frame queued at the SFD");
 
   a_tx_gap :
   assert property (@(posedge clk) disable iff (!rst_n) gmii_tx_en && !$past(

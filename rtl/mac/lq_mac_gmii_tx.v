@@ -50,9 +50,11 @@ module lq_mac_gmii_tx #(
   // ==========================================================================
   // Prefetch queue
   // ==========================================================================
-  // Four words are taken ahead of the wire. A frame starts only when the
-  // queue is full or holds the frame's end, which covers 40 byte times of
-  // preamble and data before the egress must supply the next word.
+  // Four words are taken ahead of the wire. An unheld frame starts on its
+  // first word, because the egress hands a 1G frame over only once chunk 0
+  // is written, so words 1 to 3 follow at core rate and chunk 1 has 40 byte
+  // times to arrive. A held frame waits for a full queue or its end, which
+  // it reaches long before its launch.
   reg [FIFO_W-1:0] queue_q[0:QUEUE_DEPTH-1];
   reg [3:0] slot_valid_q;
   reg [1:0] queue_write_q;
@@ -128,7 +130,7 @@ module lq_mac_gmii_tx #(
   reg done_now;
 
   wire launch_seen = launch_pending_q || launch;
-  wire frame_ready = head_valid && head_sof && (queue_full || queue_has_end);
+  wire frame_ready = head_valid && head_sof && (queue_full || queue_has_end || !head_hold);
   wire may_start = (gap_count_q == 4'd0) && frame_ready && (!head_hold || launch_seen);
   wire [7:0] head_byte = head[{1'b0, byte_index_q, 3'b000}+:8];
   wire [31:0] fcs_word = ~crc_q;

@@ -611,6 +611,8 @@ module tb_lq_mac;
     real          launch_time;
     longint       id;
     bit           uncertain;
+    real          first_time;
+    bit           first_on_idle;
   } tx_frame_t;
 
   tx_frame_t tx_expect      [NP]                 [$];
@@ -618,6 +620,10 @@ module tb_lq_mac;
   int        tx_seen        [NP];
   int        tx_cut         [NP];
   bit        tx_reset_window[NP];
+  real       unheld_lat_sum [ 2];
+  real       unheld_lat_min [ 2] = '{1e12, 1e12};
+  real       unheld_lat_max [ 2];
+  int        unheld_lat_n   [ 2];
   real       launch_lat_sum [ 2];
   real       launch_lat_min [ 2] = '{1e12, 1e12};
   real       launch_lat_max [ 2];
@@ -684,6 +690,13 @@ module tb_lq_mac;
         // the handshake is taken from the same edge sample the MAC uses
         taken = tx_taken[p];
         wait (tx_taken[p] != taken);
+        if (w == 0) begin
+          // first word on an idle wire, for the unheld start latency
+          tx_expect[p][tx_expect[p].size()-1].first_time = $realtime;
+          tx_expect[p][tx_expect[p].size()-1].first_on_idle =
+              tx_expect[p].size() == 1 && !tx_busy_wire[p] &&
+              ($realtime - tx_last_end[p]) > 12 * ((p >= NG) ? XGMII_PS / 8 : GMII_PS);
+        end
         w++;
       end else begin
         tx_valid_a[p] <= 1'b0;
@@ -894,6 +907,14 @@ module tb_lq_mac;
     tx_seen[p]++;
     if (f.uncertain) rmon_tx(p, f.data.size(), f.data);
     tx_sfd_pair(p, sfd_t, 0);
+    if (!f.hold && f.first_on_idle) begin
+      real lat = sfd_t - f.first_time;
+      int  k = (p >= NG);
+      unheld_lat_sum[k] += lat;
+      unheld_lat_n[k]++;
+      if (lat < unheld_lat_min[k]) unheld_lat_min[k] = lat;
+      if (lat > unheld_lat_max[k]) unheld_lat_max[k] = lat;
+    end
     if (f.hold) begin
       real lat = sfd_t - f.launch_time;
       int  k = (p >= NG);
@@ -1502,6 +1523,15 @@ module tb_lq_mac;
             launch_lat_min[k] / 1000.0,
             launch_lat_max[k] / 1000.0,
             launch_lat_n[k]
+        );
+      if (unheld_lat_n[k] > 0)
+        $display(
+            "%s unheld first word to SFD at pins, idle wire: mean %0.2f ns, min %0.2f, max %0.2f over %0d frames",
+            kind,
+            unheld_lat_sum[k] / unheld_lat_n[k] / 1000.0,
+            unheld_lat_min[k] / 1000.0,
+            unheld_lat_max[k] / 1000.0,
+            unheld_lat_n[k]
         );
       if (txsfd_lat_n[k] > 0)
         $display(
