@@ -62,9 +62,11 @@ kept outer tag.
 
 A held frame is pushed into the transmit FIFO from 96 ns before its start
 time, so its first word crosses before the launch pulse does. When its first
-word goes out, its start time enters a two-entry launch queue, and the
-launch pulse fires in the first cycle in which the schedule count has
-reached the oldest queued start. The queue is needed because a short frame
+word goes out, its start time less 3 ns enters a two-entry launch queue,
+and the launch pulse is raised in the first cycle in which the schedule
+count has reached that value. The MAC's launch toggle takes the pulse at the
+end of that cycle, which is the first core clock edge at or after the start
+time, 0 to 3 ns late. The queue is needed because a short frame
 can be in the transmit FIFO completely, with its context free for the next
 frame, long before its start, and the next held frame can begin before that
 launch. Pulses are kept at least seven cycles apart, as the MAC requires,
@@ -131,8 +133,9 @@ every frame selected after it rises leaves intact and that the lost frames
 equal the ``cut_off`` pulses. A third of the frames are held, to rising
 start times up to 600 ns ahead, and the test checks that no held frame's
 first word leaves more than 96 ns before its start and that every held frame
-that starts gets one launch, in order, at its start or at most two cycles
-after its first word if that is later. The launch checks caught the earlier
+that starts gets one launch, in order, sampled at the first clock edge at
+or after its start, or at most two cycles after its first word if that is
+later. The launch checks caught the earlier
 launch logic, which lost the launch of a held frame that had left its
 context before its start. Time-step discards are not covered by a unit
 test.

@@ -94,6 +94,11 @@ module lq_egr_port #(
   // start time, so the first word is there before the launch toggle is.
   localparam [63:0] PUSH_ADVANCE = (HOST != 0) ? 64'd0 : 64'd96;
 
+  // The launch pulse is raised one core cycle before the start time, because
+  // the MAC's launch toggle flips at the edge after the pulse. The toggle then
+  // flips 0 to 3 ns after the start time.
+  localparam [63:0] LAUNCH_LEAD = 64'd3;
+
   // ==========================================================================
   // Frame contexts: head is being sent, next has its read requested
   // ==========================================================================
@@ -108,6 +113,7 @@ module lq_egr_port #(
   reg                  head_valid_q;
   reg  [LQ_DREC_W-1:0] head_rec_q;
   reg  [63:0]          head_start_q;
+  reg  [63:0]          head_launch_q;
   reg                  head_hold_q;
   reg                  head_drop_q;
   reg                  head_started_q;
@@ -316,6 +322,7 @@ module lq_egr_port #(
       head_valid_q    <= 1'b0;
       head_rec_q      <= {LQ_DREC_W{1'b0}};
       head_start_q    <= 64'd0;
+      head_launch_q   <= 64'd0;
       head_hold_q     <= 1'b0;
       head_drop_q     <= 1'b0;
       head_started_q  <= 1'b0;
@@ -328,6 +335,7 @@ module lq_egr_port #(
         head_valid_q    <= 1'b1;
         head_rec_q      <= next_rec_q;
         head_start_q    <= next_start_q;
+        head_launch_q   <= next_start_q - LAUNCH_LEAD;
         head_hold_q     <= next_hold_q;
         head_drop_q     <= ~tx_up | next_drop_q | next_step_s0;
         head_started_q  <= 1'b0;
@@ -421,7 +429,7 @@ module lq_egr_port #(
           end
           if (launch_push) begin
             launch_valid_q[launch_wr_q] <= 1'b1;
-            launch_time_q[launch_wr_q]  <= head_start_q + (time_step ? time_step_delta : 64'd0);
+            launch_time_q[launch_wr_q]  <= head_launch_q + (time_step ? time_step_delta : 64'd0);
             launch_wr_q                 <= ~launch_wr_q;
           end
         end

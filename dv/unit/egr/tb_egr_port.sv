@@ -204,9 +204,9 @@ module tb_egr_port;
   // launch of held frames
   // --------------------------------------------------------------------------
   // A held frame's first word goes out no earlier than 96 ns before its
-  // start. Each held frame that starts gets one launch, in order, in the
-  // first cycle at or after its start and after its first word. Frames cut
-  // off with tx_up lose their launches.
+  // start. Each held frame that starts gets one launch, in order, sampled at
+  // the first clock edge at or after its start and after its first word.
+  // Frames cut off with tx_up lose their launches.
   longint launch_q[$];
   longint first_at[$];
   int     launches = 0;
@@ -224,7 +224,7 @@ module tb_egr_port;
           automatic longint due = launch_q.pop_front();
           automatic longint first = first_at.pop_front();
           automatic longint earliest = (due > first) ? due : first;
-          if (longint'(time_sched) < due || longint'(time_sched) > earliest + 6) begin
+          if (longint'(time_sched) + 3 < due || longint'(time_sched) > earliest + 6) begin
             $display("ERROR launch at %0d, start %0d, first word at %0d", time_sched, due, first);
             errors++;
           end
