@@ -253,8 +253,11 @@ sample of cycle t. The frame is chosen in cycle t+3, asked for in t+5 and
 loaded into the read engine in t+6. The first read slot of the port from
 cycle t+8 on, d cycles later, brings its first word into the transmit FIFO
 two cycles after the slot, 10 + d cycles after t. The MAC then reaches the
-launch-equivalent point after the figures of the table below, measured with
-the stage probe of the design document's section 7. ``lq_tsel`` keeps a copy
+launch-equivalent point after the figures of the table below. The 10G
+figures were measured with the stage probe of the design document's section
+7. The 1G figures are the first-word-to-SFD time of an unheld frame on an
+idle wire that ``mac_traffic_sim`` reports (88.5 to 95.8 ns), less the fixed
+launch latency of 85.5 ns. ``lq_tsel`` keeps a copy
 of the buffer's slot counter (``cal_run`` is the buffer's ``init_done``, and
 ``lq_cal_mirror_chk`` asserts that the copies agree), and each port looks up
 both times in two 42-entry tables built from ``rtl/include/lq_calendar.vh``.
@@ -267,9 +270,9 @@ both times in two 42-entry tables built from ``rtl/include/lq_calendar.vh``.
      - ``EPT_MIN``
      - ``EPT_MAX``
    * - 1G
-     - 25 to 35 ns (four words prefetched)
-     - floor((10 + d) x 3.003) + 25 ns
-     - ceil((10 + d) x 3.003) + 35 ns
+     - 2 to 11 ns (first word)
+     - floor((10 + d) x 3.003) + 2 ns
+     - ceil((10 + d) x 3.003) + 11 ns
    * - 10G
      - 44 to 56 ns (eight words, two read slots)
      - floor((10 + d) x 3.003) + 44 ns

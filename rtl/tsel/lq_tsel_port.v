@@ -64,8 +64,8 @@ module lq_tsel_port #(
   // head that may still wait for a chunk is planned WRITE_WAIT later.
   localparam integer PIPE_CYCLES = 10;
   localparam integer SLOT_LEAD = 5;
-  localparam integer PRESENT_LO = (KIND == LQ_KIND_1G) ? 25 : (KIND == LQ_KIND_10G) ? 44 : 0;
-  localparam integer PRESENT_HI = (KIND == LQ_KIND_1G) ? 35 : (KIND == LQ_KIND_10G) ? 56 : 6;
+  localparam integer PRESENT_LO = (KIND == LQ_KIND_1G) ? 2 : (KIND == LQ_KIND_10G) ? 44 : 0;
+  localparam integer PRESENT_HI = (KIND == LQ_KIND_1G) ? 11 : (KIND == LQ_KIND_10G) ? 56 : 6;
   localparam [31:0] WRITE_WAIT = (KIND == LQ_KIND_10G) ? 32'd270 : 32'd127;
   localparam integer EPT_W = 10;
   localparam integer EPT_ENTRIES = 64;
