@@ -58,11 +58,11 @@ module lq_time (
   localparam [7:0] ADDEND_NS_RESET = 8'd3;
   localparam [31:0] ADDEND_FRAC_RESET = 32'h00C4CE08;
 
-  // Mean MAC latencies from the SFD at the pins to the core event, ns
-  localparam [15:0] COMP_RX_1G_RESET = 16'd18;
-  localparam [15:0] COMP_TX_1G_RESET = 16'd10;
-  localparam [15:0] COMP_RX_10G_RESET = 16'd17;
-  localparam [15:0] COMP_TX_10G_RESET = 16'd10;
+  // Mean latencies from the SFD instant to the core event, ns
+  localparam [15:0] COMP_RX_1G_RESET = LQ_TIME_COMP_RX_1G_RESET[15:0];
+  localparam [15:0] COMP_TX_1G_RESET = LQ_TIME_COMP_TX_1G_RESET[15:0];
+  localparam [15:0] COMP_RX_10G_RESET = LQ_TIME_COMP_RX_10G_RESET[15:0];
+  localparam [15:0] COMP_TX_10G_RESET = LQ_TIME_COMP_TX_10G_RESET[15:0];
   localparam [35:0] HALF_NS = 36'd8;
 
   // ==========================================================================
