@@ -1194,22 +1194,55 @@ synchronized SFD pulse. A receive stamp is the time base at that edge less
 ``LQ_TIME_COMP_RX_1G`` or ``LQ_TIME_COMP_RX_10G`` ns and, on XGMII, plus
 0.8 ns per lane before the SFD's lane. A transmit stamp is the time base at
 the synchronized event less ``LQ_TIME_COMP_TX_*`` ns, plus 0.8 ns per lane on
-XGMII likewise. The reset values are the measured mean latencies of the
-design, given in section 12.3.
+XGMII likewise. The reset values are given in the table below with the
+mean latency from the SFD instant of section 12.1 to the synchronized event.
+Each reset value is 2 ns below that latency, rounded down, because stamps
+taken with the latencies themselves lie 1.6 to 2.3 ns early in every kind
+against the time base of section 16 (the design document, section 7).
+
+.. list-table:: Compensation reset values
+   :header-rows: 1
+
+   * - Register
+     - Latency
+     - Mean
+     - Reset
+   * - ``LQ_TIME_COMP_RX_1G``
+     - one port clock, then 17 to 20 ns
+     - 26.5 ns
+     - 24
+   * - ``LQ_TIME_COMP_RX_10G``
+     - one port clock, then 15.4 to 18.4 ns
+     - 23.3 ns
+     - 21
+   * - ``LQ_TIME_COMP_TX_1G``
+     - 9 to 12 ns
+     - 10.5 ns
+     - 8
+   * - ``LQ_TIME_COMP_TX_10G``
+     - 9 to 12 ns
+     - 10.5 ns
+     - 8
+
+The spread of each latency is one core cycle. With the reset values the
+mean stamp error is 0.2 to 0.4 ns late in every kind.
 
 12.3 Fixed latencies
 --------------------
 
-The launch pulse of a held frame fires in the first core cycle at or after
-its start time, 0 to 3 ns late. From the pulse to the SFD at the pins takes
-80 to 88 ns on a 1G port (mean 84.0 ns) and 26 to 32 ns on a 10G port (mean
-28.6 ns, to the word holding the SFD in lane 7). These figures, like the
-transmit compensation of section 12.2, take the SFD at the transmit clock
-edge at which the switch drives the SFD byte onto the pins. A PHY samples it
-one port clock later. The fixed latency of section
-11.3 is therefore 85.5 ns on a 1G port and 30.3 ns on a 10G port, with a
-spread of ±5.5 ns and ±4.7 ns, within one port clock. The design document's budget section gives these figures
-with the make target that measured them.
+The launch pulse of a held frame is taken by the transmit MAC's launch
+crossing at the first core clock edge at or after its start time, 0 to 3 ns
+late. From that edge to the SFD at the pins takes 80 to 88 ns on a 1G port
+(mean 84.0 ns) and 25.6 to 32 ns on a 10G port (mean 28.8 ns) to the word
+holding the SFD in lane 7. As in section 12.1, the SFD is at the transmit
+clock edge at which the switch drives it onto the pins, and a PHY samples
+it one port clock later. On a 10G port the SFD instant of section 12.1 lies
+5.6 ns after that word's edge.
+
+The fixed latency of section 11.3 is therefore 85.5 ns on a 1G port and
+30.3 ns on a 10G port (to the word holding the SFD), with a spread of
+±5.5 ns and ±4.7 ns, within one port clock. The design document's budget
+section gives these figures with the make target that measured them.
 
 12.4 Timestamp FIFOs
 --------------------
