@@ -441,6 +441,7 @@ module lq_egr_port #(
       // the host port launches nothing, so steps do not concern it here
       /* verilator lint_off UNUSEDSIGNAL */
       wire [LQ_SCHED_W-1:0] unused_delta = time_step_delta;
+      wire [63:0] unused_launch = head_launch_q;
       /* verilator lint_on UNUSEDSIGNAL */
       assign tx_launch      = 1'b0;
       assign launch_lost_s0 = 1'b0;
