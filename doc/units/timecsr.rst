@@ -123,8 +123,7 @@ Receive and transmit stamps are formed the same way.
 
 The stamp channels see the time bus of cycle t, which is one effective addend
 older than the sampling edge, so the addend is added back. The edge is where
-lq_mac measured its latencies (lq_mac unit document, section 5), so the
-compensation registers hold those latencies without a correction.
+lq_mac measured its latencies (lq_mac unit document, section 5).
 
 The stamps are computed as follows.
 
@@ -146,22 +145,22 @@ zero borrows a second, one of 10^9 or more carries one. The monotonic part of
 the stamp is moved and rounded the same way, modulo 2^32.
 
 The compensation registers hold ns in bits [15:0], and bits [31:16] read as
-zero. They include the synchronizer delay of lq_mac. Their reset values are
-the measured mean latencies from the SFD at the pins to the core event,
-rounded to whole nanoseconds, as listed below.
+zero. They include the synchronizer delay of lq_mac. Their reset values come
+from ``sw/lq_regs.h`` (``LQ_TIME_COMP_*_RESET``) and are listed below with
+the mean latency from the SFD instant of the interface specification,
+section 12.1, to the core event. A receive instant lies one port clock
+before the edge at which the MAC samples the SFD. Each reset value is 2 ns
+below the mean latency, rounded down, which centres the stamp errors that
+``top_time_accuracy_sim`` measures.
 
 ===============  ============  =====
 Register         Mean latency  Reset
 ===============  ============  =====
-``COMP_RX_1G``   18.5 ns       18
-``COMP_RX_10G``  16.9 ns       17
-``COMP_TX_1G``   10.5 ns       10
-``COMP_TX_10G``  10.5 ns       10
+``COMP_RX_1G``   26.5 ns       24
+``COMP_RX_10G``  23.3 ns       21
+``COMP_TX_1G``   10.5 ns       8
+``COMP_TX_10G``  10.5 ns       8
 ===============  ============  =====
-
-Over the measured latency ranges of lq_mac, which span one core cycle per
-path, the reset values give stamp errors of -1.6 to +2.6 ns on GMII receive
-and on transmit, and -2.2 to +2.0 ns on XGMII receive.
 
 1.7 Event inputs
 ----------------
