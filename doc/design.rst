@@ -215,13 +215,27 @@ are given in the table below, in core cycles.
      - 1
    * - first word to SFD at the pins
      - 27 (tx CDC and preamble)
-     - 37 to 40
-     - 37 to 40
+     - 29.5 to 32 (37 to 40 before)
+     - 29.5 to 32 (37 to 40 before)
 
 The receive MAC takes four to seven cycles more than the budget from the
-last byte to the last word in the core, and the GMII transmitter starts a
-frame only when four words are in its prefetch queue, which costs about
-eight cycles that the budget does not hold. Both lie in lq_mac. The budget's
+last byte to the last word in the core. The GMII transmitter starts an
+unheld frame as soon as its first word is in the prefetch queue. Before,
+it waited for four words, which cost three port clocks (eight core cycles).
+The first-word row above for the 1G egress is the MAC unit testbench's
+figure for an unheld frame on an idle wire (88.5 to 95.8 ns). The remaining
+two or three cycles over the budget lie in the transmit crossing.
+
+Starting on the first word cannot run the GMII transmitter dry. A 1G or
+host egress hands a frame over only once its chunk 0 is written, and it
+sends the four words of a chunk in consecutive cycles, so chunk 0 is in the
+prefetch queue by the SFD (assertion ``a_tx_chunk0_by_sfd``). Chunk 1 is
+needed 40 byte times (107 core cycles) after the start. On 1G and host
+ingress it is written at most 42 cycles after chunk 0 and read in the
+egress port's next read slot, at most 42 cycles later, so it arrives at
+least 20 cycles before it is needed. Every later chunk has 85 cycles per
+chunk against one read slot in 42. ``a_tx_no_underrun`` checks the wire in
+every test. The budget's
 commit row of 26 includes waiting behind the 10G and host ports, which the
 idle test does not see, so the worst case under load is larger than
 measured. Commit latency for 10G and host ingress is 11 cycles against 10 in
@@ -230,7 +244,9 @@ repay it.
 
 The latencies measured by ``top_latency_sim`` and ``top_latency_short_sim``
 (``make test``) and ``top_latency_pairs_sim`` (``make test-long``) are given
-in the table below as the worst over each run, in core cycles.
+in the table below as the worst over each run, in core cycles. The first
+column was measured with the GMII start on the first word, the second
+before it, and ``top_latency_pairs_sim`` has not been run since.
 
 .. list-table:: Measured latency, limit 120
    :header-rows: 1
@@ -239,50 +255,109 @@ in the table below as the worst over each run, in core cycles.
      - ``top_latency_short_sim``, 64 and 65 bytes
      - ``top_latency_pairs_sim``, 64 to 1,522 bytes
    * - 1G to 1G
-     - 104.8
+     - 101.0
      - 104.7
    * - 1G to 10G
-     - 80.1
+     - 89.9
      - 96.2
    * - 10G to 1G
-     - 124.9 (over)
+     - 122.0 (over)
      - 123.0 (over)
    * - 10G to 10G
-     - 79.5
+     - 88.0
      - 75.5
    * - host to 1G
-     - 116.6
+     - 94.4
      - 142.1 at 1,522 bytes (over)
    * - 1G to host
-     - 71.9
+     - 70.5
      - 71.2
    * - host to 10G
-     - 107.9
+     - 107.8
      - 157.4 at 1,522 bytes (over)
    * - 10G to host
-     - 78.1
+     - 78.7
      - 81.7
 
 ``top_latency_sim`` (``make test``, 1G to 1G, 64 and 65 bytes over all 42
-calendar phases) measures 112.6, against 120.2 before the path was
-shortened. ``top_latency_short_sim`` runs four frames per pair and size with
-seed 231, and ``top_latency_pairs_sim`` one frame per pair and size with seed
-301, so neither covers every calendar phase of every pair.
-``top_latency_pairs_b_sim`` runs twelve and was not run.
+calendar phases) measures 105.2, against 112.6 before the GMII start on the
+first word and 120.2 before the path was shortened.
+``top_latency_short_sim`` runs four frames per pair and size with seed 231,
+and ``top_latency_pairs_sim`` one frame per pair and size with seed 301, so
+neither covers every calendar phase of every pair. The same run of
+``top_latency_short_sim`` on the design before the GMII change gave 130.4
+for 10G to 1G, 120.7 for host to 1G and 80.1 for 1G to 10G, so a change of
+eight or ten cycles in a pair that the change does not touch is the effect
+of other calendar phases. ``top_latency_pairs_b_sim`` runs twelve and was
+not run.
 
-10G to 1G is over the limit at short frames by up to five cycles. The
-cycles over the budget on that path all lie in lq_mac (see the stage
-table). Long host frames are over the limit
-to both port kinds. The host stream accepts the last beat about 39 cycles
-before the write engine receives the last word, because the beats wait in
-the host receive path for the host port's write slots, and a 10G egress
-then also waits for the last chunks to be written.
+10G to 1G is over the limit at short frames by two cycles. The cycles over
+the budget on that path lie in the receive MAC (see the stage table). Long
+host frames are over the limit to both port kinds. The host stream accepts
+the last beat about 39 cycles before the write engine receives the last
+word, because the beats wait in the host receive path for the host port's
+write slots, and a 10G egress then also waits for the last chunks to be
+written.
 
-The fixed latency from ``tx_launch`` to the SFD at the pins was measured by
-``mac_traffic_vlt`` (``make test``, ``doc/units/mac.rst`` section 5): 80.13
-to 87.92 ns on GMII and 25.69 to 31.92 ns on XGMII. With 0 to 3 ns from the
-start time to the launch pulse, the fixed latencies of the specification's
-section 12.3 are 85.5 ns and 30.3 ns.
+The fixed launch latency of the specification's section 12.3 follows from
+the structure. lq_egr raises the launch pulse in the cycle before the start
+time, so the launch crossing takes it at the first core clock edge at or
+after the start time, 0 to 3 ns late (mean 1.5 ns). From that edge the MAC
+unit testbench (``mac_traffic_vlt``, ``make test``, ``doc/units/mac.rst``
+section 5) measured 80.13 to 87.92 ns to the GMII SFD and 25.69 to 31.92 ns
+to the XGMII word holding the SFD in lane 7, whose structural means are
+84.0 ns and 28.8 ns. The fixed latencies are therefore 85.5 ns and 30.3 ns.
+The pulse used to be raised in the cycle after the start time, so the
+crossing took it 3 to 6 ns late and held frames left 3 ns behind these
+figures.
+
+The held frames of ``top_sched_fit_1g_sim`` and ``top_sched_fit_10g_sim``
+(``make test``) leave their SFD 98.0 and 97.3 ns (1G) and 41.4 and 46.6 ns
+(10G) after their windows open, at the edge at which the testbench samples
+the pins. The specification's figures put that edge at 93.5 ns (85.5 ns
+plus one port clock) and 42.3 ns (30.3 ns, one port clock and the seven
+lanes before the SFD), and allow one port clock either way.
+
+The compensation reset values were centred with ``top_time_accuracy_sim``
+(``make test``, seed 240, 300 frames). With the mean MAC latencies as reset
+values (18, 10, 17 and 10 ns, the receive ones counted from the sampling
+edge) every kind was early on average: 1G receive by 1.74 ns, 10G receive
+by 2.26 ns, 1G transmit by 1.82 ns and 10G transmit by 1.59 ns, with a
+spread of 2.8 to 3.9 ns. The offset is the same in both directions, so it
+does not lie in the MAC paths. The reset values are the latencies from the
+SFD instant of the specification's section 12.1 less 2 ns, rounded down.
+
+The same run with the new reset values gives the stamp errors of the table
+below against the SFD instant of section 12.1, in ns.
+
+.. list-table:: Stamp error, ``top_time_accuracy_sim``, limit ±3 ns
+   :header-rows: 1
+
+   * - Stamp
+     - Stamps
+     - Mean
+     - Range
+   * - 1G receive, timestamp FIFO
+     - 280
+     - +0.26
+     - -1.63 to +2.22
+   * - 10G receive, timestamp FIFO
+     - 70
+     - +0.15
+     - -1.47 to +1.75
+   * - 1G transmit
+     - 240
+     - +0.18
+     - -1.47 to +2.23
+   * - 10G transmit
+     - 60
+     - +0.41
+     - -1.51 to +2.17
+
+The ingress times on the host port's ``m_axis_tuser`` fall in the same
+ranges. The test itself counts a receive stamp against the edge at which
+its PHY model's SFD is sampled, one port clock after the instant of section
+12.1, so it still reports every receive stamp 4.6 to 9.6 ns early.
 
 6 Departures from the plan
 ==========================
