@@ -172,10 +172,13 @@ so the queue stays in step.
 --------------
 
 The PHY part reads the FIFO into a prefetch queue of four words on GMII and
-eight on XGMII. A frame starts only when the queue is full or holds the
-frame's end word. That covers 40 byte times on GMII and 9 XGMII clocks
-(57.6 ns) before the next word is due, against a crossing delay of three
-port clocks. Once a frame has started,
+eight on XGMII. An XGMII frame and a held GMII frame start only when the
+queue is full or holds the frame's end word. That covers 40 byte times on
+GMII and 9 XGMII clocks (57.6 ns) before the next word is due, against a
+crossing delay of three port clocks. An unheld GMII frame starts on its
+first word. lq_egr sends the rest of the first chunk in the next cycles, so
+the queue still holds four words by the SFD (asserted), and the next chunk
+has the same 40 byte times. Once a frame has started,
 the next word must be in the FIFO before the queue runs dry. lq_egr writes a
 frame at core rate once it has started, which is far above the line rate, so
 a 1G egress may start after its first chunk. The bound checker asserts that
@@ -258,6 +261,10 @@ crossing, set by the phase between the clocks.
      - 10 to 11 tx clocks
      - 80.13 to 87.92 ns
      - 84.0 ns
+   * - first word of an unheld frame to GMII SFD on the pins
+     - 11 to 12 tx clocks
+     - 88.35 to 95.99 ns
+     - 92.0 ns
    * - ``tx_launch`` to XGMII SFD word on the pins (lane 7)
      - 4 to 5 tx clocks
      - 25.69 to 31.92 ns
@@ -268,7 +275,9 @@ crossing, set by the phase between the clocks.
      - 10.5 ns
 
 The means of the structure column are 18.5, 16.9, 84.0, 28.8 and 10.5 ns;
-the XGMII launch row has only 28 samples in all.
+the XGMII launch row has only 28 samples in all. The unheld GMII row counts
+frames whose first word reached an idle wire, 12 over seeds 41 and 42
+(``mac_traffic_vlt``, ``mac_traffic_b_vlt``) and 48 (``mac_traffic_sim``).
 The stamps themselves are taken by lq_time from ``rx_sfd`` and ``tx_sfd``.
 The values lq_time subtracts must be the means of this table, plus 0.8 ns per
 lane for the SFD's position within an XGMII word.
