@@ -215,15 +215,15 @@ are given in the table below, in core cycles.
      - 1
    * - first word to SFD at the pins
      - 27 (tx CDC and preamble)
-     - 29.5 to 32 (37 to 40 before)
-     - 29.5 to 32 (37 to 40 before)
+     - 29.4 to 32 (37 to 40 before)
+     - 29.4 to 32 (37 to 40 before)
 
 The receive MAC takes four to seven cycles more than the budget from the
 last byte to the last word in the core. The GMII transmitter starts an
 unheld frame as soon as its first word is in the prefetch queue. Before,
 it waited for four words, which cost three port clocks (eight core cycles).
 The first-word row above for the 1G egress is the MAC unit testbench's
-figure for an unheld frame on an idle wire (88.5 to 95.8 ns). The remaining
+figure for an unheld frame on an idle wire (88.4 to 96.0 ns). The remaining
 two or three cycles over the budget lie in the transmit crossing.
 
 Starting on the first word cannot run the GMII transmitter dry. A 1G or

@@ -256,8 +256,8 @@ two cycles after the slot, 10 + d cycles after t. The MAC then reaches the
 launch-equivalent point after the figures of the table below. The 10G
 figures were measured with the stage probe of the design document's section
 7. The 1G figures are the first-word-to-SFD time of an unheld frame on an
-idle wire that ``mac_traffic_sim`` reports (88.5 to 95.8 ns), less the fixed
-launch latency of 85.5 ns. ``lq_tsel`` keeps a copy
+idle wire that the MAC unit testbench reports (88.4 to 96.0 ns, lq_mac unit
+document, section 5), less the fixed launch latency of 85.5 ns. ``lq_tsel`` keeps a copy
 of the buffer's slot counter (``cal_run`` is the buffer's ``init_done``, and
 ``lq_cal_mirror_chk`` asserts that the copies agree), and each port looks up
 both times in two 42-entry tables built from ``rtl/include/lq_calendar.vh``.
