@@ -224,7 +224,7 @@ unheld frame as soon as its first word is in the prefetch queue. Before,
 it waited for four words, which cost three port clocks (eight core cycles).
 The first-word row above for the 1G egress is the MAC unit testbench's
 figure for an unheld frame on an idle wire (88.4 to 96.0 ns). The remaining
-two or three cycles over the budget lie in the transmit crossing.
+three to five cycles over the budget lie in the transmit crossing.
 
 Starting on the first word cannot run the GMII transmitter dry. A 1G or
 host egress hands a frame over only once its chunk 0 is written, and it
