@@ -58,7 +58,7 @@ module lq_time (
   localparam [7:0] ADDEND_NS_RESET = 8'd3;
   localparam [31:0] ADDEND_FRAC_RESET = 32'h00C4CE08;
 
-  // Mean latencies from the SFD instant to the core event, ns
+  // Compensation reset values, ns
   localparam [15:0] COMP_RX_1G_RESET = LQ_TIME_COMP_RX_1G_RESET[15:0];
   localparam [15:0] COMP_TX_1G_RESET = LQ_TIME_COMP_TX_1G_RESET[15:0];
   localparam [15:0] COMP_RX_10G_RESET = LQ_TIME_COMP_RX_10G_RESET[15:0];
