@@ -172,13 +172,12 @@ so the queue stays in step.
 --------------
 
 The PHY part reads the FIFO into a prefetch queue of four words on GMII and
-eight on XGMII. An XGMII frame and a held GMII frame start only when the
-queue is full or holds the frame's end word. That covers 40 byte times on
-GMII and 9 XGMII clocks (57.6 ns) before the next word is due, against a
-crossing delay of three port clocks. An unheld GMII frame starts on its
-first word. lq_egr sends the rest of the first chunk in the next cycles, so
-the queue still holds four words by the SFD (asserted), and the next chunk
-has the same 40 byte times. Once a frame has started,
+eight on XGMII. An XGMII frame starts only when the queue is full or holds
+the frame's end word, which covers 9 XGMII clocks (57.6 ns) before the next
+word is due, against a crossing delay of three port clocks. A GMII frame
+starts on its first word. lq_egr sends the rest of the first chunk in the
+next cycles, so the queue holds four words by the SFD (asserted), and the
+next chunk has 40 byte times to arrive. Once a frame has started,
 the next word must be in the FIFO before the queue runs dry. lq_egr writes a
 frame at core rate once it has started, which is far above the line rate, so
 a 1G egress may start after its first chunk. The bound checker asserts that
@@ -188,11 +187,13 @@ no frame runs dry. If one does, the MAC ends it with an error (tx_er on GMII,
 An unheld frame starts as soon as its gap has passed and it is ready. A held
 frame (``tx_hold`` on its first word) starts at the port clock at which the
 launch toggle arrives, once the gap has passed and the frame is ready. For
-the launch latency of section 5 to hold, the held frame's first four words
-on GMII or eight on XGMII (or the whole frame if shorter) must be in the
-FIFO 12 core cycles before
+the launch latency of section 5 to hold, the held frame's first word on
+GMII, or its first eight words on XGMII (or the whole frame if shorter),
+must be in the FIFO 12 core cycles before
 ``tx_launch``, and pulses must be at least seven core cycles apart. A launch
-that arrives before its frame is kept until the next held frame.
+that arrives before its frame is kept until the next held frame. The GMII
+transmitter counts such launches, so a second launch that arrives before
+the first held frame has started waits for the frame after it.
 
 3.3 Framing and gap
 -------------------

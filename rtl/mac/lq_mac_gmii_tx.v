@@ -50,11 +50,10 @@ module lq_mac_gmii_tx #(
   // ==========================================================================
   // Prefetch queue
   // ==========================================================================
-  // Four words are taken ahead of the wire. An unheld frame starts on its
-  // first word, because the egress hands a 1G frame over only once chunk 0
-  // is written, so words 1 to 3 follow at core rate and chunk 1 has 40 byte
-  // times to arrive. A held frame waits for a full queue or its end, which
-  // it reaches long before its launch.
+  // Four words are taken ahead of the wire. A frame starts on its first
+  // word, because the egress hands a 1G frame over only once chunk 0 is
+  // written, so words 1 to 3 follow at core rate and chunk 1 has 40 byte
+  // times to arrive.
   reg [FIFO_W-1:0] queue_q[0:QUEUE_DEPTH-1];
   reg [3:0] slot_valid_q;
   reg [1:0] queue_write_q;
@@ -69,7 +68,10 @@ module lq_mac_gmii_tx #(
   wire head_abort = head_eof && (head[FIELD_BYTE_COUNT+:4] == 4'd0);
   wire queue_full = &slot_valid_q;
   reg [3:0] slot_eof;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire queue_has_end = |(slot_valid_q & slot_eof);
+  /* verilator lint_on UNUSEDSIGNAL */
   reg pop;
 
   integer slot;
@@ -117,7 +119,7 @@ module lq_mac_gmii_tx #(
   reg [COUNT_W-1:0] data_count_q;
   reg [1:0] fcs_index_q;
   reg [31:0] crc_q;
-  reg launch_pending_q;
+  reg [1:0] launch_count_q;
   wire [31:0] crc_next;
   reg [7:0] out_byte;
   reg output_enable;
@@ -129,8 +131,11 @@ module lq_mac_gmii_tx #(
   reg abort_now;
   reg done_now;
 
-  wire launch_seen = launch_pending_q || launch;
-  wire frame_ready = head_valid && head_sof && (queue_full || queue_has_end || !head_hold);
+  // A launch can arrive before its frame's first word and a second one
+  // before that frame starts, so launches are counted rather than flagged.
+  wire launch_seen = (launch_count_q != 2'd0) || launch;
+  wire launch_taken = start && head_hold;
+  wire frame_ready = head_valid && head_sof;
   wire may_start = (gap_count_q == 4'd0) && frame_ready && (!head_hold || launch_seen);
   wire [7:0] head_byte = head[{1'b0, byte_index_q, 3'b000}+:8];
   wire [31:0] fcs_word = ~crc_q;
@@ -217,7 +222,7 @@ module lq_mac_gmii_tx #(
       data_count_q     <= {COUNT_W{1'b0}};
       fcs_index_q      <= 2'd0;
       crc_q            <= CRC_INIT;
-      launch_pending_q <= 1'b0;
+      launch_count_q   <= 2'd0;
       gmii_txd         <= 8'h00;
       gmii_tx_en       <= 1'b0;
       gmii_tx_er       <= 1'b0;
@@ -232,11 +237,11 @@ module lq_mac_gmii_tx #(
       end
 
       if (!link_ready) begin
-        launch_pending_q <= 1'b0;
-      end else if (start && head_hold) begin
-        launch_pending_q <= 1'b0;
-      end else if (launch) begin
-        launch_pending_q <= 1'b1;
+        launch_count_q <= 2'd0;
+      end else if (launch && !launch_taken) begin
+        launch_count_q <= launch_count_q + 2'd1;
+      end else if (!launch && launch_taken) begin
+        launch_count_q <= launch_count_q - 2'd1;
       end
 
       if (!link_ready) begin
