@@ -219,9 +219,9 @@ are given in the table below, in core cycles.
      - 29.4 to 32 (37 to 40 before)
 
 The receive MAC takes four to seven cycles more than the budget from the
-last byte to the last word in the core. The GMII transmitter starts an
-unheld frame as soon as its first word is in the prefetch queue. Before,
-it waited for four words, which cost three port clocks (eight core cycles).
+last byte to the last word in the core. The GMII transmitter starts a frame
+as soon as its first word is in the prefetch queue. Before, it waited for
+four words, which cost three port clocks (eight core cycles).
 The first-word row above for the 1G egress is the MAC unit testbench's
 figure for an unheld frame on an idle wire (88.4 to 96.0 ns). The remaining
 three to five cycles over the budget lie in the transmit crossing.
@@ -311,12 +311,46 @@ The pulse used to be raised in the cycle after the start time, so the
 crossing took it 3 to 6 ns late and held frames left 3 ns behind these
 figures.
 
-The held frames of ``top_sched_fit_1g_sim`` and ``top_sched_fit_10g_sim``
-(``make test``) leave their SFD 98.0 and 97.3 ns (1G) and 41.4 and 46.6 ns
-(10G) after their windows open, at the edge at which the testbench samples
-the pins. The specification's figures put that edge at 93.5 ns (85.5 ns
-plus one port clock) and 42.3 ns (30.3 ns, one port clock and the seven
-lanes before the SFD), and allow one port clock either way.
+The held launches measured by the scheduling tests (``make test``) are
+given in the table below, as the SFD after window open at the edge at which
+the testbench samples the pins. The specification's figures put that edge
+at 93.5 ns on 1G (85.5 ns plus one port clock) and 42.3 ns on 10G (30.3 ns,
+one port clock and the seven lanes before the SFD), and allow one port
+clock either way.
+
+.. list-table:: Held launches, SFD after window open
+   :header-rows: 1
+
+   * - Test
+     - 1G
+     - 10G
+   * - ``top_sched_launch_sim``
+     - 94.2 to 97.8 ns, mean 96.0, 5 launches
+     - 40.0 to 46.3 ns, mean 43.3, 36 launches
+   * - ``top_sched_step_sim``
+     - 93.3 to 97.4 ns, mean 95.4, 2 launches
+     - none counted
+   * - ``top_sched_ppm_slow_sim``
+     - 93.0 to 99.0 ns, mean 96.2, 8 launches
+     - 40.8 to 45.9 ns, mean 43.7, 8 launches
+   * - ``top_sched_fit_1g_sim``, ``top_sched_fit_10g_sim``
+     - 98.0 and 97.3 ns
+     - 41.4 and 46.6 ns
+
+The means lie 1.0 to 2.7 ns after the structural figures. Stamps taken with
+the structural compensation lie about 2 ns early by the same measure (see
+below), so the testbench's time model runs about 2 ns ahead of the switch's
+time base, which moves both results the same way.
+
+With the 1G presentation time shortened to the first word, a held frame
+can be chosen so close to its start time that its launch reaches the MAC
+before the frame can start. The GMII transmitter kept such a launch in one
+flag, so a second launch that arrived before the first held frame had
+started was lost. The held frame whose launch was lost then left on the
+launch of the next held frame, outside its window, and the last held frame
+waited for a launch that never came (port 3 of ``top_sched_change_sim`` at 108 us and port 1 of
+``top_sched_launch_sim``). The transmitter now counts launches, and held
+frames start on their first word like the others.
 
 The compensation reset values were centred with ``top_time_accuracy_sim``
 (``make test``, seed 240, 300 frames). With the mean MAC latencies as reset
