@@ -333,11 +333,14 @@ clock either way.
    * - ``top_sched_ppm_slow_sim``
      - 93.0 to 99.0 ns, mean 96.2, 8 launches
      - 40.8 to 45.9 ns, mean 43.7, 8 launches
+   * - ``top_sched_ppm_fast_sim``
+     - 91.8 to 98.2 ns, mean 94.3, 8 launches
+     - 42.6 to 47.6 ns, mean 44.7, 8 launches
    * - ``top_sched_fit_1g_sim``, ``top_sched_fit_10g_sim``
      - 98.0 and 97.3 ns
      - 41.4 and 46.6 ns
 
-The means lie 1.0 to 2.7 ns after the structural figures. Stamps taken with
+The means lie 0.8 to 2.7 ns after the structural figures. Stamps taken with
 the structural compensation lie about 2 ns early by the same measure (see
 below), so the testbench's time model runs about 2 ns ahead of the switch's
 time base, which moves both results the same way.
