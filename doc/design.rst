@@ -324,6 +324,9 @@ clock either way.
    * - Test
      - 1G
      - 10G
+   * - ``top_sched_change_sim``
+     - 90.6 to 99.6 ns, mean 94.9, 70 launches
+     - no 10G port
    * - ``top_sched_launch_sim``
      - 94.2 to 97.8 ns, mean 96.0, 5 launches
      - 40.0 to 46.3 ns, mean 43.3, 36 launches
@@ -353,7 +356,9 @@ started was lost. The held frame whose launch was lost then left on the
 launch of the next held frame, outside its window, and the last held frame
 waited for a launch that never came (port 3 of ``top_sched_change_sim`` at 108 us and port 1 of
 ``top_sched_launch_sim``). The transmitter now counts launches, and held
-frames start on their first word like the others.
+frames start on their first word like the others. ``top_sched_change_sim``
+then passes. The other rows of the table were measured before this change,
+with one flag.
 
 The compensation reset values were centred with ``top_time_accuracy_sim``
 (``make test``, seed 240, 300 frames). With the mean MAC latencies as reset
