@@ -1225,7 +1225,7 @@ against the time base of section 16 (the design document, section 7).
      - 8
 
 The spread of each latency is one core cycle. With the reset values the
-mean stamp error is 0.2 to 0.4 ns late in every kind.
+mean stamp error is 0.1 to 0.4 ns late in every kind.
 
 12.3 Fixed latencies
 --------------------
