@@ -354,11 +354,13 @@ before the frame can start. The GMII transmitter kept such a launch in one
 flag, so a second launch that arrived before the first held frame had
 started was lost. The held frame whose launch was lost then left on the
 launch of the next held frame, outside its window, and the last held frame
-waited for a launch that never came (port 3 of ``top_sched_change_sim`` at 108 us and port 1 of
-``top_sched_launch_sim``). The transmitter now counts launches, and held
-frames start on their first word like the others. ``top_sched_change_sim``
-then passes. The other rows of the table were measured before this change,
-with one flag.
+waited for a launch that never came (port 3 of ``top_sched_change_sim`` at
+108 us). The transmitter now counts launches, and held frames start on their
+first word like the others. ``top_sched_change_sim`` then passes. The other
+rows of the table were measured before this change, with one flag.
+``top_sched_launch_sim`` gives the same result with counted launches: 12
+frames for port 1 are never seen and their chunks stay held. That loss is
+not yet analysed.
 
 The compensation reset values were centred with ``top_time_accuracy_sim``
 (``make test``, seed 240, 300 frames). With the mean MAC latencies as reset
