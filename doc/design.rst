@@ -359,8 +359,9 @@ waited for a launch that never came (port 3 of ``top_sched_change_sim`` at
 first word like the others. ``top_sched_change_sim`` then passes. The other
 rows of the table were measured before this change, with one flag.
 ``top_sched_launch_sim`` gives the same result with counted launches: 12
-frames for port 1 are never seen and their chunks stay held. That loss is
-not yet analysed.
+frames for port 1 are never seen and their chunks stay held. The design
+before the launch and GMII start changes loses the same frames in the same
+run, with 10G launches of 43.0 to 49.4 ns. That loss is not yet analysed.
 
 The compensation reset values were centred with ``top_time_accuracy_sim``
 (``make test``, seed 240, 300 frames). With the mean MAC latencies as reset
