@@ -82,6 +82,7 @@ class lq_time_stats;
   real         lowest;
   real         highest;
   real         sum;
+  real         sum_squares;
   real         limit;
   int unsigned failures;
 
@@ -94,6 +95,7 @@ class lq_time_stats;
     if (count == 0 || error < lowest) lowest = error;
     if (count == 0 || error > highest) highest = error;
     sum += error;
+    sum_squares += error * error;
     count++;
     if (error > limit || error < -limit) begin
       failures++;

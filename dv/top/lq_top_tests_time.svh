@@ -790,12 +790,17 @@
   endfunction
 
   // Mean error of the ingress times of frames from ports 0 and 8 to the
-  // host, per port kind.
-  task host_stamp_means(int count, output real mean_1g, output real mean_10g);
-    real         sum_1g    = stamp_stats["rx 1G host"].sum;
-    real         sum_10g   = stamp_stats["rx 10G host"].sum;
-    int unsigned count_1g  = stamp_stats["rx 1G host"].count;
-    int unsigned count_10g = stamp_stats["rx 10G host"].count;
+  // host, per port kind, and the variance of each mean.
+  task host_stamp_means(int count, output real mean_1g, output real mean_10g, output real variance_1g,
+                        output real variance_10g);
+    real         sum_1g     = stamp_stats["rx 1G host"].sum;
+    real         sum_10g    = stamp_stats["rx 10G host"].sum;
+    real         square_1g  = stamp_stats["rx 1G host"].sum_squares;
+    real         square_10g = stamp_stats["rx 10G host"].sum_squares;
+    int unsigned count_1g   = stamp_stats["rx 1G host"].count;
+    int unsigned count_10g  = stamp_stats["rx 10G host"].count;
+    real         n_1g;
+    real         n_10g;
     for (int k = 0; k < count; k++) begin
       send_ptp(0, HOST, $urandom_range(64, 128));
       send_ptp(8, HOST, $urandom_range(64, 128));
@@ -807,20 +812,28 @@
       end
     end
     check_host_stamps();
-    mean_1g  = (stamp_stats["rx 1G host"].sum - sum_1g) / (stamp_stats["rx 1G host"].count - count_1g);
-    mean_10g = (stamp_stats["rx 10G host"].sum - sum_10g) / (stamp_stats["rx 10G host"].count - count_10g);
+    n_1g        = stamp_stats["rx 1G host"].count - count_1g;
+    n_10g       = stamp_stats["rx 10G host"].count - count_10g;
+    mean_1g     = (stamp_stats["rx 1G host"].sum - sum_1g) / n_1g;
+    mean_10g    = (stamp_stats["rx 10G host"].sum - sum_10g) / n_10g;
+    variance_1g = ((stamp_stats["rx 1G host"].sum_squares - square_1g) / n_1g - mean_1g * mean_1g) / n_1g;
+    variance_10g = ((stamp_stats["rx 10G host"].sum_squares - square_10g) / n_10g - mean_10g * mean_10g) / n_10g;
   endtask
 
   // Slew of a few ns at the largest rate, each way, or of +slew_ns=N alone.
   // The monotonic count advances by the slewed addend too, so the slew is
-  // seen in the stamps. The mean error of 40 ingress times per port kind,
+  // seen in the stamps. The mean error of the ingress times per port kind
+  // (+slew_stamps=N frames per kind before and after, 20 by default),
   // against the model of the time without the slew before it and with it
-  // after, must not move by more than 0.5 ns. The slew must last at least
+  // after, must not move by more than 0.5 ns. With +slew_stamps given, a
+  // difference within two standard errors of 0.5 ns is reported as
+  // undecided and fails, because the sample is then too small. The slew must last at least
   // as long as the rate allows, and SLEW_DONE must reach the irq pin.
   task test_time_slew();
     int          offsets [$] = '{3, -2};
     int          single;
     int          rate = 16'hFFFF;
+    int          stamps = 20;
     bit   [47:0] seconds;
     bit   [29:0] ns;
     bit   [63:0] schedule;
@@ -832,7 +845,12 @@
     real         before_10g;
     real         after_1g;
     real         after_10g;
+    real         variance[4];
+    real         error_1g;
+    real         error_10g;
+    bit          decide;
     void'($value$plusargs("slew_rate=%d", rate));
+    decide = $value$plusargs("slew_stamps=%d", stamps);
     if ($value$plusargs("slew_ns=%d", single)) offsets = '{single};
     time_start();
     power_up();
@@ -846,7 +864,7 @@
       int  magnitude = offsets[i] < 0 ? -offsets[i] : offsets[i];
       real minimum_cycles = magnitude * 4294967296.0 / rate;
       int  traced = 0;
-      host_stamp_means(20, before_1g, before_10g);
+      host_stamp_means(stamps, before_1g, before_10g, variance[0], variance[1]);
       time_write("LQ_TIME_SLEW_RATE", rate);
       time_write("LQ_TIME_SLEW_NS", offsets[i]);
       time_write("LQ_TIME_CMD", 32'h8);
@@ -873,10 +891,24 @@
                              time_model.edges - start)));
       expect_irq(1, 20, "SLEW_DONE cause");
       irq_clear("SLEW_DONE", "SLEW_DONE cleared");
-      host_stamp_means(20, after_1g, after_10g);
+      host_stamp_means(stamps, after_1g, after_10g, variance[2], variance[3]);
+      error_1g  = $sqrt(variance[0] + variance[2]);
+      error_10g = $sqrt(variance[1] + variance[3]);
       lq_tb_log::note("time", $sformatf(
                       "slew of %0d ns: mean ingress time error %0.3f to %0.3f ns on 1G, %0.3f to %0.3f ns on 10G",
                       offsets[i], before_1g, after_1g, before_10g, after_10g));
+      lq_tb_log::note("time", $sformatf("slew of %0d ns: standard error of the moves %0.3f ns (1G), %0.3f ns (10G)",
+                                        offsets[i], error_1g, error_10g));
+      if (decide) begin
+        real move_1g  = after_1g > before_1g ? after_1g - before_1g : before_1g - after_1g;
+        real move_10g = after_10g > before_10g ? after_10g - before_10g : before_10g - after_10g;
+        void'(lq_tb_log::check(move_1g < 0.5 - 2 * error_1g || move_1g > 0.5 + 2 * error_1g, "time", $sformatf(
+                               "slew of %0d ns: 1G move %0.3f ns within two standard errors of 0.5 ns, undecided",
+                               offsets[i], move_1g)));
+        void'(lq_tb_log::check(move_10g < 0.5 - 2 * error_10g || move_10g > 0.5 + 2 * error_10g, "time",
+                               $sformatf("slew of %0d ns: 10G move %0.3f ns within two standard errors of 0.5 ns, undecided",
+                                         offsets[i], move_10g)));
+      end
       void'(lq_tb_log::check(after_1g - before_1g <= 0.5 && after_1g - before_1g >= -0.5
                              && after_10g - before_10g <= 0.5 && after_10g - before_10g >= -0.5, "time",
                              $sformatf("slew of %0d ns: the stamps moved by %0.3f (1G) and %0.3f ns (10G) off the slew",
