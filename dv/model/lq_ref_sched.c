@@ -147,11 +147,35 @@ static double sched_of_limited(int64_t ps, int limit) {
 
 static double sched_of(int64_t ps) { return sched_of_limited(ps, anchor_count); }
 
-/* Simulation time at which the count reaches ns, searched from near ps. */
+/* Index of the first anchor after ps, anchor_count when there is none. */
+static int anchor_after(int64_t ps) {
+  int low = 0;
+  int high = anchor_count;
+  while (low < high) {
+    int middle = (low + high) / 2;
+    if (anchors[middle].ps <= ps) low = middle + 1;
+    else high = middle;
+  }
+  return low;
+}
+
+/* Simulation time at which the count reaches ns, searched from near ps. The
+ * count is linear between two anchors, so the search moves from anchor to
+ * anchor and solves within the span. Stepping one picosecond at a time took
+ * hours where a set had moved the count by seconds. */
 static int64_t ps_of(double ns, int64_t near_ps) {
   int64_t ps = near_ps + round_ps((ns - sched_of(near_ps)) / rate);
   for (int pass = 0; pass < 3; pass++) ps += round_ps((ns - sched_of(ps)) / rate);
-  while (sched_of(ps) < ns) ps++;
+  while (sched_of(ps) < ns) {
+    int     next = anchor_after(ps);
+    int64_t reach = ps + (int64_t)((ns - sched_of(ps)) / rate);
+    if (next < anchor_count && reach >= anchors[next].ps) {
+      ps = anchors[next].ps;
+      continue;
+    }
+    if (reach > ps) ps = reach;
+    while (sched_of(ps) < ns) ps++;
+  }
   return ps;
 }
 
@@ -456,6 +480,13 @@ static void step_apply(int64_t now_ps) {
     if (!(port->control & 1u)) continue;
     port->step_land_ps = land_hi;
     append(port, land_lo, SEG_FREE, -1);
+
+    /* a change whose new list had surely started is the running list now */
+    if (port->pending >= 0 &&
+        (double)cycle_start_from(&port->lists[port->pending], (double)port->pending_ns) <= sched_of(land_lo - 1)) {
+      port->oper    = port->pending;
+      port->pending = -1;
+    }
     if (port->oper < 0 || !list_valid(&port->lists[port->oper])) {
       if (port->pending >= 0) enter_change(port, port->pending, port->pending_ns, now_ps);
       continue;

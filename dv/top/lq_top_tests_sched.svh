@@ -691,6 +691,9 @@ class lq_top_sched extends lq_top_env;
     lq_tb_log::note("tb", $sformatf("schedule count %0d, past 2^32 ns: %0d", sched_now(), sched_now() > 64'hFFFF_FFFF));
 
     time_set(far - 30000);
+    fork
+      watch_gates(port, far + 100000);
+    join_none
     wait_sched(far + 1000);
     check_switched(port, cycle_b, "the change 3 s ahead");
     early = class_frame(100, port, source, 7);
