@@ -80,6 +80,12 @@ self-test.
      - A frame lost before the core: receive reset, preamble fault, early start.
    * - ``lq_ref_tx_hold``, ``lq_ref_tx_abort``
      - A transmit domain held in reset, and a frame cut off by that reset.
+   * - ``lq_ref_tx_losses``
+     - Frames of a port cut by its transmit resets, and frames lost whole
+       behind them, surely or not seen since.
+   * - ``lq_ref_buffer_idle``
+     - The testbench read ``LQ_BUF_FREE`` at its idle value, so every dropped
+       frame's chunks are free again.
    * - ``lq_ref_held``
      - Frames queued to a port, held or not.
    * - ``lq_ref_mac_hash``, ``lq_ref_str_hash``
@@ -160,6 +166,14 @@ The model predicts the functions in the table below.
      - Tag removal and insertion, PCP rewrite, padding to 60 bytes, new FCS,
        host ``m_axis_tuser`` bits 63 to 32, transmit RMON counters, transmit
        aborts.
+   * - Transmit reset
+     - The frame cut on the wire counts in ``TX_ABORT`` and
+       ``LQ_EGR_ABORTS``. Every frame that selection may have taken before
+       the reset (committed by the assertion plus 10 cycles, in a queue
+       that could send) may be lost whole, and each such loss may count in
+       either counter. Such a frame is lost once a later frame of its queue
+       leaves. The testbench checks at the end that every lost frame is
+       counted at least once.
    * - Gate control lists
      - Administrative list, base, cycle, extension and change time mirrored
        from the register writes. Cycles at base + n x cycle, entries in turn,
@@ -225,9 +239,10 @@ set of predicted ones.
    * - Charge
      - 24 cycles
      - Last byte to the last chunk charged.
-   * - Free after PPD
-     - 128 cycles per 64 chunks
-     - A dropped frame's chunks stay charged.
+   * - Dropped chunks free
+     - unknown until ``LQ_BUF_FREE`` reads idle
+     - Chunks of a frame or copy dropped by PPD, a stream gate or meter, its
+       residence bound, a time step or a transmit reset stay charged.
    * - Learn
      - 2 us
      - Commit to the table update.
@@ -341,10 +356,6 @@ compile switch of the model, so a different answer is a rebuild.
    * - Question
      - Assumption
      - Switch (default)
-   * - Which chunk count does the reserve test of section 8.2 use, given that
-       the frame length is unknown at the decision?
-     - The frame's own chunk count.
-     - ``LQ_REF_RESERVE_MAX_FRAME`` (0)
    * - How is T = 2^k x (S - U) compared for negative k?
      - o < (S - U) shifted right by -k.
      - ``LQ_REF_SHIFT_EXACT`` (0)
@@ -366,10 +377,13 @@ compile switch of the model, so a different answer is a rebuild.
        (a multicast frame counted once)?
      - Sum over queues, as in the dynamic threshold literature.
      - none
-   * - How long after its last byte are a frame's chunks charged, and after a
-       PPD drop freed? How long from commit to a learned entry?
+   * - How long after its last byte are a frame's chunks charged? How long
+       from commit to a learned entry?
      - The windows of section 3.
      - constants
+   * - How long after a drop are the frame's chunks free again?
+     - Unknown. They count in U until the testbench has seen the buffer idle.
+     - none
    * - Does a direct host frame pass stream identification?
      - Yes. The specification settles it in section 6.4.
      - none
@@ -464,7 +478,8 @@ listed below.
        by learning and flush.
    * - Reserve and threshold
      - 256 frames to the threshold with k = 7, reserve admitting past the
-       threshold, PPD, an exact fill of the shared pool, ordered drain.
+       threshold, PPD, a fill of the shared pool whose PPD is free while the
+       dropped chunks may be charged, ordered drain.
    * - Descriptors
      - Port pool exhausted by a class 7 reserve, DESC drops.
    * - Threshold boundary
@@ -489,6 +504,11 @@ listed below.
    * - Host port
      - Host copy with its tuser, double-tagged PTP frame, direct frame,
        host runt.
+   * - Transmit reset
+     - A frame cut by a reset and the frame behind it lost, seen as lost once
+       a later frame of its queue leaves, and a second reset whose frame
+       behind the cut one leaves after the release. ``TX_ABORT`` and
+       ``LQ_EGR_ABORTS`` ranges and the loss tally.
 
 ``dv/model/lq_ref_sched_selftest.c`` does the same for gate lists and
 launch, built from ``dv/model/lq_ref_sched_selftest.f``. Its cases are

@@ -19,9 +19,6 @@
  * The reference model description, section 5, gives the question behind
  * each switch.
  */
-#ifndef LQ_REF_RESERVE_MAX_FRAME
-#define LQ_REF_RESERVE_MAX_FRAME 0 /* 1: reserve test uses a maximum-length frame's chunks */
-#endif
 #ifndef LQ_REF_SHIFT_EXACT
 #define LQ_REF_SHIFT_EXACT 0 /* 1: negative k compares o x 2^-k < S - U instead of o < (S - U) >> -k */
 #endif
@@ -68,11 +65,12 @@
 #define LEARN_PS     2000000              /* commit to table update, learn queue included */
 #define HEADER_PS    (100 * CORE_PS)      /* header bytes to decision */
 #define CHARGE_PS    (24 * CORE_PS)       /* last byte to the last chunk charged */
-#define FREE_PS      (128 * CORE_PS)      /* dropped frame's chunks back in the free list, per 64 chunks */
+#define WALKED       T_INF                /* dropped chunks free again: unknown until the buffer is seen idle */
 #define RES_GRACE_PS 2000000              /* removal after the age passes the bound */
+#define TX_SEEN_PS   (10 * CORE_PS)       /* transmit reset assertion until selection stops */
 
 enum { ADM_NO, ADM_YES, ADM_MAYBE };
-enum { FATE_QUEUED, FATE_SENT, FATE_RESDROP, FATE_ABORTED, FATE_GONE, FATE_STEPDROP };
+enum { FATE_QUEUED, FATE_SENT, FATE_RESDROP, FATE_ABORTED, FATE_GONE, FATE_STEPDROP, FATE_TXLOST };
 enum { TRI_NO = 0, TRI_YES = 1, TRI_MAYBE = 2 };
 enum { KIND_NONE, KIND_RW, KIND_CONST, KIND_COUNTER, KIND_STATE, KIND_WO };
 
@@ -91,6 +89,7 @@ typedef struct copy {
   int           fate;
   int           res_optional;
   int           step_drop; /* SCHED_MAYBE or SCHED_SURE: discarded by a time step */
+  int           tx_lost;   /* may have been lost whole at a transmit reset */
   int64_t       release_lo;
   int64_t       release_hi;
   uint8_t      *expect;
@@ -182,6 +181,8 @@ static uint32_t     vlan_table[VIDS];
 static uint32_t     group_table[GROUPS];
 static queue_t      queues[QUEUES];
 static int          tx_hold[PORTS];
+static int          tx_cut[PORTS];
+static int          tx_lost_sure[PORTS];
 static int64_t      fwd_learned_lo, fwd_learned_hi;
 static int64_t      fwd_aged_lo, fwd_aged_hi;
 static int64_t      fwd_learn_fail;
@@ -459,7 +460,7 @@ static int copy_in_queue(const copy_t *copy) {
 
 static int copy_optional(const copy_t *copy) {
   return copy->adm == ADM_MAYBE || copy->frame->ppd == TRI_MAYBE || copy->res_optional ||
-         copy->frame->psfp_drop == TRI_MAYBE || copy->step_drop == SCHED_MAYBE;
+         copy->frame->psfp_drop == TRI_MAYBE || copy->step_drop == SCHED_MAYBE || copy->tx_lost;
 }
 
 /* Called after any register write or hold change: a queue that starts to
@@ -604,6 +605,15 @@ static void frame_account(frame_t *frame) {
     if (copy->fate == FATE_STEPDROP) contrib_add(frame, egr_reg(copy->port, LQ_EGR_STEP_DROPS), 1, 1);
     else if (copy->step_drop == SCHED_MAYBE && copy->fate == FATE_QUEUED)
       contrib_add(frame, egr_reg(copy->port, LQ_EGR_STEP_DROPS), 0, 1);
+
+    /* A copy lost at a transmit reset was whole in the transmit FIFO
+     * (TX_ABORT), still being handed over by egress (LQ_EGR_ABORTS), or
+     * both. The testbench checks that each is counted at least once. */
+    if (copy->fate == FATE_TXLOST || (copy->tx_lost && copy->fate == FATE_QUEUED)) {
+      contrib_add(frame, egr_reg(copy->port, LQ_EGR_ABORTS), 0, 1);
+      if (copy->port < ETH_PORTS)
+        contrib_add(frame, mac_port_reg(copy->port, LQ_MAC_RMON + 4u * LQ_RMON_TX_ABORT), 0, 1);
+    }
   }
 
   /* frame drop: no copy admitted, reason of the last refused destination */
@@ -724,12 +734,6 @@ static int tri_of(int sure_true, int sure_false) { return sure_true ? TRI_YES : 
 static void admit(frame_t *frame) {
   occupancy_t occupancy;
   int64_t     S = shared_size();
-  int64_t     chunks = frame->chunks;
-
-  if (LQ_REF_RESERVE_MAX_FRAME) {
-    int maxlen = (int)(reg(mac_port_reg(frame->port < ETH_PORTS ? frame->port : 0, LQ_MAC_MAXLEN)) & 0x7FFu);
-    chunks = (maxlen - 4 + CHUNK_BYTES - 1) / CHUNK_BYTES;
-  }
 
   occupancy_at(frame->decide_lo, frame->decide_hi, frame, &occupancy);
   int64_t used_lo = shared_used(occupancy.chunks_lo);
@@ -742,7 +746,7 @@ static void admit(frame_t *frame) {
     int64_t c_lo  = occupancy.chunks_lo[queue];
     int64_t c_hi  = occupancy.chunks_hi[queue];
 
-    int in_reserve = tri_of(c_hi + chunks <= R, c_lo + chunks > R);
+    int in_reserve = tri_of(c_hi < R, c_lo >= R);
     int threshold  = tri_of(below_threshold(max64(0, c_hi - R), S - used_hi),
                             !below_threshold(max64(0, c_lo - R), S - used_lo));
     int by_chunks  = tri_or(in_reserve, threshold);
@@ -1198,6 +1202,8 @@ void lq_ref_init(int psfp, int cbs) {
   memset(group_table, 0, sizeof group_table);
   memset(queues, 0, sizeof queues);
   memset(tx_hold, 0, sizeof tx_hold);
+  memset(tx_cut, 0, sizeof tx_cut);
+  memset(tx_lost_sure, 0, sizeof tx_lost_sure);
   now_ps = last_age_scan = 0;
   fwd_learned_lo = fwd_learned_hi = fwd_aged_lo = fwd_aged_hi = fwd_learn_fail = 0;
   memset(shaper_enable, 0, sizeof shaper_enable);
@@ -1242,7 +1248,7 @@ static void time_step_drops(int kind) {
         copy->release_lo = min64(copy->release_lo, now_ps);
         if (fate == SCHED_SURE) {
           copy->fate       = FATE_STEPDROP;
-          copy->release_hi = now_ps;
+          copy->release_hi = WALKED;
           queue_remove(copy);
         }
         frame_account(copy->frame);
@@ -1452,7 +1458,7 @@ static int64_t selection_slack_ps(int port) {
 
 static void resolve_residence(copy_t *copy) {
   copy->fate         = FATE_RESDROP;
-  copy->release_hi   = now_ps;
+  copy->release_hi   = WALKED;
   queue_remove(copy);
   frame_account(copy->frame);
 }
@@ -1846,7 +1852,7 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
     }
     if (frame->ppd == TRI_YES) {
       /* dropped at the last byte, charged until its chunks are freed */
-      copy->release_hi = frame->end + CHARGE_PS + FREE_PS * (1 + frame->chunks / 64);
+      copy->release_hi = WALKED;
       live_add(copy);
       continue;
     }
@@ -1881,7 +1887,7 @@ void lq_ref_psfp_resolve(int id, int drop, int reasons, int yellow) {
     }
     if (drop == TRI_YES && copy->adm != ADM_NO && copy->fate == FATE_QUEUED) {
       copy->fate       = FATE_GONE;
-      copy->release_hi = frame->commit_hi + FREE_PS * (1 + frame->chunks / 64);
+      copy->release_hi = WALKED;
       queue_remove(copy);
     }
   }
@@ -1924,7 +1930,7 @@ static int settle_skipped(copy_t *copy) {
     for (int i = 0; i < frame->copy_count; i++) {
       copy_t *other = frame->copies[i];
       if (other->adm == ADM_NO) continue;
-      other->release_hi = frame->commit_hi + FREE_PS * (1 + frame->chunks / 64);
+      other->release_hi = WALKED;
       other->fate       = FATE_GONE;
       if (other != copy) queue_remove(other);
     }
@@ -1939,15 +1945,19 @@ static int settle_skipped(copy_t *copy) {
     for (int i = 0; i < frame->copy_count; i++) {
       copy_t *other = frame->copies[i];
       if (other->adm == ADM_NO) continue;
-      other->release_hi = frame->end + CHARGE_PS + FREE_PS * (1 + frame->chunks / 64);
+      other->release_hi = WALKED;
       if (other != copy) queue_remove(other);
     }
   } else if (copy->res_optional) {
     copy->fate       = FATE_RESDROP;
-    copy->release_hi = now_ps;
+    copy->release_hi = WALKED;
   } else if (copy->step_drop == SCHED_MAYBE) {
     copy->fate       = FATE_STEPDROP;
-    copy->release_hi = now_ps;
+    copy->release_hi = WALKED;
+  } else if (copy->tx_lost) {
+    copy->fate       = FATE_TXLOST;
+    copy->release_hi = WALKED;
+    tx_lost_sure[copy->port]++;
   } else {
     return 0;
   }
@@ -2024,6 +2034,7 @@ static void take(copy_t *copy, int sent, int64_t end) {
   copy->release_hi = end;
   copy->res_optional = 0;
   copy->step_drop    = 0;
+  copy->tx_lost      = 0;
   if (frame->ppd == TRI_MAYBE) frame->ppd = TRI_NO;
   queue_remove(copy);
   frame_account(frame);
@@ -2102,14 +2113,49 @@ int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes_handle, int nbytes) 
   }
   count(egr_reg(port, LQ_EGR_ABORTS), 1, 1);
   rmon(port, LQ_RMON_TX_ABORT, 1);
+  tx_cut[port]++;
   take(copy, 0, now_ps);
   return 0;
 }
 
+/* At the assertion of a transmit reset, every copy that selection may
+ * already have taken can be lost whole (section 3). Queues that could not
+ * send are left alone. */
 void lq_ref_tx_hold(int port, int hold) {
   if (port < 0 || port >= PORTS) return;
+  if (hold && !tx_hold[port]) {
+    for (int klass = 0; klass < CLASSES; klass++) {
+      int queue = port * CLASSES + klass;
+      if (queues[queue].held) continue;
+      for (copy_t *copy = queues[queue].head; copy != NULL; copy = copy->next) {
+        if (!copy_in_queue(copy) || copy->frame->commit_lo > now_ps + TX_SEEN_PS) continue;
+        copy->tx_lost = 1;
+        frame_account(copy->frame);
+      }
+    }
+  }
   tx_hold[port] = hold != 0;
   update_holds();
+}
+
+/* Every chunk is free again, so every dropped copy has been walked. */
+void lq_ref_buffer_idle(void) {
+  for (int i = 0; i < live_count; i++) {
+    copy_t *copy = live[i];
+    if (copy->release_hi == WALKED && copy->fate != FATE_QUEUED) copy->release_hi = now_ps;
+    else if (copy->release_hi == WALKED && (copy->frame->ppd == TRI_YES || copy->frame->psfp_drop == TRI_YES))
+      copy->release_hi = now_ps;
+  }
+}
+
+void lq_ref_tx_losses(int port, int *cut, int *lost_sure, int *lost_free) {
+  *cut = *lost_sure = *lost_free = 0;
+  if (port < 0 || port >= PORTS) return;
+  *cut       = tx_cut[port];
+  *lost_sure = tx_lost_sure[port];
+  for (int klass = 0; klass < CLASSES; klass++)
+    for (copy_t *copy = queues[port * CLASSES + klass].head; copy != NULL; copy = copy->next)
+      if (copy->tx_lost && copy_in_queue(copy)) (*lost_free)++;
 }
 
 const char *lq_ref_error(void) { return error_text; }

@@ -71,6 +71,14 @@ void lq_ref_rx_lost(int port, int kind);
 void lq_ref_tx_hold(int port, int hold);
 int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes, int nbytes);
 
+/* frames of port lost to its transmit resets: cut on the wire, surely lost
+ * whole (a later frame of the queue left), and not seen since a reset */
+void lq_ref_tx_losses(int port, int *cut, int *lost_sure, int *lost_free);
+
+/* the testbench has read LQ_BUF_FREE at its idle value: every dropped frame's
+ * chunks are free again */
+void lq_ref_buffer_idle(void);
+
 /* frames queued to port, including held queues and free outcomes */
 int lq_ref_held(int port);
 

@@ -481,20 +481,26 @@ static void case_reserve_threshold(void) {
   check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 1, "one PPD drop");
   check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 2), 1, "one PPD copy");
 
-  /* once the PPD frame's chunks are free again, a 31-chunk frame fills the
-   * shared pool exactly: 15939 + 31 = S is no PPD */
+  /* a 31-chunk frame fills the shared pool exactly once the PPD frame's
+   * chunks are free again (15939 + 31 = S is no PPD), but the specification
+   * gives no time for that, so its outcome is free */
   wait_us(2);
   frame_t last = with_fcs(make(MAC_B, MAC_A, 1, class1, 992, 1003));
   rx(0, &last, 0);
-  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(25), 4, "class 1 depth with the exact fit");
-  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 15970, "shared pool exactly full");
-  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 1, "still one PPD drop");
+  check(lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(25), 3) && lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(25), 4),
+        "class 1 depth with the exact fit is 3 or 4");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 15939) &&
+            lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 15970),
+        "shared pool full with or without the last frame");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 1) &&
+            lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 2),
+        "one or two PPD drops");
   check_value(lq_ref_pending(3), 0, "gates closed: nothing must leave");
   check_value(lq_ref_held(3), 256, "256 frames held");
 
   /* open the gates and drain, class 1 first as strict priority allows any mix */
   reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFF00);
-  check_value(lq_ref_pending(3), 256, "gates open: all must leave");
+  check_value(lq_ref_pending(3), 255, "gates open: all but the free one must leave");
   for (int i = 0; i < 4; i++) {
     int     length = i < 3 ? stored : 992;
     frame_t frame = make(MAC_B, MAC_A, 1, class1, length, 1000 + i);
@@ -962,6 +968,60 @@ static void case_registers(void) {
   check_reg(LQ_CAPABILITY, 11 << 8 | 8 << 16, "reduced capability");
 }
 
+/* A transmit reset cuts one frame and may lose the frames behind it whole. */
+static void case_transmit_reset(void) {
+  int cut, lost_sure, lost_free;
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  wait_us(1);
+
+  /* first reset: x cut, y lost, z sent after the release */
+  frame_t x = with_fcs(make(MAC_B, MAC_A, 0, NULL, 200, 31));
+  frame_t y = with_fcs(make(MAC_B, MAC_A, 0, NULL, 200, 32));
+  frame_t z = with_fcs(make(MAC_B, MAC_A, 0, NULL, 200, 33));
+  rx(0, &x, 0);
+  rx(0, &y, 0);
+  check(lq_ref_tx_abort(3, (svOpenArrayHandle)x.bytes, 60) == 0, "cut frame matches");
+  lq_ref_tx_hold(3, 1);
+  check_value(lq_ref_pending(3), 0, "a frame behind the cut one may be lost");
+  rx(0, &z, 0);
+  check_value(lq_ref_pending(3), 0, "held port owes nothing");
+  wait_us(3);
+  lq_ref_tx_hold(3, 0);
+  check_value(lq_ref_pending(3), 1, "a frame committed during the reset must leave");
+  tx_expect(3, &z, "frame after the release");
+  lq_ref_tx_losses(3, &cut, &lost_sure, &lost_free);
+  check_value(cut, 1, "one frame cut");
+  check_value(lost_sure, 1, "overtaken frame lost");
+  check_value(lost_free, 0, "nothing left undecided");
+  check(lq_ref_reg_check(LQ_UNIT_MAC + LQ_MAC_PORT(3) + LQ_MAC_RMON + 4 * LQ_RMON_TX_ABORT, 1) &&
+            lq_ref_reg_check(LQ_UNIT_MAC + LQ_MAC_PORT(3) + LQ_MAC_RMON + 4 * LQ_RMON_TX_ABORT, 2) &&
+            !lq_ref_reg_check(LQ_UNIT_MAC + LQ_MAC_PORT(3) + LQ_MAC_RMON + 4 * LQ_RMON_TX_ABORT, 3),
+        "TX_ABORT 1 or 2 after one cut and one lost frame");
+  check(lq_ref_reg_check(LQ_UNIT_EGR + LQ_EGR_PORT(3) + LQ_EGR_ABORTS, 2) &&
+            !lq_ref_reg_check(LQ_UNIT_EGR + LQ_EGR_PORT(3) + LQ_EGR_ABORTS, 0),
+        "LQ_EGR_ABORTS 1 or 2 after one cut and one lost frame");
+  check_reg(LQ_UNIT_MAC + LQ_MAC_PORT(3) + LQ_MAC_RMON + 4 * LQ_RMON_TX_FRAMES, 1, "one frame sent");
+
+  /* second reset: the frame behind the cut one survives and leaves */
+  rx(0, &x, 0);
+  rx(0, &y, 0);
+  check(lq_ref_tx_abort(3, (svOpenArrayHandle)x.bytes, 90) == 0, "second cut frame matches");
+  lq_ref_tx_hold(3, 1);
+  wait_us(3);
+  lq_ref_tx_hold(3, 0);
+  tx_expect(3, &y, "frame behind the cut one not lost");
+  lq_ref_tx_losses(3, &cut, &lost_sure, &lost_free);
+  check_value(cut, 2, "two frames cut");
+  check_value(lost_sure, 1, "still one lost");
+  check(lq_ref_reg_check(LQ_UNIT_MAC + LQ_MAC_PORT(3) + LQ_MAC_RMON + 4 * LQ_RMON_TX_ABORT, 3) &&
+            !lq_ref_reg_check(LQ_UNIT_MAC + LQ_MAC_PORT(3) + LQ_MAC_RMON + 4 * LQ_RMON_TX_ABORT, 4),
+        "TX_ABORT at most 3 after the second reset");
+  check_reg(LQ_UNIT_MAC + LQ_MAC_PORT(3) + LQ_MAC_RMON + 4 * LQ_RMON_TX_FRAMES, 2, "two frames sent");
+  check_clean("transmit reset");
+}
+
 /* ============================================================================
  * Main
  * ============================================================================
@@ -982,6 +1042,7 @@ int main(void) {
   case_meter_frames();
   case_order_and_residence();
   case_host_port();
+  case_transmit_reset();
   printf("summary: %d checks, %d failures\n", checks, failures);
   printf(failures == 0 && checks > 0 ? "TEST PASSED\n" : "TEST FAILED\n");
   return failures == 0 ? 0 : 1;

@@ -54,6 +54,13 @@ import "DPI-C" function int lq_ref_tx_abort(
   input byte unsigned bytes[],
   input int nbytes
 );
+import "DPI-C" function void lq_ref_tx_losses(
+  input int port,
+  output int cut,
+  output int lost_sure,
+  output int lost_free
+);
+import "DPI-C" function void lq_ref_buffer_idle();
 import "DPI-C" function int lq_ref_held(input int port);
 import "DPI-C" function int lq_ref_psfp_tally(input int which);
 import "DPI-C" function int lq_ref_meter_update(

@@ -372,14 +372,24 @@ class lq_top_env;
     lq_tb_log::finish();
   endtask
 
-  // Every chunk is back in the free list once the switch is idle.
-  task check_free_idle(string when);
-    bit [31:0] data;
+  // Every chunk is back in the free list once the switch is idle. The model
+  // learns from it that the chunks of dropped frames are free, because the
+  // specification gives no time for that.
+  task wait_free_idle(output bit [31:0] data);
     for (int attempt = 0; attempt < 20; attempt++) begin
       bus.read_reg("LQ_UNIT_BUF + LQ_BUF_FREE", data);
-      if (data == IDLE_FREE) break;
+      if (data == IDLE_FREE) begin
+        board.sync();
+        lq_ref_buffer_idle();
+        return;
+      end
       repeat (200) @(posedge ctl.clk);
     end
+  endtask
+
+  task check_free_idle(string when);
+    bit [31:0] data;
+    wait_free_idle(data);
     void'(lq_tb_log::check(data == IDLE_FREE, "tb", $sformatf(
                            "free chunks %s: %0d, expected %0d", when, data, IDLE_FREE)));
   endtask
@@ -487,12 +497,37 @@ class lq_top_env;
     else read_sum($sformatf("LQ_UNIT_BUF + LQ_BUF_DROP(%%0d, %0d)", reason), PORTS, total);
   endtask
 
+  // A frame cut on the wire counts in both TX_ABORT and LQ_EGR_ABORTS. Each
+  // frame lost whole behind it counts in at least one of the two, which the
+  // model's separate counter ranges cannot express.
+  task check_tx_losses(int port);
+    int        cut;
+    int        lost_sure;
+    int        lost_free;
+    bit [31:0] mac;
+    bit [31:0] egress;
+    lq_ref_tx_losses(port, cut, lost_sure, lost_free);
+    if (cut + lost_sure + lost_free == 0) return;
+    reg_read($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_RMON + 4 * LQ_RMON_TX_ABORT", port), mac);
+    reg_read($sformatf("LQ_UNIT_EGR + LQ_EGR_PORT(%0d) + LQ_EGR_ABORTS", port), egress);
+    lq_tb_log::note("tb", $sformatf(
+                    "port %0d transmit resets: %0d cut, %0d lost behind them, %0d never seen; TX_ABORT %0d, LQ_EGR_ABORTS %0d",
+                    port, cut, lost_sure, lost_free, mac, egress));
+    void'(lq_tb_log::check(int'(mac) >= cut && int'(egress) >= cut, "tb", $sformatf(
+                           "port %0d: %0d frames cut, TX_ABORT %0d, LQ_EGR_ABORTS %0d", port, cut, mac, egress)));
+    void'(lq_tb_log::check(int'(mac) + int'(egress) - 2 * cut >= lost_sure + lost_free, "tb", $sformatf(
+                           "port %0d: %0d frames lost at transmit resets but only %0d counted", port,
+                           lost_sure + lost_free, int'(mac) + int'(egress) - 2 * cut)));
+  endtask
+
   // Nothing pending, every predicted register as predicted, the reasons the
   // test set out to cause seen both in the model and in the switch, no
   // receive overflow unless expected, and the buffer back to all free.
   task end_check(bit [31:0] reasons = 0, bit allow_overflow = 0);
-    longint total;
+    longint    total;
+    bit [31:0] data;
     wait_quiet();
+    wait_free_idle(data);
     board.final_check(400us);
 
     for (int reason = 1; reason < 32; reason++) begin
@@ -512,6 +547,7 @@ class lq_top_env;
     for (int port = 0; port < GMII_PORTS; port++)
       void'(lq_tb_log::check(gmii_tx[port].error_count == 0 || gmii_tx[port].quiet, "tb", $sformatf(
                              "port %0d transmit faults: %0d", port, gmii_tx[port].error_count)));
+    for (int port = 0; port < ETH_PORTS; port++) check_tx_losses(port);
     check_free_idle("at the end");
     lq_tb_log::note("tb", $sformatf("frames left out around resets: %0d in, %0d out", ignored_rx, ignored_tx));
   endtask
