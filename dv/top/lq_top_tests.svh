@@ -868,6 +868,7 @@ class lq_top_tests extends lq_top_sched;
   `include "lq_top_tests_psfp.svh"
   `include "lq_top_tests_load.svh"
   `include "lq_top_tests_regs.svh"
+  `include "lq_top_tests_verify.svh"
 
   // ==========================================================================
   // Selection
@@ -904,6 +905,7 @@ class lq_top_tests extends lq_top_sched;
         bit found;
         run_sched(name, found);
         if (!found) run_time_test(name, found);
+        if (!found) run_verify_test(name, found);
         if (!found) run_load_test(name);
       end
     endcase
