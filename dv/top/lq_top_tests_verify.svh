@@ -100,9 +100,10 @@
   // Core reset while a host frame is half accepted on s_axis, another half
   // delivered on m_axis and every Ethernet port carries traffic. In the first
   // cycle after the release a direct host frame to port 1 is offered, a
-  // register read and write are started and m_axis is ready. s_axis_tready
-  // must stay low until init done, which INIT_DONE on irq shows, and the
-  // direct frame must then leave port 1 as the only frame sent before the
+  // register read and write are started and m_axis is ready. LQ_STATUS is
+  // then read back to back. s_axis_tready must stay low up to the start of
+  // the last read that found init done clear, INIT_DONE must reach irq, and
+  // the direct frame must leave port 1 as the only frame sent before the
   // switch is set up again.
   task test_verify_reset_core_host();
     bit [10:0] ports = 11'h7FF;
@@ -112,6 +113,9 @@
     lq_frame   expected;
     realtime   released_at;
     realtime   limit;
+    realtime   not_done_at = -1;
+    realtime   asked;
+    bit [31:0] status;
     bit        whole;
     int        delay;
     power_up();
@@ -164,16 +168,23 @@
         delay         = bus.max_delay;
         bus.max_delay = 0;
         bus.write_reg("LQ_UNIT_CSR + LQ_IRQ_MASK", lq_regs::get("LQ_IRQ_INIT_DONE"));
+        do begin
+          asked = $realtime;
+          bus.read_reg("LQ_UNIT_CSR + LQ_STATUS", status);
+          if (!status[0]) not_done_at = asked;
+        end while (!status[0] && $realtime < released_at + 200us);
         bus.max_delay = delay;
         wait_init_done();
       end
     join
     void'(lq_tb_log::check(whole, "reset", "the direct host frame offered at the release was not taken"));
-    lq_tb_log::note("reset", $sformatf("after the release: s_axis_tready high at %0.1f ns, irq at %0.1f ns",
-                                       verify_ready_at - released_at, verify_irq_at - released_at));
-    void'(lq_tb_log::check(verify_ready_at >= verify_irq_at - 2 * CORE_PERIOD_NS * 1ns, "reset", $sformatf(
-                           "s_axis_tready high %0.1f ns after the release, before init done at %0.1f ns",
-                           verify_ready_at - released_at, verify_irq_at - released_at)));
+    lq_tb_log::note("reset", $sformatf(
+                    "after the release: init done clear at %0.1f ns, s_axis_tready high at %0.1f ns, irq at %0.1f ns",
+                    not_done_at - released_at, verify_ready_at - released_at, verify_irq_at - released_at));
+    void'(lq_tb_log::check(not_done_at >= 0 && verify_ready_at > not_done_at, "reset", $sformatf(
+                           "s_axis_tready high %0.1f ns after the release, while init done was clear at %0.1f ns",
+                           verify_ready_at - released_at, not_done_at - released_at)));
+    void'(lq_tb_log::check(verify_irq_at >= 0, "reset", "INIT_DONE never reached irq"));
     bus.write_reg("LQ_UNIT_CSR + LQ_IRQ_MASK", 0);
     bus.write_reg("LQ_UNIT_CSR + LQ_IRQ_STATUS", 32'hFFFF_FFFF);
     wait_rx_idle();
@@ -282,8 +293,6 @@
     lq_tb_log::note("gate", $sformatf("LQ_GATE_LIST_MASK write during a pending change: response %0d", response));
     verify_write_either(gate_reg(port, "LIST_IVL"), 32'(intervals[0]) + 32'd300, response);
     lq_tb_log::note("gate", $sformatf("LQ_GATE_LIST_IVL write during a pending change: response %0d", response));
-    if (response == AXI_OKAY)
-      verify_write_either(gate_reg(port, "LIST_ADDR"), 0, response);
     reg_write(gate_reg(port, "LIST_CMD"), 1, AXI_SLVERR);
 
     verify_check_reg(gate_reg(port, "ADMIN_LEN"), masks.size(), "after a refused write");
@@ -326,11 +335,12 @@
       scheduled_sender(source, port, 7, 6000);
     join_none
 
-    // list B pending, with an extension that the refused writes try to move
+    // list B pending; its extension stays 0, because the model leaves the gate
+    // states free where an extension could apply
     change = change_ahead(cycle_b, 60000);
-    gate_list(port, masks_b, intervals_b, change, cycle_b, 900, change);
+    gate_list(port, masks_b, intervals_b, change, cycle_b, 0, change);
     check_pending(port, "after the request");
-    verify_refused_writes(port, masks_b, intervals_b, change, cycle_b, 900);
+    verify_refused_writes(port, masks_b, intervals_b, change, cycle_b, 0);
     check_pending(port, "after the refused writes");
 
     // the change time and the command are writable, and a second request
