@@ -553,11 +553,8 @@
   endtask
 
   // Transmit reset of each uplink in turn inside a frame, with both uplinks
-  // loaded. The frames to the port are 1,518 bytes long, so that no frame
-  // waits whole in its transmit FIFO behind the one on the wire: such a
-  // frame is lost at the reset, and the testbench cannot name it to the
-  // model. A frame to the port and a register access follow in the first
-  // cycle after the release.
+  // loaded by 1,518-byte frames. A frame to the port and a register access
+  // follow in the first cycle after the release.
   task test_reset_xgmii_tx();
     power_up();
     vlan_all(11'h7FF);

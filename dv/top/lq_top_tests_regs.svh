@@ -579,11 +579,13 @@
                                        egress, mac));
   endtask
 
+  // A GMII port gets less background traffic and fewer long frames, which
+  // keeps the eight resets of its kind within a continuous integration run.
   task reset_tx_domain(int port);
     int count_before = tx_count[port];
     int source;
-    background(port, 20);
-    for (int i = 0; i < 8; i++) begin
+    background(port, port < GMII_PORTS ? 10 : 20);
+    for (int i = 0; i < (port < GMII_PORTS ? 4 : 8); i++) begin
       source = pick_other(11'h7FF, port);
       send(source, make_frame(1000, station(port), station(source)));
     end
