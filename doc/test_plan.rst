@@ -60,7 +60,7 @@ released and before the switch is set up again fails the test.
 
 After every reset a register access and a frame start in the first cycle
 after the release. The testbench fails a register transfer that the slave
-accepts within 16 core cycles after the core reset, and ``s_axis_tready``
+accepts in the first two core cycles after the core reset, and ``s_axis_tready``
 high while the core is in reset.
 
 2 Tests
@@ -1244,9 +1244,57 @@ The tests are listed below.
        goes back and ends at the number sent.
      - passes
 
-The core reset and the host stream are covered by ``reset_core`` of
-section 2. The specification gives the host port no reset of its own, so it
-is reset with the core.
+The specification gives the host port no reset of its own, so the host
+stream is reset with the core. The table below gives, for every reset
+domain, the tests that reset it alone in mid-traffic and make an access in
+the first cycle after the release.
+
+.. list-table:: Reset coverage
+   :header-rows: 1
+   :widths: 16 34 30 20
+
+   * - Domain
+     - Traffic at the reset
+     - First cycle after the release
+     - Tests
+   * - core
+     - frames from ports 0 to 6 to every port and the host
+     - register read and write, a GMII frame
+     - ``reset_core``
+   * - core and host stream
+     - a host frame half accepted on ``s_axis``, another half delivered on
+       ``m_axis``, frames on every Ethernet port
+     - register read and write, a direct host frame offered on ``s_axis``,
+       ``m_axis`` ready
+     - ``verify_reset_core_host``
+   * - host stream held
+     - none, a beat offered from power-up
+     - none
+     - ``host_held``
+   * - GMII receive, each port
+     - a 1,200-byte frame cut, frames between all other ports
+     - a frame on the port, register read and write
+     - ``regs_reset_gmii_rx``, ``reset_rx`` (port 2)
+   * - GMII transmit, each port
+     - a 1,000-byte frame cut after at least 100 bytes, frames behind it
+     - register read and write, a frame to the port
+     - ``regs_reset_gmii_tx``, ``reset_tx`` (port 4)
+   * - XGMII receive, each port
+     - a 1,518-byte or 1,200-byte frame cut, the other uplink at line rate
+     - a frame on the port, register read and write
+     - ``regs_reset_xgmii_rx``, ``reset_xgmii_rx``
+   * - XGMII transmit, each port
+     - a frame cut on the wire, both uplinks loaded
+     - register read and write, a frame to the port
+     - ``regs_reset_xgmii_tx``, ``reset_xgmii_tx``
+
+``verify_reset_core_host`` (``dv/top/lq_top_tests_verify.svh``) stops the
+host source with ``tvalid`` low at the reset, so no stale beat is offered
+after the release. From the release it reads ``LQ_STATUS`` back to back and
+fails if ``s_axis_tready`` rises before the start of the last read that
+found init done clear. After the reconfiguration the tables are clear, so
+the direct frame must leave port 1 with a C-tag of VID 1 inserted, and it
+must be the only frame sent on any port before the switch is set up again.
 
 9.2 Results
 -----------

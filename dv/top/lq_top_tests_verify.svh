@@ -154,15 +154,22 @@
     void'(lq_tb_log::check(!verify_host_running, "reset", "host sender still driving in reset"));
 
     // release, with a host frame, a register access and m_axis ready at once
+    // The model starts from reset at the release. The frames still on the
+    // pins then began before it and are left out, and the direct frame is
+    // the first one it is told of.
     host_sink.ready_percent = 100;
     direct = host_frame(100, station(1, 77), station(HOST, 77), 1, 10'h002, 0);
     @(posedge ctl.clk);
     ctl.rst_n <= 1'b1;
-    released_at = $realtime;
-    board   = new("scoreboard", bus, has_psfp, has_cbs);
+    released_at   = $realtime;
+    board         = new("scoreboard", bus, has_psfp, has_cbs);
+    core_blind_to = released_at;
     fork
       verify_watch_release(released_at);
-      verify_host_send(direct, whole);
+      begin
+        verify_host_send(direct, whole);
+        if (whole) board.rx_host(direct);
+      end
       begin
         first_cycle_access("LQ_UNIT_CSR + LQ_STATUS");
         delay         = bus.max_delay;
@@ -189,7 +196,6 @@
     bus.write_reg("LQ_UNIT_CSR + LQ_IRQ_STATUS", 32'hFFFF_FFFF);
     wait_rx_idle();
     #(5us);
-    core_blind_to = $realtime;
 
     // the tables are clear, so the direct frame leaves with a C-tag for the
     // host port's PVID 1 inserted, and nothing else leaves
