@@ -418,9 +418,11 @@ status. The review cases are those of the design review document.
      - The count starts 67 us below 2^32 ns. A change requested 3 s ahead
        stays pending while the old list runs, and takes effect after a set
        to 30 us before it. The new list closes class 7 for 2.2 s: a frame
-       queued then stays, and leaves once a set brings the next cycle.
+       queued then stays, and leaves once a set brings the next cycle. The
+       gate states are compared with the model from the first set to 100 us
+       after the change.
      - DR-11
-     - fails (8.3)
+     - fails (10.3, item 4)
    * - ``sched_line_10g``
      - Both XGMII ports send 64- and 65-byte frames to each other at line
        rate with the deficit idle count for 30 us (1 ms in
@@ -1486,5 +1488,25 @@ Each failure below is listed in ``dv/known_fail.list``.
 4. ``sched_far``: on the design before the last merge, after the change
    3 s ahead took effect (pending flag clear, cycle 2,200,050,000 ns,
    GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
-   nor in the next cycle reached by a set. The run on the last merge ended
-   at the 40-minute limit before it reached these checks.
+   nor in the next cycle reached by a set. The test follows section 10.2
+   and 10.3: after the first set the old list restarts 20 us before the
+   change time, and the new list's first cycle starts at the change time,
+   which is its base. On the current design the change behaves. The class
+   7 frame leaves in the 50 us window, the waiting frame stays through the
+   closed 2.2 s entry and leaves in the first cycle after the second set,
+   and 35,428 gate states polled from the first set to 100 us after the
+   change agree with the model. Two errors remain. One held class 7
+   launch is 102.0 ns after window open (item 1). A best-effort class 0
+   frame of 125 bytes starts its SFD 2.3 us after the second set lands,
+   while every gate of the port stays closed for the restart. The frame
+   was most likely chosen before the set and waited behind the frame on
+   the wire. Section 11.3 discards such a frame only when it is held, so
+   the specification must say whether an unheld frame chosen before a step
+   may start after it, or the egress must drop it as well.
+
+   The run used to stop at the 40-minute limit because the model stepped
+   one picosecond at a time across the seconds that a set skips when it
+   mapped a schedule count to simulation time. It now solves each span
+   between two anchors, and the run took about 5 minutes of processor time
+   (35 minutes of wall time on a machine loaded six times over). It stays
+   in ``dv/tests_long.list``.
