@@ -251,6 +251,28 @@
     board.mirror_write(address, data, response);
   endtask
 
+  // A write that the switch must answer within 20 us. A missing response ends
+  // the test at once, because the bus model would wait for it for ever.
+  task verify_write_timed(string expression, bit [31:0] data, bit [1:0] expected = AXI_OKAY);
+    bit done = 0;
+    fork
+      begin
+        fork
+          begin
+            reg_write(expression, data, expected);
+            done = 1;
+          end
+          #(20us);
+        join_any
+        disable fork;
+      end
+    join
+    if (!done) begin
+      lq_tb_log::error("gate", $sformatf("%s: no write response within 20 us", expression));
+      lq_tb_log::finish();
+    end
+  endtask
+
   task verify_read_entry(int port, int index, bit operational, output bit [7:0] mask, output bit [31:0] interval);
     bit [31:0] data;
     bit [31:0] status;
@@ -285,11 +307,11 @@
   task verify_refused_writes(int port, bit [7:0] masks[$], longint intervals[$], longint base, longint cycle,
                              longint extension);
     bit [1:0] response;
-    reg_write(gate_reg(port, "ADMIN_LEN"), masks.size() + 1, AXI_SLVERR);
-    reg_write(gate_reg(port, "ADMIN_BASE_LO"), base[31:0] + 32'd1000, AXI_SLVERR);
-    reg_write(gate_reg(port, "ADMIN_BASE_HI"), base[63:32] + 32'd1, AXI_SLVERR);
-    reg_write(gate_reg(port, "ADMIN_CYCLE"), 32'(cycle) + 32'd500, AXI_SLVERR);
-    reg_write(gate_reg(port, "ADMIN_EXT"), 32'(extension) + 32'd700, AXI_SLVERR);
+    verify_write_timed(gate_reg(port, "ADMIN_LEN"), masks.size() + 1, AXI_SLVERR);
+    verify_write_timed(gate_reg(port, "ADMIN_BASE_LO"), base[31:0] + 32'd1000, AXI_SLVERR);
+    verify_write_timed(gate_reg(port, "ADMIN_BASE_HI"), base[63:32] + 32'd1, AXI_SLVERR);
+    verify_write_timed(gate_reg(port, "ADMIN_CYCLE"), 32'(cycle) + 32'd500, AXI_SLVERR);
+    verify_write_timed(gate_reg(port, "ADMIN_EXT"), 32'(extension) + 32'd700, AXI_SLVERR);
 
     // the staging registers of an entry write are not list entries, so their
     // response is free, but the entry write itself is refused
@@ -299,7 +321,7 @@
     lq_tb_log::note("gate", $sformatf("LQ_GATE_LIST_MASK write during a pending change: response %0d", response));
     verify_write_either(gate_reg(port, "LIST_IVL"), 32'(intervals[0]) + 32'd300, response);
     lq_tb_log::note("gate", $sformatf("LQ_GATE_LIST_IVL write during a pending change: response %0d", response));
-    reg_write(gate_reg(port, "LIST_CMD"), 1, AXI_SLVERR);
+    verify_write_timed(gate_reg(port, "LIST_CMD"), 1, AXI_SLVERR);
 
     verify_check_reg(gate_reg(port, "ADMIN_LEN"), masks.size(), "after a refused write");
     verify_check_reg(gate_reg(port, "ADMIN_BASE_LO"), base[31:0], "after a refused write");
@@ -336,6 +358,7 @@
     gate_enable(port);
     wait_sched(start + 1000);
     check_switched(port, cycle_a, "list A");
+    lq_tb_log::note("gate", $sformatf("port %0d: list A running from %0d ns", port, start));
     start_flow(5, port, 64, 300);
     fork
       scheduled_sender(source, port, 7, 6000);
@@ -346,6 +369,7 @@
     change = change_ahead(cycle_b, 60000);
     gate_list(port, masks_b, intervals_b, change, cycle_b, 0, change);
     check_pending(port, "after the request");
+    lq_tb_log::note("gate", $sformatf("port %0d: list B requested for %0d ns, writes follow", port, change));
     verify_refused_writes(port, masks_b, intervals_b, change, cycle_b, 0);
     check_pending(port, "after the refused writes");
 
@@ -363,7 +387,7 @@
 
     // a refused write again, close to the change time
     wait_sched(change - 3000);
-    reg_write(gate_reg(port, "ADMIN_CYCLE"), 32'(cycle_b) + 32'd64, AXI_SLVERR);
+    verify_write_timed(gate_reg(port, "ADMIN_CYCLE"), 32'(cycle_b) + 32'd64, AXI_SLVERR);
     reg_read("LQ_UNIT_CSR + LQ_IRQ_STATUS", data);
     void'(lq_tb_log::check(!data[6], "gate", "GATE_SWITCH raised before the change time"));
     fork
