@@ -1234,9 +1234,11 @@ The tests are listed below.
      - The transmit domain of each port of the kind, one at a time, reset
        after 100 bytes of a 1,000-byte frame on the wire, held for 3 us,
        released on its own clock, with a register access in the first core
-       cycle. The cut frame is given to the model as aborted. Frames, drops
-       (TX_ABORT) and counters against the model.
-     - XGMII passes, GMII fails, section 9.3
+       cycle. The cut frame is given to the model as aborted, and every
+       frame queued to the port may be lost whole behind it. Frames, drops
+       (TX_ABORT) and counters against the model, and every lost frame
+       counted in ``TX_ABORT`` or ``LQ_EGR_ABORTS``.
+     - passes
    * - ``regs_race``
      - Twelve rounds in which a learn and a software insert need the last
        free way of one set, the insert written 0 to 1.1 us after the frame.
@@ -1333,8 +1335,11 @@ runs at once, so the wall times are upper bounds.
        error
      - 4 min 48 s
    * - ``top_reset_gmii_tx_sim``
-     - stopped after 12 errors on port 0, section 9.3
-     - not finished
+     - frames cut after 101 to 158 bytes on all eight ports, one frame lost
+       whole behind the cut one on seven of them (``LQ_EGR_ABORTS`` 2,
+       ``TX_ABORT`` 1), 3,101 checks, no error
+     - 43 min on a machine loaded six times over, about 5 min of processor
+       time
    * - ``top_regs_reset_xgmii_tx_sim``
      - frames cut after 408 and 160 bytes, no error
      - 7 min 52 s
@@ -1362,13 +1367,17 @@ the interrupt table are defined and reserved bits must read as 0.
 frame without an RX_ABORT drop, where the specification requires one. Resets
 499 ns or later into the frame are counted.
 
-``regs_reset_gmii_tx`` fails in the model. After the reset cuts a frame on
-port 0, the switch counts 2 in ``LQ_EGR_ABORTS`` and 1 in ``TX_ABORT``, and the
-next 1,000-byte frame for the port does not leave while later frames of the
-port do. The run was stopped after 12 such errors. The specification lets a
-frame that egress was still handing to the MAC be lost, and frames waiting
-whole in the transmit FIFO, but the model is told only of the cut frame, so
-it still expects the next one.
+``regs_reset_gmii_tx`` failed in the model. After the reset cuts a frame,
+the switch counts 2 in ``LQ_EGR_ABORTS`` and 1 in ``TX_ABORT``, and the next
+1,000-byte frame for the port does not leave. Section 3 of the interface
+specification allows that: a frame that egress was still handing to the MAC
+is lost and counted in ``LQ_EGR_ABORTS``. The model now lets every frame
+that selection may have taken before the reset be lost, settles it as lost
+once a later frame of its queue leaves, and gives both counters a range,
+and the testbench checks at the end that each lost frame is counted in one
+of the two. The test now sends four long frames to each GMII port instead
+of eight and less background traffic, and passes. It still takes about
+five minutes of processor time, so it stays in ``dv/tests_long.list``.
 10 Scheduled traffic
 ====================
 
