@@ -1672,7 +1672,11 @@ static void reconsider(const frame_t *later) {
     int      old_mask[PORTS];
     int      old_ppd = frame->ppd;
     if (frame->end + COMMIT_PS < later->decide_lo) break;
-    if (frame->port == later->port || frame->copy_count == 0 || frame->decide_hi < later->decide_lo) continue;
+
+    /* the later frame's charges meet the earlier one's decision, or its
+     * charge at the last byte when that comes after the later decision */
+    if (frame->port == later->port || frame->copy_count == 0) continue;
+    if (frame->decide_hi < later->decide_lo && frame->end + CHARGE_PS < later->decide_lo) continue;
 
     for (int k = 0; k < frame->copy_count; k++) {
       old_adm[k]  = frame->copies[k]->adm;
