@@ -1663,8 +1663,8 @@ static frame_t *new_frame(int port, const uint8_t *bytes, int stored_len, int64_
 }
 
 /* A frame reported now may have been charging while an earlier-reported frame
- * of another port was decided. Outcomes of that earlier frame which the new
- * charges could change become free. */
+ * of another port was decided or reached its last byte. Outcomes of that
+ * earlier frame which the new charges could change become free. */
 static void reconsider(const frame_t *later) {
   for (int i = frame_count - 2; i >= 0; i--) {
     frame_t *frame = frames[i];
