@@ -337,7 +337,10 @@
   // stay writable and another port's list does not. At the change B runs as
   // written, GATE_SWITCH is raised only then, and a write right after the
   // switch is taken. Class 7 frames of both lists are checked against the
-  // model's windows, and the gate states are compared throughout.
+  // model's windows, and the gate states are compared throughout. The
+  // schedule count and its wait are those of the scheduling tests, because
+  // the stream gate tests of this class define their own under the same
+  // names.
   task test_verify_gate_write();
     int        port = 2;
     int        source = 3;
@@ -356,7 +359,7 @@
     start = change_ahead(cycle_a);
     gate_list(port, masks_a, intervals_a, start, cycle_a, 0, start);
     gate_enable(port);
-    wait_sched(start + 1000);
+    super.wait_sched(start + 1000);
     check_switched(port, cycle_a, "list A");
     lq_tb_log::note("gate", $sformatf("port %0d: list A running from %0d ns", port, start));
     start_flow(5, port, 64, 300);
@@ -386,7 +389,7 @@
     verify_check_reg(gate_reg(4, "ADMIN_CYCLE"), 12345, "on a port without a pending change");
 
     // a refused write again, close to the change time
-    wait_sched(change - 3000);
+    super.wait_sched(change - 3000);
     verify_write_timed(gate_reg(port, "ADMIN_CYCLE"), 32'(cycle_b) + 32'd64, AXI_SLVERR);
     reg_read("LQ_UNIT_CSR + LQ_IRQ_STATUS", data);
     void'(lq_tb_log::check(!data[6], "gate", "GATE_SWITCH raised before the change time"));
@@ -395,20 +398,20 @@
     join_none
 
     // a write right after the switch is taken
-    do gate_status(port, data); while (data[0] && sched_now() < change + 20000);
+    do gate_status(port, data); while (data[0] && super.sched_now() < change + 20000);
     void'(lq_tb_log::check(!data[0], "gate", "change still pending 20 us after its time"));
-    lq_tb_log::note("gate", $sformatf("pending cleared %0d ns after the change time", sched_now() - change));
+    lq_tb_log::note("gate", $sformatf("pending cleared %0d ns after the change time", super.sched_now() - change));
     reg_write(gate_reg(port, "ADMIN_EXT"), 32'd1234);
     verify_check_reg(gate_reg(port, "ADMIN_EXT"), 32'd1234, "after the switch");
 
-    wait_sched(change + 4 * cycle_b + 500);
+    super.wait_sched(change + 4 * cycle_b + 500);
     check_switched(port, cycle_b, "list B");
     verify_check_reg(gate_reg(port, "OPER_LEN"), masks_b.size(), "after the switch");
     verify_check_reg(gate_reg(port, "OPER_BASE_LO"), change[31:0], "after the switch");
     verify_check_reg(gate_reg(port, "OPER_BASE_HI"), change[63:32], "after the switch");
     verify_check_list(port, 1, masks_b, intervals_b, "operational list");
 
-    wait_sched(sched_now() + 6 * cycle_b);
+    super.wait_sched(super.sched_now() + 6 * cycle_b);
     sender_stop[7] = 1;
     stop_flows();
     end_check();
