@@ -423,6 +423,22 @@ status. The review cases are those of the design review document.
        after the change.
      - DR-11
      - fails (10.3, item 4)
+   * - ``verify_gate_write``
+     - Port 2 runs list A, and list B is requested 60 us ahead. While the
+       change is pending, writes of ``LQ_GATE_ADMIN_LEN``, the base time,
+       cycle time, cycle extension and a list entry (``LQ_GATE_LIST_CMD``)
+       must answer SLVERR and read back unchanged, as must a write 3 us
+       before the change time. The change time and ``LQ_GATE_CMD`` stay
+       writable, and another port's list does not change state. GATE_SWITCH
+       must be clear before the change time and set after it, a write right
+       after the pending flag clears must be taken, and B must run as first
+       written: operational length, base, cycle and entries read back, gate
+       states polled against the model and class 7 frames of both lists
+       checked against their windows. The responses to
+       ``LQ_GATE_LIST_ADDR``, ``LQ_GATE_LIST_MASK`` and ``LQ_GATE_LIST_IVL``
+       during the change are free and only logged.
+     - section 10.2
+     - see 10.3
    * - ``sched_line_10g``
      - Both XGMII ports send 64- and 65-byte frames to each other at line
        rate with the deficit idle count for 30 us (1 ms in
