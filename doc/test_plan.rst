@@ -498,9 +498,11 @@ status. The review cases are those of the design review document.
      - A slew of +1 ns at the largest rate (``top_time_slew_sim``), or of
        +3 and -2 ns (``top_time_slew_long_sim``). It must last at least the
        offset over the rate, and SLEW_DONE must reach the irq pin. The mean
-       error of 20 ingress times per port kind, against the model without
-       the slew before it and with it after, must not move by more than
-       0.5 ns. The monotonic count advances by the slewed addend too, so
+       error of 20 ingress times per port kind (200 in the long run, set by
+       ``+slew_stamps=N``), against the model without the slew before it
+       and with it after, must not move by more than 0.5 ns. With
+       ``+slew_stamps`` given, a move within two standard errors of 0.5 ns
+       fails as undecided. The monotonic count advances by the slewed addend too, so
        captures cannot show the slew.
      - bounded slew
      - see 6.13
@@ -912,7 +914,9 @@ noise, so that alone is not decided. The following slew of -2 ns took
 132,782 cycles against 131,074 and raised SLEW_DONE, and the mean errors
 moved by -0.18 ns on 1G and -0.45 ns on 10G. Every slew so far leaves the
 stamps 0.1 to 0.5 ns earlier against the model, and more stamps per mean
-are needed to tell a shortfall of the switch from noise.
+are needed to tell a shortfall of the switch from noise. The long run
+therefore takes 200 stamps per mean, which brings the standard error of a
+move to about 0.1 ns, and reports that error with each move.
 
 
 7 lq_buf unit testbench
