@@ -343,6 +343,13 @@ Also not predicted are ``LQ_BUF_FREE`` (the write engines' prefetched chunks
 are not specified), the interrupt status, the time base and timestamp FIFO
 registers, the learn queue running full, and receive FIFO overflow.
 
+A frame dropped at commit for its receive status, its maximum SDU or its
+meter holds no charge in the model, although section 8.3 of the interface
+specification charges its chunks to the admitted queues as they are written
+and until they are free again. Near a full shared pool the model can
+therefore predict an admission that such a frame's charges refuse. No test
+mixes these drops with a full pool yet.
+
 5 Assumptions
 =============
 
