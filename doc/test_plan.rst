@@ -781,12 +781,28 @@ seed gave a worst figure of 119.9.
 ------------------------
 
 Best-effort frames from four ports fill a shared pool of 1,796 chunks
-behind a closed gate, with ``LQ_BUF_DT_SHIFT`` = 7. The switch admits
-frames that the model refuses by the threshold and drops them later by
+behind a closed gate, with ``LQ_BUF_DT_SHIFT`` = 7. The switch admitted
+frames that the model refused by the threshold and dropped them later by
 partial packet discard. On port 6 it counted 6 threshold and 8 PPD copy
-refusals where the model allows 11 to 14 and 0 to 3. With another seed one
-1,518-byte frame that the model counts as admitted never left. The
-reserved class loses no frame in either run.
+refusals where the model allowed 11 to 14 and 0 to 3. With another seed one
+1,518-byte frame that the model counted as admitted never left. The
+reserved class lost no frame in either run.
+
+The model was at fault, in three places checked line by line against
+section 8 of the interface specification. First, it decided the partial
+packet discard of a frame at its last byte without the frames of other
+ports that ended later but were already charging, once the random-length
+rounds had moved the ports apart. Such a frame was only reconsidered when
+the two decisions overlapped. It is now reconsidered whenever the later
+frame was decided before the earlier one's last charge. Second, it took the
+chunks of a dropped frame as free again 128 cycles per 64 chunks after the
+drop, where section 8.1 keeps them in U until they are free and gives no
+time. They now stay charged until the testbench reads ``LQ_BUF_FREE`` at
+its idle value. Third, it admitted a queue by its reserve only when the
+whole frame fitted, where section 8.2 admits it while its charged chunks
+are below the reserve. With these changes ``top_dr3_shared_sim`` passes:
+12 PPD and 2 THRESH drops, the six reserved frames delivered, every frame,
+copy refusal count and register as the model predicts (2,853 checks).
 
 6.9 Host input ready from a random initial state
 ------------------------------------------------
