@@ -211,7 +211,7 @@ status. The review cases are those of the design review document.
        behind their own closed gate. All six are delivered, and threshold or
        partial packet discard refusals are counted.
      - DR-3, DR-16, PPD
-     - fails (6.8), listed in the known issues
+     - passes (6.8)
    * - ``dr4_race``
      - A head frame and a second frame behind a closed gate with a
        residence bound of 2.048 us. The gate opens from 180 ns before to
