@@ -931,8 +931,13 @@ noise, so that alone is not decided. The following slew of -2 ns took
 moved by -0.18 ns on 1G and -0.45 ns on 10G. Every slew so far leaves the
 stamps 0.1 to 0.5 ns earlier against the model, and more stamps per mean
 are needed to tell a shortfall of the switch from noise. The long run
-therefore takes 200 stamps per mean, which brings the standard error of a
-move to about 0.1 ns, and reports that error with each move.
+therefore takes 200 stamps per mean and reports the standard error of each
+move. A run of its +3 ns slew alone (``+slew_ns=3 +slew_stamps=200``, same
+seeds) took 199,357 cycles against 196,611, and the mean errors moved by
+-0.04 ns on 1G and -0.15 ns on 10G with a standard error of 0.09 ns, so the
+switch absorbs the slew within 0.5 ns and the earlier 0.51 ns was noise
+(8,317 checks, no error). The whole long run, with the -2 ns slew, has not
+been made with 200 stamps.
 
 
 7 lq_buf unit testbench
