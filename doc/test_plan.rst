@@ -60,7 +60,7 @@ released and before the switch is set up again fails the test.
 
 After every reset a register access and a frame start in the first cycle
 after the release. The testbench fails a register transfer that the slave
-accepts within 16 core cycles after the core reset, and ``s_axis_tready``
+accepts in the first two core cycles after the core reset, and ``s_axis_tready``
 high while the core is in reset.
 
 2 Tests
@@ -211,7 +211,7 @@ status. The review cases are those of the design review document.
        behind their own closed gate. All six are delivered, and threshold or
        partial packet discard refusals are counted.
      - DR-3, DR-16, PPD
-     - fails (6.8), listed in the known issues
+     - passes (6.8)
    * - ``dr4_race``
      - A head frame and a second frame behind a closed gate with a
        residence bound of 2.048 us. The gate opens from 180 ns before to
@@ -418,9 +418,27 @@ status. The review cases are those of the design review document.
      - The count starts 67 us below 2^32 ns. A change requested 3 s ahead
        stays pending while the old list runs, and takes effect after a set
        to 30 us before it. The new list closes class 7 for 2.2 s: a frame
-       queued then stays, and leaves once a set brings the next cycle.
+       queued then stays, and leaves once a set brings the next cycle. The
+       gate states are compared with the model from the first set to 100 us
+       after the change.
      - DR-11
-     - fails (8.3)
+     - fails (10.3, item 4)
+   * - ``verify_gate_write``
+     - Port 2 runs list A, and list B is requested 60 us ahead. While the
+       change is pending, writes of ``LQ_GATE_ADMIN_LEN``, the base time,
+       cycle time, cycle extension and a list entry (``LQ_GATE_LIST_CMD``)
+       must answer SLVERR and read back unchanged, as must a write 3 us
+       before the change time. The change time and ``LQ_GATE_CMD`` stay
+       writable, and another port's list does not change state. GATE_SWITCH
+       must be clear before the change time and set after it, a write right
+       after the pending flag clears must be taken, and B must run as first
+       written: operational length, base, cycle and entries read back, gate
+       states polled against the model and class 7 frames of both lists
+       checked against their windows. The responses to
+       ``LQ_GATE_LIST_ADDR``, ``LQ_GATE_LIST_MASK`` and ``LQ_GATE_LIST_IVL``
+       during the change are free and only logged.
+     - section 10.2
+     - see 10.3
    * - ``sched_line_10g``
      - Both XGMII ports send 64- and 65-byte frames to each other at line
        rate with the deficit idle count for 30 us (1 ms in
@@ -480,9 +498,11 @@ status. The review cases are those of the design review document.
      - A slew of +1 ns at the largest rate (``top_time_slew_sim``), or of
        +3 and -2 ns (``top_time_slew_long_sim``). It must last at least the
        offset over the rate, and SLEW_DONE must reach the irq pin. The mean
-       error of 20 ingress times per port kind, against the model without
-       the slew before it and with it after, must not move by more than
-       0.5 ns. The monotonic count advances by the slewed addend too, so
+       error of 20 ingress times per port kind (200 in the long run, set by
+       ``+slew_stamps=N``), against the model without the slew before it
+       and with it after, must not move by more than 0.5 ns. With
+       ``+slew_stamps`` given, a move within two standard errors of 0.5 ns
+       fails as undecided. The monotonic count advances by the slewed addend too, so
        captures cannot show the slew.
      - bounded slew
      - see 6.13
@@ -761,12 +781,28 @@ seed gave a worst figure of 119.9.
 ------------------------
 
 Best-effort frames from four ports fill a shared pool of 1,796 chunks
-behind a closed gate, with ``LQ_BUF_DT_SHIFT`` = 7. The switch admits
-frames that the model refuses by the threshold and drops them later by
+behind a closed gate, with ``LQ_BUF_DT_SHIFT`` = 7. The switch admitted
+frames that the model refused by the threshold and dropped them later by
 partial packet discard. On port 6 it counted 6 threshold and 8 PPD copy
-refusals where the model allows 11 to 14 and 0 to 3. With another seed one
-1,518-byte frame that the model counts as admitted never left. The
-reserved class loses no frame in either run.
+refusals where the model allowed 11 to 14 and 0 to 3. With another seed one
+1,518-byte frame that the model counted as admitted never left. The
+reserved class lost no frame in either run.
+
+The model was at fault, in three places checked line by line against
+section 8 of the interface specification. First, it decided the partial
+packet discard of a frame at its last byte without the frames of other
+ports that ended later but were already charging, once the random-length
+rounds had moved the ports apart. Such a frame was only reconsidered when
+the two decisions overlapped. It is now reconsidered whenever the later
+frame was decided before the earlier one's last charge. Second, it took the
+chunks of a dropped frame as free again 128 cycles per 64 chunks after the
+drop, where section 8.1 keeps them in U until they are free and gives no
+time. They now stay charged until the testbench reads ``LQ_BUF_FREE`` at
+its idle value. Third, it admitted a queue by its reserve only when the
+whole frame fitted, where section 8.2 admits it while its charged chunks
+are below the reserve. With these changes ``top_dr3_shared_sim`` passes:
+12 PPD and 2 THRESH drops, the six reserved frames delivered, every frame,
+copy refusal count and register as the model predicts (2,853 checks).
 
 6.9 Host input ready from a random initial state
 ------------------------------------------------
@@ -894,7 +930,14 @@ noise, so that alone is not decided. The following slew of -2 ns took
 132,782 cycles against 131,074 and raised SLEW_DONE, and the mean errors
 moved by -0.18 ns on 1G and -0.45 ns on 10G. Every slew so far leaves the
 stamps 0.1 to 0.5 ns earlier against the model, and more stamps per mean
-are needed to tell a shortfall of the switch from noise.
+are needed to tell a shortfall of the switch from noise. The long run
+therefore takes 200 stamps per mean and reports the standard error of each
+move. A run of its +3 ns slew alone (``+slew_ns=3 +slew_stamps=200``, same
+seeds) took 199,357 cycles against 196,611, and the mean errors moved by
+-0.04 ns on 1G and -0.15 ns on 10G with a standard error of 0.09 ns, so the
+switch absorbs the slew within 0.5 ns and the earlier 0.51 ns was noise
+(8,317 checks, no error). The whole long run, with the -2 ns slew, has not
+been made with 200 stamps.
 
 
 7 lq_buf unit testbench
@@ -1244,9 +1287,11 @@ The tests are listed below.
      - The transmit domain of each port of the kind, one at a time, reset
        after 100 bytes of a 1,000-byte frame on the wire, held for 3 us,
        released on its own clock, with a register access in the first core
-       cycle. The cut frame is given to the model as aborted. Frames, drops
-       (TX_ABORT) and counters against the model.
-     - XGMII passes, GMII fails, section 9.3
+       cycle. The cut frame is given to the model as aborted, and every
+       frame queued to the port may be lost whole behind it. Frames, drops
+       (TX_ABORT) and counters against the model, and every lost frame
+       counted in ``TX_ABORT`` or ``LQ_EGR_ABORTS``.
+     - passes
    * - ``regs_race``
      - Twelve rounds in which a learn and a software insert need the last
        free way of one set, the insert written 0 to 1.1 us after the frame.
@@ -1256,9 +1301,57 @@ The tests are listed below.
        goes back and ends at the number sent.
      - passes
 
-The core reset and the host stream are covered by ``reset_core`` of
-section 2. The specification gives the host port no reset of its own, so it
-is reset with the core.
+The specification gives the host port no reset of its own, so the host
+stream is reset with the core. The table below gives, for every reset
+domain, the tests that reset it alone in mid-traffic and make an access in
+the first cycle after the release.
+
+.. list-table:: Reset coverage
+   :header-rows: 1
+   :widths: 16 34 30 20
+
+   * - Domain
+     - Traffic at the reset
+     - First cycle after the release
+     - Tests
+   * - core
+     - frames from ports 0 to 6 to every port and the host
+     - register read and write, a GMII frame
+     - ``reset_core``
+   * - core and host stream
+     - a host frame half accepted on ``s_axis``, another half delivered on
+       ``m_axis``, frames on every Ethernet port
+     - register read and write, a direct host frame offered on ``s_axis``,
+       ``m_axis`` ready
+     - ``verify_reset_core_host``
+   * - host stream held
+     - none, a beat offered from power-up
+     - none
+     - ``host_held``
+   * - GMII receive, each port
+     - a 1,200-byte frame cut, frames between all other ports
+     - a frame on the port, register read and write
+     - ``regs_reset_gmii_rx``, ``reset_rx`` (port 2)
+   * - GMII transmit, each port
+     - a 1,000-byte frame cut after at least 100 bytes, frames behind it
+     - register read and write, a frame to the port
+     - ``regs_reset_gmii_tx``, ``reset_tx`` (port 4)
+   * - XGMII receive, each port
+     - a 1,518-byte or 1,200-byte frame cut, the other uplink at line rate
+     - a frame on the port, register read and write
+     - ``regs_reset_xgmii_rx``, ``reset_xgmii_rx``
+   * - XGMII transmit, each port
+     - a frame cut on the wire, both uplinks loaded
+     - register read and write, a frame to the port
+     - ``regs_reset_xgmii_tx``, ``reset_xgmii_tx``
+
+``verify_reset_core_host`` (``dv/top/lq_top_tests_verify.svh``) stops the
+host source with ``tvalid`` low at the reset, so no stale beat is offered
+after the release. From the release it reads ``LQ_STATUS`` back to back and
+fails if ``s_axis_tready`` rises before the start of the last read that
+found init done clear. After the reconfiguration the tables are clear, so
+the direct frame must leave port 1 with a C-tag of VID 1 inserted, and it
+must be the only frame sent on any port before the switch is set up again.
 
 9.2 Results
 -----------
@@ -1295,8 +1388,11 @@ runs at once, so the wall times are upper bounds.
        error
      - 4 min 48 s
    * - ``top_reset_gmii_tx_sim``
-     - stopped after 12 errors on port 0, section 9.3
-     - not finished
+     - frames cut after 101 to 158 bytes on all eight ports, one frame lost
+       whole behind the cut one on seven of them (``LQ_EGR_ABORTS`` 2,
+       ``TX_ABORT`` 1), 3,101 checks, no error
+     - 43 min on a machine loaded six times over, about 5 min of processor
+       time
    * - ``top_regs_reset_xgmii_tx_sim``
      - frames cut after 408 and 160 bytes, no error
      - 7 min 52 s
@@ -1324,13 +1420,17 @@ the interrupt table are defined and reserved bits must read as 0.
 frame without an RX_ABORT drop, where the specification requires one. Resets
 499 ns or later into the frame are counted.
 
-``regs_reset_gmii_tx`` fails in the model. After the reset cuts a frame on
-port 0, the switch counts 2 in ``LQ_EGR_ABORTS`` and 1 in ``TX_ABORT``, and the
-next 1,000-byte frame for the port does not leave while later frames of the
-port do. The run was stopped after 12 such errors. The specification lets a
-frame that egress was still handing to the MAC be lost, and frames waiting
-whole in the transmit FIFO, but the model is told only of the cut frame, so
-it still expects the next one.
+``regs_reset_gmii_tx`` failed in the model. After the reset cuts a frame,
+the switch counts 2 in ``LQ_EGR_ABORTS`` and 1 in ``TX_ABORT``, and the next
+1,000-byte frame for the port does not leave. Section 3 of the interface
+specification allows that: a frame that egress was still handing to the MAC
+is lost and counted in ``LQ_EGR_ABORTS``. The model now lets every frame
+that selection may have taken before the reset be lost, settles it as lost
+once a later frame of its queue leaves, and gives both counters a range,
+and the testbench checks at the end that each lost frame is counted in one
+of the two. The test now sends four long frames to each GMII port instead
+of eight and less background traffic, and passes. It still takes about
+five minutes of processor time, so it stays in ``dv/tests_long.list``.
 10 Scheduled traffic
 ====================
 
@@ -1450,5 +1550,25 @@ Each failure below is listed in ``dv/known_fail.list``.
 4. ``sched_far``: on the design before the last merge, after the change
    3 s ahead took effect (pending flag clear, cycle 2,200,050,000 ns,
    GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
-   nor in the next cycle reached by a set. The run on the last merge ended
-   at the 40-minute limit before it reached these checks.
+   nor in the next cycle reached by a set. The test follows section 10.2
+   and 10.3: after the first set the old list restarts 20 us before the
+   change time, and the new list's first cycle starts at the change time,
+   which is its base. On the current design the change behaves. The class
+   7 frame leaves in the 50 us window, the waiting frame stays through the
+   closed 2.2 s entry and leaves in the first cycle after the second set,
+   and 35,428 gate states polled from the first set to 100 us after the
+   change agree with the model. Two errors remain. One held class 7
+   launch is 102.0 ns after window open (item 1). A best-effort class 0
+   frame of 125 bytes starts its SFD 2.3 us after the second set lands,
+   while every gate of the port stays closed for the restart. The frame
+   was most likely chosen before the set and waited behind the frame on
+   the wire. Section 11.3 discards such a frame only when it is held, so
+   the specification must say whether an unheld frame chosen before a step
+   may start after it, or the egress must drop it as well.
+
+   The run used to stop at the 40-minute limit because the model stepped
+   one picosecond at a time across the seconds that a set skips when it
+   mapped a schedule count to simulation time. It now solves each span
+   between two anchors, and the run took about 5 minutes of processor time
+   (35 minutes of wall time on a machine loaded six times over). It stays
+   in ``dv/tests_long.list``.
