@@ -1124,7 +1124,10 @@ moves its start time with the step, so it leaves at the planned instant.
 
 A time step discards every other held frame not yet launched, with reason
 TIME_STEP, including frames chosen by selection before the step and handed
-to the egress up to 1 us after it. Frames already on the wire complete.
+to the egress up to 1 us after it. Frames already on the wire complete. A
+frame that selection chose before the step without holding it, and that
+waits only for the wire, is not discarded. It starts once the wire is free,
+even while the port's gates are closed for the restart of section 10.3.
 
 11.4 Latency
 ------------
