@@ -5,8 +5,8 @@
 // ============================================================================
 // Receive side, drives the switch's rx pins
 // ============================================================================
-// The SFD instant is the rising rx clock edge at which the switch samples
-// rx_dv high with 0xD5, one clock after the model drives it.
+// The SFD instant is the rising rx clock edge after which the pins carry
+// rx_dv high with 0xD5, one clock before the switch samples it.
 class lq_gmii_rx_phy extends lq_phy_base;
   virtual lq_gmii_if  vif;
   int                 gap          = 12;
@@ -14,7 +14,6 @@ class lq_gmii_rx_phy extends lq_phy_base;
   mailbox #(lq_frame) pending      = new();
   int                 busy;
   int                 idle_count   = 1 << 20;
-  lq_frame            sfd_waiting;
 
   function new(string name, virtual lq_gmii_if vif, int port);
     super.new(name, port);
@@ -52,11 +51,6 @@ class lq_gmii_rx_phy extends lq_phy_base;
 
   task tick();
     @(posedge vif.clk);
-    if (sfd_waiting != null) begin
-      sfd_waiting.sfd_edge = $realtime;
-      sfd_waiting.sfd_time = $realtime;
-      sfd_waiting          = null;
-    end
   endtask
 
   task drive_idle();
@@ -104,7 +98,10 @@ class lq_gmii_rx_phy extends lq_phy_base;
       vif.valid <= 1'b1;
       vif.data  <= bytes[i];
       vif.error <= frame.error_at >= 0 && i == header + frame.error_at;
-      if (i == header - 1 && !frame.no_sfd) sfd_waiting = frame;
+      if (i == header - 1 && !frame.no_sfd) begin
+        frame.sfd_edge = $realtime;
+        frame.sfd_time = $realtime;
+      end
     end
     idle_count = 0;
     drive_idle();

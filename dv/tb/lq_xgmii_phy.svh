@@ -5,8 +5,9 @@
 // ============================================================================
 // Receive side, drives the switch's rx pins
 // ============================================================================
-// The SFD edge is the rising rx clock edge at which the switch samples the
-// word holding 0xD5. The SFD instant adds 0.8 ns for every lane before it.
+// The SFD edge is the rising rx clock edge after which the pins carry the
+// word holding 0xD5, one clock before the switch samples it. The SFD instant
+// adds 0.8 ns for every lane before it.
 // The gap counts the terminate character and the idles after it.
 class lq_xgmii_rx_phy extends lq_phy_base;
   virtual lq_xgmii_if vif;
@@ -21,7 +22,6 @@ class lq_xgmii_rx_phy extends lq_phy_base;
   int                 lane_count;
   lq_frame            word_start;
   lq_frame            word_sfd;
-  lq_frame            sfd_waiting;
 
   function new(string name, virtual lq_xgmii_if vif, int port);
     super.new(name, port);
@@ -64,19 +64,17 @@ class lq_xgmii_rx_phy extends lq_phy_base;
       word_start.start_time = $realtime;
       word_start            = null;
     end
-    if (sfd_waiting != null) begin
-      sfd_waiting.sfd_edge = $realtime;
-      sfd_waiting.sfd_time = $realtime + sfd_waiting.sfd_lane * XGMII_LANE_NS;
-      sfd_waiting          = null;
-    end
     for (int lane = 0; lane < 8; lane++) begin
       word[8*lane+:8] = lane_data[lane];
       control[lane]   = lane_ctrl[lane];
     end
     vif.data <= word;
     vif.ctrl <= control;
-    sfd_waiting = word_sfd;
-    word_sfd    = null;
+    if (word_sfd != null) begin
+      word_sfd.sfd_edge = $realtime;
+      word_sfd.sfd_time = $realtime + word_sfd.sfd_lane * XGMII_LANE_NS;
+    end
+    word_sfd   = null;
     lane_count  = 0;
   endtask
 
