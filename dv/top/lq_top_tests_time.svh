@@ -181,11 +181,11 @@
   // ==========================================================================
   // Stamp checks
   // ==========================================================================
-  // The PHY models record the SFD at the port clock edge at which the
-  // receiving side samples it. On receive that is the true SFD instant. On
-  // transmit the true instant is the edge one port clock earlier, at which
-  // the switch drives the SFD (section 12.3). The errors against the other
-  // edge of each direction are kept for the report only.
+  // The true SFD instant is the port clock edge after which the pins carry
+  // the SFD, in both directions (section 12.1). The receive PHY model
+  // records that edge. The transmit PHY model records the edge at which it
+  // samples the SFD, one port clock later, so the check moves it back. The
+  // errors against the sampling edge are kept for the report only.
   function void check_stamp(string category, string what, realtime instant, bit [47:0] seconds, int second_bits,
                             bit [29:0] ns);
     real     error;
@@ -198,8 +198,8 @@
     end
     if (!stamp_stats.exists(category)) stamp_stats[category] = new(category, stamp_limit);
     if (!other_stats.exists(category))
-      other_stats[category] = new({category, transmit ? ", sampling edge" : ", driving edge"}, stamp_limit);
-    void'(other_stats[category].add(transmit ? error - period : error + period));
+      other_stats[category] = new({category, ", sampling edge"}, stamp_limit);
+    void'(other_stats[category].add(error - period));
     if (!stamp_stats[category].add(error) && stamp_stats[category].failures <= 5)
       lq_tb_log::error("time", $sformatf("%s: %s stamp %0d.%09d off the true SFD instant %0.3f ns by %0.3f ns",
                                          category, what, seconds, ns, instant, error));
