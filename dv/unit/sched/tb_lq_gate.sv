@@ -476,6 +476,51 @@ module tb_lq_gate;
     @(posedge clk);
   endtask
 
+  // A change request replaced while the remainder engine is still working
+  // out the cycle start of the first one. The first result must be dropped,
+  // so the base of the second request is moved by a third of a cycle.
+  localparam logic [2:0] PORT_WAIT = 3'd5;
+
+  task automatic gate_replace_busy();
+    lq_gate_list first;
+    lq_gate_list second;
+    longint      change;
+    logic  [2:0] state;
+    int unsigned switch_count;
+    int unsigned cycles;
+
+    first       = random_list(sched_now());
+    first.base  = sched_now() - 700000;
+    first.ext   = 0;
+    change      = sched_now() + HORIZON + 3 * 6000 + SETTLE + 40000;
+    switch_count      = switches[TP0];
+    request_change(TP0, first, change, 0);
+
+    cycles = 0;
+    while (dut.g_port[TP0].u_port.p_state_q != PORT_WAIT && cycles < 100000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    second      = first.copy();
+    second.base = first.base + first.cycle / 3;
+    wr(TP0, LQ_GATE_ADMIN_BASE_LO, second.base[31:0]);
+    wr(TP0, LQ_GATE_ADMIN_BASE_HI, second.base[63:32]);
+    pend_list[TP0]   = second.copy();
+    pend_change[TP0] = change;
+    past_change[TP0] = 0;
+    replacing[TP0]   = 0;
+    req_now[TP0]     = sched_now();
+    state            = dut.g_port[TP0].u_port.p_state_q;
+    wr(TP0, LQ_GATE_CMD, 1);
+    void'(lq_tb_log::check(
+        state == PORT_WAIT, "replace", $sformatf("second request met engine state %0d", state)
+    ));
+
+    while (switches[TP0] == switch_count && sched_now() < change + 50000) @(posedge clk);
+    void'(lq_tb_log::check(switches[TP0] == switch_count + 1, "replace", "no switchover to the second list"));
+    run_ns(20000);
+  endtask
+
   initial begin
     longint t_cut;
     logic [31:0] data;
@@ -552,6 +597,10 @@ module tb_lq_gate;
     void'(lq_tb_log::check(
         data[1] == 1 && data[0] == 0, "status", $sformatf("STATUS 0x%0h after first list", data)
     ));
+    if ($test$plusargs("gate_replace_busy")) begin
+      gate_replace_busy();
+      lq_tb_log::finish();
+    end
     wr(TP0, LQ_GATE_LIST_ADDR, 32'h100);
     wr(TP0, LQ_GATE_LIST_CMD, 0);
     wait_list_idle(TP0);
