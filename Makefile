@@ -27,8 +27,11 @@ endif
 mutants:
 	@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(TEST_JOBS)
 
+# Proofs, defined in formal/formal.mk
+include formal/formal.mk
+
 # Declared, not yet built
-coverage formal:
+coverage:
 	@echo "$@: not yet available" >&2
 	@exit 1
 
