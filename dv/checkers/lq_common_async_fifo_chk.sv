@@ -22,8 +22,11 @@ module lq_common_async_fifo_chk #(
     input logic             rd_clear,
     input logic [PTR_W-1:0] rd_ptr_gray_q,
     input logic [PTR_W-1:0] wr_ptr_gray_rsync,
-    input logic [WIDTH-1:0] rd_data
+    input logic [WIDTH-1:0] rd_data,
+    input logic [WIDTH-1:0] wr_data
 );
+
+  localparam int WAIT_LIMIT = 4;
 
   function automatic logic [PTR_W-1:0] to_binary(logic [PTR_W-1:0] gray);
     logic [PTR_W-1:0] value;
@@ -65,6 +68,56 @@ module lq_common_async_fifo_chk #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       !rd_clear && $past(!rd_clear) |-> $countones(rd_ptr_gray_q ^ $past(rd_ptr_gray_q)) <= 1)
   else $error("async fifo: read pointer moved by more than one gray bit");
+
+  // Word order
+  // A write-side clear or reset makes every word written so far old. Old
+  // words may still be read in order until the read side is cleared, and
+  // are dropped then.
+  logic [WIDTH-1:0] words[$];
+  int               old_count;
+  int               read_wait;
+  logic [WIDTH-1:0] front;
+  bit               front_valid;
+
+  initial begin
+    old_count   = 0;
+    read_wait   = 0;
+    front_valid = 1'b0;
+    front       = '0;
+  end
+
+  function automatic void show_front();
+    front_valid = words.size() > 0;
+    front       = front_valid ? words[0] : '0;
+  endfunction
+
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (wr_rst_n && wr_en && !wr_full) words.push_back(wr_data);
+    if (!wr_rst_n || wr_clear) old_count = words.size();
+    show_front();
+  end
+
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n || rd_clear) begin
+      repeat (old_count) void'(words.pop_front());
+      old_count = 0;
+    end else if (rd_valid && rd_ready && words.size() > 0) begin
+      void'(words.pop_front());
+      if (old_count > 0) old_count--;
+    end
+    if (!rd_rst_n || rd_clear || !wr_rst_n || wr_clear || rd_valid || words.size() == 0) read_wait = 0;
+    else read_wait++;
+    show_front();
+  end
+
+  a_read_order :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_valid && rd_ready && !rd_clear |-> front_valid && rd_data == front)
+  else $error("async fifo: read 0x%0h, expected 0x%0h (%0d words held)", rd_data, front, words.size());
+
+  a_word_delivered :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) read_wait <= WAIT_LIMIT)
+  else $error("async fifo: word not offered within %0d read cycles", WAIT_LIMIT);
 
   a_valid_held :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)

@@ -15,8 +15,11 @@ module lq_common_sync_toggle_chk (
     input logic dst_clk,
     input logic dst_rst_n,
     input logic dst_pulse,
-    input logic dst_clear
+    input logic dst_clear,
+    input logic src_clear
 );
+
+  localparam int AGE_LIMIT = 5;
 
   int min_gap;
   int gap_count;
@@ -42,6 +45,46 @@ module lq_common_sync_toggle_chk (
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n || dst_clear)
       $changed(src_toggle_q) |=> $stable(src_toggle_q))
   else $error("sync toggle: toggle changed twice within one destination cycle");
+
+  // Pulse credits
+  // A pulse sent before a reset or a clear may still arrive until the
+  // destination has been cleared, and is lost after that.
+  int pending;
+  int maybe;
+  int age;
+
+  initial begin
+    pending = 0;
+    maybe   = 0;
+    age     = 0;
+  end
+
+  always @(posedge src_clk) begin
+    if (src_rst_n && src_pulse && src_ready) pending++;
+  end
+
+  always @(negedge src_rst_n or negedge dst_rst_n or posedge src_clear) begin
+    maybe += pending;
+    pending = 0;
+  end
+
+  always @(posedge dst_clk) begin
+    if (dst_pulse) begin
+      if (maybe > 0) maybe--;
+      else if (pending > 0) pending--;
+    end
+    if (dst_clear || !dst_rst_n) maybe = 0;
+    if (!src_rst_n || !dst_rst_n || src_clear || dst_clear || dst_pulse || pending == 0) age = 0;
+    else age++;
+  end
+
+  a_pulse_has_credit :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_pulse |-> pending + maybe > 0)
+  else $error("sync toggle: destination pulse with no source pulse behind it");
+
+  a_pulse_delivered :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) age <= AGE_LIMIT)
+  else $error("sync toggle: pulse not delivered within %0d destination cycles", AGE_LIMIT);
 
   a_single_cycle_pulse :
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_pulse |=> !dst_pulse)
