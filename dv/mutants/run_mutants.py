@@ -18,8 +18,11 @@ Usage: run_mutants.py [--build DIR] [--units U ...] [--ids M ...]
 --test runs the chosen mutants against another test of the lists, to
 compare tests; the table is not changed.
 
+A row whose test is "equivalence" is proved equal to the design instead,
+by dv/mutants/prove_equivalent.py and its proof in dv/mutants/equiv/.
+
 Prints one line per mutant and ends with "N passed, N failed", where a
-killed or waived mutant passes. A survivor listed in
+killed, proven or waived mutant passes. A survivor listed in
 dv/mutants/known_survivors.tsv is reported as a known issue and counted in
 neither.
 """
@@ -34,6 +37,9 @@ import subprocess
 import sys
 import threading
 import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import prove_equivalent  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
@@ -190,6 +196,8 @@ def main():
 
     rows = [line.rstrip("\n").split("\t") for line in open(TABLE)
             if line.strip() and not line.startswith(("id\t", "#"))]
+    proofs = [row for row in rows if row[7] == "equivalence" and not args.test]
+    rows = [row for row in rows if row not in proofs]
     if args.units:
         rows = [row for row in rows if row[1] in args.units]
     if args.ids:
@@ -203,6 +211,10 @@ def main():
     start = time.monotonic()
     results = []
     prepared = {}
+    if args.units:
+        proofs = [row for row in proofs if row[1] in args.units]
+    if args.ids:
+        proofs = [row for row in proofs if row[0] in args.ids]
     for row in rows:
         ready, outcome = prepare(row, build, args.test)
         if outcome:
@@ -225,9 +237,16 @@ def main():
 
     runnable = sorted((ident for ident in prepared if ident not in failed_builds),
                       key=last_time, reverse=True)
+    def run_proof(row):
+        verdict, note, seconds = prove_equivalent.prove(
+            row[0], row, os.path.join(build, "equiv"), args.timeout)
+        outcome = "proven" if verdict == "PROVEN" else "survived"
+        return row[0], outcome, note, "equivalence", (seconds, 0.0)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, ident, *prepared[ident], args.timeout, cache)
-                   for ident in runnable]
+        futures = [pool.submit(run_proof, row) for row in proofs]
+        futures += [pool.submit(run_one, ident, *prepared[ident], args.timeout, cache)
+                    for ident in runnable]
         results += [future.result() for future in futures]
 
     passed = failed = 0
@@ -236,6 +255,9 @@ def main():
         if outcome == "killed":
             passed += 1
             print(f"PASS   {ident}  killed  {timing}")
+        elif outcome == "proven":
+            passed += 1
+            print(f"PASS   {ident}  proven equivalent  {timing}")
         elif outcome == "survived" and ident in waived:
             passed += 1
             print(f"PASS   {ident}  survived, waived: {waived[ident]}  {timing}")
