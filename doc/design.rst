@@ -339,3 +339,145 @@ says otherwise.
        detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
      - ``doc/units/buf.rst`` section 13 gives each difference and why it
        keeps the model's invariants.
+
+8 Formal proofs
+===============
+
+``make formal`` runs the SymbiYosys tasks listed in ``formal/proofs.list``
+and ends with the line ``formal: N passed, N failed``. A task passes only
+when it is proven. A failed, unknown or unfinished task, or one that reaches
+its time limit, fails. Each harness in ``formal/`` drives the unit with free
+inputs, and every clock of a crossing is a free signal. The ratio rule lets
+one clock rise at most R times between two rising edges of the other (R = 3
+unless stated otherwise). Every domain starts in reset, and after that
+either reset may be asserted or released at any step. A synchronizer is an
+exact delay in these models, so the proofs do not cover a bit that settles
+one cycle late.
+
+8.1 Properties
+--------------
+
+The properties are given in the table below. Each is also a concurrent
+assertion of the unit's bound checker in ``dv/checkers/``, so that it runs
+in every simulation of the unit.
+
+.. list-table:: Proved properties
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Unit
+     - Property
+     - Checker assertion
+   * - ``lq_sync_toggle``
+     - A destination pulse always has an accepted source pulse behind it,
+       so no pulse is duplicated or made up. Pulses accepted before a reset
+       or clear of either side may still arrive until the destination is
+       cleared, and never after.
+     - ``a_pulse_has_credit``
+   * - ``lq_sync_toggle``
+     - With neither side reset or cleared, an accepted pulse is delivered
+       within 5 destination cycles. Source pulses are two destination
+       cycles plus one source cycle apart.
+     - ``a_pulse_delivered``
+   * - ``lq_async_fifo``
+     - Words are read in the order written, none is skipped or read twice,
+       and no word is read that was not written. A write-side reset or
+       clear starts a new stream. Older words may still be read in order
+       until the read side is cleared, and the first word read after that
+       is the first of the new stream.
+     - ``a_read_order``
+   * - ``lq_async_fifo``
+     - With neither side reset or cleared, a written word is offered within
+       4 read cycles, and a full flag with room falls within 4 write
+       cycles.
+     - ``a_word_delivered``
+
+The FIFO harness writes each word's own sequence number (DEPTH 4, WIDTH 4),
+which is enough because the FIFO never looks at its data. The toggle
+harness was checked against a copy whose destination pulse ignores the
+clear, and the proof then fails on ``a_pulse_has_credit``.
+
+8.2 Results
+-----------
+
+The results below were taken on the development machine while it was
+shared with other jobs.
+
+.. list-table:: Proof results
+   :header-rows: 1
+   :widths: 22 30 18 30
+
+   * - Unit
+     - Settings
+     - Engine
+     - Result
+   * - ``lq_sync_toggle``
+     - HOLD_CYCLES 16, R = 3
+     - abc pdr
+     - proven, unbounded (26 s)
+   * - ``lq_async_fifo``
+     - HOLD_CYCLES 7, R = 1
+     - abc bmc3
+     - no failure in 40 steps, about 20 edges of each clock (5 min)
+   * - ``lq_async_fifo``
+     - HOLD_CYCLES 16, R = 3
+     - abc pdr
+     - undecided after 25 min, not in ``make formal``
+   * - ``lq_async_fifo``
+     - HOLD_CYCLES 11, R = 2 and 7, R = 1
+     - abc pdr
+     - undecided after 25 and 20 min, not in ``make formal``
+   * - ``lq_oq_free``
+     - DEPTH 8
+     - abc pdr, abc bmc3
+     - undecided after 15 min, 14 cycles in 10 min, not in ``make formal``
+
+The bounded FIFO result covers the release of both guards and about nine
+clock edges of traffic, so it is a weak check. The FIFO order, the pulse
+credits and the free list stay covered in simulation by the checker
+assertions. ``formal/lq_oq_free_formal.v`` states that no descriptor is
+handed out twice and that ``free_count`` equals DEPTH less the descriptors
+held, for a later run on a faster machine.
+
+8.3 Mutant equivalence
+----------------------
+
+A mutant of ``dv/mutants/mutants.tsv`` that no test can kill is proved
+equal to the design where possible. Its row then names ``equivalence`` as
+its test, and ``make mutants`` runs ``dv/mutants/prove_equivalent.py`` with
+the proof in ``dv/mutants/equiv/`` on a mutated copy. A mutant of a purely
+combinational choice is compared with eqy against the original module. A
+changed reset value needs the clocks and resets around it, so such a mutant
+is compared in a miter of two ports (``lq_mac_port_env.v``) under the ratio
+rule above, with every domain starting in reset.
+
+The table below gives the state of each mutant that its test did not kill.
+
+.. list-table:: Mutants without a killing test
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Mutant
+     - State
+     - How
+   * - M20
+     - proven equal
+     - ``dv/mutants/equiv/M20.ys``, Yosys equivalence of every register
+       with the pick left unmatched (about 4 min)
+   * - M23
+     - killed
+     - ``gate_replace_busy_sim``, a change request replaced while the
+       remainder engine works on the first one
+   * - M24
+     - waived
+     - ``dv/mutants/waivers.tsv``
+   * - M34
+     - waived
+     - ``dv/mutants/waivers.tsv``
+   * - M18, M31
+     - open
+     - ``dv/mutants/known_survivors.tsv``
+
+eqy's partitioned check was tried first for M20. It needs the pick left
+unmatched, and its partitions then lose the register correspondence, so
+the Yosys equivalence commands that eqy is built on are used directly.
