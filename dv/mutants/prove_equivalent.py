@@ -4,13 +4,14 @@
 # ============================================================================
 """Prove that a mutant of dv/mutants/mutants.tsv cannot change the design.
 
-The proof of mutant ID is dv/mutants/equiv/ID.eqy, an equivalence check of
-the mutated module against the original, or dv/mutants/equiv/ID.sby, a
-miter of the two under the clock and reset rules of the design. Its line
+The proof of mutant ID is dv/mutants/equiv/ID.ys, a Yosys equivalence
+script that ends in "equiv_status -assert", ID.eqy, an eqy check of the
+mutated module against the original, or ID.sby, a miter of the two under
+the clock and reset rules of the design. Its line
 "# gate: FILE ..." names the repository files that the gate copy needs.
 Each is copied under the build folder and the mutant is applied to its own
-file. For a miter, every module defined in the copies is renamed with the
-suffix _mutant. In the template, @ROOT@ stands for the repository and
+file. For a Yosys script or a miter, every module defined in the copies is
+renamed with the suffix _mutant. In the template, @ROOT@ stands for the repository and
 @GATE@ for the copies. The proof passes only when the tool reports PASS.
 
 Usage: prove_equivalent.py [--build DIR] [--timeout S] ID ...
@@ -40,7 +41,11 @@ def read_rows():
 
 def prepare(row, work):
     ident, _, name, number, _, old, new, _ = row
-    kind = "eqy" if os.path.exists(os.path.join(PROOFS, ident + ".eqy")) else "sby"
+    kinds = [kind for kind in ("ys", "eqy", "sby")
+             if os.path.exists(os.path.join(PROOFS, f"{ident}.{kind}"))]
+    if not kinds:
+        raise ValueError(f"no proof of {ident} in {PROOFS}")
+    kind = kinds[0]
     template = open(os.path.join(PROOFS, f"{ident}.{kind}")).read()
     gate_line = re.search(r"^# gate:(.*)$", template, re.MULTILINE)
     if not gate_line:
@@ -81,9 +86,13 @@ def prove(ident, row, build, timeout):
         kind, config = prepare(row, work)
     except (OSError, ValueError) as error:
         return "FAIL", str(error), 0.0
-    log_path = os.path.join(work, "sby.log")
+    log_path = os.path.join(work, "proof.log")
     with open(log_path, "w") as log:
-        process = subprocess.Popen([kind, "-f", "-d", os.path.join(work, "run"), config],
+        if kind == "ys":
+            command = ["yosys", "-q", "-s", config]
+        else:
+            command = [kind, "-f", "-d", os.path.join(work, "run"), config]
+        process = subprocess.Popen(command,
                                    cwd=work, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
@@ -93,7 +102,9 @@ def prove(ident, row, build, timeout):
             process.wait()
             return "FAIL", f"undecided after {timeout} s", time.monotonic() - start
     seconds = time.monotonic() - start
-    if kind == "eqy":
+    if kind == "ys":
+        status = "PASS" if process.returncode == 0 else "FAIL"
+    elif kind == "eqy":
         text = open(log_path).read()
         status = "PASS" if "Successfully proved designs equivalent" in text else "FAIL"
     else:
