@@ -84,18 +84,18 @@ module lq_async_fifo_formal #(
     data_prev_q <= rd_data;
   end
 
-  wire push = wr_rise && push_prev_q;
-  wire pop = rd_rise && pop_prev_q && rd_rst_n;
-  wire quiet = wr_rst_n && rd_rst_n && !wr_clear && !rd_clear;
+  wire             push = wr_rise && push_prev_q;
+  wire             pop = rd_rise && pop_prev_q && rd_rst_n;
+  wire             quiet = wr_rst_n && rd_rst_n && !wr_clear && !rd_clear;
 
   // Expected order
   // A write-side clear starts a new stream at base_next. Words written
   // before it may still be read in order until the read side is cleared,
   // and the first word read after that must be the first of the new stream.
-  reg [WIDTH-1:0] base_q;
-  reg [WIDTH-1:0] expect_q;
-  reg [      2:0] read_wait_q;
-  reg [      2:0] write_wait_q;
+  reg  [WIDTH-1:0] base_q;
+  reg  [WIDTH-1:0] expect_q;
+  reg  [      2:0] read_wait_q;
+  reg  [      2:0] write_wait_q;
   initial begin
     sent_q       = {WIDTH{1'b0}};
     base_q       = {WIDTH{1'b0}};

@@ -65,10 +65,10 @@ module lq_oq_free_formal (
   end
 
   // Driven by the proof script from the flattened free list
-  wire [11:0] spill_count;
+  wire    [11:0] spill_count;
 
-  integer     index;
-  reg   [3:0] held_count;
+  integer        index;
+  reg     [ 3:0] held_count;
   always @(*) begin
     held_count = 4'd0;
     for (index = 0; index < DEPTH; index = index + 1) begin

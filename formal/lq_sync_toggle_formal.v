@@ -71,13 +71,13 @@ module lq_sync_toggle_formal (
     deliver_prev_q <= dst_pulse;
   end
 
-  wire send = src_rise && send_prev_q && src_rst_n;
-  wire deliver = dst_rise && deliver_prev_q;
-  wire disturbed = !src_rst_n || !dst_rst_n || src_clear;
+  wire       send = src_rise && send_prev_q && src_rst_n;
+  wire       deliver = dst_rise && deliver_prev_q;
+  wire       disturbed = !src_rst_n || !dst_rst_n || src_clear;
 
   // Source spacing of two destination cycles plus one source cycle
-  reg [1:0] dst_edges_q;
-  reg       spaced_q;
+  reg  [1:0] dst_edges_q;
+  reg        spaced_q;
   initial begin
     dst_edges_q = 2'd2;
     spaced_q    = 1'b1;
