@@ -112,7 +112,7 @@ module lq_common_async_fifo_chk #(
 
   a_read_order :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      rd_valid && rd_ready && !rd_clear |-> front_valid && rd_data == front)
+      rd_valid && rd_ready && !rd_clear |-> front_valid && rd_data === front)
   else $error("async fifo: read 0x%0h, expected 0x%0h (%0d words held)", rd_data, front, words.size());
 
   a_word_delivered :
