@@ -414,11 +414,11 @@ shared with other jobs.
    * - ``lq_sync_toggle``
      - HOLD_CYCLES 16, R = 3
      - abc pdr
-     - proven, unbounded (26 s)
+     - proven, unbounded (25 s)
    * - ``lq_async_fifo``
      - HOLD_CYCLES 7, R = 1
      - abc bmc3
-     - no failure in 40 steps, about 20 edges of each clock (5 min)
+     - no failure in 40 steps, about 20 edges of each clock (56 s)
    * - ``lq_async_fifo``
      - HOLD_CYCLES 16, R = 3
      - abc pdr

@@ -1,3 +1,6 @@
+# ============================================================================
+# lq_async_fifo.sby : proofs of the dual-clock FIFO
+# ============================================================================
 [tasks]
 prove
 prove_r2

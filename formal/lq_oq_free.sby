@@ -1,3 +1,6 @@
+# ============================================================================
+# lq_oq_free.sby : proofs of the descriptor free list
+# ============================================================================
 [tasks]
 prove
 bmc

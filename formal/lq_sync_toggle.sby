@@ -1,3 +1,6 @@
+# ============================================================================
+# lq_sync_toggle.sby : proofs of the pulse crossing
+# ============================================================================
 [tasks]
 prove
 cover

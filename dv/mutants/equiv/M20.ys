@@ -1,3 +1,6 @@
+# ============================================================================
+# M20.ys : remainder engine pick default, equal to the design
+# ============================================================================
 # gate: rtl/gate/lq_gate_rem.v
 # The pick is left unmatched because it differs only while no requester is
 # valid. Every register is matched and proved by its next-state logic.
