@@ -357,9 +357,9 @@ one cycle late.
 8.1 Properties
 --------------
 
-The properties are given in the table below. Each is also a concurrent
-assertion of the unit's bound checker in ``dv/checkers/``, so that it runs
-in every simulation of the unit.
+The properties are given in the table below. Each but the last is also a
+concurrent assertion of the unit's bound checker in ``dv/checkers/``, so
+that it runs in every simulation of the unit.
 
 .. list-table:: Proved properties
    :header-rows: 1
@@ -388,9 +388,12 @@ in every simulation of the unit.
      - ``a_read_order``
    * - ``lq_async_fifo``
      - With neither side reset or cleared, a written word is offered within
-       4 read cycles, and a full flag with room falls within 4 write
-       cycles.
+       4 read cycles.
      - ``a_word_delivered``
+   * - ``lq_async_fifo``
+     - With neither side reset or cleared, a full flag with room falls
+       within 4 write cycles.
+     - none, proof only
 
 The FIFO harness writes each word's own sequence number (DEPTH 4, WIDTH 4),
 which is enough because the FIFO never looks at its data. The toggle
