@@ -466,7 +466,7 @@ The table below gives the state of each mutant that its test did not kill.
    * - M20
      - proven equal
      - ``dv/mutants/equiv/M20.ys``, Yosys equivalence of every register
-       with the pick left unmatched (about 4 min)
+       with the pick left unmatched (106 s)
    * - M23
      - killed
      - ``gate_replace_busy_sim``, a change request replaced while the
