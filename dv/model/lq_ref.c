@@ -11,6 +11,7 @@
 
 #include "lq_ref.h"
 #include "lq_ref_sched.h"
+#include "lq_ref_shaper.h"
 #include "../../sw/lq_regs.h"
 
 /* ============================================================================
@@ -1202,6 +1203,7 @@ void lq_ref_init(int psfp, int cbs) {
   fwd_learned_lo = fwd_learned_hi = fwd_aged_lo = fwd_aged_hi = fwd_learn_fail = 0;
   memset(shaper_enable, 0, sizeof shaper_enable);
   sched_init();
+  shaper_init(cbs);
   error_text[0] = status_text[0] = '\0';
   status_count = 0;
 
@@ -1301,6 +1303,7 @@ void lq_ref_reg_write(int address_in, int data_in) {
     int port = (int)((address & 0xFFFu) >> 8);
     if (port < PORTS) shaper_enable[port] = data & 0xFFu;
   }
+  shaper_reg_write(address, data, now_ps);
 }
 
 /* ============================================================================
@@ -2058,6 +2061,13 @@ int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, 
   frame_t *frame = copy->frame;
   int64_t  bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
   launch_error = launch_window(copy, nbytes, sfd_ps);
+  if (!launch_error && port != HOST) {
+    char text[512];
+    if (shaper_frame(port, copy->queue % CLASSES, nbytes, sfd_ps, frame->end, text, (int)sizeof text)) {
+      set_error("frame %d: %s", frame->id, text);
+      launch_error = 1;
+    }
+  }
   if (bound != 0 && port != HOST) {
     int64_t limit = frame->sfd + bound + (int64_t)(bound * PPM_TOL) + 10000 + RES_GRACE_PS + selection_slack_ps(port);
     if (sfd_ps > limit) {
@@ -2102,6 +2112,7 @@ int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes_handle, int nbytes) 
   }
   count(egr_reg(port, LQ_EGR_ABORTS), 1, 1);
   rmon(port, LQ_RMON_TX_ABORT, 1);
+  shaper_lost(port, copy->queue % CLASSES);
   take(copy, 0, now_ps);
   return 0;
 }

@@ -160,6 +160,33 @@ int64_t lq_ref_sched_occupancy(int port, int egress_len);
  * the launch latency; -1 when none */
 int64_t lq_ref_sched_window(int port, int klass, int64_t from_ps, int64_t *close_ps);
 
+/* ---------------------------------------------------------------------------
+ * Credit shaper, lq_ref_shaper.c
+ * ------------------------------------------------------------------------- */
+
+/* state of one shaper, exact as the interface specification, section 13.3 */
+typedef struct {
+  uint64_t level_average; /* Xa, 2^-16 ns */
+  uint64_t level_peak;    /* Xp, 2^-16 ns */
+  uint32_t last;          /* t_l, ns of the monotonic count */
+  uint32_t due;           /* T, ns of the monotonic count */
+  int      expired;
+} lq_shaper_state_t;
+
+uint64_t lq_ref_shaper_bucket(uint32_t ta, uint32_t tp, uint32_t burst);
+int      lq_ref_shaper_length(int egress_len);
+void     lq_ref_shaper_update(lq_shaper_state_t *state, uint32_t ta, uint32_t tp, uint64_t bucket, int length,
+                              uint32_t depart_ns);
+int      lq_ref_shaper_conforms(const lq_shaper_state_t *state, uint32_t count_ns);
+
+/* frames of a port that no shaper may hold back are checked (1) or not (0) */
+void lq_ref_shaper_watch(int port, int on);
+
+/* per queue: shaped frames seen (0), earliest instant checked (1), latest
+ * instant checked (2), unshaped frames checked (3), frames after a wire or
+ * gate wait (4), departures of unknown effect (5) */
+int lq_ref_shaper_tally(int port, int klass, int which);
+
 #ifdef __cplusplus
 }
 #endif

@@ -4,4 +4,5 @@
 dv/model/lq_ref.c
 dv/model/lq_ref_psfp.c
 dv/model/lq_ref_sched.c
+dv/model/lq_ref_shaper.c
 dv/model/lq_ref_sched_selftest.c

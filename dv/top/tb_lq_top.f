@@ -10,6 +10,7 @@
 dv/model/lq_ref.c
 dv/model/lq_ref_psfp.c
 dv/model/lq_ref_sched.c
+dv/model/lq_ref_shaper.c
 -CFLAGS -I${PWD}/sw
 -CFLAGS -I${PWD}/dv/model
 -LDFLAGS -lz
