@@ -36,6 +36,7 @@
 #define WRITE_BEFORE_PS   200000
 #define WRITE_AFTER_PS    (10 * CORE_PS)
 #define WIRE_SLACK_PS     100000
+#define WRITTEN_PS        600000 /* last byte to the last chunk written */
 #define GATE_STEP_PS      25000
 #define ROUND_PS          2000
 #define LONGEST_BYTES     1546
@@ -282,9 +283,10 @@ int shaper_frame(int port, int klass, int nbytes, int64_t sfd_ps, int64_t arriva
   gate_open = listed ? gate_wait_end(port, klass, sfd - depart_max - wire->lead_ps - 1000000, sfd - held_min) : NEVER;
   first_min = listed ? held_min : depart_min;
 
-  /* departure window */
+  /* Departure window. A frame that left soon after its arrival may have
+   * waited for its last chunks, so only its arrival bounds it. */
   high_ps = sfd - first_min;
-  low_ps  = sfd - depart_max;
+  low_ps  = sfd - arrival_ps > WRITTEN_PS + depart_max ? sfd - depart_max : arrival_ps;
   if (blocked || gate_open != NEVER) low_ps -= wire->lead_ps + LONGEST_BYTES * byte_ps;
   low_ps = max64(low_ps, arrival_ps);
   if (wire->seen) low_ps = max64(low_ps, wire->depart_low_ps + SPACING_PS);

@@ -134,8 +134,8 @@ static void test_pins(void) {
   check_value(lq_ref_shaper_tally(2, 3, 0), 4, "shaped frames seen");
   check_value(lq_ref_shaper_tally(2, 3, 1), 3, "earliest instants checked");
 
-  /* the fifth frame 200 ns before its due time is refused */
-  check_value(shaper_frame(2, 3, 104, depart[4] - 200000 + sfd_shift, arrival, text, 512), 1, "early frame");
+  /* the fifth frame 400 ns before its due time is refused */
+  check_value(shaper_frame(2, 3, 104, depart[4] - 400000 + sfd_shift, arrival, text, 512), 1, "early frame");
   if (strstr(text, "before the earliest") == NULL) printf("FAIL: early frame text: %s\n", text);
 
   /* 2 us late is refused once the frame had arrived, and accepted when it
