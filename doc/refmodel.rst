@@ -102,6 +102,13 @@ self-test.
      - Gate state of a class at an instant, and the next window of a class.
    * - ``lq_ref_sched_occupancy``
      - Planned wire occupancy of a frame (interface specification, section 11.1).
+   * - ``lq_ref_shaper_update``, ``lq_ref_shaper_conforms``, ``lq_ref_shaper_bucket``, ``lq_ref_shaper_length``
+     - One shaper update, the conformance test, the bucket size and the
+       charged length, exact (section 9).
+   * - ``lq_ref_shaper_watch``
+     - Checks every frame of a port that no shaper may hold back.
+   * - ``lq_ref_shaper_tally``
+     - Frames of a queue checked against the shaper, and how.
 
 2 Coverage
 ==========
@@ -283,10 +290,10 @@ depends on what it taught the table.
 4 Not modelled
 ==============
 
-The credit shaper, timestamps and the time base, and gate control lists are
+Timestamps and the time base, and gate control lists are
 not modelled. Their registers are unknown to the model, so the scoreboard
 never compares them. A running gate list and a residence bound behind an
-Flow meters, stream gates, the credit shaper, timestamps and the time base,
+Flow meters, stream gates, timestamps and the time base,
 and gate control lists are not modelled in the C model. The time base and
 the timestamps are predicted by the testbench's own time model
 (``dv/tb/lq_time_model.svh``, section 8). Their registers are unknown to the
@@ -298,8 +305,8 @@ model, called for every frame seen, where the window (gate open time plus the
 fixed latency of the port kind, within one port clock) is to be computed once
 gate lists are modelled. After a time step or set the step drop counters are
 no longer predicted.
-Flow meters, stream gates, the credit shaper, timestamps and the time base
-registers are not modelled. Their registers are unknown to the model, so the
+Flow meters, stream gates, timestamps, the time base and the shaper
+registers are not compared. Their registers are unknown to the model, so the
 scoreboard never compares them, and the gate registers other than
 ``LQ_GATE_CTRL`` are not compared either. A frame that reaches a stream gate
 or a flow meter, and a residence bound behind an enabled shaper, are reported
@@ -515,6 +522,36 @@ listed below.
      - A frame held for a window 1.2 us after a step is surely discarded and
        counted; with a second frame queued the count is 0 or 1.
 
+``dv/model/lq_ref_shaper_selftest.c`` covers the credit shaper, built
+from ``dv/model/lq_ref_shaper_selftest.f``. Its cases are listed below.
+
+.. list-table:: Shaper self-test cases
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Checks
+   * - Bucket
+     - Bucket sizes at 100 and 400 Mbit/s, a burst above 65,535 bytes, a
+       peak interval above the average one, charged lengths.
+   * - Burst
+     - The example of the interface specification, section 13.3: five
+       100-byte frames with M = 300, due times and levels by hand.
+   * - Rounding
+     - A level with a fraction of 1 u a byte, the wait rounded up, the
+       fraction kept over a drain.
+   * - Saturation
+     - Twenty charges of 1,600 bytes at the largest interval below
+       2^47 - 1, the twenty-first saturating.
+   * - Wrap
+     - A due time past 2^32 ns, the modular conformance test on both
+       sides of it and 2^31 - 1 ns after it, a drain across the wrap.
+   * - Pins
+     - The same burst as seen at the pins: no error at the due times, a
+       frame 400 ns early refused, a frame 2 us late refused once it had
+       arrived and accepted when it arrived late, and an unshaped frame on
+       a watched port held 4 us refused.
+
 7 Weaknesses
 ============
 
@@ -576,3 +613,110 @@ table.
 
 The model predicts no stamp latency. The tests compare each stamp with the
 model's time at the true SFD instant or event edge.
+
+9 Credit shaper
+===============
+
+``dv/model/lq_ref_shaper.c`` predicts the due time of every shaped frame
+from the interface specification, sections 13.2 to 13.6. ``lq_ref.c``
+passes it every completed write of the selection unit and every frame seen
+on an Ethernet port, with the frame's class and the instant its last byte
+entered the switch. The arithmetic of section 13.3 is exact: 48-bit levels
+in 2^-16 ns, 32-bit times in whole nanoseconds, the drain before the charge,
+saturation at 2^47 - 1 and the wait rounded up. Core reset sets every
+expired flag, so the first departure starts from empty levels. The expiry
+sweep is not modelled, because 2^30 ns cannot pass in a simulation, and
+section 13.5 allows the model to compute in unbounded time.
+
+9.1 Bounds
+----------
+
+The departure instant of a frame is known at the pins only to a window, so
+every queue runs the exact shaper twice. The low copy takes each departure
+at the start of its window, the monotonic count 200 ppm fast and the
+smallest charges and largest bucket a register write allows. The high copy
+takes the opposite. A due time never falls when a departure comes later, a
+charge grows, the bucket shrinks or the count runs slower, so the true due
+time lies between the two copies. The window widens a due time by at most
+the widest departure window it depends on, and the error does not grow over
+a run. The rules of the window are given in the following table, where the
+SFD instant is the one of the interface specification, section 12.1, one
+port clock before the edge that the transmit models record.
+
+.. list-table:: Departure window of a frame
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Window
+   * - Frame whose SFD lies more than 600 ns plus the longest dequeue
+       latency after its last byte entered
+     - SFD less 265 to SFD less 120 ns (1G), SFD less 124 to SFD less
+       84 ns (10G)
+   * - Frame closer to its arrival, which may have waited for its last
+       chunks
+     - From its arrival
+   * - Frame that started within 20 byte times and 100 ns of the end of
+       the previous frame on its port, or whose gate was not surely open
+     - Start lowered by ``LQ_TSEL_LEAD`` and the occupancy of a 1,546-byte
+       frame
+   * - Frame on a port running a gate list
+     - End at SFD less 80 ns (1G) or 26 ns (10G), the launch latency
+   * - Every frame
+     - Not before its arrival, ten core cycles after the start of the
+       previous window of its port, and 6 ns after the low due time of an
+       enabled shaper
+
+The 600 ns from the last byte to the last chunk written is the model's own
+bound, like those of section 3.
+
+9.2 Checks
+----------
+
+A frame of a queue whose shaper is surely enabled over its window is
+checked against both copies before they are updated. The bounds are given
+in the following table.
+
+.. list-table:: Shaper checks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bound
+     - Value
+   * - Earliest SFD
+     - Low due time plus 6 ns plus 120 ns (1G) or 84 ns (10G), or plus
+       the launch latency on a port running a list, less 2 ns of
+       rounding. Not checked while the low copy is expired.
+   * - Latest SFD
+     - The latest of: high due time plus 85 ns plus 265 ns (1G) or
+       124 ns (10G); arrival plus 120 core cycles, 75 ns and two port
+       clocks; end of the previous frame on the port plus 20 byte times,
+       85 ns and 265 ns or 124 ns; the end of the last instant at which the
+       gate was not surely open, plus the same. Not checked once a
+       departure was lost.
+
+A frame of a watched port whose shaper is surely disabled, or of the
+reduced build, is checked against the latest SFD without the due time, and
+with the write that disabled its shaper as a further term.
+
+9.3 Register writes
+-------------------
+
+A write of ``LQ_TSEL_SH_TA``, ``LQ_TSEL_SH_TP`` or ``LQ_TSEL_SH_M`` is
+taken at its response. A departure window that reaches from 200 ns before
+the response to ten core cycles after it may use the old or the new value of
+each, so the low copy takes the smaller intervals and the largest bucket of
+the eight combinations and the high copy the reverse. A change of an enable
+bit inside a departure window leaves that frame unchecked. The low copy
+leaves the departure unrecorded and the high copy records it, because a
+recorded departure never lowers a due time.
+
+9.4 Not modelled
+----------------
+
+The host port, for which only the departure instant is specified, is not
+checked. A departure that never reaches the pins, as a frame cut off at
+transmit, leaves the high copy unknown and its queue's latest SFD unchecked
+for the rest of the run. Held frames discarded by a time step are not
+passed to the shaper. A residence bound behind an enabled shaper is still
+reported through ``lq_ref_status``.
