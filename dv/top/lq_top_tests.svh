@@ -3,8 +3,9 @@
 // ============================================================================
 
 `include "lq_top_tests_sched.svh"
+`include "lq_top_tests_shaper.svh"
 
-class lq_top_tests extends lq_top_sched;
+class lq_top_tests extends lq_top_shaper;
   function new(virtual lq_top_ctl_if ctl, lq_axil_master bus, lq_axis_source host_source, lq_axis_sink host_sink,
                int has_psfp, int has_cbs);
     super.new(ctl, bus, host_source, host_sink, has_psfp, has_cbs);
@@ -903,6 +904,7 @@ class lq_top_tests extends lq_top_sched;
       default: begin
         bit found;
         run_sched(name, found);
+        if (!found) run_shaper_test(name, found);
         if (!found) run_time_test(name, found);
         if (!found) run_load_test(name);
       end

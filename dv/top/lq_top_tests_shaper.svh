@@ -1,0 +1,380 @@
+// ============================================================================
+// lq_top_tests_shaper.svh : credit shaper tests at the pins
+// ============================================================================
+
+import "DPI-C" function void lq_ref_shaper_watch(
+  input int port,
+  input int on
+);
+import "DPI-C" function int lq_ref_shaper_tally(
+  input int port,
+  input int klass,
+  input int which
+);
+
+// Frames of one shaped class sent back to back, with the shaper's settings.
+class lq_shaper_burst;
+  int      port;
+  int      klass;
+  longint  average;
+  longint  peak;
+  int      burst;
+  bit      fresh;
+  lq_frame frames[$];
+endclass
+
+class lq_top_shaper extends lq_top_sched;
+  localparam longint UNITS_PER_NS = 65536;
+  localparam longint INTERVAL_1_MBPS = 64'd524_288_000;
+  localparam int TALLY_SHAPED = 0;
+  localparam int TALLY_EARLIEST = 1;
+  localparam int TALLY_LATEST = 2;
+  localparam int TALLY_UNSHAPED = 3;
+  localparam int TALLY_WAITED = 4;
+
+  bit [1:0]       shaper_response;
+  lq_shaper_burst shaper_bursts  [$];
+  int             shaper_sent    [PORTS][8];
+  bit             shaper_on      [PORTS][8];
+  longint         shaper_average [PORTS][8];
+  longint         shaper_peak    [PORTS][8];
+  int             shaper_size    [PORTS][8];
+
+  function new(virtual lq_top_ctl_if ctl, lq_axil_master bus, lq_axis_source host_source, lq_axis_sink host_sink,
+               int has_psfp, int has_cbs);
+    super.new(ctl, bus, host_source, host_sink, has_psfp, has_cbs);
+  endfunction
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  function longint rate_interval(int mbps);
+    return mbps == 0 ? 0 : INTERVAL_1_MBPS / mbps;
+  endfunction
+
+  function string shaper_reg(int port, int klass, string field);
+    return $sformatf("LQ_UNIT_TSEL + LQ_TSEL_PORT(%0d) + LQ_TSEL_SHAPER(%0d) + LQ_TSEL_SH_%s", port, klass, field);
+  endfunction
+
+  function string shaper_ctrl(int port);
+    return $sformatf("LQ_UNIT_TSEL + LQ_TSEL_PORT(%0d) + LQ_TSEL_CTRL", port);
+  endfunction
+
+  // Writes and reads back one class's intervals and burst. The reduced
+  // build answers every access with SLVERR.
+  task shaper_program(int port, int klass, int average_mbps, int peak_mbps, int burst);
+    bit [31:0] data;
+    longint    values[3] = '{rate_interval(average_mbps), rate_interval(peak_mbps), burst};
+    string     fields[3] = '{"TA", "TP", "M"};
+    foreach (fields[i]) begin
+      reg_write(shaper_reg(port, klass, fields[i]), 32'(values[i]), shaper_response);
+      reg_read(shaper_reg(port, klass, fields[i]), data, shaper_response);
+      if (shaper_response == AXI_OKAY)
+        void'(lq_tb_log::check(data == 32'(values[i]), "tb", $sformatf(
+                               "port %0d class %0d %s reads 0x%08x, written 0x%08x", port, klass, fields[i], data,
+                               32'(values[i]))));
+    end
+    shaper_average[port][klass] = values[0];
+    shaper_peak[port][klass]    = values[1];
+    shaper_size[port][klass]    = burst;
+  endtask
+
+  task shaper_enable(int port, bit [7:0] mask);
+    bit [31:0] data;
+    reg_write(shaper_ctrl(port), mask, shaper_response);
+    reg_read(shaper_ctrl(port), data, shaper_response);
+    if (shaper_response == AXI_OKAY)
+      void'(lq_tb_log::check(data == 32'(mask), "tb", $sformatf("port %0d shaper enable reads 0x%08x", port, data)));
+    for (int klass = 0; klass < 8; klass++) shaper_on[port][klass] = mask[klass] && has_cbs;
+  endtask
+
+  // ==========================================================================
+  // Traffic
+  // ==========================================================================
+  // Charged length of a class frame: the tag is removed at egress.
+  function int charged_length(lq_frame frame);
+    int egress = frame.data.size() - 4;
+    return (egress < 60 ? 60 : egress) + 24;
+  endfunction
+
+  task shaper_burst(int source, int port, int klass, int lengths[$], output lq_shaper_burst burst);
+    burst         = new();
+    burst.port    = port;
+    burst.klass   = klass;
+    burst.average = shaper_average[port][klass];
+    burst.peak    = shaper_peak[port][klass];
+    burst.burst   = shaper_size[port][klass];
+    burst.fresh   = shaper_sent[port][klass] == 0;
+    foreach (lengths[i]) begin
+      lq_frame frame = class_frame(lengths[i], port, source, klass);
+      send(source, frame);
+      burst.frames.push_back(frame);
+      shaper_sent[port][klass]++;
+    end
+    shaper_bursts.push_back(burst);
+  endtask
+
+  // Unshaped frames spread over a span, one every period.
+  task shaper_background(int source, int port, int klass, int count, realtime period);
+    for (int i = 0; i < count; i++) begin
+      send(source, class_frame($urandom_range(64, 600), port, source, klass));
+      shaper_sent[port][klass]++;
+      #(period);
+    end
+  endtask
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  function realtime wire_end(lq_frame frame);
+    return frame.sfd_time + (frame.data.size() + 4) * byte_time(frame.port);
+  endfunction
+
+  // 1 when the frame followed another one on its port's wire at the minimum
+  // gap, so it may have waited for the wire.
+  function bit wire_waited(int port, lq_frame seen);
+    lq_frame on_wire[$] = port < GMII_PORTS ? gmii_tx[port].frames : xgmii_tx[port-GMII_PORTS].frames;
+    foreach (on_wire[i])
+      if (on_wire[i] == seen)
+        return i > 0 && seen.sfd_time - wire_end(on_wire[i-1]) <= 20 * byte_time(port) + 100.0 + port_clock(port);
+    return 1;
+  endfunction
+
+  // A burst that starts from empty levels and stays queued leaves its last
+  // frame sum(L) x Ta - B after its first, where the sum runs over the frames
+  // before the last. The departure of each lies 6 to 85 ns after its due
+  // time and 120 to 265 ns (1G) or 84 to 124 ns (10G) before its SFD.
+  task shaper_rate(lq_shaper_burst burst);
+    lq_frame first = find_tx(burst.port, burst.frames[0]);
+    int      last_index = burst.frames.size() - 1;
+    lq_frame last;
+    longint  charged = 0;
+    longint  before_last = 0;
+    real     allowance;
+    real     expected;
+    real     elapsed;
+    real     spread = burst.port < GMII_PORTS ? 145.0 : 40.0;
+    string   what = $sformatf("port %0d class %0d burst of %0d", burst.port, burst.klass, burst.frames.size());
+
+    // the last frame that did not wait for the wire
+    while (last_index > 0) begin
+      last = find_tx(burst.port, burst.frames[last_index]);
+      if (last != null && !wire_waited(burst.port, last)) break;
+      last_index--;
+    end
+    for (int i = 0; i < last_index; i++) begin
+      charged += charged_length(burst.frames[i]);
+      if (i < last_index - 1) before_last += charged_length(burst.frames[i]);
+    end
+    if (!burst.fresh || first == null || wire_waited(burst.port, first)) begin
+      lq_tb_log::note("tb", $sformatf("%s: no rate measured, the levels may not start empty", what));
+      return;
+    end
+    if (last_index == 0 || before_last <= burst.burst) begin
+      lq_tb_log::note("tb", $sformatf("%s: no rate measured (%0d bytes before the last unblocked frame)", what,
+                                      before_last));
+      return;
+    end
+
+    allowance = real'(burst.burst > 65535 ? 65535 : burst.burst) * (burst.average > burst.peak ? burst.average -
+                                                                     burst.peak : 0) / UNITS_PER_NS;
+    expected = real'(charged) * burst.average / UNITS_PER_NS - allowance;
+    elapsed  = last.sfd_time - first.sfd_time;
+    lq_tb_log::note("tb", $sformatf(
+                    "%s: %0d bytes in %0.1f ns, %0.1f Mbit/s after the burst allowance, Ta %0.1f Mbit/s, expected %0.1f ns",
+                    what, charged, elapsed, 8.0 * charged / (elapsed + allowance) * 1000.0, 8000.0 * UNITS_PER_NS /
+                    burst.average, expected));
+    void'(lq_tb_log::check(elapsed >= expected - spread - 15.0 - 2e-4 * expected && elapsed <= expected + spread +
+                           85.0 + 2e-4 * expected, "tb", $sformatf(
+                           "%s: last frame %0.1f ns after the first, expected %0.1f ns", what, elapsed, expected)));
+  endtask
+
+  // Every frame of a shaped queue was checked by the model against its due
+  // time, and every frame of the watched unshaped queues against its arrival.
+  task shaper_tallies(int ports[$]);
+    foreach (ports[i]) begin
+      int port = ports[i];
+      for (int klass = 0; klass < 8; klass++) begin
+        int shaped = lq_ref_shaper_tally(port, klass, TALLY_SHAPED);
+        int unshaped = lq_ref_shaper_tally(port, klass, TALLY_UNSHAPED);
+        if (shaper_sent[port][klass] == 0) continue;
+        lq_tb_log::note("tb", $sformatf(
+                        "port %0d class %0d: %0d frames sent, %0d shaped (%0d earliest, %0d latest checked), %0d unshaped, %0d after a wait",
+                        port, klass, shaper_sent[port][klass], shaped, lq_ref_shaper_tally(
+                        port, klass, TALLY_EARLIEST), lq_ref_shaper_tally(port, klass, TALLY_LATEST), unshaped,
+                        lq_ref_shaper_tally(port, klass, TALLY_WAITED)));
+        if (shaper_on[port][klass] && has_cbs)
+          void'(lq_tb_log::check(shaped + lq_ref_shaper_tally(port, klass, 5) + unshaped == shaper_sent[port][klass] &&
+                                 lq_ref_shaper_tally(port, klass, TALLY_EARLIEST) >= shaped / 2, "tb", $sformatf(
+                                 "port %0d class %0d: %0d of %0d frames checked against the shaper", port, klass,
+                                 shaped, shaper_sent[port][klass])));
+        else
+          void'(lq_tb_log::check(unshaped == shaper_sent[port][klass], "tb", $sformatf(
+                                 "port %0d class %0d: %0d of %0d frames checked as unshaped", port, klass, unshaped,
+                                 shaper_sent[port][klass])));
+      end
+    end
+  endtask
+
+  task shaper_setup();
+    shaper_response = has_cbs ? AXI_OKAY : AXI_SLVERR;
+    sched_setup(64'd1_000_000_000 + 64'($urandom_range(0, 999_999)));
+  endtask
+
+  // ==========================================================================
+  // Several shapers on a 1G and a 10G port
+  // ==========================================================================
+  // Port 2 (1G) shapes class 5 from port 0 and class 3 from port 1, port 9
+  // (10G) class 4 from port 8 and class 6 from port 4, the last with no peak
+  // bucket. Classes 1 and 2 of the two ports and port 7 carry unshaped
+  // frames. The reduced build runs the same stimulus, and then no frame may
+  // be held back.
+  task test_shaper_mix();
+    int short_run[$] = '{64, 65, 64, 65, 128, 64, 65, 200, 64, 65, 100, 64};
+    int long_run[$] = '{1518, 64, 65, 1518, 64, 65, 1518};
+    int uplink_run[$];
+    int peakless_run[$];
+    lq_shaper_burst burst;
+    shaper_setup();
+    for (int i = 0; i < 40; i++) uplink_run.push_back(i == 10 || i == 30 ? 1518 : 64 + i % 2);
+    for (int i = 0; i < 15; i++) peakless_run.push_back(i % 3 == 0 ? 65 : $urandom_range(64, 300));
+
+    shaper_program(2, 5, 200, 640, 400);
+    shaper_program(2, 3, 400, 640, 3200);
+    shaper_program(9, 4, 1000, 1600, 3000);
+    shaper_program(9, 6, 500, 0, 600);
+    shaper_enable(2, 8'h28);
+    shaper_enable(9, 8'h50);
+    lq_ref_shaper_watch(2, 1);
+    lq_ref_shaper_watch(7, 1);
+    lq_ref_shaper_watch(9, 1);
+
+    fork
+      begin
+        shaper_burst(0, 2, 5, short_run, burst);
+        #(40us);
+        shaper_burst(0, 2, 5, short_run, burst);
+      end
+      begin
+        #(5us);
+        shaper_burst(1, 2, 3, long_run, burst);
+        #(60us);
+        shaper_burst(1, 2, 3, '{65, 64, 1518}, burst);
+      end
+      begin
+        shaper_burst(8, 9, 4, uplink_run, burst);
+        #(45us);
+        shaper_burst(8, 9, 4, uplink_run, burst);
+      end
+      begin
+        #(10us);
+        shaper_burst(4, 9, 6, peakless_run, burst);
+        #(45us);
+        shaper_burst(4, 9, 6, peakless_run, burst);
+      end
+      shaper_background(3, 2, 1, 10, 8us);
+      shaper_background(5, 9, 2, 10, 8us);
+      shaper_background(6, 7, 0, 16, 5us);
+    join
+
+    wait_rx_idle();
+    board.drain(400us);
+    end_check();
+    if (has_cbs) foreach (shaper_bursts[i]) shaper_rate(shaper_bursts[i]);
+    shaper_tallies('{2, 7, 9});
+  endtask
+
+  // ==========================================================================
+  // Gates across shaped traffic
+  // ==========================================================================
+  // Port 1 runs a 20 us cycle in which class 3 is open for 12 us and closed
+  // for 8 us. Class 3 is shaped and kept queued across several closings, so
+  // its levels drain while the gate is closed and each opening starts with a
+  // burst at the peak rate. Class 0 carries unshaped frames throughout.
+  task test_shaper_gate();
+    longint         cycle = 20000;
+    longint         start;
+    int             lengths[$];
+    lq_shaper_burst burst;
+    shaper_setup();
+    shaper_program(1, 3, 300, 640, 1500);
+    shaper_enable(1, 8'h08);
+    lq_ref_shaper_watch(1, 1);
+    start = change_ahead(cycle);
+    gate_list(1, '{8'hFF, 8'hF7}, '{12000, 8000}, start, cycle, 0, start);
+    gate_enable(1);
+    wait_sched(start + 1000);
+    check_switched(1, cycle, "the first change");
+
+    for (int i = 0; i < 30; i++) lengths.push_back(i % 10 == 9 ? 1518 : (i % 2 ? 65 : 64) + 40 * (i % 3));
+    fork
+      shaper_burst(0, 1, 3, lengths, burst);
+      shaper_background(2, 1, 0, 12, 6us);
+    join
+    wait_rx_idle();
+    board.drain(400us);
+    end_check();
+    shaper_tallies('{1});
+  endtask
+
+  // ==========================================================================
+  // Register writes and enable changes under traffic
+  // ==========================================================================
+  // Class 5 of port 2 is kept queued while its intervals and burst are
+  // raised and then lowered. Class 3 of port 2 and class 4 of port 9 are
+  // switched off with frames queued, which then leave unshaped, and on again
+  // before a second burst, which finds the levels kept.
+  task test_shaper_writes();
+    int             short_frames[$];
+    int             mixed[$];
+    int             uplink[$];
+    lq_shaper_burst burst;
+    shaper_setup();
+    for (int i = 0; i < 28; i++) short_frames.push_back(64 + (i % 3) * 32);
+    for (int i = 0; i < 12; i++) mixed.push_back(i == 6 ? 1518 : $urandom_range(64, 300));
+    for (int i = 0; i < 50; i++) uplink.push_back(i % 20 == 10 ? 1518 : 64 + i % 2);
+    shaper_program(2, 5, 200, 640, 400);
+    shaper_program(2, 3, 300, 640, 2000);
+    shaper_program(9, 4, 800, 1600, 1500);
+    shaper_enable(2, 8'h28);
+    shaper_enable(9, 8'h10);
+    lq_ref_shaper_watch(2, 1);
+    lq_ref_shaper_watch(9, 1);
+
+    shaper_burst(0, 2, 5, short_frames, burst);
+    shaper_burst(1, 2, 3, mixed, burst);
+    shaper_burst(8, 9, 4, uplink, burst);
+    #(15us);
+    shaper_program(2, 5, 400, 800, 800);
+    shaper_program(9, 4, 2000, 1600, 4000);
+    #(15us);
+    shaper_enable(2, 8'h20);
+    shaper_enable(9, 8'h00);
+    #(10us);
+    shaper_enable(2, 8'h28);
+    shaper_enable(9, 8'h10);
+    shaper_burst(1, 2, 3, '{64, 65, 300, 1518, 64}, burst);
+    shaper_burst(8, 9, 4, uplink[0:19], burst);
+    #(10us);
+    shaper_program(2, 5, 150, 400, 100);
+    shaper_program(9, 4, 500, 1000, 200);
+
+    wait_rx_idle();
+    board.drain(400us);
+    end_check();
+    shaper_tallies('{2, 9});
+  endtask
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+  task run_shaper_test(string name, output bit found);
+    found = 1;
+    case (name)
+      "shaper_mix":    test_shaper_mix();
+      "shaper_gate":   test_shaper_gate();
+      "shaper_writes": test_shaper_writes();
+      default:         found = 0;
+    endcase
+  endtask
+endclass
