@@ -2061,9 +2061,10 @@ int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, 
   frame_t *frame = copy->frame;
   int64_t  bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
   launch_error = launch_window(copy, nbytes, sfd_ps);
-  if (!launch_error && port != HOST) {
+  if (port != HOST) {
     char text[512];
-    if (shaper_frame(port, copy->queue % CLASSES, nbytes, sfd_ps, frame->end, text, (int)sizeof text)) {
+    if (shaper_frame(port, copy->queue % CLASSES, nbytes, sfd_ps, frame->end, text, (int)sizeof text) &&
+        !launch_error) {
       set_error("frame %d: %s", frame->id, text);
       launch_error = 1;
     }
