@@ -19,6 +19,7 @@ class lq_shaper_burst;
   longint  average;
   longint  peak;
   int      burst;
+  longint  arrival;
   bit      fresh;
   lq_frame frames[$];
 endclass
@@ -104,6 +105,7 @@ class lq_top_shaper extends lq_top_sched;
     burst.average = shaper_average[port][klass];
     burst.peak    = shaper_peak[port][klass];
     burst.burst   = shaper_size[port][klass];
+    burst.arrival = source < GMII_PORTS ? 8 * UNITS_PER_NS : 4 * UNITS_PER_NS / 5;
     burst.fresh   = shaper_sent[port][klass] == 0;
     foreach (lengths[i]) begin
       lq_frame frame = class_frame(lengths[i], port, source, klass);
@@ -140,6 +142,16 @@ class lq_top_shaper extends lq_top_sched;
     return 1;
   endfunction
 
+  // The frames of a burst wait for the average bucket once the bytes before
+  // them, charged at Ta less the faster of Tp and their arrival, exceed the
+  // bucket size.
+  function bit average_bound(lq_shaper_burst burst, longint preceding);
+    longint faster = burst.peak > burst.arrival ? burst.peak : burst.arrival;
+    longint bucket = longint'(burst.burst > 65535 ? 65535 : burst.burst) * (burst.average > burst.peak ?
+                                                                           burst.average - burst.peak : 0);
+    return burst.average > faster && preceding * (burst.average - faster) > bucket;
+  endfunction
+
   // A burst that starts from empty levels and stays queued leaves its last
   // frame sum(L) x Ta - B after its first, where the sum runs over the frames
   // before the last. The departure of each lies 6 to 85 ns after its due
@@ -170,7 +182,7 @@ class lq_top_shaper extends lq_top_sched;
       lq_tb_log::note("tb", $sformatf("%s: no rate measured, the levels may not start empty", what));
       return;
     end
-    if (last_index == 0 || before_last <= burst.burst) begin
+    if (last_index == 0 || !average_bound(burst, before_last)) begin
       lq_tb_log::note("tb", $sformatf("%s: no rate measured (%0d bytes before the last unblocked frame)", what,
                                       before_last));
       return;
@@ -187,6 +199,58 @@ class lq_top_shaper extends lq_top_sched;
     void'(lq_tb_log::check(elapsed >= expected - spread - 15.0 - 2e-4 * expected && elapsed <= expected + spread +
                            85.0 + 2e-4 * expected, "tb", $sformatf(
                            "%s: last frame %0.1f ns after the first, expected %0.1f ns", what, elapsed, expected)));
+  endtask
+
+  // Once a frame of a queued burst waits for the average bucket, it and
+  // every later one do, so two of them leave
+  // sum(L) x Ta apart, the sum running from the earlier up to the frame
+  // before the later. The longest run of frames that did not wait for the
+  // wire is measured.
+  task shaper_rate_steady(lq_shaper_burst burst);
+    int      best_first = -1;
+    int      best_last = -1;
+    int      first = -1;
+    longint  preceding = 0;
+    longint  charged = 0;
+    real     expected;
+    real     elapsed;
+    real     spread = burst.port < GMII_PORTS ? 145.0 : 40.0;
+    lq_frame seen_first;
+    lq_frame seen_last;
+    string   what = $sformatf("port %0d class %0d burst of %0d", burst.port, burst.klass, burst.frames.size());
+
+    foreach (burst.frames[i]) begin
+      lq_frame seen = find_tx(burst.port, burst.frames[i]);
+      bit      usable = i >= 1 && average_bound(burst, preceding) && seen != null && !wire_waited(burst.port, seen);
+      if (i >= 1) preceding += charged_length(burst.frames[i-1]);
+      if (!usable) begin
+        first = -1;
+        continue;
+      end
+      if (first < 0) first = i;
+      if (i - first > best_last - best_first) begin
+        best_first = first;
+        best_last  = i;
+      end
+    end
+    if (best_last - best_first < 3) begin
+      lq_tb_log::note("tb", $sformatf("%s: no steady rate measured, longest run %0d frames", what,
+                                      best_last - best_first + 1));
+      return;
+    end
+
+    for (int i = best_first; i < best_last; i++) charged += charged_length(burst.frames[i]);
+    seen_first = find_tx(burst.port, burst.frames[best_first]);
+    seen_last  = find_tx(burst.port, burst.frames[best_last]);
+    expected   = real'(charged) * burst.average / UNITS_PER_NS;
+    elapsed    = seen_last.sfd_time - seen_first.sfd_time;
+    lq_tb_log::note("tb", $sformatf(
+                    "%s: frames %0d to %0d, %0d bytes in %0.1f ns, %0.1f Mbit/s, Ta %0.1f Mbit/s", what, best_first,
+                    best_last, charged, elapsed, 8000.0 * charged / elapsed, 8000.0 * UNITS_PER_NS / burst.average));
+    void'(lq_tb_log::check(elapsed >= expected - spread - 80.0 - 2e-4 * expected && elapsed <= expected + spread +
+                           80.0 + 2e-4 * expected, "tb", $sformatf(
+                           "%s: frame %0d left %0.1f ns after frame %0d, expected %0.1f ns", what, best_last, elapsed,
+                           best_first, expected)));
   endtask
 
   // Every frame of a shaped queue was checked by the model against its due
@@ -214,6 +278,21 @@ class lq_top_shaper extends lq_top_sched;
                                  shaper_sent[port][klass])));
       end
     end
+  endtask
+
+  // Waits for every expected frame and ends the test at once when some
+  // never leave, rather than in the longer waits of the end check.
+  task shaper_drain();
+    int stuck = 0;
+    wait_rx_idle();
+    board.drain(150us);
+    for (int port = 0; port < PORTS; port++)
+      if (board.pending(port) != 0) begin
+        stuck++;
+        lq_tb_log::error("tb", $sformatf("port %0d: %0d frames not sent 150 us after the last arrival", port,
+                                         board.pending(port)));
+      end
+    if (stuck != 0) lq_tb_log::finish();
   endtask
 
   task shaper_setup();
@@ -277,18 +356,21 @@ class lq_top_shaper extends lq_top_sched;
       shaper_background(6, 7, 0, 16, 5us);
     join
 
-    wait_rx_idle();
-    board.drain(400us);
+    shaper_drain();
     end_check();
-    if (has_cbs) foreach (shaper_bursts[i]) shaper_rate(shaper_bursts[i]);
+    if (has_cbs)
+      foreach (shaper_bursts[i]) begin
+        shaper_rate(shaper_bursts[i]);
+        shaper_rate_steady(shaper_bursts[i]);
+      end
     shaper_tallies('{2, 7, 9});
   endtask
 
   // ==========================================================================
   // Gates across shaped traffic
   // ==========================================================================
-  // Port 1 runs a 20 us cycle in which class 3 is open for 12 us and closed
-  // for 8 us. Class 3 is shaped and kept queued across several closings, so
+  // Port 1 runs a 20 us cycle in which class 3 is open for 14 us and closed
+  // for 6 us. Class 3 is shaped and kept queued across several closings, so
   // its levels drain while the gate is closed and each opening starts with a
   // burst at the peak rate. Class 0 carries unshaped frames throughout.
   task test_shaper_gate();
@@ -297,22 +379,21 @@ class lq_top_shaper extends lq_top_sched;
     int             lengths[$];
     lq_shaper_burst burst;
     shaper_setup();
-    shaper_program(1, 3, 300, 640, 1500);
+    shaper_program(1, 3, 400, 640, 1500);
     shaper_enable(1, 8'h08);
     lq_ref_shaper_watch(1, 1);
     start = change_ahead(cycle);
-    gate_list(1, '{8'hFF, 8'hF7}, '{12000, 8000}, start, cycle, 0, start);
+    gate_list(1, '{8'hFF, 8'hF7}, '{14000, 6000}, start, cycle, 0, start);
     gate_enable(1);
     wait_sched(start + 1000);
     check_switched(1, cycle, "the first change");
 
-    for (int i = 0; i < 30; i++) lengths.push_back(i % 10 == 9 ? 1518 : (i % 2 ? 65 : 64) + 40 * (i % 3));
+    for (int i = 0; i < 24; i++) lengths.push_back(i == 12 ? 1518 : (i % 2 ? 65 : 64) + 40 * (i % 3));
     fork
       shaper_burst(0, 1, 3, lengths, burst);
-      shaper_background(2, 1, 0, 12, 6us);
+      shaper_background(2, 1, 0, 10, 8us);
     join
-    wait_rx_idle();
-    board.drain(400us);
+    shaper_drain();
     end_check();
     shaper_tallies('{1});
   endtask
@@ -359,8 +440,7 @@ class lq_top_shaper extends lq_top_sched;
     shaper_program(2, 5, 150, 400, 100);
     shaper_program(9, 4, 500, 1000, 200);
 
-    wait_rx_idle();
-    board.drain(400us);
+    shaper_drain();
     end_check();
     shaper_tallies('{2, 9});
   endtask
