@@ -144,12 +144,15 @@ class lq_top_shaper extends lq_top_sched;
 
   // The frames of a burst wait for the average bucket once the bytes before
   // them, charged at Ta less the faster of Tp and their arrival, exceed the
-  // bucket size.
-  function bit average_bound(lq_shaper_burst burst, longint preceding);
+  // bucket size. An ingress frame takes four bytes more than its charge and
+  // an uplink egress waits for a frame's last chunk, so four bytes a frame
+  // and 2 us are added as margins.
+  function bit average_bound(lq_shaper_burst burst, int count, longint preceding);
     longint faster = burst.peak > burst.arrival ? burst.peak : burst.arrival;
     longint bucket = longint'(burst.burst > 65535 ? 65535 : burst.burst) * (burst.average > burst.peak ?
                                                                            burst.average - burst.peak : 0);
-    return burst.average > faster && preceding * (burst.average - faster) > bucket;
+    longint margin = 2000 * UNITS_PER_NS + count * 4 * burst.arrival;
+    return burst.average > faster && preceding * (burst.average - faster) > bucket + margin;
   endfunction
 
   // A burst that starts from empty levels and stays queued leaves its last
@@ -182,7 +185,7 @@ class lq_top_shaper extends lq_top_sched;
       lq_tb_log::note("tb", $sformatf("%s: no rate measured, the levels may not start empty", what));
       return;
     end
-    if (last_index == 0 || !average_bound(burst, before_last)) begin
+    if (last_index == 0 || !average_bound(burst, last_index - 1, before_last)) begin
       lq_tb_log::note("tb", $sformatf("%s: no rate measured (%0d bytes before the last unblocked frame)", what,
                                       before_last));
       return;
@@ -221,7 +224,8 @@ class lq_top_shaper extends lq_top_sched;
 
     foreach (burst.frames[i]) begin
       lq_frame seen = find_tx(burst.port, burst.frames[i]);
-      bit      usable = i >= 1 && average_bound(burst, preceding) && seen != null && !wire_waited(burst.port, seen);
+      bit      usable = i >= 1 && average_bound(burst, i - 1, preceding) && seen != null &&
+          !wire_waited(burst.port, seen);
       if (i >= 1) preceding += charged_length(burst.frames[i-1]);
       if (!usable) begin
         first = -1;
@@ -373,6 +377,7 @@ class lq_top_shaper extends lq_top_sched;
   // for 6 us. Class 3 is shaped and kept queued across several closings, so
   // its levels drain while the gate is closed and each opening starts with a
   // burst at the peak rate. Class 0 carries unshaped frames throughout.
+  // +shaper_off runs the same traffic with the shaper disabled.
   task test_shaper_gate();
     longint         cycle = 20000;
     longint         start;
@@ -380,7 +385,7 @@ class lq_top_shaper extends lq_top_sched;
     lq_shaper_burst burst;
     shaper_setup();
     shaper_program(1, 3, 400, 640, 1500);
-    shaper_enable(1, 8'h08);
+    shaper_enable(1, $test$plusargs("shaper_off") ? 8'h00 : 8'h08);
     lq_ref_shaper_watch(1, 1);
     start = change_ahead(cycle);
     gate_list(1, '{8'hFF, 8'hF7}, '{14000, 6000}, start, cycle, 0, start);
