@@ -603,10 +603,8 @@ that the reference model does not predict. They are not written.
 
    * - Test
      - Reason
-   * - Credit shaper at the top level, several shaped queues with gates
-       opening and closing, idle periods past the finite-bit overflow, and
-       the same traffic unshaped in the reduced build
-     - the model does not predict departures behind the shaper yet
+   * - Credit shaper idle past the finite-bit overflow (2^30 ns)
+     - about 1.07 s of simulated time, out of reach (section 11.3)
    * - Timestamps within ±3 ns, timestamp FIFOs, DR-7 timestamp check
      - the model does not predict timestamps
    * - Time step and set, slew, nanosecond rollover, DR-6, DR-11
@@ -623,8 +621,6 @@ that the reference model does not predict. They are not written.
      - section 4.2 says the switch never causes it, so it cannot be caused
        at the pins
    * - Stream gates and flow meters, DR-10
-     - not modelled
-   * - Credit shaper
      - not modelled
    * - Slew, nanosecond rollover
      - time base registers are not modelled
@@ -1440,3 +1436,121 @@ Each failure below is listed in ``dv/known_fail.list``.
    GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
    nor in the next cycle reached by a set. The run on the last merge ended
    at the 40-minute limit before it reached these checks.
+
+11 Credit shaper
+================
+
+11.1 Tests
+----------
+
+The shaper tests set the time base as the scheduled traffic tests do, write
+the shaper registers of section 13.1 of the interface specification and read
+each one back. The reference model checks every frame of a shaped queue
+against the earliest and latest SFD that its due time allows (the reference
+model description, section 9). On the ports that a test watches, every frame
+that no shaper may hold back is checked against its arrival and the frames
+before it on the wire. At the end every frame sent must have been checked.
+The tests are listed in the following table.
+
+.. list-table:: Credit shaper tests
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_shaper_mix_sim``
+     - Port 2 (1G) shapes class 5 from port 0 (Ta 200 Mbit/s, Tp
+       640 Mbit/s, M 400) and class 3 from port 1 (400, 640, 3,200). Port 9
+       (10G) shapes class 4 from port 8 (1,000, 1,600, 3,000) and class 6
+       from port 4 (500, no peak bucket, 600). Each class sends a burst of
+       64, 65, 100 to 300 and 1,518-byte frames beyond M and a second one
+       before its levels have drained. Classes 1 of port 2, 2 of port 9 and
+       0 of port 7 carry unshaped frames throughout.
+     - Every shaped frame within its window. No unshaped frame on ports 2,
+       7 and 9 held back. The first burst of each class leaves its last
+       frame sum(L) x Ta - B after its first, within the spread of the
+       departure estimate, and the rate is printed against Ta.
+   * - ``top_shaper_reduced_sim``
+     - The stimulus of ``top_shaper_mix_sim`` in the reduced build.
+     - Every shaper register access answers SLVERR and no frame of any
+       class on ports 2, 7 and 9 is held back.
+   * - ``top_shaper_gate_sim``
+     - Port 1 runs a 20 us cycle with class 3 open for 14 us and closed for
+       6 us. Class 3 (400, 640, 1,500) is kept queued across several
+       closings with 24 frames of 64 to 145 bytes and one of 1,518 bytes.
+       Class 0 carries unshaped frames.
+     - Every class 3 frame within its window, so the levels must drain
+       while the gate is closed, and the gate check of section 10.1 on
+       every frame.
+   * - ``top_shaper_writes_sim``
+     - Class 5 of port 2 stays queued while its Ta, Tp and M are raised and
+       then lowered. Class 4 of port 9 is set to a Ta below its Tp and back.
+       Class 3 of port 2 and class 4 of port 9 are disabled for 10 us with
+       frames queued, then enabled, and a second burst follows.
+     - Every frame within its window under the old, the new or mixed
+       settings of section 13.7. No frame of a disabled shaper held back.
+       The second burst against the kept levels and due time.
+
+11.2 Results
+------------
+
+The results of the last runs, seed as in ``dv/tests.list``, are given in
+the following table. Every test ran on the simulator on a shared machine.
+The processor time is about two minutes for each test, most of it in the
+core reset sweep and the 60 us of set-up before the traffic.
+
+.. list-table:: Credit shaper results
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_shaper_mix_sim``
+     - passes
+     - 144 shaped frames checked, 140 against their earliest and all
+       against their latest SFD, and 36 unshaped frames. First bursts:
+       class 5 of port 2 at 200.2 Mbit/s, class 4 of port 9 at
+       1,000.0 Mbit/s and class 6 of port 9 at 500.4 Mbit/s after the burst
+       allowance, each against its Ta. Steady rate of class 4 of port 9
+       999.1 and 1,004.7 Mbit/s. The bursts of port 2 class 3 and the
+       second bursts of port 2 have too many frames that followed another
+       frame on the wire to be measured.
+   * - ``top_shaper_reduced_sim``
+     - passes
+     - Every shaper register answers SLVERR, and all 200 frames of ports 2,
+       7 and 9 leave unheld.
+   * - ``top_shaper_gate_sim``
+     - fails, listed in ``dv/known_fail.list``
+     - See 11.4.
+   * - ``top_shaper_writes_sim``
+     - passes
+     - Of 115 frames on the two ports, 88 are checked as shaped, 22 as
+       unshaped while disabled, and 5 that met an enable change are left
+       unchecked.
+
+11.3 Out of reach
+-----------------
+
+The expiry of section 13.5 of the interface specification needs 2^30 ns,
+about 1.07 s, without a departure, and the count wrap 2^32 ns. The
+simulator runs the whole switch at 1 to 2 us of simulated time per second
+of processor time, so neither can be reached at the top level. The model
+computes in unbounded time and leaves the expiry sweep out, as section 13.5
+allows, and every test keeps the levels far below 2^30 ns. The top-level
+tests do reach the expired flags that the core reset sets, because the first
+departure of every queue must start from empty levels. The unit testbench of
+transmission selection moves the monotonic count ahead and covers expiry and
+the count wrap.
+
+11.4 Open failure
+-----------------
+
+``top_shaper_gate_sim`` shows two faults. A held 1,518-byte class 3 frame
+on port 1 has its SFD 103.7 ns after its window opens, against the 93.5 ns
+of section 12.3 of the interface specification within one port clock, as
+in section 10.3. After that frame port 1 sends nothing more, and 13 frames
+are still owed 150 us after the last arrival. With the shaper disabled
+(``+shaper_off``) the same traffic drains and only the late launch
+remains, so the stall needs the shaper.
