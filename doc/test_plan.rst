@@ -1519,7 +1519,7 @@ core reset sweep and the 60 us of set-up before the traffic.
        frame on the wire to be measured.
    * - ``top_shaper_reduced_sim``
      - passes
-     - Every shaper register answers SLVERR, and all 200 frames of ports 2,
+     - Every shaper register answers SLVERR, and all 180 frames of ports 2,
        7 and 9 leave unheld.
    * - ``top_shaper_gate_sim``
      - fails, listed in ``dv/known_fail.list``
