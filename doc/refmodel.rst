@@ -697,7 +697,8 @@ in the following table.
 
 A frame of a watched port whose shaper is surely disabled, or of the
 reduced build, is checked against the latest SFD without the due time, and
-with the write that disabled its shaper as a further term.
+with the write that disabled its shaper as a further term. Every other frame
+only moves the wire end and the departure bound of its port.
 
 9.3 Register writes
 -------------------
