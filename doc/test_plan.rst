@@ -1550,7 +1550,9 @@ the count wrap.
 ``top_shaper_gate_sim`` shows two faults. A held 1,518-byte class 3 frame
 on port 1 has its SFD 103.7 ns after its window opens, against the 93.5 ns
 of section 12.3 of the interface specification within one port clock, as
-in section 10.3. After that frame port 1 sends nothing more, and 13 frames
-are still owed 150 us after the last arrival. With the shaper disabled
-(``+shaper_off``) the same traffic drains and only the late launch
-remains, so the stall needs the shaper.
+in section 10.3. About 20 us later port 1 stops sending altogether. Its
+last class 0 frame leaves at 173.4 us and its last class 3 frame at
+177.2 us, and 3 class 0 and 10 class 3 frames are still owed 150 us after
+the last arrival. With the shaper disabled (``+shaper_off``) the same
+traffic drains and only the late launch remains, so the stall needs the
+shaper.

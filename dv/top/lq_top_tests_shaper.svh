@@ -35,6 +35,7 @@ class lq_top_shaper extends lq_top_sched;
 
   bit [1:0]       shaper_response;
   lq_shaper_burst shaper_bursts  [$];
+  lq_frame        shaper_others  [$];
   int             shaper_sent    [PORTS][8];
   bit             shaper_on      [PORTS][8];
   longint         shaper_average [PORTS][8];
@@ -119,7 +120,9 @@ class lq_top_shaper extends lq_top_sched;
   // Unshaped frames spread over a span, one every period.
   task shaper_background(int source, int port, int klass, int count, realtime period);
     for (int i = 0; i < count; i++) begin
-      send(source, class_frame($urandom_range(64, 600), port, source, klass));
+      lq_frame frame = class_frame($urandom_range(64, 600), port, source, klass);
+      send(source, frame);
+      shaper_others.push_back(frame);
       shaper_sent[port][klass]++;
       #(period);
     end
@@ -296,8 +299,31 @@ class lq_top_shaper extends lq_top_sched;
         lq_tb_log::error("tb", $sformatf("port %0d: %0d frames not sent 150 us after the last arrival", port,
                                          board.pending(port)));
       end
-    if (stuck != 0) lq_tb_log::finish();
+    if (stuck == 0) return;
+
+    // frames still owed per class, with the last frame each class sent
+    for (int port = 0; port < PORTS; port++)
+      for (int klass = 0; klass < 8; klass++) begin
+        int      missing = 0;
+        realtime last_sfd = -1;
+        lq_frame sent[$];
+        foreach (shaper_bursts[i])
+          if (shaper_bursts[i].port == port && shaper_bursts[i].klass == klass) sent = {sent, shaper_bursts[i].frames};
+        foreach (shaper_others[i])
+          if (shaper_others[i].data[14] >> 5 == klass && shaper_others[i].data[5] == port)
+            sent.push_back(shaper_others[i]);
+        foreach (sent[i]) begin
+          lq_frame seen = find_tx(port, sent[i]);
+          if (seen == null) missing++;
+          else if (seen.sfd_time > last_sfd) last_sfd = seen.sfd_time;
+        end
+        if (missing != 0)
+          lq_tb_log::note("tb", $sformatf("port %0d class %0d: %0d of %0d frames not sent, the last sent at %0.1f ns",
+                                          port, klass, missing, sent.size(), last_sfd));
+      end
+    lq_tb_log::finish();
   endtask
+
 
   task shaper_setup();
     shaper_response = has_cbs ? AXI_OKAY : AXI_SLVERR;
