@@ -32,6 +32,7 @@ class lq_top_shaper extends lq_top_sched;
   localparam int TALLY_LATEST = 2;
   localparam int TALLY_UNSHAPED = 3;
   localparam int TALLY_WAITED = 4;
+  localparam int TALLY_FREE = 5;
 
   bit [1:0]       shaper_response;
   lq_shaper_burst shaper_bursts  [$];
@@ -275,7 +276,7 @@ class lq_top_shaper extends lq_top_sched;
                         port, klass, TALLY_EARLIEST), lq_ref_shaper_tally(port, klass, TALLY_LATEST), unshaped,
                         lq_ref_shaper_tally(port, klass, TALLY_WAITED)));
         if (shaper_on[port][klass] && has_cbs)
-          void'(lq_tb_log::check(shaped + lq_ref_shaper_tally(port, klass, 5) + unshaped == shaper_sent[port][klass] &&
+          void'(lq_tb_log::check(shaped + lq_ref_shaper_tally(port, klass, TALLY_FREE) + unshaped == shaper_sent[port][klass] &&
                                  lq_ref_shaper_tally(port, klass, TALLY_EARLIEST) >= shaped / 2, "tb", $sformatf(
                                  "port %0d class %0d: %0d of %0d frames checked against the shaper", port, klass,
                                  shaped, shaper_sent[port][klass])));
