@@ -245,8 +245,12 @@ module lq_csr #(
   reg core_ready_q;
   reg irq_q;
 
+  // Only the defined causes are stored or masked
+  localparam integer IRQ_CAUSES = LQ_IRQB_GATE_ERROR + 1;
+  localparam [LQ_IRQ_W-1:0] IRQ_DEFINED = {{(LQ_IRQ_W - IRQ_CAUSES) {1'b0}}, {IRQ_CAUSES{1'b1}}};
+
   wire [LQ_IRQ_W-1:0] init_cause = {{(LQ_IRQ_W - 1) {1'b0}}, core_ready & ~core_ready_q};
-  wire [LQ_IRQ_W-1:0] irq_cause = irq_evt | init_cause;
+  wire [LQ_IRQ_W-1:0] irq_cause = (irq_evt | init_cause) & IRQ_DEFINED;
   wire local_write = issue & issue_local & pick_write;
   wire [11:0] local_addr = issue_addr[11:0];
   wire [  LQ_IRQ_W-1:0] irq_clear = (local_write & (local_addr == LQ_IRQ_STATUS[11:0])) ?
@@ -267,7 +271,7 @@ module lq_csr #(
       if (local_write) begin
         case (local_addr)
           LQ_SCRATCH[11:0]:   scratch_q <= w_data_q;
-          LQ_IRQ_MASK[11:0]:  irq_mask_q <= w_data_q[LQ_IRQ_W-1:0];
+          LQ_IRQ_MASK[11:0]:  irq_mask_q <= w_data_q[LQ_IRQ_W-1:0] & IRQ_DEFINED;
           LQ_HOST_CTRL[11:0]: host_ctrl_q <= w_data_q[1:0];
           default:            ;
         endcase

@@ -57,6 +57,10 @@ module tb_lq_csr;
   logic [10:0] rb_err;
   logic [351:0] rb_rdata;
   logic [15:0] irq_evt;
+
+  // causes 0 to 12 are defined, bits 15 to 13 are neither stored nor masked
+  localparam bit [15:0] IRQ_DEFINED = 16'h1FFF;
+
   wire irq;
   logic [63:0] s_tdata;
   logic [7:0] s_tkeep;
@@ -354,7 +358,7 @@ module tb_lq_csr;
       read_expect(16'h000C, value, 2'b00, "SCRATCH");
     end
     write_ok(16'h0014, 32'hFFFF_FFFF);
-    read_expect(16'h0014, 32'h0000_FFFF, 2'b00, "IRQ_MASK width");
+    read_expect(16'h0014, {16'd0, IRQ_DEFINED}, 2'b00, "IRQ_MASK width");
     write_ok(16'h0014, 32'd0);
     // read-only registers ignore writes
     write_ok(16'h0000, 32'h1234_5678);
@@ -556,7 +560,8 @@ module tb_lq_csr;
       if (dut.issue && dut.pick_write && dut.issue_addr == 16'h0010) clear = dut.w_data_q[15:0];
       check(irq === irq_expected, $sformatf("irq %0d, expected %0d", irq, irq_expected));
       irq_expected = |(irq_model & mask_model);
-      irq_model = (irq_model & ~clear) | irq_evt | {15'd0, core_ready & !core_ready_seen};
+      irq_model = (irq_model & ~clear) | ((irq_evt | {15'd0, core_ready & !core_ready_seen}) &
+                                          IRQ_DEFINED);
       core_ready_seen = core_ready;
     end
   end
@@ -578,6 +583,8 @@ module tb_lq_csr;
       bit [15:0] causes = 16'($urandom);
       mask_model = 16'($urandom);
       write_ok(16'h0014, {16'd0, mask_model});
+      mask_model &= IRQ_DEFINED;
+      read_expect(16'h0014, {16'd0, mask_model}, 2'b00, "IRQ_MASK");
       pulse_cause(causes);
       wait_cycles(2);
       read_expect(16'h0010, {16'd0, irq_model}, 2'b00, "IRQ_STATUS sticky");
