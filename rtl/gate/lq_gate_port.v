@@ -245,7 +245,13 @@ module lq_gate_port #(
   wire drained = !d_valid_q && ((c_state_q == C_RUN) || (c_state_q == C_BND2) || !walker_on);
 
   // register decode
-  wire rb_write = rb_req && rb_wr;
+  wire admin_lock = chg_pending_q || sw_wait_q;
+  wire admin_addr = (rb_addr == LQ_GATE_ADMIN_LEN[6:0]) ||
+      (rb_addr == LQ_GATE_ADMIN_BASE_LO[6:0]) || (rb_addr == LQ_GATE_ADMIN_BASE_HI[6:0]) ||
+      (rb_addr == LQ_GATE_ADMIN_CYCLE[6:0]) || (rb_addr == LQ_GATE_ADMIN_EXT[6:0]) ||
+      ((rb_addr == LQ_GATE_LIST_CMD[6:0]) && rb_wdata[0] && !list_addr_q[8]);
+  wire rb_refused = rb_req && rb_wr && admin_lock && admin_addr;
+  wire rb_write = rb_req && rb_wr && !rb_refused;
   wire wr_cmd = rb_write && (rb_addr == LQ_GATE_CMD[6:0]) && rb_wdata[0];
   wire wr_list_cmd = rb_write && (rb_addr == LQ_GATE_LIST_CMD[6:0]);
 
@@ -759,7 +765,7 @@ module lq_gate_port #(
       rb_rdata <= 32'd0;
     end else begin
       rb_ack   <= rb_req;
-      rb_err   <= 1'b0;
+      rb_err   <= rb_refused;
       rb_rdata <= 32'd0;
       if (rb_req) begin
         case (rb_addr)

@@ -156,6 +156,7 @@ module tb_lq_gate;
   int unsigned         window_checks;
   int unsigned         switches        [NP];
   int unsigned         restarts        [NP];
+  int unsigned         lock_refusals;
 
   function automatic longint sched_now();
     return longint'(time_sched);
@@ -454,6 +455,73 @@ module tb_lq_gate;
       );
   endtask
 
+  // A new request of the pending list with another change time
+  task automatic rerequest_change(int p, longint t);
+    wr(p, LQ_GATE_CHANGE_LO, t[31:0]);
+    wr(p, LQ_GATE_CHANGE_HI, t[63:32]);
+    replacing[p]   = (p == TP0) ? dut.g_port[TP0].u_port.chg_pending_q && dut.g_port[TP0].u_port.s_valid_q :
+                                  dut.g_port[TP1].u_port.chg_pending_q && dut.g_port[TP1].u_port.s_valid_q;
+    pend_change[p] = t;
+    past_change[p] = 0;
+    req_now[p]     = sched_now();
+    wr(p, LQ_GATE_CMD, 1);
+  endtask
+
+  // One write that must be refused, and the register that must keep its value
+  task automatic expect_refused(int p, int off, logic [31:0] wdata, int check_off,
+                                logic [31:0] keep, string what);
+    logic [31:0] data;
+    bit err;
+    rb_access(1, p, off, wdata, data, err);
+    void'(lq_tb_log::check(err, "lock", $sformatf("%s written while a change is pending", what)));
+    if (check_off >= 0) begin
+      rb_access(0, p, check_off, 32'd0, data, err);
+      void'(lq_tb_log::check(
+          !err && data == keep,
+          "lock",
+          $sformatf("%s reads 0x%0h after a refused write, 0x%0h expected", what, data, keep)
+      ));
+    end
+    lock_refusals++;
+  endtask
+
+  // Every administrative write is refused while STATUS[0] is set, and the
+  // pending list reads back unchanged
+  task automatic check_admin_lock(int p, lq_gate_list l);
+    logic [31:0] data;
+    int last;
+    rd(p, LQ_GATE_STATUS, data);
+    void'(lq_tb_log::check(data[0], "lock", "no change pending for the lock checks"));
+    last = l.len - 1;
+    expect_refused(p, LQ_GATE_ADMIN_LEN, 32'(l.len % 128 + 1), LQ_GATE_ADMIN_LEN, 32'(l.len),
+                   "ADMIN_LEN");
+    expect_refused(p, LQ_GATE_ADMIN_BASE_LO, ~l.base[31:0], LQ_GATE_ADMIN_BASE_LO, l.base[31:0],
+                   "ADMIN_BASE_LO");
+    expect_refused(p, LQ_GATE_ADMIN_BASE_HI, ~l.base[63:32], LQ_GATE_ADMIN_BASE_HI,
+                   l.base[63:32], "ADMIN_BASE_HI");
+    expect_refused(p, LQ_GATE_ADMIN_CYCLE, l.cycle + 32'd17, LQ_GATE_ADMIN_CYCLE, l.cycle,
+                   "ADMIN_CYCLE");
+    expect_refused(p, LQ_GATE_ADMIN_EXT, l.ext + 32'd5, LQ_GATE_ADMIN_EXT, l.ext, "ADMIN_EXT");
+
+    // the staging registers stay writable, the entry write is refused
+    wr(p, LQ_GATE_LIST_ADDR, last);
+    wr(p, LQ_GATE_LIST_MASK, ~l.mask[last]);
+    wr(p, LQ_GATE_LIST_IVL, l.ivl[last] + 32'd11);
+    expect_refused(p, LQ_GATE_LIST_CMD, 32'd1, -1, 32'd0, "LIST_CMD write");
+    rd(p, LQ_GATE_LIST_STATUS, data);
+    void'(lq_tb_log::check(data[0] == 0, "lock", "refused entry write left the list busy"));
+    wr(p, LQ_GATE_LIST_CMD, 0);
+    wait_list_idle(p);
+    rd(p, LQ_GATE_LIST_MASK, data);
+    void'(lq_tb_log::check(
+        data[7:0] == l.mask[last], "lock", $sformatf("entry %0d mask changed by a refused write", last)
+    ));
+    rd(p, LQ_GATE_LIST_IVL, data);
+    void'(lq_tb_log::check(
+        data == l.ivl[last], "lock", $sformatf("entry %0d interval changed by a refused write", last)
+    ));
+  endtask
+
   task automatic run_ns(longint ns);
     automatic longint stop_at = sched_now() + ns;
     while (sched_now() < stop_at) @(posedge clk);
@@ -580,8 +648,9 @@ module tb_lq_gate;
     request_change(TP0, l, sched_now() - 50000, 1);
     run_ns(150000);
 
-    // A change that cuts the long cycle the walker is in, replaced 4 us
-    // later by one beyond that cycle: the cycle runs to its full length
+    // A change that cuts the long cycle the walker is in, requested again
+    // 4 us later with a change time beyond that cycle: the cycle runs to
+    // its full length
     l       = new();
     l.len   = 8;
     l.mask[0:7] = '{8'h0F, 8'hF0, 8'h33, 8'hCC, 8'h55, 8'hAA, 8'h0F, 8'hF0};
@@ -597,11 +666,19 @@ module tb_lq_gate;
     l.ext   = 0;
     request_change(TP0, l, t_cut, 0);
     run_ns(4000);
-    l       = random_list(sched_now());
-    l.base  = t_cut + 200000;
-    request_change(TP0, l, t_cut + 200000, 0);
+    check_admin_lock(TP0, l);
+    rerequest_change(TP0, t_cut + 200000);
+    check_admin_lock(TP0, l);
     run_ns(320000);
     void'(lq_tb_log::check(replacements == 1, "coverage", $sformatf("%0d replaced changes", replacements)));
+
+    // the administrative registers are writable again once the change is made
+    rd(TP0, LQ_GATE_STATUS, data);
+    void'(lq_tb_log::check(data[0] == 0, "lock", "change still pending after it was made"));
+    wr(TP0, LQ_GATE_ADMIN_EXT, 32'd1234);
+    rd(TP0, LQ_GATE_ADMIN_EXT, data);
+    void'(lq_tb_log::check(data == 32'd1234, "lock", "ADMIN_EXT not written after the change"));
+    void'(lq_tb_log::check(lock_refusals == 12, "coverage", $sformatf("%0d refused writes", lock_refusals)));
 
     // time steps, backward and forward, then a step with a change pending
     do_step(-5000);
