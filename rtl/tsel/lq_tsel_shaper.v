@@ -33,56 +33,78 @@ module lq_tsel_shaper (
   // ==========================================================================
   // Per-class state
   // ==========================================================================
-  reg     [LVL_W-1:0] level_avg_q                                        [0:7];
-  reg     [LVL_W-1:0] level_peak_q                                       [0:7];
-  reg     [LVL_W-1:0] bucket_q                                           [0:7];
-  reg     [     31:0] last_q                                             [0:7];
-  reg     [     31:0] due_q                                              [0:7];
-  reg     [      7:0] expired_q;
-  reg     [      7:0] busy_q;
+  reg [LVL_W-1:0] level_avg_q[0:7];
+  reg [LVL_W-1:0] level_peak_q[0:7];
+  reg [LVL_W-1:0] bucket_q[0:7];
+  reg [31:0] last_q[0:7];
+  reg [31:0] due_q[0:7];
+  reg [7:0] expired_q;
+  reg [7:0] busy_q;
 
   // ==========================================================================
   // Bucket size B = M x (Ta - Tp), one class per cycle
   // ==========================================================================
-  reg     [      2:0] b_idx_q;
-  reg     [      2:0] b_idx_d_q;
-  reg                 b_valid_q;
-  reg     [     15:0] b_burst_q;
-  reg     [     31:0] b_diff_q;
-  wire    [     31:0] ta_sel = rate_avg[b_idx_q*32+:32];
-  wire    [     31:0] tp_sel = rate_peak[b_idx_q*32+:32];
-  wire    [     31:0] burst_sel = burst[b_idx_q*32+:32];
+  reg [2:0] b_idx_q;
+  reg [2:0] b_idx_d_q;
+  reg [2:0] b_idx_p_q;
+  reg b_valid_q;
+  reg b_valid_p_q;
+  reg [15:0] b_burst_q;
+  reg [31:0] b_diff_q;
+  reg [31:0] b_prod_lo_q;
+  reg [31:0] b_prod_hi_q;
+  wire [31:0] ta_sel = rate_avg[b_idx_q*32+:32];
+  wire [31:0] tp_sel = rate_peak[b_idx_q*32+:32];
+  wire [31:0] burst_sel = burst[b_idx_q*32+:32];
 
   // ==========================================================================
   // Departure pipeline
   // ==========================================================================
-  reg     [      6:0] stage_q;
-  reg     [      2:0] d_class_q;
-  reg     [     11:0] d_bytes_q;
-  reg     [     31:0] d_now_q;
-  reg     [     31:0] d_elapsed_q;
-  reg                 d_fresh_q;
-  reg     [LVL_W-1:0] d_add_avg_q;
-  reg     [LVL_W-1:0] d_add_peak_q;
-  reg     [LVL_W-1:0] d_avg_q;
-  reg     [LVL_W-1:0] d_peak_q;
-  reg     [LVL_W-1:0] d_bucket_q;
-  reg     [  LVL_W:0] d_over_q;
-  reg     [LVL_W-1:0] d_wait_q;
-  reg     [     31:0] d_wait_ns_q;
+  reg [6:0] stage_q;
+  reg [2:0] d_class_q;
+  reg [11:0] d_bytes_q;
+  reg [31:0] d_now_q;
+  reg [31:0] d_elapsed_q;
+  reg d_fresh_q;
+  reg [31:0] d_ta_q;
+  reg [31:0] d_tp_q;
+  reg [27:0] d_avg_lo_q;
+  reg [27:0] d_avg_hi_q;
+  reg [27:0] d_peak_lo_q;
+  reg [27:0] d_peak_hi_q;
+  reg [LVL_W-1:0] d_add_avg_q;
+  reg [LVL_W-1:0] d_add_peak_q;
+  reg [LVL_W-1:0] d_avg_q;
+  reg [LVL_W-1:0] d_peak_q;
+  reg [LVL_W-1:0] d_bucket_q;
+  reg [LVL_W:0] d_over_q;
+  reg [LVL_W-1:0] d_wait_q;
+  reg [31:0] d_wait_ns_q;
 
-  wire    [LVL_W-1:0] elapsed_fx = {d_elapsed_q, 16'd0};
-  wire    [LVL_W-1:0] avg_now = level_avg_q[d_class_q];
-  wire    [LVL_W-1:0] peak_now = level_peak_q[d_class_q];
-  wire    [  LVL_W:0] avg_sum = {1'b0, d_avg_q} + {1'b0, d_add_avg_q};
-  wire    [  LVL_W:0] peak_sum = {1'b0, d_peak_q} + {1'b0, d_add_peak_q};
+  wire [LVL_W-1:0] elapsed_fx = {d_elapsed_q, 16'd0};
+  wire [LVL_W-1:0] avg_now = level_avg_q[d_class_q];
+  wire [LVL_W-1:0] peak_now = level_peak_q[d_class_q];
+  // Level sums and the excess over the bucket are split at bit 24, the upper
+  // halves formed for both carries and chosen by the lower one.
+  wire [24:0] avg_low = {1'b0, d_avg_q[23:0]} + {1'b0, d_add_avg_q[23:0]};
+  wire [24:0] avg_high = {1'b0, d_avg_q[47:24]} + {1'b0, d_add_avg_q[47:24]};
+  wire [24:0] avg_high_up = {1'b0, d_avg_q[47:24]} + {1'b0, d_add_avg_q[47:24]} + 25'd1;
+  wire [LVL_W:0] avg_sum = {avg_low[24] ? avg_high_up : avg_high, avg_low[23:0]};
+  wire [24:0] peak_low = {1'b0, d_peak_q[23:0]} + {1'b0, d_add_peak_q[23:0]};
+  wire [24:0] peak_high = {1'b0, d_peak_q[47:24]} + {1'b0, d_add_peak_q[47:24]};
+  wire [24:0] peak_high_up = {1'b0, d_peak_q[47:24]} + {1'b0, d_add_peak_q[47:24]} + 25'd1;
+  wire [LVL_W:0] peak_sum = {peak_low[24] ? peak_high_up : peak_high, peak_low[23:0]};
+  wire [24:0] over_low = {1'b0, d_avg_q[23:0]} - {1'b0, d_bucket_q[23:0]};
+  wire [24:0] over_high = {1'b0, d_avg_q[47:24]} - {1'b0, d_bucket_q[47:24]};
+  wire [24:0] over_high_down = {1'b0, d_avg_q[47:24]} - {1'b0, d_bucket_q[47:24]} - 25'd1;
+  wire [LVL_W:0] over_diff = {over_low[24] ? over_high_down : over_high, over_low[23:0]};
 
   // background expiry sweep
-  reg     [      2:0] sweep_q;
-  wire    [     31:0] idle_for = time_mono - last_q[sweep_q];
-  wire                idle_long = (idle_for >= 32'h4000_0000);
+  reg [2:0] sweep_q;
+  wire [31:0] idle_for = time_mono - last_q[sweep_q];
+  wire idle_long = (idle_for >= 32'h4000_0000);
 
-  integer             k;
+  integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,15 +119,25 @@ module lq_tsel_shaper (
       busy_q       <= 8'h00;
       b_idx_q      <= 3'd0;
       b_idx_d_q    <= 3'd0;
+      b_idx_p_q    <= 3'd0;
       b_valid_q    <= 1'b0;
+      b_valid_p_q  <= 1'b0;
       b_burst_q    <= 16'd0;
       b_diff_q     <= 32'd0;
+      b_prod_lo_q  <= 32'd0;
+      b_prod_hi_q  <= 32'd0;
       stage_q      <= 7'd0;
       d_class_q    <= 3'd0;
       d_bytes_q    <= 12'd0;
       d_now_q      <= 32'd0;
       d_elapsed_q  <= 32'd0;
       d_fresh_q    <= 1'b0;
+      d_ta_q       <= 32'd0;
+      d_tp_q       <= 32'd0;
+      d_avg_lo_q   <= 28'd0;
+      d_avg_hi_q   <= 28'd0;
+      d_peak_lo_q  <= 28'd0;
+      d_peak_hi_q  <= 28'd0;
       d_add_avg_q  <= {LVL_W{1'b0}};
       d_add_peak_q <= {LVL_W{1'b0}};
       d_avg_q      <= {LVL_W{1'b0}};
@@ -119,14 +151,20 @@ module lq_tsel_shaper (
       // ----------------------------------------------------------------------
       // Bucket size
       // ----------------------------------------------------------------------
-      // A peak interval at or above the average one leaves no burst
-      b_idx_q   <= b_idx_q + 3'd1;
-      b_idx_d_q <= b_idx_q;
-      b_valid_q <= 1'b1;
-      b_burst_q <= (burst_sel[31:16] != 16'd0) ? 16'hFFFF : burst_sel[15:0];
-      b_diff_q  <= (ta_sel > tp_sel) ? ta_sel - tp_sel : 32'd0;
-      if (b_valid_q) begin
-        bucket_q[b_idx_d_q] <= b_burst_q * b_diff_q;
+      // A peak interval at or above the average one leaves no burst. The
+      // 16 x 32 product is taken as two 16 x 16 halves in one cycle and
+      // summed in the next.
+      b_idx_q     <= b_idx_q + 3'd1;
+      b_idx_d_q   <= b_idx_q;
+      b_idx_p_q   <= b_idx_d_q;
+      b_valid_q   <= 1'b1;
+      b_valid_p_q <= b_valid_q;
+      b_burst_q   <= (burst_sel[31:16] != 16'd0) ? 16'hFFFF : burst_sel[15:0];
+      b_diff_q    <= (ta_sel > tp_sel) ? ta_sel - tp_sel : 32'd0;
+      b_prod_lo_q <= b_burst_q * b_diff_q[15:0];
+      b_prod_hi_q <= b_burst_q * b_diff_q[31:16];
+      if (b_valid_p_q) begin
+        bucket_q[b_idx_p_q] <= {16'd0, b_prod_lo_q} + {b_prod_hi_q, 16'd0};
       end
 
       // ----------------------------------------------------------------------
@@ -140,17 +178,25 @@ module lq_tsel_shaper (
         d_class_q         <= dep_class;
         d_bytes_q         <= dep_bytes;
         d_now_q           <= time_mono;
+        d_ta_q            <= rate_avg[dep_class*32+:32];
+        d_tp_q            <= rate_peak[dep_class*32+:32];
         busy_q[dep_class] <= 1'b1;
       end
+
+      // length products in 16-bit halves, summed a stage later
       if (stage_q[0]) begin
-        d_elapsed_q  <= d_now_q - last_q[d_class_q];
-        d_fresh_q    <= expired_q[d_class_q];
-        d_add_avg_q  <= d_bytes_q * rate_avg[d_class_q*32+:32];
-        d_add_peak_q <= d_bytes_q * rate_peak[d_class_q*32+:32];
+        d_elapsed_q <= d_now_q - last_q[d_class_q];
+        d_fresh_q   <= expired_q[d_class_q];
+        d_avg_lo_q  <= d_bytes_q * d_ta_q[15:0];
+        d_avg_hi_q  <= d_bytes_q * d_ta_q[31:16];
+        d_peak_lo_q <= d_bytes_q * d_tp_q[15:0];
+        d_peak_hi_q <= d_bytes_q * d_tp_q[31:16];
       end
       if (stage_q[1]) begin
-        d_avg_q    <= (d_fresh_q || elapsed_fx >= avg_now) ? {LVL_W{1'b0}} : avg_now - elapsed_fx;
-        d_peak_q   <= (d_fresh_q || elapsed_fx >= peak_now) ? {LVL_W{1'b0}} : peak_now - elapsed_fx;
+        d_add_avg_q <= {20'd0, d_avg_lo_q} + {4'd0, d_avg_hi_q, 16'd0};
+        d_add_peak_q <= {20'd0, d_peak_lo_q} + {4'd0, d_peak_hi_q, 16'd0};
+        d_avg_q <= (d_fresh_q || elapsed_fx >= avg_now) ? {LVL_W{1'b0}} : avg_now - elapsed_fx;
+        d_peak_q <= (d_fresh_q || elapsed_fx >= peak_now) ? {LVL_W{1'b0}} : peak_now - elapsed_fx;
         d_bucket_q <= bucket_q[d_class_q];
       end
       if (stage_q[2]) begin
@@ -161,7 +207,7 @@ module lq_tsel_shaper (
       // Excess over the bucket, compare and round up each take a stage to
       // keep the 48-bit subtract, compare and add apart at 333 MHz
       if (stage_q[3]) begin
-        d_over_q <= {1'b0, d_avg_q} - {1'b0, d_bucket_q};
+        d_over_q <= over_diff;
       end
       if (stage_q[4]) begin
         // wait = max(0, X_avg - B, X_peak), the peak bucket having no slack
