@@ -346,6 +346,7 @@ module lq_psfp_sgate (
   reg  [63:0] rem_dividend_q;
   reg  [32:0] rem_q;
   reg  [ 5:0] rem_step_q;
+  reg         eng_from_step_q;
 
   wire [GW:0] pick_restart = lq_sg_pick(restart_q);
   wire [GW:0] pick_change = lq_sg_pick(pend_q & ~restart_q & ~restart_ready_q);
@@ -356,7 +357,7 @@ module lq_psfp_sgate (
 
   wire [LQ_SGP_CNT_W:0] list_end = {2'b00, cfg_rdata[LQ_SGL_FIRST_LSB+:LQ_SGP_IDX_W]} +
       {1'b0, cfg_rdata[LQ_SGL_COUNT_LSB+:LQ_SGP_CNT_W]};
-  wire [63:0] request_time = from_step_q[eng_gate_q] ? step_time_q : cfg_rdata[LQ_SGA_REQ_LSB+:64];
+  wire [63:0] request_time = eng_from_step_q ? step_time_q : cfg_rdata[LQ_SGA_REQ_LSB+:64];
   wire [63:0] sum_in = (eng_sum_step_q == 2'd0) ? request_time : eng_time_q;
   wire [31:0] sum_add = (eng_sum_step_q == 2'd2) ? LQ_SG_SETTLE[31:0] : eng_old_cycle_q;
   wire [63:0] change_lead = lq_sg_sub64(eng_change_q, eng_time_q);
@@ -468,7 +469,7 @@ module lq_psfp_sgate (
             rem_dividend_q <= base_lead;
             rem_q          <= 33'd0;
             rem_step_q     <= 6'd0;
-            if (base_lead[63] || (base_lead == 64'd0)) begin
+            if (base_lead[63] || (eng_time_q == eng_base_q)) begin
               eng_next_q[LQ_SGN_TIME_LSB+:64] <= eng_base_q;
               eng_state_q <= E_WRITE;
             end else begin
@@ -716,6 +717,7 @@ module lq_psfp_sgate (
       latch_q         <= {NG{1'b0}};
       pend_q          <= {NG{1'b0}};
       from_step_q     <= {NG{1'b0}};
+      eng_from_step_q <= 1'b0;
       armed_q         <= {NG{1'b0}};
       switch_wait_q   <= {NG{1'b0}};
       restart_q       <= {NG{1'b0}};
@@ -728,6 +730,7 @@ module lq_psfp_sgate (
       latch_q         <= latch_n;
       pend_q          <= pend_n;
       from_step_q     <= from_step_n;
+      eng_from_step_q <= from_step_n[eng_gate_q];
       armed_q         <= armed_n;
       switch_wait_q   <= switch_wait_n;
       restart_q       <= restart_n;

@@ -33,6 +33,42 @@ module lq_psfp_sgate_walk (
   `include "lq_defs.vh"
   `include "lq_psfp_sgate.vh"
 
+  // Difference of two 64-bit times in four 16-bit pieces, each formed for
+  // both borrows and chosen by the piece below, because both operands come
+  // straight from the RAMs.
+  function automatic [63:0] sub64_pieces;
+    input [63:0] a;
+    input [63:0] b;
+    reg [16:0] piece0;
+    reg [16:0] piece1;
+    reg [16:0] piece1_borrow;
+    reg [16:0] piece2;
+    reg [16:0] piece2_borrow;
+    reg [15:0] piece3;
+    reg [15:0] piece3_borrow;
+    reg        borrow1;
+    reg        borrow2;
+    reg        borrow3;
+    begin
+      piece0 = {1'b0, a[15:0]} - {1'b0, b[15:0]};
+      piece1 = {1'b0, a[31:16]} - {1'b0, b[31:16]};
+      piece1_borrow = {1'b0, a[31:16]} - {1'b0, b[31:16]} - 17'd1;
+      piece2 = {1'b0, a[47:32]} - {1'b0, b[47:32]};
+      piece2_borrow = {1'b0, a[47:32]} - {1'b0, b[47:32]} - 17'd1;
+      piece3 = a[63:48] - b[63:48];
+      piece3_borrow = a[63:48] - b[63:48] - 16'd1;
+      borrow1 = piece0[16];
+      borrow2 = borrow1 ? piece1_borrow[16] : piece1[16];
+      borrow3 = borrow2 ? piece2_borrow[16] : piece2[16];
+      sub64_pieces = {
+        borrow3 ? piece3_borrow : piece3,
+        borrow2 ? piece2_borrow[15:0] : piece2[15:0],
+        borrow1 ? piece1_borrow[15:0] : piece1[15:0],
+        piece0[15:0]
+      };
+    end
+  endfunction
+
   // ==========================================================================
   // Slot parity
   // ==========================================================================
@@ -129,7 +165,7 @@ module lq_psfp_sgate_walk (
   end
 
   wire [63:0] v1_since_ea = lq_sg_sub64(time_sched, walk_rdata[LQ_SGW_EA_LSB+:64]);
-  wire [63:0] v1_to_change = lq_sg_sub64(
+  wire [63:0] v1_to_change = sub64_pieces(
       next_rdata[LQ_SGN_TIME_LSB+:64], walk_rdata[LQ_SGW_EB_LSB+:64]
   );
 
