@@ -21,6 +21,7 @@ module lq_gate_chk (
     input logic [  2:0] c_state,
     input logic [ 31:0] st_off,
     input logic [ 31:0] st_len,
+    input logic [ 31:0] room,
     input logic         freeze,
     input logic         d_valid,
     input logic         chg_pending,
@@ -65,6 +66,8 @@ module lq_gate_chk (
   assert property (@(posedge clk) disable iff (!rst_n) fb_cnt <= 2'd3);
   a_offset_in_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) c_state == C_RUN |-> st_off <= st_len);
+  a_room_register :
+  assert property (@(posedge clk) disable iff (!rst_n) room == st_len - st_off);
   a_switch_needs_change :
   assert property (@(posedge clk) disable iff (!rst_n) evt_switch |-> $past(sw_wait));
   a_install_needs_change :
@@ -97,6 +100,7 @@ bind lq_gate_port lq_gate_chk u_chk (
     .c_state    (c_state_q),
     .st_off     (st_off_q),
     .st_len     (st_len_q),
+    .room       (room_q),
     .freeze     (freeze_q),
     .d_valid    (d_valid_q),
     .chg_pending(chg_pending_q),

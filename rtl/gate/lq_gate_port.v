@@ -77,6 +77,28 @@ module lq_gate_port #(
     end
   endfunction
 
+  // Time plus a 32-bit offset, the upper half chosen by the lower carry
+  function automatic [63:0] time_add;
+    input [63:0] a;
+    input [31:0] b;
+    reg [32:0] low;
+    begin
+      low      = {1'b0, a[31:0]} + {1'b0, b};
+      time_add = {low[32] ? a[63:32] + 32'd1 : a[63:32], low[31:0]};
+    end
+  endfunction
+
+  // Difference of two times, the upper half chosen by the lower borrow
+  function automatic [63:0] time_sub;
+    input [63:0] a;
+    input [63:0] b;
+    reg [32:0] low;
+    begin
+      low      = {1'b0, a[31:0]} - {1'b0, b[31:0]};
+      time_sub = {low[32] ? a[63:32] - b[63:32] - 32'd1 : a[63:32] - b[63:32], low[31:0]};
+    end
+  endfunction
+
   // ==========================================================================
   // Time references
   // ==========================================================================
@@ -154,6 +176,7 @@ module lq_gate_port #(
   reg [63:0] st_cyc_q;
   reg [31:0] st_off_q;
   reg [31:0] st_len_q;
+  reg [31:0] room_q;
   reg [63:0] st_b_q;
   reg [63:0] st_dlt_q;
   reg [7:0] last_mask_q;
@@ -223,11 +246,16 @@ module lq_gate_port #(
   wire fb_drop = fb_any && (fb_gen != gen_q);
   wire c_proc = (c_state_q == C_RUN) && fb_any && !fb_drop && !freeze_q && !ahead_q && d_ready;
 
-  wire [32:0] end_raw = {1'b0, st_off_q} + {1'b0, fb_ivl};
-  wire end_cut = (end_raw >= {1'b0, st_len_q});
+  // The room left in the cycle (st_len_q - st_off_q) is kept in its own
+  // register, so the entry's interval meets one compare before the cut.
+  wire [31:0] end_raw = st_off_q + fb_ivl;
+  wire [31:0] room_left = room_q - fb_ivl;
+  wire end_cut = (fb_ivl >= room_q);
+  wire [32:0] cut_room = {1'b0, dm_q[31:0]} - {1'b0, st_off_q};
+  wire [31:0] oper_room = oper_cycle_q - st_off_q;
   wire cycle_fin = fb_last || end_cut;
-  wire [31:0] seg_end = cycle_fin ? st_len_q : end_raw[31:0];
-  wire seg_emit = (seg_end != st_off_q);
+  wire [31:0] seg_end = cycle_fin ? st_len_q : end_raw;
+  wire seg_emit = cycle_fin ? (st_len_q != st_off_q) : (fb_ivl != 32'd0);
 
   wire dlt_le0 = st_dlt_q[63] || (st_dlt_q == 64'd0);
   wire dlt_lt_cycle = (st_dlt_q[63:32] == 32'd0) && (st_dlt_q[31:0] < oper_cycle_q);
@@ -306,6 +334,7 @@ module lq_gate_port #(
       st_cyc_q        <= 64'd0;
       st_off_q        <= 32'd0;
       st_len_q        <= 32'd0;
+      room_q          <= 32'd0;
       st_b_q          <= 64'd0;
       st_dlt_q        <= 64'd0;
       last_mask_q     <= 8'd0;
@@ -398,11 +427,11 @@ module lq_gate_port #(
       if (e_free) begin
         e_valid_q <= d_valid_q;
         if (d_valid_q) begin
-          e_start_q  <= d_cyc_q + {32'd0, d_soff_q};
-          e_end_q    <= d_cyc_q + {32'd0, d_eoff_q};
+          e_start_q  <= time_add(d_cyc_q, d_soff_q);
+          e_end_q    <= time_add(d_cyc_q, d_eoff_q);
           e_mask_q   <= d_mask_q;
           e_brk_q    <= d_brk_q;
-          walk_pos_q <= d_cyc_q + {32'd0, d_eoff_q};
+          walk_pos_q <= time_add(d_cyc_q, d_eoff_q);
           walk_ok_q  <= 1'b1;
         end
       end
@@ -438,6 +467,7 @@ module lq_gate_port #(
             st_cyc_q      <= s_time_q;
             st_off_q      <= 32'd0;
             st_len_q      <= pend_cycle_q;
+            room_q        <= pend_cycle_q;
             have_prev_q   <= 1'b0;
             brk_next_q    <= 1'b1;
             chg_pending_q <= 1'b0;
@@ -454,6 +484,7 @@ module lq_gate_port #(
             st_cyc_q    <= r_time_q;
             st_len_q    <= 32'd0;
             st_off_q    <= 32'd0;
+            room_q      <= 32'd0;
             have_prev_q <= 1'b0;
             brk_next_q  <= 1'b1;
             r_valid_q   <= 1'b0;
@@ -462,15 +493,20 @@ module lq_gate_port #(
         end
 
         C_RUN: begin
+          // The segment fields load whenever the stage is free and only the
+          // valid bit waits for the emit decision, to keep it off their enables.
+          if (d_ready) begin
+            d_cyc_q  <= st_cyc_q;
+            d_soff_q <= st_off_q;
+            d_eoff_q <= seg_end;
+            d_mask_q <= fb_mask;
+            d_brk_q  <= brk_next_q;
+          end
           if (c_proc) begin
             st_off_q <= seg_end;
+            room_q   <= cycle_fin ? 32'd0 : room_left;
             if (seg_emit) begin
               d_valid_q   <= 1'b1;
-              d_cyc_q     <= st_cyc_q;
-              d_soff_q    <= st_off_q;
-              d_eoff_q    <= seg_end;
-              d_mask_q    <= fb_mask;
-              d_brk_q     <= brk_next_q;
               brk_next_q  <= 1'b0;
               last_mask_q <= fb_mask;
             end
@@ -483,19 +519,20 @@ module lq_gate_port #(
         end
 
         C_BND1: begin
-          st_b_q    <= st_cyc_q + {32'd0, st_len_q};
+          st_b_q    <= time_add(st_cyc_q, st_len_q);
           c_state_q <= C_BND2;
         end
 
         C_BND2: begin
           if (!freeze_q) begin
             if (chg_pending_q && s_valid_q) begin
-              st_dlt_q  <= s_time_q - st_b_q;
+              st_dlt_q  <= time_sub(s_time_q, st_b_q);
               c_state_q <= C_BND3;
             end else begin
               st_cyc_q  <= st_b_q;
               st_off_q  <= 32'd0;
               st_len_q  <= oper_cycle_q;
+              room_q    <= oper_cycle_q;
               c_state_q <= C_RUN;
             end
           end
@@ -512,6 +549,7 @@ module lq_gate_port #(
             st_cyc_q      <= s_time_q;
             st_off_q      <= 32'd0;
             st_len_q      <= pend_cycle_q;
+            room_q        <= pend_cycle_q;
             have_prev_q   <= 1'b0;
             brk_next_q    <= 1'b1;
             chg_pending_q <= 1'b0;
@@ -525,11 +563,13 @@ module lq_gate_port #(
             st_cyc_q  <= st_b_q;
             st_off_q  <= 32'd0;
             st_len_q  <= st_dlt_q[31:0];
+            room_q    <= st_dlt_q[31:0];
             c_state_q <= C_RUN;
           end else begin
             st_cyc_q  <= st_b_q;
             st_off_q  <= 32'd0;
             st_len_q  <= oper_cycle_q;
+            room_q    <= oper_cycle_q;
             c_state_q <= C_RUN;
           end
         end
@@ -546,6 +586,7 @@ module lq_gate_port #(
             st_cyc_q  <= st_b_q;
             st_off_q  <= st_dlt_q[31:0];
             st_len_q  <= st_dlt_q[31:0];
+            room_q    <= 32'd0;
             c_state_q <= C_BND1;
           end
         end
@@ -625,7 +666,7 @@ module lq_gate_port #(
         end
 
         P_ADJ1: begin
-          dm_q      <= s_time_q - st_cyc_q;
+          dm_q      <= time_sub(s_time_q, st_cyc_q);
           p_state_q <= P_ADJ2;
         end
 
@@ -635,8 +676,10 @@ module lq_gate_port #(
           // length back when the new change lies beyond it.
           if (dm_q[63:32] == 32'd0 && dm_q[31:0] < oper_cycle_q) begin
             st_len_q <= (dm_q[31:0] < st_off_q) ? st_off_q : dm_q[31:0];
+            room_q   <= cut_room[32] ? 32'd0 : cut_room[31:0];
           end else begin
             st_len_q <= oper_cycle_q;
+            room_q   <= oper_room;
           end
           freeze_q  <= 1'b0;
           p_state_q <= P_IDLE;
