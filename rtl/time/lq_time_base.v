@@ -49,6 +49,8 @@ module lq_time_base (
 
   localparam [31:0] NS_PER_SEC = 32'd1000000000;
   localparam [29:0] NS_PER_SEC_30 = 30'd1000000000;
+  localparam [31:0] NS_LESS_ONE_SEC = 32'd0 - NS_PER_SEC;
+  localparam [31:0] NS_LESS_TWO_SEC = 32'd0 - {NS_PER_SEC[30:0], 1'b0};
 
   // step sequencer states
   localparam [2:0] SEQ_IDLE = 3'd0;
@@ -61,74 +63,93 @@ module lq_time_base (
   // ==========================================================================
   // Counters
   // ==========================================================================
-  reg  [47:0] sec_q;
-  reg  [29:0] ns_q;
-  reg  [31:0] frac_q;
-  reg  [63:0] sched_q;
-  reg  [31:0] mono_q;
+  reg [47:0] sec_q;
+  reg [29:0] ns_q;
+  reg [31:0] frac_q;
+  reg [63:0] sched_q;
+  reg [31:0] mono_q;
+  reg [40:0] addend_eff_q;
+  reg signed [16:0] slew_adj_q;
 
   // increment registers, one stage ahead of the counters
-  reg  [31:0] inc_frac_q;
-  reg  [31:0] inc_ns0_q;
-  reg  [31:0] inc_ns1_q;
-  reg  [31:0] inc_ns2_q;
-  reg  [47:0] inc_sec0_q;
-  reg  [47:0] inc_sec1_q;
-  reg  [47:0] inc_sec2_q;
-  reg  [63:0] inc_sched_q;
-  reg  [ 8:0] inc_mono_q;
-  reg         inc_step_q;
+  reg [31:0] inc_frac_q;
+  reg [31:0] inc_ns0_q;
+  reg [31:0] inc_ns1_q;
+  reg [31:0] inc_ns2_q;
+  reg [47:0] inc_sec0_q;
+  reg [47:0] inc_sec1_q;
+  reg [47:0] inc_sec2_q;
+  reg [63:0] inc_sched_q;
+  reg [8:0] inc_mono_q;
+  reg inc_step_q;
 
-  // fraction carry shared by every count
+  // The fraction carry of each cycle is found a cycle ahead, from the next
+  // fraction and the next increment, so that every count starts its add
+  // with a registered carry in.
+  reg frac_carry_q;
   wire [32:0] frac_sum = {1'b0, frac_q} + {1'b0, inc_frac_q};
-  wire        frac_carry = frac_sum[32];
+  // only the two carry bits of the look-ahead sum are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [33:0] frac_ahead = {2'b00, frac_q} + {2'b00, inc_frac_q} + {2'b00, addend_eff_q[31:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire frac_carry_next = frac_ahead[33] | (frac_ahead[32] & ~frac_sum[32]);
 
-  // Each wrap candidate is one 32-bit add after the fraction add. The
-  // third candidate is needed only in a step cycle, where the offset can
-  // push the sum past 2 x 10^9.
+  // The third wrap candidate is needed only in a step cycle, where the
+  // offset can push the sum past 2 x 10^9.
   // Bit 31 is the sign, and bit 30 is never set in a kept result
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] ns_cand0 = {2'b00, ns_q} + inc_ns0_q + {31'd0, frac_carry};
-  wire [31:0] ns_cand1 = {2'b00, ns_q} + inc_ns1_q + {31'd0, frac_carry};
-  wire [31:0] ns_cand2 = {2'b00, ns_q} + inc_ns2_q + {31'd0, frac_carry};
+  wire [31:0] ns_cand0 = {2'b00, ns_q} + inc_ns0_q + {31'd0, frac_carry_q};
+  wire [31:0] ns_cand1 = {2'b00, ns_q} + inc_ns1_q + {31'd0, frac_carry_q};
+  wire [31:0] ns_cand2 = {2'b00, ns_q} + inc_ns2_q + {31'd0, frac_carry_q};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        wrap_two = ~ns_cand2[31];
-  wire        wrap_one = ~ns_cand1[31] & ~wrap_two;
+  wire wrap_two = ~ns_cand2[31];
+  wire wrap_one = ~ns_cand1[31] & ~wrap_two;
 
-  wire [47:0] sec_cand0 = sec_q + inc_sec0_q;
-  wire [47:0] sec_cand1 = sec_q + inc_sec1_q;
-  wire [47:0] sec_cand2 = sec_q + inc_sec2_q;
+  // seconds candidates, upper halves by carry select
+  wire [24:0] sec_low0 = {1'b0, sec_q[23:0]} + {1'b0, inc_sec0_q[23:0]};
+  wire [24:0] sec_low1 = {1'b0, sec_q[23:0]} + {1'b0, inc_sec1_q[23:0]};
+  wire [24:0] sec_low2 = {1'b0, sec_q[23:0]} + {1'b0, inc_sec2_q[23:0]};
+  wire [23:0] sec_high0 = sec_q[47:24] + inc_sec0_q[47:24];
+  wire [23:0] sec_high1 = sec_q[47:24] + inc_sec1_q[47:24];
+  wire [23:0] sec_high2 = sec_q[47:24] + inc_sec2_q[47:24];
+  wire [23:0] sec_high0_up = sec_q[47:24] + inc_sec0_q[47:24] + 24'd1;
+  wire [23:0] sec_high1_up = sec_q[47:24] + inc_sec1_q[47:24] + 24'd1;
+  wire [23:0] sec_high2_up = sec_q[47:24] + inc_sec2_q[47:24] + 24'd1;
+  wire [47:0] sec_cand0 = {sec_low0[24] ? sec_high0_up : sec_high0, sec_low0[23:0]};
+  wire [47:0] sec_cand1 = {sec_low1[24] ? sec_high1_up : sec_high1, sec_low1[23:0]};
+  wire [47:0] sec_cand2 = {sec_low2[24] ? sec_high2_up : sec_high2, sec_low2[23:0]};
 
-  // schedule count carry select
-  wire [63:0] sched_cand0 = sched_q + inc_sched_q;
-  wire [63:0] sched_cand1 = sched_q + inc_sched_q + 64'd1;
+  // schedule count, upper half by carry select
+  wire [32:0] sched_low = {1'b0, sched_q[31:0]} + {1'b0, inc_sched_q[31:0]} + {32'd0, frac_carry_q};
+  wire [31:0] sched_high = sched_q[63:32] + inc_sched_q[63:32];
+  wire [31:0] sched_high_up = sched_q[63:32] + inc_sched_q[63:32] + 32'd1;
+  wire [63:0] sched_next = {sched_low[32] ? sched_high_up : sched_high, sched_low[31:0]};
 
   wire [29:0] ns_next = wrap_two ? ns_cand2[29:0] : wrap_one ? ns_cand1[29:0] : ns_cand0[29:0];
   wire [47:0] sec_next = wrap_two ? sec_cand2 : wrap_one ? sec_cand1 : sec_cand0;
-  wire        rollover = (wrap_two | wrap_one) & ~inc_step_q;
+  wire rollover = (wrap_two | wrap_one) & ~inc_step_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sec_q   <= 48'd0;
-      ns_q    <= 30'd0;
-      frac_q  <= 32'd0;
-      sched_q <= 64'd0;
-      mono_q  <= 32'd0;
+      sec_q        <= 48'd0;
+      ns_q         <= 30'd0;
+      frac_q       <= 32'd0;
+      frac_carry_q <= 1'b0;
+      sched_q      <= 64'd0;
+      mono_q       <= 32'd0;
     end else begin
-      sec_q   <= sec_next;
-      ns_q    <= ns_next;
-      frac_q  <= frac_sum[31:0];
-      sched_q <= frac_carry ? sched_cand1 : sched_cand0;
-      mono_q  <= mono_q + {23'd0, inc_mono_q} + {31'd0, frac_carry};
+      sec_q        <= sec_next;
+      ns_q         <= ns_next;
+      frac_q       <= frac_sum[31:0];
+      frac_carry_q <= frac_carry_next;
+      sched_q      <= sched_next;
+      mono_q       <= mono_q + {23'd0, inc_mono_q} + {31'd0, frac_carry_q};
     end
   end
 
   // ==========================================================================
   // Effective addend with slew adjustment
   // ==========================================================================
-  reg signed [16:0] slew_adj_q;
-  reg        [40:0] addend_eff_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       addend_eff_q <= 41'd0;
@@ -150,15 +171,20 @@ module lq_time_base (
   reg  [29:0] snap_ns_q;
   reg  [63:0] snap_sched_q;
   reg  [63:0] acc_q;
+  reg  [47:0] mul_word_q;
+  reg  [29:0] mul_bits_q;
   reg  [47:0] sec_diff_q;
   reg  [31:0] ns_diff_q;
   reg  [47:0] off_sec_q;
+  reg  [47:0] off_sec1_q;
+  reg  [47:0] off_sec2_q;
   reg  [29:0] off_ns_q;
   reg  [63:0] off_sched_q;
 
   wire        seq_start = (seq_state_q == SEQ_IDLE) & (cmd_step | cmd_set);
   wire        seq_apply = (seq_state_q == SEQ_APPLY);
-  wire        ns_bit = NS_PER_SEC[seq_bit_q];
+  wire        ns_carry = (op_ns_q >= NS_PER_SEC_30);
+  wire [47:0] op_sec_norm = ns_carry ? op_sec_q + 48'd1 : op_sec_q;
   // The sum lies below 10^9 whenever it is used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] ns_diff_fixed = ns_diff_q + NS_PER_SEC;
@@ -176,9 +202,13 @@ module lq_time_base (
       snap_ns_q    <= 30'd0;
       snap_sched_q <= 64'd0;
       acc_q        <= 64'd0;
+      mul_word_q   <= 48'd0;
+      mul_bits_q   <= 30'd0;
       sec_diff_q   <= 48'd0;
       ns_diff_q    <= 32'd0;
       off_sec_q    <= 48'd0;
+      off_sec1_q   <= 48'd0;
+      off_sec2_q   <= 48'd0;
       off_ns_q     <= 30'd0;
       off_sched_q  <= 64'd0;
     end else begin
@@ -198,18 +228,23 @@ module lq_time_base (
 
         // operand nanoseconds of 10^9 or more carry one second
         SEQ_NORM: begin
-          if (op_ns_q >= NS_PER_SEC_30) begin
-            op_ns_q  <= op_ns_q - NS_PER_SEC_30;
-            op_sec_q <= op_sec_q + 48'd1;
+          if (ns_carry) begin
+            op_ns_q <= op_ns_q - NS_PER_SEC_30;
           end
+          op_sec_q    <= op_sec_norm;
           acc_q       <= 64'd0;
+          mul_word_q  <= NS_PER_SEC[29] ? op_sec_norm : 48'd0;
+          mul_bits_q  <= {NS_PER_SEC[28:0], 1'b0};
           seq_bit_q   <= 5'd29;
           seq_state_q <= SEQ_MUL;
         end
 
-        // seconds x 10^9, one constant bit per cycle
+        // Seconds x 10^9, one constant bit per cycle. The word to add is
+        // chosen a cycle ahead, to keep the bit select off the 64-bit add.
         SEQ_MUL: begin
-          acc_q <= {acc_q[62:0], 1'b0} + (ns_bit ? {16'd0, op_sec_q} : 64'd0);
+          acc_q      <= {acc_q[62:0], 1'b0} + {16'd0, mul_word_q};
+          mul_word_q <= mul_bits_q[29] ? op_sec_q : 48'd0;
+          mul_bits_q <= {mul_bits_q[28:0], 1'b0};
           if (seq_bit_q == 5'd0) begin
             seq_state_q <= SEQ_ADDNS;
           end else begin
@@ -224,28 +259,40 @@ module lq_time_base (
           seq_state_q <= SEQ_FINAL;
         end
 
+        // The seconds offset plus one and plus two are kept beside it for
+        // the wrap candidates of the apply cycle.
         SEQ_FINAL: begin
           if (op_set_q) begin
             off_sched_q <= acc_q - snap_sched_q;
             if (ns_diff_q[31]) begin
-              off_sec_q <= sec_diff_q - 48'd1;
-              off_ns_q  <= ns_diff_fixed[29:0];
+              off_sec_q  <= sec_diff_q - 48'd1;
+              off_sec1_q <= sec_diff_q;
+              off_sec2_q <= sec_diff_q + 48'd1;
+              off_ns_q   <= ns_diff_fixed[29:0];
             end else begin
-              off_sec_q <= sec_diff_q;
-              off_ns_q  <= ns_diff_q[29:0];
+              off_sec_q  <= sec_diff_q;
+              off_sec1_q <= sec_diff_q + 48'd1;
+              off_sec2_q <= sec_diff_q + 48'd2;
+              off_ns_q   <= ns_diff_q[29:0];
             end
           end else if (op_back_q) begin
             off_sched_q <= 64'd0 - acc_q;
             if (op_ns_q == 30'd0) begin
-              off_sec_q <= 48'd0 - op_sec_q;
-              off_ns_q  <= 30'd0;
+              off_sec_q  <= 48'd0 - op_sec_q;
+              off_sec1_q <= 48'd1 - op_sec_q;
+              off_sec2_q <= 48'd2 - op_sec_q;
+              off_ns_q   <= 30'd0;
             end else begin
-              off_sec_q <= ~op_sec_q;
-              off_ns_q  <= NS_PER_SEC_30 - op_ns_q;
+              off_sec_q  <= ~op_sec_q;
+              off_sec1_q <= 48'd0 - op_sec_q;
+              off_sec2_q <= 48'd1 - op_sec_q;
+              off_ns_q   <= NS_PER_SEC_30 - op_ns_q;
             end
           end else begin
             off_sched_q <= acc_q;
             off_sec_q   <= op_sec_q;
+            off_sec1_q  <= op_sec_q + 48'd1;
+            off_sec2_q  <= op_sec_q + 48'd2;
             off_ns_q    <= op_ns_q;
           end
           seq_state_q <= SEQ_APPLY;
@@ -264,29 +311,30 @@ module lq_time_base (
   // Increment registers
   // ==========================================================================
   wire [31:0] step_ns = seq_apply ? {2'b00, off_ns_q} : 32'd0;
-  wire [47:0] step_sec = seq_apply ? off_sec_q : 48'd0;
   wire [31:0] inc_ns_base = {23'd0, addend_eff_q[40:32]} + step_ns;
 
+  // The reset values are those of a zero addend, so that no wrap and no PPS
+  // cause is seen in the first cycle after reset.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inc_frac_q  <= 32'd0;
       inc_ns0_q   <= 32'd0;
-      inc_ns1_q   <= 32'd0;
-      inc_ns2_q   <= 32'd0;
+      inc_ns1_q   <= NS_LESS_ONE_SEC;
+      inc_ns2_q   <= NS_LESS_TWO_SEC;
       inc_sec0_q  <= 48'd0;
-      inc_sec1_q  <= 48'd0;
-      inc_sec2_q  <= 48'd0;
+      inc_sec1_q  <= 48'd1;
+      inc_sec2_q  <= 48'd2;
       inc_sched_q <= 64'd0;
       inc_mono_q  <= 9'd0;
       inc_step_q  <= 1'b0;
     end else begin
       inc_frac_q  <= addend_eff_q[31:0];
       inc_ns0_q   <= inc_ns_base;
-      inc_ns1_q   <= inc_ns_base - NS_PER_SEC;
-      inc_ns2_q   <= inc_ns_base - {NS_PER_SEC[30:0], 1'b0};
-      inc_sec0_q  <= step_sec;
-      inc_sec1_q  <= step_sec + 48'd1;
-      inc_sec2_q  <= step_sec + 48'd2;
+      inc_ns1_q   <= inc_ns_base + NS_LESS_ONE_SEC;
+      inc_ns2_q   <= inc_ns_base + NS_LESS_TWO_SEC;
+      inc_sec0_q  <= seq_apply ? off_sec_q : 48'd0;
+      inc_sec1_q  <= seq_apply ? off_sec1_q : 48'd1;
+      inc_sec2_q  <= seq_apply ? off_sec2_q : 48'd2;
       inc_sched_q <= {55'd0, addend_eff_q[40:32]} + (seq_apply ? off_sched_q : 64'd0);
       inc_mono_q  <= addend_eff_q[40:32];
       inc_step_q  <= seq_apply;

@@ -47,6 +47,7 @@ module tb_lq_time;
   bit rst_n;
   int errors;
   int checks;
+  int pps_causes;
   longint cyc;
 
   initial forever #(PERIOD_PS / 2) clk = ~clk;
@@ -319,6 +320,24 @@ module tb_lq_time;
       end else begin
         check(time_step === 1'b0, "time_step outside a step cycle");
       end
+    end
+  end
+
+  // PPS cause only in the cycle after the seconds count advanced by one
+  bit [47:0] pps_sec_hist[2];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      pps_sec_hist[0] = 48'd0;
+      pps_sec_hist[1] = 48'd0;
+    end else begin
+      if (irq_evt[9] === 1'b1) begin
+        check(pps_sec_hist[0] == pps_sec_hist[1] + 48'd1, $sformatf(
+              "PPS cause at %0d s without a new second", time_sec));
+        pps_causes++;
+      end
+      pps_sec_hist[1] = pps_sec_hist[0];
+      pps_sec_hist[0] = time_sec;
     end
   end
 
@@ -1091,9 +1110,10 @@ module tb_lq_time;
     test_capture();
     $display("%0t ps cycle %0d: test_capture() done", $time, cyc);
 
-    $display("checks %0d, stamps %0d, events %0d, TSF entries %0d", checks, stamps_checked,
-             evts_checked, tsf_checked);
-    if (errors == 0 && stamps_checked > 100 && evts_checked > 20 && tsf_checked > 20)
+    $display("checks %0d, stamps %0d, events %0d, TSF entries %0d, PPS causes %0d", checks,
+             stamps_checked, evts_checked, tsf_checked, pps_causes);
+    if (errors == 0 && stamps_checked > 100 && evts_checked > 20 && tsf_checked > 20 &&
+        pps_causes > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
