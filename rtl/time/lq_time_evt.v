@@ -96,18 +96,24 @@ module lq_time_evt (
   // ==========================================================================
   // Stage 2: round to 1 ns and borrow or carry across the second
   // ==========================================================================
-  wire [31:0] ns_round = s1_time_q[63:32] + {31'd0, s1_time_q[31]};
+  // The rounding bit enters every candidate as a carry in, and the borrow
+  // and carry decisions compare the unrounded count with constants, so no
+  // two adds are chained.
+  wire [31:0] ns_plain = s1_time_q[63:32];
+  wire ns_half = s1_time_q[31];
   // Only the in-range candidate is kept, so its top bits are unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] ns_up = ns_round + NS_PER_SEC;
-  wire [31:0] ns_down = ns_round - NS_PER_SEC;
+  wire [31:0] ns_round = ns_plain + {31'd0, ns_half};
+  wire [31:0] ns_up = ns_plain + NS_PER_SEC + {31'd0, ns_half};
+  wire [31:0] ns_down = ns_plain - NS_PER_SEC + {31'd0, ns_half};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        ns_borrow = ns_round[31];
-  wire        ns_carry = ~ns_borrow & ~ns_down[31];
+  wire ns_borrow = ns_plain[31] & ~(ns_half & (ns_plain == 32'hFFFF_FFFF));
+  wire        ns_carry = ~ns_plain[31] & (ns_half ? (ns_plain >= NS_PER_SEC - 32'd1) :
+                                                    (ns_plain >= NS_PER_SEC));
 
-  reg         s2_valid_q;
-  reg  [31:0] s2_sec_q;
-  reg  [29:0] s2_ns_q;
+  reg s2_valid_q;
+  reg [31:0] s2_sec_q;
+  reg [29:0] s2_ns_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -86,7 +86,8 @@ module lq_time_sfd #(
   wire [ 31:0] ns_down = s1_ns_q - NS_PER_SEC_36[31:0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire         ns_borrow = s1_ns_q[31];
-  wire         ns_carry = ~ns_borrow & ~ns_down[31];
+  // compared with the constant, to keep the carry off the subtract
+  wire         ns_carry = ~ns_borrow & (s1_ns_q >= NS_PER_SEC_36[31:0]);
 
   reg          s2_valid_q;
   reg  [109:0] s2_stamp_q;
