@@ -37,7 +37,7 @@ module lq_psfp_meter (
   localparam integer CRW = LQ_MTR_CREDIT_W;
   localparam integer CW = LQ_MTR_CNT_W;
   localparam integer FW = LQ_MTR_FRAC_W;
-  localparam integer CPW = LQ_MTR_DELTA_W + 16;
+  localparam [CRW-1:0] CREDIT_CAP = {1'b1, {(CRW - 1) {1'b0}}};
 
   // ==========================================================================
   // Meter state: flops, because every metered commit reads and writes it
@@ -106,10 +106,7 @@ module lq_psfp_meter (
   reg  [       DW-1:0] deficit_e_m2;
   reg  [         47:0] head_c_m2;
   reg  [         47:0] head_e_m2;
-  reg                  credit_zero_m2;
-  reg                  credit_cap_m2;
-  reg  [      CPW-1:0] credit_lo_m2;
-  reg  [      CPW-1:0] credit_hi_m2;
+  reg  [      CRW-1:0] credit_m2;
   reg                  marked_m2;
   reg  [       CW-1:0] next_green_m2;
   reg  [       CW-1:0] next_yellow_m2;
@@ -224,12 +221,17 @@ module lq_psfp_meter (
   wire [47:0] head_c_m1 = {2'b00, tol_c_m1} - {{(48 - PW) {1'b0}}, prod_c_m1};
   wire [47:0] head_e_m1 = {2'b00, tol_e_m1} - {{(48 - PW) {1'b0}}, prod_e_m1};
 
-  // The coupling credit full_ns x ratio leaves this stage as two 16-bit
-  // halves of the ratio, because the whole product after the RAM read does
-  // not fit the cycle. Stage M2 sums them inside its compares.
-  wire [CPW-1:0] credit_lo_m1 = full_ns_m1 * ratio_m1[15:0];
-  wire [CPW-1:0] credit_hi_m1 = full_ns_m1 * ratio_m1[31:16];
-  wire credit_zero_m1 = !full_pos_m1 || (ratio_m1 == 32'd0);
+  wire [61:0] credit_prod_m1 = full_ns_m1 * ratio_m1;
+  reg [CRW-1:0] credit_m1;
+  always @(*) begin
+    if (!full_pos_m1 || (ratio_m1 == 32'd0)) begin
+      credit_m1 = {CRW{1'b0}};
+    end else if (full_sat_m1 || (credit_prod_m1[61:CRW-1] != {(62 - CRW + 1) {1'b0}})) begin
+      credit_m1 = CREDIT_CAP;
+    end else begin
+      credit_m1 = {1'b0, credit_prod_m1[CRW-2:0]};
+    end
+  end
 
   // ==========================================================================
   // Stage M2: colour and updates
@@ -242,34 +244,10 @@ module lq_psfp_meter (
 
   wire conform_c_m2 = !zero_c_m2 && !head_c_m2[47] && (head_c_m2[DW-1:0] >= deficit_c_m2);
 
-  // Coupling credit: the product P of the two halves, capped at 2^(CRW-1)
-  wire [63:0] credit_m2 = {18'd0, credit_lo_m2} + {2'd0, credit_hi_m2, 16'd0};
-  wire credit_over_m2 = (credit_m2 > {{(64 - CRW + 1) {1'b0}}, {(CRW - 1) {1'b1}}});
-  wire credit_capped_m2 = credit_cap_m2 || credit_over_m2;
-
-  // Only the signs and the low bits of these sums are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] rest_e_m2 = {17'd0, deficit_e_m2} - {18'd0, credit_lo_m2} -
-                          {2'd0, credit_hi_m2, 16'd0};
-  wire [63:0] margin_e_m2 = {17'd0, head_e_m2[DW-1:0]} + {18'd0, credit_lo_m2} +
-                            {2'd0, credit_hi_m2, 16'd0} - {17'd0, deficit_e_m2};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [DW+1:0] margin_cap_e_m2 = {2'b00, head_e_m2[DW-1:0]} + {3'b001, {(DW - 1) {1'b0}}} -
-                                  {2'b00, deficit_e_m2};
-
-  // Excess deficit less the credit, floored at zero
-  wire [DW-1:0] rest_cap_e_m2 = deficit_e_m2[DW-1] ? {1'b0, deficit_e_m2[DW-2:0]} : {DW{1'b0}};
-  wire [DW-1:0] rest_sum_e_m2 = rest_e_m2[63] ? {DW{1'b0}} : rest_e_m2[DW-1:0];
-  wire [DW-1:0] deficit_eff_m2 = (!coupled_m2 || credit_zero_m2) ? deficit_e_m2 :
-                                 credit_capped_m2 ? rest_cap_e_m2 : rest_sum_e_m2;
-
-  // head >= max(0, deficit - min(P, cap)) is taken as head + P >= deficit
-  // and head + cap >= deficit, so that no product sum comes ahead of the
-  // compare.
-  wire covers_plain_m2 = (head_e_m2[DW-1:0] >= deficit_e_m2);
-  wire covers_credit_m2 = (credit_cap_m2 || !margin_e_m2[63]) && !margin_cap_e_m2[DW+1];
-  wire covers_e_m2 = (!coupled_m2 || credit_zero_m2) ? covers_plain_m2 : covers_credit_m2;
-  wire conform_e_m2 = !zero_e_m2 && !head_e_m2[47] && covers_e_m2;
+  wire [47:0] reduced_e_m2 = {1'b0, deficit_e_m2} - {1'b0, credit_m2};
+  wire [DW-1:0] deficit_eff_m2 = !coupled_m2 ? deficit_e_m2 :
+                                 reduced_e_m2[47] ? {DW{1'b0}} : reduced_e_m2[DW-1:0];
+  wire conform_e_m2 = !zero_e_m2 && !head_e_m2[47] && (head_e_m2[DW-1:0] >= deficit_eff_m2);
 
   wire green_m2 = enabled_m2 && !marked_red_m2 && !arrive_yellow_m2 && conform_c_m2;
   wire yellow_m2 = enabled_m2 && !marked_red_m2 && !green_m2 && conform_e_m2;
@@ -343,10 +321,7 @@ module lq_psfp_meter (
     deficit_e_m2   <= deficit_e_m1;
     head_c_m2      <= head_c_m1;
     head_e_m2      <= head_e_m1;
-    credit_zero_m2 <= credit_zero_m1;
-    credit_cap_m2  <= full_sat_m1;
-    credit_lo_m2   <= credit_lo_m1;
-    credit_hi_m2   <= credit_hi_m1;
+    credit_m2      <= credit_m1;
     marked_m2      <= marked_q[meter_m1];
     next_green_m2  <= green_m1 + 1'b1;
     next_yellow_m2 <= yellow_m1 + 1'b1;
