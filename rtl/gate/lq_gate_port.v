@@ -88,17 +88,6 @@ module lq_gate_port #(
     end
   endfunction
 
-  // Difference of two times, the upper half chosen by the lower borrow
-  function automatic [63:0] time_sub;
-    input [63:0] a;
-    input [63:0] b;
-    reg [32:0] low;
-    begin
-      low      = {1'b0, a[31:0]} - {1'b0, b[31:0]};
-      time_sub = {low[32] ? a[63:32] - b[63:32] - 32'd1 : a[63:32] - b[63:32], low[31:0]};
-    end
-  endfunction
-
   // ==========================================================================
   // Time references
   // ==========================================================================
@@ -519,14 +508,14 @@ module lq_gate_port #(
         end
 
         C_BND1: begin
-          st_b_q    <= time_add(st_cyc_q, st_len_q);
+          st_b_q    <= st_cyc_q + {32'd0, st_len_q};
           c_state_q <= C_BND2;
         end
 
         C_BND2: begin
           if (!freeze_q) begin
             if (chg_pending_q && s_valid_q) begin
-              st_dlt_q  <= time_sub(s_time_q, st_b_q);
+              st_dlt_q  <= s_time_q - st_b_q;
               c_state_q <= C_BND3;
             end else begin
               st_cyc_q  <= st_b_q;
@@ -666,7 +655,7 @@ module lq_gate_port #(
         end
 
         P_ADJ1: begin
-          dm_q      <= time_sub(s_time_q, st_cyc_q);
+          dm_q      <= s_time_q - st_cyc_q;
           p_state_q <= P_ADJ2;
         end
 
