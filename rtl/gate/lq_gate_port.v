@@ -77,6 +77,17 @@ module lq_gate_port #(
     end
   endfunction
 
+  // Time plus a 32-bit offset, the upper half chosen by the lower carry
+  function automatic [63:0] time_add;
+    input [63:0] a;
+    input [31:0] b;
+    reg [32:0] low;
+    begin
+      low      = {1'b0, a[31:0]} + {1'b0, b};
+      time_add = {low[32] ? a[63:32] + 32'd1 : a[63:32], low[31:0]};
+    end
+  endfunction
+
   // ==========================================================================
   // Time references
   // ==========================================================================
@@ -154,6 +165,7 @@ module lq_gate_port #(
   reg [63:0] st_cyc_q;
   reg [31:0] st_off_q;
   reg [31:0] st_len_q;
+  reg [31:0] room_q;
   reg [63:0] st_b_q;
   reg [63:0] st_dlt_q;
   reg [7:0] last_mask_q;
@@ -223,11 +235,16 @@ module lq_gate_port #(
   wire fb_drop = fb_any && (fb_gen != gen_q);
   wire c_proc = (c_state_q == C_RUN) && fb_any && !fb_drop && !freeze_q && !ahead_q && d_ready;
 
-  wire [32:0] end_raw = {1'b0, st_off_q} + {1'b0, fb_ivl};
-  wire end_cut = (end_raw >= {1'b0, st_len_q});
+  // The room left in the cycle (st_len_q - st_off_q) is kept in its own
+  // register, so the entry's interval meets one compare before the cut.
+  wire [31:0] end_raw = st_off_q + fb_ivl;
+  wire [31:0] room_left = room_q - fb_ivl;
+  wire end_cut = (fb_ivl >= room_q);
+  wire [32:0] cut_room = {1'b0, dm_q[31:0]} - {1'b0, st_off_q};
+  wire [31:0] oper_room = oper_cycle_q - st_off_q;
   wire cycle_fin = fb_last || end_cut;
-  wire [31:0] seg_end = cycle_fin ? st_len_q : end_raw[31:0];
-  wire seg_emit = (seg_end != st_off_q);
+  wire [31:0] seg_end = cycle_fin ? st_len_q : end_raw;
+  wire seg_emit = cycle_fin ? (st_len_q != st_off_q) : (fb_ivl != 32'd0);
 
   wire dlt_le0 = st_dlt_q[63] || (st_dlt_q == 64'd0);
   wire dlt_lt_cycle = (st_dlt_q[63:32] == 32'd0) && (st_dlt_q[31:0] < oper_cycle_q);
@@ -245,7 +262,13 @@ module lq_gate_port #(
   wire drained = !d_valid_q && ((c_state_q == C_RUN) || (c_state_q == C_BND2) || !walker_on);
 
   // register decode
-  wire rb_write = rb_req && rb_wr;
+  wire admin_lock = chg_pending_q || sw_wait_q;
+  wire admin_addr = (rb_addr == LQ_GATE_ADMIN_LEN[6:0]) ||
+      (rb_addr == LQ_GATE_ADMIN_BASE_LO[6:0]) || (rb_addr == LQ_GATE_ADMIN_BASE_HI[6:0]) ||
+      (rb_addr == LQ_GATE_ADMIN_CYCLE[6:0]) || (rb_addr == LQ_GATE_ADMIN_EXT[6:0]) ||
+      ((rb_addr == LQ_GATE_LIST_CMD[6:0]) && rb_wdata[0] && !list_addr_q[8]);
+  wire rb_refused = rb_req && rb_wr && admin_lock && admin_addr;
+  wire rb_write = rb_req && rb_wr && !rb_refused;
   wire wr_cmd = rb_write && (rb_addr == LQ_GATE_CMD[6:0]) && rb_wdata[0];
   wire wr_list_cmd = rb_write && (rb_addr == LQ_GATE_LIST_CMD[6:0]);
 
@@ -300,6 +323,7 @@ module lq_gate_port #(
       st_cyc_q        <= 64'd0;
       st_off_q        <= 32'd0;
       st_len_q        <= 32'd0;
+      room_q          <= 32'd0;
       st_b_q          <= 64'd0;
       st_dlt_q        <= 64'd0;
       last_mask_q     <= 8'd0;
@@ -392,11 +416,11 @@ module lq_gate_port #(
       if (e_free) begin
         e_valid_q <= d_valid_q;
         if (d_valid_q) begin
-          e_start_q  <= d_cyc_q + {32'd0, d_soff_q};
-          e_end_q    <= d_cyc_q + {32'd0, d_eoff_q};
+          e_start_q  <= time_add(d_cyc_q, d_soff_q);
+          e_end_q    <= time_add(d_cyc_q, d_eoff_q);
           e_mask_q   <= d_mask_q;
           e_brk_q    <= d_brk_q;
-          walk_pos_q <= d_cyc_q + {32'd0, d_eoff_q};
+          walk_pos_q <= time_add(d_cyc_q, d_eoff_q);
           walk_ok_q  <= 1'b1;
         end
       end
@@ -432,6 +456,7 @@ module lq_gate_port #(
             st_cyc_q      <= s_time_q;
             st_off_q      <= 32'd0;
             st_len_q      <= pend_cycle_q;
+            room_q        <= pend_cycle_q;
             have_prev_q   <= 1'b0;
             brk_next_q    <= 1'b1;
             chg_pending_q <= 1'b0;
@@ -448,6 +473,7 @@ module lq_gate_port #(
             st_cyc_q    <= r_time_q;
             st_len_q    <= 32'd0;
             st_off_q    <= 32'd0;
+            room_q      <= 32'd0;
             have_prev_q <= 1'b0;
             brk_next_q  <= 1'b1;
             r_valid_q   <= 1'b0;
@@ -456,15 +482,20 @@ module lq_gate_port #(
         end
 
         C_RUN: begin
+          // The segment fields load whenever the stage is free and only the
+          // valid bit waits for the emit decision, to keep it off their enables.
+          if (d_ready) begin
+            d_cyc_q  <= st_cyc_q;
+            d_soff_q <= st_off_q;
+            d_eoff_q <= seg_end;
+            d_mask_q <= fb_mask;
+            d_brk_q  <= brk_next_q;
+          end
           if (c_proc) begin
             st_off_q <= seg_end;
+            room_q   <= cycle_fin ? 32'd0 : room_left;
             if (seg_emit) begin
               d_valid_q   <= 1'b1;
-              d_cyc_q     <= st_cyc_q;
-              d_soff_q    <= st_off_q;
-              d_eoff_q    <= seg_end;
-              d_mask_q    <= fb_mask;
-              d_brk_q     <= brk_next_q;
               brk_next_q  <= 1'b0;
               last_mask_q <= fb_mask;
             end
@@ -490,6 +521,7 @@ module lq_gate_port #(
               st_cyc_q  <= st_b_q;
               st_off_q  <= 32'd0;
               st_len_q  <= oper_cycle_q;
+              room_q    <= oper_cycle_q;
               c_state_q <= C_RUN;
             end
           end
@@ -506,6 +538,7 @@ module lq_gate_port #(
             st_cyc_q      <= s_time_q;
             st_off_q      <= 32'd0;
             st_len_q      <= pend_cycle_q;
+            room_q        <= pend_cycle_q;
             have_prev_q   <= 1'b0;
             brk_next_q    <= 1'b1;
             chg_pending_q <= 1'b0;
@@ -519,11 +552,13 @@ module lq_gate_port #(
             st_cyc_q  <= st_b_q;
             st_off_q  <= 32'd0;
             st_len_q  <= st_dlt_q[31:0];
+            room_q    <= st_dlt_q[31:0];
             c_state_q <= C_RUN;
           end else begin
             st_cyc_q  <= st_b_q;
             st_off_q  <= 32'd0;
             st_len_q  <= oper_cycle_q;
+            room_q    <= oper_cycle_q;
             c_state_q <= C_RUN;
           end
         end
@@ -540,6 +575,7 @@ module lq_gate_port #(
             st_cyc_q  <= st_b_q;
             st_off_q  <= st_dlt_q[31:0];
             st_len_q  <= st_dlt_q[31:0];
+            room_q    <= 32'd0;
             c_state_q <= C_BND1;
           end
         end
@@ -629,8 +665,10 @@ module lq_gate_port #(
           // length back when the new change lies beyond it.
           if (dm_q[63:32] == 32'd0 && dm_q[31:0] < oper_cycle_q) begin
             st_len_q <= (dm_q[31:0] < st_off_q) ? st_off_q : dm_q[31:0];
+            room_q   <= cut_room[32] ? 32'd0 : cut_room[31:0];
           end else begin
             st_len_q <= oper_cycle_q;
+            room_q   <= oper_room;
           end
           freeze_q  <= 1'b0;
           p_state_q <= P_IDLE;
@@ -759,7 +797,7 @@ module lq_gate_port #(
       rb_rdata <= 32'd0;
     end else begin
       rb_ack   <= rb_req;
-      rb_err   <= 1'b0;
+      rb_err   <= rb_refused;
       rb_rdata <= 32'd0;
       if (rb_req) begin
         case (rb_addr)

@@ -201,9 +201,11 @@ module lq_psfp_meter (
   wire [PW-1:0] prod_c_m1 = len_m1 * inc_c_m1;
   wire [PW-1:0] prod_e_m1 = len_m1 * inc_e_m1;
 
+  // Only the counters are read for a counter command, so the arrival times
+  // take the frame's own index with no command state in front of the read.
   wire [MW-1:0] read_idx = (apply && op_count_q) ? cnt_meter_q : meter_m1;
-  wire [TW-1:0] tatc_m1 = tatc_q[read_idx];
-  wire [TW-1:0] tate_m1 = tate_q[read_idx];
+  wire [TW-1:0] tatc_m1 = tatc_q[meter_m1];
+  wire [TW-1:0] tate_m1 = tate_q[meter_m1];
   wire [CW-1:0] green_m1 = cnt_green_q[read_idx];
   wire [CW-1:0] yellow_m1 = cnt_yellow_q[read_idx];
   wire [CW-1:0] red_m1 = cnt_red_q[read_idx];
@@ -212,9 +214,9 @@ module lq_psfp_meter (
   wire [TW-1:0] ahead_e_m1 = tate_m1 - now_m1;
 
   // a TAT behind the count, or expired, is a full bucket
-  wire [DW-1:0] deficit_c_m1 = (expc_q[read_idx] || ahead_c_m1[TW-1]) ? {DW{1'b0}} :
+  wire [DW-1:0] deficit_c_m1 = (expc_q[meter_m1] || ahead_c_m1[TW-1]) ? {DW{1'b0}} :
                                                                          ahead_c_m1[DW-1:0];
-  wire [DW-1:0] deficit_e_m1 = (expe_q[read_idx] || ahead_e_m1[TW-1]) ? {DW{1'b0}} :
+  wire [DW-1:0] deficit_e_m1 = (expe_q[meter_m1] || ahead_e_m1[TW-1]) ? {DW{1'b0}} :
                                                                          ahead_e_m1[DW-1:0];
   wire [47:0] head_c_m1 = {2'b00, tol_c_m1} - {{(48 - PW) {1'b0}}, prod_c_m1};
   wire [47:0] head_e_m1 = {2'b00, tol_e_m1} - {{(48 - PW) {1'b0}}, prod_e_m1};
@@ -320,7 +322,7 @@ module lq_psfp_meter (
     head_c_m2      <= head_c_m1;
     head_e_m2      <= head_e_m1;
     credit_m2      <= credit_m1;
-    marked_m2      <= marked_q[read_idx];
+    marked_m2      <= marked_q[meter_m1];
     next_green_m2  <= green_m1 + 1'b1;
     next_yellow_m2 <= yellow_m1 + 1'b1;
     next_red_m2    <= red_m1 + 1'b1;
