@@ -24,6 +24,14 @@ verilator_options=(--main --exe --timing --assert --timescale 1ps/1ps
   -Wno-fatal -Wno-lint -Wno-style
   --output-split 20000 --output-split-cfuncs 20000)
 
+# Line and branch coverage of the RTL when LQ_COVERAGE names a Verilator
+# configuration file, which turns coverage off outside rtl/. Such a model
+# has its own key, and each run writes coverage.dat in its work folder.
+coverage_config=${LQ_COVERAGE:-}
+if [ -n "$coverage_config" ]; then
+  verilator_options+=(--coverage-line "$coverage_config")
+fi
+
 # Files that a model was built from: Verilator's own dependency list
 # (sources, includes, file lists) and the compiler's (C sources and
 # headers), kept if they lie in the tree.
@@ -131,7 +139,12 @@ mkdir -p "$workdir"
 case "$simulator" in
   verilator)
     verilator_build "$top" "$filelist"
-    exec "$model" +seed="$seed" +verilator+seed+"$seed" "$@"
+    coverage_file=()
+    if [ -n "$coverage_config" ]; then
+      coverage_file=(+verilator+coverage+file+"$workdir/coverage.dat")
+      rm -f "$workdir/coverage.dat"
+    fi
+    exec "$model" +seed="$seed" +verilator+seed+"$seed" "${coverage_file[@]}" "$@"
     ;;
   sim)
     # +lq_two_state=N starts lq_top from a random two-state state, seed N
