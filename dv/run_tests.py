@@ -5,9 +5,9 @@
 """Run every test of a test list and print one line per test.
 
 The model of each top and file list is built once, all models in parallel
-under one make job server of --jobs jobs, before any test starts. The tests
-then run --jobs at a time from those models, the longest of the last run
-first. A test passes only if its simulator exits with 0 and the last line
+by one make call. Builds and tests share one make job server of --jobs
+tokens, and a test starts as soon as its model is built, the longest of the
+last run first. A test passes only if its simulator exits with 0 and the last line
 that the testbench printed starting with "TEST " is "TEST PASSED". Tests in
 the known-failure list still run; their failures are reported as known
 issues and not counted. The last line printed is "N passed, N failed".
@@ -23,13 +23,16 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
 
 RESULT_LINE = re.compile(r"^TEST (PASSED|FAILED)\s*$")
 
 # Make variables of an outer make are dropped, so that the model builds
 # get the job server of their own make call.
 MAKE_VARIABLES = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
+
+# Simulators whose build step does nothing: the simulator compiles in its run
+# and a C program is compiled by its test.
+NO_BUILD = ("sim", "native")
 
 
 def read_table(path, min_columns):
@@ -113,58 +116,102 @@ def write_seconds(path, seconds):
 # ----------------------------------------------------------------------------
 # Models
 # ----------------------------------------------------------------------------
-def build_models(tests, runner, build_dir, jobs):
-    """Build one model per simulator, top and file list.
+class Models:
+    """One model per simulator, top and file list, built by one make call.
 
-    Returns a map from each of these keys to None when built, or to the path
-    of the log when the build failed.
+    The make call runs in the background on the job server that the tests
+    share, so that a test starts as soon as its own model is built.
     """
-    models = sorted({tuple(test[1:4]) for test in tests})
-    model_dir = os.path.join(build_dir, "models")
-    os.makedirs(model_dir, exist_ok=True)
 
-    # Largest first: the last build time, or the file list's length
-    def stem(model):
+    def __init__(self, tests, runner, build_dir, jobs, jobserver):
+        self.model_dir = os.path.join(build_dir, "models")
+        os.makedirs(self.model_dir, exist_ok=True)
+        models = sorted({tuple(test[1:4]) for test in tests})
+
+        # Models with no build step first, then the largest first
+        def cost(model):
+            seconds = read_seconds(self.stem(model) + ".seconds")
+            return (model[0] in NO_BUILD, seconds if seconds is not None else 0.0,
+                    source_count(model[2]))
+
+        self.entries = [(model, self.stem(model))
+                        for model in sorted(models, key=cost, reverse=True)]
+        self.state = {}
+        for _, stem in self.entries:
+            if os.path.exists(stem + ".status"):
+                os.remove(stem + ".status")
+
+        makefile = os.path.join(self.model_dir, "models.mk")
+        runner_path = os.path.abspath(runner)
+        targets = " ".join(f"model{index}" for index in range(len(self.entries)))
+        with open(makefile, "w") as handle:
+            handle.write("# Written by dv/run_tests.py, one target a model\n")
+            handle.write(f"all: {targets}\n.PHONY: all {targets}\n")
+            for index, (model, stem) in enumerate(self.entries):
+                command = " ".join(shlex.quote(word) for word in [runner_path, "build", *model])
+                log = shlex.quote(stem + ".log")
+                status = shlex.quote(stem + ".status")
+                # "times" gives the processor time of the build as its second
+                # line. The status file is written last, when all is known.
+                handle.write(f"model{index}:\n")
+                handle.write(f"\t+@start=$$(date +%s.%N); "
+                             f"{command} >{log} 2>&1; code=$$?; "
+                             f"awk -v s=$$start -v e=$$(date +%s.%N) 'BEGIN {{ printf \"%.1f\\n\", e - s }}' "
+                             f">{shlex.quote(stem + '.seconds')}; times >{shlex.quote(stem + '.times')}; "
+                             f"echo $$code >{status}.new; mv {status}.new {status}\n")
+
+        self.start = time.monotonic()
+        env = clean_environment(build_dir)
+        env["MAKEFLAGS"] = f" -j{jobs} --jobserver-auth={jobserver.read_fd},{jobserver.write_fd}"
+        self.process = subprocess.Popen(["make", "-k", "-s", "-f", makefile, "all"], env=env,
+                                        pass_fds=(jobserver.read_fd, jobserver.write_fd))
+        self.done = False
+
+    def stem(self, model):
         digest = hashlib.sha1(model[2].encode()).hexdigest()[:8]
-        return os.path.join(model_dir, f"{model[0]}_{model[1]}_{digest}")
+        return os.path.join(self.model_dir, f"{model[0]}_{model[1]}_{digest}")
 
-    def cost(model):
-        seconds = read_seconds(stem(model) + ".seconds")
-        return (seconds if seconds is not None else 0.0, source_count(model[2]))
+    def poll(self):
+        """Notes every model finished since the last call."""
+        finished = self.process.poll() is not None
+        for model, stem in self.entries:
+            if model in self.state:
+                continue
+            code = read_seconds(stem + ".status")
+            if code is None and not finished:
+                continue
+            self.state[model] = None if code == 0 else stem + ".log"
+            if model[0] not in NO_BUILD:
+                seconds = read_seconds(stem + ".seconds")
+                verdict = "built" if code == 0 else "FAILED"
+                print(f"model  {model[1]} ({model[2]}) {verdict}  [{seconds or 0:.0f} s, "
+                      f"cpu {build_cpu(stem + '.times'):.0f} s]", flush=True)
+        if finished and not self.done:
+            self.done = True
+            print(f"models ready in {time.monotonic() - self.start:.0f} s", flush=True)
 
-    entries = [(model, stem(model)) for model in sorted(models, key=cost, reverse=True)]
+    def ready(self, model):
+        return model in self.state
 
-    makefile = os.path.join(model_dir, "models.mk")
-    runner_path = os.path.abspath(runner)
-    with open(makefile, "w") as handle:
-        handle.write("# Written by dv/run_tests.py, one target a model\n")
-        handle.write("all: " + " ".join(f"model{index}" for index in range(len(entries))) + "\n")
-        handle.write(".PHONY: all " + " ".join(f"model{index}" for index in range(len(entries))) + "\n")
-        for index, (model, stem) in enumerate(entries):
-            command = " ".join(shlex.quote(word) for word in [runner_path, "build", *model])
-            log = shlex.quote(stem + ".log")
-            status = shlex.quote(stem + ".status")
-            handle.write(f"model{index}:\n")
-            # "times" gives the processor time of the build as its second line
-            handle.write(f"\t+@rm -f {status}; start=$$(date +%s.%N); "
-                         f"{command} >{log} 2>&1; echo $$? >{status}; "
-                         f"awk -v s=$$start -v e=$$(date +%s.%N) 'BEGIN {{ printf \"%.1f\\n\", e - s }}' "
-                         f">{shlex.quote(stem + '.seconds')}; times >{shlex.quote(stem + '.times')}\n")
+    def built(self, model):
+        return model in self.state and self.state[model] is None
 
-    start = time.monotonic()
-    subprocess.run(["make", "-k", "-s", f"-j{max(1, jobs)}", "-f", makefile, "all"],
-                   env=clean_environment(build_dir), check=False)
-    results = {}
-    for model, stem in entries:
-        code = read_seconds(stem + ".status")
-        results[model] = None if code == 0 else stem + ".log"
-        seconds = read_seconds(stem + ".seconds")
-        if model[0] != "sim" and model[0] != "native":
-            state = "built" if code == 0 else "FAILED"
-            print(f"model  {model[1]} ({model[2]}) {state}  [{seconds or 0:.0f} s, "
-                  f"cpu {build_cpu(stem + '.times'):.0f} s]", flush=True)
-    print(f"models ready in {time.monotonic() - start:.0f} s", flush=True)
-    return results
+    def failed_log(self, model):
+        return self.state[model]
+
+
+class JobServer:
+    """A make job server of jobs tokens, shared by the builds and the tests."""
+
+    def __init__(self, jobs):
+        self.read_fd, self.write_fd = os.pipe()
+        os.write(self.write_fd, b"+" * jobs)
+
+    def take(self):
+        return os.read(self.read_fd, 1)
+
+    def give(self, token):
+        os.write(self.write_fd, token)
 
 
 # ----------------------------------------------------------------------------
@@ -242,7 +289,12 @@ def report(outcome, known):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--list", nargs="+", default=["dv/tests.list"],
+                        help="test lists, read in order")
+    parser.add_argument("--select", help="file naming the tests to run, one a line")
+    parser.add_argument("--simulator",
+                        help="run every test on this simulator; C programs are left out")
+    parser.add_argument("--results", help="write one line a test: name, verdict, reason")
     parser.add_argument("--known", default="dv/known_fail.list")
     parser.add_argument("--runner", required=True)
     parser.add_argument("--build", default="build")
@@ -251,47 +303,87 @@ def main():
     parser.add_argument("names", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
-    tests = read_table(args.list, 5)
+    tests = [test for path in args.list for test in read_table(path, 5)]
     names = [test[0] for test in tests]
     duplicates = {name for name in names if names.count(name) > 1}
     if duplicates:
-        sys.exit(f"{args.list}: duplicate test names {sorted(duplicates)}")
+        sys.exit(f"{' '.join(args.list)}: duplicate test names {sorted(duplicates)}")
     known = read_known(args.known)
-    if args.names:
-        missing = set(args.names) - set(names)
+    chosen = list(args.names)
+    if args.select:
+        chosen += [row[0] for row in read_table(args.select, 1)]
+    if chosen:
+        missing = set(chosen) - set(names)
         if missing:
             sys.exit(f"unknown tests {sorted(missing)}")
-        tests = [test for test in tests if test[0] in args.names]
+        tests = [test for test in tests if test[0] in chosen]
+
+    # The same top and file list on another simulator
+    if args.simulator:
+        tests = [[test[0], args.simulator, *test[2:]] for test in tests if test[1] != "native"]
 
     start = time.monotonic()
-    models = build_models(tests, args.runner, args.build, args.jobs)
+    jobs = max(1, args.jobs)
+    jobserver = JobServer(jobs)
+    models = Models(tests, args.runner, args.build, jobs, jobserver)
 
-    # Longest first, by the last run's processor time; new tests go first
-    def last_time(test):
+    # Longest first, by the last run's processor time. A test with no time yet
+    # goes first, those of the largest file lists ahead.
+    def cost(test):
         seconds = read_seconds(os.path.join(args.build, "tests", test[0], "seconds"))
-        return float("inf") if seconds is None else seconds
+        return (seconds is None, seconds or 0.0, source_count(test[3]))
+
+    pending = sorted(tests, key=cost, reverse=True)
+    outcomes = []
+    lock = threading.Lock()
+
+    def finish(outcome):
+        with lock:
+            outcomes.append(outcome)
+            report(outcome, known)
+
+    def run(test, token):
+        try:
+            finish(run_one(test, args.runner, args.build, args.timeout))
+        finally:
+            jobserver.give(token)
+
+    # Each test takes a token of the job server, so that tests and model
+    # builds together run at most --jobs at a time (one more while make runs).
+    workers = []
+    while pending:
+        models.poll()
+        for test in [test for test in pending if models.ready(tuple(test[1:4]))]:
+            build_log = models.failed_log(tuple(test[1:4]))
+            if build_log is not None:
+                pending.remove(test)
+                finish((test[0], False, "model build failed", build_log, (0.0, 0.0)))
+        if not any(models.built(tuple(test[1:4])) for test in pending):
+            time.sleep(0.5)
+            continue
+        token = jobserver.take()
+        models.poll()
+        test = [test for test in pending if models.built(tuple(test[1:4]))][0]
+        pending.remove(test)
+        worker = threading.Thread(target=run, args=(test, token))
+        worker.start()
+        workers.append(worker)
+    for worker in workers:
+        worker.join()
+    models.process.wait()
+    models.poll()
 
     passed = failed = 0
-    outcomes = []
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = []
-        for test in sorted(tests, key=last_time, reverse=True):
-            build_log = models.get(tuple(test[1:4]))
-            if build_log is not None:
-                outcomes.append((test[0], False, "model build failed", build_log, (0.0, 0.0)))
-            else:
-                futures.append(pool.submit(run_one, test, args.runner, args.build, args.timeout))
-        for future in as_completed(futures):
-            outcomes.append(future.result())
-            report(outcomes[-1], known)
-    for outcome in outcomes:
-        if outcome[2] == "model build failed":
-            report(outcome, known)
     for name, ok, reason, log_path, seconds in outcomes:
         if ok:
             passed += 1
         elif name not in known:
             failed += 1
+    if args.results:
+        with open(args.results, "w") as handle:
+            for name, ok, reason, log_path, seconds in sorted(outcomes):
+                verdict = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
+                handle.write(f"{name}\t{verdict}\t{reason}\t{seconds[0]:.1f}\t{seconds[1]:.1f}\n")
     print(f"suite ran in {time.monotonic() - start:.0f} s with {args.jobs} jobs", flush=True)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
