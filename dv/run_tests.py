@@ -17,6 +17,7 @@ import argparse
 import hashlib
 import os
 import re
+import select
 import shlex
 import signal
 import subprocess
@@ -123,7 +124,7 @@ class Models:
     share, so that a test starts as soon as its own model is built.
     """
 
-    def __init__(self, tests, runner, build_dir, jobs, jobserver):
+    def __init__(self, tests, runner, build_dir, jobserver):
         self.model_dir = os.path.join(build_dir, "models")
         os.makedirs(self.model_dir, exist_ok=True)
         models = sorted({tuple(test[1:4]) for test in tests})
@@ -162,10 +163,17 @@ class Models:
 
         self.start = time.monotonic()
         env = clean_environment(build_dir)
-        env["MAKEFLAGS"] = f" -j{jobs} --jobserver-auth={jobserver.read_fd},{jobserver.write_fd}"
+        env["MAKEFLAGS"] = jobserver.makeflags()
         self.process = subprocess.Popen(["make", "-k", "-s", "-f", makefile, "all"], env=env,
-                                        pass_fds=(jobserver.read_fd, jobserver.write_fd))
+                                        pass_fds=jobserver.pass_fds)
         self.done = False
+
+        # The build's slot goes to the tests when it ends
+        def hand_over():
+            self.process.wait()
+            jobserver.give(b"+")
+
+        threading.Thread(target=hand_over, daemon=True).start()
 
     def stem(self, model):
         digest = hashlib.sha1(model[2].encode()).hexdigest()[:8]
@@ -201,14 +209,55 @@ class Models:
 
 
 class JobServer:
-    """A make job server of jobs tokens, shared by the builds and the tests."""
+    """Tokens of a make job server, shared by the model builds and the tests.
+
+    Under an outer make with -j, its job server is joined and --jobs is not
+    used. Otherwise a pipe of jobs - 1 tokens is made. The model build runs
+    on the slot that this process was started in, and that slot passes to
+    the tests as a token when the build ends and is taken back at the end.
+    """
 
     def __init__(self, jobs):
-        self.read_fd, self.write_fd = os.pipe()
-        os.write(self.write_fd, b"+" * jobs)
+        self.fifo = None
+        self.pass_fds = ()
+        flags = os.environ.get("MAKEFLAGS", "")
+        match = re.search(r"--jobserver-auth=(fifo:(\S+)|(\d+),(\d+))", flags)
+        if match and match.group(2):
+            self.fifo = match.group(2)
+            self.read_fd = self.write_fd = os.open(self.fifo, os.O_RDWR)
+            self.jobs = "outer job server"
+        elif match and self.usable(int(match.group(3)), int(match.group(4))):
+            self.read_fd, self.write_fd = int(match.group(3)), int(match.group(4))
+            self.pass_fds = (self.read_fd, self.write_fd)
+            self.jobs = "outer job server"
+        else:
+            self.read_fd, self.write_fd = os.pipe()
+            self.pass_fds = (self.read_fd, self.write_fd)
+            os.write(self.write_fd, b"+" * (jobs - 1))
+            self.jobs = f"{jobs} jobs"
 
+    @staticmethod
+    def usable(read_fd, write_fd):
+        try:
+            os.fstat(read_fd)
+            os.fstat(write_fd)
+            return True
+        except OSError:
+            return False
+
+    def makeflags(self):
+        if self.fifo:
+            return f" -j --jobserver-auth=fifo:{self.fifo}"
+        return f" -j --jobserver-auth={self.read_fd},{self.write_fd}"
+
+    # Make sets the pipe non-blocking, so a token can be gone after select
     def take(self):
-        return os.read(self.read_fd, 1)
+        while True:
+            select.select([self.read_fd], [], [])
+            try:
+                return os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
 
     def give(self, token):
         os.write(self.write_fd, token)
@@ -325,7 +374,7 @@ def main():
     start = time.monotonic()
     jobs = max(1, args.jobs)
     jobserver = JobServer(jobs)
-    models = Models(tests, args.runner, args.build, jobs, jobserver)
+    models = Models(tests, args.runner, args.build, jobserver)
 
     # Longest first, by the last run's processor time. A test with no time yet
     # goes first, those of the largest file lists ahead.
@@ -348,8 +397,7 @@ def main():
         finally:
             jobserver.give(token)
 
-    # Each test takes a token of the job server, so that tests and model
-    # builds together run at most --jobs at a time (one more while make runs).
+    # Each test takes a token of the job server
     workers = []
     while pending:
         models.poll()
@@ -372,6 +420,7 @@ def main():
         worker.join()
     models.process.wait()
     models.poll()
+    jobserver.take()
 
     passed = failed = 0
     for name, ok, reason, log_path, seconds in outcomes:
@@ -384,7 +433,7 @@ def main():
             for name, ok, reason, log_path, seconds in sorted(outcomes):
                 verdict = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
                 handle.write(f"{name}\t{verdict}\t{reason}\t{seconds[0]:.1f}\t{seconds[1]:.1f}\n")
-    print(f"suite ran in {time.monotonic() - start:.0f} s with {args.jobs} jobs", flush=True)
+    print(f"suite ran in {time.monotonic() - start:.0f} s with {jobserver.jobs}", flush=True)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
