@@ -10,13 +10,14 @@ TESTS          ?=
 
 .PHONY: test test-long
 
+# Under make -j the runner joins make's job server and TEST_JOBS is not used
 test:
-	@python3 dv/run_tests.py --list $(TEST_LIST) --known dv/known_fail.list \
+	+@python3 dv/run_tests.py --list $(TEST_LIST) --known dv/known_fail.list \
 	  --runner tools/run_test.sh --build $(BUILD) --jobs $(TEST_JOBS) \
 	  --timeout $(TEST_TIMEOUT) $(TESTS)
 
 # Runs of milliseconds or thousands of frames, outside continuous integration
 test-long:
-	@python3 dv/run_tests.py --list $(TEST_LONG_LIST) --known dv/known_fail.list \
+	+@python3 dv/run_tests.py --list $(TEST_LONG_LIST) --known dv/known_fail.list \
 	  --runner tools/run_test.sh --build $(BUILD) --jobs $(TEST_JOBS) \
 	  --timeout $(TEST_TIMEOUT) $(TESTS)
