@@ -27,8 +27,30 @@ endif
 mutants:
 	@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(TEST_JOBS)
 
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Line and branch coverage of rtl/ on Verilator, whose models are built with
+# coverage under $(BUILD)/coverage. The report runs after failed tests too,
+# and either failure fails the target.
+COVERAGE_DIR    := $(BUILD)/coverage
+COVERAGE_JOBS   ?= 4
+COVERAGE_TARGET ?= 90
+
+coverage:
+	@LQ_COVERAGE=dv/coverage/rtl_only.vlt python3 dv/run_tests.py \
+	  --list $(TEST_LIST) $(TEST_LONG_LIST) --select dv/coverage/tests.list \
+	  --simulator verilator --known dv/known_fail.list --runner tools/run_test.sh \
+	  --build $(COVERAGE_DIR) --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --results $(COVERAGE_DIR)/results.tsv; tests=$$?; \
+	python3 dv/coverage/report.py --results $(COVERAGE_DIR)/results.tsv \
+	  --tests $(COVERAGE_DIR)/tests --exclusions dv/coverage/exclusions.list \
+	  --sources rtl/lq_rtl.f --out $(COVERAGE_DIR)/report \
+	  --target $(COVERAGE_TARGET); report=$$?; \
+	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
+
 # Declared, not yet built
-coverage formal:
+formal:
 	@echo "$@: not yet available" >&2
 	@exit 1
 
