@@ -38,7 +38,8 @@ COVERAGE_JOBS   ?= 4
 COVERAGE_TARGET ?= 90
 
 coverage:
-	@LQ_COVERAGE=dv/coverage/rtl_only.vlt python3 dv/run_tests.py \
+	@rm -f $(COVERAGE_DIR)/results.tsv; \
+	LQ_COVERAGE=dv/coverage/rtl_only.vlt python3 dv/run_tests.py \
 	  --list $(TEST_LIST) $(TEST_LONG_LIST) --select dv/coverage/tests.list \
 	  --simulator verilator --known dv/known_fail.list --runner tools/run_test.sh \
 	  --build $(COVERAGE_DIR) --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) \
