@@ -38,7 +38,7 @@ COVERAGE_JOBS   ?= 4
 COVERAGE_TARGET ?= 90
 
 coverage:
-	@rm -f $(COVERAGE_DIR)/results.tsv; \
+	+@rm -f $(COVERAGE_DIR)/results.tsv; \
 	LQ_COVERAGE=dv/coverage/rtl_only.vlt python3 dv/run_tests.py \
 	  --list $(TEST_LIST) $(TEST_LONG_LIST) --select dv/coverage/tests.list \
 	  --simulator verilator --known dv/known_fail.list --runner tools/run_test.sh \
