@@ -50,7 +50,7 @@ def read_exclusions(path):
             else:
                 low, _, high = span.partition("-")
                 first, last = int(low), int(high or low)
-            rows.append([pattern, first, last, reason.strip(), 0])
+            rows.append([pattern, first, last, reason.strip(), 0, span])
     return rows
 
 
@@ -200,8 +200,7 @@ def main():
     lines.append(f"target {args.target:.0f}% of lines and of branches; "
                  f"{len(data)} tests merged")
     for row in exclusions:
-        lines.append(f"excluded {row[0]} {row[1]}-{row[2] if row[2] != sys.maxsize else 'end'}: "
-                     f"{row[4]} points")
+        lines.append(f"excluded {row[0]} lines {row[5]}: {row[4]} points, {row[3]}")
     for name in left_out:
         lines.append(f"left out {name}")
     for path in no_points:
