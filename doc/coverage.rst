@@ -1,0 +1,93 @@
+.. ============================================================================
+.. coverage.rst : line and branch coverage of the RTL
+.. ============================================================================
+
+=============================
+Lacquer-TSN RTL coverage
+=============================
+
+1 Measurement
+=============
+
+``make coverage`` measures the line and branch coverage of the RTL under
+``rtl/`` and fails when either figure in total is below 90%. The simulator
+counts no line or branch coverage, so the tests of the coverage run are
+built and run on Verilator. Their models are built with line coverage and
+without toggle coverage. The configuration file ``dv/coverage/rtl_only.vlt``
+turns coverage off in ``dv/``, so the testbenches, checkers and reference
+model add no points and cost no run time.
+
+Each test writes its own ``coverage.dat``. Only tests that pass are merged,
+and a test that fails, also a known failure, is listed as left out. The
+merged file is written as lcov records, in which a line is a ``DA`` record
+and a branch is one arm of an ``if`` or ``case`` (``BRDA``). The figures
+are counted per unit, the folder below ``rtl/``, after the exclusions of
+section 3. A module is counted once for all its instances and parameter
+sets. A source file of ``rtl/lq_rtl.f`` with always blocks that gives no
+point was not elaborated by any test and fails the run. A file of
+assignments and instances alone carries no points and is listed in the
+summary.
+
+The outputs are placed in ``build/coverage/report``.
+
+.. list-table:: Outputs of ``make coverage``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``summary.txt``
+     - lines and branches hit per unit and in total, exclusions, tests left
+       out
+   * - ``holes.txt``
+     - every line and branch arm that no test reached
+   * - ``merged.dat``, ``merged.info``
+     - merged coverage and the same as lcov records
+   * - ``annotated/``
+     - the sources with the count of every point
+
+2 Tests
+=======
+
+``dv/coverage/tests.list`` names the tests of the run, taken from
+``dv/tests.list`` and ``dv/tests_long.list`` with their seeds and plusargs.
+A test written for the simulator is run on Verilator instead. The list
+contains every unit test that runs on Verilator and the four tests of the
+default build of the whole switch that run on Verilator in
+``make test-long``. The flow meter model test (``psfp_meter_model_sim``) is
+not in the list, because its file list leaves out the scheduling part of the
+reference model and does not link on Verilator. The whole-switch model with coverage is the
+largest build of the run, so the other top-level tests are not in the list.
+The reduced build and ``tb_bringup`` would each need another whole-switch
+model and are not run either. Code that only the reduced build elaborates
+therefore gives no points and is not counted.
+
+3 Exclusions
+============
+
+Every exclusion is a row of ``dv/coverage/exclusions.list`` with a file
+pattern, a line range and its reason. The exclusions in force are given in
+the following table.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 35 15 50
+
+   * - Files
+     - Lines
+     - Reason
+   * - ``rtl/common/macro_models/*``
+     - all
+     - simulation models of the PDK's RAM macros, which the macros replace
+       in layout
+
+4 Results
+=========
+
+5 Cover points
+==============
+
+The cover points of the test plan are checked inside the tests named there,
+which fail when an event is missing. The tests print no line that names a
+cover point, so the coverage run cannot count them, and no cover point is
+reported as hit.
