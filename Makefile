@@ -36,11 +36,12 @@ mutants:
 COVERAGE_DIR    := $(BUILD)/coverage
 COVERAGE_JOBS   ?= 4
 COVERAGE_TARGET ?= 90
+COVERAGE_LIST   ?= dv/coverage/tests.list
 
 coverage:
 	+@rm -f $(COVERAGE_DIR)/results.tsv; \
 	LQ_COVERAGE=dv/coverage/rtl_only.vlt python3 dv/run_tests.py \
-	  --list $(TEST_LIST) $(TEST_LONG_LIST) --select dv/coverage/tests.list \
+	  --list $(TEST_LIST) $(TEST_LONG_LIST) --select $(COVERAGE_LIST) \
 	  --simulator verilator --known dv/known_fail.list --runner tools/run_test.sh \
 	  --build $(COVERAGE_DIR) --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) \
 	  --results $(COVERAGE_DIR)/results.tsv; tests=$$?; \
