@@ -80,6 +80,10 @@ the following table.
      - all
      - simulation models of the PDK's RAM macros, which the macros replace
        in layout
+   * - ``rtl/common/lq_ram_1p.v``
+     - 45 to 110
+     - constant functions that choose the macro tiles, evaluated at
+       elaboration, so no run can reach them
 
 4 Results
 =========
