@@ -88,6 +88,99 @@ the following table.
 4 Results
 =========
 
+The unit tests of the list were run on the development machine, 45 of them
+passing and merged. ``mac_traffic_b_vlt`` is a known failure and was left
+out. The whole-switch tests of the list were not part of this run, because
+the whole-switch model with coverage did not finish building on the loaded
+machine. The figures are given in the following table.
+
+.. list-table:: Coverage of the unit tests
+   :header-rows: 1
+   :widths: 25 20 10 20 10
+
+   * - Unit
+     - Lines hit
+     - %
+     - Branches hit
+     - %
+   * - ``rtl/buf``
+     - 1,018 of 1,028
+     - 99.0
+     - 1,206 of 1,221
+     - 98.8
+   * - ``rtl/common``
+     - 77 of 77
+     - 100.0
+     - 91 of 92
+     - 98.9
+   * - ``rtl/csr``
+     - 205 of 205
+     - 100.0
+     - 253 of 253
+     - 100.0
+   * - ``rtl/egr``
+     - 153 of 164
+     - 93.3
+     - 75 of 84
+     - 89.3
+   * - ``rtl/fwd``
+     - 556 of 556
+     - 100.0
+     - 186 of 186
+     - 100.0
+   * - ``rtl/gate``
+     - 555 of 576
+     - 96.4
+     - 161 of 173
+     - 93.1
+   * - ``rtl/include``
+     - 26 of 26
+     - 100.0
+     - 26 of 26
+     - 100.0
+   * - ``rtl/mac``
+     - 1,064 of 1,170
+     - 90.9
+     - 373 of 405
+     - 92.1
+   * - ``rtl/oq``
+     - 295 of 298
+     - 99.0
+     - 318 of 321
+     - 99.1
+   * - ``rtl/parse``
+     - 421 of 422
+     - 99.8
+     - 380 of 380
+     - 100.0
+   * - ``rtl/psfp``
+     - 994 of 997
+     - 99.7
+     - 1,156 of 1,164
+     - 99.3
+   * - ``rtl/time``
+     - 381 of 389
+     - 97.9
+     - 181 of 186
+     - 97.3
+   * - ``rtl/tsel``
+     - 316 of 356
+     - 88.8
+     - 316 of 378
+     - 83.6
+   * - Total
+     - 6,061 of 6,264
+     - 96.8
+     - 4,722 of 4,869
+     - 97.0
+
+Lines and branches in total are above the target of 90%. Lines of
+``rtl/tsel`` (88.8%) and branches of ``rtl/tsel`` (83.6%) and ``rtl/egr``
+(89.3%) are below it. The run still fails, because ``rtl/egr/lq_egr.v``
+is only elaborated by the whole switch and so has no points without the
+whole-switch tests. ``rtl/top/lq_top.v``, ``rtl/time/lq_time_tsf.v`` and
+``rtl/common/lq_ram_macro_tile.v`` hold assignments and instances only.
+
 5 Cover points
 ==============
 
