@@ -92,7 +92,8 @@ The unit tests of the list were run on the development machine, 45 of them
 passing and merged. ``mac_traffic_b_vlt`` is a known failure and was left
 out. The whole-switch tests of the list were not part of this run, because
 the whole-switch model with coverage did not finish building on the loaded
-machine. The figures are given in the following table.
+machine (30 of its 81 MB of C++ were compiled with four jobs). The time of a
+whole ``make coverage`` is therefore not known. The figures are given in the following table.
 
 .. list-table:: Coverage of the unit tests
    :header-rows: 1
