@@ -30,10 +30,30 @@ mutants:
 # Proofs, defined in formal/formal.mk
 include formal/formal.mk
 
-# Declared, not yet built
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Line and branch coverage of rtl/ on Verilator, whose models are built with
+# coverage under $(BUILD)/coverage. The report runs after failed tests too,
+# and either failure fails the target.
+COVERAGE_DIR    := $(BUILD)/coverage
+COVERAGE_JOBS   ?= 4
+COVERAGE_TARGET ?= 90
+COVERAGE_LIST   ?= dv/coverage/tests.list
+
 coverage:
-	@echo "$@: not yet available" >&2
-	@exit 1
+	+@rm -f $(COVERAGE_DIR)/results.tsv; \
+	LQ_COVERAGE=dv/coverage/rtl_only.vlt python3 dv/run_tests.py \
+	  --list $(TEST_LIST) $(TEST_LONG_LIST) --select $(COVERAGE_LIST) \
+	  --simulator verilator --known dv/known_fail.list --runner tools/run_test.sh \
+	  --build $(COVERAGE_DIR) --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --results $(COVERAGE_DIR)/results.tsv; tests=$$?; \
+	python3 dv/coverage/report.py --results $(COVERAGE_DIR)/results.tsv \
+	  --tests $(COVERAGE_DIR)/tests --exclusions dv/coverage/exclusions.list \
+	  --sources rtl/lq_rtl.f --out $(COVERAGE_DIR)/report \
+	  --target $(COVERAGE_TARGET); report=$$?; \
+	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
+
 
 clean:
 	rm -rf $(BUILD)
