@@ -53,7 +53,10 @@ The findings of both reviews are listed in the table below.
      - high
      - At the last byte every unwritten chunk is allocated and charged. Commit
        drops the frame if that fails. No discard after commit.
-     - ``top_dr3_shared_sim``, ``buf_tb_reserve_*``, ``buf_tb_admission_*``
+     - ``top_dr3_shared_sim`` (passes since the reference model decides
+       partial packet discard with every frame still charging, as section
+       8.3 of the specification gives), ``buf_tb_reserve_*``,
+       ``buf_tb_admission_*``
    * - DR-4
      - Selection picks head H. H then passes its residence bound and is
        removed. The dequeue pops the next head H2, which is lost, while H is
@@ -71,7 +74,7 @@ The findings of both reviews are listed in the table below.
      - The wire-free time is set again from every egress SFD stamp, and
        frames not yet stamped are planned at +100 ppm plus 3 bytes of deficit
        idle count.
-     - ``tsel_select_*`` (re-anchor on an egress stamp). ``top_sched_ppm_slow_sim`` and ``top_sched_ppm_fast_sim`` run both limits: no frame overruns its gate in the last run, but both fail because 10G held launches are up to 10 ns later than section 12.3 of the specification gives. The 520 us runs of ``dv/tests_long.list`` were not made.
+     - ``tsel_select_*`` (re-anchor on an egress stamp). ``top_sched_ppm_slow_sim`` and ``top_sched_ppm_fast_sim`` run both limits: no frame overruns its gate and every held launch lies within one port clock of the fixed latency of section 12.3 of the specification. Both pass. The 520 us runs of ``dv/tests_long.list`` were not made.
    * - DR-6
      - A frame held for 100.0 us meets a step at 99.95 us. It launches while
        every gate is closed, or after its window, and a wire-free time in the
@@ -80,7 +83,7 @@ The findings of both reviews are listed in the table below.
      - The step shifts the wire-free time in the same cycle, start times are
        in the schedule count, and held frames not yet launched are discarded
        with reason TIME_STEP.
-     - ``gate_lists_*`` (restart after a step). ``top_sched_step_sim``: on the last design merge a backward and a forward step each discard the held frame and count it, and the port resumes in the first restarted window. The test still fails, on the launch latency of section 12.3 only.
+     - ``gate_lists_*`` (restart after a step). ``top_sched_step_sim``: on the last design merge a backward and a forward step each discard the held frame and count it, and the port resumes in the first restarted window. The test passes.
    * - DR-7
      - A transmit reset clears the MAC side of the launch toggle while the
        core side is 1, so every later held frame launches one frame early. A
@@ -104,10 +107,11 @@ The findings of both reviews are listed in the table below.
      - The host port is served with the 10G ports in header and commit
        arbitration.
      - ``top_latency_short_sim`` measures every pair kind at 64 and 65 bytes
-       with the switch otherwise idle and fails on 10G to 1G (124.9 cycles);
-       the host pairs measure 71.9 to 116.6. ``top_latency_pairs_sim``
-       (``make test-long``) fails on 1,522-byte host frames (142.1 and 157.4).
-       No test measures latency with aligned arrivals on the other ports.
+       with the switch otherwise idle, at most 115.3 cycles (10G to 1G), host
+       to 1G 92.9 and host to 10G 105.1. ``top_latency_pairs_sim`` (``make
+       test-long``, 64 to 1,522 bytes) measures at most 117.7 (host to 10G).
+       Both pass. No test measures latency with aligned arrivals on the
+       other ports.
    * - DR-10
      - A metered commit reads and writes two arrival times in a single-port
        RAM, and a same-meter bypass closes a loop of 2.9 ns against 3.0 ns.
@@ -130,7 +134,7 @@ The findings of both reviews are listed in the table below.
      - high
      - The schedule count and every base, change, open and close time compared
        with it are 64 bits.
-     - ``gate_lists_*`` (64-bit times). ``top_sched_far_sim`` fails on the design before the last merge: the change 3 s ahead stays pending and then takes effect, but no class 7 frame leaves in the new list's windows.
+     - ``gate_lists_*`` (64-bit times). ``top_sched_far_sim`` (``make test-long``): the change 3 s ahead takes effect at its time, class 7 frames leave in the new list's windows and after the 2.2 s closed entry, and 35,428 polled gate states agree with the model. The test still fails on one held launch 102.0 ns after window open and on a best-effort frame that its check does not yet allow after a time set (section 11.3 of the specification lets it leave).
    * - DR-12
      - Back-to-back 10G frames are held to a start time padded by the deficit
        idle allowance, so egress runs 3.4 % below line rate and the
