@@ -12,6 +12,8 @@ dv/checkers/lq_psfp_meter_chk.sv
 // reference model, built with the register header and zlib
 dv/model/lq_ref.c
 dv/model/lq_ref_psfp.c
+dv/model/lq_ref_sched.c
+dv/model/lq_ref_shaper.c
 -CFLAGS -I${PWD}/sw
 -CFLAGS -I${PWD}/dv/model
 -LDFLAGS -lz
