@@ -227,14 +227,32 @@ three to five cycles over the budget lie in the transmit crossing.
 
 Starting on the first word cannot run the GMII transmitter dry. A 1G or
 host egress hands a frame over only once its chunk 0 is written, and it
-sends the four words of a chunk in consecutive cycles, so chunk 0 is in the
-prefetch queue by the SFD (assertion ``a_tx_chunk0_by_sfd``). Chunk 1 is
-needed 40 byte times (107 core cycles) after the start. On 1G and host
-ingress it is written at most 42 cycles after chunk 0 and read in the
-egress port's next read slot, at most 42 cycles later, so it arrives at
-least 20 cycles before it is needed. Every later chunk has 85 cycles per
-chunk against one read slot in 42. ``a_tx_no_underrun`` checks the wire in
-every test. The budget's
+sends the output words that depend on chunk 0 alone in consecutive cycles.
+These are words 0 to 3, or words 0 to 2 when the egress removes the outer
+tag, because output word 3 then takes its last four bytes from source word
+4. At least three words or the frame's end are therefore queued by the SFD
+(assertion ``a_tx_chunk0_by_sfd``).
+
+The first output word that needs chunk 1 is due 40 byte times (107 core
+cycles) after the start, or 32 byte times (85 cycles) with the tag removed.
+Chunk 1 is read in the egress port's read slot after the one of chunk 0, 42
+cycles later. At commit only the last two chunks of a frame can be
+unwritten, and the write engine writes them in its next two write slots.
+The write slots of a 1G or host port lie 21 cycles from its read slots, so
+chunk 1 is written at least 21 cycles before that read slot, and a 10G
+ingress writes a chunk every 7 cycles. Chunk 1 therefore reaches the
+prefetch queue about 40 cycles before it is due. If the egress chunk buffer
+still holds the previous frame's last chunk, the read waits for it, but the
+previous frame's last byte, FCS and gap (at least 17 byte times) then lie
+ahead of the start as well. Every later chunk has 85 cycles against one
+read slot in 42.
+
+``a_tx_word_ahead`` asserts that every data word has its successor queued
+when its first byte goes out, a margin of 8 byte times (21 cycles) over the
+wire, and ``a_tx_no_underrun`` checks the wire itself. In
+``top_time_accuracy_sim`` (seed 240) output word 3 of a tag-removed frame
+on an idle 1G port left the egress 42 cycles after word 0, and the SFD
+followed word 0 by 29.5 to 32 cycles. The budget's
 commit row of 26 includes waiting behind the 10G and host ports, which the
 idle test does not see, so the worst case under load is larger than
 measured. Commit latency for 10G and host ingress is 10 cycles from the last

@@ -188,9 +188,12 @@ The PHY part reads the FIFO into a prefetch queue of four words on GMII and
 eight on XGMII. An XGMII frame starts only when the queue is full or holds
 the frame's end word, which covers 9 XGMII clocks (57.6 ns) before the next
 word is due, against a crossing delay of three port clocks. A GMII frame
-starts on its first word. lq_egr sends the rest of the first chunk in the
-next cycles, so the queue holds four words by the SFD (asserted), and the
-next chunk has 40 byte times to arrive. Once a frame has started,
+starts on its first word. lq_egr sends the words that the first chunk
+gives in the next cycles, four words or three when it removes the outer
+tag, so the queue holds three words or the frame's end by the SFD
+(asserted). The next chunk has 40 byte times to arrive, or 32 with the tag
+removed. Every data word must have its successor queued when its first
+byte goes out (asserted). Once a frame has started,
 the next word must be in the FIFO before the queue runs dry. lq_egr writes a
 frame at core rate once it has started, which is far above the line rate, so
 a 1G egress may start after its first chunk. The bound checker asserts that

@@ -121,15 +121,16 @@ endmodule
 // Transmit framing
 // ============================================================================
 module lq_mac_gmii_tx_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic link_ready,
-    input logic underrun,
-    input logic gmii_tx_en,
-    input logic gmii_tx_er,
-    input logic sfd_now,
-    input logic queue_full,
-    input logic queue_has_end
+    input logic       clk,
+    input logic       rst_n,
+    input logic       link_ready,
+    input logic       underrun,
+    input logic       gmii_tx_en,
+    input logic       gmii_tx_er,
+    input logic       sfd_now,
+    input logic [3:0] slot_valid_q,
+    input logic       queue_has_end,
+    input logic       word_start
 );
 
   logic [4:0] idle_q;
@@ -151,12 +152,23 @@ module lq_mac_gmii_tx_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !link_ready) !underrun)
   else $error("mac tx: FIFO ran dry in mid-frame");
 
-  // An unheld frame starts on its first word, so the rest of chunk 0 must
-  // have followed by the SFD
+  logic [2:0] queued_words;
+  assign queued_words = 3'($countones(slot_valid_q));
+
+  // A frame starts on its first word, so the words that chunk 0 alone gives
+  // must have followed by the SFD. With the outer tag removed that is three,
+  // because output word 3 takes its last four bytes from chunk 1.
   a_tx_chunk0_by_sfd :
   assert property (@(posedge clk) disable iff (!rst_n || !link_ready)
-      sfd_now |-> queue_full || queue_has_end)
-  else $error("mac tx: fewer than four words of the frame queued at the SFD");
+      sfd_now |-> (queued_words >= 3'd3) || queue_has_end)
+  else $error("mac tx: fewer than three words of the frame queued at the SFD");
+
+  // Keep one word of margin over the wire, which covers the word that waits
+  // for chunk 1
+  a_tx_word_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_ready)
+      word_start |-> queued_words >= 3'd2)
+  else $error("mac tx: next word not queued when a word starts on the wire");
 
   a_tx_gap :
   assert property (@(posedge clk) disable iff (!rst_n) gmii_tx_en && !$past(

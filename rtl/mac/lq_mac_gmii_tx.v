@@ -52,8 +52,8 @@ module lq_mac_gmii_tx #(
   // ==========================================================================
   // Four words are taken ahead of the wire. A frame starts on its first
   // word, because the egress hands a 1G frame over only once chunk 0 is
-  // written, so words 1 to 3 follow at core rate and chunk 1 has 40 byte
-  // times to arrive.
+  // written. Its words follow at core rate (three when the outer tag is
+  // removed), and chunk 1 has at least 32 byte times to arrive.
   reg [FIFO_W-1:0] queue_q[0:QUEUE_DEPTH-1];
   reg [3:0] slot_valid_q;
   reg [1:0] queue_write_q;
@@ -311,5 +311,13 @@ module lq_mac_gmii_tx #(
       end
     end
   end
+
+  // ==========================================================================
+  // Checker view
+  // ==========================================================================
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire word_start = (state_q == STATE_DATA) && (byte_index_q == 3'd0) && head_valid && !head_eof;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
