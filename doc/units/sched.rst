@@ -300,10 +300,13 @@ exactly then. A window that opens after ``EPT_MIN`` but not after
 140 ns at most on a 1G or host port and 290 ns on a 10G port), so an
 unheld frame never starts before its window opens. While the current window
 waits this way, the next window is not used either. A held frame's
-``sel_start`` is the window's open time and the MAC's own gap logic decides
-if the wire is still busy then. An unheld frame's ``sel_start`` is ``max(EPT_MAX, wire_free)``,
-for information. The padded ``wire_free`` is used only in the fit check, so
-back-to-back best-effort frames are never held and leave at line rate.
+``sel_start`` is its fit start, the later of the window's open time and
+``wire_free``. A frame held for a window that opens while the wire is still
+busy therefore launches after the frame before it, and several frames held
+for one window launch one after another. An unheld frame's ``sel_start`` is
+``max(EPT_MAX, wire_free)``, for information. Whether a frame is held depends
+only on its window, so back-to-back best-effort frames are never held and
+leave at line rate.
 
 Among eligible queues the highest class wins. The window arithmetic runs in
 three pipeline stages whether a head is present or not (distances, clamp and
@@ -331,8 +334,8 @@ because the presentation budget counts from the choice, so lq_egr must keep
 
 ``wire_free`` is the planned end (including the gap) of the last chosen
 frame. On an acknowledged choice it becomes the frame's planned end, and the
-frame is queued in an eight-entry plan queue with its floor, its window
-open if it is held and ``EPT_MAX`` otherwise.
+frame is queued in an eight-entry plan queue with its floor, its start time
+if it is held and ``EPT_MAX`` otherwise.
 
 On every transmit SFD stamp the stamp's monotonic count is turned into the
 schedule count as ``time_sched - (time_mono - stamp_mono)``. The oldest

@@ -167,7 +167,6 @@ module lq_tsel_port #(
   wire [7:0] q_elig;
   wire [87:0] q_desc;
   wire [7:0] q_hold;
-  wire [255:0] q_open;
   wire [255:0] q_fit;
   wire [127:0] q_occ;
   wire [7:0] q_unwritten;
@@ -203,7 +202,6 @@ module lq_tsel_port #(
           .elig           (q_elig[c]),
           .desc           (q_desc[c*11+:11]),
           .hold           (q_hold[c]),
-          .open_rel       (q_open[c*32+:32]),
           .fit_rel        (q_fit[c*32+:32]),
           .occ            (q_occ[c*16+:16]),
           .unwritten      (q_unwritten[c])
@@ -414,8 +412,11 @@ module lq_tsel_port #(
             ch_class_q <= pick;
             ch_desc_q <= q_desc[pick*11+:11];
             ch_hold_q <= q_hold[pick];
-            ch_start_rel_q <= q_hold[pick] ? q_open[pick*32+:32] : q_fit[pick*32+:32];
-            ch_floor_rel_q <= q_hold[pick] ? q_open[pick*32+:32] :
+            // A held frame launches at its fit start, not at the window
+            // open, because the wire may still be busy then. Two frames
+            // held for one open would otherwise get the same launch time.
+            ch_start_rel_q <= q_fit[pick*32+:32];
+            ch_floor_rel_q <= q_hold[pick] ? q_fit[pick*32+:32] :
                               {{(32 - EPT_W) {1'b0}}, ept_max_d3} + (q_unwritten[pick] ? WRITE_WAIT : 32'd0);
             ch_late_q <= q_unwritten[pick] ? WRITE_WAIT[15:0] : 16'd0;
             ch_fit_rel_q <= q_fit[pick*32+:32];

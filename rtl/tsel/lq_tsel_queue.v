@@ -29,7 +29,6 @@ module lq_tsel_queue #(
     output wire        elig,
     output wire [10:0] desc,
     output wire        hold,
-    output wire [31:0] open_rel,
     output wire [31:0] fit_rel,
     output wire [15:0] occ,
     output wire        unwritten
@@ -61,7 +60,6 @@ module lq_tsel_queue #(
   // stage 1: distances, clamp and lead, start and room. The head's occupancy
   // is registered once and compared with the room in the choice cycle, so a
   // new head can be chosen in the cycle after it appears.
-  wire [31:0] room_open                                                [0:1];
   wire [31:0] room_start                                               [0:1];
   wire [32:0] room                                                     [0:1];
   wire [ 1:0] room_ok;
@@ -89,7 +87,6 @@ module lq_tsel_queue #(
       reg  [31:0] w2_open;
       reg  [31:0] w2_close;
       reg         w2_ok;
-      reg  [31:0] w3_open;
       reg  [31:0] w3_start;
       reg  [32:0] w3_room;
       reg         w3_ok;
@@ -113,7 +110,6 @@ module lq_tsel_queue #(
           w2_open      <= 32'd0;
           w2_close     <= 32'd0;
           w2_ok        <= 1'b0;
-          w3_open      <= 32'd0;
           w3_start     <= 32'd0;
           w3_room      <= 33'd0;
           w3_ok        <= 1'b0;
@@ -133,7 +129,6 @@ module lq_tsel_queue #(
           w2_ok        <= w1_valid && lead_ok && dclose_pos;
 
           // stage 3: room left after the start, negative when none
-          w3_open      <= w2_open;
           w3_start     <= start;
           w3_room      <= {1'b0, w2_close} - {1'b0, start};
           w3_ok        <= w2_ok;
@@ -144,7 +139,6 @@ module lq_tsel_queue #(
         end
       end
 
-      assign room_open[w]      = w3_open;
       assign room_start[w]     = w3_start;
       assign room[w]           = w3_room;
       assign room_ok[w]        = w3_ok;
@@ -218,7 +212,6 @@ module lq_tsel_queue #(
   assign elig      = h1_valid && shaper_ok && (fit_cur || fit_next);
   assign desc      = h1_desc;
   assign hold      = use_next ? hold_now[1] : hold_now[0];
-  assign open_rel  = use_next ? room_open[1] : room_open[0];
   assign fit_rel   = use_next ? room_start[1] : room_start[0];
   assign occ       = h1_occ;
   assign unwritten = h1_unwritten;
