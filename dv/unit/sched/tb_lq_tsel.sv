@@ -305,6 +305,7 @@ module tb_lq_tsel;
     longint stop;
     longint sfd;
     longint ready;
+    longint planned;
     bit     hold;
   } wire_t;
 
@@ -381,6 +382,7 @@ module tb_lq_tsel;
           w.elen = r[LQ_DREC_ELEN_LSB+:LQ_LEN_W];
           w.id   = r[LQ_DREC_FIRST_LSB+:14];
           w.hold = sel_hold[p];
+          w.planned = longint'(sel_start[p*64+:64]);
           void'(lq_tb_log::check(
               !handed.exists(w.id), "handoff", $sformatf("frame %0d handed twice", w.id)
           ));
@@ -773,6 +775,43 @@ module tb_lq_tsel;
       end
     end
     void'(lq_tb_log::check(count > 20 && count < 120, "coverage", $sformatf("%0d of 123 boundary frames held", count)));
+
+    // ------------------------------------------------------------------------
+    // Held behind a busy wire
+    // ------------------------------------------------------------------------
+    // A class 7 window opens halfway through a 1500-byte class 0 frame, and
+    // two class 7 frames are held for it. Each must be planned from the end
+    // of the frame before it, not from the open, or both launch together.
+    run_ns(3000);
+    sent.delete();
+    always_open[P1G][0] = 1;
+    push_frame(P1G, 0, 1500);
+    while (sent.size() == 0) @(posedge clk);
+    always_open[P1G][0] = 0;
+    t0 = sent[0].start + 6000;
+    windows[P1G][7].push_back('{t0, t0 + 12000});
+    push_frame(P1G, 7, 100);
+    push_frame(P1G, 7, 100);
+    run_ns(t0 - now() + 9000);
+    if (lq_tb_log::check(
+            sent.size() == 3, "busy hold", $sformatf("%0d of 3 frames sent", sent.size())
+        )) begin
+      for (int i = 1; i < 3; i++) begin
+        void'(lq_tb_log::check(
+            sent[i].hold && sent[i].planned >= sent[i-1].stop && sent[i].planned <= sent[i-1].stop + 40,
+            "busy hold",
+            $sformatf(
+                "frame %0d: hold %0d, start %0d planned, previous frame ends at %0d, open %0d",
+                i,
+                sent[i].hold,
+                sent[i].planned,
+                sent[i-1].stop,
+                t0
+            )
+        ));
+      end
+    end
+    clear_all();
 
     // ------------------------------------------------------------------------
     // Wire-free re-anchor, late wire: the first frame starts 4 us after its
