@@ -393,13 +393,13 @@ module tb_lq_mac;
 
   // XGMII lanes are queued byte by byte; the SFD instant is the edge at
   // which the MAC samples the word holding 0xD5.
-  byte unsigned xq_data  [2] [$];
-  bit           xq_ctrl  [2] [$];
-  bit           xq_mark  [2] [$];
-  longint       xq_pushed[2];
-  longint       xq_last_term[2] = '{-100, -100};
-  int           short_gaps[NP];
-  rx_frame_t    xq_frames[2] [$];
+  byte unsigned xq_data     [ 2]                 [$];
+  bit           xq_ctrl     [ 2]                 [$];
+  bit           xq_mark     [ 2]                 [$];
+  longint       xq_pushed   [ 2];
+  longint       xq_last_term[ 2] = '{-100, -100};
+  int           short_gaps  [NP];
+  rx_frame_t    xq_frames   [ 2]                 [$];
 
   task automatic xpush(int x, byte unsigned value, bit ctrl, bit mark = 0);
     xq_data[x].push_back(value);
@@ -636,6 +636,8 @@ module tb_lq_mac;
   int        tx_seen        [NP];
   int        tx_cut         [NP];
   bit        tx_reset_window[NP];
+  bit        tx_core_cut    [NP];
+  int        tx_gap_last    [NP];
   real       unheld_lat_sum [ 2];
   real       unheld_lat_min [ 2] = '{1e12, 1e12};
   real       unheld_lat_max [ 2];
@@ -767,6 +769,7 @@ module tb_lq_mac;
         if (gmii_tx_en[p]) begin
           if (!in_frame) begin
             if (idle < 12) fail($sformatf("tx port %0d: gap of %0d", p, idle));
+            tx_gap_last[p] = idle;
             in_frame = 1;
             bytes.delete();
             err = 0;
@@ -890,6 +893,12 @@ module tb_lq_mac;
       return;
     end
     f = tx_expect[p].pop_front();
+    // a core reset ends the frame on the wire with no defined tail
+    if (tx_core_cut[p]) begin
+      tx_cut[p]++;
+      tx_sfd_pair(p, 0, 1);
+      return;
+    end
     if (err) begin
       tx_cut[p]++;
       tx_sfd_pair(p, 0, 1);
@@ -1124,7 +1133,11 @@ module tb_lq_mac;
     repeat (16) begin
       random_frame(data, $urandom_range(60, 100));
       rx_send(p, data, 0, -1, 12);
-      repeat ((p < NG) ? $urandom_range(10, 30) : $urandom_range(3, 8)) begin
+      repeat ((p < NG) ? $urandom_range(
+          10, 30
+      ) : $urandom_range(
+          3, 8
+      )) begin
         if (p < NG) begin
           rx_idle(p, gap);
           repeat (2) begin
@@ -1254,6 +1267,67 @@ module tb_lq_mac;
   endtask
 
   // ==========================================================================
+  // Core reset during a transmitted frame
+  // ==========================================================================
+  // A short core reset cuts the frame on the wire of port 0. The next frame is
+  // offered as soon as core_ready and tx_up allow, and the pin monitor checks
+  // that it still follows the cut by 12 idle bytes.
+  task automatic tx_core_reset_once(int p, int index);
+    byte unsigned data[$];
+    int cuts = tx_cut[p];
+    real delay;
+
+    // frame on the wire, handed in whole
+    random_frame(data, 120);
+    tx_send(p, data, 0);
+    wait (tx_busy_wire[p]);
+    delay = real'($urandom_range(200, 700)) * 1000.0 + real'($urandom_range(0, 2999));
+    #(delay);
+    if (!tx_busy_wire[p]) begin
+      fail($sformatf("tx port %0d: frame left before the core reset of round %0d", p, index));
+      return;
+    end
+
+    // short core reset at a random core phase
+    tx_core_cut[p] = 1;
+    rst_n          = 0;
+    core_ready     = 0;
+    #(real'($urandom_range(1000, 12000)));
+    rst_n = 1;
+    wait (!tx_busy_wire[p]);
+    tx_core_cut[p] = 0;
+    if (tx_cut[p] != cuts + 1)
+      fail($sformatf(
+           "tx port %0d: %0d frames cut in round %0d, one expected", p, tx_cut[p] - cuts, index));
+    for (int q = 0; q < NP; q++) for (int i = 0; i < RMON_N; i++) rmon_model[q][i] = 0;
+
+    // next frame at the first cycle the port takes one
+    wait (init_done);
+    core_ready = 1;
+    wait (tx_up[p]);
+    random_frame(data, $urandom_range(60, 200));
+    tx_send(p, data, 0);
+    wait_tx_drained(p);
+    $display("%0t round %0d: %0d idle bytes after the cut", $realtime, index, tx_gap_last[p]);
+  endtask
+
+  task automatic test_tx_core_reset();
+    int rounds = 12;
+    void'($value$plusargs("rounds=%d", rounds));
+    tx_valid_pct[0] = 100;
+    for (int i = 0; i < rounds; i++) tx_core_reset_once(0, i);
+    tx_valid_pct[0] = 70;
+    repeat (4) begin
+      byte unsigned data[$];
+      random_frame(data, random_length());
+      tx_send(0, data, $urandom_range(3) == 0);
+    end
+    wait_tx_drained(0);
+    if (tx_cut[0] != rounds)
+      fail($sformatf("tx port 0: %0d frames cut, %0d expected", tx_cut[0], rounds));
+  endtask
+
+  // ==========================================================================
   // Receive reset early in a frame
   // ==========================================================================
   // The reset comes 2 to 60 bytes (XGMII: 2 to 9 words) after the SFD is
@@ -1262,11 +1336,11 @@ module tb_lq_mac;
   // and the frame after it is whole. A reset within about 13 ns of the SFD
   // clears the SFD toggle before the core sees it, so it is not tried here.
   task automatic rx_reset_early_port(int p, int offset);
-    byte unsigned data[$];
-    int aborts_before  = rx_abort_records[p];
-    int skipped_before = rx_skipped[p];
-    int expected_size  = rx_expect[p].size();
-    bit xgmii          = (p >= NG);
+    byte unsigned data                                [$];
+    int           aborts_before = rx_abort_records[p];
+    int           skipped_before = rx_skipped[p];
+    int           expected_size = rx_expect[p].size();
+    bit           xgmii = (p >= NG);
     rx_reset_window[p] = 1;
     random_frame(data, $urandom_range(100, 300));
     fork
@@ -1290,8 +1364,13 @@ module tb_lq_mac;
     rx_send(p, data, 0, -1, 12);
     wait_rx_drained(p);
     if (rx_abort_records[p] != aborts_before + 1 || rx_skipped[p] != skipped_before)
-      fail($sformatf("port %0d: reset %0d bytes after the SFD gave %0d aborts and %0d lost frames", p,
-                     offset, rx_abort_records[p] - aborts_before, rx_skipped[p] - skipped_before));
+      fail($sformatf(
+           "port %0d: reset %0d bytes after the SFD gave %0d aborts and %0d lost frames",
+           p,
+           offset,
+           rx_abort_records[p] - aborts_before,
+           rx_skipped[p] - skipped_before
+           ));
   endtask
 
   task automatic test_rx_reset();
@@ -1329,8 +1408,10 @@ module tb_lq_mac;
     wait_rx_drained(NG + 1);
     $display("short gaps: %0d on port 8 and %0d on port 9 of 60 frames each", short_gaps[NG],
              short_gaps[NG+1]);
-    if (short_gaps[NG] == 0 || short_gaps[NG+1] == 0) fail("no frame started in the word of a terminate");
-    if (short_gaps[NG] == 60 || short_gaps[NG+1] == 60) fail("no frame left a gap of 5 bytes or more");
+    if (short_gaps[NG] == 0 || short_gaps[NG+1] == 0)
+      fail("no frame started in the word of a terminate");
+    if (short_gaps[NG] == 60 || short_gaps[NG+1] == 60)
+      fail("no frame left a gap of 5 bytes or more");
   endtask
 
   task automatic scenario_end();
@@ -1352,9 +1433,16 @@ module tb_lq_mac;
       if (active[p]) rmon_check(p);
     end
     for (int p = 0; p < NP; p++)
-    if (active[p])
-      $display("port %0d: rx sent %0d matched %0d, tx sent %0d seen %0d cut %0d", p, rx_sent[p],
-               rx_matched[p], tx_sent[p], tx_seen[p], tx_cut[p]);
+      if (active[p])
+        $display(
+            "port %0d: rx sent %0d matched %0d, tx sent %0d seen %0d cut %0d",
+            p,
+            rx_sent[p],
+            rx_matched[p],
+            tx_sent[p],
+            tx_seen[p],
+            tx_cut[p]
+        );
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
@@ -1445,12 +1533,13 @@ module tb_lq_mac;
     if ($value$plusargs("test=%s", test_name)) begin
       $display("%0t scenario %s", $realtime, test_name);
       case (test_name)
-        "preamble":   test_preamble();
-        "tx_disable": test_tx_disable();
-        "tx_reset":   test_tx_reset();
-        "rx_reset":   test_rx_reset();
-        "short_gap":  test_short_gap();
-        default:      fail({"unknown test ", test_name});
+        "preamble":      test_preamble();
+        "tx_disable":    test_tx_disable();
+        "tx_reset":      test_tx_reset();
+        "tx_core_reset": test_tx_core_reset();
+        "rx_reset":      test_rx_reset();
+        "short_gap":     test_short_gap();
+        default:         fail({"unknown test ", test_name});
       endcase
       scenario_end();
     end else begin
@@ -1659,18 +1748,18 @@ module tb_lq_mac;
         fail($sformatf("XGMII port %0d: mean gap below twelve bytes", NG + x));
     end
     for (int p = 0; p < NP; p++)
-    if (active[p])
-      $display(
-          "port %0d: rx sent %0d matched %0d overflow %0d abort %0d lost %0d, tx sent %0d seen %0d",
-          p,
-          rx_sent[p],
-          rx_matched[p],
-          rx_oflow_records[p],
-          rx_abort_records[p],
-          rx_skipped[p],
-          tx_sent[p],
-          tx_seen[p]
-      );
+      if (active[p])
+        $display(
+            "port %0d: rx sent %0d matched %0d overflow %0d abort %0d lost %0d, tx sent %0d seen %0d",
+            p,
+            rx_sent[p],
+            rx_matched[p],
+            rx_oflow_records[p],
+            rx_abort_records[p],
+            rx_skipped[p],
+            tx_sent[p],
+            tx_seen[p]
+        );
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
@@ -1684,9 +1773,15 @@ module tb_lq_mac;
     if ($value$plusargs("test=%s", name)) begin
       #((name == "rx_reset") ? 300_000_000.0 : 100_000_000.0);
       for (int p = 0; p < NP; p++)
-        if (active[p])
-          $display("port %0d: %0d frames expected, %0d matched, %0d aborts, %0d lost", p, rx_expect[p].size(),
-                   rx_matched[p], rx_abort_records[p], rx_skipped[p]);
+      if (active[p])
+        $display(
+            "port %0d: %0d frames expected, %0d matched, %0d aborts, %0d lost",
+            p,
+            rx_expect[p].size(),
+            rx_matched[p],
+            rx_abort_records[p],
+            rx_skipped[p]
+        );
       fail("scenario watchdog");
       $display("TEST FAILED");
       $finish;
