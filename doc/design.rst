@@ -652,9 +652,16 @@ The table below gives the state of each mutant that its test did not kill.
    * - M34
      - waived
      - ``dv/mutants/waivers.tsv``
-   * - M18, M31
+   * - M18
+     - proven equal
+     - ``dv/mutants/equiv/M18.sby``, ``tx_up`` of both 1G and 10G ports
+       compared under the clock ratio rule (139 s)
+   * - M31
      - open
-     - ``dv/mutants/known_survivors.tsv``
+     - ``dv/mutants/known_survivors.tsv``. ``mac_tx_core_reset_sim`` resets
+       the core during a frame, but the next frame leaves 17 to 19 idle
+       bytes after the cut with or without the mutant. A miter of every port
+       output was undecided after 600 s.
 
 eqy's partitioned check was tried first for M20. It needs the pick left
 unmatched, and its partitions then lose the register correspondence, so

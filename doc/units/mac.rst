@@ -479,8 +479,12 @@ failed on port 8 with records paired to the wrong frames and stamps.
   resets run only in the ``rx_reset`` scenario.
 - A receive reset clears the rx FIFO, so a whole frame still in it is lost
   and counted as ABORT too.
-- Mutants M18, M31 and M34 of the mutant table survive their tests. Each is
-  argued equivalent in ``dv/mutants/known_survivors.tsv``, with no proof yet.
+- Mutant M31 of the mutant table survives its tests (listed in
+  ``dv/mutants/known_survivors.tsv``), and M34 is waived with its reason in
+  ``dv/mutants/waivers.tsv``. M18 is proven equal.
+- The transmit side does not use ``core_ready``, although the unit
+  interfaces document gives it as the condition for taking frames. No test
+  checks it.
 - The unit test never produces a stale or a late stamp, so the pairing by
   sequence number and the 16-cycle wait are not exercised. A fault that
   ignores the sequence number passes the test.
