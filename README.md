@@ -57,17 +57,15 @@ What is built and tested, unit by unit and through the whole switch:
   held-frame launch; tag insert, remove and PCP rewrite.
 - AXI4-Lite registers with interrupts, and the AXI4-Stream host port.
 
-Several of these fail top-level tests. `doc/known_issues.rst` lists every
-failing test, missed target and open point, among them the latency of 10G
-and host ingress, the launch latency of held frames, timestamp accuracy,
-the shared-pool charges after residence drops, the formal proofs, coverage
-and layout.
+Some of these fail tests or miss targets. `doc/known_issues.rst` lists every
+failing test, missed target and open point, among them the core clock timing
+of synthesis, the proofs, coverage and layout.
 
 ## Measured results
 
 Each figure names the make target that measured it. Figures from
-`make test-long` and `make synth` were taken once on the development
-machine and are not part of continuous integration.
+`make test-long`, `make synth`, `make model` and `make coverage` were taken
+once on the development machine and are not part of continuous integration.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -75,19 +73,18 @@ machine and are not part of continuous integration.
 | Synthesis lint: latches, loops, undriven or multiply driven nets, both builds | clean | `make elab` |
 | Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped | `make test` (`top_line_rate_sim`) |
 | All eleven ports loaded at once, both directions | no drop or overflow, class 7 delivered, 10G egress 9.9997 to 10.0013 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
-| Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 112.6; 10G to 1G 124.9: missed; other pairs at 64 and 65 bytes 71.9 to 116.6 | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
-| Latency of 1,522-byte host frames | 142.1 to 1G, 157.4 to 10G: missed | `make test-long` (`top_latency_pairs_sim`) |
-| Timestamp error against the true SFD instant, limit ±3 ns | worst -4.25 ns, means -1.7 to -2.3 ns, spread at most 4.0 ns: missed | `make test-long` (`top_time_accuracy_long_sim`, 10,010 frames) |
-| Held-frame launch after window open, limit one port clock around the documented latency | 1G 93.3 to 102.7 ns, 10G 45.6 to 52.3 ns against 85.5 and 30.3 ns plus one edge: missed | `make test` (`top_sched_change_sim`, `top_sched_ppm_*`) |
-| Whole design at 333 MHz, ASAP7 slow corner, default build | 1,527,958 cells, 369,485 registers; core clock -382 ps by netlist timing before buffering: missed; port clocks over 2 ns of slack | `make synth` |
-| Buffer protocol models | message model 1,255,596 states in 134 s, pipeline model 417,374 states in 129 s, no violation | `make model` |
-| Mutants of `dv/mutants/mutants.tsv` | 24 of 30 killed, in 108 s with eight jobs | `make mutants` |
+| Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 104.6 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 115.3 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
+| Worst latency, every pair kind, 64 to 1,522 bytes | at most 117.7 (host to 10G, 1,522 bytes) | `make test-long` (`top_latency_pairs_sim`) |
+| Timestamp error against the true SFD instant, limit ±3 ns | -1.7 to +2.3 ns, means +0.15 to +0.41 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
+| Held-frame SFD after window open, limit one port clock around the fixed latency | 1G 90.6 to 99.6 ns against 93.5 ns; 1G and 10G within one port clock in the step and ppm runs | `make test` (`top_sched_change_sim`, `top_sched_step_sim`, `top_sched_ppm_*`) |
+| Credit shaper rate against the average rate | 200.2, 1,000.0 and 500.4 Mbit/s against 200, 1,000 and 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_sim`) |
+| Whole design at 333 MHz, ASAP7 slow corner, default build | core clock -287.2 ps by netlist timing before buffering: missed; port clocks over 2 ns of slack | `make synth` |
+| Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation | `make model` |
+| Proofs | pulse crossing proven unbounded; dual-clock FIFO checked to 40 steps only | `make formal` |
+| Line and branch coverage of `rtl/`, target 90 % | unit tests 96.8 % of lines and 97.0 % of branches, `lq_egr.v` without points: the target fails | `make coverage` |
+| Mutants of `dv/mutants/mutants.tsv` | MUTANT_FIGURE | `make mutants` |
 
-On the development machine (eight cores, otherwise idle), `make test`
-built its models in 9 minutes and ran the suite in 42 minutes of wall time
-with eight jobs, two tests that have since moved to `make test-long` taking
-17 and 14 minutes of it. The aim for continuous integration is ten minutes
-for `make lint test elab` and is not met.
+CI_FIGURE
 
 ## Documents
 
@@ -99,6 +96,9 @@ for `make lint test elab` and is not met.
 | `doc/buffer_protocol.rst` | Murphi models of the chunk and descriptor life cycle |
 | `doc/design_review.rst` | Review findings, fixes and the tests that cover them |
 | `doc/test_plan.rst` | Tests and cover points |
+| `doc/refmodel.rst` | The transaction-level reference model |
+| `doc/coverage.rst` | How line and branch coverage is measured, with its exclusions |
+| `doc/unit_ports.rst` | Ports of every unit |
 | `doc/known_issues.rst` | Failing tests, missed targets and features not yet built |
 | `tools/README.rst` | Which tool runs each step, with versions |
 
@@ -107,7 +107,7 @@ for `make lint test elab` and is not met.
 The test command, which `.ci/run` also calls, is
 
 ```
-make lint test elab
+make -k -j"$(nproc)" lint test elab
 ```
 
 `make test` builds the model of each testbench top once, all models in
@@ -115,6 +115,8 @@ parallel, and then runs the tests of `dv/tests.list` from them, `TEST_JOBS`
 at a time. `make test-long` runs `dv/tests_long.list` the same way, outside
 continuous integration: the whole-switch tests on Verilator, the 10,000-frame
 timestamp run, the full frame-size sweeps and the millisecond runs.
-`make model` runs the Murphi models, `make mutants` the mutant table and
-`make synth` the whole-design synthesis, all outside `make lint test elab`.
+`make model` runs the Murphi models, `make coverage` the line and branch
+coverage on Verilator and `make synth` the whole-design synthesis, all
+outside continuous integration. `.ci/run` also runs `make mutants` (the
+mutant table) and `make formal` (the proofs).
 Constraints are in `syn/`. The tool commands live in `tools/`.
