@@ -403,7 +403,11 @@ class lq_top_sched extends lq_top_env;
     gate_enable(1);
     gate_enable(9);
 
-    for (int port = 0; port < GMII_PORTS; port++) start_flow(port, (port + 1) % GMII_PORTS);
+    // Port 0 sends to port 1 at most 760 bytes, because the 6,500 ns
+    // best-effort window holds 788 at most. A longer head would never fit
+    // and would stop its queue for good.
+    for (int port = 0; port < GMII_PORTS; port++)
+      start_flow(port, (port + 1) % GMII_PORTS, 64, port == 0 ? 760 : 1518);
     start_flow(8, 9, 64, 600);
     start_flow(9, 8, 64, 600);
 
