@@ -297,62 +297,59 @@ output register of the receive core. The 39 cycles of the host path before
 the change were the wait of a 1,518-byte or longer frame's last beat for the
 next write slot of the host port.
 
-The latencies measured by ``top_latency_sim`` and ``top_latency_short_sim``
-(``make test``) and ``top_latency_pairs_sim`` (``make test-long``) are given
-in the table below as the worst over each run, in core cycles. The first
-column was measured with the GMII start on the first word, the second
-before it, and ``top_latency_pairs_sim`` has not been run since.
+The latencies measured by ``top_latency_short_sim`` (``make test``) and by
+``top_latency_pairs_sim`` and ``top_latency_pairs_b_sim`` (``make
+test-long``) are given in the table below as the worst over each run, in
+core cycles, on the design with the shortened receive paths, the GMII start
+on the first word and the 10-cycle commit.
 
 .. list-table:: Measured latency, limit 120
    :header-rows: 1
 
    * - Pair
-     - ``top_latency_short_sim``, 64 and 65 bytes
-     - ``top_latency_pairs_sim``, 64 to 1,522 bytes
+     - ``top_latency_short_sim``, 64 and 65 bytes, four frames
+     - ``top_latency_pairs_sim``, 64 to 1,522 bytes, one frame
+     - ``top_latency_pairs_b_sim``, 64 to 1,522 bytes, twelve frames
    * - 1G to 1G
      - 101.0
-     - 104.7
+     - 90.5
+     - 104.4
    * - 1G to 10G
      - 89.9
      - 96.2
+     - 109.1
    * - 10G to 1G
-     - 122.0 (over)
-     - 123.0 (over)
+     - 115.3
+     - 109.5
+     - 121.9 (over)
    * - 10G to 10G
-     - 88.0
-     - 75.5
+     - 83.9
+     - 81.6
+     - 85.5
    * - host to 1G
-     - 94.4
-     - 142.1 at 1,522 bytes (over)
+     - 92.9
+     - 102.4
+     - 104.8
    * - 1G to host
-     - 70.5
-     - 71.2
+     - 72.3
+     - 70.4
+     - 71.9
    * - host to 10G
-     - 107.8
-     - 157.4 at 1,522 bytes (over)
+     - 105.1
+     - 117.7
+     - 118.6
    * - 10G to host
-     - 78.7
-     - 81.7
+     - 78.5
+     - 81.5
+     - 88.1
 
 ``top_latency_sim`` (``make test``, 1G to 1G, 64 and 65 bytes over all 42
-calendar phases) measures 105.2, against 112.6 before the GMII start on the
-first word and 120.2 before the path was shortened.
-``top_latency_short_sim`` runs four frames per pair and size with seed 231,
-and ``top_latency_pairs_sim`` one frame per pair and size with seed 301, so
-neither covers every calendar phase of every pair. The same run of
-``top_latency_short_sim`` on the design before the GMII change gave 130.4
-for 10G to 1G, 120.7 for host to 1G and 80.1 for 1G to 10G, so a change of
-eight or ten cycles in a pair that the change does not touch is the effect
-of other calendar phases. ``top_latency_pairs_b_sim`` runs twelve and was
-not run.
-
-10G to 1G is over the limit at short frames by two cycles. The cycles over
-the budget on that path lie in the receive MAC (see the stage table). Long
-host frames are over the limit to both port kinds. The host stream accepts
-the last beat about 39 cycles before the write engine receives the last
-word, because the beats wait in the host receive path for the host port's
-write slots, and a 10G egress then also waits for the last chunks to be
-written.
+calendar phases) measures 104.6, against 112.6 before the GMII start on the
+first word and 120.2 before the path was first shortened. The short and
+one-frame runs do not cover every calendar phase of every pair. With twelve
+frames, four of 48 10G-to-1G frames of 64 and 65 bytes exceed the limit by
+up to 1.9 cycles. They wait up to 46 cycles for the 1G port's read slot, and
+the XGMII receive path takes up to 3.4 cycles more than its budget.
 
 The fixed launch latency of the specification's section 12.3 follows from
 the structure. lq_egr raises the launch pulse in the cycle before the start
