@@ -15,7 +15,8 @@ fault. The failing tests stay in ``dv/tests.list`` and are named in
 2 Features not built
 ====================
 
-The features and flow steps below are required but not built.
+The features and flow steps below are required but not built or not
+complete.
 
 .. list-table:: Features not built
    :header-rows: 1
@@ -24,11 +25,21 @@ The features and flow steps below are required but not built.
    * - Feature
      - State
    * - Formal proofs
-     - The ``formal`` target fails when run. No SymbiYosys property of the
-       invariants (chunks freed once per reference, gates, queue order,
-       exclusive slot ownership) exists yet.
+     - ``make formal`` proves the pulse crossing (``lq_sync_toggle``)
+       unbounded and checks the dual-clock FIFO (``lq_async_fifo``) only to
+       a depth of 40 steps at a hold of 7 cycles and a clock ratio of 1. The
+       unbounded FIFO proofs were undecided after 20 to 25 minutes. No proof
+       covers the descriptor free list (its harness was undecided after 15
+       minutes), the chunk free list, the queue lists or the gate walker.
+       The proofs treat each synchronizer as an exact delay.
    * - Line and branch coverage
-     - The ``coverage`` target fails when run. No coverage figure exists.
+     - ``make coverage`` exists and fails. The unit tests alone reach 96.8 %
+       of lines and 97.0 % of branches of ``rtl/``, with ``rtl/tsel`` at
+       88.8 % and 83.6 % and ``rtl/egr`` branches at 89.3 %, but
+       ``lq_egr.v`` gets no points without the whole-switch tests, and the
+       whole-switch coverage model was not built to its end. The tests do not
+       print the cover points of the test plan, so none is counted.
+       Continuous integration does not run the target.
    * - Layout
      - ``make pnr`` does not exist, so no routed netlist, hold timing,
        equivalence proof of a netlist or gate-level simulation exists.
@@ -45,123 +56,93 @@ in ``dv/known_fail.list``.
 
    * - Test or target
      - State
-   * - ``top_dr13_expiry_sim``
-     - After 5,304 multicast copies of uplink frames expire behind closed
-       gates, every chunk is free again but ``LQ_BUF_SHARED_USED`` reads
-       1,738 and ``LQ_BUF_Q_CHUNKS`` of the six queues read 176 to 194. The
-       charges of copies removed by the residence bound are not all given
-       back, so the shared pool shrinks with every such burst. Design fault,
-       not yet located. Review case DR-13 is open.
-   * - ``top_dr3_shared_sim``
-     - With the shared pool nearly full, one 1,518-byte best-effort frame
-       that the reference model counts as admitted is dropped, and the copy
-       refusal counts differ from the model's ranges. The reserved class
-       loses no frame. Not yet analysed whether the design or the model is
-       wrong.
-   * - ``top_load_host_order_sim``
-     - Host frames sharing class 0 of an uplink with uplink frames leave
-       after an uplink frame whose last byte arrived more than 24 cycles
-       later, against the order of the interface specification, section 9.3.
-       The specification does not yet say whether a host frame's arrival is
-       its last accepted beat or its commit.
-   * - ``top_overflow_xgmii_sim``
-     - XGMII frames with a receive gap below 5 bytes (every second start in
-       the word of the previous terminate) are lost and counted in no RMON
-       or drop counter. The specification gives no minimum XGMII receive gap.
-       Gaps of 5 to 11 bytes lose nothing (``top_short_gap_xgmii_sim``).
-   * - ``top_host_held_2s_sim``
-     - From a random two-state start the buffer's counter RAM is enabled with
-       an address past its depth at the first core clock edge while the core
-       reset is asserted. ``s_axis_tready`` stays low in reset.
-   * - Latency, 10G and host ingress
-     - The limit is 120 core cycles from last ingress byte to egress SFD.
-       ``top_latency_short_sim`` (``make test``) measures 124.9 for 10G to
-       1G, and ``top_latency_pairs_sim`` (``make test-long``) 142.1 and 157.4
-       for 1,522-byte host frames to 1G and 10G. The excess lies in the XGMII
-       receive path (about 17 cycles against 10), the GMII transmitter, which
-       waits for four words before it starts an unheld frame (about 8
-       cycles), and the host receive path (the last beat is taken about 39
-       cycles before the write engine has the last word). 1G to 1G measures
-       112.6 (``top_latency_sim``). No test measures latency under load.
-   * - Launch latency of held frames
-     - Held frames start their SFD 4 to 10 ns later than the fixed launch
-       latency of the interface specification, section 12.3 (1G 93.3 to
-       102.7 ns, 10G 45.6 to 52.3 ns after window open at the testbench's
-       sampling edge), each port kind within one port clock of its own
-       mean. ``top_sched_launch_sim``, ``top_sched_change_sim``,
-       ``top_sched_step_sim`` and the two ppm runs fail on this alone. The
-       specification names the driving edge in section 12.3 and the pins in
-       section 12.1, and which instant the targets refer to is not settled.
+   * - Latency, 10G to 1G
+     - Missed after two attempts. The limit is 120 core cycles from last
+       ingress byte to egress SFD. ``top_latency_pairs_b_sim`` (``make
+       test-long``, twelve frames per pair and size) measures 121.9 for 10G
+       to 1G (four of 48 such frames over the limit) and at most 118.6 for
+       every other pair kind. ``top_latency_sim`` (104.6, 1G to 1G over all
+       42 calendar phases), ``top_latency_short_sim`` (at most 115.3) and
+       ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
+       up to 46 cycles for the 1G port's read slot, and the XGMII receive
+       path takes 10.5 to 13.4 cycles against 10 in the budget.
    * - ``top_sched_far_sim``
-     - After a list change requested 3 s ahead took effect, no class 7 frame
-       left in the new list's class 7 windows. Not analysed. The test runs
-       past the 40-minute wall-clock limit of the runner, so it is in
-       ``make test-long``.
-   * - Timestamp accuracy
-     - ``top_time_accuracy_sim`` and ``top_time_accuracy_long_sim`` (10,010
-       frames, ``make test-long``): every kind lies 1.7 to 2.3 ns early on
-       average and about one stamp in ten more than 3 ns early (worst 4.25 ns,
-       10G receive) against ±3 ns. The spread, at most 4.0 ns, would fit once
-       the compensation reset values are centred. The edge at which a time
-       set takes effect (section 16) and the receive edge of section 12.1
-       are not settled.
-   * - Receive reset early in a frame
-     - A GMII receive reset within about the first 340 ns of a frame loses it
-       without the RX_ABORT drop that section 3 requires
-       (``top_reset_gmii_rx_sim``, ``top_time_pairing_sim``). Later resets
-       and XGMII resets are counted. Every stamp pairs with its own frame.
-   * - Interrupts
-     - PPS is set after the core reset although the seconds count has not
-       advanced, and ``LQ_IRQ_MASK`` bits 15 to 13 hold written ones where
-       only 13 causes are defined (``top_regs_map_sim``,
-       ``top_regs_map_reduced_sim``).
-   * - ``mac_traffic_b_vlt``
-     - XGMII port 8 leaves a mean gap of 10.64 bytes over 11 back-to-back
-       frames against at least 11.5 (seed 42). The design before the
-       transmit-disable and transmit counter changes of the MAC passes the
-       same test. Not yet analysed.
-   * - ``top_reset_gmii_tx_sim``
-     - After a transmit reset cuts a frame, the next frame for the port is
-       lost with it, which the specification allows, but the reference model
-       is told only of the cut frame and still expects the next one. The
-       model, not the design, is short. The test runs past 17 minutes, so it
-       is in ``make test-long``.
+     - The change requested 3 s ahead takes effect at its time, class 7
+       frames leave in the new list's windows and after the 2.2 s closed
+       entry, and 35,428 polled gate states agree with the model. One held
+       launch leaves 102.0 ns after window open against 93.5 ns within one
+       port clock, and the check still counts as an error a best-effort frame
+       chosen before a time set that starts 2.3 us after it while the gates
+       are closed for the restart, which section 11.3 of the interface
+       specification allows. Runs about 5 processor-minutes, in ``make
+       test-long``.
+   * - Timestamp accuracy, long run
+     - ``top_time_accuracy_sim`` (``make test``) passes: every stamp kind lies
+       within -1.7 and +2.3 ns of the true SFD instant, means +0.15 to +0.41
+       ns. The compensation reset values (24, 8, 21 and 8 ns) are 2 ns below
+       the latencies measured through the design, because stamps taken with
+       the structural values came out about 2 ns early in both directions.
+       The offset is probably the edge at which a time set takes effect
+       (section 16) and is not located. ``top_time_accuracy_long_sim``
+       (10,010 frames) has not been run since.
    * - ``top_time_slew_long_sim``
-     - A slew of +3 ns leaves the mean 10G stamp 0.51 ns off the model
-       against the 0.5 ns the test allows. Twenty stamps per mean leave about
-       0.2 ns of noise, so the test needs a larger sample to decide.
-   * - Credit shaper at the top level
-     - No top-level test and no model prediction of departures behind the
-       shaper. Section 13 of the specification does not give the frame
-       length, the departure instant, the level units or the count width
-       that a model needs.
+     - Not run whole with 200 stamps per mean. Its +3 ns slew alone passes
+       with moves of -0.04 ns (1G) and -0.15 ns (10G) and a standard error of
+       0.09 ns. The -2 ns slew is undecided.
+   * - Credit shaper expiry
+     - The expiry of an idle shaper (2^30 ns) and the 2^32 ns count wrap
+       cannot be reached at the top level. The reference model ignores the
+       expiry sweep, as section 13.5 of the interface specification allows,
+       and only the unit testbench covers expiry and the wrap.
    * - Synthesis timing of the core clock
-     - ``make synth`` (default build) gives a worst setup slack of -382 ps
-       on the core clock by static timing of the netlist before buffering,
-       in the time base seconds counter, the gate walker's cycle and offset
-       stages, the shaper's length products and bucket sizes, the meter's
-       coupling credit and the stream gate sweep. The synthesis tool's own
-       layout estimate, which buffers wide nets, meets the clock with 32 ps
-       to spare. Every port clock has over 2 ns of slack. One pipelining
-       pass (the shaper's wait stage, -410 ps before) has been made. The
-       reduced build was not synthesized.
+     - Missed after two pipelining passes. ``make synth`` (default build)
+       gives a worst setup slack of -287.2 ps on the core clock by static
+       timing of the netlist before buffering, with a total of -72,294 ps
+       over 841 endpoints (-271.7 ps and -126,813 ps over more than 1,000
+       endpoints on the design before the second pass). The synthesis tool's
+       own layout estimate misses by 135 ps. The worst paths are the window
+       room of ``lq_tsel_queue``, and ``w_end``, ``wire_free`` and the start
+       time of ``lq_tsel_port`` and ``lq_egr_port``. Paths of up to about
+       140 ps remain in the time base, gate walker, shaper and stream gate
+       sweep. Synthesis folds carry-select adders written in the RTL back
+       into one ripple chain, so the remaining wide adds need splitting
+       across cycles. Port clocks have over 2 ns of slack. The last three
+       timing commits, the later merges and the reduced build were not
+       synthesized.
    * - Continuous integration time
-     - The aim is ten minutes for ``make lint test elab``. The suite needs
-       about 81 processor-minutes before the tests added with the stream
-       gates, meters, scheduled traffic, full load and registers, and most
-       top-level tests take several minutes each. The whole-switch
-       Verilator tests run only in ``make test-long``, so continuous
-       integration runs the top-level testbench on the simulator alone.
+     - Missed after two attempts. The aim is ten minutes for ``make lint
+       test elab``. A run of ``.ci/run`` on a fresh clone took 2,920 s for it,
+       with the Verilator models built in 1,662 s beside the simulator tests,
+       while other simulations shared the machine (2,068 s for the whole
+       ``.ci/run`` on an idle machine before this round of tests and
+       runner changes). The suite holds 170 tests, 73 of them whole-switch
+       runs on the simulator of 1.5 to 6 processor-minutes each, about 140
+       processor-minutes in all, so eight cores cannot meet the aim without
+       removing work. The simulator's compiled mode was tried and rejected,
+       because it runs in two states, so the testbench's unknown-value
+       checks could never fire, and it ran slower. Tests of more than a
+       thousand frames that could move to ``make test-long`` are
+       ``top_line_rate_sim``, ``top_short_gap_xgmii_sim``,
+       ``top_overflow_xgmii_sim``, ``top_psfp_meter_b2b_sim`` and
+       ``top_dr13_expiry_sim``.
    * - Long runs
-     - None of the runs of ``dv/tests_long.list`` has been run, among them
-       the 10,000-frame timestamp run, the full frame-size sweep on every
-       port and the idle meter of ``top_psfp_meter_idle_sim`` (about 31 ms
-       of simulated time).
+     - Of ``dv/tests_long.list``, ``top_latency_pairs_sim``,
+       ``top_dr13_expiry_long_sim`` and ``top_reset_gmii_tx_sim`` were run
+       and pass, and ``top_sched_far_sim`` and ``top_latency_pairs_b_sim``
+       were run and fail as above. The others were not run, among them the 1 ms 10G
+       line-rate run of review case DR-12, the 520 us ppm runs of DR-5, the
+       10,000-frame timestamp run, the full frame-size sweeps, the idle meter
+       of ``top_psfp_meter_idle_sim`` (about 31 ms) and the whole-switch
+       tests on Verilator.
    * - Mutants
-     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 24
-       are killed. M18, M31 and M34 are argued equivalent in
-       ``dv/mutants/known_survivors.tsv`` without a proof, and no test kills
-       M20, M23 and M24. The requirement allows at most two waived.
+     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 25
+       are killed by their tests and M18 and M20 are proven equal to the
+       design. M24 and M34 are waived in ``dv/mutants/waivers.tsv``, each on
+       an argument that is not proven. M31 (the gap reload at a cut-off 1G
+       frame) survives with no killing test or proof: after a short core
+       reset the next frame leaves 17 to 19 idle bytes after the cut with or
+       without the mutant, and a miter of every port output was undecided
+       after 600 s.
 
 4 Weaknesses
 ============
@@ -194,9 +175,16 @@ verifiers or by reasoning.
        the frame leaves unheld. The latest presentation time assumes an idle
        read engine, so a held frame chosen while a long frame is still being
        read may launch late.
-   * - Commit latency
-     - Last word to enqueue takes 11 cycles against 10 in the budget for 10G
-       and host ingress. Selection and egress were shortened by 7 cycles.
+   * - Latency under load
+     - Every latency figure is taken with the switch otherwise idle. No test
+       measures latency with aligned arrivals on other ports. The XGMII
+       receive path takes 10.5 to 13.4 core cycles from last byte to last
+       word against 10 in the budget, and the stage figures of the design
+       document's probe table predate the 10-cycle commit.
+   * - Host receive pacing
+     - ``s_axis_tready`` falls for about three cycles after every 32-byte
+       chunk, so that no beat waits in the register slice for the host
+       port's write slot. The host port then accepts about 12 Gb/s.
    * - Stream gates, short entries
      - An entry shorter than 1 us makes the state that frames within 2 us of
        it find free (interface specification, section 7.3). Two consecutive
@@ -225,9 +213,76 @@ verifiers or by reasoning.
        boundaries. Stream gate outcomes within about 300 ns of a segment
        boundary after a time set are free.
    * - Reference model, transmit reset
-     - Frames lost whole in the transmit FIFO at a transmit reset are not
-       visible at the pins, so the model is not told of them. Tests of a
-       transmit reset send frames long enough that none waits whole.
+     - The model lets every frame that selection may already have taken be
+       lost whole at a transmit reset and gives the abort counters ranges.
+       The race of section 11.5 (a frame whose FCS left in the last three
+       cycles counted in ``TX_ABORT``) is not modelled, and the tests cut
+       frames mid-frame, so it does not arise.
+   * - Reference model, admission
+     - Frames dropped at commit for receive status, maximum SDU or meter are
+       not charged in the model's shared occupancy, although section 8.3
+       charges them while they are written. Dropped chunks count in it until
+       the buffer reads idle, so admissions near a full pool after drops are
+       left free.
+   * - Reference model, shaper
+     - A frame within about 0.9 us of its arrival is bounded only by that
+       arrival. Frames after a wait for the wire or a gate get windows wider
+       by ``LQ_TSEL_LEAD`` plus one longest frame. A frame that meets an
+       enable change is not checked, a departure cut off at transmit turns
+       off the latest-SFD check of its queue, time-step discards are not
+       given to the shaper model, and the host port is not checked.
+   * - Credit shaper departure instant
+     - The shaper charges a frame at its dequeue, not at its start on the
+       wire (section 13.9 of the interface specification), so a frame held
+       for its window or waiting for the wire can be followed by the next
+       frame of its class closer than L x Tp at the pins, by up to
+       ``LQ_TSEL_LEAD`` plus one frame's occupancy. The pin figures of
+       section 13.6 are derived from the presentation budget and the fixed
+       latency, not measured.
+   * - Timestamp compensation
+     - The compensation reset values are calibrated against the testbench
+       (2 ns below the measured latencies), not derived from the structure
+       alone, because an offset of about 2 ns between the time base and the
+       model is not located.
+   * - Receive reset
+     - A receive reset within about 13 ns after the SFD is sampled can clear
+       the SFD toggle before the core sees it, and that frame is lost without
+       RX_ABORT. A receive reset clears the receive FIFO, so a frame already
+       whole in it (within about 40 ns of its end) is lost and counted as
+       RX_ABORT, against section 3's rule that frames already received are
+       not affected.
+   * - GMII transmit start
+     - The GMII transmitter starts a frame on its first word. A frame whose
+       outer tag the egress removes has three words queued at the SFD, and
+       its fourth arrives with chunk 1, about 40 cycles before it is due
+       (``a_tx_chunk0_by_sfd``, ``a_tx_word_ahead``). The XGMII transmitter
+       still keeps early launches in one flag, the hazard that lost a launch
+       on GMII, and no test has shown it.
+   * - Frames longer than every window
+     - A frame whose wire occupancy is longer than every window of its class
+       is never eligible and blocks its queue for good, with no drop reason
+       or counter. The specification has no per-queue maximum SDU or
+       transmission overrun count of IEEE 802.1Q, and the reference model
+       does not predict the block. ``top_sched_launch_sim`` keeps the frames
+       into its port 1 at 760 bytes or less for this reason, because its
+       6,500 ns best-effort window holds at most 788 bytes.
+   * - MAC transmit and core_ready
+     - The transmit side of lq_mac does not use ``core_ready``, although the
+       unit ports document gives it as the condition for taking frames. No
+       test checks it.
+   * - 1G presentation
+     - A held 1G frame chosen just past the latest presentation time can
+       leave up to about a port clock late.
+   * - XGMII gap check
+     - The gap check of ``mac_traffic_*`` takes the mean of gaps under 16
+       bytes, so it passes or fails with the traffic pattern although the
+       transmitter follows the deficit idle count. It should check each run
+       of back-to-back frames as a sum.
+   * - Testbench
+     - ``lq_top_tests_psfp.svh`` defines its own ``sched_now`` and
+       ``wait_sched``, which replace the scheduling tests' versions for any
+       test written in ``lq_top_tests``. A new test must call ``super.`` to
+       reach the scheduling versions.
    * - Runt flood
      - The header FIFOs of lq_parse cannot overflow, because the write
        engines' frame queues bound them, and the MAC now drops runts of 36
@@ -239,7 +294,11 @@ verifiers or by reasoning.
        11.5).
    * - Discard walker
      - One frame at a time, at most one chunk every second cycle, in slots
-       left unused by their owners.
+       left unused by their owners. The copies of one frame are released
+       together only when they are offered together, so copies that expire
+       at different times cost one walk each, and the shared occupancy and
+       queue charges include unwalked chunks until the walker catches up, as
+       section 8.1 allows.
    * - Residence removal
      - One removal per port per cycle and at most one per queue every third
        cycle. The discard list of a port is a stack, so removed copies of one
@@ -254,7 +313,8 @@ verifiers or by reasoning.
      - The Murphi models were cut to one sending write engine (message model)
        and three chunks and one writer (pipeline model), and liveness from
        every state is not checked. Two planted faults were not caught there.
+       The message model now has 1,759,156 states and can pass the 300 s
+       limit of ``make model`` on a loaded machine.
    * - Names
-     - Abbreviated names remain in ``lq_mac_gmii_tx``, ``lq_mac_xgmii_rx``,
-       ``lq_mac_rmon``, ``lq_mac_port``, the stream table stage of lq_parse
-       and the read and write stages of ``lq_fwd_mact``.
+     - Abbreviated names remain in the stream table stage of lq_parse and the
+       read and write stages of ``lq_fwd_mact``.

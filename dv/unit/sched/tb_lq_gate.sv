@@ -546,7 +546,8 @@ module tb_lq_gate;
 
   // A change request replaced while the remainder engine is still working
   // out the cycle start of the first one. The first result must be dropped,
-  // so the base of the second request is moved by a third of a cycle.
+  // so the change time of the second request is moved by a whole cycle. The
+  // list itself cannot change while the first request is pending.
   localparam logic [2:0] PORT_WAIT = 3'd5;
 
   task automatic gate_replace_busy();
@@ -569,10 +570,10 @@ module tb_lq_gate;
       @(posedge clk);
       cycles++;
     end
-    second      = first.copy();
-    second.base = first.base + first.cycle / 3;
-    wr(TP0, LQ_GATE_ADMIN_BASE_LO, second.base[31:0]);
-    wr(TP0, LQ_GATE_ADMIN_BASE_HI, second.base[63:32]);
+    second = first.copy();
+    change = change + first.cycle;
+    wr(TP0, LQ_GATE_CHANGE_LO, change[31:0]);
+    wr(TP0, LQ_GATE_CHANGE_HI, change[63:32]);
     pend_list[TP0]   = second.copy();
     pend_change[TP0] = change;
     past_change[TP0] = 0;

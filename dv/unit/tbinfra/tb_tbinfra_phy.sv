@@ -216,10 +216,11 @@ module tb_tbinfra_phy;
                 "%s: data differs from byte %0d", sent.name, seen.first_difference(sent))
         ));
         void'(lq_tb_log::check(
-            sent.sfd_time == loop.rx_sfd[k],
+            sent.sfd_time > loop.rx_sfd[k] - GMII_NS * 1.0002 - 0.001
+                && sent.sfd_time < loop.rx_sfd[k] - GMII_NS * 0.9998 + 0.001,
             rx.name,
             $sformatf(
-                "%s: SFD recorded at %0.6f ns, sampled at %0.6f ns",
+                "%s: SFD recorded at %0.6f ns, not one clock before its sampling at %0.6f ns",
                 sent.name,
                 sent.sfd_time,
                 loop.rx_sfd[k])
@@ -365,11 +366,13 @@ module tb_tbinfra_phy;
                 "%s: data differs from byte %0d", sent.name, seen.first_difference(sent))
         ));
         void'(lq_tb_log::check(
-            k < loop.rx_sfd_edge.size() && sent.sfd_edge == loop.rx_sfd_edge[k]
-                               && sent.sfd_lane == loop.rx_sfd_lane[k],
+            k < loop.rx_sfd_edge.size()
+                && sent.sfd_edge > loop.rx_sfd_edge[k] - XGMII_NS * 1.0002 - 0.001
+                && sent.sfd_edge < loop.rx_sfd_edge[k] - XGMII_NS * 0.9998 + 0.001
+                && sent.sfd_lane == loop.rx_sfd_lane[k],
             rx.name,
             $sformatf(
-                "%s: SFD recorded at %0.6f ns lane %0d, sampled at %0.6f ns lane %0d",
+                "%s: SFD recorded at %0.6f ns lane %0d, not one clock before its sampling at %0.6f ns lane %0d",
                 sent.name,
                 sent.sfd_edge,
                 sent.sfd_lane,

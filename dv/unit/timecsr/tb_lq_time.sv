@@ -380,14 +380,6 @@ module tb_lq_time;
     rb_write(A_ADDEND_FRAC, frac);
   endtask
 
-  // nearest whole nanosecond, halves to even
-  function automatic int comp_reset(input int tenths);
-    int whole = tenths / 10;
-    int rest = tenths % 10;
-    if (rest > 5 || (rest == 5 && whole % 2 == 1)) whole++;
-    return whole;
-  endfunction
-
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -400,10 +392,11 @@ module tb_lq_time;
     expect_read(A_STATUS, 32'd0, "STATUS reset");
     expect_read(A_PPS_CTRL, 32'd0, "PPS_CTRL reset");
     expect_read(A_SLEW_RATE, 32'd0, "SLEW_RATE reset");
-    expect_read(A_COMP_RX_1G, 32'(comp_reset(LAT_RX_1G_TENTHS)), "COMP_RX_1G reset");
-    expect_read(A_COMP_TX_1G, 32'(comp_reset(LAT_TX_TENTHS)), "COMP_TX_1G reset");
-    expect_read(A_COMP_RX_10G, 32'(comp_reset(LAT_RX_10G_TENTHS)), "COMP_RX_10G reset");
-    expect_read(A_COMP_TX_10G, 32'(comp_reset(LAT_TX_TENTHS)), "COMP_TX_10G reset");
+    // compensation reset values of the specification, section 12.2
+    expect_read(A_COMP_RX_1G, 32'd24, "COMP_RX_1G reset");
+    expect_read(A_COMP_TX_1G, 32'd8, "COMP_TX_1G reset");
+    expect_read(A_COMP_RX_10G, 32'd21, "COMP_RX_10G reset");
+    expect_read(A_COMP_TX_10G, 32'd8, "COMP_TX_10G reset");
     expect_read(12'h100, 32'd0, "EVT0 CTRL reset");
     expect_read(12'h408, 32'd0, "TSF 0 rx ID empty");
     foreach (bad_offsets[i]) begin

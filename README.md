@@ -74,7 +74,7 @@ once on the development machine and are not part of continuous integration.
 | Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped | `make test` (`top_line_rate_sim`) |
 | All eleven ports loaded at once, both directions | no drop or overflow, class 7 delivered, 10G egress 9.9997 to 10.0013 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
 | Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 104.6 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 115.3 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
-| Worst latency, every pair kind, 64 to 1,522 bytes | at most 117.7 (host to 10G, 1,522 bytes) | `make test-long` (`top_latency_pairs_sim`) |
+| Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7; twelve: 10G to 1G 121.9: missed, other pairs at most 118.6 | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
 | Timestamp error against the true SFD instant, limit ±3 ns | -1.7 to +2.3 ns, means +0.15 to +0.41 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
 | Held-frame SFD after window open, limit one port clock around the fixed latency | 1G 90.6 to 99.6 ns against 93.5 ns; 1G and 10G within one port clock in the step and ppm runs | `make test` (`top_sched_change_sim`, `top_sched_step_sim`, `top_sched_ppm_*`) |
 | Credit shaper rate against the average rate | 200.2, 1,000.0 and 500.4 Mbit/s against 200, 1,000 and 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_sim`) |
@@ -82,9 +82,13 @@ once on the development machine and are not part of continuous integration.
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation | `make model` |
 | Proofs | pulse crossing proven unbounded; dual-clock FIFO checked to 40 steps only | `make formal` |
 | Line and branch coverage of `rtl/`, target 90 % | unit tests 96.8 % of lines and 97.0 % of branches, `lq_egr.v` without points: the target fails | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | MUTANT_FIGURE | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | 25 killed, M18 and M20 proven equal, M24 and M34 waived, M31 survives; 298 s with eight jobs | `make mutants` |
 
-CI_FIGURE
+A run of `.ci/run` on a fresh clone took 2,920 s for `make lint test elab`
+(models built in 1,662 s beside the tests), 298 s for `make mutants` and
+35 s for `make formal`, on the development machine while other simulations
+shared it. The aim of ten minutes for `make lint test elab` is not met
+(`doc/known_issues.rst`).
 
 ## Documents
 
