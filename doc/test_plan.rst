@@ -657,8 +657,11 @@ that the reference model does not predict. They are not written.
 5 Runs
 ======
 
-Every test of section 2 runs in ``make test`` with the bound checkers on. The
-long versions of the load tests (``load_sweep_full`` over every length from
+Every test of section 2 runs with the bound checkers on, in ``make test``
+except the runs of more than a thousand frames (``top_line_rate_sim``,
+``top_load_corner_sim``, ``top_runt_flood_sim``, ``top_psfp_meter_b2b_sim``,
+``top_short_gap_xgmii_sim`` and ``top_overflow_xgmii_sim``), which are in
+``dv/tests_long.list`` and run in ``make test-long``. The long versions of the load tests (``load_sweep_full`` over every length from
 64 to 1,522 bytes, about 1 ms, ``load_mix_long``, ``load_corner_long`` and
 ``dr13_expiry_long``) are in ``dv/tests_long.list``.
 ``top_random_init_sim`` starts ``lq_top`` from a random two-state state. The

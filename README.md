@@ -71,7 +71,7 @@ once on the development machine and are not part of continuous integration.
 |---|---|---|
 | Verilator `-Wall` and slang, default and reduced build | clean | `make lint` |
 | Synthesis lint: latches, loops, undriven or multiply driven nets, both builds | clean | `make elab` |
-| Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped | `make test` (`top_line_rate_sim`) |
+| Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped | `make test-long` (`top_line_rate_sim`) |
 | All eleven ports loaded at once, both directions | no drop or overflow, class 7 delivered, 10G egress 9.9997 to 10.0013 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
 | Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 104.6 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 115.3 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
 | Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7; twelve: 10G to 1G 121.9: missed, other pairs at most 118.6 | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
@@ -117,8 +117,10 @@ make -k -j"$(nproc)" lint test elab
 `make test` builds the model of each testbench top once, all models in
 parallel, and then runs the tests of `dv/tests.list` from them, `TEST_JOBS`
 at a time. `make test-long` runs `dv/tests_long.list` the same way, outside
-continuous integration: the whole-switch tests on Verilator, the 10,000-frame
-timestamp run, the full frame-size sweeps and the millisecond runs.
+continuous integration: the whole-switch tests on Verilator, the runs of
+more than a thousand frames (the 10,000-frame timestamp run, the 1G line
+rate, the load corner, the runt flood, the back-to-back meter and the two
+XGMII bursts), the full frame-size sweeps and the millisecond runs.
 `make model` runs the Murphi models, `make coverage` the line and branch
 coverage on Verilator and `make synth` the whole-design synthesis, all
 outside continuous integration. `.ci/run` also runs `make mutants` (the
