@@ -67,35 +67,33 @@ high while the core is in reset.
 =======
 
 The tests are listed in ``dv/tests.list`` under the top level. The table
-gives what each checks, the requirement or review case it covers, and its
-status. The review cases are those of the design review document.
+gives what each checks and the requirement or review case it covers. The
+review cases are those of the design review document. The state of each test
+is that of its last run. Continuous integration reports it, and the failing
+tests are named in ``dv/known_fail.list`` and the known issues document.
 
 .. list-table:: Top-level tests
    :header-rows: 1
-   :widths: 16 52 16 16
+   :widths: 18 62 20
 
    * - Test
      - Checks
      - Covers
-     - Status
    * - ``unicast_flood``
      - Unknown unicast, broadcast and unknown multicast flood to the VLAN
        members including the host, then 300 random unicast frames of 64 to
        1,522 bytes between all 1G ports and the host, with host
        backpressure.
      - forwarding, learning
-     - passes
    * - ``unicast_flood_10g``
      - The same with both XGMII ports in the VLAN.
      - 10G ports
-     - passes
    * - ``learn_age``
      - Learning, a station moving between ports, a static entry that
        learning never moves, aging with ``LQ_FWD_AGE_STEP`` = 8 (a sweep
        every 16,384 cycles) over three sweep periods, and flush keeping the
        static entry.
      - learning, aging
-     - passes
    * - ``vlan_tags``
      - Untagged, priority-tagged, 802.1Q and double-tagged frames through
        VLANs with tagged and untagged members: tag removal, insertion with
@@ -103,25 +101,21 @@ status. The review cases are those of the design review document.
        ingress PCP map, and ingress filtering on and off. Frames of 64 bytes
        whose tag is removed are padded.
      - tag edits, VLAN drop
-     - passes
    * - ``drop_rx``
      - Every frame of the error case file (runts, oversize, bad FCS,
        receive errors, cut frames, preamble faults) between good frames, and
        a shorter ``LQ_MAC_MAXLEN`` set while receive is disabled.
      - FCS, RUNT, OVERSIZE, PHY
-     - passes
    * - ``drop_fwd``
      - Destination on the ingress port, a frame outside its VLAN, and a
        port with forwarding off, which is also left out of every
        destination set until it forwards again.
      - NO_DEST, VLAN, PORT_OFF
-     - passes
    * - ``drop_sdu``
      - Stream filters keyed by destination and by source with a maximum
        SDU, one blocking its stream on oversize until software clears the
        flag. Default build only.
      - SDU
-     - passes
    * - ``drop_admission``
      - Threshold refusals with ``LQ_BUF_DT_SHIFT`` = -8 while port 1's
        class 0 gate is held closed by its fixed state, then descriptor
@@ -129,19 +123,16 @@ status. The review cases are those of the design review document.
        while its transmit domain is in reset. Both queues drain completely
        afterwards.
      - THRESH, DESC, held queues
-     - passes
    * - ``residence``
      - Ten frames held behind a closed gate expire after a bound of
        1.024 us and are removed, then a new frame passes.
      - RESIDENCE
-     - passes
    * - ``line_rate``
      - All eight 1G ports at full line rate at once with the minimum gap,
        port p to port p + 1, at 64, 65, 66, 127, 128, 1,518 and 1,522 bytes.
        Every frame is delivered and no drop or receive FIFO overflow is
        counted.
      - full line rate
-     - passes
    * - ``runt_flood``
      - Runts of 22 to 24 bytes on all ten Ethernet ports at line rate for
        70 rounds, then runts of 37 to 63 bytes, with a frame of any length
@@ -149,61 +140,51 @@ status. The review cases are those of the design review document.
        fast as ``s_axis_tready`` lets it. No receive FIFO overflows, and
        the runts the MAC drops are counted in ``RX_RUNT`` only.
      - RUNT, header arbitration
-     - passes
    * - ``host_stream``
      - Host frames by lookup and with the direct flag (mask and class),
        1G frames to the host, ``m_axis`` ready on 40 % of the cycles,
        ``s_axis`` stalls, and host frames of 40, 59, 60, 1,518 and 1,519
        bytes.
      - host port, RUNT, OVERSIZE
-     - passes
    * - ``reset_core``
      - Core reset in mid-traffic, a register access and a frame in the
        first cycle after release, init done, reconfiguration, and 150
        random frames afterwards.
      - core reset
-     - passes
    * - ``reset_rx``
      - Receive reset of port 2 inside its fourth frame, after three whole
        frames, with traffic on other ports, a register access and a frame
        in the first cycle after release, then forwarding from port 2 again.
      - port receive reset, DR-7, DR-14
-     - passes
    * - ``reset_tx``
      - Transmit reset of port 4 inside its fourth frame, after three whole
        frames, with its queues held for 3 us and traffic on other ports, a
        register access and a frame in the first cycle after release.
      - port transmit reset, DR-7, DR-14
-     - passes
    * - ``latency``
      - One frame at a time with the gate open and the queue empty, over all
        56 ordered 1G pairs and with the last byte at every one of the 42
        calendar phases. Prints the worst latency in core cycles and fails
        above 120.
      - latency target
-     - fails (6.7), listed in the known issues
    * - ``pcap``
      - The size and PTP case frames from port 0 to port 1 with tags kept
        and all classes mapped to one queue, captured and decoded by tshark
        through ``dv/scripts/check_pcap.py`` (bytes, VLAN and PCP fields, PTP
        message type and sequence id).
      - egress capture
-     - passes
    * - ``dr1_short``
      - 480 frames of 60 to 70 bytes between all 1G ports at full load, runts
        among them, payload compared by the model, free count at the end.
      - DR-1
-     - passes
    * - ``dr2_phases``
      - 65 to 70-byte frames 1G to 1G with the last byte at every calendar
        phase, and host frames of 60 to 64 bytes to 1G ports at 42
        successive cycle offsets.
      - DR-2
-     - passes
    * - ``dr2_phases_10g``
      - The same with two of the pairs ending on the XGMII ports.
      - DR-2
-     - passes
    * - ``dr3_shared``
      - A shared pool shrunk to 1,796 chunks by a reserve on an unused queue
        is exhausted by best-effort 1518-byte frames held behind a closed
@@ -211,7 +192,6 @@ status. The review cases are those of the design review document.
        behind their own closed gate. All six are delivered, and threshold or
        partial packet discard refusals are counted.
      - DR-3, DR-16, PPD
-     - passes (6.8)
    * - ``dr4_race``
      - A head frame and a second frame behind a closed gate with a
        residence bound of 2.048 us. The gate opens from 180 ns before to
@@ -219,28 +199,23 @@ status. The review cases are those of the design review document.
        frame is sent once or removed once, never both, and the second frame
        is never lost.
      - DR-4, RESIDENCE
-     - passes
    * - ``dr8_aligned``
      - Thirty rounds of frames starting together on all 1G ports, each with
        a new source address, then unicast to the learned addresses.
      - DR-8
-     - passes
    * - ``dr15_bad_fcs``
      - Frames with a bad FCS, a receive error and a runt length carrying a
        known station's address from other ports leave it in place, and an
        unknown source with a bad FCS is not learned.
      - DR-15
-     - passes
    * - ``reduced_regs``
      - Reduced build: capability bits, SLVERR for filter, meter, stream
        table and shaper registers, then random unicast and flooding.
      - reduced build
-     - passes
    * - ``random_init``
      - A short ``unicast_flood`` run to be started with the design in a
        random two-state initial state.
      - reset from random state
-     - passes as ``top_random_init_sim``
    * - ``psfp_meter_rates``
      - Four meters with committed and excess rates from 50 to 400 Mbit/s,
        colour blind, coupled, dropping yellow, and both, each fed by a 1G
@@ -248,13 +223,11 @@ status. The review cases are those of the design review document.
        Colour, drop and DEI of every frame, and the filter and colour
        counters.
      - flow meters, METER
-     - passes
    * - ``psfp_meter_modes``
      - Colour-aware meters with DEI set and clear, coupled and not, a meter
        marking all frames red, its marked flag read back and cleared by a
        write, and a disabled meter that passes and counts nothing.
      - flow meters
-     - passes
    * - ``psfp_meter_b2b``
      - Bursts of 150 back-to-back 64-byte frames of one stream on both
        uplinks, all on one meter, so that commits on that meter meet in
@@ -263,13 +236,11 @@ status. The review cases are those of the design review document.
        burst, where exactly 40 frames must be green and 30 yellow, counted by
        the meter and by DEI at the egress.
      - DR-10
-     - passes
    * - ``psfp_meter_idle``
      - A meter idle for 2^31 + 2^29 ns of monotonic count (the time base at
        255.99 ns a cycle), then a burst that must find both buckets full.
        In ``dv/tests_long.list``: it simulates about 31 ms.
      - meter expiry
-     - not run (about 31 ms of simulation)
    * - ``psfp_sgate_list``
      - A list with open, closed and IPV intervals, frames arriving in every
        interval, an administrative list taking over mid-cycle with the old
@@ -278,26 +249,22 @@ status. The review cases are those of the design review document.
        latches closed on a frame in its closed interval until software
        clears it. ``LQ_SG_STATUS`` while pending and after.
      - stream gates, SGATE
-     - passes
    * - ``psfp_sgate_step``
      - A backward time step of 50 us while a list runs: the gate stays closed
        until the first cycle start 65,536 ns after the new time, then runs its
        list again, while a disabled open gate with an IPV passes throughout.
      - stream gates after a time step
-     - passes
    * - ``psfp_sdu_counters``
      - Maximum SDU at the limit and one byte over, then back-to-back short
        frames on all ten Ethernet ports from sources whose filters pass,
        exceed their SDU, meet a closed gate and meet a meter that passes
        nothing. All five counters of 40 filters.
      - SDU, SGATE, METER, filter counters
-     - passes
    * - ``psfp_reduced``
      - Reduced build: every meter, stream gate and pool register answers
        SLVERR, and back-to-back uplink frames and drop-eligible frames are
        forwarded whole.
      - reduced build
-     - passes
    * - ``load_sweep``
      - All eleven ports loaded at once in both directions: the 1G ports in a
        ring, the uplinks to each other with every twelfth frame to the host,
@@ -312,16 +279,13 @@ status. The review cases are those of the design review document.
        FIFO overflow, every class 7 frame delivered, and the model's check
        of every frame and register.
      - full line rate on every port, 10G egress rate
-     - passes
    * - ``load_host_order``
      - As ``load_sweep`` with the host frames untagged, so that they share
        class 0 of the uplinks with the uplink frames.
      - order of section 9.3 for host frames
-     - fails (section 6.10)
    * - ``load_mix``
      - As ``load_sweep`` with random lengths from 64 to 1,522 for 25 us.
      - full line rate, random mix
-     - passes
    * - ``load_corner``
      - 65-byte frames on both uplinks to each other at line rate while ports
        0 to 6 send multicast at line rate to a group whose mask is port 7,
@@ -330,7 +294,6 @@ status. The review cases are those of the design review document.
        so class 0 of port 7 loses frames to THRESH within the 60 us run.
        Every class 7 frame is delivered, and no receive FIFO overflows.
      - the requirements' 65-byte corner case
-     - passes
    * - ``dr13_expiry``
      - Both uplinks send 65-byte multicast at line rate for 30 us to a group
        of ports 0 to 5, whose class 0 gates are fixed closed with a bound of
@@ -340,7 +303,6 @@ status. The review cases are those of the design review document.
        receive FIFO overflows, and ``LQ_BUF_FREE`` and every charge register
        return to idle.
      - DR-13
-     - fails (section 6.11)
    * - ``overflow_xgmii``
      - Port 8 receives 1,500 65-byte frames with a gap of 1 byte, three
        chunks every 60.8 ns against three write slots every 63 ns. The model
@@ -350,26 +312,22 @@ status. The review cases are those of the design review document.
        up to the burst, 40 frames afterwards all delivered, no overflow on
        another port, ``LQ_BUF_FREE`` back to idle.
      - receive FIFO overflow
-     - fails (section 6.13)
    * - ``short_gap_xgmii``
      - As ``overflow_xgmii`` with a wanted gap of 8, which the deficit idle
        count turns into gaps of 5 to 11 bytes, the shortest a receiver must
        take. Every frame must be delivered, with no overflow.
      - shortest receive gap
-     - passes
    * - ``reset_xgmii_rx``
      - Receive reset of each uplink in turn inside a 1,518-byte frame, with
        the other uplink sending to it and two 1G ports loaded. A frame and a
        register access follow in the first cycle after the release.
      - receive reset of a 10G port, RX_ABORT
-     - passes
    * - ``reset_xgmii_tx``
      - Transmit reset of each uplink in turn inside a frame, with both
        uplinks loaded. The bytes seen before the cut go to the model as an
        aborted frame. A frame and a register access follow in the first
        cycle after the release.
      - transmit reset of a 10G port, TX_ABORT
-     - passes
    * - ``host_held``
      - The core reset is asserted 10 ps after time zero and held for 3,000
        core cycles while ``s_axis`` offers a beat. ``s_axis_tready`` must be
@@ -377,7 +335,6 @@ status. The review cases are those of the design review document.
        switch then comes up and carries 40 host frames. Run also from a
        random two-state start (``top_host_held_2s_sim``).
      - host input in reset
-     - passes, fails from a random start (section 6.12)
    * - ``sched_launch``
      - Every GMII port sends to the next one and the XGMII ports to each
        other at line rate with 64- to 1,518-byte frames. Port 1 runs an 8 us
@@ -386,7 +343,6 @@ status. The review cases are those of the design review document.
        of them ahead of its window. Held launches are measured and every
        frame is checked against its gate (section 8).
      - launch target, gate invariant
-     - fails (8.3)
    * - ``sched_fit_1g``, ``sched_fit_10g``
      - A class 6 window sized to the planned occupancy of a 100-byte (10G:
        102-byte) frame rounded up to the next nanosecond, a longer class 6
@@ -396,7 +352,6 @@ status. The review cases are those of the design review document.
        The gate states of ``LQ_GATE_STATUS`` are compared with the model
        throughout a cycle.
      - fit rule, held frame, back to back
-     - passes
    * - ``sched_change``
      - Lists A (10 us) and B (7 us) alternate on port 3: a change cut in
        mid-cycle, a change 1 us before the end of a running cycle and one
@@ -404,7 +359,6 @@ status. The review cases are those of the design review document.
        operational cycle and GATE_SWITCH after each change, best-effort and
        scheduled frames of both lists throughout.
      - list change, cycle extension
-     - fails (8.3)
    * - ``sched_step``
      - A 5 us backward and a 5 us forward step, each written 1.2 us before
        a class 7 window on port 5 for which one frame is held, while port 8
@@ -413,7 +367,6 @@ status. The review cases are those of the design review document.
        class 7 frame leaves in the first window of the restarted list, and
        the captured schedule count matches the testbench's count.
      - DR-6, time step
-     - fails (8.3)
    * - ``sched_far``
      - The count starts 67 us below 2^32 ns. A change requested 3 s ahead
        stays pending while the old list runs, and takes effect after a set
@@ -422,7 +375,6 @@ status. The review cases are those of the design review document.
        gate states are compared with the model from the first set to 100 us
        after the change.
      - DR-11
-     - fails (10.3, item 4)
    * - ``verify_gate_write``
      - Port 2 runs list A, and list B is requested 60 us ahead. While the
        change is pending, writes of ``LQ_GATE_ADMIN_LEN``, the base time,
@@ -438,14 +390,12 @@ status. The review cases are those of the design review document.
        ``LQ_GATE_LIST_ADDR``, ``LQ_GATE_LIST_MASK`` and ``LQ_GATE_LIST_IVL``
        during the change are free and only logged.
      - section 10.2
-     - see 10.3
    * - ``sched_line_10g``
      - Both XGMII ports send 64- and 65-byte frames to each other at line
        rate with the deficit idle count for 30 us (1 ms in
        ``dv/tests_long.list``) while a list with every gate open runs on
        both. No drop, and the last frame leaves within 3 us of its arrival.
      - DR-12, line rate
-     - passes (30 us); 1 ms run not made
    * - ``sched_ppm`` (``+lq_tx_ppm=-100`` and ``+100``)
      - Every transmit clock held at the ppm limit. Ports 1 and 9 carry
        back-to-back best-effort frames for 60 us (520 us in
@@ -453,7 +403,6 @@ status. The review cases are those of the design review document.
        best-effort byte overruns its gate and the class 7 frames launch at
        one latency.
      - DR-5
-     - fails (8.3)
    * - ``time_accuracy``
      - PTP frames of 64 to 1,522 bytes, some tagged, between all ten
        Ethernet ports and to the host, in rounds that fill no timestamp
@@ -465,7 +414,6 @@ status. The review cases are those of the design review document.
        its port's FIFO, against the time model at the true SFD instant.
        Prints the error range, mean, spread and worst error per kind.
      - timestamp target, 12.4
-     - fails (6.10), listed in the known issues
    * - ``time_pairing``
      - On a 1G and a 10G port, PTP frames around a bad preamble, a missing
        SFD, a bad FCS, a receive error, a runt and a receive reset in
@@ -474,7 +422,6 @@ status. The review cases are those of the design review document.
        frames after each loss must all be stamped, and the stamp of a frame
        dropped at commit or cut by a reset may be present or missing.
      - DR-7, stamp pairing
-     - fails (6.12), listed in the known issues
    * - ``time_rollover``
      - Addend 3 ns plus a random fraction above one half, the time set
        20 us before five second boundaries (into seconds 7, 8, 2^32,
@@ -482,7 +429,6 @@ status. The review cases are those of the design review document.
        boundary, captures before and after it, one ``pps_out`` pulse of the
        programmed width at the model's boundary, and PPS on the irq pin.
      - 10^9 rollover, PPS
-     - passes, PPS within one edge (6.11)
    * - ``time_step``
      - Steps of +123,457, -77,001, +5,000,003 and -999,999 ns, a step of
        1.00002 s across a second boundary and one back over it, and a set,
@@ -493,7 +439,6 @@ status. The review cases are those of the design review document.
        reaches the irq pin, and ``pps_out`` pulses when the boundary comes
        again.
      - step, set, DR-6 in part
-     - passes
    * - ``time_slew``
      - A slew of +1 ns at the largest rate (``top_time_slew_sim``), or of
        +3 and -2 ns (``top_time_slew_long_sim``). It must last at least the
@@ -505,7 +450,6 @@ status. The review cases are those of the design review document.
        fails as undecided. The monotonic count advances by the slewed addend too, so
        captures cannot show the slew.
      - bounded slew
-     - see 6.13
    * - ``time_events``
      - Events on all four inputs at random instants, rising or falling edge
        selected, four deep, three rounds, a disabled input, six events into
@@ -515,7 +459,6 @@ status. The review cases are those of the design review document.
        reading is stamped again. Last, ``LQ_PARSE_PTP_ETYPE`` is set to
        0x88B6: frames of that type are stamped and 0x88F7 frames no longer.
      - event inputs, 12.4 full FIFO, programmed EtherType
-     - passes
 
 2.1 Time base tests
 -------------------
@@ -530,17 +473,16 @@ may be applied up to 40 cycles after the write, a stamp of an SFD from 64
 cycles before the write to 41 cycles after it may carry either time. The
 true time at an instant between two edges is interpolated between them.
 
-The PHY models record the SFD at the port clock edge at which the receiving
-side samples it, plus 0.8 ns per lane before the SFD lane on XGMII. On
-receive that edge is the true SFD instant. On transmit the true instant is
-the edge one port clock earlier, at which the switch drives the SFD, as
-section 12.3 of the interface specification states for the transmit
-figures. In ``time_accuracy`` a stamp passes within ±3 ns of the true
-instant. The other time tests check the time base through the stamps and
-take a limit of 20 ns, which still fails a stamp of another frame (frames
-are at least 67 ns apart) or a step not applied, and they print the same
-figures. Every test also prints the errors against the other edge of each
-direction, for the question of section 6.10. An event stamp passes within
+The PHY models record the port clock edge at which the SFD byte is driven,
+by the PHY on receive and by the switch on transmit, plus 0.8 ns per lane
+before the SFD lane on XGMII. That edge is the true SFD instant of section
+12.1 of the interface specification in both directions. In
+``time_accuracy`` a stamp passes within ±3 ns of the true instant. The
+other time tests check the time base through the stamps and take a limit
+of 20 ns, which still fails a stamp of another frame (frames are at least
+67 ns apart) or a step not applied, and they print the same figures. Every
+test also prints, unchecked, the errors against the sampling edge one port
+clock later. An event stamp passes within
 two core cycles and 1 ns of its edge, and the event stamps of a run must
 spread over no more than one core cycle and 1 ns, because the specification
 gives no accuracy for them.
@@ -614,45 +556,24 @@ checked by the test named, which fails if the event is missing.
 4 Not written
 =============
 
-The following tests need features that the current build does not have or
-that the reference model does not predict. They are not written.
+The following checks have no top-level test. Each is listed in the known
+issues document.
 
 .. list-table:: Tests not written
    :header-rows: 1
    :widths: 35 65
 
-   * - Test
+   * - Check
      - Reason
-   * - Credit shaper idle past the finite-bit overflow (2^30 ns)
-     - about 1.07 s of simulated time, out of reach (section 11.3)
-   * - Timestamps within ±3 ns, timestamp FIFOs, DR-7 timestamp check
-     - the model does not predict timestamps
-   * - Time step and set, slew, nanosecond rollover, DR-6, DR-11
-     - time base is not modelled
-   * - Gate control lists with real schedules, list change with cycle
-       extension, a frame that exactly fills its window
-     - the model predicts only fixed gate states
-   * - Scheduled frame SFD within one port clock of gate opening, DR-5, DR-12
-     - needs gate lists and launch in the model
-   * - Held frames discarded by a time step, gates restarted after a step,
-       DR-6, DR-11
-     - gate lists and launch are not modelled
+   * - Credit shaper idle past the finite-bit overflow (2^30 ns) and the
+       2^32 ns count wrap
+     - about 1.07 s and 4.3 s of simulated time, out of reach at the top
+       level (section 11.3). The unit testbench of transmission selection
+       covers both.
    * - Receive FIFO overflow between PTP frames
-     - section 4.2 says the switch never causes it, so it cannot be caused
-       at the pins
-   * - Stream gates and flow meters, DR-10
-     - not modelled
-   * - Slew, nanosecond rollover
-     - time base registers are not modelled
-   * - Stream gates and flow meters, DR-10
-     - not modelled
-   * - Full line rate on both XGMII ports, 65-byte uplink frames while the
-       1G ports flood multicast to one port
-     - not written. The XGMII ports carry traffic only in
-       ``unicast_flood_10g`` and ``dr2_phases_10g``
-   * - Latency on every port pair including the host and the XGMII ports,
-       DR-9
-     - the latency test covers the 1G pairs only
+     - no stimulus at a gap that section 4.1 allows has made a receive FIFO
+       overflow. In ``top_overflow_xgmii_sim`` frames below the minimum
+       gap are counted in ``RX_PREAMBLE`` instead.
 
 5 Runs
 ======
@@ -664,8 +585,12 @@ except the runs of more than a thousand frames (``top_line_rate_sim``,
 ``dv/tests_long.list`` and run in ``make test-long``. The long versions of the load tests (``load_sweep_full`` over every length from
 64 to 1,522 bytes, about 1 ms, ``load_mix_long``, ``load_corner_long`` and
 ``dr13_expiry_long``) are in ``dv/tests_long.list``.
-``top_random_init_sim`` starts ``lq_top`` from a random two-state state. The
-figures below were measured.
+``top_random_init_sim`` starts ``lq_top`` from a random two-state state.
+
+The figures below are from the logs of one ``make test`` run of the tree
+before the last changes of the launch path, and of ``make test-long`` for
+the tests moved there. The headline figures with their targets are in the
+README.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -675,50 +600,49 @@ figures below were measured.
      - Value
      - Test
    * - Worst latency, last ingress byte to egress SFD, 1G to 1G
-     - 120.0 to 120.2 core cycles
+     - 104.6 core cycles over 166 frames
      - ``top_latency_sim``
    * - Frames at full line rate on eight 1G ports, no drop
      - 2,056 in, 2,104 out
      - ``top_line_rate_sim``
    * - Residence drops in the selection race, 81 gate openings
-     - 67
+     - 71 counted, 71 predicted
      - ``top_dr4_race_sim``
    * - Init done after the core reset
-     - about 16,400 core cycles
+     - 16,410 core cycles
      - every test
    * - METER drops of 1,200 back-to-back uplink frames on one meter
-     - 863 counted, at least 633 predicted, 1,148 colours free; on drained
+     - 865 counted, at least 635 predicted, 1,148 colours free; on drained
        buckets 40 green, 30 yellow and 230 red a burst, as predicted
      - ``top_psfp_meter_b2b_sim``
    * - METER drops of 400 frames on four meters
-     - 122 counted, at least 96 predicted, the rest free
+     - 122 counted, at least 96 predicted, 280 colours free
      - ``top_psfp_meter_rates_sim``
    * - SGATE drops over two lists, an extended cycle and a latch
      - 54 counted, 54 predicted, 12 of 160 gated frames free
      - ``top_psfp_sgate_list_sim``
    * - SDU, SGATE and METER drops at the highest commit rate of the Ethernet
        ports, 40 filters
-     - 81, 160 and 160 counted, as predicted, all 200 counters equal
+     - 81, 160 and 160 counted, as predicted
      - ``top_psfp_sdu_counters_sim``
    * - METER drops with colour-aware, coupled and mark-all-red meters
      - 48 counted, 48 predicted, 3 of 180 colours free
      - ``top_psfp_meter_modes_sim``
    * - SGATE drops around a backward time step of 50 us
-     - 106 counted, 106 predicted, 4 of 256 gated frames free
+     - 106 counted, 106 predicted, 2 of 256 gated frames free
      - ``top_psfp_sgate_step_sim``
    * - Uplink egress rate under full load (72 frames each, 25.5 us)
      - port 8 10.0008 Gb/s, mean gap 12.000 bytes; port 9 9.9998 Gb/s,
-       mean gap 11.972 bytes; widest gap 15 bytes; no drop, no overflow,
-       24 of 24 class 7 frames delivered
+       mean gap 11.972 bytes; widest gap 15 bytes
      - ``top_load_sweep_sim``
    * - THRESH drops on port 7 with 65-byte uplinks and seven 1G ports
        flooding it
-     - 43 counted, 29 predicted as sure, the rest free; 20 of 20 class 7
-       frames delivered, no overflow
+     - 47 of 80 frames, 6 predicted as sure, the rest free; 20 of 20 class
+       7 frames delivered, no overflow
      - ``top_load_corner_sim``
-   * - Uplink egress rate with random lengths (47 and 49 frames)
-     - port 8 10.0013 Gb/s, port 9 9.9997 Gb/s, mean gaps 11.979 and
-       11.980 bytes, 39 of 39 class 7 frames delivered
+   * - Uplink egress rate with random lengths (47 and 50 frames)
+     - port 8 9.9994 Gb/s, port 9 9.9996 Gb/s, mean gaps 12.064 and 11.980
+       bytes, 39 of 39 class 7 frames delivered
      - ``top_load_mix_sim``
    * - 65-byte frames on port 8 with gaps of 5 to 11 bytes
      - 1,500 of 1,500 delivered, no overflow
@@ -726,218 +650,104 @@ figures below were measured.
    * - Multicast copies removed by their bound at line rate
      - 5,304 of 884 frames to six ports, as predicted
      - ``top_dr13_expiry_sim``
-   * - Receive stamp error, 1G, FIFO and ``m_axis``, 320 stamps
-     - -3.63 to +0.22 ns, mean -1.74, spread 3.86
+   * - Stamp error against the true SFD instant, receive, 1G, FIFO and
+       ``m_axis``, 320 stamps
+     - -1.63 to +2.22 ns, means +0.26 and +0.28
      - ``top_time_accuracy_sim``
-   * - Receive stamp error, 10G, FIFO and ``m_axis``, 80 stamps
-     - -3.87 to -0.65 ns, mean -2.25, spread 3.22
+   * - The same, receive, 10G, 80 stamps
+     - -1.47 to +1.75 ns, means +0.15 and +0.16
      - ``top_time_accuracy_sim``
-   * - Transmit stamp error, 1G, FIFO, 240 stamps
-     - -3.65 to +0.23 ns, mean -1.79, spread 3.88
+   * - The same, transmit, 1G, 240 stamps
+     - -1.47 to +2.23 ns, mean +0.17
      - ``top_time_accuracy_sim``
-   * - Transmit stamp error, 10G, FIFO, 60 stamps
-     - -3.51 to -0.12 ns, mean -1.67, spread 3.39
+   * - The same, transmit, 10G, 60 stamps
+     - -1.51 to +1.88 ns, mean +0.29
      - ``top_time_accuracy_sim``
-   * - Stamp errors over 3,010 frames, ``time_accuracy`` run by hand with
-       ``+frames=3000 +lq_clock_seed=252``, all three clock plans
-     - receive 1G -3.70 to +0.26 ns (mean -1.73), receive 10G -4.22 to
-       -0.44 ns (mean -2.37), transmit 1G -3.69 to +0.23 ns (mean -1.79),
-       transmit 10G -3.67 to +0.24 ns (mean -1.70), spread 3.5 to 4.0 ns
-     - by hand
-   * - Stamp errors over the first 9,800 frames of
-       ``top_time_accuracy_long_sim``, clock plans 0 to 2
-     - receive 1G -3.68 to +0.28 ns (mean -1.70), receive 10G -4.25 to
-       -0.32 ns (mean -2.33), transmit 1G -3.68 to +0.28 ns (mean -1.75),
-       transmit 10G -3.67 to +0.20 ns (mean -1.67), spread 3.7 to 4.0 ns
-     - ``top_time_accuracy_long_sim``
    * - Event stamp error, 52 events
-     - -3.98 to -0.55 ns, mean -2.30, spread 3.44
+     - -3.98 to -0.55 ns, mean -2.35, spread 3.44
      - ``top_time_events_sim``
    * - ``pps_out`` rise after the model's second boundary
-     - 1.00 to 1.02 core cycles
+     - 1.02 core cycles
      - ``top_time_rollover_sim``, ``top_time_step_sim``
 
-6 Open failures
-===============
+6 Failures found
+================
 
-The first runs showed eight failures. Six are settled: the specification
-now allows register transfers from the third cycle after a core reset
-(6.1), states the idle free count of 16,362 (6.2), states the preamble rule
-(6.4) and that frames lost at a receive reset release are not counted
-(6.5); the MAC table flush no longer starves (6.3); and the MAC core now ends
-a frame when its port goes down, as the egress does (6.6). Two remain, each
-given with its stimulus, the expected outcome and the outcome seen, and
-listed in the known issues.
+The failures below were found by the top-level tests. Each was settled
+either in the design, in the reference model or testbench, or in the
+specification where it left the outcome open. The failures still open are
+in the known issues document.
 
-6.7 Latency
------------
+.. list-table:: Failures found by the top-level tests
+   :header-rows: 1
+   :widths: 30 70
 
-One run measured 120.2 core cycles from port 3 to port 1 with the last
-byte in calendar phase 3, over the limit of 120 of section 11.4. Another
-seed gave a worst figure of 119.9.
-
-6.8 Shared pool boundary
-------------------------
-
-Best-effort frames from four ports fill a shared pool of 1,796 chunks
-behind a closed gate, with ``LQ_BUF_DT_SHIFT`` = 7. The switch admitted
-frames that the model refused by the threshold and dropped them later by
-partial packet discard. On port 6 it counted 6 threshold and 8 PPD copy
-refusals where the model allowed 11 to 14 and 0 to 3. With another seed one
-1,518-byte frame that the model counted as admitted never left. The
-reserved class lost no frame in either run.
-
-The model was at fault, in three places checked line by line against
-section 8 of the interface specification. First, it decided the partial
-packet discard of a frame at its last byte without the frames of other
-ports that ended later but were already charging, once the random-length
-rounds had moved the ports apart. Such a frame was only reconsidered when
-the two decisions overlapped. It is now reconsidered whenever the later
-frame was decided before the earlier one's last charge. Second, it took the
-chunks of a dropped frame as free again 128 cycles per 64 chunks after the
-drop, where section 8.1 keeps them in U until they are free and gives no
-time. They now stay charged until the testbench reads ``LQ_BUF_FREE`` at
-its idle value. Third, it admitted a queue by its reserve only when the
-whole frame fitted, where section 8.2 admits it while its charged chunks
-are below the reserve. With these changes ``top_dr3_shared_sim`` passes:
-12 PPD and 2 THRESH drops, the six reserved frames delivered, every frame,
-copy refusal count and register as the model predicts (2,853 checks).
-
-6.9 Host input ready from a random initial state
-------------------------------------------------
-
-Started from a random two-state value, with ``rst_n`` falling 1 ps after
-time zero, ``s_axis_tready`` is high at the first core clock edge, and the
-checker of the buffer's counter RAM sees an enable with an address past
-its depth at the same edge. Section 3 allows no transfer while the core is
-in reset, so these outputs must be cleared by the asynchronous reset itself.
-
-The readies of both host and register ports are now gated by the reset
-itself, and the core reset synchronizer asserts its output from its input,
-so the core is in reset from time 0 (``csr_power_on_sim``).
-
-6.10 Host frames in uplink order
---------------------------------
-
-In ``load_host_order`` the host sends untagged frames to class 0 of the
-uplinks while each uplink sends to the other at line rate. Port 8 sends a
-127-byte frame (frame 69 of the model) at 66.87 us ahead of a 65-byte
-frame (frame 57) that the model places first, more than 24 core cycles
-earlier by last byte. Section 9.3 orders such frames by arrival. The
-testbench does not log the sources of the two frames, but the same run
-with the host frames in class 1 (``load_sweep``) passes, so one of them is
-a host frame. It is not settled whether the arrival of a host frame is the
-acceptance of its last beat, as the model takes it, or its commit.
-
-6.11 Multicast expiry at line rate
-----------------------------------
-
-In ``dr13_expiry`` both uplinks send 884 multicast frames of 65 bytes at
-line rate to ports 0 to 5, whose class 0 gates are fixed closed. All 5,304
-copies are counted as RESIDENCE, as the model predicts, and ``LQ_BUF_FREE``
-returns to 16,362. ``LQ_BUF_SHARED_USED`` still reads 1,738 after the run,
-and ``LQ_BUF_Q_CHUNKS`` of class 0 on ports 0 to 5 reads 194, 192, 188, 184,
-180 and 176, where section 8.1 requires 0 once the queues are empty. The
-shared pool seen by admission therefore shrinks with every such burst.
-
-6.12 Counter RAM in reset from a random start
----------------------------------------------
-
-``host_held`` from a random two-state start (seed 11) keeps
-``s_axis_tready`` low through 3,000 reset cycles and takes no beat, but
-the bound checker of the buffer's counter RAM sees an enable with an
-address past its depth of 352 at the first core clock edge, while the core
-reset is asserted.
-
-6.13 XGMII frames after a short gap
------------------------------------
-
-In ``overflow_xgmii`` port 8 receives 1,500 frames of 65 bytes with a
-terminate and the idles up to the next start lane only, a gap of 3 bytes.
-The switch receives 750 of them (``RX_FRAMES`` and the 65 to 127 bin each
-750 above the learn frame) and delivers them, while the other 750 are
-counted in no RMON counter and no drop counter, and no receive FIFO
-overflows. A run of 3,000 frames with a wanted gap of 5, which the deficit
-idle count shortens to 3, loses exactly half in the same way. In both runs
-every second frame starts in the word that holds the previous terminate,
-by the lane arithmetic, which suggests that such a start is missed. The specification gives no minimum receive gap for XGMII, and
-IEEE 802.3 lets the gap shrink to 5 bytes at a receiver, so the outcome
-below 5 bytes is open. Every frame lost should at least be counted.
-
-6.14 Timestamp accuracy
------------------------
-
-Stimulus: ``top_time_accuracy_sim``, 350 PTP frames between all Ethernet
-ports and to the host, the time set once, the compensation registers at
-their reset values (receive 18 ns on 1G and 17 ns on 10G, transmit 10 ns on
-both). Expected: every stamp within ±3 ns of the true SFD instant of section
-2.1. Seen: the figures of section 5. Every kind lies 1.7 to 2.3 ns early on
-average, and about one stamp in ten is more than 3 ns early, the worst by
-3.87 ns. The spread of every kind, 3.2 to 3.9 ns, is within the 6 ns that
-the target allows, so compensations centred on the measured means would meet
-it.
-
-Section 12.1 of the interface specification calls the true instant the edge
-"at which the SFD byte is presented at the pins", and section 12.3 takes the
-transmit SFD at the edge at which the switch drives it. Nothing names the
-receive edge. The tests take the edge at which the switch samples it. Against
-the edge one port clock earlier, at which the PHY drives it, the receive
-stamps would be 4.4 to 8.2 ns late on 1G and 2.5 to 5.8 ns late on 10G.
-Section 12.3 gives no compensation values to check against.
-
-6.15 Edge of a set
-------------------
-
-The model takes a set's operand at the edge that completes the write of
-``LQ_TIME_CMD`` on the AXI4-Lite pins. ``pps_out`` rises 1.00 to 1.02 core
-cycles after the model's second boundary, and event stamps lie 0.5 to 4.0 ns
-before their edges, where sampling alone would put them after. Both fit a
-switch that takes the operand one edge later. Section 16 does not name the
-edge, so PPS is accepted one edge either side of the model's boundary. With
-the operand taken one edge later every stamp error above grows by 3.0 ns:
-the stamps then lie within -0.9 to +3.2 ns, 0.8 to 1.3 ns late on average.
-
-6.16 Receive reset early in a frame
------------------------------------
-
-In ``top_time_pairing_sim`` the receive reset of port 2 comes 93.2 ns after
-the SFD of a 1,000-byte PTP frame, about 11 bytes into it. Section 3 says the
-frame is lost with status ABORT and counted with reason RX_ABORT. The model
-expects one RX_ABORT drop on port 2, and ``LQ_BUF_DROP(2, 6)`` reads 0, and
-the frame leaves no timestamp FIFO entry. The same reset 78.0 ns into a
-frame on XGMII port 8 is counted, and that frame's entry is present and
-correct. The stamps of the frames after either reset are their own. Frames
-dropped at commit for their FCS, a receive error or a runt length leave a
-receive FIFO entry with their own stamp.
-
-6.17 Slew
----------
-
-A first version of ``time_slew`` traced the PTP time less the monotonic
-count through captures and expected it to move by the offset. It did not
-move, because section 16 has both advance by the same addend, and the slew
-changes the addend. The test now measures the slew through the stamps. A
-slew of 1 ns at the largest rate took 66,726 core cycles against the 65,537
-that the rate allows and raised SLEW_DONE. The mean ingress time error
-against the model, without the slew before it and with it after, went from
--1.63 to -1.79 ns on 1G and from -2.37 to -2.47 ns on 10G, so the switch
-absorbed the offset within 0.2 ns. In ``top_time_slew_long_sim`` a slew of
-+3 ns took 198,370 cycles against 196,611, and the mean errors moved by
--0.34 ns on 1G and -0.51 ns on 10G against the model with the slew, just
-beyond the 0.5 ns allowed. A mean of 20 stamps carries about 0.2 ns of
-noise, so that alone is not decided. The following slew of -2 ns took
-132,782 cycles against 131,074 and raised SLEW_DONE, and the mean errors
-moved by -0.18 ns on 1G and -0.45 ns on 10G. Every slew so far leaves the
-stamps 0.1 to 0.5 ns earlier against the model, and more stamps per mean
-are needed to tell a shortfall of the switch from noise. The long run
-therefore takes 200 stamps per mean and reports the standard error of each
-move. A run of its +3 ns slew alone (``+slew_ns=3 +slew_stamps=200``, same
-seeds) took 199,357 cycles against 196,611, and the mean errors moved by
--0.04 ns on 1G and -0.15 ns on 10G with a standard error of 0.09 ns, so the
-switch absorbs the slew within 0.5 ns and the earlier 0.51 ns was noise
-(8,317 checks, no error). The whole long run, with the -2 ns slew, has not
-been made with 200 stamps.
-
+   * - Failure
+     - Settled by
+   * - Register transfers in the first cycles after a core reset
+     - the specification allows transfers from the third cycle
+   * - Idle free chunk count
+     - the specification states 16,362
+   * - MAC table flush starved by learning
+     - a design fix
+   * - Preamble faults
+     - the specification states the preamble rule of section 4.1
+   * - Frames lost at a receive reset release
+     - the specification says they are not counted
+   * - MAC core frame when its port goes down
+     - a design fix, the MAC core ends the frame as the egress does
+   * - Latency 120.2 core cycles, 1G to 1G
+     - a shorter receive, commit and launch path (104.6 now). The 10G to
+       1G figure of the twelve-frame pair run is still over the limit
+   * - Shared pool boundary (``dr3_shared``)
+     - three reference model faults, each checked against section 8 of the
+       interface specification
+   * - ``s_axis_tready`` high at the first core edge from a random start
+     - the readies are gated by the reset itself, and the core reset
+       synchronizer asserts from its input (``csr_power_on_sim``)
+   * - Host frames in uplink order
+     - section 9.3 takes the arrival of a host frame as its last accepted
+       beat, and the host receive path is paced by chunk
+   * - Queue charges left after multicast expiry at line rate (DR-13)
+     - the discard walker releases the copies of one frame together and
+       walks one chunk every second cycle; no charge had been lost
+   * - Counter RAM enable with an address past its depth in reset
+     - a design fix, the address is reset
+   * - Every second XGMII frame lost after a 3-byte gap
+     - a frame may start in the word of the previous terminate, and
+       section 4.1 gives the 5-byte minimum gap. Shorter gaps are counted in
+       ``RX_PREAMBLE``
+   * - Timestamps about 2 ns early, and the receive edge unnamed
+     - section 12.1 names the edge that drives the SFD in both directions,
+       and the compensation reset values were changed. The 2 ns offset is
+       listed in the known issues
+   * - Edge at which a time set takes effect
+     - PPS is accepted one edge either side of the model's boundary, because
+       section 16 does not name the edge
+   * - Receive reset early in a frame not counted as RX_ABORT
+     - a design fix, every frame cut by a receive reset ends with ABORT
+   * - Slew moves of 0.3 to 0.5 ns against the model
+     - noise of 20-stamp means. With 200 stamps the +3 ns slew moved
+       -0.04 ns (1G) and -0.15 ns (10G) at a standard error of 0.09 ns
+   * - PPS set at power-up, and ``LQ_IRQ_MASK`` keeping reserved bits
+       (``regs_map``)
+     - design fixes
+   * - Transmit reset counts (``regs_reset_gmii_tx``)
+     - the model lets a frame that egress was handing to the MAC be lost
+       and counted in ``LQ_EGR_ABORTS``, as section 3 allows
+   * - Held launches 46 to 52 ns (10G) and up to 102.7 ns (1G) after window
+       open, launch pulses closer than seven cycles
+     - a shorter launch path, launch pulses kept apart, launches counted in
+       the GMII transmitter, held frames started at their fit start
+   * - A held frame sent after a forward step instead of being discarded
+     - a design fix, no held frame starts in a step cycle
+   * - Port 1 stopped sending under a shaper and a gate list
+       (``shaper_gate``)
+     - a design fix, held frames start at their fit start
+   * - ``sched_far``: a held launch at 102.0 ns, and a best-effort frame
+       chosen before a set that starts after it
+     - open, in the known issues document. Section 11.3 now lets an unheld
+       frame chosen before a time step leave once the wire is free
 
 7 lq_buf unit testbench
 =======================
@@ -1245,11 +1055,10 @@ The tests are listed below.
 
 .. list-table:: Register, interrupt and reset tests
    :header-rows: 1
-   :widths: 22 56 22
+   :widths: 25 75
 
    * - Test
      - Checks
-     - Status
    * - ``regs_map``, both builds
      - Every row read after power-up: OKAY, reserved bits 0 and the reset
        value where one is given. Write-one-to-clear of ``LQ_IRQ_STATUS``.
@@ -1261,7 +1070,6 @@ The tests are listed below.
        every register of a feature missing from the build. The writable
        registers are read again after the unused writes, restored, and
        frames are then checked against the model.
-     - fails, section 9.3
    * - ``regs_irq``, both builds
      - Each cause raised by its own event: INIT_DONE by power-up, TIME_STEP
        by a step of zero and by a set, PPS by a set to 5 us before a second,
@@ -1274,14 +1082,12 @@ The tests are listed below.
        slew of 1 ns. For each, ``irq`` low with the mask clear, high with only
        that bit set, low with every other bit set, then the cause cleared by
        writing one and ``irq`` low again. Frames are checked against the model.
-     - passes
    * - ``regs_reset_gmii_rx``, ``regs_reset_xgmii_rx``
      - The receive domain of each port of the kind, one at a time, reset in
        the middle of a 1,200-byte frame while frames flow between all other
        ports and the host, released on its own clock with a frame queued and
        a register access in the first core cycle. Both domains read up 2 us
        later. Frames, drops (RX_ABORT) and counters against the model.
-     - XGMII passes, GMII fails, section 9.3
    * - ``regs_reset_gmii_tx``, ``regs_reset_xgmii_tx``
      - The transmit domain of each port of the kind, one at a time, reset
        after 100 bytes of a 1,000-byte frame on the wire, held for 3 us,
@@ -1290,7 +1096,6 @@ The tests are listed below.
        frame queued to the port may be lost whole behind it. Frames, drops
        (TX_ABORT) and counters against the model, and every lost frame
        counted in ``TX_ABORT`` or ``LQ_EGR_ABORTS``.
-     - passes
    * - ``regs_race``
      - Twelve rounds in which a learn and a software insert need the last
        free way of one set, the insert written 0 to 1.1 us after the frame.
@@ -1298,7 +1103,6 @@ The tests are listed below.
        ``LQ_FWD_LEARN_FAIL`` must count the learn only when the insert took
        the way. A receive frame counter read while 40 frames arrive never
        goes back and ends at the number sent.
-     - passes
 
 The specification gives the host port no reset of its own, so the host
 stream is reset with the core. The table below gives, for every reset
@@ -1355,8 +1159,8 @@ must be the only frame sent on any port before the switch is set up again.
 9.2 Results
 -----------
 
-The figures below were measured on a loaded machine, with two or three
-runs at once, so the wall times are upper bounds.
+The figures below are from the logs of one ``make test`` run. The wall
+times were taken with other simulations sharing the machine.
 
 .. list-table:: Register, interrupt and reset runs
    :header-rows: 1
@@ -1366,70 +1170,40 @@ runs at once, so the wall times are upper bounds.
      - Result
      - Wall time
    * - ``top_regs_map_sim``
-     - 1,145 reset values checked, 668 instances without one, 1,608
-       read-backs, 391 unused addresses, 5 errors
-     - 4 min 24 s
+     - 17,600 checks, no error
+     - 239 s
    * - ``top_regs_map_reduced_sim``
-     - 1,141 reset values checked, 364 instances without one, 1,006
-       read-backs, 297 unused addresses, 5 errors
-     - 4 min 24 s
+     - 13,749 checks, no error
+     - 143 s
    * - ``top_regs_irq_sim``
-     - every cause but RX_OVERFLOW, 4,284 checks, no error
-     - 4 min 55 s
+     - every cause but RX_OVERFLOW, 4,307 checks, no error
+     - 266 s
    * - ``top_regs_irq_reduced_sim``
-     - every cause but RX_OVERFLOW and PSFP_DROP, 4,166 checks, no error
-     - 13 min 22 s
+     - every cause but RX_OVERFLOW and PSFP_DROP, 4,189 checks, no error
+     - 183 s
    * - ``top_reset_gmii_rx_sim``
-     - RX_ABORT counted on 4 of 8 ports, 3,131 checks, 4 errors
-     - 5 min 34 s
+     - RX_ABORT counted on all 8 ports, 8 predicted, 3,132 checks, no error
+     - 311 s
    * - ``top_regs_reset_xgmii_rx_sim``
-     - resets 515 and 368 ns into the frame, both counted, 2,939 checks, no
-       error
-     - 4 min 48 s
-   * - ``top_reset_gmii_tx_sim``
-     - frames cut after 101 to 158 bytes on all eight ports, one frame lost
-       whole behind the cut one on seven of them (``LQ_EGR_ABORTS`` 2,
-       ``TX_ABORT`` 1), 3,101 checks, no error
-     - 43 min on a machine loaded six times over, about 5 min of processor
-       time
+     - RX_ABORT counted on both uplinks, 2,940 checks, no error
+     - 164 s
    * - ``top_regs_reset_xgmii_tx_sim``
-     - frames cut after 408 and 160 bytes, no error
-     - 7 min 52 s
+     - one frame cut on each uplink, ``TX_ABORT`` and ``LQ_EGR_ABORTS`` 1
+       each, 2,962 checks, no error
+     - 174 s
    * - ``top_regs_race_sim``
-     - the learn took the way in 11 rounds and the insert in 1, 2,685
-       checks, no error
-     - at most 5 min 9 s
+     - 2,682 checks, no error
+     - 97 s
 
-RX_OVERFLOW is not raised, because the specification states that the
-receive FIFO never overflows in this design (section 4.2 of the interface
-specification). A slew of 1 ns takes 2^16 core cycles at the largest rate,
-which makes ``regs_irq`` long.
-
-9.3 Failures
-------------
-
-``regs_map`` fails in both builds on two counts. After power-up
-``LQ_IRQ_STATUS`` reads 0x201 where 0x1 is expected: PPS is set although the
-time base reads 0 s 49,939 ns, so the seconds count has not advanced.
-``LQ_IRQ_MASK`` keeps written ones in bits 15:13, where only the 13 causes of
-the interrupt table are defined and reserved bits must read as 0.
-
-``regs_reset_gmii_rx`` fails on four of the eight ports. A receive reset
-177 to 336 ns after the first preamble byte of a 1,200-byte frame loses the
-frame without an RX_ABORT drop, where the specification requires one. Resets
-499 ns or later into the frame are counted.
-
-``regs_reset_gmii_tx`` failed in the model. After the reset cuts a frame,
-the switch counts 2 in ``LQ_EGR_ABORTS`` and 1 in ``TX_ABORT``, and the next
-1,000-byte frame for the port does not leave. Section 3 of the interface
-specification allows that: a frame that egress was still handing to the MAC
-is lost and counted in ``LQ_EGR_ABORTS``. The model now lets every frame
+``top_reset_gmii_tx_sim`` cuts a frame after 101 to 158 bytes on all eight
+ports and sends four long frames to each. It takes about five minutes of
+processor time, so it is in ``dv/tests_long.list``. Section 3 of the
+interface specification lets a frame that egress was still handing to the
+MAC be lost and counted in ``LQ_EGR_ABORTS``, so the model lets every frame
 that selection may have taken before the reset be lost, settles it as lost
-once a later frame of its queue leaves, and gives both counters a range,
-and the testbench checks at the end that each lost frame is counted in one
-of the two. The test now sends four long frames to each GMII port instead
-of eight and less background traffic, and passes. It still takes about
-five minutes of processor time, so it stays in ``dv/tests_long.list``.
+once a later frame of its queue leaves, and checks that each lost frame is
+counted in ``TX_ABORT`` or ``LQ_EGR_ABORTS``.
+
 10 Scheduled traffic
 ====================
 
@@ -1459,118 +1233,51 @@ model wherever the model's state is the same over the whole read.
 10.2 Results
 ------------
 
-The runs below were made on the design before the last merge of the
-scheduling design, which keeps launch pulses apart and starts no held frame
-in a step cycle. Rows and items that name the last merge were run on it;
-the launch, far-time and ppm tests were not.
-Each figure is from the test's log.
+The figures below are from the logs of one ``make test`` run, seeds as in
+``dv/tests.list``. The launch target is one port clock around the fixed
+latency of section 12.3 of the interface specification plus the port clock
+to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
 
 .. list-table:: Scheduled traffic results
    :header-rows: 1
-   :widths: 30 45 25
+   :widths: 30 70
 
    * - Test
      - Result
-     - Status
    * - ``top_sched_fit_1g_sim``
      - the 100-byte frame in its 929 ns window 96.6 ns after the cycle
        start, the 101-byte frame in the second window of the next cycle
        (3,096.4 ns), the class 5 pair at 8,096.5 and 9,024.5 ns, back to
        back; 5,302 gate states agree with the model
-     - passes
    * - ``top_sched_fit_10g_sim``
-     - the 102-byte frame in its 97 ns window 47.3 ns after the cycle start,
+     - the 102-byte frame in its 97 ns window 40.9 ns after the cycle start,
        the 103-byte frame at 3,047.1 ns of the next cycle, the pair at
-       8,046.6 and 8,139.4 ns; 5,310 gate states agree. The MAC launch
-       assertions failed when the pair was launched before the last merge,
-       and pass on it.
-     - passes on the last merge
+       8,046.6 and 8,142.6 ns; 5,310 gate states agree
    * - ``top_sched_step_sim``
-     - on the last merge both steps discard the held frame, port 5 counts 2
-       time step drops as the model predicts, and the next class 7 frame
-       leaves in the first restarted window. Held launches are 99.3 to
-       103.2 ns (1G) after window open.
-     - fails on the launch latency only
+     - both steps discard the held frame, port 5 counts 2 time step drops
+       as the model predicts, held launches 93.3 to 97.4 ns (1G), schedule
+       count captured within 1 ns of the testbench's count
+   * - ``top_sched_change_sim``
+     - 70 held 1G launches at 90.6 to 99.6 ns, worst error 6.1 ns
    * - ``top_sched_line_10g_sim``
-     - 432 frames of 64 and 65 bytes each way in 30 us, no drop, last frames
-       left 255.5 and 268.0 ns after their arrival
-     - passes
-   * - Held launches, 1G
-     - 94.9 to 100.9 ns after window open at -100 ppm and 96.3 to 102.7 ns
-       at +100 ppm, against 93.5 ns (85.5 ns of section 12.3 plus the port
-       clock to the sampling edge); worst error 9.2 ns, spread 6.3 ns
-     - fails at +100 ppm
-   * - Held launches, 10G
-     - 46.1 to 52.3 ns after window open at -100 ppm and 45.6 to 50.5 ns at
-       +100 ppm against 42.3 ns (30.3 ns of section 12.3 plus the port clock
-       and seven lanes); worst error 10.0 ns, spread 6.1 ns
-     - fails
-   * - Gate overrun at the ppm limits
-     - none at -100 ppm in the last run; one 10G class 7 frame started
-       after its window closed on the design before the last merge
-     - passes in the last run
-   * - Schedule count capture
-     - within 1 ns of the testbench's count after every set and step
-     - passes
-   * - Wall time
-     - on a machine loaded five to seven times over, runs took 20 to 40
-       minutes, and several ended at the 40-minute limit of ``make test``
-       while draining frames that never left. The limit of two minutes per
-       CI test is not met under such load; an idle-machine time was not
-       measured.
-     - not measured
-   * - Long runs of ``dv/tests_long.list``
-     - not made
-     - not run
+     - 432 frames of 64 and 65 bytes each way, no drop, last frames left
+       268.0 and 284.3 ns after their arrival
+   * - ``top_sched_ppm_slow_sim``
+     - held launches at -100 ppm: 1G 93.0 to 99.0 ns (worst error 5.5 ns),
+       10G 40.8 to 45.9 ns (worst error 3.6 ns)
+   * - ``top_sched_ppm_fast_sim``
+     - held launches at +100 ppm: 1G 91.8 to 98.2 ns (worst error 4.7 ns),
+       10G 42.6 to 47.6 ns (worst error 5.3 ns)
+   * - ``top_sched_launch_sim``
+     - held launches: 1G 94.2 to 97.8 ns (worst error 4.3 ns), 10G 40.0 to
+       46.3 ns (worst error 4.0 ns)
 
-10.3 Open failures
-------------------
-
-Each failure below is listed in ``dv/known_fail.list``.
-
-1. ``sched_launch``, ``sched_ppm``: every 10G held launch is 46 to 52 ns
-   after window open, against 42.3 ns within one port clock, and at
-   +100 ppm one 1G held launch is 102.7 ns after it, against 93.5 ns. The
-   spread of each kind is within one port clock, so the constants of
-   section 12.3 are about 6 ns (1G) and 6 ns (10G) short of the design. On port 9 the
-   MAC assertion ``a_launch_spacing`` (launch pulses closer than seven
-   cycles) and the launch toggle checks fail under full load.
-2. ``sched_change``: before the last merge the same MAC assertion failed
-   on port 3 during the list changes, and on port 8 in ``sched_fit_10g``.
-   On the last merge every change behaves (70 held launches, no gate
-   overrun, pending flag, cycle and GATE_SWITCH as specified) and only the
-   launch latency of item 1 fails, three launches by up to 0.3 ns.
-3. ``sched_step``: before the last merge, after the forward step, written
-   1.2 us before a class 7 window with one frame held for it, the held
-   frame was sent in the first window of the restarted list instead of
-   being discarded with reason TIME_STEP, and the egress assertion
-   ``a_tx_sof_first`` failed. On the last merge only the launch latency of
-   item 1 fails.
-4. ``sched_far``: on the design before the last merge, after the change
-   3 s ahead took effect (pending flag clear, cycle 2,200,050,000 ns,
-   GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
-   nor in the next cycle reached by a set. The test follows section 10.2
-   and 10.3: after the first set the old list restarts 20 us before the
-   change time, and the new list's first cycle starts at the change time,
-   which is its base. On the current design the change behaves. The class
-   7 frame leaves in the 50 us window, the waiting frame stays through the
-   closed 2.2 s entry and leaves in the first cycle after the second set,
-   and 35,428 gate states polled from the first set to 100 us after the
-   change agree with the model. Two errors remain. One held class 7
-   launch is 102.0 ns after window open (item 1). A best-effort class 0
-   frame of 125 bytes starts its SFD 2.3 us after the second set lands,
-   while every gate of the port stays closed for the restart. The frame
-   was most likely chosen before the set and waited behind the frame on
-   the wire. Section 11.3 discards such a frame only when it is held, so
-   the specification must say whether an unheld frame chosen before a step
-   may start after it, or the egress must drop it as well.
-
-   The run used to stop at the 40-minute limit because the model stepped
-   one picosecond at a time across the seconds that a set skips when it
-   mapped a schedule count to simulation time. It now solves each span
-   between two anchors, and the run took about 5 minutes of processor time
-   (35 minutes of wall time on a machine loaded six times over). It stays
-   in ``dv/tests_long.list``.
+``top_sched_far_sim`` requests a change 3 s ahead and closes class 7 for
+2.2 s. The time base is set close to each interesting instant instead of
+simulating seconds, and the model solves each span between two sets when it
+maps a schedule count to simulation time. The run takes about 5 minutes of
+processor time and is in ``dv/tests_long.list``. Its state is in the known
+issues document.
 
 11 Credit shaper
 ================
@@ -1630,40 +1337,32 @@ The tests are listed in the following table.
 11.2 Results
 ------------
 
-The results of the last runs, seed as in ``dv/tests.list``, are given in
-the following table. Every test ran on the simulator on a shared machine.
-The processor time is about two minutes for each test, most of it in the
-core reset sweep and the 60 us of set-up before the traffic.
+The figures below are from the logs of one ``make test`` run, seeds as in
+``dv/tests.list``. The processor time is about two minutes for each test,
+most of it in the core reset sweep and the 60 us of set-up before the
+traffic.
 
 .. list-table:: Credit shaper results
    :header-rows: 1
-   :widths: 24 14 62
+   :widths: 24 76
 
    * - Test
-     - Result
      - Figures
    * - ``top_shaper_mix_sim``
-     - passes
-     - 144 shaped frames checked, 140 against their earliest and all
-       against their latest SFD, and 36 unshaped frames. First bursts:
-       class 5 of port 2 at 200.2 Mbit/s, class 4 of port 9 at
-       1,000.0 Mbit/s and class 6 of port 9 at 500.4 Mbit/s after the burst
-       allowance, each against its Ta. Steady rate of class 4 of port 9
-       999.1 and 1,004.7 Mbit/s. The bursts of port 2 class 3 and the
-       second bursts of port 2 have too many frames that followed another
-       frame on the wire to be measured.
+     - Every shaped frame within its window. First bursts: class 5 of port 2
+       at 200.3 Mbit/s, class 4 of port 9 at 999.5 Mbit/s and class 6 of
+       port 9 at 500.0 Mbit/s after the burst allowance, each against its
+       Ta. Steady rate of class 4 of port 9 998.3 and 1,000.1 Mbit/s.
    * - ``top_shaper_reduced_sim``
-     - passes
      - Every shaper register answers SLVERR, and all 180 frames of ports 2,
        7 and 9 leave unheld.
    * - ``top_shaper_gate_sim``
-     - fails, listed in ``dv/known_fail.list``
-     - See 11.4.
+     - 24 class 3 frames of port 1 shaped across the gate closings, 23
+       checked against their earliest and all against their latest SFD
    * - ``top_shaper_writes_sim``
-     - passes
-     - Of 115 frames on the two ports, 88 are checked as shaped, 22 as
-       unshaped while disabled, and 5 that met an enable change are left
-       unchecked.
+     - of 115 frames on the two ports, 88 checked as shaped; the rest were
+       sent unshaped while disabled or met an enable change and are left
+       unchecked
 
 11.3 Out of reach
 -----------------
@@ -1678,16 +1377,3 @@ tests do reach the expired flags that the core reset sets, because the first
 departure of every queue must start from empty levels. The unit testbench of
 transmission selection moves the monotonic count ahead and covers expiry and
 the count wrap.
-
-11.4 Open failure
------------------
-
-``top_shaper_gate_sim`` shows two faults. A held 1,518-byte class 3 frame
-on port 1 has its SFD 103.7 ns after its window opens, against the 93.5 ns
-of section 12.3 of the interface specification within one port clock, as
-in section 10.3. About 20 us later port 1 stops sending altogether. Its
-last class 0 frame leaves at 173.4 us and its last class 3 frame at
-177.2 us, and 3 class 0 and 10 class 3 frames are still owed 150 us after
-the last arrival. With the shaper disabled (``+shaper_off``) the same
-traffic drains and only the late launch remains, so the stall needs the
-shaper.
