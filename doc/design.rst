@@ -415,6 +415,17 @@ frames for port 1 are never seen and their chunks stay held. The design
 before the launch and GMII start changes loses the same frames in the same
 run, with 10G launches of 43.0 to 49.4 ns. That loss is not yet analysed.
 
+The XGMII transmitter kept an early launch in one flag as well, and now
+counts launches the same way. The egress hands a held frame over from 96 ns
+before its start time, and its first eight words (or the whole frame) reach
+the transmitter within 56 ns of its first word, before its launch does. The
+next launch follows at least one occupancy (70 ns) later. Two launches
+therefore wait in the XGMII transmitter only if a held frame reaches the
+egress more than about 120 ns later than its plan allows, and no top-level
+test has produced that. The MAC scenario
+``launch_pair`` drives the case directly and lost the second launch with
+the flag.
+
 The compensation reset values were centred with ``top_time_accuracy_sim``
 (``make test``, seed 240, 300 frames). With the mean MAC latencies as reset
 values (18, 10, 17 and 10 ns, the receive ones counted from the sampling

@@ -207,9 +207,11 @@ the launch latency of section 5 to hold, the held frame's first word on
 GMII, or its first eight words on XGMII (or the whole frame if shorter),
 must be in the FIFO 12 core cycles before
 ``tx_launch``, and pulses must be at least seven core cycles apart. A launch
-that arrives before its frame is kept until the next held frame. The GMII
-transmitter counts such launches, so a second launch that arrives before
-the first held frame has started waits for the frame after it.
+that arrives before its frame is kept until the next held frame. Both
+transmitters count such launches, up to three, so a second launch that
+arrives before the first held frame has started waits for the frame after
+it. The bound checker asserts that neither count overflows and that
+a held frame never starts without a launch.
 
 3.3 Framing and gap
 -------------------
@@ -458,6 +460,13 @@ A scenario that hangs fails after 100 us of simulated time (300 us for
        idle bytes before start alignment; a frame whose /S/ lands in the
        word of the previous /T/ must count in RX_PREAMBLE and every other
        frame must arrive
+   * - ``launch_pair``
+     - 16 pairs of held frames of 60 to 300 bytes on ports 0, 8 and 9,
+       each pair with two launches that reach the MAC before its first
+       frame starts (both before the frames are handed in, or the second
+       while the first fills the prefetch queue); both frames must leave in
+       order, and a held frame after the pairs must leave 4 to 5 (XGMII) or
+       10 to 11 (GMII) transmit clocks after its own launch
 
 Against the RTL before the changes of sections 2.4, 3.1 and 6.2, the three
 scenarios failed: RX_PREAMBLE lost 2 of 314 errors on port 0 and 16 of 91 on
@@ -467,6 +476,9 @@ Against the core part before the ABORT frames of section 2.4, ``rx_reset``
 failed on all four ports, with cut frames lost without a record. Against
 the XGMII receiver before the short-gap rule of section 2.1, ``short_gap``
 failed on port 8 with records paired to the wrong frames and stamps.
+Against the XGMII transmitter that kept an early launch in one flag,
+``launch_pair`` failed on port 8 in its first pair, whose second frame never
+left, and the scenario hung on port 9.
 
 9 Not built and known limits
 ============================

@@ -125,6 +125,9 @@ module lq_mac_gmii_tx_chk (
     input logic       rst_n,
     input logic       link_ready,
     input logic       underrun,
+    input logic       launch,
+    input logic       launch_taken,
+    input logic [1:0] launch_count_q,
     input logic       gmii_tx_en,
     input logic       gmii_tx_er,
     input logic       sfd_now,
@@ -182,6 +185,17 @@ module lq_mac_gmii_tx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) gmii_tx_er |-> gmii_tx_en)
   else $error("mac tx: tx_er without tx_en");
 
+  // Launches waiting for their held frames
+  a_tx_launch_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_ready)
+      launch && !launch_taken |-> launch_count_q != 2'd3)
+  else $error("mac tx: launch count full");
+
+  a_tx_launch_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_ready)
+      launch_taken |-> launch_count_q != 2'd0 || launch)
+  else $error("mac tx: held frame started without a launch");
+
 endmodule
 
 // ============================================================================
@@ -205,6 +219,9 @@ module lq_mac_xgmii_tx_chk (
     input logic        rst_n,
     input logic        link_ready,
     input logic        underrun,
+    input logic        launch,
+    input logic        launch_taken,
+    input logic [ 1:0] launch_count_q,
     input logic [63:0] xgmii_txd,
     input logic [ 7:0] xgmii_txc
 );
@@ -221,6 +238,17 @@ module lq_mac_xgmii_tx_chk (
   a_xtx_start_lane :
   assert property (@(posedge clk) disable iff (!rst_n) (start_lanes & 8'hEE) == 8'h00)
   else $error("mac xgmii tx: start outside lanes 0 and 4");
+
+  // Launches waiting for their held frames
+  a_xtx_launch_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_ready)
+      launch && !launch_taken |-> launch_count_q != 2'd3)
+  else $error("mac xgmii tx: launch count full");
+
+  a_xtx_launch_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_ready)
+      launch_taken |-> launch_count_q != 2'd0 || launch)
+  else $error("mac xgmii tx: held frame started without a launch");
 
 endmodule
 

@@ -117,16 +117,19 @@ module lq_mac_xgmii_tx #(
   reg past_end_q;
   reg signed [7:0] pad_end_q;
   reg [31:0] crc_q;
-  reg launch_pend_q;
+  reg [1:0] launch_count_q;
   reg signed [REM_W-1:0] gap_q;
   reg [1:0] deficit_q;
   reg shift_q;
 
-  wire launch_seen = launch_pend_q || launch;
+  // A launch can arrive before its frame is ready and a second one before
+  // that frame starts, so launches are counted rather than flagged.
+  wire launch_seen = (launch_count_q != 2'd0) || launch;
   wire frame_ready = head_valid && head_sof && (queue_full || queue_has_end);
   wire gap_done = (gap_q <= 6'sd4);
   wire may_start = (state_q == ST_IDLE) && link_ready && gap_done && frame_ready &&
                    (!head_hold || launch_seen);
+  wire launch_taken = may_start && head_hold;
   wire start_shift = (gap_q == 6'sd4);
 
   // End of data and padding relative to this word
@@ -274,20 +277,20 @@ module lq_mac_xgmii_tx #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
-      offset_q      <= {COUNT_W{1'b0}};
-      past_end_q    <= 1'b0;
-      pad_end_q     <= 8'sd0;
-      crc_q         <= CRC_INIT;
-      launch_pend_q <= 1'b0;
-      gap_q         <= REM_LATE;
-      deficit_q     <= 2'd0;
-      shift_q       <= 1'b0;
-      s1_valid_q    <= 1'b0;
-      s1_word_q     <= IDLE_WORD;
-      s1_ctrl_q     <= 8'hFF;
-      s1_shift_q    <= 1'b0;
-      s1_preamble_q <= 1'b0;
+      state_q        <= ST_IDLE;
+      offset_q       <= {COUNT_W{1'b0}};
+      past_end_q     <= 1'b0;
+      pad_end_q      <= 8'sd0;
+      crc_q          <= CRC_INIT;
+      launch_count_q <= 2'd0;
+      gap_q          <= REM_LATE;
+      deficit_q      <= 2'd0;
+      shift_q        <= 1'b0;
+      s1_valid_q     <= 1'b0;
+      s1_word_q      <= IDLE_WORD;
+      s1_ctrl_q      <= 8'hFF;
+      s1_shift_q     <= 1'b0;
+      s1_preamble_q  <= 1'b0;
     end else begin
       s1_valid_q    <= 1'b0;
       s1_word_q     <= IDLE_WORD;
@@ -300,11 +303,11 @@ module lq_mac_xgmii_tx #(
       end
 
       if (!link_ready) begin
-        launch_pend_q <= 1'b0;
-      end else if (may_start && head_hold) begin
-        launch_pend_q <= 1'b0;
-      end else if (launch) begin
-        launch_pend_q <= 1'b1;
+        launch_count_q <= 2'd0;
+      end else if (launch && !launch_taken) begin
+        launch_count_q <= launch_count_q + 2'd1;
+      end else if (!launch && launch_taken) begin
+        launch_count_q <= launch_count_q - 2'd1;
       end
 
       if (!link_ready) begin

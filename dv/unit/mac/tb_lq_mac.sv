@@ -653,6 +653,7 @@ module tb_lq_mac;
   int        tx_valid_pct   [NP];
   bit        tx_busy_wire   [NP];
   real       tx_last_end    [NP];
+  real       tx_launch_lat  [NP];
 
   initial begin
     for (int p = 0; p < NP; p++) begin
@@ -680,7 +681,8 @@ module tb_lq_mac;
   // Hands one frame in at core rate with random idle cycles. A held frame is
   // launched once four words (eight on XGMII) are in and the wire has been
   // idle for a while.
-  task automatic tx_send(int p, byte unsigned data[$], bit hold, bit no_launch = 0);
+  task automatic tx_send(int p, byte unsigned data[$], bit hold, bit no_launch = 0,
+                         real launched_at = -1);
     tx_frame_t f;
     int        nwords = (data.size() + 7) / 8;
     int        taken;
@@ -690,7 +692,7 @@ module tb_lq_mac;
     f.hold        = hold;
     f.id          = tx_sent[p]++;
     f.uncertain   = tx_reset_window[p];
-    f.launch_time = -1;
+    f.launch_time = launched_at;
     tx_expect[p].push_back(f);
     while (w < nwords) begin
       logic [63:0] word;
@@ -943,6 +945,7 @@ module tb_lq_mac;
     if (f.hold) begin
       real lat = sfd_t - f.launch_time;
       int  k = (p >= NG);
+      tx_launch_lat[p] = lat;
       if (f.launch_time < 0) fail($sformatf("tx port %0d frame %0d: sent before launch", p, f.id));
       else begin
         launch_lat_sum[k] += lat;
@@ -1267,6 +1270,99 @@ module tb_lq_mac;
   endtask
 
   // ==========================================================================
+  // Launches ahead of their held frames
+  // ==========================================================================
+  // Two launches reach the MAC before the first of two held frames starts,
+  // either both before the frames are handed in or the second while the
+  // first is still filling the prefetch queue. Both frames must leave in
+  // order, and a held frame after them must wait for its own launch.
+  task automatic launch_pulse(int p, output real taken_at);
+    tx_launch_a[p] <= 1'b1;
+    @(posedge clk);
+    taken_at = $realtime;
+    tx_launch_a[p] <= 1'b0;
+  endtask
+
+  task automatic wait_wire_idle(int p);
+    do
+      @(posedge clk);
+    while (tx_expect[p].size() > 0 || tx_busy_wire[p] ||
+           ($realtime - tx_last_end[p]) < 30 * GMII_PS);
+  endtask
+
+  task automatic launch_pair_port(int p, int pairs);
+    byte unsigned first[$], second[$], last[$];
+
+    real first_at;
+    real second_at;
+    real clock_ps = (p >= NG) ? xtx_period[p-NG] : tx_period[p];
+    int  lo_clocks = (p >= NG) ? 4 : 10;
+    int  ahead = 0;
+    int  guard;
+
+    for (int i = 0; i < pairs; i++) begin
+      random_frame(first, $urandom_range(60, 300));
+      random_frame(second, $urandom_range(60, 300));
+      wait_wire_idle(p);
+
+      // pulses are kept seven cycles apart, as lq_egr does
+      launch_pulse(p, first_at);
+      if ($urandom_range(1) == 0) begin
+        repeat ($urandom_range(6, 12)) @(posedge clk);
+        launch_pulse(p, second_at);
+        repeat (12) @(posedge clk);
+        ahead++;
+        tx_send(p, first, 1, 1, first_at);
+      end else begin
+        fork
+          tx_send(p, first, 1, 1, first_at);
+          begin
+            repeat ($urandom_range(6, 40)) @(posedge clk);
+            launch_pulse(p, second_at);
+          end
+        join
+      end
+      tx_send(p, second, 1, 1, second_at);
+
+      guard = 0;
+      while (tx_expect[p].size() > 0 && guard < 3000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (tx_expect[p].size() > 0) begin
+        fail($sformatf(
+             "tx port %0d pair %0d: %0d held frames never left after two early launches",
+             p,
+             i,
+             tx_expect[p].size()
+             ));
+        return;
+      end
+    end
+
+    // no launch may be left over for the next held frame
+    random_frame(last, $urandom_range(60, 300));
+    tx_send(p, last, 1);
+    wait_tx_drained(p);
+    $display("tx port %0d: %0d pairs, %0d with both launches ahead, last launch to SFD %0.2f ns",
+             p, pairs, ahead, tx_launch_lat[p] / 1000.0);
+    if (tx_launch_lat[p] < lo_clocks * clock_ps - 300 || tx_launch_lat[p] > (lo_clocks + 1) * clock_ps + 300)
+      fail($sformatf(
+           "tx port %0d: held frame after the pairs left %0.2f ns after its launch",
+           p,
+           tx_launch_lat[p] / 1000.0
+           ));
+  endtask
+
+  task automatic test_launch_pair();
+    fork
+      launch_pair_port(0, 16);
+      launch_pair_port(8, 16);
+      launch_pair_port(9, 16);
+    join
+  endtask
+
+  // ==========================================================================
   // Core reset during a transmitted frame
   // ==========================================================================
   // A short core reset cuts the frame on the wire of port 0. The next frame is
@@ -1537,6 +1633,7 @@ module tb_lq_mac;
         "tx_disable":    test_tx_disable();
         "tx_reset":      test_tx_reset();
         "tx_core_reset": test_tx_core_reset();
+        "launch_pair":   test_launch_pair();
         "rx_reset":      test_rx_reset();
         "short_gap":     test_short_gap();
         default:         fail({"unknown test ", test_name});
