@@ -209,8 +209,12 @@ The model predicts the functions in the table below.
        lanes of 0.8 ns on 10G, so the model expects 93.5 ns on 1G and
        42.3 ns on 10G. The
        model keeps the range of held launches for the report. A frame on
-       the wire when a step lands completes, and one that starts within
-       1 us after the landing is free.
+       the wire when a step lands completes. After the landing a frame is
+       also free while its gate is closed if it follows the frame that was
+       on the wire at the landing, or another such frame, by less than 15
+       byte times and two port clocks, or if it starts within the
+       presentation window of 1 us after the landing, because selection
+       chose it before the step (interface specification, section 11.3).
    * - Time step drops
      - At a step, a queue head that is the only frame queued on its port,
        whose class is closed and whose window opens inside the look-ahead,
@@ -432,11 +436,6 @@ compile switch of the model, so a different answer is a rebuild.
        for the sampling edge the transmit models record, and seven lanes on
        10G.
      - ``LAUNCH_1G_PS``, ``LAUNCH_10G_PS``
-   * - What becomes of a frame that is not held but was handed to the egress
-       before a step, when it would start after the gates closed for the
-       restart?
-     - Free within 1 us after the landing.
-     - none
    * - Which cycle extension applies at a change, the running list's or the
        new one's, and how is a cycle that contains the change time but ends
        within the extension after it "extended to the change time"?
@@ -548,6 +547,11 @@ listed below.
    * - Step
      - A frame held for a window 1.2 us after a step is surely discarded and
        counted; with a second frame queued the count is 0 or 1.
+   * - Step and wire
+     - A best-effort frame on the wire at a step completes, two frames that
+       follow it back to back while the gates are closed for the restart
+       are accepted, and one that starts there after 2 us of idle wire is
+       refused.
 
 ``dv/model/lq_ref_shaper_selftest.c`` covers the credit shaper, built
 from ``dv/model/lq_ref_shaper_selftest.f``. Its cases are listed below.

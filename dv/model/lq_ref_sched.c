@@ -76,7 +76,10 @@ typedef struct {
   int64_t     change_ns;
   int         pending;          /* list index of a change not yet in effect */
   int64_t     pending_ns;       /* its change time, schedule count */
+  int64_t     last_start_ps;
   int64_t     last_end_ps;
+  int         last_step_free;   /* the last frame waited only for the wire after a step */
+  int64_t     step_land_lo_ps;  /* earliest landing of the last step or set */
   int64_t     step_land_ps;     /* latest landing of the last step or set */
 } port_sched_t;
 
@@ -478,7 +481,8 @@ static void step_apply(int64_t now_ps) {
   for (int p = 0; p < PORTS; p++) {
     port_sched_t *port = &ports[p];
     if (!(port->control & 1u)) continue;
-    port->step_land_ps = land_hi;
+    port->step_land_lo_ps = land_lo;
+    port->step_land_ps    = land_hi;
     append(port, land_lo, SEG_FREE, -1);
 
     /* a change whose new list had surely started is the running list now */
@@ -580,8 +584,8 @@ int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, in
   port_sched_t   *sched;
   launch_stats_t *stat;
   int64_t         byte_ps, clock_ps, tolerance, latency_lo, latency_hi, start_ps, end_ps, search;
-  int64_t         previous_end, nominal;
-  int             kind, result = 0;
+  int64_t         previous_start, previous_end, nominal;
+  int             kind, previous_free, result = 0;
 
   if (port < 0 || port >= HOST) return 0;
   sched        = &ports[port];
@@ -593,8 +597,12 @@ int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, in
   stat         = &stats[kind];
   start_ps     = sfd_ps - 7 * byte_ps;
   end_ps       = sfd_ps + (int64_t)(nbytes + 1) * byte_ps;
-  previous_end = sched->last_end_ps;
-  sched->last_end_ps = end_ps;
+  previous_start = sched->last_start_ps;
+  previous_end   = sched->last_end_ps;
+  previous_free  = sched->last_step_free;
+  sched->last_start_ps  = start_ps;
+  sched->last_end_ps    = end_ps;
+  sched->last_step_free = 0;
   settle_changes(sfd_ps);
   if (!running_at(sched, sfd_ps - PRIOR_HI_PS) && !running_at(sched, sfd_ps)) return 0;
 
@@ -652,13 +660,21 @@ int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, in
       if (close_ps >= T_END) break;
       search = close_ps;
     }
-    /* Frames on the wire at a step complete, and the specification does not
-     * say what becomes of a frame that is not held but was handed to the
-     * egress before the step, so a frame starting within 1 us after the
-     * landing is free. */
-    if (!fits && sched->step_land_ps > 0 && sfd_ps - latency_hi - tolerance <= sched->step_land_ps + 1000000 &&
-        end_ps >= sched->step_land_ps - 20 * (int64_t)CORE_PS)
-      fits = 1;
+    /* Frames on the wire at a step complete, and a frame chosen before the
+     * step without being held starts once the wire is free (interface
+     * specification, section 11.3). The frames after the landing that may
+     * do so are those that follow the frame on the wire at the landing, or
+     * one such frame, after no more than a gap, and a frame whose start
+     * falls within the presentation window of a choice made before the
+     * landing. */
+    if (!fits && sched->step_land_ps > 0 && end_ps >= sched->step_land_lo_ps) {
+      int on_wire = previous_start <= sched->step_land_ps && previous_end >= sched->step_land_lo_ps;
+      int behind  = (on_wire || previous_free) && start_ps - previous_end < 15 * byte_ps + 2 * clock_ps;
+      if (behind || sfd_ps - latency_hi - tolerance <= sched->step_land_ps + PRESENT_PS) {
+        fits                  = 1;
+        sched->last_step_free = 1;
+      }
+    }
     if (!fits && first_open < 0) {
       int64_t open_ps, close_ps;
       int     true_open, any_free;

@@ -270,11 +270,44 @@ static void case_step(void) {
   check(lq_ref_reg_check((int)drops, 0) && lq_ref_reg_check((int)drops, 1), "step drop counter 0 or 1");
 }
 
+/* Best-effort frames around a step written 200 ns after the SFD of P: P
+ * completes, F and F2 follow it back to back while the gates are closed
+ * for the restart and are accepted, and G, which starts after 2 us of idle
+ * wire in the same closed stretch, is refused. */
+static void case_step_wire(void) {
+  frame_t p_frame, p_egress, f_frame, f_egress, f2_frame, f2_egress, g_frame, g_egress;
+  int64_t p_sfd = ps_at(BASE_NS + 41300);
+  int64_t f_sfd = p_sfd + (200 + 12 + 8) * 8000;
+  int64_t f2_sfd = f_sfd + (100 + 12 + 8) * 8000;
+  int64_t g_sfd = f2_sfd + (100 + 12 + 8) * 8000 + 2000000;
+  start();
+  advance_to(ps_at(BASE_NS + 35200));
+  p_frame  = class_frame(0, 200, 8, &p_egress);
+  f_frame  = class_frame(0, 100, 9, &f_egress);
+  f2_frame = class_frame(0, 100, 10, &f2_egress);
+  g_frame  = class_frame(0, 100, 11, &g_egress);
+  rx(&p_frame);
+  rx(&f_frame);
+  rx(&f2_frame);
+  rx(&g_frame);
+  advance_to(p_sfd + 200000);
+  step(-5000);
+
+  advance_to(g_sfd + 1000000);
+  check_value(lq_ref_tx_bytes(1, p_egress.bytes, p_egress.length, p_sfd, 0), 0, "frame on the wire at the step");
+  check_value(lq_ref_tx_bytes(1, f_egress.bytes, f_egress.length, f_sfd, 0), 0,
+              "frame behind it after the minimum gap, 1.6 us after the step");
+  check_value(lq_ref_tx_bytes(1, f2_egress.bytes, f2_egress.length, f2_sfd, 0), 0, "next frame back to back");
+  check(lq_ref_tx_bytes(1, g_egress.bytes, g_egress.length, g_sfd, 0) != 0,
+        "frame after 2 us of idle wire in the restart refused");
+}
+
 int main(void) {
   case_gate_states();
   case_change();
   case_launch();
   case_step();
+  case_step_wire();
   printf("summary: %d checks, %d failures\n", checks, failures);
   printf(failures == 0 && checks > 0 ? "TEST PASSED\n" : "TEST FAILED\n");
   return failures == 0 ? 0 : 1;
