@@ -420,9 +420,9 @@ status. The review cases are those of the design review document.
        to 30 us before it. The new list closes class 7 for 2.2 s: a frame
        queued then stays, and leaves once a set brings the next cycle. The
        gate states are compared with the model from the first set to 100 us
-       after the change.
+       after the change, and the held launches of port 6 are reported.
      - DR-11
-     - fails (10.3, item 4)
+     - passes (10.4)
    * - ``verify_gate_write``
      - Port 2 runs list A, and list B is requested 60 us ahead. While the
        change is pending, writes of ``LQ_GATE_ADMIN_LEN``, the base time,
@@ -1543,31 +1543,38 @@ Each failure below is listed in ``dv/known_fail.list``.
    being discarded with reason TIME_STEP, and the egress assertion
    ``a_tx_sof_first`` failed. On the last merge only the launch latency of
    item 1 fails.
-4. ``sched_far``: on the design before the last merge, after the change
-   3 s ahead took effect (pending flag clear, cycle 2,200,050,000 ns,
-   GATE_SWITCH raised) no class 7 frame left in the 50 us class 7 window,
-   nor in the next cycle reached by a set. The test follows section 10.2
-   and 10.3: after the first set the old list restarts 20 us before the
-   change time, and the new list's first cycle starts at the change time,
-   which is its base. On the current design the change behaves. The class
-   7 frame leaves in the 50 us window, the waiting frame stays through the
-   closed 2.2 s entry and leaves in the first cycle after the second set,
-   and 35,428 gate states polled from the first set to 100 us after the
-   change agree with the model. Two errors remain. One held class 7
-   launch is 102.0 ns after window open (item 1). A best-effort class 0
-   frame of 125 bytes starts its SFD 2.3 us after the second set lands,
-   while every gate of the port stays closed for the restart. The frame
-   was most likely chosen before the set and waited behind the frame on
-   the wire. Section 11.3 discards such a frame only when it is held, so
-   the specification must say whether an unheld frame chosen before a step
-   may start after it, or the egress must drop it as well.
 
-   The run used to stop at the 40-minute limit because the model stepped
-   one picosecond at a time across the seconds that a set skips when it
-   mapped a schedule count to simulation time. It now solves each span
-   between two anchors, and the run took about 5 minutes of processor time
-   (35 minutes of wall time on a machine loaded six times over). It stays
-   in ``dv/tests_long.list``.
+10.4 Far times
+--------------
+
+``sched_far`` (``make test-long``, seed 246) passes. After the change 3 s
+ahead takes effect, the class 7 frame leaves in the 50 us window, the
+waiting frame stays through the closed 2.2 s entry and leaves in the first
+cycle after the second set, and 35,428 gate states polled from the first
+set to 100 us after the change agree with the model. The five held
+launches of port 6 that the model measures leave 93.97 to 99.13 ns after
+window open (mean 96.72 ns), a worst error of 5.63 ns against 93.5 ns. The
+run took 437 s of processor time.
+
+Two errors of earlier runs are gone. A held launch 102.0 ns after window
+open came from two delays added together. The egress then raised the
+launch pulse in the cycle after the start time, 3 ns later than now. The
+time base also takes a set as of the core cycle after the write handshake
+at the pins and keeps its fraction, so after each set it runs 2.0 to 3.0 ns
+behind the count that section 16 gives and the testbench keeps (2.9 ns and
+2.0 ns at the two sets of the failing run, and 2.1 ns at the set of
+``sched_step`` on the current design, read from the design's count beside
+the testbench's). The capture command is delayed by the same cycle, so the
+captured count still agrees. The second error was a best-effort frame that
+started 2.3 us after the second set, behind the frame on the wire, while
+the gates were closed for the restart. Section 11.3 now lets such a frame
+leave, and the model accepts a frame that follows the frame on the wire at
+the landing, or another such frame, by less than 15 byte times and two port
+clocks.
+
+The run used to stop at the 40-minute limit because the model stepped one
+picosecond at a time across the seconds that a set skips. It now solves
+each span between two anchors.
 
 11 Credit shaper
 ================

@@ -714,6 +714,7 @@ class lq_top_sched extends lq_top_env;
     void'(lq_tb_log::check(find_tx(port, waiting) != null, "tb", "the waiting class 7 frame did not leave in the next cycle"));
     stop_flows();
     end_check();
+    report_launches(0, 1);
   endtask
 
   // ==========================================================================
