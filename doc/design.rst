@@ -380,7 +380,7 @@ clock either way.
      - 90.6 to 99.6 ns, mean 94.9, 70 launches
      - no 10G port
    * - ``top_sched_launch_sim``
-     - 94.2 to 97.8 ns, mean 96.0, 5 launches
+     - 92.5 to 99.9 ns, mean 95.9, 25 launches
      - 40.0 to 46.3 ns, mean 43.3, 36 launches
    * - ``top_sched_step_sim``
      - 93.3 to 97.4 ns, mean 95.4, 2 launches
@@ -394,11 +394,20 @@ clock either way.
    * - ``top_sched_fit_1g_sim``, ``top_sched_fit_10g_sim``
      - 98.0 and 97.3 ns
      - 41.4 and 46.6 ns
+   * - ``top_sched_far_sim`` (``make test-long``)
+     - 94.0 to 99.1 ns, mean 96.7, 5 launches
+     - no 10G port
 
 The means lie 0.8 to 2.7 ns after the structural figures. Stamps taken with
 the structural compensation lie about 2 ns early by the same measure (see
 below), so the testbench's time model runs about 2 ns ahead of the switch's
-time base, which moves both results the same way.
+time base, which moves both results the same way. The time base takes a
+set as of the core cycle after the write handshake at the pins, because
+the register bus registers the request once, and it keeps its fraction.
+After each set it therefore runs 2.0 to 3.0 ns behind the count of the
+specification's section 16, by the design's count read beside the
+testbench's (2.1 ns after the set of ``top_sched_step_sim``). The capture
+command is delayed by the same cycle, so captured counts agree.
 
 With the 1G presentation time shortened to the first word, a held frame
 can be chosen so close to its start time that its launch reaches the MAC
@@ -408,12 +417,10 @@ started was lost. The held frame whose launch was lost then left on the
 launch of the next held frame, outside its window, and the last held frame
 waited for a launch that never came (port 3 of ``top_sched_change_sim`` at
 108 us). The transmitter now counts launches, and held frames start on their
-first word like the others. ``top_sched_change_sim`` then passes. The other
-rows of the table were measured before this change, with one flag.
-``top_sched_launch_sim`` gives the same result with counted launches: 12
-frames for port 1 are never seen and their chunks stay held. The design
-before the launch and GMII start changes loses the same frames in the same
-run, with 10G launches of 43.0 to 49.4 ns. That loss is not yet analysed.
+first word like the others. ``top_sched_change_sim`` then passes. The
+change, launch, step and far-time rows of the table were measured with
+launches counted in both transmitters, and every frame of those runs left.
+The ppm and fit rows were measured earlier, with one flag.
 
 The XGMII transmitter kept an early launch in one flag as well, and now
 counts launches the same way. The egress hands a held frame over from 96 ns
@@ -422,9 +429,8 @@ the transmitter within 56 ns of its first word, before its launch does. The
 next launch follows at least one occupancy (70 ns) later. Two launches
 therefore wait in the XGMII transmitter only if a held frame reaches the
 egress more than about 120 ns later than its plan allows, and no top-level
-test has produced that. The MAC scenario
-``launch_pair`` drives the case directly and lost the second launch with
-the flag.
+test has produced that. The MAC scenario ``launch_pair`` drives the case
+directly and lost the second launch with the flag.
 
 The compensation reset values were centred with ``top_time_accuracy_sim``
 (``make test``, seed 240, 300 frames). With the mean MAC latencies as reset

@@ -478,7 +478,10 @@ the XGMII receiver before the short-gap rule of section 2.1, ``short_gap``
 failed on port 8 with records paired to the wrong frames and stamps.
 Against the XGMII transmitter that kept an early launch in one flag,
 ``launch_pair`` failed on port 8 in its first pair, whose second frame never
-left, and the scenario hung on port 9.
+left, and the scenario hung on port 9. With counted launches it passes on
+both simulators (``mac_launch_pair_vlt``, ``mac_launch_pair_sim``), and the
+held frame after the pairs leaves 25.7 to 27.4 ns (XGMII) and 84.6 to
+85.1 ns (GMII) after its launch.
 
 9 Not built and known limits
 ============================
