@@ -373,7 +373,7 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        to 30 us before it. The new list closes class 7 for 2.2 s: a frame
        queued then stays, and leaves once a set brings the next cycle. The
        gate states are compared with the model from the first set to 100 us
-       after the change.
+       after the change, and the held launches of port 6 are reported.
      - DR-11
    * - ``verify_gate_write``
      - Port 2 runs list A, and list B is requested 60 us ahead. While the
@@ -746,8 +746,10 @@ in the known issues document.
      - a design fix, held frames start at their fit start
    * - ``sched_far``: a held launch at 102.0 ns, and a best-effort frame
        chosen before a set that starts after it
-     - open, in the known issues document. Section 11.3 now lets an unheld
-       frame chosen before a time step leave once the wire is free
+     - the launch pulse one cycle earlier. The rest of the delay is the lag
+       of the time base after a set, listed in the known issues. Section
+       11.3 lets an unheld frame chosen before a time step leave once the
+       wire is free, and the model follows it
 
 7 lq_buf unit testbench
 =======================
@@ -1272,12 +1274,21 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
      - held launches: 1G 94.2 to 97.8 ns (worst error 4.3 ns), 10G 40.0 to
        46.3 ns (worst error 4.0 ns)
 
-``top_sched_far_sim`` requests a change 3 s ahead and closes class 7 for
-2.2 s. The time base is set close to each interesting instant instead of
-simulating seconds, and the model solves each span between two sets when it
-maps a schedule count to simulation time. The run takes about 5 minutes of
-processor time and is in ``dv/tests_long.list``. Its state is in the known
-issues document.
+``top_sched_far_sim`` (``make test-long``, seed 246) requests a change 3 s
+ahead and closes class 7 for 2.2 s. The time base is set close to each
+interesting instant instead of simulating seconds, and the model solves
+each span between two sets when it maps a schedule count to simulation
+time. After the change takes effect, the class 7 frame leaves in the 50 us
+window, the waiting frame stays through the closed 2.2 s entry and leaves in
+the first cycle after the second set, and 35,428 gate states polled from
+the first set to 100 us after the change agree with the model. The five
+held launches of port 6 leave 93.97 to 99.13 ns after window open, a worst
+error of 5.63 ns. The run takes about 7 minutes of processor time.
+
+While the gates are closed for the restart after a set, the model accepts
+a best-effort frame that follows the frame on the wire at the landing, or
+another such frame, by less than 15 byte times and two port clocks, as
+section 11.3 allows.
 
 11 Credit shaper
 ================
