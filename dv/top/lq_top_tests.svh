@@ -908,10 +908,12 @@ class lq_top_tests extends lq_top_shaper;
         if (!found) run_shaper_test(name, found);
         if (!found) run_time_test(name, found);
         if (!found) run_verify_test(name, found);
+        if (!found) run_v3_test(name, found);
         if (!found) run_load_test(name);
       end
     endcase
   endtask
 
 `include "lq_top_tests_time.svh"
+`include "lq_top_tests_v3.svh"
 endclass

@@ -1,0 +1,555 @@
+// ============================================================================
+// lq_top_tests_v3.svh : counter reads under traffic, aging against writes
+// ============================================================================
+
+  // ==========================================================================
+  // Counter reads against increments
+  // ==========================================================================
+  localparam int V3_COUNTERS = 24;
+  localparam int V3_KIND_PLAIN = 0;
+  localparam int V3_KIND_FILTER = 1;
+  localparam int V3_KIND_METER = 2;
+  localparam int V3_MAX_SDU = 300;
+  localparam int V3_RES_UNITS = 16;
+  localparam int V3_TSF_DEPTH = 8;
+
+  // The specification gives no time from a frame's last byte to its RMON or
+  // drop count, so a count is only required once this long has passed. It is
+  // well above the commit latency of section 11.4 and the 80-cycle filter
+  // counter rule.
+  localparam realtime V3_LATENCY = 2us;
+
+  typedef struct {
+    realtime earliest;
+    realtime latest;
+    longint  amount;
+  } v3_event_t;
+
+  typedef struct {
+    int        counter;
+    realtime   start;
+    realtime   finish;
+    bit [31:0] value;
+  } v3_read_t;
+
+  string      v3_names     [$];
+  int         v3_kinds     [$];
+  bit  [15:0] v3_addresses [$];
+  bit  [31:0] v3_selects   [$];
+  bit  [31:0] v3_baselines [V3_COUNTERS];
+  v3_event_t  v3_events    [V3_COUNTERS][$];
+  v3_read_t   v3_reads     [$];
+  bit         v3_stop;
+  bit         v3_loop_done;
+  lq_frame    v3_sent      [PORTS][$];
+
+  function int v3_counter(string name, int kind, string expression, bit [31:0] select = 0);
+    v3_names.push_back(name);
+    v3_kinds.push_back(kind);
+    v3_addresses.push_back(kind == V3_KIND_PLAIN ? address_of(expression) : 16'd0);
+    v3_selects.push_back(select);
+    return v3_names.size() - 1;
+  endfunction
+
+  function int v3_rmon(int port, string counter);
+    return v3_counter($sformatf("port %0d %s", port, counter), V3_KIND_PLAIN, $sformatf(
+                      "LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_RMON + 4 * LQ_RMON_%s", port, counter));
+  endfunction
+
+  function int v3_drop(int port, string reason_name);
+    return v3_counter($sformatf("port %0d drops %s", port, reason_name), V3_KIND_PLAIN, $sformatf(
+                      "LQ_UNIT_BUF + LQ_BUF_DROP(%0d, LQ_REASON_%s)", port, reason_name));
+  endfunction
+
+  function void v3_event(int counter, realtime earliest, realtime latest, longint amount = 1);
+    v3_event_t item;
+    item.earliest = earliest;
+    item.latest   = latest;
+    item.amount   = amount;
+    v3_events[counter].push_back(item);
+  endfunction
+
+  // Filter and meter counters are fetched by an address write and read once
+  // the unit is no longer busy. The model is not told of these writes, and
+  // the counters are read again through it before the end.
+  task v3_read_counter(int counter, output bit [31:0] value);
+    string unit_address;
+    string unit_status;
+    string unit_data;
+    bit [31:0] status;
+    if (v3_kinds[counter] == V3_KIND_PLAIN) begin
+      bus.read32(v3_addresses[counter], value);
+      return;
+    end
+    unit_address = v3_kinds[counter] == V3_KIND_FILTER ? "LQ_FLT_CNT_ADDR" : "LQ_MTR_CNT_ADDR";
+    unit_status  = v3_kinds[counter] == V3_KIND_FILTER ? "LQ_FLT_STATUS" : "LQ_MTR_STATUS";
+    unit_data    = v3_kinds[counter] == V3_KIND_FILTER ? "LQ_FLT_CNT_DATA" : "LQ_MTR_CNT_DATA";
+    bus.write32(address_of({"LQ_UNIT_PSFP + ", unit_address}), v3_selects[counter]);
+    for (int attempt = 0; attempt < 100; attempt++) begin
+      bus.read32(address_of({"LQ_UNIT_PSFP + ", unit_status}), status);
+      if (!status[0]) break;
+    end
+    void'(lq_tb_log::check(!status[0], "counter", $sformatf("%s: still busy after 100 reads", v3_names[counter])));
+    bus.read32(address_of({"LQ_UNIT_PSFP + ", unit_data}), value);
+  endtask
+
+  // Every counter in turn with no bus delay, until the traffic has ended.
+  task v3_read_loop();
+    int delay = bus.max_delay;
+    bus.max_delay = 0;
+    while (!v3_stop) begin
+      for (int counter = 0; counter < v3_names.size() && !v3_stop; counter++) begin
+        v3_read_t item;
+        item.counter = counter;
+        item.start   = $realtime;
+        v3_read_counter(counter, item.value);
+        item.finish = $realtime;
+        v3_reads.push_back(item);
+      end
+    end
+    bus.max_delay = delay;
+    v3_loop_done  = 1;
+  endtask
+
+  // Counts that must be in a read started at start, and that may be in one
+  // answered at finish.
+  function void v3_bounds(int counter, realtime start, realtime finish, output longint low, output longint high);
+    low  = v3_baselines[counter];
+    high = v3_baselines[counter];
+    for (int i = 0; i < v3_events[counter].size(); i++) begin
+      if (v3_events[counter][i].latest <= start) low += v3_events[counter][i].amount;
+      if (v3_events[counter][i].earliest <= finish) high += v3_events[counter][i].amount;
+    end
+  endfunction
+
+  function void v3_check_reads();
+    bit     [31:0] previous [V3_COUNTERS];
+    int            checked  [V3_COUNTERS];
+    int            moved    [V3_COUNTERS];
+    longint        low;
+    longint        high;
+    previous = v3_baselines;
+    foreach (v3_reads[i]) begin
+      v3_read_t item = v3_reads[i];
+      int counter = item.counter;
+      bit [31:0] step = item.value - previous[counter];
+      v3_bounds(counter, item.start, item.finish, low, high);
+      checked[counter]++;
+      if (item.value != previous[counter]) moved[counter]++;
+      void'(lq_tb_log::check(step < 32'h8000_0000, "counter", $sformatf(
+                             "%s went back from %0d to %0d at %0.1f ns", v3_names[counter], previous[counter],
+                             item.value, item.start)));
+      void'(lq_tb_log::check(longint'(item.value) >= low && longint'(item.value) <= high, "counter", $sformatf(
+                             "%s read %0d between %0.1f and %0.1f ns, expected %0d to %0d", v3_names[counter],
+                             item.value, item.start, item.finish, low, high)));
+      previous[counter] = item.value;
+    end
+    foreach (v3_names[counter]) begin
+      lq_tb_log::note("counter", $sformatf("%s: %0d reads, %0d saw it move, %0d events", v3_names[counter],
+                                           checked[counter], moved[counter], v3_events[counter].size()));
+      void'(lq_tb_log::check(moved[counter] >= 2, "counter", $sformatf(
+                             "%s moved in %0d reads only, the reads did not meet its increments", v3_names[counter],
+                             moved[counter])));
+    end
+  endfunction
+
+  function void v3_tx_events(int port, int frames, int octets, realtime since);
+    lq_frame seen[$];
+    realtime period = port < GMII_PORTS ? 8ns : 6.4ns;
+    if (port < GMII_PORTS) seen = gmii_tx[port].frames;
+    else seen = xgmii_tx[port-GMII_PORTS].frames;
+    foreach (seen[i]) begin
+      if (seen[i].start_time < since) continue;
+      v3_event(frames, seen[i].end_time - 2 * period - 1ns, seen[i].end_time + V3_LATENCY);
+      if (octets >= 0)
+        v3_event(octets, seen[i].end_time - 2 * period - 1ns, seen[i].end_time + V3_LATENCY, seen[i].data.size() + 4);
+    end
+  endfunction
+
+  // Ports 0, 1, 4, 5 and 8 send at line rate while every counter below is
+  // read in a tight loop: RMON receive and transmit counters, drop counters
+  // of four reasons, the residence drops of a queue, two filters' counters
+  // and a meter's green count. Every read must lie between the counts that
+  // were due before it started and those that could have happened before it
+  // was answered, no count may go back, and the final counts are exact.
+  task test_v3_counter_race();
+    bit [10:0] ports = 11'h7FF;
+    int        queue = 6 * 8;
+    realtime   since;
+    realtime   bound = V3_RES_UNITS * 64ns;
+    int rx_frames_0, rx_octets_0, rx_fcs_0, drop_fcs_0, drop_sdu_0;
+    int rx_frames_1, rx_frames_4, drop_vlan_4, rx_frames_8, rx_64_8;
+    int tx_frames_2, tx_octets_2, tx_frames_3, tx_frames_9, residence;
+    int match_5, pass_5, sdu_5, match_6, pass_6, green_3;
+    power_up();
+    vlan_all(ports);
+    learn_ports(ports);
+
+    // filter 5 limits frames to station 2, filter 6 meters those to station
+    // 3 at a rate no port reaches, so every frame is green
+    stream_filter(station(2), 1, 0, 5, 32'(V3_MAX_SDU), 0);
+    meter_set(3, 24'hFF_FFFF, 24'hFF_FFFF, 0, 0, lq_regs::get("LQ_MTR_CFG_ENABLE"));
+    stream_filter(station(3), 1, 0, 6, meter_data0(3), 0);
+
+    // class 0 of port 6 closed, with a residence bound of 1.024 us
+    reg_write(q_reg("LQ_UNIT_OQ + LQ_OQ_BOUND", queue), V3_RES_UNITS);
+    gate_fixed(6, 8'hFE);
+
+    rx_frames_0 = v3_rmon(0, "RX_FRAMES");
+    rx_octets_0 = v3_rmon(0, "RX_OCTETS");
+    rx_fcs_0    = v3_rmon(0, "RX_FCS");
+    drop_fcs_0  = v3_drop(0, "FCS");
+    drop_sdu_0  = v3_drop(0, "SDU");
+    rx_frames_1 = v3_rmon(1, "RX_FRAMES");
+    rx_frames_4 = v3_rmon(4, "RX_FRAMES");
+    drop_vlan_4 = v3_drop(4, "VLAN");
+    rx_frames_8 = v3_rmon(8, "RX_FRAMES");
+    rx_64_8     = v3_rmon(8, "RX_64");
+    tx_frames_2 = v3_rmon(2, "TX_FRAMES");
+    tx_octets_2 = v3_rmon(2, "TX_OCTETS");
+    tx_frames_3 = v3_rmon(3, "TX_FRAMES");
+    tx_frames_9 = v3_rmon(9, "TX_FRAMES");
+    residence   = v3_counter($sformatf("queue %0d residence drops", queue), V3_KIND_PLAIN,
+                             q_reg("LQ_UNIT_OQ + LQ_OQ_RES_DROPS", queue));
+    match_5     = v3_counter("filter 5 MATCH", V3_KIND_FILTER, "", {21'd0, 3'(lq_regs::get("LQ_FLT_CNT_MATCH")), 8'd5});
+    pass_5      = v3_counter("filter 5 PASS", V3_KIND_FILTER, "", {21'd0, 3'(lq_regs::get("LQ_FLT_CNT_PASS")), 8'd5});
+    sdu_5       = v3_counter("filter 5 SDU", V3_KIND_FILTER, "", {21'd0, 3'(lq_regs::get("LQ_FLT_CNT_SDU")), 8'd5});
+    match_6     = v3_counter("filter 6 MATCH", V3_KIND_FILTER, "", {21'd0, 3'(lq_regs::get("LQ_FLT_CNT_MATCH")), 8'd6});
+    pass_6      = v3_counter("filter 6 PASS", V3_KIND_FILTER, "", {21'd0, 3'(lq_regs::get("LQ_FLT_CNT_PASS")), 8'd6});
+    green_3     = v3_counter("meter 3 green", V3_KIND_METER, "", {22'd0, 2'(lq_regs::get("LQ_MTR_CNT_GREEN")), 8'd3});
+
+    // counts before the traffic
+    wait_quiet();
+    foreach (v3_names[counter]) v3_read_counter(counter, v3_baselines[counter]);
+    since = $realtime;
+
+    // port 0: frames under and over the maximum SDU, some with a bad FCS
+    for (int i = 0; i < 30; i++) begin
+      lq_frame frame;
+      if (i % 7 == 3) begin
+        frame         = make_frame($urandom_range(64, 200), station(9), station(0));
+        frame.bad_fcs = 1;
+      end else if (i % 5 == 1) frame = make_frame($urandom_range(400, 450), station(2), station(0));
+      else frame = make_frame($urandom_range(64, 160), station(2), station(0));
+      v3_sent[0].push_back(frame);
+    end
+
+    // port 1 to the metered station, port 4 in a VLAN it is not a member of,
+    // port 5 to the closed queue, port 8 short frames to port 9
+    for (int i = 0; i < 30; i++) v3_sent[1].push_back(make_frame($urandom_range(64, 160), station(3), station(1)));
+    for (int i = 0; i < 30; i++) v3_sent[4].push_back(make_frame($urandom_range(64, 200), station(2), station(4), 7));
+    for (int i = 0; i < 30; i++) v3_sent[5].push_back(make_frame($urandom_range(64, 200), station(6), station(5)));
+    for (int i = 0; i < 240; i++) v3_sent[8].push_back(make_frame(i % 3 == 0 ? 64 : $urandom_range(65, 128), station(9),
+                                                                  station(8)));
+    for (int port = 0; port < PORTS; port++)
+      for (int i = 0; i < v3_sent[port].size(); i++) send(port, v3_sent[port][i]);
+
+    fork
+      v3_read_loop();
+    join_none
+    wait_rx_idle();
+    #(bound + 2us + V3_LATENCY);
+    v3_stop = 1;
+    wait (v3_loop_done);
+    wait_quiet();
+    lq_tb_log::note("counter", $sformatf("%0d counter reads during %0.1f us of traffic", v3_reads.size(),
+                                         ($realtime - since) / 1us));
+
+    // expected increments of every frame
+    for (int i = 0; i < v3_sent[0].size(); i++) begin
+      lq_frame frame = v3_sent[0][i];
+      realtime latest = frame.end_time + V3_LATENCY;
+      if (frame.bad_fcs) begin
+        v3_event(rx_fcs_0, frame.end_time - 1ns, latest);
+        v3_event(drop_fcs_0, frame.end_time - 1ns, latest);
+        continue;
+      end
+      v3_event(rx_frames_0, frame.end_time - 1ns, latest);
+      v3_event(rx_octets_0, frame.end_time - 1ns, latest, frame.data.size() + 4);
+      v3_event(match_5, frame.end_time - 1ns, latest);
+      if (frame.data.size() + 4 > V3_MAX_SDU) begin
+        v3_event(sdu_5, frame.end_time - 1ns, latest);
+        v3_event(drop_sdu_0, frame.end_time - 1ns, latest);
+      end else v3_event(pass_5, frame.end_time - 1ns, latest);
+    end
+    for (int i = 0; i < v3_sent[1].size(); i++) begin
+      lq_frame frame = v3_sent[1][i];
+      v3_event(rx_frames_1, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+      v3_event(match_6, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+      v3_event(pass_6, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+      v3_event(green_3, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+    end
+    for (int i = 0; i < v3_sent[4].size(); i++) begin
+      lq_frame frame = v3_sent[4][i];
+      v3_event(rx_frames_4, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+      v3_event(drop_vlan_4, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+    end
+
+    // a head is removed within 2 us of its age passing the bound, measured
+    // from its SFD stamp of section 12.1 (within 3 ns)
+    for (int i = 0; i < v3_sent[5].size(); i++) begin
+      lq_frame frame = v3_sent[5][i];
+      v3_event(residence, frame.sfd_time + bound - 5ns, frame.sfd_time + bound + 2us + V3_LATENCY);
+    end
+    for (int i = 0; i < v3_sent[8].size(); i++) begin
+      lq_frame frame = v3_sent[8][i];
+      v3_event(rx_frames_8, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+      if (frame.data.size() + 4 == 64) v3_event(rx_64_8, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+    end
+    v3_tx_events(2, tx_frames_2, tx_octets_2, since);
+    v3_tx_events(3, tx_frames_3, -1, since);
+    v3_tx_events(9, tx_frames_9, -1, since);
+    v3_check_reads();
+
+    // final counts, then the model's own view of every counter
+    foreach (v3_names[counter]) begin
+      bit [31:0] value;
+      longint    low;
+      longint    high;
+      v3_read_counter(counter, value);
+      v3_bounds(counter, $realtime, $realtime, low, high);
+      void'(lq_tb_log::check(low == high && longint'(value) == low, "counter", $sformatf(
+                             "%s ends at %0d, expected %0d", v3_names[counter], value, high)));
+    end
+    check_filter_counters('{5, 6});
+    check_meter_counters('{3});
+    gate_fixed(6, 8'hFF);
+    reg_write(q_reg("LQ_UNIT_OQ + LQ_OQ_BOUND", queue), 0);
+    end_check(reasons('{"FCS", "SDU", "VLAN", "RESIDENCE"}));
+  endtask
+
+  // ==========================================================================
+  // Software writes against the aging sweep
+  // ==========================================================================
+  // One table operation through raw accesses, which the model does not see.
+  task v3_mact(int operation, bit [47:0] mac, bit [15:0] data, output bit [31:0] status);
+    bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_KEY0"), mac[31:0]);
+    bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_KEY1"), {4'd0, 12'd1, mac[47:32]});
+    bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), 32'(data));
+    bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_CMD"), 32'(operation));
+    wait_not_busy("LQ_UNIT_FWD + LQ_MACT_STATUS", status);
+  endtask
+
+  // Core cycle of the next sweep visit of the key's set, found from the
+  // entry it removes: LQ_FWD_AGED is read back to back until it moves.
+  task v3_find_visit(bit [47:0] mac, output longint visit);
+    bit [31:0] status;
+    bit [31:0] aged_start;
+    bit [31:0] value;
+    longint    asked;
+    longint    previous;
+    int        insert = int'(lq_regs::get("LQ_TBL_OP_INSERT"));
+    visit = -1;
+    v3_mact(insert, mac, 16'h8005, status);
+    bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), aged_start);
+    previous = core_cycle;
+    repeat (20000) begin
+      asked = core_cycle;
+      bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), value);
+      if (value != aged_start) begin
+        visit = (previous + core_cycle) / 2;
+        lq_tb_log::note("aging", $sformatf("set visited between core cycles %0d and %0d", previous, core_cycle));
+        return;
+      end
+      previous = asked;
+    end
+    lq_tb_log::error("aging", "the sweep never removed the probe entry");
+  endtask
+
+  task v3_wait_cycle(longint cycle);
+    while (core_cycle < cycle) @(posedge ctl.clk);
+  endtask
+
+  // An insert whose command lands on the sweep's visit of its set, at offsets
+  // of -36 to +36 core cycles over successive sweep periods, which are exact
+  // multiples of 2,048 visits. The order of the
+  // two is free, but each must see the other's result. An insert with the
+  // age flag set must survive, with the flag set or cleared, and count
+  // nothing in LQ_FWD_AGED. One with the flag clear is either removed and
+  // counted once, or kept with the flag clear and not counted. A static
+  // entry in the same set is never touched.
+  task test_v3_aging_race();
+    int        step = 1;
+    longint    period = 2048 * step;
+    bit [47:0] probe = station(7, 'h500);
+    bit [47:0] fixed;
+    bit [47:0] other;
+    bit [31:0] status;
+    bit [31:0] found;
+    bit [31:0] data;
+    bit [31:0] aged_before;
+    bit [31:0] aged_after;
+    bit [31:0] entries;
+    longint    visit;
+    int        insert = int'(lq_regs::get("LQ_TBL_OP_INSERT"));
+    int        remove = int'(lq_regs::get("LQ_TBL_OP_DELETE"));
+    int        lookup = int'(lq_regs::get("LQ_TBL_OP_LOOKUP"));
+    int        kept_set = 0;
+    int        kept_clear = 0;
+    int        removed = 0;
+    int        survived = 0;
+    int        attempts = 0;
+    power_up();
+
+    // aging alone, a visit every core cycle, no dynamic entry but the probe
+    bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_CTRL"), 32'h2);
+    bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_AGE_STEP"), step);
+    fixed = probe ^ (48'h801 << 1);
+    other = probe ^ (48'h801 << 2);
+    void'(lq_tb_log::check(mac_set(fixed, 1) == mac_set(probe, 1) && mac_set(other, 1) == mac_set(probe, 1), "aging",
+                           "the keys fall in different sets"));
+    v3_mact(insert, fixed, 16'hA006, status);
+    void'(lq_tb_log::check(status[1] && !status[2], "aging", $sformatf("static insert status 0x%08x", status)));
+    v3_find_visit(probe, visit);
+    if (visit < 0) begin
+      lq_tb_log::finish();
+      return;
+    end
+
+    for (int offset = -36; offset <= 36; offset += 3) begin
+      for (int age = 1; age >= 0; age--) begin
+        longint target;
+        bit     present;
+        bit     age_flag;
+        v3_mact(remove, probe, 0, status);
+        bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_KEY0"), probe[31:0]);
+        bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_KEY1"), {4'd0, 12'd1, probe[47:32]});
+        bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), age ? 32'hC005 : 32'h8005);
+        bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), aged_before);
+
+        // the command write starts one visit later plus the offset
+        target = visit;
+        while (target < core_cycle + 200) target += period;
+        v3_wait_cycle(target + offset);
+        bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_CMD"), insert);
+        wait_not_busy("LQ_UNIT_FWD + LQ_MACT_STATUS", status);
+        attempts++;
+        void'(lq_tb_log::check(status[1] && !status[2], "aging", $sformatf(
+                               "offset %0d age %0d: insert status 0x%08x", offset, age, status)));
+        repeat (200) @(posedge ctl.clk);
+        v3_mact(lookup, probe, 0, found);
+        bus.read32(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), data);
+        bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), aged_after);
+        bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_ENTRIES"), entries);
+        present  = found[1];
+        age_flag = data[14];
+        if (age) begin
+          void'(lq_tb_log::check(present && data[15] && data[3:0] == 5 && aged_after == aged_before, "aging",
+                                 $sformatf("offset %0d: insert with the age flag set gives found %0d data 0x%04x, %0d aged",
+                                           offset, present, data[15:0], aged_after - aged_before)));
+          if (present && age_flag) kept_set++;
+          else if (present) kept_clear++;
+        end else begin
+          void'(lq_tb_log::check(present ? (aged_after == aged_before && !age_flag && data[15])
+                                         : aged_after == aged_before + 1, "aging", $sformatf(
+                                 "offset %0d: insert with the age flag clear gives found %0d data 0x%04x, %0d aged",
+                                 offset, present, data[15:0], aged_after - aged_before)));
+          if (present) survived++;
+          else removed++;
+        end
+        void'(lq_tb_log::check(entries == 1 + present, "aging", $sformatf(
+                               "offset %0d age %0d: LQ_FWD_ENTRIES %0d with the probe %s", offset, age, entries,
+                               present ? "present" : "absent")));
+      end
+    end
+
+    // the static entry is untouched and the other key of the set inserts
+    v3_mact(lookup, fixed, 0, found);
+    bus.read32(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), data);
+    void'(lq_tb_log::check(found[1] && data[15:0] == 16'hA006, "aging", $sformatf(
+                           "static entry found %0d data 0x%04x", found[1], data[15:0])));
+    v3_mact(insert, other, 16'hC003, status);
+    void'(lq_tb_log::check(status[1] && !status[2], "aging", $sformatf("late insert status 0x%08x", status)));
+    lq_tb_log::note("aging", $sformatf(
+                    "%0d inserts: age set kept set %0d, kept cleared %0d; age clear kept %0d, removed %0d", attempts,
+                    kept_set, kept_clear, survived, removed));
+    void'(lq_tb_log::check(kept_set > 0 && kept_clear > 0 && survived > 0 && removed > 0, "aging",
+                           "the inserts did not meet the sweep on both sides"));
+    check_free_idle("at the end");
+  endtask
+
+  // ==========================================================================
+  // Full timestamp FIFOs and PTP_TS
+  // ==========================================================================
+  // PTP frames between an Ethernet port and the host fill exactly one FIFO,
+  // the receive FIFO of the source or the transmit FIFO of the destination.
+  // A ninth frame finds it full, adds no entry and must leave PTP_TS clear.
+  // After one pop a tenth frame is stamped and raises it, and the FIFO then
+  // gives the seven older entries and the tenth, in order.
+  task v3_tsf_full(int port, bit tx);
+    bit          valid;
+    bit   [31:0] seconds;
+    bit   [29:0] ns;
+    bit   [31:0] data;
+    int          message_type;
+    int          sequence_id;
+    int          source = tx ? HOST : port;
+    int          destination = tx ? port : HOST;
+    string       what = $sformatf("port %0d %s FIFO", port, tx ? "tx" : "rx");
+    lq_frame     ninth;
+    irq_only("PTP_TS");
+    for (int k = 0; k < V3_TSF_DEPTH; k++) send_ptp(source, destination, $urandom_range(64, 128));
+    wait_quiet();
+    if (tx) scan_tx(port);
+    void'(lq_tb_log::check(tsf_expected[port][tx].size() == V3_TSF_DEPTH, "tsf", $sformatf(
+                           "%s: %0d frames expected to be stamped", what, tsf_expected[port][tx].size())));
+    expect_irq(1, 1, {what, ": PTP_TS with eight entries"});
+    irq_clear("PTP_TS", {what, ": PTP_TS cleared"});
+
+    // the ninth frame is dropped by the full FIFO
+    ninth = ptp_frame(80, destination, source);
+    send(source, ninth);
+    wait_quiet();
+    if (tx) begin
+      scan_tx(port);
+      void'(lq_tb_log::check(tsf_expected[port][tx].size() == V3_TSF_DEPTH + 1
+                             && tsf_expected[port][tx][$] == ninth.ptp_seq, "tsf",
+                             {what, ": the ninth frame not seen last on the pins"}));
+      void'(tsf_expected[port][tx].pop_back());
+    end
+    reg_read("LQ_UNIT_CSR + LQ_IRQ_STATUS", data);
+    void'(lq_tb_log::check(!(data & lq_regs::get("LQ_IRQ_PTP_TS")), "tsf", $sformatf(
+                           "%s: PTP_TS raised by a frame the full FIFO dropped, LQ_IRQ_STATUS 0x%08x", what, data)));
+    expect_irq(0, 1, {what, ": irq after a frame the full FIFO dropped"});
+
+    // one pop frees one entry for the tenth frame
+    tsf_pop(port, tx, valid, seconds, ns, message_type, sequence_id);
+    void'(lq_tb_log::check(valid && sequence_id == tsf_expected[port][tx][0], "tsf", $sformatf(
+                           "%s: first entry valid %0d seq %0d, expected seq %0d", what, valid, sequence_id,
+                           tsf_expected[port][tx][0])));
+    void'(tsf_expected[port][tx].pop_front());
+    send_ptp(source, destination, 72);
+    wait_quiet();
+    expect_irq(1, 1, {what, ": PTP_TS after an entry was freed"});
+    irq_clear("PTP_TS", {what, ": PTP_TS cleared"});
+    tsf_drain(port, tx);
+  endtask
+
+  task test_v3_tsf_full_irq();
+    time_start();
+    power_up();
+    host_sink.ready_percent = 100;
+    vlan_all(11'h7FF);
+    learn_ports(11'h7FF);
+    time_set(48'd20, 30'd500_000_000);
+    v3_tsf_full(3, 0);
+    v3_tsf_full(8, 0);
+    v3_tsf_full(6, 1);
+    v3_tsf_full(9, 1);
+    check_host_stamps();
+    report_stamps('{"rx 1G fifo", "rx 10G fifo", "tx 1G fifo", "tx 10G fifo"});
+    end_check();
+  endtask
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+  task run_v3_test(string name, output bit found);
+    found = 1;
+    case (name)
+      "v3_counter_race": test_v3_counter_race();
+      "v3_aging_race":   test_v3_aging_race();
+      "v3_tsf_full_irq": test_v3_tsf_full_irq();
+      default:           found = 0;
+    endcase
+  endtask
