@@ -360,20 +360,52 @@
     while (core_cycle < cycle) @(posedge ctl.clk);
   endtask
 
-  // An insert whose command lands on the sweep's visit of its set, at offsets
-  // of -36 to +36 core cycles over successive sweep periods, which are exact
-  // multiples of 2,048 visits. The order of the
-  // two is free, but each must see the other's result. An insert with the
-  // age flag set must survive, with the flag set or cleared, and count
-  // nothing in LQ_FWD_AGED. One with the flag clear is either removed and
-  // counted once, or kept with the flag clear and not counted. A static
+  // With LQ_FWD_AGE_STEP at 1 the sweep visits one set per core cycle, so a
+  // dynamic entry with its age flag clear is removed once every 2,048
+  // cycles. A probe is inserted again after every removal, and the two
+  // intervals between three removals must each be 2,048 cycles, within the
+  // 12-cycle resolution of the back-to-back LQ_FWD_AGED reads.
+  task test_v3_aging_period();
+    bit [47:0] probe = station(7, 'h500);
+    longint    visits[3];
+    int        delay = bus.max_delay;
+    power_up();
+    bus.max_delay = 0;
+    bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_CTRL"), 32'h2);
+    bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_AGE_STEP"), 1);
+    foreach (visits[i]) begin
+      v3_find_visit(probe, visits[i]);
+      if (visits[i] < 0) break;
+    end
+    for (int i = 1; i < 3; i++) begin
+      longint interval = visits[i] - visits[i-1];
+      lq_tb_log::note("aging", $sformatf("removals %0d cycles apart", interval));
+      void'(lq_tb_log::check(visits[i-1] >= 0 && visits[i] >= 0 && interval >= 2048 - 12 && interval <= 2048 + 12,
+                             "aging", $sformatf(
+                             "with LQ_FWD_AGE_STEP 1 the probe was removed %0d core cycles after the last removal, expected 2048",
+                             interval)));
+    end
+    bus.max_delay = delay;
+    check_free_idle("at the end");
+  endtask
+
+  // Two inserts into the set of one sweep visit per period, at offsets of
+  // -40 to +60 core cycles from the visit over successive periods. The
+  // period is measured, so the rounds stay aligned to the visits whatever
+  // its length. One key carries the age flag set, the
+  // other clear, and they alternate in going first. The order of an insert
+  // and the visit is free, but each must see the other's result. With the
+  // flag set the entry must stay and nothing is aged. With it clear it is
+  // either kept with the flag clear or removed and counted once in
+  // LQ_FWD_AGED. Because the visit is one instant, an insert that the visit
+  // saw implies that the earlier insert of the period was seen too. A static
   // entry in the same set is never touched.
   task test_v3_aging_race();
     int        step = 1;
-    longint    period = 2048 * step;
-    bit [47:0] probe = station(7, 'h500);
+    longint    period;
+    longint    first_visit;
+    bit [47:0] keys[2];
     bit [47:0] fixed;
-    bit [47:0] other;
     bit [31:0] status;
     bit [31:0] found;
     bit [31:0] data;
@@ -384,87 +416,102 @@
     int        insert = int'(lq_regs::get("LQ_TBL_OP_INSERT"));
     int        remove = int'(lq_regs::get("LQ_TBL_OP_DELETE"));
     int        lookup = int'(lq_regs::get("LQ_TBL_OP_LOOKUP"));
-    int        kept_set = 0;
-    int        kept_clear = 0;
-    int        removed = 0;
-    int        survived = 0;
-    int        attempts = 0;
+    int        outcomes[2][2];
+    int        delay = bus.max_delay;
     power_up();
 
-    // aging alone, a visit every core cycle, no dynamic entry but the probe
+    // aging alone, a visit every core cycle, no dynamic entry but the keys;
+    // no bus delay, so that an offset means the same in every period
+    bus.max_delay = 0;
     bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_CTRL"), 32'h2);
     bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_AGE_STEP"), step);
-    fixed = probe ^ (48'h801 << 1);
-    other = probe ^ (48'h801 << 2);
-    void'(lq_tb_log::check(mac_set(fixed, 1) == mac_set(probe, 1) && mac_set(other, 1) == mac_set(probe, 1), "aging",
-                           "the keys fall in different sets"));
+    keys[0] = station(7, 'h500);
+    keys[1] = keys[0] ^ (48'h801 << 2);
+    fixed   = keys[0] ^ (48'h801 << 1);
+    void'(lq_tb_log::check(mac_set(fixed, 1) == mac_set(keys[0], 1) && mac_set(keys[1], 1) == mac_set(keys[0], 1),
+                           "aging", "the keys fall in different sets"));
     v3_mact(insert, fixed, 16'hA006, status);
     void'(lq_tb_log::check(status[1] && !status[2], "aging", $sformatf("static insert status 0x%08x", status)));
-    v3_find_visit(probe, visit);
-    if (visit < 0) begin
+    v3_find_visit(keys[0], first_visit);
+    v3_find_visit(keys[0], visit);
+    if (first_visit < 0 || visit < 0) begin
       lq_tb_log::finish();
       return;
     end
+    period = visit - first_visit;
+    lq_tb_log::note("aging", $sformatf("sweep period %0d core cycles, rounds are aligned to it", period));
 
-    for (int offset = -36; offset <= 36; offset += 3) begin
-      for (int age = 1; age >= 0; age--) begin
-        longint target;
-        bit     present;
-        bit     age_flag;
-        v3_mact(remove, probe, 0, status);
-        bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_KEY0"), probe[31:0]);
-        bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_KEY1"), {4'd0, 12'd1, probe[47:32]});
+    for (int round = 0; round < 6; round++) begin
+      int     offset = -40 + 20 * round;
+      int     first = round % 2;
+      longint target;
+      longint issued[2];
+      bit     seen[2];
+      bit     present[2];
+      for (int age = 0; age < 2; age++) v3_mact(remove, keys[age], 0, status);
+      bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), aged_before);
+      target = visit;
+      while (target < core_cycle + 300) target += period;
+
+      // the key of age flag first, then the other as soon as the first is done
+      for (int turn = 0; turn < 2; turn++) begin
+        int age = turn == 0 ? first : 1 - first;
+        bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_KEY0"), keys[age][31:0]);
+        bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_KEY1"), {4'd0, 12'd1, keys[age][47:32]});
         bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), age ? 32'hC005 : 32'h8005);
-        bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), aged_before);
-
-        // the command write starts one visit later plus the offset
-        target = visit;
-        while (target < core_cycle + 200) target += period;
-        v3_wait_cycle(target + offset);
+        if (turn == 0) v3_wait_cycle(target + offset);
+        issued[age] = core_cycle - target;
         bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_CMD"), insert);
         wait_not_busy("LQ_UNIT_FWD + LQ_MACT_STATUS", status);
-        attempts++;
         void'(lq_tb_log::check(status[1] && !status[2], "aging", $sformatf(
-                               "offset %0d age %0d: insert status 0x%08x", offset, age, status)));
-        repeat (200) @(posedge ctl.clk);
-        v3_mact(lookup, probe, 0, found);
-        bus.read32(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), data);
-        bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), aged_after);
-        bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_ENTRIES"), entries);
-        present  = found[1];
-        age_flag = data[14];
-        if (age) begin
-          void'(lq_tb_log::check(present && data[15] && data[3:0] == 5 && aged_after == aged_before, "aging",
-                                 $sformatf("offset %0d: insert with the age flag set gives found %0d data 0x%04x, %0d aged",
-                                           offset, present, data[15:0], aged_after - aged_before)));
-          if (present && age_flag) kept_set++;
-          else if (present) kept_clear++;
-        end else begin
-          void'(lq_tb_log::check(present ? (aged_after == aged_before && !age_flag && data[15])
-                                         : aged_after == aged_before + 1, "aging", $sformatf(
-                                 "offset %0d: insert with the age flag clear gives found %0d data 0x%04x, %0d aged",
-                                 offset, present, data[15:0], aged_after - aged_before)));
-          if (present) survived++;
-          else removed++;
-        end
-        void'(lq_tb_log::check(entries == 1 + present, "aging", $sformatf(
-                               "offset %0d age %0d: LQ_FWD_ENTRIES %0d with the probe %s", offset, age, entries,
-                               present ? "present" : "absent")));
+                               "round %0d age %0d: insert status 0x%08x", round, age, status)));
       end
+      repeat (200) @(posedge ctl.clk);
+
+      for (int age = 0; age < 2; age++) begin
+        v3_mact(lookup, keys[age], 0, found);
+        bus.read32(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), data);
+        present[age] = found[1];
+        if (age) begin
+          void'(lq_tb_log::check(found[1] && data[15] && data[3:0] == 5, "aging", $sformatf(
+                                 "round %0d: insert with the age flag set gives found %0d data 0x%04x", round, found[1],
+                                 data[15:0])));
+          seen[age] = found[1] && !data[14];
+        end else begin
+          void'(lq_tb_log::check(!found[1] || (data[15] && !data[14] && data[3:0] == 5), "aging", $sformatf(
+                                 "round %0d: insert with the age flag clear gives data 0x%04x", round, data[15:0])));
+          seen[age] = !found[1];
+        end
+        outcomes[age][seen[age]]++;
+      end
+      bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), aged_after);
+      bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_ENTRIES"), entries);
+      lq_tb_log::note("aging", $sformatf(
+                      "round %0d: age 0 insert at %0d cycles from the visit %s, age 1 insert at %0d %s, %0d aged",
+                      round, issued[0], seen[0] ? "removed" : "kept", issued[1], seen[1] ? "cleared" : "kept set",
+                      aged_after - aged_before));
+      void'(lq_tb_log::check(aged_after - aged_before == 32'(seen[0]), "aging", $sformatf(
+                             "round %0d: LQ_FWD_AGED moved by %0d with the age 0 key %s", round,
+                             aged_after - aged_before, seen[0] ? "removed" : "kept")));
+      void'(lq_tb_log::check(entries == 1 + present[0] + present[1], "aging", $sformatf(
+                             "round %0d: LQ_FWD_ENTRIES %0d with %0d keys present", round, entries,
+                             1 + present[0] + present[1])));
+      void'(lq_tb_log::check(!seen[1-first] || seen[first], "aging", $sformatf(
+                             "round %0d: the visit saw the insert at %0d cycles but not the one at %0d", round,
+                             issued[1-first], issued[first])));
     end
 
-    // the static entry is untouched and the other key of the set inserts
+    // the static entry is untouched
     v3_mact(lookup, fixed, 0, found);
     bus.read32(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), data);
     void'(lq_tb_log::check(found[1] && data[15:0] == 16'hA006, "aging", $sformatf(
                            "static entry found %0d data 0x%04x", found[1], data[15:0])));
-    v3_mact(insert, other, 16'hC003, status);
-    void'(lq_tb_log::check(status[1] && !status[2], "aging", $sformatf("late insert status 0x%08x", status)));
-    lq_tb_log::note("aging", $sformatf(
-                    "%0d inserts: age set kept set %0d, kept cleared %0d; age clear kept %0d, removed %0d", attempts,
-                    kept_set, kept_clear, survived, removed));
-    void'(lq_tb_log::check(kept_set > 0 && kept_clear > 0 && survived > 0 && removed > 0, "aging",
-                           "the inserts did not meet the sweep on both sides"));
+    lq_tb_log::note("aging", $sformatf("age 0: kept %0d, removed %0d; age 1: kept set %0d, cleared %0d",
+                                       outcomes[0][0], outcomes[0][1], outcomes[1][0], outcomes[1][1]));
+    for (int age = 0; age < 2; age++)
+      void'(lq_tb_log::check(outcomes[age][0] > 0 && outcomes[age][1] > 0, "aging", $sformatf(
+                             "inserts with age %0d met the visit on one side only", age)));
+    bus.max_delay = delay;
     check_free_idle("at the end");
   endtask
 
@@ -542,6 +589,108 @@
   endtask
 
   // ==========================================================================
+  // Receive stamps around frames lost in the MAC
+  // ==========================================================================
+  // The model learns that a frame is lost before the core from its preamble
+  // flag. On XGMII the flag is set once the SFD word is on the pins, so the
+  // wire stays clean and the frame is lost to its short gap alone.
+  task v3_mark_lost(lq_frame frame);
+    while (frame.sfd_time < 0) @(posedge ctl.xgmii_rx_clk[0]);
+    frame.bad_preamble = 1;
+    frame.preamble_len = 7;
+  endtask
+
+  task v3_read_rmon(int port, string counter, output bit [31:0] value);
+    reg_read($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_RMON + 4 * LQ_RMON_%s", port, counter), value);
+  endtask
+
+  // Port 8 starts every frame in lane 4. A PTP frame whose terminate falls in
+  // lane 0, 1 or 2 is followed by a PTP frame with the terminate as its only
+  // gap, which then starts in the terminate's word, 2 to 4 bytes later, and
+  // must be lost and counted in RX_PREAMBLE. A frame after a gap of exactly 5
+  // bytes must be received. On port 2 two bad preambles and a carrier that
+  // ends before its SFD fall between PTP frames. Every FIFO entry and
+  // ingress time must be its own frame's.
+  task test_v3_stamp_losses();
+    int        mode = xgmii_rx[0].start_mode;
+    int        lost_8 = 0;
+    bit [31:0] preamble_2;
+    bit [31:0] preamble_8;
+    bit [31:0] value;
+    lq_frame   frame;
+    time_start();
+    power_up();
+    host_sink.ready_percent = 100;
+    vlan_all(11'h7FF);
+    learn_ports(11'h7FF);
+    time_set(48'd30, 30'd250_000_000);
+    v3_read_rmon(2, "RX_PREAMBLE", preamble_2);
+    v3_read_rmon(8, "RX_PREAMBLE", preamble_8);
+
+    xgmii_rx[0].start_mode = START_LANE4;
+    for (int round = 0; round < 2; round++) begin
+      for (int lane = 0; lane < 3; lane++) begin
+        int length = 100 + lane + 8 * $urandom_range(0, 20);
+        send_ptp(8, HOST, length);
+        frame     = ptp_frame(90, HOST, 8);
+        frame.gap = 1;
+        send(8, frame);
+        lost_8++;
+        fork
+          automatic lq_frame lost = frame;
+          v3_mark_lost(lost);
+        join_none
+        send_ptp(8, round ? 9 : HOST, 64 + $urandom_range(0, 40));
+      end
+      wait_quiet();
+      tsf_drain(8, 0);
+      tsf_drain(9, 1);
+
+      // a terminate in lane 7 and a gap of 5, the shortest a receiver takes
+      send_ptp(8, HOST, 107 + 8 * $urandom_range(0, 20));
+      frame     = ptp_frame(80, HOST, 8);
+      frame.gap = 5;
+      tsf_expected[8][0].push_back(frame.ptp_seq);
+      send(8, frame);
+      send_ptp(8, HOST, 70);
+      wait_quiet();
+      tsf_drain(8, 0);
+      tsf_drain(9, 1);
+      check_host_stamps();
+    end
+    xgmii_rx[0].start_mode = mode;
+
+    // back-to-back preamble faults on a 1G port
+    for (int round = 0; round < 2; round++) begin
+      send_ptp(2, HOST, 80);
+      frame              = ptp_frame(90, HOST, 2);
+      frame.bad_preamble = 1;
+      send(2, frame);
+      frame        = ptp_frame(90, HOST, 2);
+      frame.no_sfd = 1;
+      send(2, frame);
+      frame              = ptp_frame(70, HOST, 2);
+      frame.bad_preamble = 1;
+      send(2, frame);
+      send_ptp(2, HOST, 64);
+      send_ptp(2, 5, 100);
+    end
+    wait_quiet();
+    tsf_drain(2, 0);
+    tsf_drain(5, 1);
+    check_host_stamps();
+
+    v3_read_rmon(2, "RX_PREAMBLE", value);
+    void'(lq_tb_log::check(value == preamble_2 + 6, "stamp", $sformatf(
+                           "port 2 RX_PREAMBLE moved by %0d, expected 6", value - preamble_2)));
+    v3_read_rmon(8, "RX_PREAMBLE", value);
+    void'(lq_tb_log::check(value == preamble_8 + lost_8, "stamp", $sformatf(
+                           "port 8 RX_PREAMBLE moved by %0d, expected %0d", value - preamble_8, lost_8)));
+    report_stamps('{"rx 1G fifo", "rx 10G fifo", "rx 1G host", "rx 10G host", "tx 1G fifo", "tx 10G fifo"});
+    end_check();
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
   task run_v3_test(string name, output bit found);
@@ -549,7 +698,9 @@
     case (name)
       "v3_counter_race": test_v3_counter_race();
       "v3_aging_race":   test_v3_aging_race();
+      "v3_aging_period": test_v3_aging_period();
       "v3_tsf_full_irq": test_v3_tsf_full_irq();
+      "v3_stamp_losses": test_v3_stamp_losses();
       default:           found = 0;
     endcase
   endtask
