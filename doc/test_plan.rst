@@ -1688,3 +1688,135 @@ last class 0 frame leaves at 173.4 us and its last class 3 frame at
 the last arrival. With the shaper disabled (``+shaper_off``) the same
 traffic drains and only the late launch remains, so the stall needs the
 shaper.
+
+12 Bus against pipeline, stamps and full FIFOs
+==============================================
+
+These tests are in ``dv/top/lq_top_tests_v3.svh``. They make a register
+access meet the pipeline on one counter or table entry, and they pair
+receive stamps with frames that the MAC loses or that a full FIFO refuses.
+
+12.1 Tests
+----------
+
+The tests are listed below.
+
+.. list-table:: Bus against pipeline and stamp tests
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Checks
+     - Status
+   * - ``v3_counter_race``
+     - Ports 0, 1, 4 and 5 send at 1G line rate and port 8 at 10G while 21
+       counters are read in turn with no bus delay: RMON receive and
+       transmit counters of five ports, drops for FCS, SDU and VLAN, the
+       residence drops of queue 48 behind a closed gate, MATCH, PASS and SDU
+       of two stream filters and the green count of a meter. Each read must
+       lie between the count due before the read started and the count of
+       events that had begun by its response, no count may go back, every
+       counter must move in at least two reads, and the final counts must
+       be exact.
+     - passes
+   * - ``v3_aging_period``
+     - With ``LQ_FWD_AGE_STEP`` at 1 and learning off, a dynamic entry with
+       its age flag clear is inserted again after each removal. The two
+       intervals between three removals, timed by back-to-back reads of
+       ``LQ_FWD_AGED``, must each be 2,048 core cycles within 12.
+     - fails, section 12.3
+   * - ``v3_aging_race`` (``dv/tests_long.list``)
+     - The sweep period is measured as above. In six later periods two keys
+       of the visited set are inserted, one with the age flag set and one
+       with it clear, the first at -40 to +60 cycles from the visit and the
+       second right after it. With the flag set the entry must stay and
+       nothing is aged. With it clear the entry is either kept with the flag
+       clear or removed and counted once in ``LQ_FWD_AGED``.
+       ``LQ_FWD_ENTRIES`` must agree, a later insert seen by the visit
+       implies that the earlier one was seen too, a static entry of the set
+       is never touched, and each key must meet the visit on both sides.
+     - RESULT_AGING
+   * - ``v3_tsf_full_irq``
+     - The receive FIFOs of ports 3 and 8 and the transmit FIFOs of ports 6
+       and 9 each filled by eight PTP frames to or from the host. A ninth
+       frame must leave ``PTP_TS`` clear and the irq pin low, because no
+       entry is added. After one pop a tenth frame raises ``PTP_TS``, and the
+       FIFO gives the seven older entries and the tenth with their own
+       stamps.
+     - passes
+   * - ``v3_stamp_losses``
+     - Port 8 starts every frame in lane 4. A PTP frame with only its
+       terminate as gap starts in the terminate's word, 2 to 4 bytes after
+       it, and must be lost and counted in ``RX_PREAMBLE``. A frame after a
+       gap of exactly 5 bytes must be received. Port 2 receives two bad
+       preambles and a carrier without an SFD back to back between PTP
+       frames, twice. Every FIFO entry and ingress time must be its own
+       frame's, and ``RX_PREAMBLE`` must count every lost frame.
+     - passes
+
+The specification gives no time from a frame's last byte to its RMON or
+drop count. ``v3_counter_race`` therefore requires a count only 2 us after
+the event, which is well above the commit latency and the 80-cycle rule of
+the filter counters. A count may appear from the frame's last byte at the
+ingress pins, or from two port clocks before the transmit model sees the end
+of the frame. A residence drop is due from the SFD plus the bound and
+required 2 us after that plus the same margin. Reads of the filter and meter
+counters go around the model, so both are read again through it before the
+end check.
+
+12.2 Results
+------------
+
+The figures below were measured with two or three runs at once on a loaded
+machine, so the wall times are upper bounds.
+
+.. list-table:: Bus against pipeline and stamp runs
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Run
+     - Result
+     - Time
+   * - ``top_v3_counter_race_sim``
+     - 1,276 reads of 21 counters in 42.6 us of traffic, every counter
+       seen moving, 8,293 checks, no error
+     - 405 s wall, 147 s processor
+   * - ``top_v3_aging_period_sim``
+     - removals 8,195 core cycles apart, against 2,048, 2 errors
+     - 279 s wall, 96 s processor
+   * - ``top_v3_aging_race_sim``
+     - RESULT_AGING_RUN
+     - TIME_AGING_RUN
+   * - ``top_v3_tsf_full_irq_sim``
+     - 40 FIFO entries read, ``PTP_TS`` clear after each refused ninth
+       frame, stamps within -2.3 to +1.1 ns, no error
+     - about 5 min wall
+   * - ``top_v3_stamp_losses_sim``
+     - 6 frames lost to a gap of 2 to 4 bytes on port 8 and 6 preamble
+       faults on port 2, each counted in ``RX_PREAMBLE``, 39 FIFO entries
+       all paired with their own frames, no error
+     - 359 s wall, 133 s processor
+
+12.3 Failures
+-------------
+
+``v3_aging_period`` fails. With ``LQ_FWD_AGE_STEP`` at 1 a dynamic entry
+whose age flag is clear is removed every 8,195 core cycles, where section
+6.5 of the interface specification gives one set per ``LQ_FWD_AGE_STEP``
+cycles and so 2,048 cycles per sweep. The interval fits a visit every four
+cycles. ``v3_aging_race`` measures the period first, so its rounds stay
+aligned with the visits and it checks the order of inserts and visits
+whatever the period is.
+
+12.4 Gaps in the specification
+------------------------------
+
+The specification states the outcome of a counter read that meets an
+increment only for the filter counters (section 7.2) and the meter
+counters (section 7.4.3). For the RMON, drop and queue counters it gives
+neither the cycle at which a read samples the count nor the time from a
+frame to its count, so ``v3_counter_race`` uses the 2 us margin above.
+Section 6.5 orders a learn request against a register operation on the
+same set, but not a visit of the aging sweep. ``v3_aging_race`` assumes
+that the two are served one after the other in either order, as for
+learning. Section 16 does not say which entries a full event FIFO keeps.

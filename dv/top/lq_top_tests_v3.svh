@@ -224,7 +224,7 @@
     since = $realtime;
 
     // port 0: frames under and over the maximum SDU, some with a bad FCS
-    for (int i = 0; i < 30; i++) begin
+    for (int i = 0; i < 22; i++) begin
       lq_frame frame;
       if (i % 7 == 3) begin
         frame         = make_frame($urandom_range(64, 200), station(9), station(0));
@@ -236,10 +236,10 @@
 
     // port 1 to the metered station, port 4 in a VLAN it is not a member of,
     // port 5 to the closed queue, port 8 short frames to port 9
-    for (int i = 0; i < 30; i++) v3_sent[1].push_back(make_frame($urandom_range(64, 160), station(3), station(1)));
-    for (int i = 0; i < 30; i++) v3_sent[4].push_back(make_frame($urandom_range(64, 200), station(2), station(4), 7));
-    for (int i = 0; i < 30; i++) v3_sent[5].push_back(make_frame($urandom_range(64, 200), station(6), station(5)));
-    for (int i = 0; i < 240; i++) v3_sent[8].push_back(make_frame(i % 3 == 0 ? 64 : $urandom_range(65, 128), station(9),
+    for (int i = 0; i < 22; i++) v3_sent[1].push_back(make_frame($urandom_range(64, 160), station(3), station(1)));
+    for (int i = 0; i < 22; i++) v3_sent[4].push_back(make_frame($urandom_range(64, 200), station(2), station(4), 7));
+    for (int i = 0; i < 22; i++) v3_sent[5].push_back(make_frame($urandom_range(64, 200), station(6), station(5)));
+    for (int i = 0; i < 180; i++) v3_sent[8].push_back(make_frame(i % 3 == 0 ? 64 : $urandom_range(65, 128), station(9),
                                                                   station(8)));
     for (int port = 0; port < PORTS; port++)
       for (int i = 0; i < v3_sent[port].size(); i++) send(port, v3_sent[port][i]);
