@@ -1726,10 +1726,11 @@ The tests are listed below.
        ``LQ_FWD_AGED``, must each be 2,048 core cycles within 12.
      - fails, section 12.3
    * - ``v3_aging_race`` (``dv/tests_long.list``)
-     - The sweep period is measured as above. In six later periods two keys
-       of the visited set are inserted, one with the age flag set and one
-       with it clear, the first at -40 to +60 cycles from the visit and the
-       second right after it. With the flag set the entry must stay and
+     - The sweep period is measured as above, with the visit timed by
+       back-to-back lookups of an entry it removes. In six later periods
+       two keys of the visited set are inserted, one with the age flag set
+       and one with it clear, the first at -60 to +60 cycles from the visit
+       and the second right after it. With the flag set the entry must stay and
        nothing is aged. With it clear the entry is either kept with the flag
        clear or removed and counted once in ``LQ_FWD_AGED``.
        ``LQ_FWD_ENTRIES`` must agree, a later insert seen by the visit
@@ -1753,6 +1754,15 @@ The tests are listed below.
        frames, twice. Every FIFO entry and ingress time must be its own
        frame's, and ``RX_PREAMBLE`` must count every lost frame.
      - passes
+   * - ``v3_ptp_etype``
+     - ``LQ_PARSE_PTP_ETYPE`` set to 0x88B6. Frames of that type between
+       the uplinks, untagged and with a C-tag, from the host to port 9, from
+       port 8 to the host and from port 1 to port 5 must be stamped in the
+       receive and transmit FIFOs, and 0x88F7 frames among them must not.
+       ``m_axis_tuser[39]`` must follow the programmed type. With 0x88F7
+       written back, 0x88F7 frames are stamped again and 0x88B6 frames are
+       not.
+     - RESULT_ETYPE
 
 The specification gives no time from a frame's last byte to its RMON or
 drop count. ``v3_counter_race`` therefore requires a count only 2 us after
@@ -1796,6 +1806,9 @@ machine, so the wall times are upper bounds.
        faults on port 2, each counted in ``RX_PREAMBLE``, 39 FIFO entries
        all paired with their own frames, no error
      - 359 s wall, 133 s processor
+   * - ``top_v3_ptp_etype_sim``
+     - RESULT_ETYPE_RUN
+     - TIME_ETYPE_RUN
 
 12.3 Failures
 -------------

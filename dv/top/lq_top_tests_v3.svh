@@ -356,6 +356,31 @@
     lq_tb_log::error("aging", "the sweep never removed the probe entry");
   endtask
 
+  // The same, but timed by back-to-back lookups of the entry, so that the
+  // visit is found in the table's own time and not in the counter's.
+  task v3_find_removal(bit [47:0] mac, output longint visit);
+    bit [31:0] status;
+    longint    asked;
+    longint    previous;
+    int        insert = int'(lq_regs::get("LQ_TBL_OP_INSERT"));
+    int        lookup = int'(lq_regs::get("LQ_TBL_OP_LOOKUP"));
+    visit = -1;
+    v3_mact(insert, mac, 16'h8005, status);
+    previous = core_cycle;
+    repeat (4000) begin
+      asked = core_cycle;
+      bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_CMD"), lookup);
+      do bus.read32(address_of("LQ_UNIT_FWD + LQ_MACT_STATUS"), status); while (status[0]);
+      if (!status[1]) begin
+        visit = (previous + asked) / 2;
+        lq_tb_log::note("aging", $sformatf("entry gone between lookups at core cycles %0d and %0d", previous, asked));
+        return;
+      end
+      previous = asked;
+    end
+    lq_tb_log::error("aging", "the sweep never removed the probe entry");
+  endtask
+
   task v3_wait_cycle(longint cycle);
     while (core_cycle < cycle) @(posedge ctl.clk);
   endtask
@@ -390,9 +415,9 @@
   endtask
 
   // Two inserts into the set of one sweep visit per period, at offsets of
-  // -40 to +60 core cycles from the visit over successive periods. The
-  // period is measured, so the rounds stay aligned to the visits whatever
-  // its length. One key carries the age flag set, the
+  // -60 to +60 core cycles from the visit over successive periods. The
+  // visit is timed by lookups and the period is measured, so the rounds stay
+  // aligned to the visits whatever its length. One key carries the age flag set, the
   // other clear, and they alternate in going first. The order of an insert
   // and the visit is free, but each must see the other's result. With the
   // flag set the entry must stay and nothing is aged. With it clear it is
@@ -432,8 +457,8 @@
                            "aging", "the keys fall in different sets"));
     v3_mact(insert, fixed, 16'hA006, status);
     void'(lq_tb_log::check(status[1] && !status[2], "aging", $sformatf("static insert status 0x%08x", status)));
-    v3_find_visit(keys[0], first_visit);
-    v3_find_visit(keys[0], visit);
+    v3_find_removal(keys[0], first_visit);
+    v3_find_removal(keys[0], visit);
     if (first_visit < 0 || visit < 0) begin
       lq_tb_log::finish();
       return;
@@ -442,7 +467,7 @@
     lq_tb_log::note("aging", $sformatf("sweep period %0d core cycles, rounds are aligned to it", period));
 
     for (int round = 0; round < 6; round++) begin
-      int     offset = -40 + 20 * round;
+      int     offset = -60 + 24 * round;
       int     first = round % 2;
       longint target;
       longint issued[2];
@@ -691,6 +716,98 @@
   endtask
 
   // ==========================================================================
+  // Programmed PTP EtherType on the uplinks
+  // ==========================================================================
+  // Host frames whose first beat flags the PTP EtherType, by sequence id, and
+  // the frames of the other EtherType by name.
+  function void v3_check_host_flags(int first_seen, bit [15:0] ethertype);
+    int message_type;
+    int sequence_id;
+    for (int i = first_seen; i < host_sink.frames.size(); i++) begin
+      lq_frame frame = host_sink.frames[i];
+      bit      typed = ptp_fields(frame, message_type, sequence_id);
+      void'(lq_tb_log::check(frame.tuser[39] == typed, "etype", $sformatf(
+                             "host frame %s of EtherType 0x%04x: m_axis_tuser[39] %0d with 0x%04x programmed",
+                             frame.name, {frame.data[12], frame.data[13]}, frame.tuser[39], ethertype)));
+    end
+  endfunction
+
+  // LQ_PARSE_PTP_ETYPE is set to 0x88B6. Frames of that type between the two
+  // uplinks, untagged and with a C-tag, from the host to port 9 and from
+  // port 8 to the host are stamped in the receive and transmit FIFOs. The
+  // 0x88F7 frames among them, one of them to the host, are not, and
+  // m_axis_tuser[39] follows the programmed type. A 1G pair checks tagged
+  // frames too. Once 0x88F7 is written back, it is stamped again and 0x88B6
+  // is not.
+  task test_v3_ptp_etype();
+    lq_frame frame;
+    int      first_seen;
+    time_start();
+    power_up();
+    host_sink.ready_percent = 100;
+    vlan_all(11'h7FF);
+    learn_ports(11'h7FF);
+    time_set(48'd40, 30'd100_000_000);
+    reg_write("LQ_UNIT_PARSE + LQ_PARSE_PTP_ETYPE", 32'h88B6);
+    ptp_ethertype = 16'h88B6;
+    #(1us);
+
+    first_seen = host_sink.frames.size();
+    for (int k = 0; k < 16; k++) begin
+      int source = k % 4 == 0 ? 8 : k % 4 == 1 ? 9 : k % 4 == 2 ? HOST : 8;
+      int destination = k % 4 == 0 ? 9 : k % 4 == 1 ? 8 : k % 4 == 2 ? 9 : HOST;
+      int vid = k % 3 == 0 && source != HOST ? 1 : -1;
+      if (k % 5 == 4 || k == 15) begin
+        ptp_ethertype = 16'h88F7;
+        frame         = ptp_frame(70 + k, destination, source, -1, vid);
+        ptp_ethertype = 16'h88B6;
+        send(source, frame);
+      end else send_ptp(source, destination, 70 + k, 1, vid);
+      if (k == 7) begin
+        wait_quiet();
+        for (int port = 8; port < 10; port++) begin
+          tsf_drain(port, 0);
+          tsf_drain(port, 1);
+        end
+      end
+    end
+    for (int k = 0; k < 6; k++) begin
+      if (k % 3 == 2) begin
+        ptp_ethertype = 16'h88F7;
+        frame         = ptp_frame(90, 5, 1, -1, 1);
+        ptp_ethertype = 16'h88B6;
+        send(1, frame);
+      end else send_ptp(1, 5, 80 + k, 1, k % 2 ? 1 : -1);
+    end
+    wait_quiet();
+    for (int port = 8; port < 10; port++) begin
+      tsf_drain(port, 0);
+      tsf_drain(port, 1);
+    end
+    tsf_drain(1, 0);
+    tsf_drain(5, 1);
+    check_host_stamps();
+    v3_check_host_flags(first_seen, 16'h88B6);
+
+    // the default type again
+    reg_write("LQ_UNIT_PARSE + LQ_PARSE_PTP_ETYPE", 32'h88F7);
+    #(1us);
+    first_seen = host_sink.frames.size();
+    frame      = ptp_frame(80, HOST, 8);
+    send(8, frame);
+    ptp_ethertype = 16'h88F7;
+    send_ptp(8, 9, 72);
+    send_ptp(8, HOST, 74);
+    wait_quiet();
+    tsf_drain(8, 0);
+    tsf_drain(9, 1);
+    check_host_stamps();
+    v3_check_host_flags(first_seen, 16'h88F7);
+    report_stamps('{"rx 10G fifo", "tx 10G fifo", "rx 1G fifo", "tx 1G fifo", "rx 10G host"});
+    end_check();
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
   task run_v3_test(string name, output bit found);
@@ -701,6 +818,7 @@
       "v3_aging_period": test_v3_aging_period();
       "v3_tsf_full_irq": test_v3_tsf_full_irq();
       "v3_stamp_losses": test_v3_stamp_losses();
+      "v3_ptp_etype":    test_v3_ptp_etype();
       default:           found = 0;
     endcase
   endtask
