@@ -1,5 +1,5 @@
 // ============================================================================
-// lq_top_tests_v3.svh : counter reads under traffic, aging against writes
+// lq_top_tests_v3.svh : bus against pipeline, stamps around losses
 // ============================================================================
 
   // ==========================================================================
@@ -718,8 +718,7 @@
   // ==========================================================================
   // Programmed PTP EtherType on the uplinks
   // ==========================================================================
-  // Host frames whose first beat flags the PTP EtherType, by sequence id, and
-  // the frames of the other EtherType by name.
+  // Host PTP flag against the programmed type
   function void v3_check_host_flags(int first_seen, bit [15:0] ethertype);
     int message_type;
     int sequence_id;
