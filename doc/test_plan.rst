@@ -1709,15 +1709,16 @@ The tests are listed below.
      - Checks
      - Status
    * - ``v3_counter_race``
-     - Ports 0, 1, 4 and 5 send at 1G line rate and port 8 at 10G while 21
+     - Ports 0, 1, 4 and 5 send at 1G line rate and port 8 at 10G while 23
        counters are read in turn with no bus delay: RMON receive and
        transmit counters of five ports, drops for FCS, SDU and VLAN, the
        residence drops of queue 48 behind a closed gate, MATCH, PASS and SDU
-       of two stream filters and the green count of a meter. Each read must
-       lie between the count due before the read started and the count of
-       events that had begun by its response, no count may go back, every
-       counter must move in at least two reads, and the final counts must
-       be exact.
+       of two stream filters, the green count of a meter, and
+       ``LQ_FWD_LEARNED`` and ``LQ_FWD_ENTRIES`` while port 1 sends from a
+       new source in every frame. Each read must lie between the count due
+       before the read started and the count of events that had begun by its
+       response, no count may go back, every counter must move in at least
+       two reads, and the final counts must be exact.
      - passes
    * - ``v3_aging_period``
      - With ``LQ_FWD_AGE_STEP`` at 1 and learning off, a dynamic entry with
@@ -1736,7 +1737,7 @@ The tests are listed below.
        ``LQ_FWD_ENTRIES`` must agree, a later insert seen by the visit
        implies that the earlier one was seen too, a static entry of the set
        is never touched, and each key must meet the visit on both sides.
-     - RESULT_AGING
+     - passes
    * - ``v3_tsf_full_irq``
      - The receive FIFOs of ports 3 and 8 and the transmit FIFOs of ports 6
        and 9 each filled by eight PTP frames to or from the host. A ninth
@@ -1762,7 +1763,7 @@ The tests are listed below.
        ``m_axis_tuser[39]`` must follow the programmed type. With 0x88F7
        written back, 0x88F7 frames are stamped again and 0x88B6 frames are
        not.
-     - RESULT_ETYPE
+     - passes
 
 The specification gives no time from a frame's last byte to its RMON or
 drop count. ``v3_counter_race`` therefore requires a count only 2 us after
@@ -1795,8 +1796,10 @@ machine, so the wall times are upper bounds.
      - removals 8,195 core cycles apart, against 2,048, 2 errors
      - 279 s wall, 96 s processor
    * - ``top_v3_aging_race_sim``
-     - RESULT_AGING_RUN
-     - TIME_AGING_RUN
+     - quiet period 8,195 cycles. Inserts 60 to 6 cycles before the visit
+       were seen by it (removed or cleared), inserts 12 or more cycles after
+       it were not, in either key order. 14,302 checks, no error
+     - 12 min 49 s wall, 5 min 14 s processor
    * - ``top_v3_tsf_full_irq_sim``
      - 40 FIFO entries read, ``PTP_TS`` clear after each refused ninth
        frame, stamps within -2.3 to +1.1 ns, no error
@@ -1807,8 +1810,10 @@ machine, so the wall times are upper bounds.
        all paired with their own frames, no error
      - 359 s wall, 133 s processor
    * - ``top_v3_ptp_etype_sim``
-     - RESULT_ETYPE_RUN
-     - TIME_ETYPE_RUN
+     - 41 FIFO entries read, 10G receive and transmit stamps within -1.5 to
+       +1.9 ns, no 0x88F7 frame stamped while 0x88B6 was programmed, no
+       error
+     - 311 s wall, 99 s processor
 
 12.3 Failures
 -------------
@@ -1817,9 +1822,11 @@ machine, so the wall times are upper bounds.
 whose age flag is clear is removed every 8,195 core cycles, where section
 6.5 of the interface specification gives one set per ``LQ_FWD_AGE_STEP``
 cycles and so 2,048 cycles per sweep. The interval fits a visit every four
-cycles. ``v3_aging_race`` measures the period first, so its rounds stay
-aligned with the visits and it checks the order of inserts and visits
-whatever the period is.
+cycles. While a lookup was started every 20 cycles or so, the removals came
+10,240 cycles apart, so table operations also delay the sweep, which section
+6.5 mentions only for a flush. ``v3_aging_race`` therefore times each visit
+by lookups and aims at the next one a quiet period later, and it checks the
+order of inserts and visits whatever the period is.
 
 12.4 Gaps in the specification
 ------------------------------

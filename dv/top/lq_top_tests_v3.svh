@@ -168,10 +168,11 @@
 
   // Ports 0, 1, 4, 5 and 8 send at line rate while every counter below is
   // read in a tight loop: RMON receive and transmit counters, drop counters
-  // of four reasons, the residence drops of a queue, two filters' counters
-  // and a meter's green count. Every read must lie between the counts that
-  // were due before it started and those that could have happened before it
-  // was answered, no count may go back, and the final counts are exact.
+  // of three reasons, the residence drops of a queue, two filters' counters,
+  // a meter's green count and the learned and valid entries of the MAC
+  // table. Every read must lie between the counts that were due before it
+  // started and those that could have happened before it was answered, no
+  // count may go back, and the final counts are exact.
   task test_v3_counter_race();
     bit [10:0] ports = 11'h7FF;
     int        queue = 6 * 8;
@@ -180,7 +181,7 @@
     int rx_frames_0, rx_octets_0, rx_fcs_0, drop_fcs_0, drop_sdu_0;
     int rx_frames_1, rx_frames_4, drop_vlan_4, rx_frames_8, rx_64_8;
     int tx_frames_2, tx_octets_2, tx_frames_3, tx_frames_9, residence;
-    int match_5, pass_5, sdu_5, match_6, pass_6, green_3;
+    int match_5, pass_5, sdu_5, match_6, pass_6, green_3, learned, entries;
     power_up();
     vlan_all(ports);
     learn_ports(ports);
@@ -217,6 +218,8 @@
     match_6     = v3_counter("filter 6 MATCH", V3_KIND_FILTER, "", {21'd0, 3'(lq_regs::get("LQ_FLT_CNT_MATCH")), 8'd6});
     pass_6      = v3_counter("filter 6 PASS", V3_KIND_FILTER, "", {21'd0, 3'(lq_regs::get("LQ_FLT_CNT_PASS")), 8'd6});
     green_3     = v3_counter("meter 3 green", V3_KIND_METER, "", {22'd0, 2'(lq_regs::get("LQ_MTR_CNT_GREEN")), 8'd3});
+    learned     = v3_counter("learned", V3_KIND_PLAIN, "LQ_UNIT_FWD + LQ_FWD_LEARNED");
+    entries     = v3_counter("MAC table entries", V3_KIND_PLAIN, "LQ_UNIT_FWD + LQ_FWD_ENTRIES");
 
     // counts before the traffic
     wait_quiet();
@@ -234,9 +237,10 @@
       v3_sent[0].push_back(frame);
     end
 
-    // port 1 to the metered station, port 4 in a VLAN it is not a member of,
+    // port 1 to the metered station from a new source each time, port 4 in a
+    // VLAN it is not a member of,
     // port 5 to the closed queue, port 8 short frames to port 9
-    for (int i = 0; i < 22; i++) v3_sent[1].push_back(make_frame($urandom_range(64, 160), station(3), station(1)));
+    for (int i = 0; i < 22; i++) v3_sent[1].push_back(make_frame($urandom_range(64, 160), station(3), station(1, 'h100 + i)));
     for (int i = 0; i < 22; i++) v3_sent[4].push_back(make_frame($urandom_range(64, 200), station(2), station(4), 7));
     for (int i = 0; i < 22; i++) v3_sent[5].push_back(make_frame($urandom_range(64, 200), station(6), station(5)));
     for (int i = 0; i < 180; i++) v3_sent[8].push_back(make_frame(i % 3 == 0 ? 64 : $urandom_range(65, 128), station(9),
@@ -278,12 +282,19 @@
       v3_event(match_6, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
       v3_event(pass_6, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
       v3_event(green_3, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+      v3_event(learned, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
+      v3_event(entries, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
     end
     for (int i = 0; i < v3_sent[4].size(); i++) begin
       lq_frame frame = v3_sent[4][i];
       v3_event(rx_frames_4, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
       v3_event(drop_vlan_4, frame.end_time - 1ns, frame.end_time + V3_LATENCY);
     end
+
+    // a frame dropped for its VLAN still learns, so the first one from port
+    // 4 adds its source in VID 7
+    v3_event(learned, v3_sent[4][0].end_time - 1ns, v3_sent[4][0].end_time + V3_LATENCY);
+    v3_event(entries, v3_sent[4][0].end_time - 1ns, v3_sent[4][0].end_time + V3_LATENCY);
 
     // a head is removed within 2 us of its age passing the bound, measured
     // from its SFD stamp of section 12.1 (within 3 ns)
@@ -414,10 +425,11 @@
     check_free_idle("at the end");
   endtask
 
-  // Two inserts into the set of one sweep visit per period, at offsets of
-  // -60 to +60 core cycles from the visit over successive periods. The
-  // visit is timed by lookups and the period is measured, so the rounds stay
-  // aligned to the visits whatever its length. One key carries the age flag set, the
+  // Two inserts into the set at -60 to +60 core cycles from a sweep visit.
+  // Before each round the visit is found by lookups of an entry it removes,
+  // which time it in the table's own cycles, and the round aims at the next
+  // one, a period later. The period is measured without table operations,
+  // because they delay the sweep. One key carries the age flag set, the
   // other clear, and they alternate in going first. The order of an insert
   // and the visit is free, but each must see the other's result. With the
   // flag set the entry must stay and nothing is aged. With it clear it is
@@ -457,14 +469,14 @@
                            "aging", "the keys fall in different sets"));
     v3_mact(insert, fixed, 16'hA006, status);
     void'(lq_tb_log::check(status[1] && !status[2], "aging", $sformatf("static insert status 0x%08x", status)));
-    v3_find_removal(keys[0], first_visit);
-    v3_find_removal(keys[0], visit);
+    v3_find_visit(keys[0], first_visit);
+    v3_find_visit(keys[0], visit);
     if (first_visit < 0 || visit < 0) begin
       lq_tb_log::finish();
       return;
     end
     period = visit - first_visit;
-    lq_tb_log::note("aging", $sformatf("sweep period %0d core cycles, rounds are aligned to it", period));
+    lq_tb_log::note("aging", $sformatf("sweep period %0d core cycles without table operations", period));
 
     for (int round = 0; round < 6; round++) begin
       int     offset = -60 + 24 * round;
@@ -473,10 +485,14 @@
       longint issued[2];
       bit     seen[2];
       bit     present[2];
-      for (int age = 0; age < 2; age++) v3_mact(remove, keys[age], 0, status);
+      v3_mact(remove, keys[1], 0, status);
+      v3_find_removal(keys[0], visit);
+      if (visit < 0) break;
+
+      // LQ_FWD_AGED counts the removal some cycles after the table shows it
+      repeat (500) @(posedge ctl.clk);
       bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), aged_before);
-      target = visit;
-      while (target < core_cycle + 300) target += period;
+      target = visit + period;
 
       // the key of age flag first, then the other as soon as the first is done
       for (int turn = 0; turn < 2; turn++) begin
