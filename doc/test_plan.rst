@@ -1789,9 +1789,9 @@ machine, so the wall times are upper bounds.
      - Result
      - Time
    * - ``top_v3_counter_race_sim``
-     - 1,276 reads of 21 counters in 42.6 us of traffic, every counter
-       seen moving, 8,293 checks, no error
-     - 405 s wall, 147 s processor
+     - 1,437 reads of 23 counters in 45.6 us of traffic, every counter
+       seen moving, 8,817 checks, no error
+     - 232 s wall, 110 s processor
    * - ``top_v3_aging_period_sim``
      - removals 8,195 core cycles apart, against 2,048, 2 errors
      - 279 s wall, 96 s processor
