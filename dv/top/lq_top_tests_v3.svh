@@ -240,7 +240,8 @@
     // port 1 to the metered station from a new source each time, port 4 in a
     // VLAN it is not a member of,
     // port 5 to the closed queue, port 8 short frames to port 9
-    for (int i = 0; i < 22; i++) v3_sent[1].push_back(make_frame($urandom_range(64, 160), station(3), station(1, 'h100 + i)));
+    for (int i = 0; i < 22; i++)
+      v3_sent[1].push_back(make_frame($urandom_range(64, 160), station(3), station(1, 'h100 + i)));
     for (int i = 0; i < 22; i++) v3_sent[4].push_back(make_frame($urandom_range(64, 200), station(2), station(4), 7));
     for (int i = 0; i < 22; i++) v3_sent[5].push_back(make_frame($urandom_range(64, 200), station(6), station(5)));
     for (int i = 0; i < 180; i++) v3_sent[8].push_back(make_frame(i % 3 == 0 ? 64 : $urandom_range(65, 128), station(9),
@@ -418,7 +419,7 @@
       lq_tb_log::note("aging", $sformatf("removals %0d cycles apart", interval));
       void'(lq_tb_log::check(visits[i-1] >= 0 && visits[i] >= 0 && interval >= 2048 - 12 && interval <= 2048 + 12,
                              "aging", $sformatf(
-                             "with LQ_FWD_AGE_STEP 1 the probe was removed %0d core cycles after the last removal, expected 2048",
+                             "LQ_FWD_AGE_STEP 1: the probe went %0d core cycles after its last removal, expected 2048",
                              interval)));
     end
     bus.max_delay = delay;
