@@ -419,9 +419,9 @@ cleared, and one with its age flag clear is removed and counted in
 after its last refresh. While a flush runs, the sweep pauses and resumes
 when the flush ends.
 
-A learn request and a register operation on the same set are served one
-after the other in the order they reach the table. Their order is free. Each
-sees the other's result.
+A learn request, a visit of the aging sweep and a register operation on the
+same set are served one after the other in the order they reach the table.
+Their order is free. Each sees the other's result.
 
 7 Stream identification, filtering and policing
 ===============================================
@@ -1536,6 +1536,13 @@ The register map is given by ``sw/lq_regs.h``. Each define states the access
 Every register offset is relative to its unit window, so the byte address is
 ``LQ_UNIT_<unit>`` plus the offset.
 
+The RMON, drop, queue, filter and meter counters are 32 bits and wrap. A
+read of a counter returns its value at one core cycle between the request
+and the response. An increment that meets the read appears in that read or
+the next one and is never lost. An event is counted within 2 us of the
+frame's last byte at the ingress pins, or of its FCS at the egress pins for
+the transmit counters.
+
 15.2 Table operations
 ---------------------
 
@@ -1630,4 +1637,6 @@ cycles.
 
 Each event input, when enabled, is synchronized and stamped on the selected
 edge, less the synchronizer delay. Each has a FIFO of four entries, read
-through ``LQ_TIME_EVT``. Reading ``LQ_TIME_EVT_NS`` pops the entry.
+through ``LQ_TIME_EVT``. Reading ``LQ_TIME_EVT_NS`` pops the entry. A
+full FIFO keeps its four oldest entries and drops every later event until an
+entry is popped.
