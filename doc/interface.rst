@@ -35,6 +35,10 @@ The following terms are used throughout.
      - Bytes from the first destination address byte to the last FCS byte.
    * - stored length
      - Frame length less the 4 FCS bytes. Frames are stored without FCS.
+   * - egress length
+     - Stored length of a copy after the tag edit of its egress port
+       (section 11.2): 4 more when a tag is inserted, 4 less when one is
+       removed. Padding and FCS are not included.
    * - core cycle
      - One period of ``clk``, nominally 3.003 ns (333 MHz).
    * - schedule count
@@ -455,7 +459,8 @@ filter counts in MATCH and, by its drop reason, in one more counter: PASS when
 it is kept, SDU for reason SDU, GATE for SGATE and METER for METER. A frame
 dropped for another reason counts in MATCH only. The counters count only
 frames that reach the filter without an earlier drop reason (port off, VLAN,
-no destination).
+no destination). A kept frame whose copies are then all refused for their
+queue maximum SDU (section 9.5) still counts in PASS.
 
 No count is ever lost. Counts wait in a queue of 32 commits and are applied
 at one commit every two core cycles. That covers every commit pattern of the
@@ -871,9 +876,10 @@ cycle, and a frame of another port may take that cycle. A meter command or
 counter read (section 7.4.4) pauses commit for at most 8 cycles. A committed frame is
 dropped, in this order of precedence, for its receive status, its header
 pipeline reason (PORT_OFF, VLAN, NO_DEST, SGATE), SDU, METER, its admission
-reason (THRESH, DESC) and PPD. A surviving frame is appended to the tail of
-the queue of its class at every admitted port in the same cycle. The class
-is the one given by the stream gate's IPV where section 7.3 replaces it.
+reason (THRESH, DESC), PPD and QUEUE_SDU. A surviving frame is appended to
+the tail of the queue of its class at every admitted port whose maximum SDU
+(section 9.5) it does not exceed, all in the same cycle. The class is the one
+given by the stream gate's IPV where section 7.3 replaces it.
 
 9.2 Drop reasons
 ----------------
@@ -965,6 +971,11 @@ of ``sw/lq_regs.h``.
      - copy cut off by a transmit reset while egress was handing it to the
        MAC (section 11.5 for ``TX_ABORT`` of the MAC)
      - ``LQ_EGR_ABORTS`` of the egress port
+   * - 19
+     - QUEUE_SDU
+     - copy longer than its queue's maximum SDU (section 9.5)
+     - ``LQ_BUF_COPY_DROP(egress, 3)`` for each copy, and
+       ``LQ_BUF_DROP(ingress, 19)`` for a frame with no copy left
 
 9.3 Order
 ---------
@@ -995,6 +1006,30 @@ Active Drop Queue's removal of expired real-time packets, from "Supporting
 Excess Real-Time Traffic with Active Drop Queue". Arrival times are compared
 by modular difference, as the RAM-based search engine of "Quality of service
 control in high-speed networks" handles timestamp overflow.
+
+9.5 Queue maximum SDU
+---------------------
+
+Each queue has a maximum SDU (``LQ_BUF_MAX_SDU(q)``, in bytes, 0 = no limit,
+reset 0), as the queueMaxSDU of IEEE 802.1Q for scheduled traffic. It is
+checked at commit, once for every admitted copy, against the copy's egress
+length. A copy whose egress length is greater than the maximum SDU of its
+queue is not appended and is counted in ``LQ_BUF_COPY_DROP(p, 3)`` of its
+egress port p. A copy whose egress length equals the maximum SDU is
+appended. The other copies of the frame are appended as usual.
+
+The check comes last in the precedence of section 9.1, so only copies of a
+frame that no other reason drops are checked and counted. When every
+admitted copy is refused, the frame is dropped with reason QUEUE_SDU (19)
+and counted once in ``LQ_BUF_DROP(ingress, 19)``, besides the count of each
+copy. The frame has then already passed its stream filter and meter, so the
+meter has taken its tokens and the filter counts it in PASS (section 7.2).
+
+A write of ``LQ_BUF_MAX_SDU`` applies to every copy committed after the write
+response. A copy committed while the write is in progress may be checked
+against the old or the new value. The chunks of a refused copy stay charged
+to its queue until the buffer has released them, within the same time as
+those of a dropped frame. Both builds have the check.
 
 10 Gate control lists
 =====================
@@ -1063,6 +1098,15 @@ current window is still open. This holds for lists whose windows and closed
 gaps all last at least 80 ns. Shorter ones can stop the look-ahead before it
 reaches the next window of another class.
 
+A head frame that fits no window of its class is never eligible and blocks
+its queue. Because selection looks at every window of the class in turn,
+software must set the maximum SDU of each gated class (section 9.5) so that
+the wire occupancy of a frame of that egress length (section 11.1) fits the
+longest window of the class. Where a window of another class can keep the
+wire busy at the opening of that window, the occupancy of that class's
+longest frame must be subtracted first. A frame that fits only the longest
+window waits for it, and the frames behind it in the queue wait too.
+
 11 Transmission selection and egress
 ====================================
 
@@ -1086,6 +1130,14 @@ eligible.
 The wire-free time is advanced by each selected frame's planned occupancy
 and set again from every egress SFD stamp. So a transmit clock slower than
 nominal can never carry a frame past its gate's close.
+
+IEEE 802.1Q counts transmission overruns, frames still on the wire when
+their gate closes. The switch has no such counter, because the fit check
+above starts a frame only when its planned occupancy ends at or before the
+window's close, and the plan is never shorter than the wire time. The count
+would always be 0. The only frame on the wire while its gate is closed is
+one that waited for the wire across a time step (section 11.3), which the
+TIME_STEP cause reports.
 
 Frames of one queue are selected in order. No byte of a class is on the
 wire while its gate is closed.

@@ -199,7 +199,8 @@
 #define LQ_BUF_RES_DESC(q)         (0x300u + 4u * (q))   /* RW [10:0] reserved descriptors */
 #define LQ_BUF_Q_CHUNKS(q)         (0x500u + 4u * (q))   /* RO [14:0] chunks charged to the queue */
 #define LQ_BUF_DROP(p, r)          (0x800u + 0x80u * (p) + 4u * (r))  /* RO ingress drops of port p, reason r */
-#define LQ_BUF_COPY_DROP(p, k)     (0xE00u + 0x10u * (p) + 4u * (k))  /* RO copies refused at egress port p, k 0 thresh 1 desc 2 ppd */
+#define LQ_BUF_MAX_SDU(q)          (0x660u + 4u * (q))   /* RW [10:0] longest egress length of a copy, bytes, 0 = no limit, reset 0 */
+#define LQ_BUF_COPY_DROP(p, k)     (0xE00u + 0x10u * (p) + 4u * (k))  /* RO copies refused at egress port p, k 0 thresh 1 desc 2 ppd 3 queue SDU */
 
 /* drop reasons */
 #define LQ_REASON_FCS                1u
@@ -220,6 +221,7 @@
 #define LQ_REASON_RESIDENCE          16u
 #define LQ_REASON_TIME_STEP          17u
 #define LQ_REASON_TX_ABORT           18u
+#define LQ_REASON_QUEUE_SDU          19u
 
 /* ---------------------------------------------------------------------------
  * Output queues
