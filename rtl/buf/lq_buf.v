@@ -197,6 +197,8 @@ module lq_buf (
   wire [           NP-1:0] copy_thresh;
   wire [           NP-1:0] copy_desc;
   wire [           NP-1:0] copy_ppd;
+  wire [           NP-1:0] copy_queue_sdu;
+  wire [  NQ*LQ_LEN_W-1:0] max_sdu_flat;
 
   wire                     desc_rel_valid;
   wire [   LQ_PMASK_W-1:0] desc_rel_mask;
@@ -407,6 +409,8 @@ module lq_buf (
   wire [ LQ_PMASK_W-1:0] cd_mask;
   wire [ LQ_CLASS_W-1:0] cd_class;
   wire [  LQ_CCNT_W-1:0] cd_charged;
+  wire [LQ_COPIES_W-1:0] cd_copies;
+  wire [LQ_COPIES_W-1:0] cd_count;
   wire [        CDQ_W:0] cd_free;
   wire [ LQ_CHUNK_W-1:0] wk_job_first;
   reg                    wk_job_complete_q;
@@ -430,6 +434,8 @@ module lq_buf (
       .cd_mask       (cd_mask),
       .cd_class      (cd_class),
       .cd_charged    (cd_charged),
+      .cd_copies     (cd_copies),
+      .cd_count      (cd_count),
       .cd_free       (cd_free),
       .disc_valid    (disc_valid),
       .disc_ready    (disc_ready),
@@ -729,6 +735,7 @@ module lq_buf (
       .cm_info       (cm_info),
       .cm_pop        (cm_pop),
       .cd_free       (cd_free),
+      .max_sdu_flat  (max_sdu_flat),
       .learn_valid   (learn_valid),
       .learn_mac     (learn_mac),
       .learn_vid     (learn_vid),
@@ -753,12 +760,15 @@ module lq_buf (
       .drop_port     (drop_port),
       .drop_reason   (drop_reason),
       .copy_ppd      (copy_ppd),
+      .copy_queue_sdu(copy_queue_sdu),
       .cd_valid      (cd_valid),
       .cd_first      (cd_first),
       .cd_ccnt       (cd_ccnt),
       .cd_mask       (cd_mask),
       .cd_class      (cd_class),
       .cd_charged    (cd_charged),
+      .cd_copies     (cd_copies),
+      .cd_count      (cd_count),
       .desc_rel_valid(desc_rel_valid),
       .desc_rel_mask (desc_rel_mask),
       .desc_rel_class(desc_rel_class)
@@ -789,12 +799,14 @@ module lq_buf (
       .desc_cfg_valid (desc_cfg_valid),
       .cfg_queue      (cfg_queue),
       .cfg_value      (cfg_value),
+      .max_sdu_flat   (max_sdu_flat),
       .drop_valid     (drop_valid),
       .drop_port      (drop_port),
       .drop_reason    (drop_reason),
       .copy_thresh    (copy_thresh),
       .copy_desc      (copy_desc),
       .copy_ppd       (copy_ppd),
+      .copy_queue_sdu (copy_queue_sdu),
       .counters_ready (counters_ready),
       .count_overflow (count_overflow),
       .irq_evt        (irq_evt)

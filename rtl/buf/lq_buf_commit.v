@@ -19,6 +19,7 @@ module lq_buf_commit (
     cm_info,
     cm_pop,
     cd_free,
+    max_sdu_flat,
     learn_valid,
     learn_mac,
     learn_vid,
@@ -43,12 +44,15 @@ module lq_buf_commit (
     drop_port,
     drop_reason,
     copy_ppd,
+    copy_queue_sdu,
     cd_valid,
     cd_first,
     cd_ccnt,
     cd_mask,
     cd_class,
     cd_charged,
+    cd_copies,
+    cd_count,
     desc_rel_valid,
     desc_rel_mask,
     desc_rel_class
@@ -58,6 +62,7 @@ module lq_buf_commit (
   `include "lq_buf_info.vh"
 
   localparam integer NP = LQ_NPORT;
+  localparam integer NQ = LQ_NQUEUE;
   localparam integer STAGES = 5;
   localparam integer CDQ_W = 5;
 
@@ -78,6 +83,7 @@ module lq_buf_commit (
   input wire [NP*LQ_BINFO_W-1:0] cm_info;
   output wire [NP-1:0] cm_pop;
   input wire [CDQ_W-1:0] cd_free;
+  input wire [NQ*LQ_LEN_W-1:0] max_sdu_flat;
 
   output reg learn_valid;
   output reg [47:0] learn_mac;
@@ -106,6 +112,7 @@ module lq_buf_commit (
   output reg [LQ_PORT_W-1:0] drop_port;
   output reg [LQ_DROP_W-1:0] drop_reason;
   output reg [NP-1:0] copy_ppd;
+  output reg [NP-1:0] copy_queue_sdu;
 
   output reg cd_valid;
   output reg [LQ_CHUNK_W-1:0] cd_first;
@@ -113,6 +120,8 @@ module lq_buf_commit (
   output reg [LQ_PMASK_W-1:0] cd_mask;
   output reg [LQ_CLASS_W-1:0] cd_class;
   output reg [LQ_CCNT_W-1:0] cd_charged;
+  output reg [LQ_COPIES_W-1:0] cd_copies;
+  output reg [LQ_COPIES_W-1:0] cd_count;
 
   output reg desc_rel_valid;
   output reg [LQ_PMASK_W-1:0] desc_rel_mask;
@@ -315,6 +324,50 @@ module lq_buf_commit (
   end
 
   // ==========================================================================
+  // Queue maximum SDU, one stage after the pick
+  // ==========================================================================
+  // The limit is compared with the egress length of each copy, which is the
+  // stored length after the tag edit its egress port will make.
+  localparam integer ELEN_W = LQ_LEN_W + 1;
+  localparam integer FIN = LQ_PSFP_CM_LAT;
+
+  wire [ELEN_W-1:0] len_kept_s0 = {1'b0, st_len[0]};
+  wire [ELEN_W-1:0] len_inserted_s0 = len_kept_s0 + LQ_TAG_BYTES[ELEN_W-1:0];
+  wire [ELEN_W-1:0] len_removed_s0 = len_kept_s0 - LQ_TAG_BYTES[ELEN_W-1:0];
+  wire tagged_s0 = (st_info[0][LQ_BINFO_NTAGS_LSB+:2] != 2'd0);
+
+  reg [LQ_LEN_W-1:0] limit_s0;
+  reg [ELEN_W-1:0] egress_len_s0;
+  reg [NP-1:0] over_s0;
+  integer c;
+  always @(*) begin
+    for (p = 0; p < NP; p = p + 1) begin
+      limit_s0 = {LQ_LEN_W{1'b0}};
+      for (c = 0; c < LQ_NCLASS; c = c + 1) begin
+        if (st_class[0] == c[LQ_CLASS_W-1:0]) begin
+          limit_s0 = limit_s0 | max_sdu_flat[(p*LQ_NCLASS+c)*LQ_LEN_W+:LQ_LEN_W];
+        end
+      end
+      if (st_info[0][LQ_BINFO_UNTAG_LSB+p] && tagged_s0) begin
+        egress_len_s0 = len_removed_s0;
+      end else if (!st_info[0][LQ_BINFO_UNTAG_LSB+p] && !tagged_s0) begin
+        egress_len_s0 = len_inserted_s0;
+      end else begin
+        egress_len_s0 = len_kept_s0;
+      end
+      over_s0[p] = (limit_s0 != {LQ_LEN_W{1'b0}}) && (egress_len_s0 > {1'b0, limit_s0});
+    end
+  end
+
+  reg [NP-1:0] over_q[1:FIN];
+  always @(posedge clk) begin
+    over_q[1] <= over_s0;
+    for (s = 2; s <= FIN; s = s + 1) begin
+      over_q[s] <= over_q[s-1];
+    end
+  end
+
+  // ==========================================================================
   // Policing request
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -339,11 +392,13 @@ module lq_buf_commit (
   // ==========================================================================
   // Final decision, LQ_PSFP_CM_LAT cycles after the request
   // ==========================================================================
-  localparam integer FIN = LQ_PSFP_CM_LAT;
   wire fin_valid = stage_valid[FIN];
   wire fin_meter = st_pcm[FIN] && pcm_rsp_valid && pcm_rsp_drop;
   wire fin_de = st_pcm[FIN] && pcm_rsp_valid && pcm_rsp_de;
   wire fin_adm = (st_adm[FIN] == LQ_DROP_THRESH) || (st_adm[FIN] == LQ_DROP_DESC);
+  wire [NP-1:0] fin_over = over_q[FIN] & st_mask[FIN];
+  wire [NP-1:0] fin_keep = st_mask[FIN] & ~fin_over;
+  wire fin_none_kept = (fin_over != {NP{1'b0}}) && (fin_keep == {NP{1'b0}});
   reg [LQ_DROP_W-1:0] fin_drop;
   always @(*) begin
     if (st_pre[FIN] != LQ_DROP_NONE) begin
@@ -354,6 +409,8 @@ module lq_buf_commit (
       fin_drop = st_adm[FIN];
     end else if (st_ppd[FIN]) begin
       fin_drop = LQ_DROP_PPD;
+    end else if (fin_none_kept) begin
+      fin_drop = LQ_DROP_QUEUE_SDU;
     end else begin
       fin_drop = LQ_DROP_NONE;
     end
@@ -361,13 +418,20 @@ module lq_buf_commit (
 
   wire fin_pass = fin_valid && (fin_drop == LQ_DROP_NONE);
   wire fin_fail = fin_valid && (fin_drop != LQ_DROP_NONE);
+  wire fin_part = fin_pass && (fin_over != {NP{1'b0}});
+  wire fin_counted = fin_pass || (fin_drop == LQ_DROP_QUEUE_SDU);
   wire [LQ_BINFO_W-1:0] fin_info = st_info[FIN];
 
+  // Refused copies stay in the copy count, and the walker releases their
+  // share of every chunk as a residence removal does.
   reg [LQ_COPIES_W-1:0] copies;
+  reg [LQ_COPIES_W-1:0] refused;
   always @(*) begin
-    copies = {LQ_COPIES_W{1'b0}};
+    copies  = {LQ_COPIES_W{1'b0}};
+    refused = {LQ_COPIES_W{1'b0}};
     for (p = 0; p < NP; p = p + 1) begin
-      copies = copies + {{(LQ_COPIES_W - 1) {1'b0}}, st_mask[FIN][p]};
+      copies  = copies + {{(LQ_COPIES_W - 1) {1'b0}}, st_mask[FIN][p]};
+      refused = refused + {{(LQ_COPIES_W - 1) {1'b0}}, fin_over[p]};
     end
   end
 
@@ -394,6 +458,7 @@ module lq_buf_commit (
       learn_valid    <= 1'b0;
       drop_valid     <= 1'b0;
       copy_ppd       <= {NP{1'b0}};
+      copy_queue_sdu <= {NP{1'b0}};
       cd_valid       <= 1'b0;
       desc_rel_valid <= 1'b0;
     end else begin
@@ -401,13 +466,14 @@ module lq_buf_commit (
       learn_valid    <= fin_valid && fin_info[LQ_BINFO_LEARN_BIT] && (st_status[FIN] == LQ_RXST_OK);
       drop_valid     <= fin_fail;
       copy_ppd       <= (fin_fail && (fin_drop == LQ_DROP_PPD)) ? st_mask[FIN] : {NP{1'b0}};
-      cd_valid       <= fin_fail && (st_ccnt[FIN] != {LQ_CCNT_W{1'b0}});
-      desc_rel_valid <= fin_fail && (st_mask[FIN] != {LQ_PMASK_W{1'b0}});
+      copy_queue_sdu <= (fin_valid && fin_counted) ? fin_over : {NP{1'b0}};
+      cd_valid       <= (fin_fail || fin_part) && (st_ccnt[FIN] != {LQ_CCNT_W{1'b0}});
+      desc_rel_valid <= (fin_fail && (st_mask[FIN] != {LQ_PMASK_W{1'b0}})) || fin_part;
     end
   end
 
   always @(posedge clk) begin
-    enq_mask       <= st_mask[FIN];
+    enq_mask       <= fin_keep;
     enq_rec        <= rec;
     learn_mac      <= fin_info[LQ_BINFO_SA_LSB+:48];
     learn_vid      <= fin_info[LQ_BINFO_VID_LSB+:LQ_VID_W];
@@ -416,10 +482,12 @@ module lq_buf_commit (
     drop_reason    <= fin_drop;
     cd_first       <= st_first[FIN];
     cd_ccnt        <= st_ccnt[FIN];
-    cd_mask        <= st_mask[FIN];
+    cd_mask        <= fin_fail ? st_mask[FIN] : fin_over;
     cd_class       <= st_class[FIN];
     cd_charged     <= st_charged[FIN];
-    desc_rel_mask  <= st_mask[FIN];
+    cd_copies      <= fin_fail ? {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1} : copies;
+    cd_count       <= fin_fail ? {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1} : refused;
+    desc_rel_mask  <= fin_fail ? st_mask[FIN] : fin_over;
     desc_rel_class <= st_class[FIN];
   end
 

@@ -24,12 +24,14 @@ module lq_buf_regs (
     desc_cfg_valid,
     cfg_queue,
     cfg_value,
+    max_sdu_flat,
     drop_valid,
     drop_port,
     drop_reason,
     copy_thresh,
     copy_desc,
     copy_ppd,
+    copy_queue_sdu,
     counters_ready,
     count_overflow,
     irq_evt
@@ -44,7 +46,7 @@ module lq_buf_regs (
   localparam integer CNT_ADDR_W = 9;
   localparam integer INCQ_DEPTH = 16;
   localparam integer INCQ_W = 4;
-  localparam integer NCOPY = 3;
+  localparam integer NCOPY = 4;
   localparam [LQ_CNT_W-1:0] LOW_MARK_RESET = 15'd256;
   localparam [CNT_ADDR_W-1:0] CNT_LAST = CNT_DEPTH[CNT_ADDR_W-1:0] - 1'b1;
 
@@ -72,6 +74,7 @@ module lq_buf_regs (
   output reg desc_cfg_valid;
   output reg [LQ_QUEUE_W-1:0] cfg_queue;
   output reg [LQ_CNT_W-1:0] cfg_value;
+  output wire [NQ*LQ_LEN_W-1:0] max_sdu_flat;
 
   input wire drop_valid;
   input wire [LQ_PORT_W-1:0] drop_port;
@@ -79,6 +82,7 @@ module lq_buf_regs (
   input wire [NP-1:0] copy_thresh;
   input wire [NP-1:0] copy_desc;
   input wire [NP-1:0] copy_ppd;
+  input wire [NP-1:0] copy_queue_sdu;
   output reg counters_ready;
   output reg count_overflow;
   output wire [LQ_IRQ_W-1:0] irq_evt;
@@ -93,6 +97,7 @@ module lq_buf_regs (
   localparam [LQ_RB_ADDR_W-1:0] A_RES = LQ_BUF_RES_CHUNK_BASE[LQ_RB_ADDR_W-1:0];
   localparam [LQ_RB_ADDR_W-1:0] A_RDESC = LQ_BUF_RES_DESC_BASE[LQ_RB_ADDR_W-1:0];
   localparam [LQ_RB_ADDR_W-1:0] A_QCHUNKS = LQ_BUF_Q_CHUNKS_BASE[LQ_RB_ADDR_W-1:0];
+  localparam [LQ_RB_ADDR_W-1:0] A_MAXSDU = LQ_BUF_MAX_SDU_BASE[LQ_RB_ADDR_W-1:0];
   localparam [LQ_RB_ADDR_W-1:0] A_DROP = LQ_BUF_DROP_BASE[LQ_RB_ADDR_W-1:0];
   localparam [LQ_RB_ADDR_W-1:0] A_COPY = LQ_BUF_COPY_DROP_BASE[LQ_RB_ADDR_W-1:0];
   localparam integer QTABLE_BYTES = NQ * 4;
@@ -110,6 +115,7 @@ module lq_buf_regs (
   wire [LQ_RB_ADDR_W-1:0] off_res = addr_q - A_RES;
   wire [LQ_RB_ADDR_W-1:0] off_rdesc = addr_q - A_RDESC;
   wire [LQ_RB_ADDR_W-1:0] off_qch = addr_q - A_QCHUNKS;
+  wire [LQ_RB_ADDR_W-1:0] off_maxsdu = addr_q - A_MAXSDU;
   wire [LQ_RB_ADDR_W-1:0] off_drop = addr_q - A_DROP;
   wire [LQ_RB_ADDR_W-1:0] off_copy = addr_q - A_COPY;
 
@@ -121,19 +127,21 @@ module lq_buf_regs (
   wire hit_res = aligned && (addr_q >= A_RES) && (off_res < QTABLE_LEN);
   wire hit_rdesc = aligned && (addr_q >= A_RDESC) && (off_rdesc < QTABLE_LEN);
   wire hit_qch = aligned && (addr_q >= A_QCHUNKS) && (off_qch < QTABLE_LEN);
+  wire hit_maxsdu = aligned && (addr_q >= A_MAXSDU) && (off_maxsdu < QTABLE_LEN);
   wire [3:0] drop_p = off_drop[10:7];
   wire [4:0] drop_r = off_drop[6:2];
   wire hit_drop = aligned && (addr_q >= A_DROP) && (drop_p < NP[3:0]) &&
       (drop_r < LQ_NDROP[4:0]) && (off_drop < 12'h580);
   wire [3:0] copy_p = off_copy[7:4];
   wire [1:0] copy_k = off_copy[3:2];
-  wire hit_copy = aligned && (addr_q >= A_COPY) && (off_copy < 12'h0B0) && (copy_k != 2'd3);
+  wire hit_copy = aligned && (addr_q >= A_COPY) && (off_copy < 12'h0B0);
   wire mapped = hit_free || hit_used || hit_shift || hit_low || hit_res || hit_rdesc ||
-      hit_qch || hit_drop || hit_copy;
+      hit_qch || hit_maxsdu || hit_drop || hit_copy;
 
   wire [LQ_QUEUE_W-1:0] q_res = off_res[LQ_QUEUE_W+1:2];
   wire [LQ_QUEUE_W-1:0] q_rdesc = off_rdesc[LQ_QUEUE_W+1:2];
   wire [LQ_QUEUE_W-1:0] q_qch = off_qch[LQ_QUEUE_W+1:2];
+  wire [LQ_QUEUE_W-1:0] q_maxsdu = off_maxsdu[LQ_QUEUE_W+1:2];
 
   // ==========================================================================
   // Drop counter RAM, read-modify-write
@@ -250,6 +258,37 @@ module lq_buf_regs (
         if (copy_ppd[i]) begin
           copy_count_q[i*NCOPY+2] <= copy_count_q[i*NCOPY+2] + 32'd1;
         end
+        if (copy_queue_sdu[i]) begin
+          copy_count_q[i*NCOPY+3] <= copy_count_q[i*NCOPY+3] + 32'd1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Queue maximum SDU table
+  // ==========================================================================
+  reg [LQ_LEN_W-1:0] max_sdu_q[0:NQ-1];
+  wire max_sdu_write = busy_q && !csr_cnt_wait && (step_q == 2'd2) && wr_q && hit_maxsdu;
+
+  integer q;
+  genvar gq;
+  generate
+    for (gq = 0; gq < NQ; gq = gq + 1) begin : g_max_sdu
+      assign max_sdu_flat[gq*LQ_LEN_W+:LQ_LEN_W] = max_sdu_q[gq];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < NQ; q = q + 1) begin
+        max_sdu_q[q] <= {LQ_LEN_W{1'b0}};
+      end
+    end else begin
+      for (q = 0; q < NQ; q = q + 1) begin
+        if (max_sdu_write && (q_maxsdu == q[LQ_QUEUE_W-1:0])) begin
+          max_sdu_q[q] <= wdata_q[LQ_LEN_W-1:0];
+        end
       end
     end
   end
@@ -265,16 +304,18 @@ module lq_buf_regs (
   reg     [ LQ_CNT_W-1:0] qch_shared;
   reg     [ LQ_CNT_W-1:0] res_value;
   reg     [LQ_DESC_W-1:0] rdesc_value;
+  reg     [ LQ_LEN_W-1:0] max_sdu_value;
   reg     [         31:0] copy_value;
   integer                 e;
   integer                 k;
   always @(*) begin
-    qch_res     = {LQ_CNT_W{1'b0}};
-    qch_room    = {LQ_CNT_W{1'b0}};
-    qch_shared  = {LQ_CNT_W{1'b0}};
-    res_value   = {LQ_CNT_W{1'b0}};
-    rdesc_value = {LQ_DESC_W{1'b0}};
-    copy_value  = 32'd0;
+    qch_res       = {LQ_CNT_W{1'b0}};
+    qch_room      = {LQ_CNT_W{1'b0}};
+    qch_shared    = {LQ_CNT_W{1'b0}};
+    res_value     = {LQ_CNT_W{1'b0}};
+    rdesc_value   = {LQ_DESC_W{1'b0}};
+    max_sdu_value = {LQ_LEN_W{1'b0}};
+    copy_value    = 32'd0;
     for (e = 0; e < NQ; e = e + 1) begin
       if (q_qch == e[LQ_QUEUE_W-1:0]) begin
         qch_res    = res_flat[e*LQ_CNT_W+:LQ_CNT_W];
@@ -286,6 +327,9 @@ module lq_buf_regs (
       end
       if (q_rdesc == e[LQ_QUEUE_W-1:0]) begin
         rdesc_value = res_desc_flat[e*LQ_DESC_W+:LQ_DESC_W];
+      end
+      if (q_maxsdu == e[LQ_QUEUE_W-1:0]) begin
+        max_sdu_value = max_sdu_q[e];
       end
     end
     for (e = 0; e < NP; e = e + 1) begin
@@ -338,6 +382,8 @@ module lq_buf_regs (
               table_q[LQ_DESC_W-1:0] <= rdesc_value;
             end else if (hit_qch) begin
               table_q[LQ_CNT_W-1:0] <= qch_value;
+            end else if (hit_maxsdu) begin
+              table_q[LQ_LEN_W-1:0] <= max_sdu_value;
             end else if (hit_copy) begin
               table_q <= copy_value;
             end else if (hit_free) begin

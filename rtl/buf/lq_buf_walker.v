@@ -11,6 +11,8 @@ module lq_buf_walker (
     cd_mask,
     cd_class,
     cd_charged,
+    cd_copies,
+    cd_count,
     cd_free,
     disc_valid,
     disc_ready,
@@ -44,6 +46,8 @@ module lq_buf_walker (
   input wire [LQ_PMASK_W-1:0] cd_mask;
   input wire [LQ_CLASS_W-1:0] cd_class;
   input wire [LQ_CCNT_W-1:0] cd_charged;
+  input wire [LQ_COPIES_W-1:0] cd_copies;
+  input wire [LQ_COPIES_W-1:0] cd_count;
   output wire [CDQ_W:0] cd_free;
 
   input wire [NP-1:0] disc_valid;
@@ -67,14 +71,16 @@ module lq_buf_walker (
   // ==========================================================================
   // Commit-drop queue
   // ==========================================================================
-  reg [LQ_CHUNK_W-1:0] cdq_first   [0:CDQ_DEPTH-1];
-  reg [ LQ_CCNT_W-1:0] cdq_ccnt    [0:CDQ_DEPTH-1];
-  reg [LQ_PMASK_W-1:0] cdq_mask    [0:CDQ_DEPTH-1];
-  reg [LQ_CLASS_W-1:0] cdq_class   [0:CDQ_DEPTH-1];
-  reg [ LQ_CCNT_W-1:0] cdq_charged [0:CDQ_DEPTH-1];
-  reg [     CDQ_W-1:0] cdq_head_q;
-  reg [     CDQ_W-1:0] cdq_tail_q;
-  reg [       CDQ_W:0] cdq_count_q;
+  reg [ LQ_CHUNK_W-1:0] cdq_first   [0:CDQ_DEPTH-1];
+  reg [  LQ_CCNT_W-1:0] cdq_ccnt    [0:CDQ_DEPTH-1];
+  reg [ LQ_PMASK_W-1:0] cdq_mask    [0:CDQ_DEPTH-1];
+  reg [ LQ_CLASS_W-1:0] cdq_class   [0:CDQ_DEPTH-1];
+  reg [  LQ_CCNT_W-1:0] cdq_charged [0:CDQ_DEPTH-1];
+  reg [LQ_COPIES_W-1:0] cdq_copies  [0:CDQ_DEPTH-1];
+  reg [LQ_COPIES_W-1:0] cdq_count   [0:CDQ_DEPTH-1];
+  reg [      CDQ_W-1:0] cdq_head_q;
+  reg [      CDQ_W-1:0] cdq_tail_q;
+  reg [        CDQ_W:0] cdq_count_q;
 
   assign cd_free = CDQ_DEPTH[CDQ_W:0] - cdq_count_q;
 
@@ -181,6 +187,8 @@ module lq_buf_walker (
         cdq_mask[cdq_tail_q]    <= cd_mask;
         cdq_class[cdq_tail_q]   <= cd_class;
         cdq_charged[cdq_tail_q] <= cd_charged;
+        cdq_copies[cdq_tail_q]  <= cd_copies;
+        cdq_count[cdq_tail_q]   <= cd_count;
         cdq_tail_q              <= cdq_tail_q + 1'b1;
       end
       if (take_cd) begin
@@ -196,8 +204,8 @@ module lq_buf_walker (
         chunk_q     <= cdq_first[cdq_head_q];
         index_q     <= {LQ_CCNT_W{1'b0}};
         ccnt_q      <= cdq_ccnt[cdq_head_q];
-        copies_q    <= {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1};
-        count_q     <= {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1};
+        copies_q    <= cdq_copies[cdq_head_q];
+        count_q     <= cdq_count[cdq_head_q];
         removed_q   <= 1'b0;
         unc_mask_q  <= cdq_mask[cdq_head_q];
         unc_class_q <= cdq_class[cdq_head_q];

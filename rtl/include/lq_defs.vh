@@ -160,7 +160,8 @@ localparam [4:0]   LQ_DROP_PPD        = 5'd15;
 localparam [4:0]   LQ_DROP_RESIDENCE  = 5'd16;
 localparam [4:0]   LQ_DROP_TIME_STEP  = 5'd17;
 localparam [4:0]   LQ_DROP_TX_ABORT   = 5'd18;
-localparam integer LQ_NDROP           = 19;
+localparam [4:0]   LQ_DROP_QUEUE_SDU  = 5'd19;
+localparam integer LQ_NDROP           = 20;
 
 // ----------------------------------------------------------------------------
 // Header pipeline record, filled stage by stage
