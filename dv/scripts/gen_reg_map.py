@@ -141,13 +141,13 @@ def instances(name, unit):
         return [(f"{prefix}+LQ_PARSE_PORT({p})+{name}", f"p{p}") for p in PORTS_11]
     if name == "LQ_FWD_PORT":
         return [(f"{prefix}+LQ_FWD_PORT({p})", f"p{p}") for p in PORTS_11]
-    if name in ("LQ_BUF_RES_CHUNK", "LQ_BUF_RES_DESC", "LQ_BUF_Q_CHUNKS",
+    if name in ("LQ_BUF_RES_CHUNK", "LQ_BUF_RES_DESC", "LQ_BUF_Q_CHUNKS", "LQ_BUF_MAX_SDU",
                 "LQ_OQ_BOUND", "LQ_OQ_RES_DROPS", "LQ_OQ_DEPTH"):
         return [(f"{prefix}+{name}({q})", f"q{q}") for q in QUEUES]
     if name == "LQ_BUF_DROP":
-        return [(f"{prefix}+LQ_BUF_DROP({p},{r})", f"p{p}.r{r}") for p in PORTS_11 for r in range(1, 19)]
+        return [(f"{prefix}+LQ_BUF_DROP({p},{r})", f"p{p}.r{r}") for p in PORTS_11 for r in range(1, 20)]
     if name == "LQ_BUF_COPY_DROP":
-        return [(f"{prefix}+LQ_BUF_COPY_DROP({p},{k})", f"p{p}.k{k}") for p in PORTS_11 for k in range(3)]
+        return [(f"{prefix}+LQ_BUF_COPY_DROP({p},{k})", f"p{p}.k{k}") for p in PORTS_11 for k in range(4)]
     if unit == "TIME" and name.startswith("LQ_TIME_EVT_"):
         return [(f"{prefix}+LQ_TIME_EVT({k})+{name}", f"e{k}") for k in range(4)]
     if unit == "TIME" and name.startswith("LQ_TIME_TSF_"):
