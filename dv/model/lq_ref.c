@@ -71,7 +71,7 @@
 #define TX_SEEN_PS   (10 * CORE_PS)       /* transmit reset assertion until selection stops */
 
 enum { ADM_NO, ADM_YES, ADM_MAYBE };
-enum { FATE_QUEUED, FATE_SENT, FATE_RESDROP, FATE_ABORTED, FATE_GONE, FATE_STEPDROP, FATE_TXLOST };
+enum { FATE_QUEUED, FATE_SENT, FATE_RESDROP, FATE_ABORTED, FATE_GONE, FATE_STEPDROP, FATE_TXLOST, FATE_REFUSED };
 enum { TRI_NO = 0, TRI_YES = 1, TRI_MAYBE = 2 };
 enum { KIND_NONE, KIND_RW, KIND_CONST, KIND_COUNTER, KIND_STATE, KIND_WO };
 
@@ -87,6 +87,8 @@ typedef struct copy {
   int           queue;
   int           adm;
   int           refuse_mask; /* bit 0 threshold, bit 1 descriptors */
+  int           egress_len;  /* stored length after the tag edit, before padding */
+  int           over_sdu;    /* longer than its queue maximum SDU: never appended */
   int           fate;
   int           res_optional;
   int           step_drop; /* SCHED_MAYBE or SCHED_SURE: discarded by a time step */
@@ -387,15 +389,14 @@ static reg_info_t reg_lookup(uint32_t address) {
       if (offset >= LQ_BUF_RES_CHUNK(0) && offset < LQ_BUF_RES_CHUNK(QUEUES)) return info(KIND_RW, 0x7FFFu, 0);
       if (offset >= LQ_BUF_RES_DESC(0) && offset < LQ_BUF_RES_DESC(QUEUES)) return info(KIND_RW, 0x7FFu, 0);
       if (offset >= LQ_BUF_Q_CHUNKS(0) && offset < LQ_BUF_Q_CHUNKS(QUEUES)) return info(KIND_STATE, 0x7FFFu, 0);
+      if (offset >= LQ_BUF_MAX_SDU(0) && offset < LQ_BUF_MAX_SDU(QUEUES)) return info(KIND_RW, 0x7FFu, 0);
       if (offset >= LQ_BUF_DROP(0, 0) && offset < LQ_BUF_DROP(PORTS, 0)) {
         int reason = (int)((offset - LQ_BUF_DROP(0, 0)) & 0x7Fu) >> 2;
         if (reason >= (int)LQ_REASON_FCS && reason <= (int)LQ_REASON_PPD) return info(KIND_COUNTER, ~0u, 0);
+        if (reason == (int)LQ_REASON_QUEUE_SDU) return info(KIND_COUNTER, ~0u, 0);
         return info(KIND_NONE, 0, 0);
       }
-      if (offset >= LQ_BUF_COPY_DROP(0, 0) && offset < LQ_BUF_COPY_DROP(PORTS, 0)) {
-        int kind = (int)((offset - LQ_BUF_COPY_DROP(0, 0)) & 0xFu) >> 2;
-        return kind < 3 ? info(KIND_COUNTER, ~0u, 0) : info(KIND_NONE, 0, 0);
-      }
+      if (offset >= LQ_BUF_COPY_DROP(0, 0) && offset < LQ_BUF_COPY_DROP(PORTS, 0)) return info(KIND_COUNTER, ~0u, 0);
       switch (offset) {
         case LQ_BUF_SHARED_USED: return info(KIND_STATE, 0x7FFFu, 0);
         case LQ_BUF_DT_SHIFT:    return info(KIND_RW, 0xFu, 0);
@@ -600,6 +601,8 @@ static void frame_account(frame_t *frame) {
     }
     if (copy->adm != ADM_NO && frame->ppd != TRI_NO)
       contrib_add(frame, copy_base + 8, frame->ppd == TRI_YES && copy->adm == ADM_YES, 1);
+    if (copy->over_sdu && copy->adm != ADM_NO && frame->ppd != TRI_YES)
+      contrib_add(frame, copy_base + 12, frame->ppd == TRI_NO && copy->adm == ADM_YES, 1);
     if (copy->fate == FATE_RESDROP) contrib_add(frame, LQ_UNIT_OQ + LQ_OQ_RES_DROPS(copy->queue), 1, 1);
     else if (copy->res_optional && copy->fate == FATE_QUEUED)
       contrib_add(frame, LQ_UNIT_OQ + LQ_OQ_RES_DROPS(copy->queue), 0, 1);
@@ -630,6 +633,22 @@ static void frame_account(frame_t *frame) {
   }
   if ((admitted || maybe) && frame->ppd != TRI_NO)
     contrib_add(frame, drop_base + 4u * LQ_REASON_PPD, frame->ppd == TRI_YES && admitted, 1);
+
+  /* every admitted copy longer than its queue maximum SDU */
+  int kept_sure = 0, kept_maybe = 0, over_sure = 0, over_maybe = 0;
+  for (int i = 0; i < frame->copy_count; i++) {
+    copy_t *copy = frame->copies[i];
+    if (copy->adm == ADM_NO) continue;
+    if (copy->over_sdu) {
+      over_maybe = 1;
+      over_sure |= copy->adm == ADM_YES;
+    } else {
+      kept_maybe = 1;
+      kept_sure |= copy->adm == ADM_YES;
+    }
+  }
+  if (over_maybe && !kept_sure && frame->ppd != TRI_YES)
+    contrib_add(frame, drop_base + 4u * LQ_REASON_QUEUE_SDU, over_sure && !kept_maybe && frame->ppd == TRI_NO, 1);
 
   /* admission outcomes count only if the frame passed its meter and gate */
   if (frame->psfp_drop == TRI_MAYBE)
@@ -1585,6 +1604,7 @@ static void edit_for_port(const frame_t *frame, int port, copy_t *copy) {
     length += 4;
     out_tags = 1;
   }
+  copy->egress_len = length;
   if (out_tags > 0 && (reg(egr_reg(port, LQ_EGR_CFG)) & 1u)) {
     int pcp = (int)((reg(egr_reg(port, LQ_EGR_PCP_MAP)) >> (3 * frame->klass)) & 7u);
     buffer[14] = (uint8_t)((buffer[14] & 0x1F) | pcp << 5);
@@ -1697,7 +1717,7 @@ static void reconsider(const frame_t *later) {
     if (old_ppd == TRI_YES && frame->ppd == TRI_MAYBE) {
       for (int k = 0; k < frame->copy_count; k++) {
         copy_t *copy = frame->copies[k];
-        if (old_adm[k] == ADM_NO) continue;
+        if (old_adm[k] == ADM_NO || copy->over_sdu) continue;
         copy->release_hi = T_INF;
         copy->release_lo = queues[copy->queue].held ? T_INF : frame->commit_lo;
         queue_insert(copy);
@@ -1708,12 +1728,17 @@ static void reconsider(const frame_t *later) {
       int     fresh = copy->adm;
       copy->adm         = old_adm[k];
       copy->refuse_mask = old_mask[k] | copy->refuse_mask;
-      if (copy->fate != FATE_QUEUED || fresh == old_adm[k]) {
+      if ((copy->fate != FATE_QUEUED && copy->fate != FATE_REFUSED) || fresh == old_adm[k]) {
         copy->refuse_mask = old_mask[k];
         continue;
       }
       changed = 1;
-      if (old_adm[k] == ADM_NO) {
+      if (old_adm[k] == ADM_NO && copy->over_sdu) {
+        copy->fate       = FATE_REFUSED;
+        copy->release_hi = WALKED;
+        copy->release_lo = frame->commit_lo;
+        live_add(copy);
+      } else if (old_adm[k] == ADM_NO) {
         copy->release_hi = T_INF;
         copy->release_lo = queues[copy->queue].held ? T_INF : frame->commit_lo;
         queue_insert(copy);
@@ -1848,6 +1873,8 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
     copy->release_hi = T_INF;
     copy->release_lo = queues[copy->queue].held && frame->psfp_drop == TRI_NO ? T_INF : frame->commit_lo;
     edit_for_port(frame, p, copy);
+    uint32_t max_sdu = reg(LQ_UNIT_BUF + LQ_BUF_MAX_SDU((uint32_t)copy->queue)) & 0x7FFu;
+    copy->over_sdu   = max_sdu != 0 && copy->egress_len > (int)max_sdu;
     frame->copies[frame->copy_count++] = copy;
   }
   admit(frame);
@@ -1859,6 +1886,14 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
     }
     if (frame->ppd == TRI_YES) {
       /* dropped at the last byte, charged until its chunks are freed */
+      copy->release_hi = WALKED;
+      live_add(copy);
+      continue;
+    }
+    if (copy->over_sdu) {
+      /* refused at commit, charged until the walker has released it */
+      copy->fate       = FATE_REFUSED;
+      copy->release_lo = frame->commit_lo;
       copy->release_hi = WALKED;
       live_add(copy);
       continue;
@@ -2205,7 +2240,7 @@ int lq_ref_held(int port) {
 /* Sure drops of a reason over all ports, or all copies for the egress reasons. */
 int lq_ref_drops(int reason) {
   int64_t total = 0;
-  if (reason >= (int)LQ_REASON_FCS && reason <= (int)LQ_REASON_PPD) {
+  if ((reason >= (int)LQ_REASON_FCS && reason <= (int)LQ_REASON_PPD) || reason == (int)LQ_REASON_QUEUE_SDU) {
     for (int port = 0; port < PORTS; port++) total += count_lo[(LQ_UNIT_BUF + LQ_BUF_DROP(port, (uint32_t)reason)) >> 2];
   } else if (reason == (int)LQ_REASON_RESIDENCE) {
     for (int queue = 0; queue < QUEUES; queue++) total += count_lo[(LQ_UNIT_OQ + LQ_OQ_RES_DROPS(queue)) >> 2];

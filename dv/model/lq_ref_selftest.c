@@ -1026,6 +1026,48 @@ static void case_transmit_reset(void) {
  * Main
  * ============================================================================
  */
+static void case_queue_sdu(void) {
+  start();
+  vlan_write(100, 0x007, 0x002);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_MAX_SDU(1 * 8 + 0), 96);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_MAX_SDU(2 * 8 + 0), 99);
+  int one_tag[2] = {0x8100, 100};
+
+  /* port 1 removes the tag (egress length 96, at its limit), port 2 keeps it (100, over) */
+  frame_t at_limit = with_fcs(make(MAC_B, MAC_A, 1, one_tag, 100, 1));
+  rx(0, &at_limit, 0);
+  check_value(lq_ref_pending(1), 1, "egress length equal to the limit is queued");
+  check_value(lq_ref_pending(2), 0, "egress length over the limit is refused");
+  frame_t removed;
+  memset(&removed, 0, sizeof removed);
+  memcpy(removed.bytes, at_limit.bytes, 12);
+  memcpy(removed.bytes + 12, at_limit.bytes + 16, 100 - 16);
+  removed.length = 96;
+  removed = with_fcs(removed);
+  tx_expect(1, &removed, "copy within its limit");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(2, 3), 1, "one copy refused on port 2");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(1, 3), 0, "none refused on port 1");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_QUEUE_SDU), 0, "frame kept by one copy");
+
+  /* one byte longer: both copies over, the frame counts once */
+  wait_us(10);
+  frame_t over = with_fcs(make(MAC_B, MAC_A, 1, one_tag, 101, 2));
+  rx(0, &over, 0);
+  check_value(lq_ref_pending(1) + lq_ref_pending(2), 0, "both copies refused");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(1, 3), 1, "port 1 copy refused");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(2, 3), 2, "port 2 copy refused again");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_QUEUE_SDU), 1, "frame with no copy left");
+  check_value(lq_ref_drops(LQ_REASON_QUEUE_SDU), 1, "drop tally of QUEUE_SDU");
+
+  /* another class has no limit */
+  wait_us(10);
+  int pcp_tag[2] = {0x8100, 3 << 13 | 100};
+  frame_t other_class = with_fcs(make(MAC_B, MAC_A, 1, pcp_tag, 400, 3));
+  rx(0, &other_class, 0);
+  check_value(lq_ref_pending(1) + lq_ref_pending(2), 2, "class 3 has no limit");
+  check_clean("queue maximum SDU");
+}
+
 int main(void) {
   case_registers();
   case_flood_learn_unicast();
@@ -1043,6 +1085,7 @@ int main(void) {
   case_order_and_residence();
   case_host_port();
   case_transmit_reset();
+  case_queue_sdu();
   printf("summary: %d checks, %d failures\n", checks, failures);
   printf(failures == 0 && checks > 0 ? "TEST PASSED\n" : "TEST FAILED\n");
   return failures == 0 ? 0 : 1;
