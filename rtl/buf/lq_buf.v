@@ -518,6 +518,7 @@ module lq_buf (
   // ==========================================================================
   wire                   push_room;
   wire                   wb_room;
+  wire                   walk_room;
   wire [         NP-1:0] b_port_hot = {{(NP - 1) {1'b0}}, 1'b1} << cal_b_port;
 
   reg                    b_wr_req;
@@ -563,7 +564,7 @@ module lq_buf (
       push_room && (wb_room || !b_rd_multi);
   wire b_wk_multi = (wk_cand_copies > wk_cand_count);
   wire b_walk = run && !b_write && !b_read && wk_cand_valid && push_room &&
-      (wb_room || !b_wk_multi);
+      (walk_room || !b_wk_multi);
   assign wr_grant  = b_write ? b_port_hot : {NP{1'b0}};
   assign pop_grant = (run && cal_b_write && b_pop_req) ? b_port_hot : {NP{1'b0}};
   assign rd_grant  = b_read ? b_port_hot : {NP{1'b0}};
@@ -691,6 +692,7 @@ module lq_buf (
       .rel_count_c (c_rel_count_q),
       .push_room   (push_room),
       .wb_room     (wb_room),
+      .walk_room   (walk_room),
       .push_valid  (push_valid),
       .push_chunk  (push_chunk),
       .free_count  (free_count)

@@ -16,6 +16,7 @@ module lq_buf_free (
     rel_count_c,
     push_room,
     wb_room,
+    walk_room,
     push_valid,
     push_chunk,
     free_count
@@ -47,6 +48,7 @@ module lq_buf_free (
   input wire [LQ_COPIES_W-1:0] rel_count_c;
   output wire push_room;
   output wire wb_room;
+  output wire walk_room;
 
   output reg push_valid;
   output reg [LQ_CHUNK_W-1:0] push_chunk;
@@ -238,5 +240,10 @@ module lq_buf_free (
   // Two releases can be in flight behind the grant, so room means three places
   assign push_room = (pushq_count_q <= PUSHQ_DEPTH[PUSHQ_W:0] - 4'd3);
   assign wb_room   = (wbq_count_q <= WBQ_DEPTH[WBQ_W:0] - 4'd3);
+
+  // A multi-copy walk holds off while two or more write-backs wait. Its
+  // releases would otherwise take every cycle the queue drains in, and
+  // reads of multicast frames would lose their slots for want of room.
+  assign walk_room = (wbq_count_q <= {{WBQ_W{1'b0}}, 1'b1});
 
 endmodule
