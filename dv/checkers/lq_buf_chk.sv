@@ -89,6 +89,18 @@ module lq_buf_chk (
   ))));
   a_enq_mask :
   assert property (enq_valid |-> enq_mask != 11'd0);
+
+  // copies refused for their queue maximum SDU
+  a_refused_apart :
+  assert property (enq_valid && desc_rel_valid |-> (enq_mask & desc_rel_mask) == 11'd0);
+  a_refused_counted :
+  assert property (enq_valid |-> int'(enq_rec[32+:4]) == $countones(
+      enq_mask
+  ) + (desc_rel_valid ? $countones(
+      desc_rel_mask
+  ) : 0));
+  a_refused_walked :
+  assert property (enq_valid && desc_rel_valid |-> cd_valid);
   a_one_read_port :
   assert property (rd_valid |-> rd_port < NP);
   a_no_count_loss :

@@ -219,6 +219,7 @@ module tb_buf;
     bit          decided;
     logic [10:0] must_mask;
     logic [10:0] may_mask;
+    logic [10:0] over_mask;
     int          adm_reason;
     int          ppd;  // 0 none, 1 possible, 2 certain
     bit          resolved;
@@ -324,6 +325,7 @@ module tb_buf;
   int m_desc[NQ];
   int m_desc_may[NQ];
   int m_k = 0;
+  int m_max_sdu[NQ];
   int pend_q[$];
   int pend_n[$];
   longint pend_t[$];
@@ -333,7 +335,7 @@ module tb_buf;
   // counter model
   int cnt_drop[NP][LQ_NDROP];
   int cnt_unc[NP];
-  int cd_cert[NP][3];
+  int cd_cert[NP][4];
   int cd_unc[NP];
   int n_uncertain = 0;
   int n_enq = 0;
@@ -642,6 +644,9 @@ module tb_buf;
     end else if (fr[id].must_mask == 0 || fr[id].ppd == 1) begin
       cnt_unc[p]++;
       n_uncertain++;
+    end else if (((fr[id].must_mask | fr[id].may_mask) & ~fr[id].over_mask) == 0) begin
+      cnt_drop[p][LQ_DROP_QUEUE_SDU]++;
+      for (int d = 0; d < NP; d++) if (fr[id].must_mask[d]) cd_cert[d][3]++;
     end else begin
       fail($sformatf(
            "frame %0d port %0d len %0d mask %03h class %0d lost: expected enqueue (interface 8.2, 9.1)",
@@ -689,13 +694,18 @@ module tb_buf;
                      fr[id].fixed_reason, fr[id].meter_drop));
     if (fr[id].pcm_exp && !fr[id].pcm_seen) fail($sformatf("frame %0d enqueued without pcm", id));
     if (fr[id].ppd == 2) fail($sformatf("frame %0d enqueued, expected PPD (interface 8.3)", id));
-    if ((enq_mask & fr[id].must_mask) != fr[id].must_mask ||
-        (enq_mask & ~(fr[id].must_mask | fr[id].may_mask)) != 0)
-      fail($sformatf("frame %0d enq_mask %03h, expected %03h (may add %03h)", id, enq_mask,
-                     fr[id].must_mask, fr[id].may_mask));
+    if ((enq_mask & fr[id].must_mask & ~fr[id].over_mask) != (fr[id].must_mask & ~fr[id].over_mask) ||
+        (enq_mask & ~((fr[id].must_mask | fr[id].may_mask) & ~fr[id].over_mask)) != 0)
+      fail($sformatf("frame %0d enq_mask %03h, expected %03h (may add %03h, over the queue SDU %03h)", id,
+                     enq_mask, fr[id].must_mask, fr[id].may_mask, fr[id].over_mask));
     check_field(id, "CCNT", enq_rec[LQ_EREC_CCNT_LSB+:7], fr[id].ccnt);
     check_field(id, "LEN", enq_rec[LQ_EREC_LEN_LSB+:11], fr[id].len);
-    check_field(id, "COPIES", enq_rec[LQ_EREC_COPIES_LSB+:4], popcount11(enq_mask));
+    // refused copies stay in the copy count until the walker has released them
+    if (int'(enq_rec[LQ_EREC_COPIES_LSB+:4]) < popcount11(enq_mask | (fr[id].must_mask & fr[id].over_mask)) ||
+        int'(enq_rec[LQ_EREC_COPIES_LSB+:4]) > popcount11(enq_mask | (fr[id].over_mask &
+                                                                       (fr[id].must_mask | fr[id].may_mask))))
+      fail($sformatf("frame %0d enq_rec COPIES = %0d, enqueued %03h, refused %03h", id,
+                     enq_rec[LQ_EREC_COPIES_LSB+:4], enq_mask, fr[id].over_mask));
     check_field(id, "CLASS", enq_rec[LQ_EREC_CLASS_LSB+:3], fr[id].cls);
     check_field(id, "ARRIVAL", enq_rec[LQ_EREC_ARRIVAL_LSB+:24], id & 24'hFFFFFF);
     check_field(id, "NTAGS", enq_rec[LQ_EREC_NTAGS_LSB+:2], fr[id].ntags);
@@ -709,7 +719,15 @@ module tb_buf;
     if (trace_port >= 0)
       note($sformatf("enqueue frame %0d from port %0d mask %03h first %0d chunks %0d", id, p,
                      enq_mask, fr[id].first, fr[id].ccnt));
-    fr[id].copies_left = popcount11(enq_mask);
+    fr[id].copies_left = int'(enq_rec[LQ_EREC_COPIES_LSB+:4]);
+    for (int d = 0; d < NP; d++) begin
+      if (fr[id].over_mask[d] && fr[id].must_mask[d]) begin
+        cd_cert[d][3]++;
+        add_pending(d * 8 + fr[id].cls, fr[id].ccnt, NPEND_LIFE + 3 * fr[id].len);
+      end else if (fr[id].over_mask[d] && fr[id].may_mask[d]) begin
+        add_pending(d * 8 + fr[id].cls, fr[id].ccnt, NPEND_LIFE + 3 * fr[id].len);
+      end
+    end
     undo_decision(id, enq_mask);
     for (int d = 0; d < NP; d++) begin
       if (enq_mask[d]) begin
@@ -861,7 +879,7 @@ module tb_buf;
       cnt_unc[p] = 0;
       cd_unc[p] = 0;
       for (int r = 0; r < LQ_NDROP; r++) cnt_drop[p][r] = 0;
-      for (int k = 0; k < 3; k++) cd_cert[p][k] = 0;
+      for (int k = 0; k < 4; k++) cd_cert[p][k] = 0;
     end
     for (int i = 0; i < nfr; i++) if (!fr[i].resolved) fr[i].lost = 1;
     for (int q = 0; q < NQ; q++) begin
@@ -869,6 +887,7 @@ module tb_buf;
       m_infl[q] = 0;
       m_res[q] = 0;
       m_resd[q] = 0;
+      m_max_sdu[q] = 0;
       m_desc[q] = 0;
       m_desc_may[q] = 0;
       m_pend[q] = 0;
@@ -1169,6 +1188,11 @@ module tb_buf;
     m_k = k;
   endtask
 
+  task automatic set_max_sdu(int q, int limit);
+    rb_write(LQ_BUF_MAX_SDU_BASE + 4 * q, limit);
+    m_max_sdu[q] = limit;
+  endtask
+
   task automatic set_res(int q, int chunks, int descs);
     rb_write(LQ_BUF_RES_CHUNK_BASE + 4 * q, chunks);
     rb_write(LQ_BUF_RES_DESC_BASE + 4 * q, descs);
@@ -1274,7 +1298,7 @@ module tb_buf;
       sum_cert = 0;
       for (int r = 0; r < LQ_NDROP; r++) begin
         rb_read(LQ_BUF_DROP_BASE + LQ_BUF_DROP_STRIDE * p + 4 * r, v);
-        if (r >= LQ_DROP_THRESH && r <= LQ_DROP_PPD) begin
+        if ((r >= LQ_DROP_THRESH && r <= LQ_DROP_PPD) || r == LQ_DROP_QUEUE_SDU) begin
           if (v != cnt_drop[p][r]) note($sformatf("LQ_BUF_DROP(%0d, %0d) = %0d", p, r, v));
           sum_seen += v;
           sum_cert += cnt_drop[p][r];
@@ -1287,12 +1311,12 @@ module tb_buf;
         end
       end
       if (sum_seen != sum_cert + cnt_unc[p])
-        fail($sformatf("port %0d admission drops %0d, expected %0d (THRESH %0d DESC %0d PPD %0d certain, %0d uncertain)",
+        fail($sformatf("port %0d admission and queue SDU drops %0d, expected %0d (THRESH %0d DESC %0d PPD %0d QUEUE_SDU %0d certain, %0d uncertain)",
                        p, sum_seen, sum_cert + cnt_unc[p], cnt_drop[p][13], cnt_drop[p][14],
-                       cnt_drop[p][15], cnt_unc[p]));
+                       cnt_drop[p][15], cnt_drop[p][19], cnt_unc[p]));
       sum_seen = 0;
       sum_cert = 0;
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < 4; k++) begin
         rb_read(LQ_BUF_COPY_DROP_BASE + LQ_BUF_COPY_DROP_STRIDE * p + 4 * k, v);
         sum_seen += v;
         sum_cert += cd_cert[p][k];

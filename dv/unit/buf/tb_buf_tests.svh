@@ -37,6 +37,14 @@
     if (fr[id].hdrop == LQ_DROP_SGATE) fr[id].pcm_drop_exp = LQ_DROP_SGATE;
     else if (fr[id].maxsdu != 0 && fr[id].len > fr[id].maxsdu) fr[id].pcm_drop_exp = LQ_DROP_SDU;
     else fr[id].pcm_drop_exp = 0;
+    fr[id].over_mask = '0;
+    for (int d = 0; d < NP; d++) begin
+      int limit = m_max_sdu[d*8+fr[id].cls];
+      int egress_len = fr[id].len;
+      if (fr[id].untag[d] && fr[id].ntags != 0) egress_len -= 4;
+      if (!fr[id].untag[d] && fr[id].ntags == 0) egress_len += 4;
+      fr[id].over_mask[d] = fr[id].dmask[d] && limit != 0 && egress_len > limit;
+    end
   endfunction
 
   function automatic void decorate(int id);
@@ -518,6 +526,60 @@
     if (n_disc != 6 * 680) fail($sformatf("%0d copies discarded, expected %0d", n_disc, 6 * 680));
   endtask
 
+  // ==========================================================================
+  // Queue maximum SDU
+  // ==========================================================================
+  // Limits on some queues of every port kind. Frames at, one byte over and
+  // far over each limit, with every tag edit, to one port and to several,
+  // so that copies are refused alone, beside enqueued copies and all
+  // together. Every refused copy's chunks must come back.
+  task automatic test_queue_sdu();
+    int srcs[3] = '{0, 8, 10};
+    int limits[4] = '{60, 200, 1000, 1517};
+    hdr_lat = 12;
+    meter_pct = 0;
+    for (int d = 0; d < NP; d++) begin
+      for (int c = 0; c < 8; c++) if (c != 7) set_max_sdu(d * 8 + c, limits[(d + c) % 4] + rnd(3) - 1);
+    end
+    foreach (srcs[i]) begin
+      int p = srcs[i];
+      for (int k = 0; k < 120; k++) begin
+        int cls = rnd(8);
+        int copies = k % 3 == 0 ? 1 : urange(2, 10);
+        logic [10:0] m = rand_mask(p, copies);
+        int d = rnd(NP);
+        int limit = m_max_sdu[d*8+cls];
+        int len;
+        case (rnd(4))
+          0: len = limit + rnd(9) - 4;
+          1: len = limit + 4 + rnd(3) - 1;
+          2: len = urange(60, 1518);
+          default: len = limit + urange(50, 400);
+        endcase
+        if (len < 60) len = 60;
+        if (len > 1518) len = 1518;
+        void'(send(p, len, m, cls));
+        if (k % 8 == 0) cycles(urange(200, 2000));
+      end
+    end
+    drain(800000);
+
+    // limits cleared: the same lengths pass
+    for (int q = 0; q < NQ; q++) set_max_sdu(q, 0);
+    for (int k = 0; k < 40; k++) void'(send(srcs[k%3], urange(1000, 1518), rand_mask(srcs[k%3], urange(1, 10)), rnd(8)));
+    drain(400000);
+    final_checks();
+    begin
+      int refused = 0;
+      for (int d = 0; d < NP; d++) refused += cd_cert[d][3];
+      note($sformatf("%0d copies refused, %0d frames dropped with no copy left", refused,
+                     cnt_drop[0][LQ_DROP_QUEUE_SDU] + cnt_drop[8][LQ_DROP_QUEUE_SDU] +
+                     cnt_drop[10][LQ_DROP_QUEUE_SDU]));
+      if (refused == 0 || cnt_drop[0][LQ_DROP_QUEUE_SDU] + cnt_drop[8][LQ_DROP_QUEUE_SDU] == 0)
+        fail("the test refused no copy or dropped no frame for the queue maximum SDU");
+    end
+  endtask
+
   task automatic run_test();
     case (test_name)
       "random": test_random(0);
@@ -528,6 +590,7 @@
       "reset": test_reset();
       "errors": test_errors();
       "expiry": test_expiry();
+      "queue_sdu": test_queue_sdu();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
