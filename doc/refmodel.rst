@@ -163,6 +163,14 @@ The model predicts the functions in the table below.
    * - Admission
      - Reserved chunks, dynamic threshold, descriptors (reserved and the port
        pool), THRESH and DESC reasons, partial packet discard.
+   * - Queue maximum SDU
+     - Each copy's egress length against ``LQ_BUF_MAX_SDU`` of its queue as
+       written before the frame was reported. A refused copy is never
+       expected on the wire, counts in ``LQ_BUF_COPY_DROP(p, 3)`` once it is
+       surely admitted and the frame survives PPD, and a frame with every
+       admitted copy refused counts in ``LQ_BUF_DROP(ingress, 19)``. Its
+       chunks stay charged to its queue until the buffer reads idle. A
+       refused frame still counts in PASS of its filter.
    * - Queues
      - Order per queue with the free order of the interface specification,
        section 9.3. Classes of one port have no order.
@@ -249,7 +257,8 @@ set of predicted ones.
    * - Dropped chunks free
      - unknown until ``LQ_BUF_FREE`` reads idle
      - Chunks of a frame or copy dropped by PPD, a stream gate or meter, its
-       residence bound, a time step or a transmit reset stay charged.
+       queue maximum SDU, its residence bound, a time step or a transmit
+       reset stay charged.
    * - Learn
      - 2 us
      - Commit to the table update.
@@ -523,6 +532,11 @@ listed below.
        a later frame of its queue leaves, and a second reset whose frame
        behind the cut one leaves after the release. ``TX_ABORT`` and
        ``LQ_EGR_ABORTS`` ranges and the loss tally.
+   * - Queue maximum SDU
+     - A tagged flood to a port that removes the tag and one that keeps it:
+       a copy at its limit sent, a copy one byte over refused, a frame with
+       both copies over counted once with reason QUEUE_SDU, and a class
+       without a limit.
 
 ``dv/model/lq_ref_sched_selftest.c`` does the same for gate lists and
 launch, built from ``dv/model/lq_ref_sched_selftest.f``. Its cases are

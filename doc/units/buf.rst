@@ -203,8 +203,13 @@ an eight-entry queue and every done-count read is answered from the newest
 queued write-back of the same chunk when there is one. A queued write-back
 is drained only in a cycle without a done-count read, so no read can miss
 one. Pushes wait in an eight-entry queue. A reader or the walker is granted
-only while the push queue, and for a multicast chunk the write-back queue,
-has three free places, which covers the two releases already in flight.
+only while the push queue has three free places, which covers the two
+releases already in flight. A reader of a multicast chunk also needs three
+free places in the write-back queue. The walker releasing part of a
+multicast chunk's copies needs the write-back queue to hold at most one
+entry. Otherwise a walk in every idle slot would take each cycle in which the
+queue drains, and 1G readers of multicast frames would lose their slots and
+underrun.
 
 The done-count RAM is cleared after reset by a sweep of 16,384 cycles, and
 ``init_done`` rises when it ends. No other RAM content is assumed.
@@ -237,6 +242,13 @@ lists hold the same frames in the same order, which removal at the same time
 keeps. ``buf_tb_expiry_*`` checks both rates. A frame dropped at commit is released with a copy
 count of one. Its first chunks, up to the frame's queue charge, uncharge every
 admitted queue, and the rest return their pool charge.
+
+Copies refused at commit for their queue maximum SDU go to the commit-drop
+queue as one entry per frame. The entry carries the frame's copy count and
+the number of refused copies, so the walk releases each chunk for all of
+them at once, as a merged residence walk does, and uncharges their queues.
+The enqueued copies keep the full copy count, so a chunk is pushed by
+whichever of the readers and the walker releases it last.
 
 The commit pipeline takes a frame only while the commit-drop queue has more
 free places than there are frames in the commit pipeline, so a full queue
@@ -356,11 +368,20 @@ parallel with the arbitration.
    * - 5
      - ``enq_valid``, ``learn_valid``, drop counting, commit-drop queue entry
 
+In the cycle after the pick every port's maximum SDU for the frame's class
+is taken from the flop table of ``lq_buf_regs`` and compared with the
+frame's egress length on that port: the stored length, 4 more where the
+port inserts a tag, 4 less where it removes one. The result is a mask of
+copies over their limit, carried to the final stage.
+
 The final reason is taken in this order: receive status (codes 1 to 6 as
 given, 7 as RX_ABORT), a truncated write (OVERSIZE), the header reason,
-SDU, METER, THRESH or DESC, PPD. A surviving frame is enqueued to every
-admitted port in one cycle with ``COPIES`` equal to the number of admitted
-ports. ``learn_valid`` is sent for every frame whose record had ``LEARN`` set
+SDU, METER, THRESH or DESC, PPD, and QUEUE_SDU when every admitted copy is
+over its limit. A surviving frame is enqueued in one cycle to every admitted
+port whose copy is within its limit, with ``COPIES`` equal to the number of
+admitted ports. The refused copies return their reserved descriptors in the
+same cycle, count in ``LQ_BUF_COPY_DROP(p, 3)`` and go to the commit-drop
+queue. ``learn_valid`` is sent for every frame whose record had ``LEARN`` set
 and whose receive status is OK, whatever else drops it. A dropped frame
 counts one ``LQ_BUF_DROP(ingress, reason)``, returns its reserved
 descriptors and, if it stored chunks, goes to the commit-drop queue.
