@@ -199,7 +199,7 @@ copies it lets go, one for a reader and one or more for the walker (section
 done count. Any other release of a multicast chunk reads the done count,
 adds the number of copies, and either writes the result back or, when it
 reaches the copy count, pushes the chunk and writes zero. Write-backs wait in
-an eight-entry queue and every done-count read is answered from the newest
+a 16-entry queue and every done-count read is answered from the newest
 queued write-back of the same chunk when there is one. A queued write-back
 is drained only in a cycle without a done-count read, so no read can miss
 one. Pushes wait in an eight-entry queue. A reader or the walker is granted
@@ -209,7 +209,10 @@ free places in the write-back queue. The walker releasing part of a
 multicast chunk's copies needs the write-back queue to hold at most one
 entry. Otherwise a walk in every idle slot would take each cycle in which the
 queue drains, and 1G readers of multicast frames would lose their slots and
-underrun.
+underrun. The queue is sized for the calendar: when every reader takes a
+multicast chunk, its runs of five read slots leave up to eleven write-backs
+waiting, and with eight places a 1G reader at the start of a run lost its
+slot. A tag-removed frame then missed chunk 1 for its fourth word.
 
 The done-count RAM is cleared after reset by a sweep of 16,384 cycles, and
 ``init_done`` rises when it ends. No other RAM content is assumed.

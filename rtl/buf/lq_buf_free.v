@@ -26,8 +26,11 @@ module lq_buf_free (
 
   localparam integer PUSHQ_DEPTH = 8;
   localparam integer PUSHQ_W = 3;
-  localparam integer WBQ_DEPTH = 8;
-  localparam integer WBQ_W = 3;
+  // Sixteen write-backs, because when every reader takes a multicast chunk
+  // the calendar's runs of five read slots leave up to eleven waiting, and
+  // a reader refused for room loses its slot.
+  localparam integer WBQ_DEPTH = 16;
+  localparam integer WBQ_W = 4;
   localparam [LQ_CNT_W-1:0] ALL_CHUNKS = LQ_NCHUNK[LQ_CNT_W-1:0];
   localparam [LQ_CHUNK_W-1:0] LAST_CHUNK = {LQ_CHUNK_W{1'b1}};
 
