@@ -870,6 +870,7 @@ class lq_top_tests extends lq_top_shaper;
   `include "lq_top_tests_load.svh"
   `include "lq_top_tests_regs.svh"
   `include "lq_top_tests_verify.svh"
+  `include "lq_top_tests_qsdu.svh"
 
   // ==========================================================================
   // Selection
@@ -908,6 +909,7 @@ class lq_top_tests extends lq_top_shaper;
         if (!found) run_shaper_test(name, found);
         if (!found) run_time_test(name, found);
         if (!found) run_verify_test(name, found);
+        if (!found) run_qsdu_test(name, found);
         if (!found) run_load_test(name);
       end
     endcase
