@@ -439,6 +439,20 @@ status. The review cases are those of the design review document.
        during the change are free and only logged.
      - section 10.2
      - see 10.3
+   * - ``qsdu``, both builds
+     - Queue maximum SDUs on 1G port 1 (tag removed), 10G port 9 (tag kept)
+       and the host port (tag inserted): frames at, one byte over and far
+       over each limit, and a class without a limit. Broadcasts to ten ports
+       with limits on four of them, then class 1 limited on every port, so
+       that frames lose some copies, none, or all. Then class 7 of port 2
+       and of port 9 gets a window that a frame at its maximum SDU exactly
+       fills, and three rounds of a far longer frame, one at the limit, one
+       a byte over and a short one must leave the queue flowing. Every
+       ``LQ_BUF_COPY_DROP(p, 3)`` and the QUEUE_SDU drops are compared with
+       counts worked out from the limits, besides the model's end check.
+     - section 9.5, fit rule
+     - passes in the default build; fails in the reduced build on two
+       10G held launches 6.9 ns late, all queue SDU checks passing
    * - ``sched_line_10g``
      - Both XGMII ports send 64- and 65-byte frames to each other at line
        rate with the deficit idle count for 30 us (1 ms in
@@ -1109,6 +1123,15 @@ on Verilator and on the simulator, with their own seeds.
      - Every receive status, every header reason, an empty destination
        set, SDU, meter drops and a 2,100-byte frame on ports 0, 8 and 10.
      - drop reasons
+   * - ``queue_sdu``
+     - Maximum SDUs of 59 to 1,518 bytes on every class but 7 of every
+       port. Ports 0, 8 and 10 send 120 frames each at, just over, far over
+       and at random distance from the limit of one destination, to one
+       port or to two to ten, with random tags and untagged sets, so that
+       every tag edit meets the check and copies are refused alone, beside
+       enqueued copies and all together. Then the limits are cleared and
+       long frames pass. Every charge and chunk must come back.
+     - section 9.5, walker with partial copy counts
    * - ``expiry``
      - Both 10G ports send short frames to ports 0 to 5, which hold every
        copy. The copies are then handed to the walker in groups of ports,
