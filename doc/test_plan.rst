@@ -1147,8 +1147,12 @@ on Verilator and on the simulator, with their own seeds.
 7.4 Results
 -----------
 
-The sixteen ``buf_tb_*`` lines were last run through the test runner on both
-simulators after the merged walk of removed copies was added. The results are given in the following table.
+The ``buf_tb_*`` lines were run through the test runner on both simulators
+after the merged walk of removed copies was added. After the queue maximum
+SDU, the hold of multi-copy walks and the 16-entry write-back queue were
+added, every line was run again on the simulator, and ``multicast``,
+``expiry`` and ``queue_sdu`` on Verilator. The results are given in the
+following table.
 
 .. list-table:: lq_buf unit test results
    :header-rows: 1
@@ -1187,6 +1191,10 @@ simulators after the merged walk of removed copies was added. The results are gi
      - pass
      - none
    * - ``expiry``
+     - pass
+     - pass
+     - none
+   * - ``queue_sdu``
      - pass
      - pass
      - none
