@@ -16,6 +16,7 @@ module lq_buf_free (
     rel_count_c,
     push_room,
     wb_room,
+    walk_room,
     push_valid,
     push_chunk,
     free_count
@@ -25,8 +26,11 @@ module lq_buf_free (
 
   localparam integer PUSHQ_DEPTH = 8;
   localparam integer PUSHQ_W = 3;
-  localparam integer WBQ_DEPTH = 8;
-  localparam integer WBQ_W = 3;
+  // Sixteen write-backs, because when every reader takes a multicast chunk
+  // the calendar's runs of five read slots leave up to eleven waiting, and
+  // a reader refused for room loses its slot.
+  localparam integer WBQ_DEPTH = 16;
+  localparam integer WBQ_W = 4;
   localparam [LQ_CNT_W-1:0] ALL_CHUNKS = LQ_NCHUNK[LQ_CNT_W-1:0];
   localparam [LQ_CHUNK_W-1:0] LAST_CHUNK = {LQ_CHUNK_W{1'b1}};
 
@@ -47,6 +51,7 @@ module lq_buf_free (
   input wire [LQ_COPIES_W-1:0] rel_count_c;
   output wire push_room;
   output wire wb_room;
+  output wire walk_room;
 
   output reg push_valid;
   output reg [LQ_CHUNK_W-1:0] push_chunk;
@@ -238,5 +243,10 @@ module lq_buf_free (
   // Two releases can be in flight behind the grant, so room means three places
   assign push_room = (pushq_count_q <= PUSHQ_DEPTH[PUSHQ_W:0] - 4'd3);
   assign wb_room   = (wbq_count_q <= WBQ_DEPTH[WBQ_W:0] - 4'd3);
+
+  // A multi-copy walk holds off while two or more write-backs wait. Its
+  // releases would otherwise take every cycle the queue drains in, and
+  // reads of multicast frames would lose their slots for want of room.
+  assign walk_room = (wbq_count_q <= {{WBQ_W{1'b0}}, 1'b1});
 
 endmodule
