@@ -6,8 +6,8 @@
 
 Each row names an .sby file, its task and a wall-clock limit in seconds. A
 task passes only when SymbiYosys reports PASS. A failure, an error, an
-unknown result or the limit is a failure. The script ends with the line
-"formal: N passed, N failed".
+undecided (unknown) result or the limit is a failure. The script ends with
+the line "formal: N passed, N failed".
 """
 import argparse
 import concurrent.futures
@@ -48,6 +48,8 @@ def run_one(sby, task, limit, build):
     status = open(status_path).read().split()[0] if os.path.exists(status_path) else "ERROR"
     if process.returncode == 0 and status == "PASS":
         return name, "PASS", "", seconds
+    if status == "UNKNOWN":
+        return name, "FAIL", f"undecided, see {log_path}", seconds
     return name, "FAIL", f"status {status}, see {log_path}", seconds
 
 

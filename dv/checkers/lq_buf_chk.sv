@@ -309,3 +309,140 @@ bind lq_buf lq_buf_chk u_lq_buf_chk (
     .cd_free       (cd_free),
     .count_overflow(count_overflow)
 );
+
+// ============================================================================
+// Chunk free list and done counts
+// ============================================================================
+// Shadow copy counts per chunk. A release is applied in its answer stage,
+// one cycle after the access stage, as in the free list itself.
+module lq_buf_free_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_done,
+    input logic        pop_c,
+    input logic        pop_valid,
+    input logic        pop_ok,
+    input logic [13:0] pop_chunk,
+    input logic        rel_c,
+    input logic [13:0] rel_chunk_c,
+    input logic [ 3:0] rel_copies_c,
+    input logic [ 3:0] rel_count_c,
+    input logic        push_room,
+    input logic        wb_room,
+    input logic        push_valid,
+    input logic [13:0] push_chunk,
+    input logic [14:0] free_count
+);
+
+  localparam int CHUNKS = 16384;
+
+  logic [CHUNKS-1:0] held;
+  logic [       3:0] released    [CHUNKS];
+  logic [       3:0] copies      [CHUNKS];
+  int                held_count;
+
+  logic              rel_d;
+  logic [      13:0] rel_chunk_d;
+  logic [       3:0] rel_copies_d;
+  logic [       3:0] rel_count_d;
+  logic              last_e;
+  logic [      13:0] last_chunk_e;
+  logic              push_room_q;
+  logic              wb_room_q;
+
+  logic [       4:0] released_sum_d;
+  logic              last_d;
+  logic              popped;
+  logic              same_d;
+  logic              held_c;
+  logic [       3:0] released_c;
+  logic [       3:0] copies_c;
+  logic [       4:0] released_sum_c;
+
+  assign released_sum_d = released[rel_chunk_d] + rel_count_d;
+  assign last_d = rel_d && (released_sum_d == {1'b0, rel_copies_d});
+  assign popped = pop_valid && pop_ok;
+
+  // Access stage, seen with the release ahead of it
+  assign same_d = rel_d && (rel_chunk_d == rel_chunk_c);
+  assign held_c = held[rel_chunk_c] && !(same_d && last_d);
+  assign released_c = !same_d ? released[rel_chunk_c] : (last_d ? 4'd0 : released_sum_d[3:0]);
+  assign copies_c = same_d ? rel_copies_d : copies[rel_chunk_c];
+  assign released_sum_c = released_c + rel_count_c;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held         <= '0;
+      held_count   <= 0;
+      rel_d        <= 1'b0;
+      last_e       <= 1'b0;
+      last_chunk_e <= '0;
+      push_room_q  <= 1'b0;
+      wb_room_q    <= 1'b0;
+      for (int c = 0; c < CHUNKS; c++) begin
+        released[c] <= '0;
+        copies[c]   <= '0;
+      end
+    end else begin
+      rel_d        <= rel_c;
+      rel_chunk_d  <= rel_chunk_c;
+      rel_copies_d <= rel_copies_c;
+      rel_count_d  <= rel_count_c;
+      last_e       <= last_d;
+      last_chunk_e <= rel_chunk_d;
+      push_room_q  <= push_room;
+      wb_room_q    <= wb_room;
+      held_count   <= held_count + int'(popped) - int'(last_d);
+      if (popped) held[pop_chunk] <= 1'b1;
+      if (rel_d) begin
+        copies[rel_chunk_d]   <= rel_copies_d;
+        released[rel_chunk_d] <= last_d ? 4'd0 : released_sum_d[3:0];
+        if (last_d) held[rel_chunk_d] <= 1'b0;
+      end
+    end
+  end
+
+  // Use by the buffer
+  a_ops_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_c || rel_c |-> init_done)
+  else $error("buf: assertion a_ops_after_init failed, free list used before its sweep ended");
+
+  a_rel_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_c |-> held_c)
+  else $error("buf: assertion a_rel_held failed, chunk %0d released but not held", rel_chunk_c);
+
+  a_rel_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_c |-> rel_copies_c != 4'd0 && rel_count_c != 4'd0 && released_sum_c <= {1'b0, rel_copies_c})
+  else $error("buf: assertion a_rel_counts failed, chunk %0d releases %0d of %0d copies after %0d",
+               rel_chunk_c, rel_count_c, rel_copies_c, released_c);
+
+  a_rel_same_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_c && released_c != 4'd0 |-> rel_copies_c == copies_c)
+  else $error("buf: assertion a_rel_same_copies failed, chunk %0d copy count changed", rel_chunk_c);
+
+  a_rel_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_c |-> push_room_q && (wb_room_q || rel_copies_c <= rel_count_c))
+  else $error("buf: assertion a_rel_room failed, release granted without room");
+
+  // Free list
+  a_pop_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) popped |-> !held[pop_chunk])
+  else $error("buf: assertion a_pop_not_held failed, chunk %0d handed out twice", pop_chunk);
+
+  a_free_on_last_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid == last_e && (push_valid -> push_chunk == last_chunk_e))
+  else $error("buf: assertion a_free_on_last_copy failed, push %0d of chunk %0d, expected %0d of %0d",
+               push_valid, push_chunk, last_e, last_chunk_e);
+
+  a_free_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(free_count) + held_count + int'(popped) == CHUNKS)
+  else $error("buf: assertion a_free_conserved failed, %0d free and %0d held", free_count, held_count);
+
+endmodule
+
+bind lq_buf_free lq_buf_free_chk u_lq_buf_free_chk (.*);

@@ -195,6 +195,8 @@ module lq_oq_chk #(
     a_next_is_second :
     assert property (@(posedge clk) disable iff (!rst_n)
         next_valid_q[c] |-> order[c].size() > 1 && order[c][1] == next_desc_q[c*11+:11]);
+    a_class_count :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(count_q[c*12+:12]) == order[c].size());
   end
 
 endmodule
@@ -282,3 +284,75 @@ module lq_oq_len_chk (
 endmodule
 
 bind lq_oq_port lq_oq_len_chk u_lq_oq_len_chk (.*);
+
+// ============================================================================
+// Descriptor free list
+// ============================================================================
+module lq_oq_free_chk #(
+    parameter int DEPTH = 1024
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        put_valid,
+    input logic [10:0] put_desc,
+    input logic        take,
+    input logic        take_ok,
+    input logic [10:0] take_desc,
+    input logic [11:0] free_count
+);
+
+  // Descriptors the queues hold
+  logic [DEPTH-1:0] held;
+  int               held_count;
+  logic             taken;
+
+  assign taken = take && take_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held       <= '0;
+      held_count <= 0;
+    end else begin
+      if (put_valid && put_desc < DEPTH) held[put_desc] <= 1'b0;
+      if (taken && take_desc < DEPTH) held[take_desc] <= 1'b1;
+      held_count <= held_count + int'(taken) - int'(put_valid);
+    end
+  end
+
+  a_take_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) taken |-> take_desc < DEPTH)
+  else $error("oq: assertion a_take_in_range failed, descriptor %0d", take_desc);
+
+  a_take_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) taken |-> !held[take_desc])
+  else $error("oq: assertion a_take_not_held failed, descriptor %0d handed out twice", take_desc);
+
+  a_put_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      put_valid |-> put_desc < DEPTH && held[put_desc])
+  else $error("oq: assertion a_put_held failed, descriptor %0d returned but not held", put_desc);
+
+  a_free_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) + held_count == DEPTH)
+  else $error("oq: assertion a_free_conserved failed, %0d free and %0d held", free_count, held_count);
+
+  // A spilled descriptor takes two cycles to come back from the RAM
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !take_ok && free_count != 12'd0 |-> ##[1:2] take_ok)
+  else $error("oq: assertion a_take_ready failed, free descriptors but no take for two cycles");
+
+endmodule
+
+bind lq_oq_free lq_oq_free_chk #(
+    .DEPTH(DEPTH)
+) u_lq_oq_free_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .put_valid (put_valid),
+    .put_desc  (put_desc),
+    .take      (take),
+    .take_ok   (take_ok),
+    .take_desc (take_desc),
+    .free_count(free_count)
+);

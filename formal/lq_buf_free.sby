@@ -1,0 +1,68 @@
+# ============================================================================
+# lq_buf_free.sby : proofs of the chunk free list
+# ============================================================================
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 40
+cover: mode cover
+cover: depth 60
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_verilog -formal -I. lq_buf_free_formal.v
+read_verilog -I. lq_buf_free.v lq_ram_1p.v
+hierarchy -top lq_buf_free_formal
+proc
+flatten
+memory_map
+tcl lq_formal_words.tcl lq_buf_free_formal fifo_words dut.u_fifo_ram.g_flops.storage_q 16 4
+tcl lq_formal_words.tcl lq_buf_free_formal push_words dut.pushq_q 8 4
+tcl lq_formal_words.tcl lq_buf_free_formal done_words dut.u_done_ram.g_flops.storage_q 16 4
+tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 8 4
+tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 8 4
+cd lq_buf_free_formal
+connect -set bump_count dut.bump_q
+connect -set fifo_rd_ptr dut.rd_ptr_q
+connect -set fifo_wr_ptr dut.wr_ptr_q
+connect -set fifo_count dut.fifo_count_q
+connect -set push_head dut.pushq_head_q
+connect -set push_tail dut.pushq_tail_q
+connect -set push_count dut.pushq_count_q
+connect -set wb_head dut.wbq_head_q
+connect -set wb_tail dut.wbq_tail_q
+connect -set wb_count dut.wbq_count_q
+connect -set sweep_count dut.sweep_q
+connect -set done_rdata dut.u_done_ram.g_flops.rdata_q
+connect -set unit_rel_d dut.rel_d_q
+connect -set unit_multi_d dut.rel_multi_d_q
+connect -set unit_chunk_d dut.rel_chunk_d_q
+connect -set unit_copies_d dut.rel_copies_d_q
+connect -set unit_count_d dut.rel_count_d_q
+cd ..
+prep -top lq_buf_free_formal
+check -assert
+
+[files]
+lq_formal_words.tcl
+lq_buf_free_formal.v
+../rtl/buf/lq_buf_free.v
+../rtl/common/lq_ram_1p.v
+
+# The unit takes its sizes from the include. Sixteen chunks keep the state
+# small and still let the push queue fill.
+[file lq_defs.vh]
+localparam integer LQ_NCHUNK   = 16;
+localparam integer LQ_CHUNK_W  = 4;
+localparam integer LQ_CNT_W    = 5;
+localparam integer LQ_COPIES_W = 4;
+localparam integer LQ_DONE_W   = 4;
