@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -31,6 +31,11 @@ connect -set stack_count dut.stack_count_q
 cd ..
 prep -top lq_oq_port_formal
 check -assert
+
+# A variable part-select becomes a shift whose out-of-range bits are
+# undefined. They become free values each cycle, which only adds behaviour.
+techmap t:$shiftx
+setundef -anyseq
 
 [files]
 lq_oq_port_formal.v

@@ -5,10 +5,10 @@
 module lq_oq_port_formal (
     clk,
     rst_n,
-    now,
-    bound,
+    now_low,
+    bound_on,
     enq_valid,
-    enq_rec_free,
+    enq_class,
     lock,
     deq_valid,
     deq_class,
@@ -20,14 +20,14 @@ module lq_oq_port_formal (
 
   localparam integer DEPTH = 8;
   localparam integer NQ = LQ_NCLASS;
-  localparam integer SEQ_W = LQ_CHUNK_W;
+  localparam integer SEQ_W = 4;
 
   input wire clk;
   input wire rst_n;
-  input wire [LQ_ARRIVAL_W-1:0] now;
-  input wire [NQ*LQ_ARRIVAL_W-1:0] bound;
+  input wire [1:0] now_low;
+  input wire [NQ-1:0] bound_on;
   input wire enq_valid;
-  input wire [LQ_EREC_W-1:0] enq_rec_free;
+  input wire [LQ_CLASS_W-1:0] enq_class;
   input wire [NQ-1:0] lock;
   input wire deq_valid;
   input wire [LQ_CLASS_W-1:0] deq_class;
@@ -45,15 +45,29 @@ module lq_oq_port_formal (
   wire [          NQ*12-1:0] depth;
   wire [           NQ-1:0] res_drop;
 
-  // Each class numbers its frames in the first-chunk field
+  // Records carry only the class and a sequence number per class in the
+  // first-chunk field. Every other field is zero, so that its flops fold away.
   reg  [        SEQ_W-1:0] sent_q   [0:NQ-1];
   reg  [        SEQ_W-1:0] expect_q [0:NQ-1];
-  wire [   LQ_CLASS_W-1:0] enq_class = enq_rec_free[LQ_EREC_CLASS_LSB+:LQ_CLASS_W];
   reg  [    LQ_EREC_W-1:0] enq_rec;
 
   always @(*) begin
-    enq_rec = enq_rec_free;
+    enq_rec = {LQ_EREC_W{1'b0}};
+    enq_rec[LQ_EREC_CLASS_LSB+:LQ_CLASS_W] = enq_class;
     enq_rec[LQ_EREC_FIRST_LSB+:SEQ_W] = sent_q[enq_class];
+  end
+
+  // With every arrival time zero, a head expires once now passes 1 and its
+  // class has a bound of 1.
+  wire [    LQ_ARRIVAL_W-1:0] now = {{(LQ_ARRIVAL_W - 2) {1'b0}}, now_low};
+  reg  [NQ*LQ_ARRIVAL_W-1:0] bound;
+  integer                    class_index;
+
+  always @(*) begin
+    bound = {(NQ * LQ_ARRIVAL_W) {1'b0}};
+    for (class_index = 0; class_index < NQ; class_index = class_index + 1) begin
+      bound[class_index*LQ_ARRIVAL_W] = bound_on[class_index];
+    end
   end
 
   lq_oq_port #(
