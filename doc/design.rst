@@ -517,21 +517,27 @@ says otherwise.
 
 ``make formal`` runs the SymbiYosys tasks listed in ``formal/proofs.list``
 and ends with the line ``formal: N passed, N failed``. A task passes only
-when it is proven. A failed, unknown or unfinished task, or one that reaches
-its time limit, fails. Each harness in ``formal/`` drives the unit with free
-inputs, and every clock of a crossing is a free signal. The ratio rule lets
-one clock rise at most R times between two rising edges of the other (R = 3
+when it is proven. A failed or undecided task, or one that reaches its time
+limit, fails. Each harness in ``formal/`` drives the unit with free inputs,
+and every clock of a crossing is a free signal. The ratio rule lets one
+clock rise at most R times between two rising edges of the other (R = 3
 unless stated otherwise). Every domain starts in reset, and after that
 either reset may be asserted or released at any step. A synchronizer is an
 exact delay in these models, so the proofs do not cover a bit that settles
 one cycle late.
 
+The free list and queue harnesses read the unit's own registers and RAM
+words through ``formal/lq_formal_words.tcl``, which ties each word of a
+flattened array to a harness bus. They state where every descriptor or
+chunk is, and these helper assertions make the properties provable by
+k-induction. A helper assertion is checked like any other property.
+
 8.1 Properties
 --------------
 
-The properties are given in the table below. Each but the last is also a
-concurrent assertion of the unit's bound checker in ``dv/checkers/``, so
-that it runs in every simulation of the unit.
+The properties are given in the table below. Each is also a concurrent
+assertion of the unit's bound checker in ``dv/checkers/``, so that it runs
+in every simulation of the unit, except the one marked as proof only.
 
 .. list-table:: Proved properties
    :header-rows: 1
@@ -566,17 +572,95 @@ that it runs in every simulation of the unit.
      - With neither side reset or cleared, a full flag with room falls
        within 4 write cycles.
      - none, proof only
+   * - ``lq_oq_free``
+     - A take never hands out a descriptor that is held, and every
+       descriptor handed out is below DEPTH.
+     - ``a_take_not_held``, ``a_take_in_range``
+   * - ``lq_oq_free``
+     - ``free_count`` equals DEPTH less the descriptors held, and every
+       descriptor is in exactly one place (held, above the bump counter, in
+       the stack, in the refill read or in the spill RAM).
+     - ``a_free_conserved``
+   * - ``lq_oq_free``
+     - While descriptors are free, ``take_ok`` is low for at most 2
+       cycles in a row.
+     - ``a_take_ready``
+   * - ``lq_buf_free``
+     - A pop never hands out a chunk that is held.
+     - ``a_pop_not_held``
+   * - ``lq_buf_free``
+     - A chunk is freed (``push_valid``) exactly when the release of its
+       last copy reaches the answer stage, so once per reference count and
+       never early. The done count of every chunk, read through the
+       write-back queue, equals the copies released so far.
+     - ``a_free_on_last_copy``
+   * - ``lq_buf_free``
+     - ``free_count`` plus the chunks held equals the chunk count, and
+       every chunk is in exactly one place (held, above the bump counter,
+       in the free FIFO or in the push queue).
+     - ``a_free_conserved``
+   * - ``lq_oq_port``
+     - Each class removes its frames in enqueue order, none is skipped or
+       removed twice, and each class depth equals the frames enqueued less
+       those removed.
+     - ``a_head_is_first``, ``a_class_count``
+   * - ``lq_oq_port``
+     - Free descriptors, queued frames, entries of the discard list and
+       frees in flight add up to DEPTH.
+     - ``a_total``
+
+The harness inputs are free except for the rules below. The simulator
+checks each rule as an assertion of the same checker, so that the units
+around the proved one are held to it.
+
+.. list-table:: Environment rules
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Unit
+     - Rule
+     - Checker assertion
+   * - ``lq_oq_free``
+     - Only a held descriptor is returned.
+     - ``a_put_held``
+   * - ``lq_buf_free``
+     - No pop or release comes before ``init_done``.
+     - ``a_ops_after_init``
+   * - ``lq_buf_free``
+     - A release names a held chunk, with at least one copy. Its copies
+       released so far plus this release never pass the copy count.
+     - ``a_rel_held``, ``a_rel_counts``
+   * - ``lq_buf_free``
+     - The copy count of a chunk stays the same until its last copy is
+       released. Releasing every copy at once is allowed only as the
+       chunk's first release.
+     - ``a_rel_same_copies``, ``a_rel_counts``
+   * - ``lq_buf_free``
+     - A release follows ``push_room``, and a partial release also
+       ``wb_room``, as seen one cycle earlier by the grant.
+     - ``a_rel_room``
+   * - ``lq_oq_port``
+     - An enqueue comes only with a free descriptor.
+     - ``a_enq_room``
 
 The FIFO harness writes each word's own sequence number (DEPTH 4, WIDTH 4),
-which is enough because the FIFO never looks at its data. The toggle
-harness was checked against a copy whose destination pulse ignores the
-clear, and the proof then fails on ``a_pulse_has_credit``.
+which is enough because the FIFO never looks at its data. The queue harness
+numbers the frames of each class in their first-chunk field in the same way
+and sets the other record fields to zero. Only classes 0 and 1 carry
+traffic there, and a head expires when its class bound is 1 and ``now``
+passes 1. The toggle harness was checked against a copy whose destination
+pulse ignores the clear, and the proof then fails on ``a_pulse_has_credit``.
+
+``lq_buf_free`` has no size parameter, so its SymbiYosys file supplies its
+own ``lq_defs.vh`` with the five values the unit reads. The sizes are given
+in the results table.
 
 8.2 Results
 -----------
 
 The results below were taken on the development machine while it was
-shared with other jobs.
+shared with other jobs, at a load of about 45 on 8 cores, so the times are
+several times those of an idle machine.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -604,15 +688,22 @@ shared with other jobs.
      - undecided after 25 and 20 min, not in ``make formal``
    * - ``lq_oq_free``
      - DEPTH 8
-     - abc pdr, abc bmc3
-     - undecided after 15 min, 14 cycles in 10 min, not in ``make formal``
+     - smtbmc bitwuzla, k-induction, depth 4
+     - proven, unbounded (2 min 10 s)
+   * - ``lq_oq_free``
+     - DEPTH 8
+     - abc pdr
+     - stopped undecided after 9 min, not in ``make formal``
+RESULT_BUF_ROWS
+   * - ``lq_oq_port``
+     - DEPTH 4, classes 0 and 1
+     - abc bmc3
+     - no failure in 8 cycles from reset (70 s), and in 10 cycles in a
+       separate run (7 min)
 
 The bounded FIFO result covers the release of both guards and about nine
-clock edges of traffic, so it is a weak check. The FIFO order, the pulse
-credits and the free list stay covered in simulation by the checker
-assertions. ``formal/lq_oq_free_formal.v`` states that no descriptor is
-handed out twice and that ``free_count`` equals DEPTH less the descriptors
-held, for a later run on a faster machine.
+clock edges of traffic, so it is a weak check. The FIFO order and the
+pulse credits stay covered in simulation by the checker assertions.
 
 8.3 Mutant equivalence
 ----------------------

@@ -8,28 +8,43 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 2
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 16
 cover: mode cover
-cover: depth 60
+cover: depth 40
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_verilog -formal -I. lq_buf_free_formal.v
-read_verilog -I. lq_buf_free.v lq_ram_1p.v
+prove: read_verilog -formal -Ismall lq_buf_free_formal.v
+prove: read_verilog -Ismall lq_buf_free.v lq_ram_1p.v
+bmc: read_verilog -formal -Imedium lq_buf_free_formal.v
+cover: read_verilog -formal -Imedium lq_buf_free_formal.v
+bmc: read_verilog -Imedium lq_buf_free.v lq_ram_1p.v
+cover: read_verilog -Imedium lq_buf_free.v lq_ram_1p.v
 hierarchy -top lq_buf_free_formal
 proc
 flatten
 memory_map
-tcl lq_formal_words.tcl lq_buf_free_formal fifo_words dut.u_fifo_ram.g_flops.storage_q 16 4
-tcl lq_formal_words.tcl lq_buf_free_formal push_words dut.pushq_q 8 4
-tcl lq_formal_words.tcl lq_buf_free_formal done_words dut.u_done_ram.g_flops.storage_q 16 4
-tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 8 4
-tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 8 4
+prove: tcl lq_formal_words.tcl lq_buf_free_formal fifo_words dut.u_fifo_ram.g_flops.storage_q 8 3
+prove: tcl lq_formal_words.tcl lq_buf_free_formal push_words dut.pushq_q 8 3
+prove: tcl lq_formal_words.tcl lq_buf_free_formal done_words dut.u_done_ram.g_flops.storage_q 8 2
+prove: tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 8 3
+prove: tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 8 2
+bmc: tcl lq_formal_words.tcl lq_buf_free_formal fifo_words dut.u_fifo_ram.g_flops.storage_q 16 4
+cover: tcl lq_formal_words.tcl lq_buf_free_formal fifo_words dut.u_fifo_ram.g_flops.storage_q 16 4
+bmc: tcl lq_formal_words.tcl lq_buf_free_formal push_words dut.pushq_q 8 4
+cover: tcl lq_formal_words.tcl lq_buf_free_formal push_words dut.pushq_q 8 4
+bmc: tcl lq_formal_words.tcl lq_buf_free_formal done_words dut.u_done_ram.g_flops.storage_q 16 4
+cover: tcl lq_formal_words.tcl lq_buf_free_formal done_words dut.u_done_ram.g_flops.storage_q 16 4
+bmc: tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 8 4
+cover: tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 8 4
+bmc: tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 8 4
+cover: tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 8 4
 cd lq_buf_free_formal
 connect -set bump_count dut.bump_q
 connect -set fifo_rd_ptr dut.rd_ptr_q
@@ -58,9 +73,17 @@ lq_buf_free_formal.v
 ../rtl/buf/lq_buf_free.v
 ../rtl/common/lq_ram_1p.v
 
-# The unit takes its sizes from the include. Sixteen chunks keep the state
-# small and still let the push queue fill.
-[file lq_defs.vh]
+# The unit takes its sizes from the include. The proof uses 8 chunks and
+# copy counts up to 3. The bounded check uses 16 chunks, which lets the push
+# queue fill, and the full 4-bit copy counts.
+[file small/lq_defs.vh]
+localparam integer LQ_NCHUNK   = 8;
+localparam integer LQ_CHUNK_W  = 3;
+localparam integer LQ_CNT_W    = 4;
+localparam integer LQ_COPIES_W = 2;
+localparam integer LQ_DONE_W   = 2;
+
+[file medium/lq_defs.vh]
 localparam integer LQ_NCHUNK   = 16;
 localparam integer LQ_CHUNK_W  = 4;
 localparam integer LQ_CNT_W    = 5;

@@ -189,7 +189,7 @@ module lq_buf_free_formal (
   // Places of each chunk and its effective done count
   integer                       value;
   integer                       slot;
-  reg     [                3:0] places                [0:CHUNKS-1];
+  reg     [                5:0] places                [0:CHUNKS-1];
   reg     [     LQ_DONE_W-1:0]  done_seen             [0:CHUNKS-1];
   reg                           done_queued           [0:CHUNKS-1];
   reg     [          LQ_CNT_W:0] held_count;
@@ -199,23 +199,23 @@ module lq_buf_free_formal (
   always @(*) begin
     held_count = {(LQ_CNT_W + 1) {1'b0}};
     for (value = 0; value < CHUNKS; value = value + 1) begin
-      places[value] = {3'd0, held_q[value]};
+      places[value] = {5'd0, held_q[value]};
       if (popped && pop_chunk == value) begin
-        places[value] = places[value] + 4'd1;
+        places[value] = places[value] + 6'd1;
       end
       if (bump_count <= value) begin
-        places[value] = places[value] + 4'd1;
+        places[value] = places[value] + 6'd1;
       end
       for (slot = 0; slot < CHUNKS; slot = slot + 1) begin
         fifo_offset = slot[LQ_CHUNK_W-1:0] - fifo_rd_ptr;
         if (fifo_offset < fifo_count && fifo_words[slot*LQ_CHUNK_W+:LQ_CHUNK_W] == value) begin
-          places[value] = places[value] + 4'd1;
+          places[value] = places[value] + 6'd1;
         end
       end
       for (slot = 0; slot < QUEUE; slot = slot + 1) begin
         queue_offset = slot[QUEUE_W-1:0] - push_head;
         if (queue_offset < push_count && push_words[slot*LQ_CHUNK_W+:LQ_CHUNK_W] == value) begin
-          places[value] = places[value] + 4'd1;
+          places[value] = places[value] + 6'd1;
         end
       end
       held_count = held_count + held_q[value] + (popped && pop_chunk == value);
@@ -266,8 +266,24 @@ module lq_buf_free_formal (
       assert (push_tail == push_head + push_count[QUEUE_W-1:0]);
       assert (wb_count <= QUEUE);
       assert (wb_tail == wb_head + wb_count[QUEUE_W-1:0]);
+      assert (CHUNKS - bump_count + fifo_count + push_count + held_count == CHUNKS);
+      assert (push_count + rel_d_q <= QUEUE);
+      assert (wb_count + (rel_d_q && unit_multi_d) <= QUEUE);
+      if (push_room_q) begin
+        assert (push_count + rel_d_q < QUEUE);
+      end
+      if (wb_room_q) begin
+        assert (wb_count + (rel_d_q && unit_multi_d) < QUEUE);
+      end
       assert (unit_rel_d == rel_d_q);
       if (rel_d_q) begin
+        assert (held_q[rel_chunk_d_q]);
+        assert (rel_copies_d_q != {LQ_COPIES_W{1'b0}});
+        assert (rel_count_d_q != {LQ_COPIES_W{1'b0}});
+        assert (released_sum_d <= rel_copies_d_q);
+        if (released_d != {LQ_DONE_W{1'b0}}) begin
+          assert (rel_copies_d_q == copies_q[rel_chunk_d_q]);
+        end
         assert (unit_chunk_d == rel_chunk_d_q);
         assert (unit_copies_d == rel_copies_d_q);
         assert (unit_count_d == rel_count_d_q);
@@ -287,8 +303,12 @@ module lq_buf_free_formal (
       end
       for (check = 0; check < CHUNKS; check = check + 1) begin
         if (init_done) begin
-          assert (places[check] == 4'd1);
+          assert (places[check] == 6'd1);
           assert (done_seen[check] == released_q[check]);
+          if (released_q[check] != {LQ_DONE_W{1'b0}}) begin
+            assert (held_q[check]);
+            assert (released_q[check] < copies_q[check]);
+          end
         end else begin
           assert (released_q[check] == {LQ_DONE_W{1'b0}});
           if (check < sweep_count) begin

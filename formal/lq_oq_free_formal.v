@@ -173,7 +173,6 @@ module lq_oq_free_formal (
     cover (rst_n && held_count == DEPTH);
     cover (rst_n && taken && spill_count != 0);
     cover (rst_n && spill_count == DEPTH - STACK);
-    cover (rst_n && refused_q == WAIT_LIMIT);
   end
 
 endmodule

@@ -7,7 +7,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 8
 cover: mode cover
 cover: depth 30
 

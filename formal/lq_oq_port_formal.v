@@ -8,29 +8,30 @@ module lq_oq_port_formal (
     now_low,
     bound_on,
     enq_valid,
-    enq_class,
-    lock,
+    enq_used,
+    lock_used,
     deq_valid,
-    deq_class,
+    deq_used,
     deq_desc,
     disc_ready
 );
 
   `include "lq_defs.vh"
 
-  localparam integer DEPTH = 8;
+  localparam integer DEPTH = 4;
+  localparam integer USED = 2;
   localparam integer NQ = LQ_NCLASS;
   localparam integer SEQ_W = 4;
 
   input wire clk;
   input wire rst_n;
   input wire [1:0] now_low;
-  input wire [NQ-1:0] bound_on;
+  input wire [USED-1:0] bound_on;
   input wire enq_valid;
-  input wire [LQ_CLASS_W-1:0] enq_class;
-  input wire [NQ-1:0] lock;
+  input wire enq_used;
+  input wire [USED-1:0] lock_used;
   input wire deq_valid;
-  input wire [LQ_CLASS_W-1:0] deq_class;
+  input wire deq_used;
   input wire [LQ_DESC_W-1:0] deq_desc;
   input wire disc_ready;
 
@@ -44,6 +45,12 @@ module lq_oq_port_formal (
   wire [              27:0] disc_rec;
   wire [          NQ*12-1:0] depth;
   wire [           NQ-1:0] res_drop;
+
+  // Only the first two classes carry traffic. The other six stay empty and
+  // unlocked, which leaves the shared RAM schedule and free list unchanged.
+  wire [LQ_CLASS_W-1:0] enq_class = {{(LQ_CLASS_W - 1) {1'b0}}, enq_used};
+  wire [LQ_CLASS_W-1:0] deq_class = {{(LQ_CLASS_W - 1) {1'b0}}, deq_used};
+  wire [        NQ-1:0] lock = {{(NQ - USED) {1'b0}}, lock_used};
 
   // Records carry only the class and a sequence number per class in the
   // first-chunk field. Every other field is zero, so that its flops fold away.
@@ -65,7 +72,7 @@ module lq_oq_port_formal (
 
   always @(*) begin
     bound = {(NQ * LQ_ARRIVAL_W) {1'b0}};
-    for (class_index = 0; class_index < NQ; class_index = class_index + 1) begin
+    for (class_index = 0; class_index < USED; class_index = class_index + 1) begin
       bound[class_index*LQ_ARRIVAL_W] = bound_on[class_index];
     end
   end
@@ -191,7 +198,7 @@ module lq_oq_port_formal (
   // ==========================================================================
   always @(*) begin
     cover (rst_n && free_count == 0);
-    cover (rst_n && removed[3] && head_seq[3] == 3);
+    cover (rst_n && removed[1] && head_seq[1] == 3);
     cover (rst_n && stack_count == 2);
   end
 
