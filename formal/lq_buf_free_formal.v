@@ -70,33 +70,33 @@ module lq_buf_free_formal (
   // ==========================================================================
   // held_q marks chunks handed out and not yet released by every copy. The
   // release in the answer stage is applied on its own edge, as in the unit.
-  reg  [      CHUNKS-1:0] held_q;
-  reg  [   LQ_DONE_W-1:0] released_q  [0:CHUNKS-1];
-  reg  [ LQ_COPIES_W-1:0] copies_q    [0:CHUNKS-1];
+  reg [CHUNKS-1:0] held_q;
+  reg [LQ_DONE_W-1:0] released_q[0:CHUNKS-1];
+  reg [LQ_COPIES_W-1:0] copies_q[0:CHUNKS-1];
 
-  reg                     rel_d_q;
-  reg  [  LQ_CHUNK_W-1:0] rel_chunk_d_q;
-  reg  [ LQ_COPIES_W-1:0] rel_copies_d_q;
-  reg  [ LQ_COPIES_W-1:0] rel_count_d_q;
-  reg                     last_e_q;
-  reg  [  LQ_CHUNK_W-1:0] last_chunk_e_q;
-  reg                     push_room_q;
-  reg                     wb_room_q;
+  reg rel_d_q;
+  reg [LQ_CHUNK_W-1:0] rel_chunk_d_q;
+  reg [LQ_COPIES_W-1:0] rel_copies_d_q;
+  reg [LQ_COPIES_W-1:0] rel_count_d_q;
+  reg last_e_q;
+  reg [LQ_CHUNK_W-1:0] last_chunk_e_q;
+  reg push_room_q;
+  reg wb_room_q;
 
-  wire [   LQ_DONE_W-1:0] released_d = released_q[rel_chunk_d_q];
-  wire [     LQ_DONE_W:0] released_sum_d = released_d + rel_count_d_q;
-  wire                    last_d = rel_d_q && (released_sum_d == rel_copies_d_q);
-  wire                    popped = pop_valid && pop_ok;
+  wire [LQ_DONE_W-1:0] released_d = released_q[rel_chunk_d_q];
+  wire [LQ_DONE_W:0] released_sum_d = released_d + rel_count_d_q;
+  wire last_d = rel_d_q && (released_sum_d == rel_copies_d_q);
+  wire popped = pop_valid && pop_ok;
 
   // Release in the access stage, seen with the one ahead of it
-  wire                    same_d = rel_d_q && (rel_chunk_d_q == rel_chunk_c);
-  wire                    held_c = held_q[rel_chunk_c] && !(same_d && last_d);
+  wire same_d = rel_d_q && (rel_chunk_d_q == rel_chunk_c);
+  wire held_c = held_q[rel_chunk_c] && !(same_d && last_d);
   wire [   LQ_DONE_W-1:0] released_c = same_d ? (last_d ? {LQ_DONE_W{1'b0}} : released_sum_d[LQ_DONE_W-1:0]) :
       released_q[rel_chunk_c];
-  wire [ LQ_COPIES_W-1:0] copies_c = same_d ? rel_copies_d_q : copies_q[rel_chunk_c];
-  wire [     LQ_DONE_W:0] released_sum_c = released_c + rel_count_c;
+  wire [LQ_COPIES_W-1:0] copies_c = same_d ? rel_copies_d_q : copies_q[rel_chunk_c];
+  wire [LQ_DONE_W:0] released_sum_c = released_c + rel_count_c;
 
-  integer                 chunk;
+  integer chunk;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q         <= {CHUNKS{1'b0}};
@@ -163,38 +163,38 @@ module lq_buf_free_formal (
   // Unit state
   // ==========================================================================
   // Driven by the proof script from the flattened and memory-mapped unit
-  wire [          LQ_CNT_W-1:0] bump_count;
-  wire [        LQ_CHUNK_W-1:0] fifo_rd_ptr;
-  wire [        LQ_CHUNK_W-1:0] fifo_wr_ptr;
-  wire [          LQ_CNT_W-1:0] fifo_count;
-  wire [CHUNKS*LQ_CHUNK_W-1:0]  fifo_words;
-  wire [ QUEUE*LQ_CHUNK_W-1:0]  push_words;
-  wire [           QUEUE_W-1:0] push_head;
-  wire [           QUEUE_W-1:0] push_tail;
-  wire [             QUEUE_W:0] push_count;
-  wire [ CHUNKS*LQ_DONE_W-1:0]  done_words;
-  wire [ QUEUE*LQ_CHUNK_W-1:0]  wb_chunks;
-  wire [  QUEUE*LQ_DONE_W-1:0]  wb_values;
-  wire [           QUEUE_W-1:0] wb_head;
-  wire [           QUEUE_W-1:0] wb_tail;
-  wire [             QUEUE_W:0] wb_count;
-  wire [        LQ_CHUNK_W-1:0] sweep_count;
-  wire [         LQ_DONE_W-1:0] done_rdata;
-  wire                          unit_rel_d;
-  wire                          unit_multi_d;
-  wire [        LQ_CHUNK_W-1:0] unit_chunk_d;
-  wire [       LQ_COPIES_W-1:0] unit_copies_d;
-  wire [       LQ_COPIES_W-1:0] unit_count_d;
+  wire    [         LQ_CNT_W-1:0] bump_count;
+  wire    [       LQ_CHUNK_W-1:0] fifo_rd_ptr;
+  wire    [       LQ_CHUNK_W-1:0] fifo_wr_ptr;
+  wire    [         LQ_CNT_W-1:0] fifo_count;
+  wire    [CHUNKS*LQ_CHUNK_W-1:0] fifo_words;
+  wire    [ QUEUE*LQ_CHUNK_W-1:0] push_words;
+  wire    [          QUEUE_W-1:0] push_head;
+  wire    [          QUEUE_W-1:0] push_tail;
+  wire    [            QUEUE_W:0] push_count;
+  wire    [ CHUNKS*LQ_DONE_W-1:0] done_words;
+  wire    [ QUEUE*LQ_CHUNK_W-1:0] wb_chunks;
+  wire    [  QUEUE*LQ_DONE_W-1:0] wb_values;
+  wire    [          QUEUE_W-1:0] wb_head;
+  wire    [          QUEUE_W-1:0] wb_tail;
+  wire    [            QUEUE_W:0] wb_count;
+  wire    [       LQ_CHUNK_W-1:0] sweep_count;
+  wire    [        LQ_DONE_W-1:0] done_rdata;
+  wire                            unit_rel_d;
+  wire                            unit_multi_d;
+  wire    [       LQ_CHUNK_W-1:0] unit_chunk_d;
+  wire    [      LQ_COPIES_W-1:0] unit_copies_d;
+  wire    [      LQ_COPIES_W-1:0] unit_count_d;
 
   // Places of each chunk and its effective done count
-  integer                       value;
-  integer                       slot;
-  reg     [                5:0] places                [0:CHUNKS-1];
-  reg     [     LQ_DONE_W-1:0]  done_seen             [0:CHUNKS-1];
-  reg                           done_queued           [0:CHUNKS-1];
-  reg     [          LQ_CNT_W:0] held_count;
-  reg     [      LQ_CHUNK_W-1:0] fifo_offset;
-  reg     [         QUEUE_W-1:0] queue_offset;
+  integer                         value;
+  integer                         slot;
+  reg     [                  5:0] places        [0:CHUNKS-1];
+  reg     [        LQ_DONE_W-1:0] done_seen     [0:CHUNKS-1];
+  reg                             done_queued   [0:CHUNKS-1];
+  reg     [           LQ_CNT_W:0] held_count;
+  reg     [       LQ_CHUNK_W-1:0] fifo_offset;
+  reg     [          QUEUE_W-1:0] queue_offset;
 
   always @(*) begin
     held_count = {(LQ_CNT_W + 1) {1'b0}};
@@ -221,7 +221,7 @@ module lq_buf_free_formal (
       held_count = held_count + held_q[value] + (popped && pop_chunk == value);
 
       // Oldest first, so the newest write-back of the chunk wins
-      done_seen[value]   = done_words[value*LQ_DONE_W+:LQ_DONE_W];
+      done_seen[value] = done_words[value*LQ_DONE_W+:LQ_DONE_W];
       done_queued[value] = 1'b0;
       for (slot = 0; slot < QUEUE; slot = slot + 1) begin
         queue_offset = wb_head + slot[QUEUE_W-1:0];

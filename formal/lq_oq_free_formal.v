@@ -74,20 +74,20 @@ module lq_oq_free_formal (
   // Free list state
   // ==========================================================================
   // Driven by the proof script from the flattened and memory-mapped unit
-  wire [             11:0] bump_count;
-  wire [              2:0] stack_depth;
-  wire                     refill_pending;
-  wire [        PTR_W-1:0] spill_rd_ptr;
-  wire [        PTR_W-1:0] spill_wr_ptr;
-  wire [             11:0] spill_count;
-  wire [STACK*DESC_W-1:0]  stack_words;
-  wire [DEPTH*DESC_W-1:0]  spill_words;
-  wire [       DESC_W-1:0] spill_rdata;
+  wire    [            11:0] bump_count;
+  wire    [             2:0] stack_depth;
+  wire                       refill_pending;
+  wire    [       PTR_W-1:0] spill_rd_ptr;
+  wire    [       PTR_W-1:0] spill_wr_ptr;
+  wire    [            11:0] spill_count;
+  wire    [STACK*DESC_W-1:0] stack_words;
+  wire    [DEPTH*DESC_W-1:0] spill_words;
+  wire    [      DESC_W-1:0] spill_rdata;
 
   // Places of each descriptor
-  integer                  value;
-  integer                  slot;
-  reg     [             3:0] places        [0:DEPTH-1];
+  integer                    value;
+  integer                    slot;
+  reg     [             3:0] places         [0:DEPTH-1];
   reg     [             3:0] held_count;
   reg     [             4:0] listed_count;
   reg     [       PTR_W-1:0] spill_addr;

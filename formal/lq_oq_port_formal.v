@@ -35,28 +35,28 @@ module lq_oq_port_formal (
   input wire [LQ_DESC_W-1:0] deq_desc;
   input wire disc_ready;
 
-  wire [           NQ-1:0] head_valid;
-  wire [NQ*LQ_DREC_W-1:0]  head_rec;
-  wire                     deq_ack;
-  wire                     deq_nak;
-  wire                     free_valid;
-  wire [              2:0] free_class;
-  wire                     disc_valid;
-  wire [              27:0] disc_rec;
-  wire [          NQ*12-1:0] depth;
-  wire [           NQ-1:0] res_drop;
+  wire [          NQ-1:0] head_valid;
+  wire [NQ*LQ_DREC_W-1:0] head_rec;
+  wire                    deq_ack;
+  wire                    deq_nak;
+  wire                    free_valid;
+  wire [             2:0] free_class;
+  wire                    disc_valid;
+  wire [            27:0] disc_rec;
+  wire [       NQ*12-1:0] depth;
+  wire [          NQ-1:0] res_drop;
 
   // Only the first two classes carry traffic. The other six stay empty and
   // unlocked, which leaves the shared RAM schedule and free list unchanged.
-  wire [LQ_CLASS_W-1:0] enq_class = {{(LQ_CLASS_W - 1) {1'b0}}, enq_used};
-  wire [LQ_CLASS_W-1:0] deq_class = {{(LQ_CLASS_W - 1) {1'b0}}, deq_used};
-  wire [        NQ-1:0] lock = {{(NQ - USED) {1'b0}}, lock_used};
+  wire [  LQ_CLASS_W-1:0] enq_class = {{(LQ_CLASS_W - 1) {1'b0}}, enq_used};
+  wire [  LQ_CLASS_W-1:0] deq_class = {{(LQ_CLASS_W - 1) {1'b0}}, deq_used};
+  wire [          NQ-1:0] lock = {{(NQ - USED) {1'b0}}, lock_used};
 
   // Records carry only the class and a sequence number per class in the
   // first-chunk field. Every other field is zero, so that its flops fold away.
-  reg  [        SEQ_W-1:0] sent_q   [0:NQ-1];
-  reg  [        SEQ_W-1:0] expect_q [0:NQ-1];
-  reg  [    LQ_EREC_W-1:0] enq_rec;
+  reg  [       SEQ_W-1:0] sent_q                                            [0:NQ-1];
+  reg  [       SEQ_W-1:0] expect_q                                          [0:NQ-1];
+  reg  [   LQ_EREC_W-1:0] enq_rec;
 
   always @(*) begin
     enq_rec = {LQ_EREC_W{1'b0}};
@@ -66,9 +66,9 @@ module lq_oq_port_formal (
 
   // With every arrival time zero, a head expires once now passes 1 and its
   // class has a bound of 1.
-  wire [    LQ_ARRIVAL_W-1:0] now = {{(LQ_ARRIVAL_W - 2) {1'b0}}, now_low};
-  reg  [NQ*LQ_ARRIVAL_W-1:0] bound;
-  integer                    class_index;
+  wire    [   LQ_ARRIVAL_W-1:0] now = {{(LQ_ARRIVAL_W - 2) {1'b0}}, now_low};
+  reg     [NQ*LQ_ARRIVAL_W-1:0] bound;
+  integer                       class_index;
 
   always @(*) begin
     bound = {(NQ * LQ_ARRIVAL_W) {1'b0}};
@@ -115,12 +115,12 @@ module lq_oq_port_formal (
   end
 
   // Driven by the proof script from the flattened unit
-  wire              alloc_ok;
-  wire [      11:0] free_count;
-  wire              out_valid;
-  wire              pop_valid;
-  wire              pend_valid;
-  wire [      11:0] stack_count;
+  wire        alloc_ok;
+  wire [11:0] free_count;
+  wire        out_valid;
+  wire        pop_valid;
+  wire        pend_valid;
+  wire [11:0] stack_count;
 
   // The queue manager enqueues only with a free descriptor
   always @(*) begin
@@ -132,20 +132,20 @@ module lq_oq_port_formal (
   // ==========================================================================
   // Removals
   // ==========================================================================
-  reg     [      NQ-1:0] removed;
-  reg     [   SEQ_W-1:0] head_seq   [0:NQ-1];
-  reg     [LQ_DESC_W-1:0] head_desc [0:NQ-1];
-  reg     [        15:0] queued_total;
-  integer                queue;
+  reg     [       NQ-1:0] removed;
+  reg     [    SEQ_W-1:0] head_seq     [0:NQ-1];
+  reg     [LQ_DESC_W-1:0] head_desc    [0:NQ-1];
+  reg     [         15:0] queued_total;
+  integer                 queue;
 
   always @(*) begin
     queued_total = 16'd0;
     for (queue = 0; queue < NQ; queue = queue + 1) begin
-      head_seq[queue]  = head_rec[queue*LQ_DREC_W+LQ_DREC_FIRST_LSB+:SEQ_W];
+      head_seq[queue] = head_rec[queue*LQ_DREC_W+LQ_DREC_FIRST_LSB+:SEQ_W];
       head_desc[queue] = head_rec[queue*LQ_DREC_W+LQ_DREC_DESC_LSB+:LQ_DESC_W];
       removed[queue]   = res_drop[queue] ||
           (deq_valid && deq_class == queue && head_valid[queue] && head_desc[queue] == deq_desc);
-      queued_total     = queued_total + depth[queue*12+:12];
+      queued_total = queued_total + depth[queue*12+:12];
     end
   end
 

@@ -337,8 +337,8 @@ module lq_buf_free_chk (
   localparam int CHUNKS = 16384;
 
   logic [CHUNKS-1:0] held;
-  logic [       3:0] released    [CHUNKS];
-  logic [       3:0] copies      [CHUNKS];
+  logic [       3:0] released       [CHUNKS];
+  logic [       3:0] copies         [CHUNKS];
   int                held_count;
 
   logic              rel_d;
@@ -414,8 +414,14 @@ module lq_buf_free_chk (
   a_rel_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_c |-> rel_copies_c != 4'd0 && rel_count_c != 4'd0 && released_sum_c <= {1'b0, rel_copies_c})
-  else $error("buf: assertion a_rel_counts failed, chunk %0d releases %0d of %0d copies after %0d",
-               rel_chunk_c, rel_count_c, rel_copies_c, released_c);
+  else
+    $error(
+        "buf: assertion a_rel_counts failed, chunk %0d releases %0d of %0d copies after %0d",
+        rel_chunk_c,
+        rel_count_c,
+        rel_copies_c,
+        released_c
+    );
 
   a_rel_same_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -435,13 +441,20 @@ module lq_buf_free_chk (
   a_free_on_last_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       push_valid == last_e && (push_valid -> push_chunk == last_chunk_e))
-  else $error("buf: assertion a_free_on_last_copy failed, push %0d of chunk %0d, expected %0d of %0d",
-               push_valid, push_chunk, last_e, last_chunk_e);
+  else
+    $error(
+        "buf: assertion a_free_on_last_copy failed, push %0d of chunk %0d, expected %0d of %0d",
+        push_valid,
+        push_chunk,
+        last_e,
+        last_chunk_e
+    );
 
   a_free_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(free_count) + held_count + int'(popped) == CHUNKS)
-  else $error("buf: assertion a_free_conserved failed, %0d free and %0d held", free_count, held_count);
+  else
+    $error("buf: assertion a_free_conserved failed, %0d free and %0d held", free_count, held_count);
 
 endmodule
 

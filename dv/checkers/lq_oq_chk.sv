@@ -334,7 +334,8 @@ module lq_oq_free_chk #(
 
   a_free_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) + held_count == DEPTH)
-  else $error("oq: assertion a_free_conserved failed, %0d free and %0d held", free_count, held_count);
+  else
+    $error("oq: assertion a_free_conserved failed, %0d free and %0d held", free_count, held_count);
 
   // A spilled descriptor takes two cycles to come back from the RAM
   a_take_ready :
