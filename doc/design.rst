@@ -526,11 +526,12 @@ either reset may be asserted or released at any step. A synchronizer is an
 exact delay in these models, so the proofs do not cover a bit that settles
 one cycle late.
 
-The free list and queue harnesses read the unit's own registers and RAM
-words through ``formal/lq_formal_words.tcl``, which ties each word of a
-flattened array to a harness bus. They state where every descriptor or
-chunk is, and these helper assertions make the properties provable by
-k-induction. A helper assertion is checked like any other property.
+The two free list harnesses read the unit's own registers and RAM words
+through ``formal/lq_formal_words.tcl``, which ties each word of a flattened
+array to a harness bus. They state where every descriptor or chunk is, and
+these helper assertions make the properties provable by k-induction. A
+helper assertion is checked like any other property. The queue harness
+reads only the unit's counts and valid flags.
 
 8.1 Properties
 --------------
@@ -659,8 +660,9 @@ in the results table.
 -----------
 
 The results below were taken on the development machine while it was
-shared with other jobs, at a load of about 45 on 8 cores, so the times are
-several times those of an idle machine.
+shared with other jobs, at a load of 25 to 45 on 8 cores, so the times are
+several times those of an idle machine. The whole of ``make formal`` took
+6 min 20 s with two jobs.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -673,11 +675,11 @@ several times those of an idle machine.
    * - ``lq_sync_toggle``
      - HOLD_CYCLES 16, R = 3
      - abc pdr
-     - proven, unbounded (25 s)
+     - proven, unbounded (47 s)
    * - ``lq_async_fifo``
      - HOLD_CYCLES 7, R = 1
      - abc bmc3
-     - no failure in 40 steps, about 20 edges of each clock (56 s)
+     - no failure in 40 steps, about 20 edges of each clock (163 s)
    * - ``lq_async_fifo``
      - HOLD_CYCLES 16, R = 3
      - abc pdr
@@ -689,21 +691,45 @@ several times those of an idle machine.
    * - ``lq_oq_free``
      - DEPTH 8
      - smtbmc bitwuzla, k-induction, depth 4
-     - proven, unbounded (2 min 10 s)
+     - proven, unbounded (116 s)
    * - ``lq_oq_free``
      - DEPTH 8
      - abc pdr
      - stopped undecided after 9 min, not in ``make formal``
-RESULT_BUF_ROWS
+   * - ``lq_buf_free``
+     - 8 chunks, copy counts up to 3
+     - smtbmc bitwuzla, k-induction, depth 2
+     - proven, unbounded (137 s)
+   * - ``lq_buf_free``
+     - 16 chunks, copy counts up to 15
+     - abc bmc3
+     - no failure in 16 cycles from reset (114 s)
+   * - ``lq_buf_free``
+     - 16 chunks, copy counts up to 3
+     - smtbmc bitwuzla, k-induction, depth 2
+     - proven, unbounded (17 min 37 s, of which 2 min of processor
+       time), not in ``make formal``
    * - ``lq_oq_port``
      - DEPTH 4, classes 0 and 1
      - abc bmc3
-     - no failure in 8 cycles from reset (70 s), and in 10 cycles in a
+     - no failure in 8 cycles from reset (81 s), and in 10 cycles in a
        separate run (7 min)
 
 The bounded FIFO result covers the release of both guards and about nine
 clock edges of traffic, so it is a weak check. The FIFO order and the
 pulse credits stay covered in simulation by the checker assertions.
+
+The queue list check is bounded at 8 cycles because each further cycle
+costs about 2.5 times the one before. Its cover task was not run, so which
+RAM and discard stack states those cycles reach is not measured.
+
+At 8 chunks the push queue of the chunk free list has as many entries as
+there are chunks and cannot overflow, so the room rule matters only in the
+16-chunk runs. The 16-chunk proof is left out of ``make formal`` for its
+time.
+
+A cover run of the descriptor free list to 40 cycles never saw ``take_ok``
+low while a descriptor was free, so ``a_take_ready`` holds with margin.
 
 8.3 Mutant equivalence
 ----------------------
