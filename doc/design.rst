@@ -729,7 +729,8 @@ there are chunks and cannot overflow, so the room rule matters only in the
 time.
 
 A cover run of the descriptor free list to 40 cycles never saw ``take_ok``
-low while a descriptor was free, so ``a_take_ready`` holds with margin.
+low for two cycles in a row while a descriptor was free, so the bound of
+``a_take_ready`` may be loose.
 
 8.3 Mutant equivalence
 ----------------------
