@@ -688,6 +688,13 @@ several times those of an idle machine. The whole of ``make formal`` took
      - HOLD_CYCLES 11, R = 2 and 7, R = 1
      - abc pdr
      - undecided after 25 and 20 min, not in ``make formal``
+   * - ``lq_async_fifo``
+     - HOLD_CYCLES 7, R = 1
+     - smtbmc bitwuzla, k-induction, depth 24
+     - undecided, not in ``make formal``. The induction step fails from an
+       unreachable state, also with each gray pointer asserted equal to the
+       code of its binary count. Helpers that tie the pointers to the
+       harness counts were not finished.
    * - ``lq_oq_free``
      - DEPTH 8
      - smtbmc bitwuzla, k-induction, depth 4
