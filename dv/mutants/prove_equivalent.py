@@ -7,7 +7,9 @@
 The proof of mutant ID is dv/mutants/equiv/ID.ys, a Yosys equivalence
 script that ends in "equiv_status -assert", ID.eqy, an eqy check of the
 mutated module against the original, or ID.sby, a miter of the two under
-the clock and reset rules of the design. Its line
+the clock and reset rules of the design or an invariant that hides the
+mutated value. A proof in several parts adds files named ID-PART with one
+of these suffixes, and every part must pass. Each file's line
 "# gate: FILE ..." names the repository files that the gate copy needs.
 Each is copied under the build folder and the mutant is applied to its own
 file. For a Yosys script or a miter, every module defined in the copies is
@@ -39,20 +41,32 @@ def read_rows():
     return rows
 
 
-def prepare(row, work):
-    ident, _, name, number, _, old, new, _ = row
-    kinds = [kind for kind in ("ys", "eqy", "sby")
-             if os.path.exists(os.path.join(PROOFS, f"{ident}.{kind}"))]
-    if not kinds:
+def parts(ident):
+    """Proof files of a mutant: ID.KIND first, then ID-PART.KIND by name."""
+    found = []
+    for kind in ("ys", "eqy", "sby"):
+        if os.path.exists(os.path.join(PROOFS, f"{ident}.{kind}")):
+            found.append((ident, kind))
+            break
+    pattern = re.compile(rf"^({re.escape(ident)}-[\w]+)\.(ys|eqy|sby)$")
+    for entry in sorted(os.listdir(PROOFS)):
+        match = pattern.match(entry)
+        if match:
+            found.append((match.group(1), match.group(2)))
+    if not found:
         raise ValueError(f"no proof of {ident} in {PROOFS}")
-    kind = kinds[0]
-    template = open(os.path.join(PROOFS, f"{ident}.{kind}")).read()
+    return found
+
+
+def prepare(row, work, part, kind):
+    _, _, name, number, _, old, new, _ = row
+    template = open(os.path.join(PROOFS, f"{part}.{kind}")).read()
     gate_line = re.search(r"^# gate:(.*)$", template, re.MULTILINE)
     if not gate_line:
-        raise ValueError(f"{ident}.{kind} has no '# gate:' line")
+        raise ValueError(f"{part}.{kind} has no '# gate:' line")
     files = gate_line.group(1).split()
     if name not in files:
-        raise ValueError(f"{ident}.{kind} does not copy the mutated file {name}")
+        raise ValueError(f"{part}.{kind} does not copy the mutated file {name}")
     gate = os.path.join(work, "gate")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(gate)
@@ -73,17 +87,32 @@ def prepare(row, work):
             text = re.sub(rf"\b{module}\b", module + "_mutant", text)
         open(os.path.join(gate, os.path.basename(path)), "w").write(text)
 
-    config = os.path.join(work, f"{ident}.{kind}")
+    config = os.path.join(work, f"{part}.{kind}")
     text = template.replace("@ROOT@", os.path.abspath(".")).replace("@GATE@", gate)
     open(config, "w").write(text)
-    return kind, config
+    return config
 
 
 def prove(ident, row, build, timeout):
-    work = os.path.abspath(os.path.join(build, ident))
+    """Runs every part of a mutant's proof. The timeout holds for each part."""
     start = time.monotonic()
     try:
-        kind, config = prepare(row, work)
+        found = parts(ident)
+    except (OSError, ValueError) as error:
+        return "FAIL", str(error), 0.0
+    for part, kind in found:
+        verdict, note, _ = prove_part(row, os.path.join(build, part), part, kind, timeout)
+        if verdict != "PROVEN":
+            label = f"{part}.{kind}: " if len(found) > 1 else ""
+            return verdict, label + note, time.monotonic() - start
+    return "PROVEN", "", time.monotonic() - start
+
+
+def prove_part(row, work, part, kind, timeout):
+    work = os.path.abspath(work)
+    start = time.monotonic()
+    try:
+        config = prepare(row, work, part, kind)
     except (OSError, ValueError) as error:
         return "FAIL", str(error), 0.0
     log_path = os.path.join(work, "proof.log")
