@@ -645,6 +645,7 @@ module tb_lq_mac;
   real       launch_lat_sum [ 2];
   real       launch_lat_min [ 2] = '{1e12, 1e12};
   real       launch_lat_max [ 2];
+  real       launch_lat_last[NP];
   int        launch_lat_n   [ 2];
   real       txsfd_lat_sum  [ 2];
   real       txsfd_lat_min  [ 2] = '{1e12, 1e12};
@@ -945,6 +946,7 @@ module tb_lq_mac;
       int  k = (p >= NG);
       if (f.launch_time < 0) fail($sformatf("tx port %0d frame %0d: sent before launch", p, f.id));
       else begin
+        launch_lat_last[p] = lat;
         launch_lat_sum[k] += lat;
         launch_lat_n[k]++;
         if (lat < launch_lat_min[k]) launch_lat_min[k] = lat;
@@ -1328,6 +1330,63 @@ module tb_lq_mac;
   endtask
 
   // ==========================================================================
+  // Launch of the first frame after a reset
+  // ==========================================================================
+  // A core or transmit reset on an idle 1G port, then a held frame handed in
+  // as soon as tx_up allows and launched by the usual rule. No frame was cut,
+  // so the launch must reach the pins with the fixed latency of 80 to 88 ns
+  // and no gap of idle bytes is owed.
+  task automatic launch_after_reset_once(int p, int index, bit core_reset);
+    byte unsigned data[$];
+    int seen = tx_seen[p];
+
+    wait_tx_drained(p);
+    repeat ($urandom_range(20, 200)) @(posedge clk);
+    if (core_reset) begin
+      rst_n      = 0;
+      core_ready = 0;
+      #(real'($urandom_range(1000, 12000)));
+      rst_n = 1;
+      for (int q = 0; q < NP; q++) for (int i = 0; i < RMON_N; i++) rmon_model[q][i] = 0;
+      wait (init_done);
+      core_ready = 1;
+    end else begin
+      tx_rst_n[p] = 1'b0;
+      #(real'($urandom_range(10000, 40000)));
+      tx_rst_n[p] = 1'b1;
+    end
+
+    wait (tx_up[p]);
+    random_frame(data, $urandom_range(60, 200));
+    tx_send(p, data, 1);
+    wait_tx_drained(p);
+    if (tx_seen[p] != seen + 1) begin
+      fail($sformatf("tx port %0d: held frame of round %0d not sent whole", p, index));
+    end else begin
+      $display("%0t round %0d, %s reset: launch to SFD %0.2f ns", $realtime, index,
+               core_reset ? "core" : "transmit", launch_lat_last[p] / 1000.0);
+      if (launch_lat_last[p] < 80000.0 || launch_lat_last[p] > 88000.0)
+        fail($sformatf("tx port %0d: launch to SFD %0.2f ns after the reset of round %0d", p,
+                       launch_lat_last[p] / 1000.0, index));
+    end
+  endtask
+
+  task automatic test_launch_after_reset();
+    int rounds = 12;
+    void'($value$plusargs("rounds=%d", rounds));
+    tx_valid_pct[0] = 100;
+    for (int i = 0; i < rounds; i++) launch_after_reset_once(0, i, (i % 2) == 0);
+    tx_valid_pct[0] = 70;
+    repeat (4) begin
+      byte unsigned data[$];
+      random_frame(data, random_length());
+      tx_send(0, data, $urandom_range(3) == 0);
+    end
+    wait_tx_drained(0);
+    if (tx_cut[0] != 0) fail($sformatf("tx port 0: %0d frames cut, none expected", tx_cut[0]));
+  endtask
+
+  // ==========================================================================
   // Receive reset early in a frame
   // ==========================================================================
   // The reset comes 2 to 60 bytes (XGMII: 2 to 9 words) after the SFD is
@@ -1537,6 +1596,7 @@ module tb_lq_mac;
         "tx_disable":    test_tx_disable();
         "tx_reset":      test_tx_reset();
         "tx_core_reset": test_tx_core_reset();
+        "launch_after_reset": test_launch_after_reset();
         "rx_reset":      test_rx_reset();
         "short_gap":     test_short_gap();
         default:         fail({"unknown test ", test_name});
