@@ -6,7 +6,7 @@
 # packet RAM is 64 rows of one fakeram7_256x256 tile each. The proof takes
 # two rows (512 words), which covers the row select and the read mux,
 # because every row is the same generate block. The whole 64 rows did not
-# finish in 10 minutes.
+# finish in 15 minutes.
 [options]
 mode prove
 depth 2
