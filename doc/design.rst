@@ -620,13 +620,26 @@ held, for a later run on a faster machine.
 A mutant of ``dv/mutants/mutants.tsv`` that no test can kill is proved
 equal to the design where possible. Its row then names ``equivalence`` as
 its test, and ``make mutants`` runs ``dv/mutants/prove_equivalent.py`` with
-the proof in ``dv/mutants/equiv/`` on a mutated copy. A mutant of a purely
-combinational choice is compared with eqy against the original module. A
-changed reset value needs the clocks and resets around it, so such a mutant
-is compared in a miter of two ports (``lq_mac_port_env.v``) under the ratio
-rule above, with every domain starting in reset.
+the proof in ``dv/mutants/equiv/`` on a mutated copy. A proof can have
+several parts (``M24.sby``, ``M24-flops.sby``, ``M24-macros.sby``), and
+every part must pass. Three forms are used:
 
-The table below gives the state of each mutant that its test did not kill.
+- Yosys equivalence of every register, with the mutated register left
+  unmatched and, where needed, a view of it that the design can read
+  matched instead.
+- A miter of two copies under the clock ratio rule, with every domain
+  starting in reset.
+- An SBY invariant on the mutant showing that the mutated value is never
+  used, with the RAMs replaced by free read data. A second proof then shows
+  that the consumer ignores the value in every other cycle.
+
+A changed reset value needs the logic that drives the unit's inputs after
+reset. Such a unit is proved together with that logic, taken unchanged
+from the RTL, and the inputs of that logic from other domains are left
+free, so that every clock ratio is covered.
+
+The table below gives the state of each mutant that its first test did not
+kill.
 
 .. list-table:: Mutants without a killing test
    :header-rows: 1
@@ -644,21 +657,33 @@ The table below gives the state of each mutant that its test did not kill.
      - ``gate_replace_busy_sim``, a change request replaced while the
        remainder engine works on the first one
    * - M24
-     - waived
-     - ``dv/mutants/waivers.tsv``
+     - proven equal
+     - ``M24.sby``: the mutant's packet RAM never writes in a cycle whose
+       write data came from the default, for any RAM contents and any
+       buffer inputs. ``M24-flops.sby`` and ``M24-macros.sby``: the packet
+       RAM returns the same words whatever its write data is outside write
+       cycles, as flops at its full 16,384 by 256 bits and as two rows of
+       fakeram7_256x256 tiles (512 words). 165 s for the three parts
    * - M34
-     - waived
-     - ``dv/mutants/waivers.tsv``
+     - proven equal
+     - ``dv/mutants/equiv/M34.ys``, Yosys equivalence of the XGMII receiver
+       driven by the SFD crossing's source guard. The sequence register is
+       left unmatched and its value while ``link_ready`` is high is matched
+       instead (68 s). A changed sequence increment fails the same proof
+       with four unproven cells
    * - M18
      - proven equal
      - ``dv/mutants/equiv/M18.sby``, ``tx_up`` of both 1G and 10G ports
        compared under the clock ratio rule (139 s)
    * - M31
-     - open
-     - ``dv/mutants/known_survivors.tsv``. ``mac_tx_core_reset_sim`` resets
-       the core during a frame, but the next frame leaves 17 to 19 idle
-       bytes after the cut with or without the mutant. A miter of every port
-       output was undecided after 600 s.
+     - killed
+     - ``mac_reset_launch_sim``. A transmit reset on an idle 1G port leaves
+       the gap counter at zero, and the mutant reloads it to 12 while
+       ``link_ready`` is low. A held frame launched soon after the reset
+       then reaches the pins later than the fixed latency of 80 to 88 ns.
+       The cut frame of ``mac_tx_core_reset_sim`` cannot show the mutant,
+       because the transmitter is idle for more than one cycle while
+       ``link_ready`` is low and the mutant reloads the gap then too.
 
 eqy's partitioned check was tried first for M20. It needs the pick left
 unmatched, and its partitions then lose the register correspondence, so
