@@ -1366,8 +1366,12 @@ module tb_lq_mac;
       $display("%0t round %0d, %s reset: launch to SFD %0.2f ns", $realtime, index,
                core_reset ? "core" : "transmit", launch_lat_last[p] / 1000.0);
       if (launch_lat_last[p] < 80000.0 || launch_lat_last[p] > 88000.0)
-        fail($sformatf("tx port %0d: launch to SFD %0.2f ns after the reset of round %0d", p,
-                       launch_lat_last[p] / 1000.0, index));
+        fail($sformatf(
+             "tx port %0d: launch to SFD %0.2f ns after the reset of round %0d",
+             p,
+             launch_lat_last[p] / 1000.0,
+             index
+             ));
     end
   endtask
 
@@ -1592,14 +1596,14 @@ module tb_lq_mac;
     if ($value$plusargs("test=%s", test_name)) begin
       $display("%0t scenario %s", $realtime, test_name);
       case (test_name)
-        "preamble":      test_preamble();
-        "tx_disable":    test_tx_disable();
-        "tx_reset":      test_tx_reset();
-        "tx_core_reset": test_tx_core_reset();
+        "preamble":           test_preamble();
+        "tx_disable":         test_tx_disable();
+        "tx_reset":           test_tx_reset();
+        "tx_core_reset":      test_tx_core_reset();
         "launch_after_reset": test_launch_after_reset();
-        "rx_reset":      test_rx_reset();
-        "short_gap":     test_short_gap();
-        default:         fail({"unknown test ", test_name});
+        "rx_reset":           test_rx_reset();
+        "short_gap":          test_short_gap();
+        default:              fail({"unknown test ", test_name});
       endcase
       scenario_end();
     end else begin
