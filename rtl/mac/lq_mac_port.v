@@ -227,6 +227,62 @@ module lq_mac_port #(
       .dst_pulse(rx_sfd)
   );
 
+  // Frame start count
+  // A second toggle of every frame start reaches the core across a receive
+  // reset, so that a frame whose SFD crossing is cleared before the core sees
+  // it is still counted and ended with ABORT. Its rx flop is cleared only
+  // while both domains are in reset, and the core ignores it for a few cycles
+  // after its own reset because the two sides may then differ.
+  localparam integer ARM_W = 3;
+
+  wire             rx_core_rst_n;
+  wire             rx_start_rst_n;
+  reg              rx_start_toggle_q;
+  wire             rx_start_sync;
+  reg              rx_start_last_q;
+  reg  [ARM_W-1:0] rx_start_arm_q;
+  wire             rx_start_pulse;
+
+  lq_rst_sync u_rx_core_rst_sync (
+      .clk      (phy_rx_clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rx_core_rst_n)
+  );
+
+  assign rx_start_rst_n = rx_rst_n | rx_core_rst_n;
+
+  always @(posedge phy_rx_clk or negedge rx_start_rst_n) begin
+    if (!rx_start_rst_n) begin
+      rx_start_toggle_q <= 1'b0;
+    end else if (rx_sfd_pulse) begin
+      rx_start_toggle_q <= ~rx_start_toggle_q;
+    end
+  end
+
+  lq_sync_bit #(
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_rx_start_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (rx_start_toggle_q),
+      .q    (rx_start_sync)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_start_last_q <= 1'b0;
+      rx_start_arm_q  <= {ARM_W{1'b0}};
+    end else begin
+      rx_start_last_q <= rx_start_sync;
+      if (rx_start_arm_q != {ARM_W{1'b1}}) begin
+        rx_start_arm_q <= rx_start_arm_q + 1'b1;
+      end
+    end
+  end
+
+  assign rx_start_pulse = (rx_start_arm_q == {ARM_W{1'b1}}) && (rx_start_sync ^ rx_start_last_q);
+
   // verilator lint_off PINCONNECTEMPTY
   // The SFD crossing's ready already tells the rx side that the core is up
   lq_sync_toggle u_rx_preamble_sync (
@@ -257,7 +313,7 @@ module lq_mac_port #(
       .core_ready     (core_ready),
       .rx_enable      (rx_enable),
       .rx_up          (rx_domain_up),
-      .sfd_pulse      (rx_sfd),
+      .start_pulse    (rx_start_pulse),
       .fifo_rd_valid  (rx_fifo_rd_valid),
       .fifo_rd_data   (rx_fifo_rd_data),
       .fifo_rd_ready  (rx_fifo_rd_ready),

@@ -10,7 +10,7 @@ module lq_mac_rx_core #(
     input  wire              core_ready,
     input  wire              rx_enable,
     input  wire              rx_up,
-    input  wire              sfd_pulse,
+    input  wire              start_pulse,
     // rx FIFO read side
     input  wire              fifo_rd_valid,
     input  wire [FIFO_W-1:0] fifo_rd_data,
@@ -133,16 +133,16 @@ module lq_mac_rx_core #(
   // ==========================================================================
   // Frames lost to a receive reset
   // ==========================================================================
-  // The MAC numbers its SFDs as the stamps are numbered. An SFD whose first
-  // word has not been read when the rx domain goes down belongs to a frame
-  // that the FIFO clear throws away, and each such frame is still ended here
-  // as a one-word frame of status ABORT.
-  localparam integer OWED_W = 3;
+  // Every frame start of the MAC arrives here once, also across a receive
+  // reset, ahead of the frame's first word. A start whose first word has not
+  // been read when the rx domain goes down belongs to a frame that the FIFO
+  // clear throws away, and each such frame is still ended here as a one-word
+  // frame of status ABORT. The FIFO holds at most 16 frames, so the counts
+  // never wrap.
+  localparam integer OWED_W = 5;
 
-  reg [SEQ_W-1:0] sfd_seq_q;
-  reg [SEQ_W-1:0] first_seq_q;
+  reg [OWED_W-1:0] unread_q;
   reg [OWED_W-1:0] abort_owed_q;
-  wire [SEQ_W-1:0] sfd_unread = sfd_seq_q - first_seq_q;
 
   // ==========================================================================
   // Frame gating
@@ -307,27 +307,23 @@ module lq_mac_rx_core #(
     end
   end
 
-  // SFD count and owed aborts
+  // Unread starts and owed aborts
+  // While the rx domain is down every unread start, and every start that
+  // arrives late, is owed at once. A first word read then is already owed.
+  wire [OWED_W-1:0] start_one = {{(OWED_W - 1) {1'b0}}, start_pulse};
+  wire [OWED_W-1:0] unread_now = unread_q + start_one;
   wire [OWED_W-1:0] owed_add = (abandon ? {{(OWED_W - 1) {1'b0}}, 1'b1} : {OWED_W{1'b0}}) +
-                               ((!rx_up && accept_frame) ? {{(OWED_W - SEQ_W) {1'b0}}, sfd_unread} :
-                                                           {OWED_W{1'b0}});
+                               ((!rx_up && accept_frame) ? unread_now : {OWED_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sfd_seq_q    <= {SEQ_W{1'b0}};
-      first_seq_q  <= {SEQ_W{1'b0}};
+      unread_q     <= {OWED_W{1'b0}};
       abort_owed_q <= {OWED_W{1'b0}};
     end else begin
       if (!rx_up) begin
-        sfd_seq_q   <= {SEQ_W{1'b0}};
-        first_seq_q <= {SEQ_W{1'b0}};
+        unread_q <= {OWED_W{1'b0}};
       end else begin
-        if (sfd_pulse) begin
-          sfd_seq_q <= sfd_seq_q + 1'b1;
-        end
-        if (pop && head_sof) begin
-          first_seq_q <= head_seq + 1'b1;
-        end
+        unread_q <= unread_now - {{(OWED_W - 1) {1'b0}}, (pop && head_sof)};
       end
       abort_owed_q <= abort_owed_q + owed_add - {{(OWED_W - 1) {1'b0}}, emit_lost};
     end

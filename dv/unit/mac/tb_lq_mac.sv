@@ -1385,6 +1385,76 @@ module tb_lq_mac;
   endtask
 
   // ==========================================================================
+  // Receive reset right after the SFD
+  // ==========================================================================
+  // The reset comes within the first, second or third port clock after the
+  // clock that samples the SFD (XGMII: the word holding it), at a random point
+  // of that clock. From the second clock on the frame has started and must end
+  // in exactly one ABORT record. Within the first clock it may also be lost
+  // without a record. The frame after it must arrive whole.
+  int rx_reset_sfd_free[NP];
+
+  task automatic rx_reset_sfd_port(int p, int clocks);
+    byte unsigned data                                [$];
+    int           aborts_before = rx_abort_records[p];
+    int           skipped_before = rx_skipped[p];
+    int           expected_size = rx_expect[p].size();
+    int           aborts;
+    int           skipped;
+    bit           xgmii = (p >= NG);
+    rx_reset_window[p] = 1;
+    random_frame(data, $urandom_range(100, 300));
+    fork
+      rx_send(p, data, 0, -1, 12);
+      begin
+        wait (rx_expect[p].size() > expected_size);
+        if (xgmii) repeat (clocks) @(posedge xrx_clk[p-NG]);
+        else repeat (clocks) @(posedge rx_clk[p]);
+        #($urandom_range(xgmii ? 6399 : 7999) * 1ps);
+        if (xgmii) xrx_rst_n[p-NG] = 1'b0;
+        else rx_rst_n[p] = 1'b0;
+        #($urandom_range(2000, 60000) * 1ps);
+        if (xgmii) xrx_rst_n[p-NG] = 1'b1;
+        else rx_rst_n[p] = 1'b1;
+      end
+    join
+    #(1000000);
+    rx_reset_window[p] = 0;
+    random_frame(data, $urandom_range(60, 200));
+    rx_send(p, data, 0, -1, 12);
+    wait_rx_drained(p);
+    aborts  = rx_abort_records[p] - aborts_before;
+    skipped = rx_skipped[p] - skipped_before;
+    if (clocks == 0 && aborts + skipped == 1 && skipped == 1) rx_reset_sfd_free[p]++;
+    else if (aborts != 1 || skipped != 0)
+      fail($sformatf(
+           "port %0d: reset in clock %0d after the SFD gave %0d aborts and %0d lost frames",
+           p,
+           clocks,
+           aborts,
+           skipped
+           ));
+  endtask
+
+  task automatic test_rx_reset_sfd();
+    int rounds = 8;
+    void'($value$plusargs("rounds=%d", rounds));
+    for (int round = 0; round < rounds; round++) begin
+      for (int clocks = 0; clocks < 3; clocks++) begin
+        fork
+          rx_reset_sfd_port(0, clocks);
+          rx_reset_sfd_port(1, clocks);
+          rx_reset_sfd_port(8, clocks);
+          rx_reset_sfd_port(9, clocks);
+        join
+      end
+    end
+    $display("resets in the SFD clock that lost the frame without a record: %0d, %0d, %0d, %0d",
+             rx_reset_sfd_free[0], rx_reset_sfd_free[1], rx_reset_sfd_free[8],
+             rx_reset_sfd_free[9]);
+  endtask
+
+  // ==========================================================================
   // XGMII frames with short gaps
   // ==========================================================================
   // Frames follow each other with gaps of 0 to 4 idle bytes before start
@@ -1538,6 +1608,7 @@ module tb_lq_mac;
         "tx_reset":      test_tx_reset();
         "tx_core_reset": test_tx_core_reset();
         "rx_reset":      test_rx_reset();
+        "rx_reset_sfd":  test_rx_reset_sfd();
         "short_gap":     test_short_gap();
         default:         fail({"unknown test ", test_name});
       endcase
@@ -1771,7 +1842,7 @@ module tb_lq_mac;
   initial begin
     string name;
     if ($value$plusargs("test=%s", name)) begin
-      #((name == "rx_reset") ? 300_000_000.0 : 100_000_000.0);
+      #((name == "rx_reset" || name == "rx_reset_sfd") ? 300_000_000.0 : 100_000_000.0);
       for (int p = 0; p < NP; p++)
       if (active[p])
         $display(
