@@ -182,12 +182,12 @@ module lq_mac (
     end
   endgenerate
 
-  // A disabled transmit takes no new frame, so the core sees the port as
-  // down and its queues hold their frames.
+  // A disabled transmit, or one before init done, takes no new frame, so the
+  // core sees the port as down and its queues hold their frames.
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < LQ_NETH; bit_index = bit_index + 1) begin : g_tx_up
-      assign tx_up[bit_index] = tx_domain_up[bit_index] & ctrl_q[bit_index*2+1];
+      assign tx_up[bit_index] = tx_domain_up[bit_index] & ctrl_q[bit_index*2+1] & core_ready;
     end
   endgenerate
 

@@ -404,6 +404,7 @@ module lq_mac_port #(
   ) u_tx_core (
       .clk         (clk),
       .rst_n       (rst_n),
+      .core_ready  (core_ready),
       .tx_enable   (tx_enable),
       .tx_up       (tx_up),
       .tx_valid    (tx_valid),

@@ -7,6 +7,7 @@ module lq_mac_tx_core #(
 ) (
     input  wire              clk,
     input  wire              rst_n,
+    input  wire              core_ready,
     input  wire              tx_enable,
     input  wire              tx_up,
     // transmit stream
@@ -86,7 +87,8 @@ module lq_mac_tx_core #(
   wire                  end_word_now = (cut_now && tx_up) || end_word_pend_q;
   wire                  end_word_write = end_word_now && tx_up && !fifo_wr_full;
 
-  assign tx_ready = !abort_pend_q && !end_word_pend_q && !sent_full && !(flush_q && tx_up) &&
+  // No word is taken before init done, while the counters are being swept
+  assign tx_ready = core_ready && !abort_pend_q && !end_word_pend_q && !sent_full && !(flush_q && tx_up) &&
                     (!port_up || !fifo_wr_full);
 
   wire fire = tx_valid && tx_ready;

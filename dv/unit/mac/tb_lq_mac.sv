@@ -1385,6 +1385,52 @@ module tb_lq_mac;
   endtask
 
   // ==========================================================================
+  // Transmit words offered before core_ready
+  // ==========================================================================
+  // After a core reset core_ready is held low past init done while frames are
+  // offered on ports 0 and 8. No word may be taken and tx_up must stay low
+  // until core_ready rises, and then both frames leave whole.
+  task automatic test_tx_core_ready();
+    int taken_before[NP];
+    rst_n      = 0;
+    core_ready = 0;
+    #(20000);
+    rst_n = 1;
+    for (int q = 0; q < NP; q++) for (int i = 0; i < RMON_N; i++) rmon_model[q][i] = 0;
+    wait (init_done);
+    repeat (100) @(posedge clk);
+    foreach (taken_before[p]) taken_before[p] = tx_taken[p];
+    fork
+      begin
+        byte unsigned data[$];
+        random_frame(data, $urandom_range(60, 300));
+        tx_send(0, data, 0);
+      end
+      begin
+        byte unsigned data[$];
+        random_frame(data, $urandom_range(60, 300));
+        tx_send(8, data, 0);
+      end
+      begin
+        repeat (400) begin
+          @(posedge clk);
+          if (tx_up[0] || tx_up[8]) fail("tx_up high before core_ready");
+          if (tx_busy_wire[0] || tx_busy_wire[8]) fail("frame on the wire before core_ready");
+        end
+        if (tx_taken[0] != taken_before[0] || tx_taken[8] != taken_before[8])
+          fail($sformatf(
+               "%0d and %0d words taken on ports 0 and 8 before core_ready",
+               tx_taken[0] - taken_before[0],
+               tx_taken[8] - taken_before[8]
+               ));
+        core_ready = 1;
+      end
+    join
+    wait_tx_drained(0);
+    wait_tx_drained(8);
+  endtask
+
+  // ==========================================================================
   // Receive reset right after the SFD
   // ==========================================================================
   // The reset comes within the first, second or third port clock after the
@@ -1609,6 +1655,7 @@ module tb_lq_mac;
         "tx_core_reset": test_tx_core_reset();
         "rx_reset":      test_rx_reset();
         "rx_reset_sfd":  test_rx_reset_sfd();
+        "tx_core_ready": test_tx_core_ready();
         "short_gap":     test_short_gap();
         default:         fail({"unknown test ", test_name});
       endcase
