@@ -35,12 +35,12 @@ module lq_parse #(
   `include "lq_regs.vh"
 
   // header FIFO entry, LSB first
-  localparam integer ENT_HDR_LSB = 0;
-  localparam integer ENT_SEQ_LSB = 192;
-  localparam integer ENT_COUNT_LSB = 208;
-  localparam integer ENT_COUNT_W = 6;
-  localparam integer ENT_STAMP_LSB = 214;
-  localparam integer ENT_META_LSB = 324;
+  localparam integer ENTRY_HEADER_LSB = 0;
+  localparam integer ENTRY_SEQ_LSB = 192;
+  localparam integer ENTRY_COUNT_LSB = 208;
+  localparam integer ENTRY_COUNT_W = 6;
+  localparam integer ENTRY_STAMP_LSB = 214;
+  localparam integer ENTRY_META_LSB = 324;
   localparam integer ENTRY_W = 340;
 
   localparam integer DEPTH_1G = 2;
@@ -48,8 +48,8 @@ module lq_parse #(
   localparam integer NHIGH = 3;
 
   localparam [15:0] CTAG_TPID = 16'h8100;
-  localparam [1:0] PH_ARB = 2'd0;
-  localparam [1:0] PH_DECODE = 2'd1;
+  localparam [1:0] PHASE_ARBITRATE = 2'd0;
+  localparam [1:0] PHASE_DECODE = 2'd1;
 
   localparam [14:0] CFG_RESET = 15'h0001;
   localparam [23:0] MAP_RESET = 24'hFAC688;
@@ -59,13 +59,13 @@ module lq_parse #(
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
-  reg [14:0] cfg_q       [0:LQ_NPORT-1];
-  reg [23:0] map_q       [0:LQ_NPORT-1];
+  reg [14:0] cfg_q         [0:LQ_NPORT-1];
+  reg [23:0] map_q         [0:LQ_NPORT-1];
   reg [15:0] ptp_etype_q;
   reg [15:0] stag_tpid_q;
-  reg [31:0] str_key0_q;
-  reg [28:0] str_key1_q;
-  reg [ 7:0] str_data_q;
+  reg [31:0] stream_key0_q;
+  reg [28:0] stream_key1_q;
+  reg [ 7:0] stream_data_q;
 
   // ==========================================================================
   // Slot phase
@@ -164,7 +164,7 @@ module lq_parse #(
         low_index = low_try;
       end
     end
-    grant_any  = (phase_q == PH_ARB) && (high_found || low_found);
+    grant_any  = (phase_q == PHASE_ARBITRATE) && (high_found || low_found);
     grant_high = high_found;
     grant_port = high_found ? LQ_PORT_10G0[LQ_PORT_W-1:0] + {2'd0, high_index} : {1'b0, low_index};
   end
@@ -234,22 +234,22 @@ module lq_parse #(
   // ==========================================================================
   // Stage 2: tags, VLAN, class and PTP fields
   // ==========================================================================
-  function [7:0] hdr_byte;
+  function [7:0] header_byte;
     input [ENTRY_W-1:0] entry;
     input integer index;
     begin
-      hdr_byte = entry[ENT_HDR_LSB+index*8+:8];
+      header_byte = entry[ENTRY_HEADER_LSB+index*8+:8];
     end
   endfunction
 
-  wire    [ENT_COUNT_W-1:0] seen = s1_entry_q[ENT_COUNT_LSB+:ENT_COUNT_W];
-  wire    [           15:0] tpid_outer = {hdr_byte(s1_entry_q, 12), hdr_byte(s1_entry_q, 13)};
-  wire    [           15:0] tpid_inner = {hdr_byte(s1_entry_q, 16), hdr_byte(s1_entry_q, 17)};
-  wire    [           15:0] tci = {hdr_byte(s1_entry_q, 14), hdr_byte(s1_entry_q, 15)};
-  wire    [           15:0] type_far = {hdr_byte(s1_entry_q, 20), hdr_byte(s1_entry_q, 21)};
-  reg     [           14:0] port_cfg;
-  reg     [           23:0] port_map;
-  integer                   cfg_index;
+  wire [ENTRY_COUNT_W-1:0] seen = s1_entry_q[ENTRY_COUNT_LSB+:ENTRY_COUNT_W];
+  wire [15:0] tpid_outer = {header_byte(s1_entry_q, 12), header_byte(s1_entry_q, 13)};
+  wire [15:0] tpid_inner = {header_byte(s1_entry_q, 16), header_byte(s1_entry_q, 17)};
+  wire [15:0] tci = {header_byte(s1_entry_q, 14), header_byte(s1_entry_q, 15)};
+  wire [15:0] type_far = {header_byte(s1_entry_q, 20), header_byte(s1_entry_q, 21)};
+  reg [14:0] port_cfg;
+  reg [23:0] port_map;
+  integer cfg_index;
   always @(*) begin
     port_cfg = CFG_RESET;
     port_map = MAP_RESET;
@@ -260,7 +260,7 @@ module lq_parse #(
       end
     end
   end
-  wire [LQ_META_W-1:0] meta = s1_entry_q[ENT_META_LSB+:LQ_META_W];
+  wire [LQ_META_W-1:0] meta = s1_entry_q[ENTRY_META_LSB+:LQ_META_W];
 
   wire outer_tag = (seen >= 6'd14) && (tpid_outer == CTAG_TPID || tpid_outer == stag_tpid_q);
   wire inner_tag = outer_tag && (seen >= 6'd18) && (tpid_inner == CTAG_TPID);
@@ -282,120 +282,120 @@ module lq_parse #(
   // The host's tuser carries a 10-bit mask, ports 0 to 9.
   wire [LQ_PMASK_W-1:0] direct_mask = direct ? {1'b0, meta[LQ_META_MASK_LSB+:LQ_NETH]} : {LQ_PMASK_W{1'b0}};
 
-  reg [LQ_PREC_W-1:0] s2_rec_q;
+  reg [LQ_PREC_W-1:0] s2_record_q;
   reg s2_valid_q;
 
   wire [47:0] s1_da = {
-    hdr_byte(s1_entry_q, 0),
-    hdr_byte(s1_entry_q, 1),
-    hdr_byte(s1_entry_q, 2),
-    hdr_byte(s1_entry_q, 3),
-    hdr_byte(s1_entry_q, 4),
-    hdr_byte(s1_entry_q, 5)
+    header_byte(s1_entry_q, 0),
+    header_byte(s1_entry_q, 1),
+    header_byte(s1_entry_q, 2),
+    header_byte(s1_entry_q, 3),
+    header_byte(s1_entry_q, 4),
+    header_byte(s1_entry_q, 5)
   };
   wire [47:0] s1_sa = {
-    hdr_byte(s1_entry_q, 6),
-    hdr_byte(s1_entry_q, 7),
-    hdr_byte(s1_entry_q, 8),
-    hdr_byte(s1_entry_q, 9),
-    hdr_byte(s1_entry_q, 10),
-    hdr_byte(s1_entry_q, 11)
+    header_byte(s1_entry_q, 6),
+    header_byte(s1_entry_q, 7),
+    header_byte(s1_entry_q, 8),
+    header_byte(s1_entry_q, 9),
+    header_byte(s1_entry_q, 10),
+    header_byte(s1_entry_q, 11)
   };
 
-  reg [LQ_PREC_W-1:0] s1_rec;
+  reg [LQ_PREC_W-1:0] s1_record;
   always @(*) begin
-    s1_rec                                       = {LQ_PREC_W{1'b0}};
-    s1_rec[LQ_PREC_PORT_LSB+:LQ_PREC_PORT_W]     = s1_port_q;
-    s1_rec[LQ_PREC_DA_LSB+:LQ_PREC_DA_W]         = s1_da;
-    s1_rec[LQ_PREC_SA_LSB+:LQ_PREC_SA_W]         = s1_sa;
-    s1_rec[LQ_PREC_VID_LSB+:LQ_PREC_VID_W]       = vid;
-    s1_rec[LQ_PREC_PCP_LSB+:LQ_PREC_PCP_W]       = pcp;
-    s1_rec[LQ_PREC_DEI_BIT]                      = dei;
-    s1_rec[LQ_PREC_CLASS_LSB+:LQ_PREC_CLASS_W]   = frame_class;
-    s1_rec[LQ_PREC_NTAGS_LSB+:LQ_PREC_NTAGS_W]   = ntags;
-    s1_rec[LQ_PREC_ETYPE_LSB+:LQ_PREC_ETYPE_W]   = etype;
-    s1_rec[LQ_PREC_PTP_BIT]                      = ptp_type && !ptp_short;
-    s1_rec[LQ_PREC_PTPMSG_LSB+:LQ_PREC_PTPMSG_W] = ptp_first[3:0];
-    s1_rec[LQ_PREC_PTPSEQ_LSB+:LQ_PREC_PTPSEQ_W] = s1_entry_q[ENT_SEQ_LSB+:16];
-    s1_rec[LQ_PREC_SHORT_BIT]                    = header_short || ptp_short;
-    s1_rec[LQ_PREC_STAMP_LSB+:LQ_PREC_STAMP_W]   = s1_entry_q[ENT_STAMP_LSB+:LQ_STAMP_W];
-    s1_rec[LQ_PREC_DIRECT_BIT]                   = direct;
-    s1_rec[LQ_PREC_DMASK_LSB+:LQ_PREC_DMASK_W]   = direct_mask;
+    s1_record                                       = {LQ_PREC_W{1'b0}};
+    s1_record[LQ_PREC_PORT_LSB+:LQ_PREC_PORT_W]     = s1_port_q;
+    s1_record[LQ_PREC_DA_LSB+:LQ_PREC_DA_W]         = s1_da;
+    s1_record[LQ_PREC_SA_LSB+:LQ_PREC_SA_W]         = s1_sa;
+    s1_record[LQ_PREC_VID_LSB+:LQ_PREC_VID_W]       = vid;
+    s1_record[LQ_PREC_PCP_LSB+:LQ_PREC_PCP_W]       = pcp;
+    s1_record[LQ_PREC_DEI_BIT]                      = dei;
+    s1_record[LQ_PREC_CLASS_LSB+:LQ_PREC_CLASS_W]   = frame_class;
+    s1_record[LQ_PREC_NTAGS_LSB+:LQ_PREC_NTAGS_W]   = ntags;
+    s1_record[LQ_PREC_ETYPE_LSB+:LQ_PREC_ETYPE_W]   = etype;
+    s1_record[LQ_PREC_PTP_BIT]                      = ptp_type && !ptp_short;
+    s1_record[LQ_PREC_PTPMSG_LSB+:LQ_PREC_PTPMSG_W] = ptp_first[3:0];
+    s1_record[LQ_PREC_PTPSEQ_LSB+:LQ_PREC_PTPSEQ_W] = s1_entry_q[ENTRY_SEQ_LSB+:16];
+    s1_record[LQ_PREC_SHORT_BIT]                    = header_short || ptp_short;
+    s1_record[LQ_PREC_STAMP_LSB+:LQ_PREC_STAMP_W]   = s1_entry_q[ENTRY_STAMP_LSB+:LQ_STAMP_W];
+    s1_record[LQ_PREC_DIRECT_BIT]                   = direct;
+    s1_record[LQ_PREC_DMASK_LSB+:LQ_PREC_DMASK_W]   = direct_mask;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
-    end else if (phase_q == PH_DECODE) begin
+    end else if (phase_q == PHASE_DECODE) begin
       s2_valid_q <= s1_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    if (phase_q == PH_DECODE && s1_valid_q) begin
-      s2_rec_q <= s1_rec;
+    if (phase_q == PHASE_DECODE && s1_valid_q) begin
+      s2_record_q <= s1_record;
     end
   end
 
   // ==========================================================================
   // Stages 3 to 5: stream identification
   // ==========================================================================
-  wire        str_hit;
-  wire [ 7:0] str_handle;
-  wire        str_busy;
-  wire        str_done;
-  wire        str_ok;
-  wire        str_fail;
-  wire [ 9:0] str_res_index;
-  wire [47:0] str_res_mac;
-  wire [11:0] str_res_vid;
-  wire        str_res_source;
-  wire [ 7:0] str_res_data;
-  wire        str_start;
-  wire        str_init_done;
+  wire        stream_hit;
+  wire [ 7:0] stream_handle;
+  wire        stream_busy;
+  wire        stream_done;
+  wire        stream_ok;
+  wire        stream_fail;
+  wire [ 9:0] stream_result_index;
+  wire [47:0] stream_result_mac;
+  wire [11:0] stream_result_vid;
+  wire        stream_result_source;
+  wire [ 7:0] stream_result_data;
+  wire        stream_start;
+  wire        stream_init_done;
 
   generate
-    if (LQ_HAS_PSFP != 0) begin : g_str
-      lq_parse_str u_str (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .phase        (phase_q),
-          .look_valid   (s2_valid_q),
-          .look_da      (s2_rec_q[LQ_PREC_DA_LSB+:LQ_PREC_DA_W]),
-          .look_sa      (s2_rec_q[LQ_PREC_SA_LSB+:LQ_PREC_SA_W]),
-          .look_vid     (s2_rec_q[LQ_PREC_VID_LSB+:LQ_PREC_VID_W]),
-          .look_hit     (str_hit),
-          .look_handle  (str_handle),
-          .op_start     (str_start),
-          .op_code      (rb_wdata[2:0]),
-          .op_index     (rb_wdata[25:16]),
-          .op_mac       ({str_key1_q[15:0], str_key0_q}),
-          .op_vid       (str_key1_q[27:16]),
-          .op_source    (str_key1_q[28]),
-          .op_data      (str_data_q),
-          .op_busy      (str_busy),
-          .op_done      (str_done),
-          .op_ok        (str_ok),
-          .op_fail      (str_fail),
-          .op_res_index (str_res_index),
-          .op_res_mac   (str_res_mac),
-          .op_res_vid   (str_res_vid),
-          .op_res_source(str_res_source),
-          .op_res_data  (str_res_data),
-          .init_done    (str_init_done)
+    if (LQ_HAS_PSFP != 0) begin : g_stream
+      lq_parse_str u_stream (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .phase           (phase_q),
+          .lookup_valid    (s2_valid_q),
+          .lookup_da       (s2_record_q[LQ_PREC_DA_LSB+:LQ_PREC_DA_W]),
+          .lookup_sa       (s2_record_q[LQ_PREC_SA_LSB+:LQ_PREC_SA_W]),
+          .lookup_vid      (s2_record_q[LQ_PREC_VID_LSB+:LQ_PREC_VID_W]),
+          .lookup_hit      (stream_hit),
+          .lookup_handle   (stream_handle),
+          .op_start        (stream_start),
+          .op_code         (rb_wdata[2:0]),
+          .op_index        (rb_wdata[25:16]),
+          .op_mac          ({stream_key1_q[15:0], stream_key0_q}),
+          .op_vid          (stream_key1_q[27:16]),
+          .op_source       (stream_key1_q[28]),
+          .op_data         (stream_data_q),
+          .op_busy         (stream_busy),
+          .op_done         (stream_done),
+          .op_ok           (stream_ok),
+          .op_fail         (stream_fail),
+          .op_result_index (stream_result_index),
+          .op_result_mac   (stream_result_mac),
+          .op_result_vid   (stream_result_vid),
+          .op_result_source(stream_result_source),
+          .op_result_data  (stream_result_data),
+          .init_done       (stream_init_done)
       );
-    end else begin : g_no_str
-      assign str_hit        = 1'b0;
-      assign str_handle     = 8'd0;
-      assign str_busy       = 1'b0;
-      assign str_done       = 1'b0;
-      assign str_ok         = 1'b0;
-      assign str_fail       = 1'b0;
-      assign str_res_index  = 10'd0;
-      assign str_res_mac    = 48'd0;
-      assign str_res_vid    = 12'd0;
-      assign str_res_source = 1'b0;
-      assign str_res_data   = 8'd0;
+    end else begin : g_no_stream
+      assign stream_hit           = 1'b0;
+      assign stream_handle        = 8'd0;
+      assign stream_busy          = 1'b0;
+      assign stream_done          = 1'b0;
+      assign stream_ok            = 1'b0;
+      assign stream_fail          = 1'b0;
+      assign stream_result_index  = 10'd0;
+      assign stream_result_mac    = 48'd0;
+      assign stream_result_vid    = 12'd0;
+      assign stream_result_source = 1'b0;
+      assign stream_result_data   = 8'd0;
       // no table to sweep: ready from the first cycle after reset
       reg ready_q;
       always @(posedge clk or negedge rst_n) begin
@@ -405,18 +405,18 @@ module lq_parse #(
           ready_q <= 1'b1;
         end
       end
-      assign str_init_done = ready_q;
+      assign stream_init_done = ready_q;
     end
   endgenerate
 
   // output, phase 1 of the following slot, before stage 2 is reloaded
-  wire out_load = s2_valid_q && (phase_q == PH_DECODE);
+  wire out_load = s2_valid_q && (phase_q == PHASE_DECODE);
 
   reg [LQ_PREC_W-1:0] out_rec;
   always @(*) begin
-    out_rec = s2_rec_q;
-    out_rec[LQ_PREC_STRV_BIT] = str_hit;
-    out_rec[LQ_PREC_STRH_LSB+:LQ_PREC_STRH_W] = str_hit ? str_handle : 8'd0;
+    out_rec = s2_record_q;
+    out_rec[LQ_PREC_STRV_BIT] = stream_hit;
+    out_rec[LQ_PREC_STRH_LSB+:LQ_PREC_STRH_W] = stream_hit ? stream_handle : 8'd0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -428,12 +428,12 @@ module lq_parse #(
       ts_seq    <= 16'd0;
     end else begin
       hdr_valid <= out_load;
-      ts_valid  <= out_load && s2_rec_q[LQ_PREC_PTP_BIT] &&
-                   (s2_rec_q[LQ_PREC_PORT_LSB+:LQ_PREC_PORT_W] < LQ_NETH[LQ_PORT_W-1:0]);
+      ts_valid  <= out_load && s2_record_q[LQ_PREC_PTP_BIT] &&
+                   (s2_record_q[LQ_PREC_PORT_LSB+:LQ_PREC_PORT_W] < LQ_NETH[LQ_PORT_W-1:0]);
       if (out_load) begin
-        ts_port <= s2_rec_q[LQ_PREC_PORT_LSB+:LQ_PREC_PORT_W];
-        ts_msg  <= s2_rec_q[LQ_PREC_PTPMSG_LSB+:LQ_PREC_PTPMSG_W];
-        ts_seq  <= s2_rec_q[LQ_PREC_PTPSEQ_LSB+:LQ_PREC_PTPSEQ_W];
+        ts_port <= s2_record_q[LQ_PREC_PORT_LSB+:LQ_PREC_PORT_W];
+        ts_msg  <= s2_record_q[LQ_PREC_PTPMSG_LSB+:LQ_PREC_PTPMSG_W];
+        ts_seq  <= s2_record_q[LQ_PREC_PTPSEQ_LSB+:LQ_PREC_PTPSEQ_W];
       end
     end
   end
@@ -441,7 +441,7 @@ module lq_parse #(
   always @(posedge clk) begin
     if (out_load) begin
       hdr_rec  <= out_rec;
-      ts_stamp <= s2_rec_q[LQ_PREC_STAMP_LSB+:LQ_PREC_STAMP_W];
+      ts_stamp <= s2_record_q[LQ_PREC_STAMP_LSB+:LQ_PREC_STAMP_W];
     end
   end
 
@@ -453,19 +453,19 @@ module lq_parse #(
   wire        in_port_window = (rb_addr < PORT_SPAN) && (rb_addr[3:0] == LQ_PARSE_CFG[3:0] ||
                                                          rb_addr[3:0] == LQ_PARSE_PCP_MAP[3:0]);
   wire [3:0] reg_port = rb_addr[7:4];
-  wire        is_str = (rb_addr == LQ_STR_KEY0[11:0]) || (rb_addr == LQ_STR_KEY1[11:0]) ||
+  wire        is_stream = (rb_addr == LQ_STR_KEY0[11:0]) || (rb_addr == LQ_STR_KEY1[11:0]) ||
                        (rb_addr == LQ_STR_DATA[11:0]) || (rb_addr == LQ_STR_CMD[11:0]) ||
                        (rb_addr == LQ_STR_STATUS[11:0]);
-  wire str_present = (LQ_HAS_PSFP != 0);
+  wire stream_present = (LQ_HAS_PSFP != 0);
   wire        mapped = in_port_window || rb_addr == LQ_PARSE_PTP_ETYPE[11:0] ||
-                       rb_addr == LQ_PARSE_STAG_TPID[11:0] || (is_str && str_present);
+                       rb_addr == LQ_PARSE_STAG_TPID[11:0] || (is_stream && stream_present);
 
-  assign str_start = rb_req && rb_wr && str_present && (rb_addr == LQ_STR_CMD[11:0]) && !str_busy;
+  assign stream_start = rb_req && rb_wr && stream_present && (rb_addr == LQ_STR_CMD[11:0]) && !stream_busy;
 
-  reg            str_status_ok_q;
-  reg            str_status_fail_q;
-  reg     [ 9:0] str_status_index_q;
-  reg     [ 2:0] str_op_q;
+  reg            stream_status_ok_q;
+  reg            stream_status_fail_q;
+  reg     [ 9:0] stream_status_index_q;
+  reg     [ 2:0] stream_op_q;
 
   reg     [14:0] reg_cfg;
   reg     [23:0] reg_map;
@@ -494,12 +494,17 @@ module lq_parse #(
       case (rb_addr)
         LQ_PARSE_PTP_ETYPE[11:0]: read_value = {16'd0, ptp_etype_q};
         LQ_PARSE_STAG_TPID[11:0]: read_value = {16'd0, stag_tpid_q};
-        LQ_STR_KEY0[11:0]: read_value = str_key0_q;
-        LQ_STR_KEY1[11:0]: read_value = {3'd0, str_key1_q};
-        LQ_STR_DATA[11:0]: read_value = {24'd0, str_data_q};
+        LQ_STR_KEY0[11:0]: read_value = stream_key0_q;
+        LQ_STR_KEY1[11:0]: read_value = {3'd0, stream_key1_q};
+        LQ_STR_DATA[11:0]: read_value = {24'd0, stream_data_q};
         LQ_STR_STATUS[11:0]:
         read_value = {
-          6'd0, str_status_index_q, 13'd0, str_status_fail_q, str_status_ok_q, str_busy || str_done
+          6'd0,
+          stream_status_index_q,
+          13'd0,
+          stream_status_fail_q,
+          stream_status_ok_q,
+          stream_busy || stream_done
         };
         default: read_value = 32'd0;
       endcase
@@ -513,18 +518,18 @@ module lq_parse #(
         cfg_q[cfg_port] <= CFG_RESET;
         map_q[cfg_port] <= MAP_RESET;
       end
-      ptp_etype_q        <= PTP_RESET;
-      stag_tpid_q        <= STAG_RESET;
-      str_key0_q         <= 32'd0;
-      str_key1_q         <= 29'd0;
-      str_data_q         <= 8'd0;
-      str_status_ok_q    <= 1'b0;
-      str_status_fail_q  <= 1'b0;
-      str_status_index_q <= 10'd0;
-      str_op_q           <= 3'd0;
-      rb_ack             <= 1'b0;
-      rb_err             <= 1'b0;
-      rb_rdata           <= 32'd0;
+      ptp_etype_q           <= PTP_RESET;
+      stag_tpid_q           <= STAG_RESET;
+      stream_key0_q         <= 32'd0;
+      stream_key1_q         <= 29'd0;
+      stream_data_q         <= 8'd0;
+      stream_status_ok_q    <= 1'b0;
+      stream_status_fail_q  <= 1'b0;
+      stream_status_index_q <= 10'd0;
+      stream_op_q           <= 3'd0;
+      rb_ack                <= 1'b0;
+      rb_err                <= 1'b0;
+      rb_rdata              <= 32'd0;
     end else begin
       rb_ack <= rb_req;
       if (rb_req) begin
@@ -542,33 +547,33 @@ module lq_parse #(
         case (rb_addr)
           LQ_PARSE_PTP_ETYPE[11:0]: ptp_etype_q <= rb_wdata[15:0];
           LQ_PARSE_STAG_TPID[11:0]: stag_tpid_q <= rb_wdata[15:0];
-          LQ_STR_KEY0[11:0]:        str_key0_q <= rb_wdata;
-          LQ_STR_KEY1[11:0]:        str_key1_q <= rb_wdata[28:0];
-          LQ_STR_DATA[11:0]:        str_data_q <= rb_wdata[7:0];
+          LQ_STR_KEY0[11:0]:        stream_key0_q <= rb_wdata;
+          LQ_STR_KEY1[11:0]:        stream_key1_q <= rb_wdata[28:0];
+          LQ_STR_DATA[11:0]:        stream_data_q <= rb_wdata[7:0];
           default:                  ;
         endcase
       end
-      if (str_start) begin
-        str_status_ok_q   <= 1'b0;
-        str_status_fail_q <= 1'b0;
-        str_op_q          <= rb_wdata[2:0];
+      if (stream_start) begin
+        stream_status_ok_q   <= 1'b0;
+        stream_status_fail_q <= 1'b0;
+        stream_op_q          <= rb_wdata[2:0];
       end
-      if (str_done) begin
-        str_status_ok_q    <= str_ok;
-        str_status_fail_q  <= str_fail;
-        str_status_index_q <= str_res_index;
-        if (str_ok && str_op_q == LQ_TBL_OP_LOOKUP[2:0]) begin
-          str_data_q <= str_res_data;
+      if (stream_done) begin
+        stream_status_ok_q    <= stream_ok;
+        stream_status_fail_q  <= stream_fail;
+        stream_status_index_q <= stream_result_index;
+        if (stream_ok && stream_op_q == LQ_TBL_OP_LOOKUP[2:0]) begin
+          stream_data_q <= stream_result_data;
         end
-        if (str_op_q == LQ_TBL_OP_READ[2:0]) begin
-          str_key0_q <= str_res_mac[31:0];
-          str_key1_q <= {str_res_source, str_res_vid, str_res_mac[47:32]};
-          str_data_q <= str_res_data;
+        if (stream_op_q == LQ_TBL_OP_READ[2:0]) begin
+          stream_key0_q <= stream_result_mac[31:0];
+          stream_key1_q <= {stream_result_source, stream_result_vid, stream_result_mac[47:32]};
+          stream_data_q <= stream_result_data;
         end
       end
     end
   end
 
-  assign init_done = str_init_done;
+  assign init_done = stream_init_done;
 
 endmodule

@@ -27,7 +27,7 @@ module lq_parse_capture #(
 
   // Entry, LSB first: header bytes 0 to 23, PTP sequence id, bytes seen
   // (saturating at 63), stamp, meta. ENTRY_W is 340.
-  localparam integer HDR_W = 192;
+  localparam integer HEADER_W = 192;
   localparam integer COUNT_W = 6;
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam [15:0] CTAG_TPID = 16'h8100;
@@ -42,7 +42,7 @@ module lq_parse_capture #(
   reg     [   COUNT_W-1:0] count_q;
   reg     [           1:0] ntags_q;
   reg                      ptp_q;
-  reg     [     HDR_W-1:0] hdr_q;
+  reg     [  HEADER_W-1:0] header_q;
   reg     [          15:0] seq_q;
   reg     [LQ_STAMP_W-1:0] stamp_q;
   reg     [ LQ_META_W-1:0] meta_q;
@@ -55,29 +55,29 @@ module lq_parse_capture #(
       byte_mask[lane*8+:8] = (!rx_eof || lane < rx_nbytes) ? 8'hFF : 8'h00;
     end
   end
-  wire [       63:0] word_data = rx_data & byte_mask;
+  wire [        63:0] word_data = rx_data & byte_mask;
 
-  wire [        2:0] word_index = rx_sof ? 3'd0 : word_q;
-  wire               active = rx_sof | active_q;
-  wire [COUNT_W-1:0] count_base = rx_sof ? {COUNT_W{1'b0}} : count_q;
-  wire [  COUNT_W:0] count_sum = {1'b0, count_base} + {{(COUNT_W - 3) {1'b0}}, rx_nbytes};
-  wire [COUNT_W-1:0] count_next = count_sum[COUNT_W] ? COUNT_MAX : count_sum[COUNT_W-1:0];
+  wire [         2:0] word_index = rx_sof ? 3'd0 : word_q;
+  wire                active = rx_sof | active_q;
+  wire [ COUNT_W-1:0] count_base = rx_sof ? {COUNT_W{1'b0}} : count_q;
+  wire [   COUNT_W:0] count_sum = {1'b0, count_base} + {{(COUNT_W - 3) {1'b0}}, rx_nbytes};
+  wire [ COUNT_W-1:0] count_next = count_sum[COUNT_W] ? COUNT_MAX : count_sum[COUNT_W-1:0];
 
   // header bytes with this word merged in
-  reg  [  HDR_W-1:0] hdr_next;
+  reg  [HEADER_W-1:0] header_next;
   always @(*) begin
-    hdr_next = hdr_q;
+    header_next = header_q;
     if (rx_sof) begin
-      hdr_next = {{(HDR_W - 64) {1'b0}}, word_data};
+      header_next = {{(HEADER_W - 64) {1'b0}}, word_data};
     end else if (word_index == 3'd1) begin
-      hdr_next[127:64] = word_data;
+      header_next[127:64] = word_data;
     end else if (word_index == 3'd2) begin
-      hdr_next[191:128] = word_data;
+      header_next[191:128] = word_data;
     end
   end
 
   // tag count and PTP decision, taken on word 2 (bytes 16 to 23)
-  wire [15:0] tpid_outer = {hdr_q[12*8+:8], hdr_q[13*8+:8]};
+  wire [15:0] tpid_outer = {header_q[12*8+:8], header_q[13*8+:8]};
   wire [15:0] tpid_inner = {word_data[7:0], word_data[15:8]};
   wire outer_tag = (tpid_outer == CTAG_TPID) || (tpid_outer == stag_tpid);
   wire inner_tag = outer_tag && (tpid_inner == CTAG_TPID);
@@ -131,17 +131,17 @@ module lq_parse_capture #(
 
   always @(posedge clk) begin
     if (rx_fire) begin
-      hdr_q   <= hdr_next;
-      seq_q   <= seq_next;
+      header_q <= header_next;
+      seq_q <= seq_next;
       stamp_q <= stamp_next;
-      meta_q  <= meta_next;
+      meta_q <= meta_next;
     end
   end
 
   // ==========================================================================
   // Header FIFO
   // ==========================================================================
-  wire [ENTRY_W-1:0] push_entry = {meta_next, stamp_next, count_next, seq_next, hdr_next};
+  wire [ENTRY_W-1:0] push_entry = {meta_next, stamp_next, count_next, seq_next, header_next};
 
   reg [ENTRY_W-1:0] fifo_q[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_q;

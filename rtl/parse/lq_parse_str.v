@@ -7,12 +7,12 @@ module lq_parse_str (
     input  wire        rst_n,
     input  wire [ 1:0] phase,
     // header lookups: keys valid in phase 2, result in phase 1
-    input  wire        look_valid,
-    input  wire [47:0] look_da,
-    input  wire [47:0] look_sa,
-    input  wire [11:0] look_vid,
-    output wire        look_hit,
-    output wire [ 7:0] look_handle,
+    input  wire        lookup_valid,
+    input  wire [47:0] lookup_da,
+    input  wire [47:0] lookup_sa,
+    input  wire [11:0] lookup_vid,
+    output wire        lookup_hit,
+    output wire [ 7:0] lookup_handle,
     // table operation
     input  wire        op_start,
     input  wire [ 2:0] op_code,
@@ -25,11 +25,11 @@ module lq_parse_str (
     output reg         op_done,
     output reg         op_ok,
     output reg         op_fail,
-    output reg  [ 9:0] op_res_index,
-    output reg  [47:0] op_res_mac,
-    output reg  [11:0] op_res_vid,
-    output reg         op_res_source,
-    output reg  [ 7:0] op_res_data,
+    output reg  [ 9:0] op_result_index,
+    output reg  [47:0] op_result_mac,
+    output reg  [11:0] op_result_vid,
+    output reg         op_result_source,
+    output reg  [ 7:0] op_result_data,
     output reg         init_done
 );
 
@@ -39,7 +39,7 @@ module lq_parse_str (
   // Way layout
   localparam integer WAY_MAC_LSB = 0;
   localparam integer WAY_VID_LSB = 48;
-  localparam integer WAY_SRC_BIT = 60;
+  localparam integer WAY_SOURCE_BIT = 60;
   localparam integer WAY_HANDLE_LSB = 61;
   localparam integer WAY_VALID_BIT = 69;
   localparam integer WAY_W = 70;
@@ -51,15 +51,15 @@ module lq_parse_str (
   localparam [2:0] OP_LOOKUP = 3'd3;
   localparam [2:0] OP_READ = 3'd4;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_READ = 3'd1;
-  localparam [2:0] ST_LATCH = 3'd2;
-  localparam [2:0] ST_DECIDE = 3'd3;
-  localparam [2:0] ST_WRITE = 3'd4;
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_READ = 3'd1;
+  localparam [2:0] STATE_LATCH = 3'd2;
+  localparam [2:0] STATE_DECIDE = 3'd3;
+  localparam [2:0] STATE_WRITE = 3'd4;
 
-  localparam [1:0] PH_OP_READ = 2'd0;
-  localparam [1:0] PH_DA_READ = 2'd2;
-  localparam [1:0] PH_SA_READ = 2'd3;
+  localparam [1:0] PHASE_OP_READ = 2'd0;
+  localparam [1:0] PHASE_DA_READ = 2'd2;
+  localparam [1:0] PHASE_SA_READ = 2'd3;
 
   // ==========================================================================
   // RAM and its schedule
@@ -70,8 +70,8 @@ module lq_parse_str (
   reg  [       ROW_W-1:0] op_row_q;
   reg                     op_write_q;
 
-  wire [LQ_STR_SET_W-1:0] da_set = lq_str_hash(look_da, look_vid, 1'b0);
-  wire [LQ_STR_SET_W-1:0] sa_set = lq_str_hash(look_sa, look_vid, 1'b1);
+  wire [LQ_STR_SET_W-1:0] da_set = lq_str_hash(lookup_da, lookup_vid, 1'b0);
+  wire [LQ_STR_SET_W-1:0] sa_set = lq_str_hash(lookup_sa, lookup_vid, 1'b1);
 
   reg                     ram_en;
   reg                     ram_we;
@@ -89,15 +89,15 @@ module lq_parse_str (
       ram_we    = 1'b1;
       ram_addr  = sweep_q;
       ram_wdata = {ROW_W{1'b0}};
-    end else if (look_valid && phase == PH_DA_READ) begin
+    end else if (lookup_valid && phase == PHASE_DA_READ) begin
       ram_en   = 1'b1;
       ram_addr = da_set;
-    end else if (look_valid && phase == PH_SA_READ) begin
+    end else if (lookup_valid && phase == PHASE_SA_READ) begin
       ram_en   = 1'b1;
       ram_addr = sa_set;
-    end else if (state_q == ST_READ && phase == PH_OP_READ) begin
+    end else if (state_q == STATE_READ && phase == PHASE_OP_READ) begin
       ram_en = 1'b1;
-    end else if (state_q == ST_WRITE && phase == PH_OP_READ && op_write_q) begin
+    end else if (state_q == STATE_WRITE && phase == PHASE_OP_READ && op_write_q) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
     end
@@ -137,9 +137,9 @@ module lq_parse_str (
   reg [ROW_W-1:0] da_row_q;
   reg [ROW_W-1:0] sa_row_q;
   reg [KEY_W-1:0] da_key_q;
-  reg [KEY_W-1:0] da_key_d;
+  reg [KEY_W-1:0] da_compare_key_q;
   reg [KEY_W-1:0] sa_key_q;
-  reg [KEY_W-1:0] sa_key_d;
+  reg [KEY_W-1:0] sa_compare_key_q;
   reg             da_hit_q;
   reg [      7:0] da_handle_q;
 
@@ -168,28 +168,28 @@ module lq_parse_str (
     end
   endfunction
 
-  wire [LQ_STR_WAYS-1:0] da_match = row_match(da_row_q, da_key_d);
-  wire [LQ_STR_WAYS-1:0] sa_match = row_match(sa_row_q, sa_key_d);
+  wire [LQ_STR_WAYS-1:0] da_match = row_match(da_row_q, da_compare_key_q);
+  wire [LQ_STR_WAYS-1:0] sa_match = row_match(sa_row_q, sa_compare_key_q);
 
   always @(posedge clk) begin
-    if (look_valid && phase == PH_DA_READ) begin
-      da_key_q <= {1'b0, look_vid, look_da};
-      sa_key_q <= {1'b1, look_vid, look_sa};
+    if (lookup_valid && phase == PHASE_DA_READ) begin
+      da_key_q <= {1'b0, lookup_vid, lookup_da};
+      sa_key_q <= {1'b1, lookup_vid, lookup_sa};
     end
-    if (phase == PH_SA_READ) begin
+    if (phase == PHASE_SA_READ) begin
       da_row_q <= ram_rdata;
-      da_key_d <= da_key_q;
+      da_compare_key_q <= da_key_q;
     end
     if (phase == 2'd0) begin
       sa_row_q    <= ram_rdata;
-      sa_key_d    <= sa_key_q;
+      sa_compare_key_q    <= sa_key_q;
       da_hit_q    <= |da_match;
       da_handle_q <= row_handle(da_row_q, da_match);
     end
   end
 
-  assign look_hit    = da_hit_q || (|sa_match);
-  assign look_handle = da_hit_q ? da_handle_q : row_handle(sa_row_q, sa_match);
+  assign lookup_hit    = da_hit_q || (|sa_match);
+  assign lookup_handle = da_hit_q ? da_handle_q : row_handle(sa_row_q, sa_match);
 
   // ==========================================================================
   // Table operations
@@ -271,26 +271,26 @@ module lq_parse_str (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
-      op_busy       <= 1'b0;
-      op_done       <= 1'b0;
-      op_ok         <= 1'b0;
-      op_fail       <= 1'b0;
-      op_res_index  <= 10'd0;
-      op_res_mac    <= 48'd0;
-      op_res_vid    <= 12'd0;
-      op_res_source <= 1'b0;
-      op_res_data   <= 8'd0;
-      op_write_q    <= 1'b0;
-      op_code_q     <= 3'd0;
-      op_way_q      <= 2'd0;
-      op_key_q      <= {KEY_W{1'b0}};
-      op_data_q     <= 8'd0;
-      op_set_q      <= {LQ_STR_SET_W{1'b0}};
+      state_q          <= STATE_IDLE;
+      op_busy          <= 1'b0;
+      op_done          <= 1'b0;
+      op_ok            <= 1'b0;
+      op_fail          <= 1'b0;
+      op_result_index  <= 10'd0;
+      op_result_mac    <= 48'd0;
+      op_result_vid    <= 12'd0;
+      op_result_source <= 1'b0;
+      op_result_data   <= 8'd0;
+      op_write_q       <= 1'b0;
+      op_code_q        <= 3'd0;
+      op_way_q         <= 2'd0;
+      op_key_q         <= {KEY_W{1'b0}};
+      op_data_q        <= 8'd0;
+      op_set_q         <= {LQ_STR_SET_W{1'b0}};
     end else begin
       op_done <= 1'b0;
       case (state_q)
-        ST_IDLE: begin
+        STATE_IDLE: begin
           if (op_start) begin
             op_busy <= 1'b1;
             op_code_q <= op_code;
@@ -300,49 +300,49 @@ module lq_parse_str (
             op_set_q <= (op_code == OP_READ) ? op_index[9:2] : lq_str_hash(
                 op_mac, op_vid, op_source
             );
-            state_q <= ST_READ;
+            state_q <= STATE_READ;
           end
         end
-        ST_READ: begin
-          if (init_done && phase == PH_OP_READ) begin
-            state_q <= ST_LATCH;
+        STATE_READ: begin
+          if (init_done && phase == PHASE_OP_READ) begin
+            state_q <= STATE_LATCH;
           end
         end
-        ST_LATCH: begin
-          state_q <= ST_DECIDE;
+        STATE_LATCH: begin
+          state_q <= STATE_DECIDE;
         end
-        ST_DECIDE: begin
-          op_write_q   <= decide_write;
-          op_ok        <= decide_ok;
-          op_fail      <= decide_fail;
-          op_res_index <= decide_index;
+        STATE_DECIDE: begin
+          op_write_q      <= decide_write;
+          op_ok           <= decide_ok;
+          op_fail         <= decide_fail;
+          op_result_index <= decide_index;
           if (op_code_q == OP_LOOKUP && (|op_match)) begin
-            op_res_data <= match_handle;
+            op_result_data <= match_handle;
           end
           if (op_code_q == OP_READ) begin
-            op_res_mac    <= read_way[WAY_MAC_LSB+:48];
-            op_res_vid    <= read_way[WAY_VID_LSB+:12];
-            op_res_source <= read_way[WAY_SRC_BIT];
-            op_res_data   <= read_way[WAY_HANDLE_LSB+:8];
+            op_result_mac    <= read_way[WAY_MAC_LSB+:48];
+            op_result_vid    <= read_way[WAY_VID_LSB+:12];
+            op_result_source <= read_way[WAY_SOURCE_BIT];
+            op_result_data   <= read_way[WAY_HANDLE_LSB+:8];
           end
-          state_q <= ST_WRITE;
+          state_q <= STATE_WRITE;
         end
-        ST_WRITE: begin
-          if (phase == PH_OP_READ) begin
+        STATE_WRITE: begin
+          if (phase == PHASE_OP_READ) begin
             op_busy <= 1'b0;
             op_done <= 1'b1;
-            state_q <= ST_IDLE;
+            state_q <= STATE_IDLE;
           end
         end
-        default: state_q <= ST_IDLE;
+        default: state_q <= STATE_IDLE;
       endcase
     end
   end
 
   always @(posedge clk) begin
-    if (state_q == ST_LATCH) begin
+    if (state_q == STATE_LATCH) begin
       op_row_q <= ram_rdata;
-    end else if (state_q == ST_DECIDE) begin
+    end else if (state_q == STATE_DECIDE) begin
       op_row_q <= decide_row;
     end
   end
