@@ -116,7 +116,7 @@ bind lq_fwd lq_fwd_chk u_lq_fwd_chk (
     .init_done     (init_done),
     .phase         (phase_q),
     .learn_fill    (u_mact.learn_fill_q),
-    .entries       (u_mact.cnt_entries),
+    .entries       (u_mact.count_entries),
     .ram_en        (u_mact.ram_en),
     .ram_we        (u_mact.ram_we),
     .mact_init_done(u_mact.init_done)

@@ -28,22 +28,22 @@ module lq_fwd (
   `include "lq_regs.vh"
 
   localparam integer VLAN_W = 2 * LQ_PMASK_W;
-  localparam [1:0] PH_LOOK_DA = 2'd0;
-  localparam [1:0] PH_LOOK_SA = 2'd1;
-  localparam [1:0] PH_VLAN_OP = 2'd2;
-  localparam [1:0] PH_GROUP = 2'd3;
-  localparam [1:0] PH_GROUP_OP = 2'd1;
+  localparam [1:0] PHASE_LOOKUP_DA = 2'd0;
+  localparam [1:0] PHASE_LOOKUP_SA = 2'd1;
+  localparam [1:0] PHASE_VLAN_OP = 2'd2;
+  localparam [1:0] PHASE_GROUP = 2'd3;
+  localparam [1:0] PHASE_GROUP_OP = 2'd1;
 
   localparam [1:0] CTRL_RESET = 2'b11;
   localparam [23:0] STEP_RESET = 24'h010000;
   localparam [2:0] PORT_RESET = 3'b111;
-  localparam integer PCFG_FWD = 0;
-  localparam integer PCFG_LEARN = 1;
-  localparam integer PCFG_INGR = 2;
+  localparam integer PORT_CONFIG_FORWARD = 0;
+  localparam integer PORT_CONFIG_LEARN = 1;
+  localparam integer PORT_CONFIG_INGRESS = 2;
 
-  localparam integer D_GROUP_BIT = 12;
-  localparam integer D_STATIC_BIT = 13;
-  localparam integer D_AGE_BIT = 14;
+  localparam integer DATA_GROUP_BIT = 12;
+  localparam integer DATA_STATIC_BIT = 13;
+  localparam integer DATA_AGE_BIT = 14;
 
   // ==========================================================================
   // Registers
@@ -56,14 +56,14 @@ module lq_fwd (
   reg  [15:0] mact_data_q;
   reg  [11:0] vlan_addr_q;
   reg  [VLAN_W-1:0] vlan_data_q;
-  reg  [ 7:0] grp_addr_q;
-  reg  [LQ_PMASK_W-1:0] grp_data_q;
+  reg  [ 7:0] group_addr_q;
+  reg  [LQ_PMASK_W-1:0] group_data_q;
 
   reg  [LQ_PMASK_W-1:0] fwd_ports;
   integer port_index;
   always @(*) begin
     for (port_index = 0; port_index < LQ_NPORT; port_index = port_index + 1) begin
-      fwd_ports[port_index] = port_cfg_q[port_index][PCFG_FWD];
+      fwd_ports[port_index] = port_cfg_q[port_index][PORT_CONFIG_FORWARD];
     end
   end
 
@@ -85,13 +85,13 @@ module lq_fwd (
   // A waits for phase 0, B holds the header through its slot, and the
   // result is formed in the next phase 0.
   reg                  a_valid_q;
-  reg  [LQ_PREC_W-1:0] a_rec_q;
+  reg  [LQ_PREC_W-1:0] a_record_q;
   reg                  b_valid_q;
-  reg  [LQ_PREC_W-1:0] b_rec_q;
+  reg  [LQ_PREC_W-1:0] b_record_q;
 
-  wire                 issue = a_valid_q && (phase_q == PH_LOOK_DA);
-  wire                 a_direct = a_rec_q[LQ_PREC_DIRECT_BIT];
-  wire                 b_direct = b_rec_q[LQ_PREC_DIRECT_BIT];
+  wire                 issue = a_valid_q && (phase_q == PHASE_LOOKUP_DA);
+  wire                 a_direct = a_record_q[LQ_PREC_DIRECT_BIT];
+  wire                 b_direct = b_record_q[LQ_PREC_DIRECT_BIT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,7 +99,7 @@ module lq_fwd (
       b_valid_q <= 1'b0;
     end else begin
       a_valid_q <= in_valid || (a_valid_q && !issue);
-      if (phase_q == PH_LOOK_DA) begin
+      if (phase_q == PHASE_LOOKUP_DA) begin
         b_valid_q <= issue;
       end
     end
@@ -107,10 +107,10 @@ module lq_fwd (
 
   always @(posedge clk) begin
     if (in_valid) begin
-      a_rec_q <= in_rec;
+      a_record_q <= in_rec;
     end
     if (issue) begin
-      b_rec_q <= a_rec_q;
+      b_record_q <= a_record_q;
     end
   end
 
@@ -125,93 +125,93 @@ module lq_fwd (
   wire        mact_done;
   wire        mact_ok;
   wire        mact_fail;
-  wire [12:0] mact_res_index;
-  wire [47:0] mact_res_mac;
-  wire [11:0] mact_res_vid;
-  wire [15:0] mact_res_data;
-  wire [31:0] cnt_learned;
-  wire [31:0] cnt_learn_fail;
-  wire [31:0] cnt_entries;
-  wire [31:0] cnt_aged;
-  wire        learn_fail_evt;
+  wire [12:0] mact_result_index;
+  wire [47:0] mact_result_mac;
+  wire [11:0] mact_result_vid;
+  wire [15:0] mact_result_data;
+  wire [31:0] count_learned;
+  wire [31:0] count_learn_fail;
+  wire [31:0] count_entries;
+  wire [31:0] count_aged;
+  wire        learn_fail_event;
   wire        mact_init_done;
   wire        mact_start;
 
   lq_fwd_mact u_mact (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .phase         (phase_q),
-      .look_da_valid (issue && !a_direct),
-      .look_da       (a_rec_q[LQ_PREC_DA_LSB+:LQ_PREC_DA_W]),
-      .look_da_vid   (a_rec_q[LQ_PREC_VID_LSB+:LQ_PREC_VID_W]),
-      .look_sa_valid (b_valid_q && (phase_q == PH_LOOK_SA) && !b_direct),
-      .look_sa       (b_rec_q[LQ_PREC_SA_LSB+:LQ_PREC_SA_W]),
-      .look_sa_vid   (b_rec_q[LQ_PREC_VID_LSB+:LQ_PREC_VID_W]),
-      .da_hit        (da_hit),
-      .da_data       (da_data),
-      .sa_hit        (sa_hit),
-      .sa_data       (sa_data),
-      .learn_valid   (learn_valid),
-      .learn_mac     (learn_mac),
-      .learn_vid     (learn_vid),
-      .learn_port    (learn_port),
-      .age_enable    (ctrl_q[1]),
-      .age_step      (age_step_q),
-      .op_start      (mact_start),
-      .op_code       (rb_wdata[2:0]),
-      .op_index      (rb_wdata[28:16]),
-      .op_mac        ({mact_key1_q[15:0], mact_key0_q}),
-      .op_vid        (mact_key1_q[27:16]),
-      .op_data       (mact_data_q),
-      .op_busy       (mact_busy),
-      .op_done       (mact_done),
-      .op_ok         (mact_ok),
-      .op_fail       (mact_fail),
-      .op_res_index  (mact_res_index),
-      .op_res_mac    (mact_res_mac),
-      .op_res_vid    (mact_res_vid),
-      .op_res_data   (mact_res_data),
-      .cnt_learned   (cnt_learned),
-      .cnt_learn_fail(cnt_learn_fail),
-      .cnt_entries   (cnt_entries),
-      .cnt_aged      (cnt_aged),
-      .learn_fail_evt(learn_fail_evt),
-      .init_done     (mact_init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phase           (phase_q),
+      .lookup_da_valid (issue && !a_direct),
+      .lookup_da       (a_record_q[LQ_PREC_DA_LSB+:LQ_PREC_DA_W]),
+      .lookup_da_vid   (a_record_q[LQ_PREC_VID_LSB+:LQ_PREC_VID_W]),
+      .lookup_sa_valid (b_valid_q && (phase_q == PHASE_LOOKUP_SA) && !b_direct),
+      .lookup_sa       (b_record_q[LQ_PREC_SA_LSB+:LQ_PREC_SA_W]),
+      .lookup_sa_vid   (b_record_q[LQ_PREC_VID_LSB+:LQ_PREC_VID_W]),
+      .da_hit          (da_hit),
+      .da_data         (da_data),
+      .sa_hit          (sa_hit),
+      .sa_data         (sa_data),
+      .learn_valid     (learn_valid),
+      .learn_mac       (learn_mac),
+      .learn_vid       (learn_vid),
+      .learn_port      (learn_port),
+      .age_enable      (ctrl_q[1]),
+      .age_step        (age_step_q),
+      .op_start        (mact_start),
+      .op_code         (rb_wdata[2:0]),
+      .op_index        (rb_wdata[28:16]),
+      .op_mac          ({mact_key1_q[15:0], mact_key0_q}),
+      .op_vid          (mact_key1_q[27:16]),
+      .op_data         (mact_data_q),
+      .op_busy         (mact_busy),
+      .op_done         (mact_done),
+      .op_ok           (mact_ok),
+      .op_fail         (mact_fail),
+      .op_result_index (mact_result_index),
+      .op_result_mac   (mact_result_mac),
+      .op_result_vid   (mact_result_vid),
+      .op_result_data  (mact_result_data),
+      .count_learned   (count_learned),
+      .count_learn_fail(count_learn_fail),
+      .count_entries   (count_entries),
+      .count_aged      (count_aged),
+      .learn_fail_event(learn_fail_event),
+      .init_done       (mact_init_done)
   );
 
   // ==========================================================================
   // VLAN table and group masks
   // ==========================================================================
-  reg                   vlan_pending_q;
-  reg                   vlan_write_q;
-  reg                   vlan_read_back_q;
-  reg                   grp_pending_q;
-  reg                   grp_write_q;
-  reg                   grp_read_back_q;
-  reg  [  LQ_VID_W-1:0] vlan_sweep_q;
-  reg                   vlan_init_q;
-  reg  [LQ_GROUP_W-1:0] grp_sweep_q;
-  reg                   grp_init_q;
+  reg vlan_pending_q;
+  reg vlan_write_q;
+  reg vlan_readback_q;
+  reg group_pending_q;
+  reg group_write_q;
+  reg group_readback_q;
+  reg [LQ_VID_W-1:0] vlan_sweep_q;
+  reg vlan_init_q;
+  reg [LQ_GROUP_W-1:0] group_sweep_q;
+  reg group_init_q;
 
-  wire                  vlan_op_go = vlan_pending_q && (phase_q == PH_VLAN_OP) && vlan_init_q;
-  wire                  grp_op_go = grp_pending_q && (phase_q == PH_GROUP_OP) && grp_init_q;
-  wire                  grp_look = b_valid_q && (phase_q == PH_GROUP);
+  wire vlan_op_go = vlan_pending_q && (phase_q == PHASE_VLAN_OP) && vlan_init_q;
+  wire group_op_go = group_pending_q && (phase_q == PHASE_GROUP_OP) && group_init_q;
+  wire group_lookup = b_valid_q && (phase_q == PHASE_GROUP);
 
-  reg                   vlan_en;
-  reg                   vlan_we;
-  reg  [  LQ_VID_W-1:0] vlan_addr;
-  reg  [    VLAN_W-1:0] vlan_wdata;
-  wire [    VLAN_W-1:0] vlan_rdata;
-  reg                   grp_en;
-  reg                   grp_we;
-  reg  [LQ_GROUP_W-1:0] grp_addr;
-  reg  [LQ_PMASK_W-1:0] grp_wdata;
-  wire [LQ_PMASK_W-1:0] grp_rdata;
+  reg vlan_en;
+  reg vlan_we;
+  reg [LQ_VID_W-1:0] vlan_addr;
+  reg [VLAN_W-1:0] vlan_wdata;
+  wire [VLAN_W-1:0] vlan_rdata;
+  reg group_en;
+  reg group_we;
+  reg [LQ_GROUP_W-1:0] group_addr;
+  reg [LQ_PMASK_W-1:0] group_wdata;
+  wire [LQ_PMASK_W-1:0] group_rdata;
 
   always @(*) begin
     vlan_en    = 1'b0;
     vlan_we    = 1'b0;
-    vlan_addr  = a_rec_q[LQ_PREC_VID_LSB+:LQ_PREC_VID_W];
+    vlan_addr  = a_record_q[LQ_PREC_VID_LSB+:LQ_PREC_VID_W];
     vlan_wdata = vlan_data_q;
     if (!vlan_init_q) begin
       vlan_en    = 1'b1;
@@ -228,21 +228,21 @@ module lq_fwd (
   end
 
   always @(*) begin
-    grp_en    = 1'b0;
-    grp_we    = 1'b0;
-    grp_addr  = da_data[11:4];
-    grp_wdata = grp_data_q;
-    if (!grp_init_q) begin
-      grp_en    = 1'b1;
-      grp_we    = 1'b1;
-      grp_addr  = grp_sweep_q;
-      grp_wdata = {LQ_PMASK_W{1'b0}};
-    end else if (grp_look) begin
-      grp_en = 1'b1;
-    end else if (grp_op_go) begin
-      grp_en   = 1'b1;
-      grp_we   = grp_write_q;
-      grp_addr = grp_addr_q;
+    group_en    = 1'b0;
+    group_we    = 1'b0;
+    group_addr  = da_data[11:4];
+    group_wdata = group_data_q;
+    if (!group_init_q) begin
+      group_en    = 1'b1;
+      group_we    = 1'b1;
+      group_addr  = group_sweep_q;
+      group_wdata = {LQ_PMASK_W{1'b0}};
+    end else if (group_lookup) begin
+      group_en = 1'b1;
+    end else if (group_op_go) begin
+      group_en   = 1'b1;
+      group_we   = group_write_q;
+      group_addr = group_addr_q;
     end
   end
 
@@ -262,30 +262,30 @@ module lq_fwd (
   lq_ram_1p #(
       .DEPTH(LQ_NGROUP),
       .WIDTH(LQ_PMASK_W)
-  ) u_grp_ram (
+  ) u_group_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (grp_en),
-      .we   (grp_we),
-      .addr (grp_addr),
-      .wdata(grp_wdata),
-      .rdata(grp_rdata)
+      .en   (group_en),
+      .we   (group_we),
+      .addr (group_addr),
+      .wdata(group_wdata),
+      .rdata(group_rdata)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vlan_sweep_q <= {LQ_VID_W{1'b0}};
-      vlan_init_q  <= 1'b0;
-      grp_sweep_q  <= {LQ_GROUP_W{1'b0}};
-      grp_init_q   <= 1'b0;
+      vlan_sweep_q  <= {LQ_VID_W{1'b0}};
+      vlan_init_q   <= 1'b0;
+      group_sweep_q <= {LQ_GROUP_W{1'b0}};
+      group_init_q  <= 1'b0;
     end else begin
       if (!vlan_init_q) begin
         vlan_sweep_q <= vlan_sweep_q + 1'b1;
         vlan_init_q  <= (vlan_sweep_q == {LQ_VID_W{1'b1}});
       end
-      if (!grp_init_q) begin
-        grp_sweep_q <= grp_sweep_q + 1'b1;
-        grp_init_q  <= (grp_sweep_q == {LQ_GROUP_W{1'b1}});
+      if (!group_init_q) begin
+        group_sweep_q <= group_sweep_q + 1'b1;
+        group_init_q  <= (group_sweep_q == {LQ_GROUP_W{1'b1}});
       end
     end
   end
@@ -293,7 +293,7 @@ module lq_fwd (
   // VLAN entry of the header in B, read in phase 0, held from phase 2
   reg [VLAN_W-1:0] vlan_entry_q;
   always @(posedge clk) begin
-    if (b_valid_q && phase_q == PH_LOOK_SA) begin
+    if (b_valid_q && phase_q == PHASE_LOOKUP_SA) begin
       vlan_entry_q <= vlan_rdata;
     end
   end
@@ -301,7 +301,7 @@ module lq_fwd (
   // ==========================================================================
   // Destination set, phase 0 of the next slot
   // ==========================================================================
-  wire    [ LQ_PORT_W-1:0] src = b_rec_q[LQ_PREC_PORT_LSB+:LQ_PREC_PORT_W];
+  wire    [ LQ_PORT_W-1:0] src = b_record_q[LQ_PREC_PORT_LSB+:LQ_PREC_PORT_W];
   wire    [LQ_PMASK_W-1:0] src_bit = {{(LQ_PMASK_W - 1) {1'b0}}, 1'b1} << src;
   reg     [           2:0] src_cfg;
   integer                  src_index;
@@ -316,33 +316,33 @@ module lq_fwd (
   wire [LQ_PMASK_W-1:0] members = vlan_entry_q[LQ_PMASK_W-1:0];
   wire [LQ_PMASK_W-1:0] untagged = vlan_entry_q[LQ_PMASK_W+:LQ_PMASK_W];
   // I/G bit: first address byte, bit 0
-  wire                  da_group_addr = b_rec_q[LQ_PREC_DA_LSB+40];
-  wire                  sa_group_addr = b_rec_q[LQ_PREC_SA_LSB+40];
-  wire                  b_short = b_rec_q[LQ_PREC_SHORT_BIT];
-  wire [ LQ_DROP_W-1:0] in_drop = b_rec_q[LQ_PREC_DROP_LSB+:LQ_PREC_DROP_W];
+  wire                  da_group_addr = b_record_q[LQ_PREC_DA_LSB+40];
+  wire                  sa_group_addr = b_record_q[LQ_PREC_SA_LSB+40];
+  wire                  b_short = b_record_q[LQ_PREC_SHORT_BIT];
+  wire [ LQ_DROP_W-1:0] in_drop = b_record_q[LQ_PREC_DROP_LSB+:LQ_PREC_DROP_W];
   wire [LQ_PMASK_W-1:0] unicast_bit = {{(LQ_PMASK_W - 1) {1'b0}}, 1'b1} << da_data[3:0];
 
   reg  [LQ_PMASK_W-1:0] lookup_mask;
   always @(*) begin
-    if (!da_group_addr && da_hit && !da_data[D_GROUP_BIT]) begin
+    if (!da_group_addr && da_hit && !da_data[DATA_GROUP_BIT]) begin
       lookup_mask = unicast_bit;
-    end else if (da_group_addr && da_hit && da_data[D_GROUP_BIT]) begin
-      lookup_mask = grp_rdata;
+    end else if (da_group_addr && da_hit && da_data[DATA_GROUP_BIT]) begin
+      lookup_mask = group_rdata;
     end else begin
       lookup_mask = members;
     end
   end
 
-  wire [LQ_PMASK_W-1:0] direct_mask = b_rec_q[LQ_PREC_DMASK_LSB+:LQ_PREC_DMASK_W];
+  wire [LQ_PMASK_W-1:0] direct_mask = b_record_q[LQ_PREC_DMASK_LSB+:LQ_PREC_DMASK_W];
   wire [LQ_PMASK_W-1:0] dest_mask = (b_direct ? direct_mask : (lookup_mask & members)) &
                                     fwd_ports & ~src_bit;
-  wire ingress_refused = !b_direct && src_cfg[PCFG_INGR] && !(|(members & src_bit));
+  wire ingress_refused = !b_direct && src_cfg[PORT_CONFIG_INGRESS] && !(|(members & src_bit));
 
   reg [LQ_DROP_W-1:0] drop;
   always @(*) begin
     if (in_drop != LQ_DROP_NONE) begin
       drop = in_drop;
-    end else if (!src_cfg[PCFG_FWD]) begin
+    end else if (!src_cfg[PORT_CONFIG_FORWARD]) begin
       drop = LQ_DROP_PORT_OFF;
     end else if (ingress_refused) begin
       drop = LQ_DROP_VLAN;
@@ -353,19 +353,19 @@ module lq_fwd (
     end
   end
 
-  wire sa_stale = !sa_hit || (!sa_data[D_STATIC_BIT] && (sa_data[3:0] != src || !sa_data[D_AGE_BIT]));
-  wire learn = !b_direct && !b_short && !sa_group_addr && ctrl_q[0] && src_cfg[PCFG_LEARN] && sa_stale;
+  wire sa_stale = !sa_hit || (!sa_data[DATA_STATIC_BIT] && (sa_data[3:0] != src || !sa_data[DATA_AGE_BIT]));
+  wire learn = !b_direct && !b_short && !sa_group_addr && ctrl_q[0] && src_cfg[PORT_CONFIG_LEARN] && sa_stale;
 
   reg [LQ_PREC_W-1:0] result;
   always @(*) begin
-    result = b_rec_q;
+    result = b_record_q;
     result[LQ_PREC_DMASK_LSB+:LQ_PREC_DMASK_W] = (drop == LQ_DROP_NONE) ? dest_mask : {LQ_PMASK_W{1'b0}};
     result[LQ_PREC_UNTAG_LSB+:LQ_PREC_UNTAG_W] = untagged;
     result[LQ_PREC_LEARN_BIT] = learn;
     result[LQ_PREC_DROP_LSB+:LQ_PREC_DROP_W] = drop;
   end
 
-  wire out_load = b_valid_q && (phase_q == PH_LOOK_DA);
+  wire out_load = b_valid_q && (phase_q == PHASE_LOOKUP_DA);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,15 +427,15 @@ module lq_fwd (
         LQ_VLAN_DATA[11:0]:
         read_value = {5'd0, vlan_data_q[LQ_PMASK_W+:LQ_PMASK_W], 5'd0, vlan_data_q[LQ_PMASK_W-1:0]};
         LQ_VLAN_CMD[11:0]: read_value = 32'd0;
-        LQ_VLAN_STATUS[11:0]: read_value = {31'd0, vlan_pending_q || vlan_read_back_q};
-        LQ_GRP_ADDR[11:0]: read_value = {24'd0, grp_addr_q};
-        LQ_GRP_DATA[11:0]: read_value = {21'd0, grp_data_q};
+        LQ_VLAN_STATUS[11:0]: read_value = {31'd0, vlan_pending_q || vlan_readback_q};
+        LQ_GRP_ADDR[11:0]: read_value = {24'd0, group_addr_q};
+        LQ_GRP_DATA[11:0]: read_value = {21'd0, group_data_q};
         LQ_GRP_CMD[11:0]: read_value = 32'd0;
-        LQ_GRP_STATUS[11:0]: read_value = {31'd0, grp_pending_q || grp_read_back_q};
-        LQ_FWD_LEARNED[11:0]: read_value = cnt_learned;
-        LQ_FWD_LEARN_FAIL[11:0]: read_value = cnt_learn_fail;
-        LQ_FWD_ENTRIES[11:0]: read_value = cnt_entries;
-        LQ_FWD_AGED[11:0]: read_value = cnt_aged;
+        LQ_GRP_STATUS[11:0]: read_value = {31'd0, group_pending_q || group_readback_q};
+        LQ_FWD_LEARNED[11:0]: read_value = count_learned;
+        LQ_FWD_LEARN_FAIL[11:0]: read_value = count_learn_fail;
+        LQ_FWD_ENTRIES[11:0]: read_value = count_entries;
+        LQ_FWD_AGED[11:0]: read_value = count_aged;
         default: mapped = 1'b0;
       endcase
     end
@@ -464,12 +464,12 @@ module lq_fwd (
       vlan_data_q      <= {VLAN_W{1'b0}};
       vlan_pending_q   <= 1'b0;
       vlan_write_q     <= 1'b0;
-      vlan_read_back_q <= 1'b0;
-      grp_addr_q       <= 8'd0;
-      grp_data_q       <= {LQ_PMASK_W{1'b0}};
-      grp_pending_q    <= 1'b0;
-      grp_write_q      <= 1'b0;
-      grp_read_back_q  <= 1'b0;
+      vlan_readback_q  <= 1'b0;
+      group_addr_q     <= 8'd0;
+      group_data_q     <= {LQ_PMASK_W{1'b0}};
+      group_pending_q  <= 1'b0;
+      group_write_q    <= 1'b0;
+      group_readback_q <= 1'b0;
       rb_ack           <= 1'b0;
       rb_err           <= 1'b0;
       rb_rdata         <= 32'd0;
@@ -493,8 +493,8 @@ module lq_fwd (
           LQ_MACT_DATA[11:0]: mact_data_q <= rb_wdata[15:0];
           LQ_VLAN_ADDR[11:0]: vlan_addr_q <= rb_wdata[11:0];
           LQ_VLAN_DATA[11:0]: vlan_data_q <= {rb_wdata[16+:LQ_PMASK_W], rb_wdata[LQ_PMASK_W-1:0]};
-          LQ_GRP_ADDR[11:0]: grp_addr_q <= rb_wdata[7:0];
-          LQ_GRP_DATA[11:0]: grp_data_q <= rb_wdata[LQ_PMASK_W-1:0];
+          LQ_GRP_ADDR[11:0]: group_addr_q <= rb_wdata[7:0];
+          LQ_GRP_DATA[11:0]: group_data_q <= rb_wdata[LQ_PMASK_W-1:0];
           default: ;
         endcase
       end
@@ -508,43 +508,43 @@ module lq_fwd (
       if (mact_done) begin
         mact_ok_q    <= mact_ok;
         mact_fail_q  <= mact_fail;
-        mact_index_q <= mact_res_index;
+        mact_index_q <= mact_result_index;
         if (mact_ok && mact_op_q == LQ_TBL_OP_LOOKUP[2:0]) begin
-          mact_data_q <= mact_res_data;
+          mact_data_q <= mact_result_data;
         end
         if (mact_op_q == LQ_TBL_OP_READ[2:0]) begin
-          mact_key0_q <= mact_res_mac[31:0];
-          mact_key1_q <= {mact_res_vid, mact_res_mac[47:32]};
-          mact_data_q <= mact_res_data;
+          mact_key0_q <= mact_result_mac[31:0];
+          mact_key1_q <= {mact_result_vid, mact_result_mac[47:32]};
+          mact_data_q <= mact_result_data;
         end
       end
 
       // VLAN table operation
-      if (wr && rb_addr == LQ_VLAN_CMD[11:0] && !vlan_pending_q && !vlan_read_back_q) begin
+      if (wr && rb_addr == LQ_VLAN_CMD[11:0] && !vlan_pending_q && !vlan_readback_q) begin
         vlan_pending_q <= 1'b1;
         vlan_write_q   <= rb_wdata[0];
       end
       if (vlan_op_go) begin
-        vlan_pending_q   <= 1'b0;
-        vlan_read_back_q <= !vlan_write_q;
+        vlan_pending_q  <= 1'b0;
+        vlan_readback_q <= !vlan_write_q;
       end
-      if (vlan_read_back_q) begin
-        vlan_read_back_q <= 1'b0;
-        vlan_data_q      <= vlan_rdata;
+      if (vlan_readback_q) begin
+        vlan_readback_q <= 1'b0;
+        vlan_data_q     <= vlan_rdata;
       end
 
       // group mask operation
-      if (wr && rb_addr == LQ_GRP_CMD[11:0] && !grp_pending_q && !grp_read_back_q) begin
-        grp_pending_q <= 1'b1;
-        grp_write_q   <= rb_wdata[0];
+      if (wr && rb_addr == LQ_GRP_CMD[11:0] && !group_pending_q && !group_readback_q) begin
+        group_pending_q <= 1'b1;
+        group_write_q   <= rb_wdata[0];
       end
-      if (grp_op_go) begin
-        grp_pending_q   <= 1'b0;
-        grp_read_back_q <= !grp_write_q;
+      if (group_op_go) begin
+        group_pending_q  <= 1'b0;
+        group_readback_q <= !group_write_q;
       end
-      if (grp_read_back_q) begin
-        grp_read_back_q <= 1'b0;
-        grp_data_q      <= grp_rdata;
+      if (group_readback_q) begin
+        group_readback_q <= 1'b0;
+        group_data_q     <= group_rdata;
       end
     end
   end
@@ -555,9 +555,9 @@ module lq_fwd (
   reg [LQ_IRQ_W-1:0] irq_bits;
   always @(*) begin
     irq_bits = {LQ_IRQ_W{1'b0}};
-    irq_bits[LQ_IRQB_LEARN_FAIL] = learn_fail_evt;
+    irq_bits[LQ_IRQB_LEARN_FAIL] = learn_fail_event;
   end
   assign irq_evt   = irq_bits;
-  assign init_done = mact_init_done && vlan_init_q && grp_init_q;
+  assign init_done = mact_init_done && vlan_init_q && group_init_q;
 
 endmodule

@@ -7,12 +7,12 @@ module lq_fwd_mact (
     input  wire        rst_n,
     input  wire [ 1:0] phase,
     // header lookups: DA key in phase 0, SA key in phase 1
-    input  wire        look_da_valid,
-    input  wire [47:0] look_da,
-    input  wire [11:0] look_da_vid,
-    input  wire        look_sa_valid,
-    input  wire [47:0] look_sa,
-    input  wire [11:0] look_sa_vid,
+    input  wire        lookup_da_valid,
+    input  wire [47:0] lookup_da,
+    input  wire [11:0] lookup_da_vid,
+    input  wire        lookup_sa_valid,
+    input  wire [47:0] lookup_sa,
+    input  wire [11:0] lookup_sa_vid,
     output reg         da_hit,
     output reg  [15:0] da_data,
     output reg         sa_hit,
@@ -36,16 +36,16 @@ module lq_fwd_mact (
     output reg         op_done,
     output reg         op_ok,
     output reg         op_fail,
-    output reg  [12:0] op_res_index,
-    output reg  [47:0] op_res_mac,
-    output reg  [11:0] op_res_vid,
-    output reg  [15:0] op_res_data,
+    output reg  [12:0] op_result_index,
+    output reg  [47:0] op_result_mac,
+    output reg  [11:0] op_result_vid,
+    output reg  [15:0] op_result_data,
     // counters and events
-    output reg  [31:0] cnt_learned,
-    output reg  [31:0] cnt_learn_fail,
-    output reg  [31:0] cnt_entries,
-    output reg  [31:0] cnt_aged,
-    output reg         learn_fail_evt,
+    output reg  [31:0] count_learned,
+    output reg  [31:0] count_learn_fail,
+    output reg  [31:0] count_entries,
+    output reg  [31:0] count_aged,
+    output reg         learn_fail_event,
     output reg         init_done
 );
 
@@ -58,24 +58,24 @@ module lq_fwd_mact (
   localparam integer WAY_DATA_LSB = 60;
   localparam integer WAY_W = 76;
   localparam integer ROW_W = WAY_W * LQ_MAC_WAYS;
-  localparam integer D_STATIC_BIT = 13;
-  localparam integer D_AGE_BIT = 14;
-  localparam integer D_VALID_BIT = 15;
+  localparam integer DATA_STATIC_BIT = 13;
+  localparam integer DATA_AGE_BIT = 14;
+  localparam integer DATA_VALID_BIT = 15;
 
-  localparam [1:0] PH_DA = 2'd0;
-  localparam [1:0] PH_SA = 2'd1;
-  localparam [1:0] PH_READ = 2'd2;
-  localparam [1:0] PH_WRITE = 2'd3;
+  localparam [1:0] PHASE_DA = 2'd0;
+  localparam [1:0] PHASE_SA = 2'd1;
+  localparam [1:0] PHASE_READ = 2'd2;
+  localparam [1:0] PHASE_WRITE = 2'd3;
 
   // engine operations
-  localparam [2:0] K_LEARN = 3'd0;
-  localparam [2:0] K_INSERT = 3'd1;
-  localparam [2:0] K_DELETE = 3'd2;
-  localparam [2:0] K_LOOKUP = 3'd3;
-  localparam [2:0] K_READ = 3'd4;
-  localparam [2:0] K_FLUSH = 3'd5;
-  localparam [2:0] K_AGE = 3'd6;
-  localparam [2:0] K_BAD = 3'd7;
+  localparam [2:0] KIND_LEARN = 3'd0;
+  localparam [2:0] KIND_INSERT = 3'd1;
+  localparam [2:0] KIND_DELETE = 3'd2;
+  localparam [2:0] KIND_LOOKUP = 3'd3;
+  localparam [2:0] KIND_READ = 3'd4;
+  localparam [2:0] KIND_FLUSH = 3'd5;
+  localparam [2:0] KIND_AGE = 3'd6;
+  localparam [2:0] KIND_BAD = 3'd7;
 
   localparam integer LEARN_DEPTH = 16;
   localparam integer LEARN_PTR_W = 4;
@@ -180,27 +180,27 @@ module lq_fwd_mact (
 
   always @(*) begin
     issue      = 1'b0;
-    issue_kind = K_LEARN;
+    issue_kind = KIND_LEARN;
     issue_set  = lq_mac_hash(learn_key[47:0], learn_key[59:48]);
     issue_key  = learn_key;
     issue_data = {12'd0, learn_head[63:60]};
     issue_way  = 2'd0;
-    if (init_done && phase == PH_READ) begin
+    if (init_done && phase == PHASE_READ) begin
       if (req_pending_q) begin
         issue = 1'b1;
         issue_kind = req_kind_q;
-        issue_set = (req_kind_q == K_READ) ? req_index_q[12:2] :
+        issue_set = (req_kind_q == KIND_READ) ? req_index_q[12:2] :
             lq_mac_hash(req_key_q[47:0], req_key_q[59:48]);
         issue_key = req_key_q;
         issue_data = req_data_q;
         issue_way = req_index_q[1:0];
       end else if (flush_wait && (learn_empty || flush_run_q != 2'd2)) begin
         issue      = 1'b1;
-        issue_kind = K_FLUSH;
+        issue_kind = KIND_FLUSH;
         issue_set  = flush_set_q;
       end else if (age_pending_q && !flush_wait && (age_turn_q || learn_empty)) begin
         issue      = 1'b1;
-        issue_kind = K_AGE;
+        issue_kind = KIND_AGE;
         issue_set  = age_set_q;
       end else if (!learn_empty) begin
         issue = 1'b1;
@@ -209,9 +209,9 @@ module lq_fwd_mact (
   end
 
   assign req_take   = issue && req_pending_q;
-  assign age_take   = issue && issue_kind == K_AGE;
-  assign learn_pop  = issue && issue_kind == K_LEARN;
-  assign flush_take = issue && issue_kind == K_FLUSH;
+  assign age_take   = issue && issue_kind == KIND_AGE;
+  assign learn_pop  = issue && issue_kind == KIND_LEARN;
+  assign flush_take = issue && issue_kind == KIND_FLUSH;
 
   // Aging and learning alternate while both wait, so neither starves.
   always @(posedge clk or negedge rst_n) begin
@@ -240,10 +240,10 @@ module lq_fwd_mact (
   // RAM
   // ==========================================================================
   reg  [LQ_MAC_SET_W-1:0] sweep_q;
-  reg                     w_valid_q;
-  reg                     w_write_q;
-  reg  [LQ_MAC_SET_W-1:0] w_set_q;
-  reg  [       ROW_W-1:0] w_new_row_q;
+  reg                     write_valid_q;
+  reg                     write_needed_q;
+  reg  [LQ_MAC_SET_W-1:0] write_set_q;
+  reg  [       ROW_W-1:0] write_new_row_q;
 
   reg                     ram_en;
   reg                     ram_we;
@@ -255,7 +255,7 @@ module lq_fwd_mact (
     ram_en    = 1'b0;
     ram_we    = 1'b0;
     ram_addr  = issue_set;
-    ram_wdata = w_new_row_q;
+    ram_wdata = write_new_row_q;
     if (!init_done) begin
       ram_en    = 1'b1;
       ram_we    = 1'b1;
@@ -263,21 +263,21 @@ module lq_fwd_mact (
       ram_wdata = {ROW_W{1'b0}};
     end else begin
       case (phase)
-        PH_DA: begin
-          ram_en   = look_da_valid;
-          ram_addr = lq_mac_hash(look_da, look_da_vid);
+        PHASE_DA: begin
+          ram_en   = lookup_da_valid;
+          ram_addr = lq_mac_hash(lookup_da, lookup_da_vid);
         end
-        PH_SA: begin
-          ram_en   = look_sa_valid;
-          ram_addr = lq_mac_hash(look_sa, look_sa_vid);
+        PHASE_SA: begin
+          ram_en   = lookup_sa_valid;
+          ram_addr = lq_mac_hash(lookup_sa, lookup_sa_vid);
         end
-        PH_READ: begin
+        PHASE_READ: begin
           ram_en = issue;
         end
         default: begin
-          ram_en   = w_valid_q && w_write_q;
+          ram_en   = write_valid_q && write_needed_q;
           ram_we   = 1'b1;
-          ram_addr = w_set_q;
+          ram_addr = write_set_q;
         end
       endcase
     end
@@ -317,7 +317,7 @@ module lq_fwd_mact (
     integer way;
     begin
       for (way = 0; way < LQ_MAC_WAYS; way = way + 1) begin
-        row_match[way] = row[way*WAY_W+WAY_DATA_LSB+D_VALID_BIT] && (row[way*WAY_W+:KEY_W] == key);
+        row_match[way] = row[way*WAY_W+WAY_DATA_LSB+DATA_VALID_BIT] && (row[way*WAY_W+:KEY_W] == key);
       end
     end
   endfunction
@@ -341,27 +341,27 @@ module lq_fwd_mact (
   reg [ROW_W-1:0] da_row_q;
   reg [ROW_W-1:0] sa_row_q;
   reg [KEY_W-1:0] da_key_q;
-  reg [KEY_W-1:0] da_key_d;
+  reg [KEY_W-1:0] da_compare_key_q;
   reg [KEY_W-1:0] sa_key_q;
-  reg [KEY_W-1:0] sa_key_d;
+  reg [KEY_W-1:0] sa_compare_key_q;
 
-  wire [LQ_MAC_WAYS-1:0] da_match = row_match(da_row_q, da_key_d);
-  wire [LQ_MAC_WAYS-1:0] sa_match = row_match(sa_row_q, sa_key_d);
+  wire [LQ_MAC_WAYS-1:0] da_match = row_match(da_row_q, da_compare_key_q);
+  wire [LQ_MAC_WAYS-1:0] sa_match = row_match(sa_row_q, sa_compare_key_q);
   wire [1:0] da_way = lowest(da_match);
   wire [1:0] sa_way = lowest(sa_match);
 
   always @(posedge clk) begin
-    if (phase == PH_DA) begin
-      da_key_q <= {look_da_vid, look_da};
+    if (phase == PHASE_DA) begin
+      da_key_q <= {lookup_da_vid, lookup_da};
     end
-    if (phase == PH_SA) begin
-      sa_key_q <= {look_sa_vid, look_sa};
+    if (phase == PHASE_SA) begin
+      sa_key_q <= {lookup_sa_vid, lookup_sa};
       da_row_q <= ram_rdata;
-      da_key_d <= da_key_q;
+      da_compare_key_q <= da_key_q;
     end
-    if (phase == PH_READ) begin
+    if (phase == PHASE_READ) begin
       sa_row_q <= ram_rdata;
-      sa_key_d <= sa_key_q;
+      sa_compare_key_q <= sa_key_q;
     end
   end
 
@@ -372,11 +372,11 @@ module lq_fwd_mact (
       sa_hit  <= 1'b0;
       sa_data <= 16'd0;
     end else begin
-      if (phase == PH_READ) begin
+      if (phase == PHASE_READ) begin
         da_hit  <= |da_match;
         da_data <= da_row_q[da_way*WAY_W+WAY_DATA_LSB+:16];
       end
-      if (phase == PH_WRITE) begin
+      if (phase == PHASE_WRITE) begin
         sa_hit  <= |sa_match;
         sa_data <= sa_row_q[sa_way*WAY_W+WAY_DATA_LSB+:16];
       end
@@ -386,62 +386,62 @@ module lq_fwd_mact (
   // ==========================================================================
   // Engine: read stage (phase 2 to 3)
   // ==========================================================================
-  reg                    r_valid_q;
-  reg [             2:0] r_kind_q;
-  reg [LQ_MAC_SET_W-1:0] r_set_q;
-  reg [       KEY_W-1:0] r_key_q;
-  reg [            15:0] r_data_q;
-  reg [             1:0] r_way_q;
+  reg                    read_valid_q;
+  reg [             2:0] read_kind_q;
+  reg [LQ_MAC_SET_W-1:0] read_set_q;
+  reg [       KEY_W-1:0] read_key_q;
+  reg [            15:0] read_data_q;
+  reg [             1:0] read_way_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_valid_q <= 1'b0;
-      r_kind_q  <= K_LEARN;
-      r_set_q   <= {LQ_MAC_SET_W{1'b0}};
-      r_key_q   <= {KEY_W{1'b0}};
-      r_data_q  <= 16'd0;
-      r_way_q   <= 2'd0;
-    end else if (phase == PH_READ) begin
-      r_valid_q <= issue;
-      r_kind_q  <= issue_kind;
-      r_set_q   <= issue_set;
-      r_key_q   <= issue_key;
-      r_data_q  <= issue_data;
-      r_way_q   <= issue_way;
+      read_valid_q <= 1'b0;
+      read_kind_q  <= KIND_LEARN;
+      read_set_q   <= {LQ_MAC_SET_W{1'b0}};
+      read_key_q   <= {KEY_W{1'b0}};
+      read_data_q  <= 16'd0;
+      read_way_q   <= 2'd0;
+    end else if (phase == PHASE_READ) begin
+      read_valid_q <= issue;
+      read_kind_q  <= issue_kind;
+      read_set_q   <= issue_set;
+      read_key_q   <= issue_key;
+      read_data_q  <= issue_data;
+      read_way_q   <= issue_way;
     end
   end
 
   // A write of the previous operation lands in the same phase 3 in which
   // this operation's row arrives, so the written row is forwarded.
-  wire                   bypass = w_valid_q && w_write_q && (w_set_q == r_set_q);
-  wire [      ROW_W-1:0] r_row = bypass ? w_new_row_q : ram_rdata;
+  wire                   bypass = write_valid_q && write_needed_q && (write_set_q == read_set_q);
+  wire [      ROW_W-1:0] read_row = bypass ? write_new_row_q : ram_rdata;
 
   // ==========================================================================
   // Engine: decide and write stage (phase 3 to the next phase 3)
   // ==========================================================================
-  reg  [            2:0] w_kind_q;
-  reg  [      KEY_W-1:0] w_key_q;
-  reg  [           15:0] w_data_q;
-  reg  [            1:0] w_way_q;
-  reg  [      ROW_W-1:0] w_row_q;
-  reg  [LQ_MAC_WAYS-1:0] w_match_q;
-  reg  [LQ_MAC_WAYS-1:0] w_free_q;
+  reg  [            2:0] write_kind_q;
+  reg  [      KEY_W-1:0] write_key_q;
+  reg  [           15:0] write_data_q;
+  reg  [            1:0] write_way_q;
+  reg  [      ROW_W-1:0] write_row_q;
+  reg  [LQ_MAC_WAYS-1:0] write_match_q;
+  reg  [LQ_MAC_WAYS-1:0] write_free_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_valid_q <= 1'b0;
-      w_kind_q  <= K_LEARN;
-      w_set_q   <= {LQ_MAC_SET_W{1'b0}};
-      w_key_q   <= {KEY_W{1'b0}};
-      w_data_q  <= 16'd0;
-      w_way_q   <= 2'd0;
-    end else if (phase == PH_WRITE) begin
-      w_valid_q <= r_valid_q;
-      w_kind_q  <= r_kind_q;
-      w_set_q   <= r_set_q;
-      w_key_q   <= r_key_q;
-      w_data_q  <= r_data_q;
-      w_way_q   <= r_way_q;
+      write_valid_q <= 1'b0;
+      write_kind_q  <= KIND_LEARN;
+      write_set_q   <= {LQ_MAC_SET_W{1'b0}};
+      write_key_q   <= {KEY_W{1'b0}};
+      write_data_q  <= 16'd0;
+      write_way_q   <= 2'd0;
+    end else if (phase == PHASE_WRITE) begin
+      write_valid_q <= read_valid_q;
+      write_kind_q  <= read_kind_q;
+      write_set_q   <= read_set_q;
+      write_key_q   <= read_key_q;
+      write_data_q  <= read_data_q;
+      write_way_q   <= read_way_q;
     end
   end
 
@@ -449,35 +449,35 @@ module lq_fwd_mact (
   integer free_index;
   always @(*) begin
     for (free_index = 0; free_index < LQ_MAC_WAYS; free_index = free_index + 1) begin
-      row_free[free_index] = !w_row_q[free_index*WAY_W+WAY_DATA_LSB+D_VALID_BIT];
+      row_free[free_index] = !write_row_q[free_index*WAY_W+WAY_DATA_LSB+DATA_VALID_BIT];
     end
   end
 
   always @(posedge clk) begin
-    if (phase == PH_WRITE) begin
-      w_row_q <= r_row;
+    if (phase == PHASE_WRITE) begin
+      write_row_q <= read_row;
     end
-    if (phase == PH_DA) begin
-      w_match_q <= row_match(w_row_q, w_key_q);
-      w_free_q  <= row_free;
+    if (phase == PHASE_DA) begin
+      write_match_q <= row_match(write_row_q, write_key_q);
+      write_free_q  <= row_free;
     end
   end
 
   // outcome, computed in phase 1 from the registered match
-  wire    [      1:0] match_way = lowest(w_match_q);
-  wire    [      1:0] free_way = lowest(w_free_q);
-  wire                hit = |w_match_q;
-  wire                has_free = |w_free_q;
-  wire    [     15:0] hit_data = w_row_q[match_way*WAY_W+WAY_DATA_LSB+:16];
-  wire    [WAY_W-1:0] read_way = w_row_q[w_way_q*WAY_W+:WAY_W];
-  wire    [     15:0] learned_data = {1'b1, 1'b1, 1'b0, 1'b0, 8'd0, w_data_q[3:0]};
-  wire    [     15:0] set_data = w_data_q | 16'h8000;
+  wire    [      1:0] match_way = lowest(write_match_q);
+  wire    [      1:0] free_way = lowest(write_free_q);
+  wire                hit = |write_match_q;
+  wire                has_free = |write_free_q;
+  wire    [     15:0] hit_data = write_row_q[match_way*WAY_W+WAY_DATA_LSB+:16];
+  wire    [WAY_W-1:0] indexed_way = write_row_q[write_way_q*WAY_W+:WAY_W];
+  wire    [     15:0] learned_data = {1'b1, 1'b1, 1'b0, 1'b0, 8'd0, write_data_q[3:0]};
+  wire    [     15:0] set_data = write_data_q | 16'h8000;
 
   reg     [ROW_W-1:0] new_row;
   reg                 new_write;
-  reg                 res_ok;
-  reg                 res_fail;
-  reg     [      1:0] res_way;
+  reg                 outcome_ok;
+  reg                 outcome_fail;
+  reg     [      1:0] outcome_way;
   reg     [      2:0] removed;
   reg                 added;
   reg                 learned;
@@ -485,151 +485,151 @@ module lq_fwd_mact (
   integer             way;
 
   always @(*) begin
-    new_row   = w_row_q;
-    new_write = 1'b0;
-    res_ok    = 1'b0;
-    res_fail  = 1'b0;
-    res_way   = match_way;
-    removed   = 3'd0;
-    added     = 1'b0;
-    way_data  = 16'd0;
-    learned   = 1'b0;
-    case (w_kind_q)
-      K_LEARN: begin
+    new_row      = write_row_q;
+    new_write    = 1'b0;
+    outcome_ok   = 1'b0;
+    outcome_fail = 1'b0;
+    outcome_way  = match_way;
+    removed      = 3'd0;
+    added        = 1'b0;
+    way_data     = 16'd0;
+    learned      = 1'b0;
+    case (write_kind_q)
+      KIND_LEARN: begin
         if (hit) begin
-          if (!hit_data[D_STATIC_BIT] && hit_data != learned_data) begin
+          if (!hit_data[DATA_STATIC_BIT] && hit_data != learned_data) begin
             new_row[match_way*WAY_W+WAY_DATA_LSB+:16] = learned_data;
             new_write = 1'b1;
           end
-          res_ok = 1'b1;
+          outcome_ok = 1'b1;
         end else if (has_free) begin
-          new_row[free_way*WAY_W+:WAY_W] = {learned_data, w_key_q};
+          new_row[free_way*WAY_W+:WAY_W] = {learned_data, write_key_q};
           new_write                      = 1'b1;
           added                          = 1'b1;
           learned                        = 1'b1;
-          res_ok                         = 1'b1;
+          outcome_ok                     = 1'b1;
         end else begin
-          res_fail = 1'b1;
+          outcome_fail = 1'b1;
         end
       end
-      K_INSERT: begin
+      KIND_INSERT: begin
         if (hit) begin
           new_row[match_way*WAY_W+WAY_DATA_LSB+:16] = set_data;
           new_write = 1'b1;
-          res_ok    = 1'b1;
+          outcome_ok    = 1'b1;
         end else if (has_free) begin
-          new_row[free_way*WAY_W+:WAY_W] = {set_data, w_key_q};
+          new_row[free_way*WAY_W+:WAY_W] = {set_data, write_key_q};
           new_write                      = 1'b1;
           added                          = 1'b1;
-          res_ok                         = 1'b1;
-          res_way                        = free_way;
+          outcome_ok                     = 1'b1;
+          outcome_way                    = free_way;
         end else begin
-          res_fail = 1'b1;
+          outcome_fail = 1'b1;
         end
       end
-      K_DELETE: begin
+      KIND_DELETE: begin
         if (hit) begin
-          new_row[match_way*WAY_W+WAY_DATA_LSB+D_VALID_BIT] = 1'b0;
+          new_row[match_way*WAY_W+WAY_DATA_LSB+DATA_VALID_BIT] = 1'b0;
           new_write = 1'b1;
           removed   = 3'd1;
-          res_ok    = 1'b1;
+          outcome_ok    = 1'b1;
         end
       end
-      K_LOOKUP: begin
-        res_ok = hit;
+      KIND_LOOKUP: begin
+        outcome_ok = hit;
       end
-      K_READ: begin
-        res_ok  = read_way[WAY_DATA_LSB+D_VALID_BIT];
-        res_way = w_way_q;
+      KIND_READ: begin
+        outcome_ok  = indexed_way[WAY_DATA_LSB+DATA_VALID_BIT];
+        outcome_way = write_way_q;
       end
-      K_FLUSH, K_AGE: begin
+      KIND_FLUSH, KIND_AGE: begin
         for (way = 0; way < LQ_MAC_WAYS; way = way + 1) begin
-          way_data = w_row_q[way*WAY_W+WAY_DATA_LSB+:16];
-          if (way_data[D_VALID_BIT] && !way_data[D_STATIC_BIT]) begin
+          way_data = write_row_q[way*WAY_W+WAY_DATA_LSB+:16];
+          if (way_data[DATA_VALID_BIT] && !way_data[DATA_STATIC_BIT]) begin
             new_write = 1'b1;
-            if (w_kind_q == K_AGE && way_data[D_AGE_BIT]) begin
-              new_row[way*WAY_W+WAY_DATA_LSB+D_AGE_BIT] = 1'b0;
+            if (write_kind_q == KIND_AGE && way_data[DATA_AGE_BIT]) begin
+              new_row[way*WAY_W+WAY_DATA_LSB+DATA_AGE_BIT] = 1'b0;
             end else begin
-              new_row[way*WAY_W+WAY_DATA_LSB+D_VALID_BIT] = 1'b0;
+              new_row[way*WAY_W+WAY_DATA_LSB+DATA_VALID_BIT] = 1'b0;
               removed = removed + 3'd1;
             end
           end
         end
-        res_ok = 1'b1;
+        outcome_ok = 1'b1;
       end
       default: begin
-        res_fail = 1'b1;
+        outcome_fail = 1'b1;
       end
     endcase
   end
 
-  reg [2:0] d_removed_q;
-  reg       d_added_q;
-  reg       d_learned_q;
-  reg       d_ok_q;
-  reg       d_fail_q;
-  reg [1:0] d_way_q;
+  reg [2:0] decided_removed_q;
+  reg       decided_added_q;
+  reg       decided_learned_q;
+  reg       decided_ok_q;
+  reg       decided_fail_q;
+  reg [1:0] decided_way_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_write_q   <= 1'b0;
-      d_removed_q <= 3'd0;
-      d_added_q   <= 1'b0;
-      d_learned_q <= 1'b0;
-      d_ok_q      <= 1'b0;
-      d_fail_q    <= 1'b0;
-      d_way_q     <= 2'd0;
-    end else if (phase == PH_SA) begin
-      w_write_q   <= new_write;
-      d_removed_q <= removed;
-      d_added_q   <= added;
-      d_learned_q <= learned;
-      d_ok_q      <= res_ok;
-      d_fail_q    <= res_fail;
-      d_way_q     <= res_way;
+      write_needed_q    <= 1'b0;
+      decided_removed_q <= 3'd0;
+      decided_added_q   <= 1'b0;
+      decided_learned_q <= 1'b0;
+      decided_ok_q      <= 1'b0;
+      decided_fail_q    <= 1'b0;
+      decided_way_q     <= 2'd0;
+    end else if (phase == PHASE_SA) begin
+      write_needed_q    <= new_write;
+      decided_removed_q <= removed;
+      decided_added_q   <= added;
+      decided_learned_q <= learned;
+      decided_ok_q      <= outcome_ok;
+      decided_fail_q    <= outcome_fail;
+      decided_way_q     <= outcome_way;
     end
   end
 
   always @(posedge clk) begin
-    if (phase == PH_SA) begin
-      w_new_row_q <= new_row;
+    if (phase == PHASE_SA) begin
+      write_new_row_q <= new_row;
     end
   end
 
   // ==========================================================================
   // Completion, phase 3
   // ==========================================================================
-  wire complete = (phase == PH_WRITE) && w_valid_q;
-  wire is_reg_op = (w_kind_q != K_LEARN) && (w_kind_q != K_AGE) && (w_kind_q != K_FLUSH);
-  wire [WAY_W-1:0] result_way = w_row_q[d_way_q*WAY_W+:WAY_W];
+  wire complete = (phase == PHASE_WRITE) && write_valid_q;
+  wire is_register_op = (write_kind_q != KIND_LEARN) && (write_kind_q != KIND_AGE) && (write_kind_q != KIND_FLUSH);
+  wire [WAY_W-1:0] result_way = write_row_q[decided_way_q*WAY_W+:WAY_W];
   wire flush_last = (flush_set_q == {LQ_MAC_SET_W{1'b1}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_pending_q  <= 1'b0;
-      req_kind_q     <= K_LEARN;
-      req_index_q    <= 13'd0;
-      req_key_q      <= {KEY_W{1'b0}};
-      req_data_q     <= 16'd0;
-      flush_active_q <= 1'b0;
-      flush_set_q    <= {LQ_MAC_SET_W{1'b0}};
-      flush_issued_q <= 1'b0;
-      op_busy        <= 1'b0;
-      op_done        <= 1'b0;
-      op_ok          <= 1'b0;
-      op_fail        <= 1'b0;
-      op_res_index   <= 13'd0;
-      op_res_mac     <= 48'd0;
-      op_res_vid     <= 12'd0;
-      op_res_data    <= 16'd0;
-      cnt_learned    <= 32'd0;
-      cnt_learn_fail <= 32'd0;
-      cnt_entries    <= 32'd0;
-      cnt_aged       <= 32'd0;
-      learn_fail_evt <= 1'b0;
+      req_pending_q    <= 1'b0;
+      req_kind_q       <= KIND_LEARN;
+      req_index_q      <= 13'd0;
+      req_key_q        <= {KEY_W{1'b0}};
+      req_data_q       <= 16'd0;
+      flush_active_q   <= 1'b0;
+      flush_set_q      <= {LQ_MAC_SET_W{1'b0}};
+      flush_issued_q   <= 1'b0;
+      op_busy          <= 1'b0;
+      op_done          <= 1'b0;
+      op_ok            <= 1'b0;
+      op_fail          <= 1'b0;
+      op_result_index  <= 13'd0;
+      op_result_mac    <= 48'd0;
+      op_result_vid    <= 12'd0;
+      op_result_data   <= 16'd0;
+      count_learned    <= 32'd0;
+      count_learn_fail <= 32'd0;
+      count_entries    <= 32'd0;
+      count_aged       <= 32'd0;
+      learn_fail_event <= 1'b0;
     end else begin
-      op_done        <= 1'b0;
-      learn_fail_evt <= 1'b0;
+      op_done          <= 1'b0;
+      learn_fail_event <= 1'b0;
 
       // start
       if (op_start && !op_busy) begin
@@ -642,7 +642,7 @@ module lq_fwd_mact (
           flush_issued_q <= 1'b0;
         end else begin
           req_pending_q <= 1'b1;
-          req_kind_q    <= (op_code >= K_INSERT && op_code <= K_READ) ? op_code : K_BAD;
+          req_kind_q    <= (op_code >= KIND_INSERT && op_code <= KIND_READ) ? op_code : KIND_BAD;
           req_index_q   <= op_index;
           req_key_q     <= {op_vid, op_mac};
           req_data_q    <= op_data;
@@ -661,28 +661,28 @@ module lq_fwd_mact (
 
       // completion
       if (complete) begin
-        cnt_entries <= cnt_entries + {31'd0, d_added_q} - {29'd0, d_removed_q};
-        if (d_learned_q) begin
-          cnt_learned <= cnt_learned + 32'd1;
+        count_entries <= count_entries + {31'd0, decided_added_q} - {29'd0, decided_removed_q};
+        if (decided_learned_q) begin
+          count_learned <= count_learned + 32'd1;
         end
-        if (w_kind_q == K_AGE) begin
-          cnt_aged <= cnt_aged + {29'd0, d_removed_q};
+        if (write_kind_q == KIND_AGE) begin
+          count_aged <= count_aged + {29'd0, decided_removed_q};
         end
-        if (is_reg_op) begin
-          op_busy      <= 1'b0;
-          op_done      <= 1'b1;
-          op_ok        <= d_ok_q;
-          op_fail      <= d_fail_q;
-          op_res_index <= {w_set_q, d_way_q};
-          if (w_kind_q == K_LOOKUP || w_kind_q == K_READ) begin
-            op_res_data <= result_way[WAY_DATA_LSB+:16];
+        if (is_register_op) begin
+          op_busy         <= 1'b0;
+          op_done         <= 1'b1;
+          op_ok           <= decided_ok_q;
+          op_fail         <= decided_fail_q;
+          op_result_index <= {write_set_q, decided_way_q};
+          if (write_kind_q == KIND_LOOKUP || write_kind_q == KIND_READ) begin
+            op_result_data <= result_way[WAY_DATA_LSB+:16];
           end
-          if (w_kind_q == K_READ) begin
-            op_res_mac <= result_way[47:0];
-            op_res_vid <= result_way[59:48];
+          if (write_kind_q == KIND_READ) begin
+            op_result_mac <= result_way[47:0];
+            op_result_vid <= result_way[59:48];
           end
         end
-        if (w_kind_q == K_FLUSH && flush_issued_q && w_set_q == {LQ_MAC_SET_W{1'b1}}) begin
+        if (write_kind_q == KIND_FLUSH && flush_issued_q && write_set_q == {LQ_MAC_SET_W{1'b1}}) begin
           flush_active_q <= 1'b0;
           flush_issued_q <= 1'b0;
           op_busy        <= 1'b0;
@@ -692,10 +692,10 @@ module lq_fwd_mact (
       end
 
       // refusals: set full at the engine, queue full at the input
-      if ((complete && w_kind_q == K_LEARN && d_fail_q) || learn_refuse) begin
-        cnt_learn_fail <= cnt_learn_fail + 32'd1 +
-                          {31'd0, complete && w_kind_q == K_LEARN && d_fail_q && learn_refuse};
-        learn_fail_evt <= 1'b1;
+      if ((complete && write_kind_q == KIND_LEARN && decided_fail_q) || learn_refuse) begin
+        count_learn_fail <= count_learn_fail + 32'd1 +
+                          {31'd0, complete && write_kind_q == KIND_LEARN && decided_fail_q && learn_refuse};
+        learn_fail_event <= 1'b1;
       end
     end
   end
