@@ -38,6 +38,7 @@ module lq_async_fifo_formal #(
       .rd_rst_n(rd_rst_n),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
+      .rd_keep (1'b0),
       .rd_data (rd_data)
   );
 

@@ -20,6 +20,8 @@ module lq_common_async_fifo_chk #(
     input logic             rd_valid,
     input logic             rd_ready,
     input logic             rd_clear,
+    input logic             rd_draining,
+    input logic [PTR_W-1:0] rd_limit_q,
     input logic [PTR_W-1:0] rd_ptr_gray_q,
     input logic [PTR_W-1:0] wr_ptr_gray_rsync,
     input logic [WIDTH-1:0] rd_data,
@@ -38,7 +40,9 @@ module lq_common_async_fifo_chk #(
   logic [PTR_W-1:0] wr_level;
   logic [PTR_W-1:0] rd_level;
   assign wr_level = to_binary(wr_ptr_gray_q) - to_binary(rd_ptr_gray_wsync);
-  assign rd_level = to_binary(wr_ptr_gray_rsync) - to_binary(rd_ptr_gray_q);
+  // a drain reads up to the write pointer frozen at the write side's reset
+  assign rd_level = to_binary(rd_draining ? rd_limit_q : wr_ptr_gray_rsync) -
+                    to_binary(rd_ptr_gray_q);
 
   // Write side
   a_no_write_when_full :

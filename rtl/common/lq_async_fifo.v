@@ -12,6 +12,12 @@
 //
 // A write while wr_full is high is dropped. wr_full stays high and rd_valid
 // low while either side is held (see lq_cdc_guard for the release timing).
+//
+// With rd_keep high, a reset of the write side alone does not clear the read
+// side at once. The read side freezes the write pointer it last saw before
+// the write side's hold, offers the words up to it, and clears only once
+// rd_keep falls. The write side stays held until then, so no word is
+// overwritten while it is still offered.
 
 module lq_async_fifo #(
     parameter integer DEPTH       = 16,
@@ -28,6 +34,7 @@ module lq_async_fifo #(
     input  wire             rd_rst_n,
     output wire             rd_valid,
     input  wire             rd_ready,
+    input  wire             rd_keep,
     output wire [WIDTH-1:0] rd_data
 );
 
@@ -44,7 +51,10 @@ module lq_async_fifo #(
   wire wr_clear;
   wire rd_hold;
   wire rd_ack;
+  wire rd_guard_clear;
   wire rd_clear;
+  wire rd_draining;
+  reg  rd_drain_end_q;
 
   lq_cdc_guard #(
       .HOLD_CYCLES(HOLD_CYCLES),
@@ -54,6 +64,7 @@ module lq_async_fifo #(
       .rst_n         (wr_rst_n),
       .peer_hold_in  (rd_hold),
       .peer_ack_in   (rd_ack),
+      .ack_block     (1'b0),
       .hold_out      (wr_hold),
       .ack_out       (wr_ack),
       .crossing_clear(wr_clear)
@@ -67,9 +78,10 @@ module lq_async_fifo #(
       .rst_n         (rd_rst_n),
       .peer_hold_in  (wr_hold),
       .peer_ack_in   (wr_ack),
+      .ack_block     (rd_draining | rd_drain_end_q),
       .hold_out      (rd_hold),
       .ack_out       (rd_ack),
-      .crossing_clear(rd_clear)
+      .crossing_clear(rd_guard_clear)
   );
 
   // ==========================================================================
@@ -124,10 +136,44 @@ module lq_async_fifo #(
   wire [PTR_W-1:0] wr_ptr_gray_rsync;
   wire             rd_pop;
 
-  assign rd_ptr_bin_next = rd_ptr_bin_q + 1'b1;
+  assign rd_ptr_bin_next  = rd_ptr_bin_q + 1'b1;
   assign rd_ptr_gray_next = rd_ptr_bin_next ^ (rd_ptr_bin_next >> 1);
 
-  assign rd_valid = ~rd_clear & (rd_ptr_gray_q != wr_ptr_gray_rsync);
+  // Drain after a write-side reset
+  // The limit is the write pointer seen one cycle before the hold, because
+  // the pointer that the reset disturbs arrives no earlier than the hold.
+  // The answer to the hold waits one cycle after the drain, so the write side
+  // sees the cleared read pointer before it is released.
+  reg  [PTR_W-1:0] rd_limit_q;
+  reg              rd_drain_q;
+  reg              rd_clear_seen_q;
+  wire             rd_drain_start = rd_keep & rd_guard_clear & ~rd_hold & ~rd_clear_seen_q;
+  wire             rd_drain_empty = (rd_ptr_gray_q == rd_limit_q);
+
+  assign rd_draining = rd_drain_start | (rd_drain_q & rd_keep);
+  assign rd_clear    = rd_guard_clear & ~rd_draining;
+
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_limit_q      <= {PTR_W{1'b0}};
+      rd_drain_q      <= 1'b0;
+      rd_drain_end_q  <= 1'b0;
+      rd_clear_seen_q <= 1'b1;
+    end else begin
+      rd_clear_seen_q <= rd_guard_clear;
+      rd_drain_end_q  <= rd_draining;
+      if (!rd_guard_clear) begin
+        rd_limit_q <= wr_ptr_gray_rsync;
+      end
+      if (rd_drain_start) begin
+        rd_drain_q <= 1'b1;
+      end else if (!rd_keep) begin
+        rd_drain_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rd_valid = rd_draining ? ~rd_drain_empty : (~rd_clear & (rd_ptr_gray_q != wr_ptr_gray_rsync));
   assign rd_pop = rd_valid & rd_ready;
   assign rd_data = storage_q[rd_ptr_bin_q[ADDR_W-1:0]];
 

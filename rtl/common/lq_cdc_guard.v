@@ -13,6 +13,10 @@
 // The peer's hold is seen low 2 or 3 edges after it falls. HOLD_CYCLES must
 // cover four peer cycles plus three own cycles, so 16 holds for clocks up to
 // three times apart in frequency.
+//
+// While ack_block is high the answer to a peer's hold is withheld, which
+// keeps the peer in its hold. A side uses it to finish with the words it
+// still holds before the peer may send again.
 
 module lq_cdc_guard #(
     parameter integer HOLD_CYCLES = 16,
@@ -22,6 +26,7 @@ module lq_cdc_guard #(
     input  wire rst_n,
     input  wire peer_hold_in,
     input  wire peer_ack_in,
+    input  wire ack_block,
     output wire hold_out,
     output wire ack_out,
     output wire crossing_clear
@@ -78,7 +83,7 @@ module lq_cdc_guard #(
       echo_q <= 1'b0;
     end else begin
       echo_q <= echo_sync;
-      ack_q  <= peer_hold_sync;
+      ack_q  <= peer_hold_sync & ~ack_block;
       if (count_q == COUNT_END && echo_q) begin
         hold_q <= 1'b0;
       end

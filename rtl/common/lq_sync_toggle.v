@@ -43,6 +43,7 @@ module lq_sync_toggle #(
       .rst_n         (src_rst_n),
       .peer_hold_in  (dst_hold),
       .peer_ack_in   (dst_ack),
+      .ack_block     (1'b0),
       .hold_out      (src_hold),
       .ack_out       (src_ack),
       .crossing_clear(src_clear)
@@ -56,6 +57,7 @@ module lq_sync_toggle #(
       .rst_n         (dst_rst_n),
       .peer_hold_in  (src_hold),
       .peer_ack_in   (src_ack),
+      .ack_block     (1'b0),
       .hold_out      (dst_hold),
       .ack_out       (dst_ack),
       .crossing_clear(dst_clear)

@@ -70,6 +70,7 @@ module tb_lq_async_fifo;
       .rd_rst_n(rd_rst_n),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
+      .rd_keep (1'b0),
       .rd_data (rd_data)
   );
 
