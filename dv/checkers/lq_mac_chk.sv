@@ -78,6 +78,10 @@ module lq_mac_port_chk (
   else $error("mac: frame passed before core_ready");
 
   // Transmit stream
+  a_tx_only_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_ready |-> core_ready)
+  else $error("mac: transmit word taken before core_ready");
+
   a_tx_start_up :
   assert property (@(posedge clk) disable iff (!rst_n) tx_fire && !tx_in_frame |-> tx_up)
   else $error("mac: frame taken while the tx domain is down");
@@ -228,12 +232,22 @@ endmodule
 // Stamp queue and counters
 // ============================================================================
 module lq_mac_rx_core_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic rx_up,
-    input logic stamp_in_valid,
-    input logic stamp_full
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rx_up,
+    input logic       stamp_in_valid,
+    input logic       stamp_full,
+    input logic       pop,
+    input logic       head_sof,
+    input logic       start_pulse,
+    input logic [4:0] unread_q
 );
+
+  // every first word read belongs to a frame start already counted
+  a_start_before_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && head_sof |-> (unread_q != 5'd0) || start_pulse)
+  else $error("mac: first word read before its frame start");
 
   a_stamp_room :
   assert property (@(posedge clk) disable iff (!rst_n) stamp_in_valid && rx_up |-> !stamp_full)

@@ -150,6 +150,9 @@ module lq_mac_port #(
   endgenerate
 
   wire                 rx_link_ready;
+  wire                 rx_sfd_ready;
+  reg                  rx_fifo_open_q;
+  wire                 rx_fifo_keep;
   wire                 rx_sfd_pulse;
   wire                 rx_preamble_pulse;
   wire                 rx_fifo_wr_en;
@@ -214,14 +217,31 @@ module lq_mac_port #(
       .rd_rst_n(rst_n),
       .rd_valid(rx_fifo_rd_valid),
       .rd_ready(rx_fifo_rd_ready),
+      .rd_keep (rx_fifo_keep),
       .rd_data (rx_fifo_rd_data)
   );
+
+  // Receive link ready
+  // After a receive reset the FIFO's write side stays held until the core
+  // has taken the words written before it, which can outlast the hold of the
+  // SFD crossing. Frames start only once both crossings are open.
+  always @(posedge phy_rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      rx_fifo_open_q <= 1'b0;
+    end else if (!rx_sfd_ready) begin
+      rx_fifo_open_q <= 1'b0;
+    end else if (!rx_fifo_wr_full) begin
+      rx_fifo_open_q <= 1'b1;
+    end
+  end
+
+  assign rx_link_ready = rx_sfd_ready && rx_fifo_open_q;
 
   lq_sync_toggle u_rx_sfd_sync (
       .src_clk  (phy_rx_clk),
       .src_rst_n(rx_rst_n),
       .src_pulse(rx_sfd_pulse),
-      .src_ready(rx_link_ready),
+      .src_ready(rx_sfd_ready),
       .dst_clk  (clk),
       .dst_rst_n(rst_n),
       .dst_pulse(rx_sfd)
@@ -317,6 +337,7 @@ module lq_mac_port #(
       .fifo_rd_valid  (rx_fifo_rd_valid),
       .fifo_rd_data   (rx_fifo_rd_data),
       .fifo_rd_ready  (rx_fifo_rd_ready),
+      .fifo_keep      (rx_fifo_keep),
       .stamp_in_valid (rx_stamp_in_valid),
       .stamp_in       (rx_stamp_in),
       .rx_valid       (rx_valid),
@@ -439,6 +460,7 @@ module lq_mac_port #(
       .rd_rst_n(tx_rst_n),
       .rd_valid(tx_fifo_rd_valid),
       .rd_ready(tx_fifo_rd_ready),
+      .rd_keep (1'b0),
       .rd_data (tx_fifo_rd_data)
   );
 

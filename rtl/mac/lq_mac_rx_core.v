@@ -15,6 +15,7 @@ module lq_mac_rx_core #(
     input  wire              fifo_rd_valid,
     input  wire [FIFO_W-1:0] fifo_rd_data,
     output wire              fifo_rd_ready,
+    output wire              fifo_keep,
     // stamps from the time base
     input  wire              stamp_in_valid,
     input  wire [     109:0] stamp_in,
@@ -64,7 +65,8 @@ module lq_mac_rx_core #(
   // Stamp queue
   // ==========================================================================
   // Stamps are numbered in arrival order, as the MAC numbers its SFDs. Both
-  // counts restart while the port's rx domain is down.
+  // counts restart when the frames of a receive reset have been ended.
+  reg cut_finish;
   reg [LQ_STAMP_W-1:0] queued_stamp_q[0:STAMP_DEPTH-1];
   reg [SEQ_W-1:0] queued_seq_q[0:STAMP_DEPTH-1];
   reg [STAMP_PTR_W-1:0] stamp_wr_q;
@@ -90,7 +92,7 @@ module lq_mac_rx_core #(
         queued_stamp_q[entry] <= {LQ_STAMP_W{1'b0}};
         queued_seq_q[entry]   <= {SEQ_W{1'b0}};
       end
-    end else if (!rx_up) begin
+    end else if (cut_finish) begin
       stamp_wr_q    <= {STAMP_PTR_W{1'b0}};
       stamp_rd_q    <= {STAMP_PTR_W{1'b0}};
       stamp_count_q <= {(STAMP_PTR_W + 1) {1'b0}};
@@ -131,18 +133,48 @@ module lq_mac_rx_core #(
   wire head_mcast = head_data[0] && !head_bcast;
 
   // ==========================================================================
-  // Frames lost to a receive reset
+  // Receive reset
   // ==========================================================================
-  // Every frame start of the MAC arrives here once, also across a receive
-  // reset, ahead of the frame's first word. A start whose first word has not
-  // been read when the rx domain goes down belongs to a frame that the FIFO
-  // clear throws away, and each such frame is still ended here as a one-word
-  // frame of status ABORT. The FIFO holds at most 16 frames, so the counts
-  // never wrap.
+  // When the rx domain goes down, the FIFO keeps the words written before the
+  // reset and the core takes them as usual. Once they are taken and every
+  // late frame start has arrived, the frame in progress is ended with ABORT
+  // and the FIFO may clear. Every frame start of the MAC arrives here once,
+  // also across the reset, ahead of the frame's first word. A start whose
+  // first word was never read belongs to a frame lost in the reset, and each
+  // such frame is ended here as a one-word frame of status ABORT. The FIFO
+  // holds at most 16 frames, so the counts never wrap.
   localparam integer OWED_W = 5;
+  localparam integer CUT_W = 3;
+  localparam [CUT_W-1:0] CUT_SETTLE = 3'd6;
 
+  reg rx_up_last_q;
+  reg cut_q;
+  reg [CUT_W-1:0] cut_wait_q;
   reg [OWED_W-1:0] unread_q;
   reg [OWED_W-1:0] abort_owed_q;
+  wire cut_drained = cut_q && (cut_wait_q == CUT_SETTLE) && !fifo_rd_valid;
+
+  assign fifo_keep = !cut_finish;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_up_last_q <= 1'b0;
+      cut_q        <= 1'b0;
+      cut_wait_q   <= {CUT_W{1'b0}};
+    end else begin
+      rx_up_last_q <= rx_up;
+      if (cut_finish) begin
+        cut_q <= 1'b0;
+      end else if (rx_up_last_q && !rx_up) begin
+        cut_q <= 1'b1;
+      end
+      if (!cut_q) begin
+        cut_wait_q <= {CUT_W{1'b0}};
+      end else if (cut_wait_q != CUT_SETTLE) begin
+        cut_wait_q <= cut_wait_q + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Frame gating
@@ -208,14 +240,17 @@ module lq_mac_rx_core #(
     drop_runt     = 1'b0;
     release_clear = 1'b0;
     stamp_pop     = 1'b0;
-    if ((pass_q || (release_q && !release_first)) && !rx_up) begin
+    cut_finish    = 1'b0;
+    if (cut_drained && (pass_q || (release_q && !release_first))) begin
       // rx reset in mid-frame
       emit_abort = out_free && event_free;
-    end else if ((collect_q || release_q) && !rx_up) begin
-      // nothing of the frame has left yet, so it is owed as a lost frame
+      cut_finish = emit_abort;
+    end else if (cut_drained) begin
+      // a frame of which nothing has left yet is owed as a lost frame
       collect_clear = collect_q;
       release_clear = release_q;
-      abandon       = 1'b1;
+      abandon       = collect_q || release_q;
+      cut_finish    = 1'b1;
     end else if (release_q) begin
       emit_held = out_free;
     end else if (collect_q) begin
@@ -247,10 +282,6 @@ module lq_mac_rx_core #(
         pop = !head_sof;
       end else if (!head_sof) begin
         pop = 1'b1;
-      end else if (!rx_up) begin
-        // left over from before the FIFO clear, already owed
-        pop        = 1'b1;
-        start_drop = 1'b1;
       end else if (stamp_stale) begin
         stamp_pop = 1'b1;
       end else if (stamp_match || stamp_gaveup) begin
@@ -308,19 +339,17 @@ module lq_mac_rx_core #(
   end
 
   // Unread starts and owed aborts
-  // While the rx domain is down every unread start, and every start that
-  // arrives late, is owed at once. A first word read then is already owed.
   wire [OWED_W-1:0] start_one = {{(OWED_W - 1) {1'b0}}, start_pulse};
   wire [OWED_W-1:0] unread_now = unread_q + start_one;
   wire [OWED_W-1:0] owed_add = (abandon ? {{(OWED_W - 1) {1'b0}}, 1'b1} : {OWED_W{1'b0}}) +
-                               ((!rx_up && accept_frame) ? unread_now : {OWED_W{1'b0}});
+                               ((cut_finish && accept_frame) ? unread_now : {OWED_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unread_q     <= {OWED_W{1'b0}};
       abort_owed_q <= {OWED_W{1'b0}};
     end else begin
-      if (!rx_up) begin
+      if (cut_finish) begin
         unread_q <= {OWED_W{1'b0}};
       end else begin
         unread_q <= unread_now - {{(OWED_W - 1) {1'b0}}, (pop && head_sof)};
@@ -402,7 +431,7 @@ module lq_mac_rx_core #(
 
       if (start_drop) begin
         drop_q <= !head_eof;
-      end else if (drop_q && (!rx_up || (fifo_rd_valid && head_sof))) begin
+      end else if (drop_q && (cut_finish || (fifo_rd_valid && head_sof))) begin
         drop_q <= 1'b0;
       end else if (pop && head_eof) begin
         drop_q <= 1'b0;

@@ -1501,6 +1501,97 @@ module tb_lq_mac;
   endtask
 
   // ==========================================================================
+  // Receive reset with whole frames in the FIFO
+  // ==========================================================================
+  // The core side takes no word while a short frame is received whole and
+  // waits in the rx FIFO. A receive reset then comes 40 to 100 ns after the
+  // frame's last byte, or 16 to 40 bytes into the frame after it. The whole
+  // frame must reach the core intact once rx_ready returns, a frame cut by the
+  // reset must end in exactly one ABORT record, and the frame after the reset
+  // must arrive whole.
+  task automatic rx_reset_whole_port(int p, bit cut_next);
+    byte unsigned whole                               [$];
+    byte unsigned cut                                 [$];
+    byte unsigned after                               [$];
+    int           matched_before = rx_matched[p];
+    int           aborts_before = rx_abort_records[p];
+    int           skipped_before = rx_skipped[p];
+    bit           xgmii = (p >= NG);
+    rx_ready_pct[p] = 0;
+    random_frame(whole, $urandom_range(60, 72));
+    rx_send(p, whole, 0, -1, 12);
+    rx_wait_sent(p);
+    if (cut_next) begin
+      int expected_size;
+      rx_reset_window[p] = 1;
+      random_frame(cut, 200);
+      expected_size = rx_expect[p].size();
+      fork
+        rx_send(p, cut, 0, -1, 12);
+        begin
+          wait (rx_expect[p].size() > expected_size);
+          #($urandom_range(16, 40) * (xgmii ? XGMII_PS / 8 : GMII_PS));
+          if (xgmii) xrx_rst_n[p-NG] = 1'b0;
+          else rx_rst_n[p] = 1'b0;
+        end
+      join
+    end else begin
+      #($urandom_range(40000, 100000) * 1ps);
+      rx_reset_window[p] = 1;
+      if (xgmii) xrx_rst_n[p-NG] = 1'b0;
+      else rx_rst_n[p] = 1'b0;
+    end
+    #($urandom_range(20000, 100000) * 1ps);
+    if (xgmii) xrx_rst_n[p-NG] = 1'b1;
+    else rx_rst_n[p] = 1'b1;
+
+    // the port may receive again only once the core has taken the FIFO
+    #(2000000);
+    if (rx_matched[p] != matched_before)
+      fail($sformatf("port %0d: a record arrived while rx_ready was low", p));
+    rx_ready_pct[p] = 80;
+    #(1000000);
+    rx_reset_window[p] = 0;
+    random_frame(after, $urandom_range(60, 200));
+    rx_send(p, after, 0, -1, 12);
+    rx_wait_sent(p);
+    wait_rx_drained(p);
+    if (rx_matched[p] - matched_before != 2 ||
+        rx_abort_records[p] - aborts_before != (cut_next ? 1 : 0) ||
+        rx_skipped[p] != skipped_before)
+      fail($sformatf(
+           "port %0d: reset %s gave %0d whole frames, %0d aborts and %0d lost frames",
+           p,
+           cut_next ? "in the next frame" : "after a whole frame",
+           rx_matched[p] - matched_before,
+           rx_abort_records[p] - aborts_before,
+           rx_skipped[p] - skipped_before
+           ));
+  endtask
+
+  // An XGMII frame is only queued by rx_send. This returns once its last
+  // byte has been driven, as rx_send does on GMII.
+  task automatic rx_wait_sent(int p);
+    if (p >= NG) begin
+      wait (xq_data[p-NG].size() == 0);
+      @(posedge xrx_clk[p-NG]);
+    end
+  endtask
+
+  task automatic test_rx_reset_whole();
+    int rounds = 6;
+    void'($value$plusargs("rounds=%d", rounds));
+    for (int round = 0; round < rounds; round++) begin
+      fork
+        rx_reset_whole_port(0, round % 2);
+        rx_reset_whole_port(1, (round + 1) % 2);
+        rx_reset_whole_port(8, round % 2);
+        rx_reset_whole_port(9, (round + 1) % 2);
+      join
+    end
+  endtask
+
+  // ==========================================================================
   // XGMII frames with short gaps
   // ==========================================================================
   // Frames follow each other with gaps of 0 to 4 idle bytes before start
@@ -1649,15 +1740,16 @@ module tb_lq_mac;
     if ($value$plusargs("test=%s", test_name)) begin
       $display("%0t scenario %s", $realtime, test_name);
       case (test_name)
-        "preamble":      test_preamble();
-        "tx_disable":    test_tx_disable();
-        "tx_reset":      test_tx_reset();
-        "tx_core_reset": test_tx_core_reset();
-        "rx_reset":      test_rx_reset();
-        "rx_reset_sfd":  test_rx_reset_sfd();
-        "tx_core_ready": test_tx_core_ready();
-        "short_gap":     test_short_gap();
-        default:         fail({"unknown test ", test_name});
+        "preamble":       test_preamble();
+        "tx_disable":     test_tx_disable();
+        "tx_reset":       test_tx_reset();
+        "tx_core_reset":  test_tx_core_reset();
+        "rx_reset":       test_rx_reset();
+        "rx_reset_sfd":   test_rx_reset_sfd();
+        "tx_core_ready":  test_tx_core_ready();
+        "rx_reset_whole": test_rx_reset_whole();
+        "short_gap":      test_short_gap();
+        default:          fail({"unknown test ", test_name});
       endcase
       scenario_end();
     end else begin
@@ -1889,7 +1981,8 @@ module tb_lq_mac;
   initial begin
     string name;
     if ($value$plusargs("test=%s", name)) begin
-      #((name == "rx_reset" || name == "rx_reset_sfd") ? 300_000_000.0 : 100_000_000.0);
+      #((name == "rx_reset" || name == "rx_reset_sfd" || name == "rx_reset_whole") ?
+            300_000_000.0 : 100_000_000.0);
       for (int p = 0; p < NP; p++)
       if (active[p])
         $display(
