@@ -181,16 +181,24 @@ The effect of each reset alone is given in the table below.
        stream table, filters, counters and buffer bookkeeping are swept clear
        after release, then ``LQ_STATUS[0]`` (init done) is set and the
        INIT_DONE interrupt cause is raised. Until then receive MACs discard
-       whole frames, transmit MACs send idle and ``s_axis_tready`` is low. The
+       whole frames, transmit MACs take no frame and send idle, and
+       ``s_axis_tready`` is low. The
        AXI4-Lite slave accepts no transfer during reset or in the first two
        cycles after its release, and accepts transfers after that, so
        software can poll ``LQ_STATUS``. Software must wait for init done before it starts a
        table operation or sends frames.
    * - port receive reset
      - The frame being received is lost. The core sees it end with status
-       ABORT, drops it with reason RX_ABORT and frees its chunks. Frames of
-       that port already received are not affected. After release the port
-       receives again from the next preamble.
+       ABORT, drops it with reason RX_ABORT and frees its chunks. A frame is
+       being received from the first rx clock edge after the edge that
+       samples its SFD (XGMII: the word holding it). A reset asserted before
+       that edge may lose the frame without any record. A frame whose last
+       byte was sampled at least 32 ns before the reset is asserted is
+       already received and reaches the core whole, also while the core has
+       not yet taken its words. A frame whose last byte was sampled less than
+       32 ns before the reset either reaches the core whole or ends with
+       ABORT. After release the port receives again from the next preamble,
+       once the core has taken every word received before the reset.
    * - port transmit reset
      - The frame on the wire is cut off, and the frames waiting whole in the
        transmit FIFO are lost. Each of them is counted in
@@ -203,7 +211,10 @@ The effect of each reset alone is given in the table below.
 
 No port accepts a transfer while the logic behind it is in reset. A crossing
 is usable again within 8 cycles of each of its two clocks after the later of
-the two releases. A frame whose preamble starts on a GMII or XGMII port
+the two releases. After a receive reset the receive crossing of the port also
+waits until the core has taken every word received before the reset, which
+takes longer only while the buffer holds back that port's receive stream. A
+frame whose preamble starts on a GMII or XGMII port
 before the crossing is usable is discarded whole and is not counted, because
 the counters are in the core domain.
 

@@ -9,8 +9,9 @@ lq_mac holds ten MACs, eight GMII (ports 0 to 7) and two XGMII (ports 8 and
 9). Each port is split into a PHY-clock part and a core-clock part, joined
 only by common wrappers: an ``lq_async_fifo`` for receive words, one for
 transmit words, and ``lq_sync_toggle`` crossings for the receive SFD, the
-preamble error count, the launch and the transmit SFD. Each domain has its
-own ``lq_rst_sync``. The core part of every port keeps its RMON counters in
+preamble error count, the launch and the transmit SFD. A second toggle of
+every receive frame start crosses through an ``lq_sync_bit`` (section 2.4).
+Each domain has its own ``lq_rst_sync``. The core part of every port keeps its RMON counters in
 one ``lq_ram_1p`` of 32 words of 32 bits.
 
 The modules are listed in the table below.
@@ -146,13 +147,42 @@ release has caught up before the fifth word on GMII and the eighth on XGMII,
 and the end of a frame of 64 bytes or more is not delayed. The first three
 words are delayed by up to 3 core cycles on XGMII and 21 on GMII.
 
-A receive reset ends every frame whose SFD pulse has reached the core. A
-frame already passed on in part gets an end word of status ABORT (one zero
-byte). A frame whose words are held, or whose first word has not been read
-when the FIFO is cleared, is passed on as one word with sof, eof, one zero
-byte and status ABORT, without a stamp. The core finds the second kind by
-comparing its count of SFD pulses with the sequence number of the last first
-word it read. Both kinds count in counter 28 and not in counter 27.
+2.5 Receive reset
+-----------------
+
+A receive reset clears the MAC, but the rx FIFO keeps the words written
+before it. The FIFO's read side freezes the write pointer that it saw one
+core cycle before the write side's hold arrived (the pointer that the reset
+disturbs arrives no earlier than the hold), offers the words up to it, and
+withholds its answer to the hold while ``rd_keep`` is high. The core part
+takes these words as usual, so every frame whose end word was written before
+the reset is passed on whole, with its stamp. Once the rx domain has been
+down for 6 core cycles and the FIFO offers nothing more, the core part ends
+the frame in progress, drops ``rd_keep`` for one cycle, clears the stamp
+queue and restarts both sequence counts. The FIFO then clears its read
+pointer, answers the hold one cycle later, and the write side is released.
+The MAC starts no frame until both the SFD crossing and the FIFO's write
+side are open again, so no frame of the new run meets the old one. While the
+buffer holds ``rx_ready`` low, the port stays in this state.
+
+The SFD toggle is cleared by the reset and may lose the pulse of a frame that
+started just before it. Every frame start therefore also flips a second
+toggle, which is cleared only while both the rx and the core domain are in
+reset. The core side ignores it for 7 cycles after a core reset, because the
+two sides may then differ, and counts unread starts: one for each start and
+minus one for each first word read (asserted never below zero). The starts
+still unread when the reset is finished belong to frames lost in it.
+
+The frame in progress ends as follows. A frame already passed on in part
+gets an end word of status ABORT (one zero byte). A frame whose words are
+held, and each lost frame, is passed on as one word with sof, eof, one zero
+byte and status ABORT, without a stamp. Both kinds count in counter 28 and
+not in counter 27. The frame start toggle flips on the rx clock edge after
+the one that samples the SFD, so a reset before that edge loses the frame
+without a record. The end word is written two rx clocks after the last byte
+is sampled on GMII (one or two on XGMII) and its pointer reaches the frozen
+limit within four core cycles, so a frame whose last byte was sampled at
+least 32 ns before the reset is passed on whole.
 
 3 Transmit
 ==========
@@ -162,7 +192,8 @@ word it read. Both kinds count in counter 28 and not in counter 27.
 
 Words enter the 16-word tx FIFO with sof, eof, byte count and hold while
 ``tx_up`` is high. ``tx_ready`` never depends on ``tx_valid`` or the word.
-It falls while the FIFO is full, while a cut-off frame's abort word or
+It is low before ``core_ready``, when ``tx_up`` is low as well (asserted). It
+falls while the FIFO is full, while a cut-off frame's abort word or
 abort event waits, while the queue of sent frames is full, and after a tx
 reset until that queue is flushed. While MAC_CTRL[1] is clear, whole frames
 are taken and discarded. When ``tx_up`` falls in mid-frame, the rest of that
@@ -243,7 +274,7 @@ The effect of each reset is given in the table below.
    * - core ``rst_n``
      - counters swept (32 cycles, then ``init_done``), settings to reset values, every crossing cleared. rx frames are discarded whole until ``core_ready``. A frame on the tx wire is ended with an error and the MAC sends idle until words arrive again.
    * - port rx reset
-     - the frame on the wire is lost and ends with status ABORT (section 2.4), which counter 28 counts. A reset within about 13 ns of the SFD can clear the SFD toggle before the core sees it, and that frame is lost without a record. Stamps and sequence counts restart.
+     - the frame on the wire is lost and ends with status ABORT (section 2.5), which counter 28 counts. Frames whose end word was written before the reset are passed on whole. A reset in the first rx clock after the SFD is sampled loses that frame without a record. Stamps and sequence counts restart once the FIFO is drained.
    * - port tx reset
      - the frame on the wire is cut off. The core ends the frame it is taking as soon as the port is down to lq_egr (transmit domain down or transmit disabled), counts TX_ABORT and discards any word offered while the port is down. Frames already whole in the tx FIFO are lost and counted in TX_ABORT, as is the frame on the wire.
 
@@ -453,6 +484,24 @@ A scenario that hangs fails after 100 us of simulated time (300 us for
        on GMII and 2 to 9 words after the SFD word on XGMII, 20 of each;
        every cut frame must give exactly one ABORT record and the frame
        after it must arrive whole
+   * - ``rx_reset_sfd``
+     - receive resets of ports 0, 1, 8 and 9 in the first, second or third
+       port clock after the SFD (word) is sampled, 8 rounds; from the second
+       clock on the cut frame must give exactly one ABORT record, in the first
+       clock it may also be lost without one, and the frame after it must
+       arrive whole
+   * - ``rx_reset_whole``
+     - with ``rx_ready`` held low, a frame of 60 to 72 bytes is received
+       whole, then a receive reset comes 40 to 100 ns after it or 16 to 40
+       bytes into the next frame, 6 rounds on ports 0, 1, 8 and 9; no record
+       may appear while ``rx_ready`` is low, then the whole frame must arrive
+       intact, the cut frame as exactly one ABORT record, and the frame after
+       the reset whole
+   * - ``tx_core_ready``
+     - after a core reset ``core_ready`` is held low past ``init_done`` while
+       frames are offered on ports 0 and 8; no word may be taken, no frame
+       may reach the pins and ``tx_up`` must stay low until ``core_ready``
+       rises, and then both frames must leave whole
    * - ``short_gap``
      - 60 frames of 60 to 200 bytes on each of ports 8 and 9 with 0 to 4
        idle bytes before start alignment; a frame whose /S/ lands in the
@@ -467,6 +516,12 @@ Against the core part before the ABORT frames of section 2.4, ``rx_reset``
 failed on all four ports, with cut frames lost without a record. Against
 the XGMII receiver before the short-gap rule of section 2.1, ``short_gap``
 failed on port 8 with records paired to the wrong frames and stamps.
+Against the design before the frame start toggle of section 2.5,
+``rx_reset_sfd`` failed in 24 of 32 resets in the second clock, each cut
+frame lost without a record. Against the design before the drain of section
+2.5, ``rx_reset_whole`` gave an ABORT record for the whole frame in 16 of 24
+rounds. Against the design before the transmit side used ``core_ready``,
+``tx_core_ready`` saw the frames taken and sent before ``core_ready``.
 
 9 Not built and known limits
 ============================
@@ -477,14 +532,9 @@ failed on port 8 with records paired to the wrong frames and stamps.
   not counted.
 - The unit test does not overflow an XGMII rx FIFO, and XGMII receive
   resets run only in the ``rx_reset`` scenario.
-- A receive reset clears the rx FIFO, so a whole frame still in it is lost
-  and counted as ABORT too.
 - Mutant M31 of the mutant table survives its tests (listed in
   ``dv/mutants/known_survivors.tsv``), and M34 is waived with its reason in
   ``dv/mutants/waivers.tsv``. M18 is proven equal.
-- The transmit side does not use ``core_ready``, although the unit
-  interfaces document gives it as the condition for taking frames. No test
-  checks it.
 - The unit test never produces a stale or a late stamp, so the pairing by
   sequence number and the 16-cycle wait are not exercised. A fault that
   ignores the sequence number passes the test.
