@@ -106,7 +106,7 @@ module lq_mac_gmii_rx_chk (
     input logic rst_n,
     input logic fifo_wr_en,
     input logic fifo_wr_full,
-    input logic pend_q,
+    input logic pending_q,
     input logic write_want
 );
 
@@ -116,7 +116,7 @@ module lq_mac_gmii_rx_chk (
 
   // the end word of a truncated frame is the only word that may wait
   a_rx_pending_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_q |-> !write_want)
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> !write_want)
   else $error("mac rx: new word while an end word is pending");
 
 endmodule

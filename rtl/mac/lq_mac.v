@@ -202,7 +202,7 @@ module lq_mac (
   wire                     is_status = (rb_offset == LQ_MAC_STATUS[7:0]);
   wire                     is_rmon = (rb_offset >= LQ_MAC_RMON[7:0]);
   wire                     rmon_read = rb_req && port_valid && is_rmon && !rb_wr;
-  wire [             31:0] rmon_data_sel;
+  wire [             31:0] rmon_data_selected;
 
   // The 4-bit port field can name ports 10 to 15, so every read vector is
   // padded with zeros to 16 ports to keep its reads inside the vector.
@@ -212,7 +212,7 @@ module lq_mac (
   wire [   PORT_SLOTS-1:0] tx_up_slots = {{(PORT_SLOTS - LQ_NETH) {1'b0}}, tx_domain_up};
   wire [PORT_SLOTS*32-1:0] rmon_slots = {{((PORT_SLOTS - LQ_NETH) * 32) {1'b0}}, rmon_rd_data};
 
-  assign rmon_data_sel = rmon_slots[rb_port*32+:32];
+  assign rmon_data_selected = rmon_slots[rb_port*32+:32];
 
   integer index;
 
@@ -255,7 +255,7 @@ module lq_mac (
 
       if (|rmon_rd_ack) begin
         rb_ack   <= 1'b1;
-        rb_rdata <= rmon_data_sel;
+        rb_rdata <= rmon_data_selected;
       end
     end
   end

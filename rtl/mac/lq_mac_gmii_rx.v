@@ -22,12 +22,12 @@ module lq_mac_gmii_rx #(
   `include "lq_defs.vh"
 
   // rx FIFO word
-  localparam integer W_SOF = 64;
-  localparam integer W_EOF = 65;
-  localparam integer W_NBYTES = 66;
-  localparam integer W_STATUS = 70;
-  localparam integer W_SEQ = 73;
-  localparam integer W_LOST = 75;
+  localparam integer FIELD_SOF = 64;
+  localparam integer FIELD_EOF = 65;
+  localparam integer FIELD_NBYTES = 66;
+  localparam integer FIELD_STATUS = 70;
+  localparam integer FIELD_SEQ = 73;
+  localparam integer FIELD_LOST = 75;
   localparam integer SEQ_W = 2;
   localparam integer LOST_W = 4;
 
@@ -39,10 +39,10 @@ module lq_mac_gmii_rx #(
   localparam integer COUNT_W = 12;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_PRE = 2'd1;
-  localparam [1:0] ST_DATA = 2'd2;
-  localparam [1:0] ST_SKIP = 2'd3;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_PREAMBLE = 2'd1;
+  localparam [1:0] STATE_DATA = 2'd2;
+  localparam [1:0] STATE_SKIP = 2'd3;
 
   // ==========================================================================
   // Input flops
@@ -84,19 +84,19 @@ module lq_mac_gmii_rx #(
   reg                held_sof_q;
 
   // pending end word of a truncated frame
-  reg                pend_q;
-  reg  [ FIFO_W-1:0] pend_word_q;
+  reg                pending_q;
+  reg  [ FIFO_W-1:0] pending_word_q;
 
   wire               is_preamble = dv_q && (rxd_q == PREAMBLE_BYTE);
   wire               is_sfd = dv_q && (rxd_q == SFD_BYTE);
-  wire               hunting = (state_q == ST_IDLE) || (state_q == ST_PRE);
+  wire               hunting = (state_q == STATE_IDLE) || (state_q == STATE_PREAMBLE);
   wire               sfd_seen = hunting && is_sfd;
-  wire               frame_start = sfd_seen && link_ready && !pend_q;
-  wire               frame_lost = sfd_seen && link_ready && pend_q;
+  wire               frame_start = sfd_seen && link_ready && !pending_q;
+  wire               frame_lost = sfd_seen && link_ready && pending_q;
 
   assign sfd_pulse = frame_start;
-  assign preamble_error = ((state_q == ST_IDLE) && dv_q && !is_preamble && !is_sfd) ||
-                          ((state_q == ST_PRE) && (!dv_q || (!is_preamble && !is_sfd)));
+  assign preamble_error = ((state_q == STATE_IDLE) && dv_q && !is_preamble && !is_sfd) ||
+                          ((state_q == STATE_PREAMBLE) && (!dv_q || (!is_preamble && !is_sfd)));
 
   lq_mac_crc8 u_crc (
       .crc_in (crc_q),
@@ -107,8 +107,8 @@ module lq_mac_gmii_rx #(
   // Data byte path
   // The last four bytes sit in the delay line when the frame ends, so the FCS
   // never reaches the packer. Bytes past MAXLEN are dropped.
-  wire in_data = (state_q == ST_DATA) && dv_q;
-  wire frame_end = (state_q == ST_DATA) && !dv_q;
+  wire in_data = (state_q == STATE_DATA) && dv_q;
+  wire frame_end = (state_q == STATE_DATA) && !dv_q;
   wire emit_byte = in_data && (delay_fill_q == 3'd4) && !trunc_q && (count_q < {1'b0, maxlen});
   wire [7:0] out_byte = delay_q[7:0];
 
@@ -141,37 +141,37 @@ module lq_mac_gmii_rx #(
   always @(*) begin
     write_want = 1'b0;
     write_word = {FIFO_W{1'b0}};
-    write_word[W_SEQ+:SEQ_W] = frame_seq_q;
+    write_word[FIELD_SEQ+:SEQ_W] = frame_seq_q;
     if (emit_byte && (lane_q == 3'd0) && held_valid_q) begin
-      write_want                        = 1'b1;
-      write_word[63:0]                  = held_q;
-      write_word[W_SOF]                 = held_sof_q;
-      write_word[W_NBYTES+:LQ_NBYTES_W] = 4'd8;
+      write_want                            = 1'b1;
+      write_word[63:0]                      = held_q;
+      write_word[FIELD_SOF]                 = held_sof_q;
+      write_word[FIELD_NBYTES+:LQ_NBYTES_W] = 4'd8;
     end else if (frame_end && !trunc_q) begin
-      write_want                      = 1'b1;
-      write_word[W_EOF]               = 1'b1;
-      write_word[W_STATUS+:LQ_RXST_W] = end_status;
+      write_want                          = 1'b1;
+      write_word[FIELD_EOF]               = 1'b1;
+      write_word[FIELD_STATUS+:LQ_RXST_W] = end_status;
       if (lane_q != 3'd0) begin
-        write_word[63:0]                  = pack_q;
-        write_word[W_SOF]                 = first_q;
-        write_word[W_NBYTES+:LQ_NBYTES_W] = {1'b0, lane_q};
+        write_word[63:0]                      = pack_q;
+        write_word[FIELD_SOF]                 = first_q;
+        write_word[FIELD_NBYTES+:LQ_NBYTES_W] = {1'b0, lane_q};
       end else if (held_valid_q) begin
-        write_word[63:0]                  = held_q;
-        write_word[W_SOF]                 = held_sof_q;
-        write_word[W_NBYTES+:LQ_NBYTES_W] = 4'd8;
+        write_word[63:0]                      = held_q;
+        write_word[FIELD_SOF]                 = held_sof_q;
+        write_word[FIELD_NBYTES+:LQ_NBYTES_W] = 4'd8;
       end else begin
         // Four bytes or fewer after the SFD, one zero byte stands in
-        write_word[W_SOF]                 = 1'b1;
-        write_word[W_NBYTES+:LQ_NBYTES_W] = 4'd1;
+        write_word[FIELD_SOF]                 = 1'b1;
+        write_word[FIELD_NBYTES+:LQ_NBYTES_W] = 4'd1;
       end
     end
   end
 
-  wire pend_write = pend_q && link_ready && !fifo_wr_full;
+  wire pending_write = pending_q && link_ready && !fifo_wr_full;
   wire write_fail = write_want && fifo_wr_full;
 
-  assign fifo_wr_en   = pend_write || (write_want && !fifo_wr_full);
-  assign fifo_wr_data = pend_q ? pend_word_q : write_word;
+  assign fifo_wr_en   = pending_write || (write_want && !fifo_wr_full);
+  assign fifo_wr_data = pending_q ? pending_word_q : write_word;
 
   // ==========================================================================
   // Sequential state
@@ -179,54 +179,54 @@ module lq_mac_gmii_rx #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       // a frame already under way at reset is skipped
-      state_q      <= ST_SKIP;
-      seq_q        <= {SEQ_W{1'b0}};
-      frame_seq_q  <= {SEQ_W{1'b0}};
-      crc_q        <= CRC_INIT;
-      count_q      <= {COUNT_W{1'b0}};
-      phy_error_q  <= 1'b0;
-      trunc_q      <= 1'b0;
-      delay_q      <= 32'd0;
-      delay_fill_q <= 3'd0;
-      pack_q       <= 64'd0;
-      lane_q       <= 3'd0;
-      first_q      <= 1'b0;
-      held_q       <= 64'd0;
-      held_valid_q <= 1'b0;
-      held_sof_q   <= 1'b0;
-      pend_q       <= 1'b0;
-      pend_word_q  <= {FIFO_W{1'b0}};
+      state_q        <= STATE_SKIP;
+      seq_q          <= {SEQ_W{1'b0}};
+      frame_seq_q    <= {SEQ_W{1'b0}};
+      crc_q          <= CRC_INIT;
+      count_q        <= {COUNT_W{1'b0}};
+      phy_error_q    <= 1'b0;
+      trunc_q        <= 1'b0;
+      delay_q        <= 32'd0;
+      delay_fill_q   <= 3'd0;
+      pack_q         <= 64'd0;
+      lane_q         <= 3'd0;
+      first_q        <= 1'b0;
+      held_q         <= 64'd0;
+      held_valid_q   <= 1'b0;
+      held_sof_q     <= 1'b0;
+      pending_q      <= 1'b0;
+      pending_word_q <= {FIFO_W{1'b0}};
     end else begin
       // state
       case (state_q)
-        ST_IDLE: begin
+        STATE_IDLE: begin
           if (frame_start) begin
-            state_q <= ST_DATA;
+            state_q <= STATE_DATA;
           end else if (is_sfd || (dv_q && !is_preamble)) begin
-            state_q <= ST_SKIP;
+            state_q <= STATE_SKIP;
           end else if (is_preamble) begin
-            state_q <= ST_PRE;
+            state_q <= STATE_PREAMBLE;
           end
         end
-        ST_PRE: begin
+        STATE_PREAMBLE: begin
           if (frame_start) begin
-            state_q <= ST_DATA;
+            state_q <= STATE_DATA;
           end else if (!dv_q) begin
-            state_q <= ST_IDLE;
+            state_q <= STATE_IDLE;
           end else if (!is_preamble) begin
-            state_q <= ST_SKIP;
+            state_q <= STATE_SKIP;
           end
         end
-        ST_DATA: begin
+        STATE_DATA: begin
           if (!dv_q) begin
-            state_q <= ST_IDLE;
+            state_q <= STATE_IDLE;
           end else if (!link_ready) begin
-            state_q <= ST_SKIP;
+            state_q <= STATE_SKIP;
           end
         end
         default: begin
           if (!dv_q) begin
-            state_q <= ST_IDLE;
+            state_q <= STATE_IDLE;
           end
         end
       endcase
@@ -277,24 +277,24 @@ module lq_mac_gmii_rx #(
 
       // truncation
       if (write_fail) begin
-        trunc_q                          <= 1'b1;
-        pend_q                           <= 1'b1;
-        pend_word_q                      <= write_word;
-        pend_word_q[W_EOF]               <= 1'b1;
-        pend_word_q[W_STATUS+:LQ_RXST_W] <= LQ_RXST_OFLOW;
-        pend_word_q[W_LOST+:LOST_W]      <= {LOST_W{1'b0}};
-      end else if (pend_write) begin
-        pend_q <= 1'b0;
+        trunc_q                                 <= 1'b1;
+        pending_q                               <= 1'b1;
+        pending_word_q                          <= write_word;
+        pending_word_q[FIELD_EOF]               <= 1'b1;
+        pending_word_q[FIELD_STATUS+:LQ_RXST_W] <= LQ_RXST_OFLOW;
+        pending_word_q[FIELD_LOST+:LOST_W]      <= {LOST_W{1'b0}};
+      end else if (pending_write) begin
+        pending_q <= 1'b0;
       end
 
-      if (frame_lost && (pend_word_q[W_LOST+:LOST_W] != {LOST_W{1'b1}})) begin
-        pend_word_q[W_LOST+:LOST_W] <= pend_word_q[W_LOST+:LOST_W] + 1'b1;
+      if (frame_lost && (pending_word_q[FIELD_LOST+:LOST_W] != {LOST_W{1'b1}})) begin
+        pending_word_q[FIELD_LOST+:LOST_W] <= pending_word_q[FIELD_LOST+:LOST_W] + 1'b1;
       end
 
       // crossing held in reset
       if (!link_ready) begin
-        seq_q   <= {SEQ_W{1'b0}};
-        pend_q  <= 1'b0;
+        seq_q <= {SEQ_W{1'b0}};
+        pending_q <= 1'b0;
         trunc_q <= 1'b1;
       end
     end

@@ -42,12 +42,12 @@ module lq_mac_rx_core #(
 
   `include "lq_defs.vh"
 
-  localparam integer W_SOF = 64;
-  localparam integer W_EOF = 65;
-  localparam integer W_NBYTES = 66;
-  localparam integer W_STATUS = 70;
-  localparam integer W_SEQ = 73;
-  localparam integer W_LOST = 75;
+  localparam integer FIELD_SOF = 64;
+  localparam integer FIELD_EOF = 65;
+  localparam integer FIELD_NBYTES = 66;
+  localparam integer FIELD_STATUS = 70;
+  localparam integer FIELD_SEQ = 73;
+  localparam integer FIELD_LOST = 75;
   localparam integer SEQ_W = 2;
   localparam integer LOST_W = 4;
 
@@ -123,12 +123,12 @@ module lq_mac_rx_core #(
   // Head word
   // ==========================================================================
   wire [LQ_WORD_W-1:0] head_data = fifo_rd_data[63:0];
-  wire head_sof = fifo_rd_data[W_SOF];
-  wire head_eof = fifo_rd_data[W_EOF];
-  wire [LQ_NBYTES_W-1:0] head_nbytes = fifo_rd_data[W_NBYTES+:LQ_NBYTES_W];
-  wire [LQ_RXST_W-1:0] head_status = fifo_rd_data[W_STATUS+:LQ_RXST_W];
-  wire [SEQ_W-1:0] head_seq = fifo_rd_data[W_SEQ+:SEQ_W];
-  wire [LOST_W-1:0] head_lost = fifo_rd_data[W_LOST+:LOST_W];
+  wire head_sof = fifo_rd_data[FIELD_SOF];
+  wire head_eof = fifo_rd_data[FIELD_EOF];
+  wire [LQ_NBYTES_W-1:0] head_nbytes = fifo_rd_data[FIELD_NBYTES+:LQ_NBYTES_W];
+  wire [LQ_RXST_W-1:0] head_status = fifo_rd_data[FIELD_STATUS+:LQ_RXST_W];
+  wire [SEQ_W-1:0] head_seq = fifo_rd_data[FIELD_SEQ+:SEQ_W];
+  wire [LOST_W-1:0] head_lost = fifo_rd_data[FIELD_LOST+:LOST_W];
   wire head_bcast = &head_data[47:0];
   wire head_mcast = head_data[0] && !head_bcast;
 

@@ -25,20 +25,20 @@ module lq_mac_tx_core #(
     // a frame ended on the wire
     input  wire              frame_done,
     // counter event
-    output reg               ev_valid,
-    input  wire              ev_ready,
-    output reg  [      11:0] ev_len,
-    output reg               ev_bcast,
-    output reg               ev_mcast,
-    output reg               ev_abort
+    output reg               event_valid,
+    input  wire              event_ready,
+    output reg  [      11:0] event_len,
+    output reg               event_broadcast,
+    output reg               event_multicast,
+    output reg               event_abort
 );
 
   `include "lq_defs.vh"
 
-  localparam integer W_SOF = 64;
-  localparam integer W_EOF = 65;
-  localparam integer W_NBYTES = 66;
-  localparam integer W_HOLD = 70;
+  localparam integer FIELD_SOF = 64;
+  localparam integer FIELD_EOF = 65;
+  localparam integer FIELD_NBYTES = 66;
+  localparam integer FIELD_HOLD = 70;
 
   localparam integer SENT_DEPTH = 8;
   localparam integer SENT_PTR_W = 3;
@@ -51,7 +51,7 @@ module lq_mac_tx_core #(
   reg                   bcast_q;
   reg                   mcast_q;
 
-  wire                  ev_ok = !ev_valid || ev_ready;
+  wire                  event_free = !event_valid || event_ready;
   wire                  word_bcast = &tx_data[47:0];
   wire                  word_mcast = tx_data[0] && !word_bcast;
 
@@ -98,10 +98,10 @@ module lq_mac_tx_core #(
 
   assign fifo_wr_en = start_pass || mid_pass || end_word_write;
   assign fifo_wr_data[LQ_WORD_W-1:0] = end_word_write ? {LQ_WORD_W{1'b0}} : tx_data;
-  assign fifo_wr_data[W_SOF] = !end_word_write && tx_sof;
-  assign fifo_wr_data[W_EOF] = end_word_write || tx_eof;
-  assign fifo_wr_data[W_NBYTES+:LQ_NBYTES_W] = end_word_write ? {LQ_NBYTES_W{1'b0}} : tx_nbytes;
-  assign fifo_wr_data[W_HOLD] = !end_word_write && tx_hold && tx_sof;
+  assign fifo_wr_data[FIELD_SOF] = !end_word_write && tx_sof;
+  assign fifo_wr_data[FIELD_EOF] = end_word_write || tx_eof;
+  assign fifo_wr_data[FIELD_NBYTES+:LQ_NBYTES_W] = end_word_write ? {LQ_NBYTES_W{1'b0}} : tx_nbytes;
+  assign fifo_wr_data[FIELD_HOLD] = !end_word_write && tx_hold && tx_sof;
 
   wire [11:0] end_len = (start_pass ? 12'd0 : len_q) + {8'd0, tx_nbytes};
   wire end_bcast = start_pass ? word_bcast : bcast_q;
@@ -132,7 +132,7 @@ module lq_mac_tx_core #(
 
       // an abort waits while the previous counter event is still pending
       if (abort_now) begin
-        abort_pend_q <= !ev_ok;
+        abort_pend_q <= !event_free;
       end
 
       // the abort word waits for room, and a tx reset makes it needless
@@ -145,9 +145,9 @@ module lq_mac_tx_core #(
   // ==========================================================================
   // Order of the sources: the cut frame, frames ended on the wire, then
   // frames flushed after a tx reset.
-  wire end_abort = abort_now && ev_ok;
-  wire end_done = !end_abort && ev_ok && (sent_done_q != {(SENT_PTR_W + 1) {1'b0}});
-  wire end_flush = !end_abort && ev_ok && flush_q && !sent_empty &&
+  wire end_abort = abort_now && event_free;
+  wire end_done = !end_abort && event_free && (sent_done_q != {(SENT_PTR_W + 1) {1'b0}});
+  wire end_flush = !end_abort && event_free && flush_q && !sent_empty &&
                    (sent_done_q == {(SENT_PTR_W + 1) {1'b0}});
   wire sent_pop = end_done || end_flush;
 
@@ -186,21 +186,21 @@ module lq_mac_tx_core #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_valid <= 1'b0;
-      ev_len   <= 12'd0;
-      ev_bcast <= 1'b0;
-      ev_mcast <= 1'b0;
-      ev_abort <= 1'b0;
+      event_valid <= 1'b0;
+      event_len <= 12'd0;
+      event_broadcast <= 1'b0;
+      event_multicast <= 1'b0;
+      event_abort <= 1'b0;
     end else begin
       // held until the counters take it
       if (end_abort || sent_pop) begin
-        ev_valid <= 1'b1;
-        ev_abort <= !end_done;
-        ev_len   <= end_abort ? len_q : sent_head[11:0];
-        ev_bcast <= end_done && sent_head[12];
-        ev_mcast <= end_done && sent_head[13];
-      end else if (ev_ready) begin
-        ev_valid <= 1'b0;
+        event_valid <= 1'b1;
+        event_abort <= !end_done;
+        event_len <= end_abort ? len_q : sent_head[11:0];
+        event_broadcast <= end_done && sent_head[12];
+        event_multicast <= end_done && sent_head[13];
+      end else if (event_ready) begin
+        event_valid <= 1'b0;
       end
     end
   end

@@ -22,12 +22,12 @@ module lq_mac_xgmii_rx #(
   `include "lq_defs.vh"
 
   // rx FIFO word
-  localparam integer W_SOF = 64;
-  localparam integer W_EOF = 65;
-  localparam integer W_NBYTES = 66;
-  localparam integer W_STATUS = 70;
-  localparam integer W_SEQ = 73;
-  localparam integer W_LOST = 75;
+  localparam integer FIELD_SOF = 64;
+  localparam integer FIELD_EOF = 65;
+  localparam integer FIELD_NBYTES = 66;
+  localparam integer FIELD_STATUS = 70;
+  localparam integer FIELD_SEQ = 73;
+  localparam integer FIELD_LOST = 75;
   localparam integer SEQ_W = 2;
   localparam integer LOST_W = 4;
 
@@ -351,45 +351,45 @@ module lq_mac_xgmii_rx #(
   reg              rest_next;
 
   always @(*) begin
-    write_want               = 1'b0;
-    rest_next                = 1'b0;
-    write_word               = {FIFO_W{1'b0}};
-    write_word[W_SEQ+:SEQ_W] = write_seq;
+    write_want                   = 1'b0;
+    rest_next                    = 1'b0;
+    write_word                   = {FIFO_W{1'b0}};
+    write_word[FIELD_SEQ+:SEQ_W] = write_seq;
     if (rest_q) begin
-      write_want                        = !truncated_q;
-      write_word[63:0]                  = rest_word_q;
-      write_word[W_EOF]                 = 1'b1;
-      write_word[W_NBYTES+:LQ_NBYTES_W] = rest_count_q - 4'd4;
-      write_word[W_STATUS+:LQ_RXST_W]   = rest_status_q;
+      write_want                            = !truncated_q;
+      write_word[63:0]                      = rest_word_q;
+      write_word[FIELD_EOF]                 = 1'b1;
+      write_word[FIELD_NBYTES+:LQ_NBYTES_W] = rest_count_q - 4'd4;
+      write_word[FIELD_STATUS+:LQ_RXST_W]   = rest_status_q;
     end else if (aligned_valid && aligned_last) begin
-      write_want                      = !truncated;
-      write_word[W_EOF]               = 1'b1;
-      write_word[W_STATUS+:LQ_RXST_W] = end_status;
+      write_want                          = !truncated;
+      write_word[FIELD_EOF]               = 1'b1;
+      write_word[FIELD_STATUS+:LQ_RXST_W] = end_status;
       if ((aligned_count > 4'd4) && held_ready) begin
-        write_word[63:0]                  = held_q;
-        write_word[W_SOF]                 = held_sof_q;
-        write_word[W_EOF]                 = 1'b0;
-        write_word[W_STATUS+:LQ_RXST_W]   = LQ_RXST_OK;
-        write_word[W_NBYTES+:LQ_NBYTES_W] = 4'd8;
-        rest_next                         = 1'b1;
+        write_word[63:0]                      = held_q;
+        write_word[FIELD_SOF]                 = held_sof_q;
+        write_word[FIELD_EOF]                 = 1'b0;
+        write_word[FIELD_STATUS+:LQ_RXST_W]   = LQ_RXST_OK;
+        write_word[FIELD_NBYTES+:LQ_NBYTES_W] = 4'd8;
+        rest_next                             = 1'b1;
       end else if (aligned_count > 4'd4) begin
-        write_word[63:0]                  = aligned_word;
-        write_word[W_SOF]                 = 1'b1;
-        write_word[W_NBYTES+:LQ_NBYTES_W] = aligned_count - 4'd4;
+        write_word[63:0]                      = aligned_word;
+        write_word[FIELD_SOF]                 = 1'b1;
+        write_word[FIELD_NBYTES+:LQ_NBYTES_W] = aligned_count - 4'd4;
       end else if (held_ready) begin
-        write_word[63:0]                  = held_q;
-        write_word[W_SOF]                 = held_sof_q;
-        write_word[W_NBYTES+:LQ_NBYTES_W] = aligned_count + 4'd4;
+        write_word[63:0]                      = held_q;
+        write_word[FIELD_SOF]                 = held_sof_q;
+        write_word[FIELD_NBYTES+:LQ_NBYTES_W] = aligned_count + 4'd4;
       end else begin
         // four bytes or fewer after the SFD, one zero byte stands in
-        write_word[W_SOF]                 = 1'b1;
-        write_word[W_NBYTES+:LQ_NBYTES_W] = 4'd1;
+        write_word[FIELD_SOF]                 = 1'b1;
+        write_word[FIELD_NBYTES+:LQ_NBYTES_W] = 4'd1;
       end
     end else if (aligned_valid && held_ready) begin
-      write_want                        = !truncated && keep_middle;
-      write_word[63:0]                  = held_q;
-      write_word[W_SOF]                 = held_sof_q;
-      write_word[W_NBYTES+:LQ_NBYTES_W] = 4'd8;
+      write_want                            = !truncated && keep_middle;
+      write_word[63:0]                      = held_q;
+      write_word[FIELD_SOF]                 = held_sof_q;
+      write_word[FIELD_NBYTES+:LQ_NBYTES_W] = 4'd8;
     end
   end
 
@@ -442,19 +442,19 @@ module lq_mac_xgmii_rx #(
 
       // truncation
       if (write_fail) begin
-        truncated_q                         <= 1'b1;
-        pending_q                           <= 1'b1;
-        pending_word_q                      <= write_word;
-        pending_word_q[W_EOF]               <= 1'b1;
-        pending_word_q[W_STATUS+:LQ_RXST_W] <= LQ_RXST_OFLOW;
-        pending_word_q[W_LOST+:LOST_W]      <= {LOST_W{1'b0}};
+        truncated_q                             <= 1'b1;
+        pending_q                               <= 1'b1;
+        pending_word_q                          <= write_word;
+        pending_word_q[FIELD_EOF]               <= 1'b1;
+        pending_word_q[FIELD_STATUS+:LQ_RXST_W] <= LQ_RXST_OFLOW;
+        pending_word_q[FIELD_LOST+:LOST_W]      <= {LOST_W{1'b0}};
       end else if (pending_write) begin
         pending_q <= 1'b0;
       end
 
       if ((frame_lost || (aligned_valid && aligned_first && pending_q)) &&
-          (pending_word_q[W_LOST+:LOST_W] != {LOST_W{1'b1}})) begin
-        pending_word_q[W_LOST+:LOST_W] <= pending_word_q[W_LOST+:LOST_W] + 1'b1;
+          (pending_word_q[FIELD_LOST+:LOST_W] != {LOST_W{1'b1}})) begin
+        pending_word_q[FIELD_LOST+:LOST_W] <= pending_word_q[FIELD_LOST+:LOST_W] + 1'b1;
       end
 
       if (!link_ready) begin
