@@ -158,12 +158,13 @@ withholds its answer to the hold while ``rd_keep`` is high. The core part
 takes these words as usual, so every frame whose end word was written before
 the reset is passed on whole, with its stamp. Once the rx domain has been
 down for 6 core cycles and the FIFO offers nothing more, the core part ends
-the frame in progress, drops ``rd_keep`` for one cycle, clears the stamp
-queue and restarts both sequence counts. The FIFO then clears its read
-pointer, answers the hold one cycle later, and the write side is released.
-The MAC starts no frame until both the SFD crossing and the FIFO's write
-side are open again, so no frame of the new run meets the old one. While the
-buffer holds ``rx_ready`` low, the port stays in this state.
+the frame in progress, clears the stamp queue, restarts both sequence counts
+and drops ``rd_keep`` for one cycle. ``rd_keep`` comes from a flop, because
+the FIFO's valid depends on it. The FIFO then clears its read pointer,
+answers the hold one cycle later, and the write side is released. The MAC
+starts no frame until both the SFD crossing and the FIFO's write side are
+open again, so no frame of the new run meets the old one. While the buffer
+holds ``rx_ready`` low, the port stays in this state.
 
 The SFD toggle is cleared by the reset and may lose the pulse of a frame that
 started just before it. Every frame start therefore also flips a second

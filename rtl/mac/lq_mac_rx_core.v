@@ -15,7 +15,7 @@ module lq_mac_rx_core #(
     input  wire              fifo_rd_valid,
     input  wire [FIFO_W-1:0] fifo_rd_data,
     output wire              fifo_rd_ready,
-    output wire              fifo_keep,
+    output reg               fifo_keep,
     // stamps from the time base
     input  wire              stamp_in_valid,
     input  wire [     109:0] stamp_in,
@@ -154,15 +154,16 @@ module lq_mac_rx_core #(
   reg [OWED_W-1:0] abort_owed_q;
   wire cut_drained = cut_q && (cut_wait_q == CUT_SETTLE) && !fifo_rd_valid;
 
-  assign fifo_keep = !cut_finish;
-
+  // The keep is registered because the FIFO's valid depends on it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_up_last_q <= 1'b0;
       cut_q        <= 1'b0;
       cut_wait_q   <= {CUT_W{1'b0}};
+      fifo_keep    <= 1'b1;
     end else begin
       rx_up_last_q <= rx_up;
+      fifo_keep    <= !cut_finish;
       if (cut_finish) begin
         cut_q <= 1'b0;
       end else if (rx_up_last_q && !rx_up) begin
