@@ -13,16 +13,18 @@
 // A write while wr_full is high is dropped. wr_full stays high and rd_valid
 // low while either side is held (see lq_cdc_guard for the release timing).
 //
-// With rd_keep high, a reset of the write side alone does not clear the read
-// side at once. The read side freezes the write pointer it last saw before
-// the write side's hold, offers the words up to it, and clears only once
-// rd_keep falls. The write side stays held until then, so no word is
-// overwritten while it is still offered.
+// With KEEP set and rd_keep high, a reset of the write side alone does not
+// clear the read side at once. The read side freezes the write pointer it
+// last saw before the write side's hold, offers the words up to it, and
+// clears only once rd_keep falls. The write side stays held until then, so
+// no word is overwritten while it is still offered. With KEEP clear the
+// logic folds away and rd_keep is ignored.
 
 module lq_async_fifo #(
     parameter integer DEPTH       = 16,
     parameter integer WIDTH       = 8,
-    parameter integer HOLD_CYCLES = 16
+    parameter integer HOLD_CYCLES = 16,
+    parameter integer KEEP        = 0
 ) (
     input  wire             wr_clk,
     input  wire             wr_rst_n,
@@ -55,6 +57,7 @@ module lq_async_fifo #(
   wire rd_clear;
   wire rd_draining;
   reg  rd_drain_end_q;
+  wire rd_keep_on = (KEEP != 0) & rd_keep;
 
   lq_cdc_guard #(
       .HOLD_CYCLES(HOLD_CYCLES),
@@ -78,7 +81,7 @@ module lq_async_fifo #(
       .rst_n         (rd_rst_n),
       .peer_hold_in  (wr_hold),
       .peer_ack_in   (wr_ack),
-      .ack_block     (rd_draining | rd_drain_end_q),
+      .ack_block     (rd_keep_on & (rd_draining | rd_drain_end_q)),
       .hold_out      (rd_hold),
       .ack_out       (rd_ack),
       .crossing_clear(rd_guard_clear)
@@ -147,10 +150,10 @@ module lq_async_fifo #(
   reg  [PTR_W-1:0] rd_limit_q;
   reg              rd_drain_q;
   reg              rd_clear_seen_q;
-  wire             rd_drain_start = rd_keep & rd_guard_clear & ~rd_hold & ~rd_clear_seen_q;
+  wire             rd_drain_start = rd_keep_on & rd_guard_clear & ~rd_hold & ~rd_clear_seen_q;
   wire             rd_drain_empty = (rd_ptr_gray_q == rd_limit_q);
 
-  assign rd_draining = rd_drain_start | (rd_drain_q & rd_keep);
+  assign rd_draining = rd_drain_start | (rd_drain_q & rd_keep_on);
   assign rd_clear    = rd_guard_clear & ~rd_draining;
 
   always @(posedge rd_clk or negedge rd_rst_n) begin

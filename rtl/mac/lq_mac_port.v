@@ -206,7 +206,8 @@ module lq_mac_port #(
 
   lq_async_fifo #(
       .DEPTH(RX_FIFO_DEPTH),
-      .WIDTH(RX_FIFO_W)
+      .WIDTH(RX_FIFO_W),
+      .KEEP (1)
   ) u_rx_fifo (
       .wr_clk  (phy_rx_clk),
       .wr_rst_n(rx_rst_n),
