@@ -82,11 +82,11 @@ is released, and the other side 2 or 3 of its own edges later. Pointers and
 toggles cross through three flops, hold flags through two. The scheme holds
 while neither clock is more than three times faster than the other.
 
-The receive FIFO of each Ethernet port departs from this rule in one way.
-After a reset of its write side alone, its read side keeps offering the
-words written before the reset while the core holds ``rd_keep`` high, and
-withholds its answer to the hold until then, so the write side stays held
-and overwrites nothing. A second toggle of every receive frame start is
+The receive FIFO of each Ethernet port, built with ``KEEP`` set, departs
+from this rule in one way. After a reset of its write side alone, its read
+side keeps offering the words written before the reset while the core holds
+``rd_keep`` high, and withholds its answer to the hold until then, so the
+write side stays held and overwrites nothing. A second toggle of every receive frame start is
 cleared only while both of its domains are in reset, so that no frame
 started before a receive reset goes uncounted. The lq_mac unit description
 (section 2.5) gives the sequence.
