@@ -78,6 +78,10 @@ module lq_mac_port_chk (
   else $error("mac: frame passed before core_ready");
 
   // Transmit stream
+  a_tx_only_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_ready |-> core_ready)
+  else $error("mac: transmit word taken before core_ready");
+
   a_tx_start_up :
   assert property (@(posedge clk) disable iff (!rst_n) tx_fire && !tx_in_frame |-> tx_up)
   else $error("mac: frame taken while the tx domain is down");
@@ -102,7 +106,7 @@ module lq_mac_gmii_rx_chk (
     input logic rst_n,
     input logic fifo_wr_en,
     input logic fifo_wr_full,
-    input logic pend_q,
+    input logic pending_q,
     input logic write_want
 );
 
@@ -112,7 +116,7 @@ module lq_mac_gmii_rx_chk (
 
   // the end word of a truncated frame is the only word that may wait
   a_rx_pending_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_q |-> !write_want)
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> !write_want)
   else $error("mac rx: new word while an end word is pending");
 
 endmodule
@@ -256,12 +260,22 @@ endmodule
 // Stamp queue and counters
 // ============================================================================
 module lq_mac_rx_core_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic rx_up,
-    input logic stamp_in_valid,
-    input logic stamp_full
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rx_up,
+    input logic       stamp_in_valid,
+    input logic       stamp_full,
+    input logic       pop,
+    input logic       head_sof,
+    input logic       start_pulse,
+    input logic [4:0] unread_q
 );
+
+  // every first word read belongs to a frame start already counted
+  a_start_before_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && head_sof |-> (unread_q != 5'd0) || start_pulse)
+  else $error("mac: first word read before its frame start");
 
   a_stamp_room :
   assert property (@(posedge clk) disable iff (!rst_n) stamp_in_valid && rx_up |-> !stamp_full)

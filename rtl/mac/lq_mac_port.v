@@ -150,6 +150,9 @@ module lq_mac_port #(
   endgenerate
 
   wire                 rx_link_ready;
+  wire                 rx_sfd_ready;
+  reg                  rx_fifo_open_q;
+  wire                 rx_fifo_keep;
   wire                 rx_sfd_pulse;
   wire                 rx_preamble_pulse;
   wire                 rx_fifo_wr_en;
@@ -203,7 +206,8 @@ module lq_mac_port #(
 
   lq_async_fifo #(
       .DEPTH(RX_FIFO_DEPTH),
-      .WIDTH(RX_FIFO_W)
+      .WIDTH(RX_FIFO_W),
+      .KEEP (1)
   ) u_rx_fifo (
       .wr_clk  (phy_rx_clk),
       .wr_rst_n(rx_rst_n),
@@ -214,18 +218,91 @@ module lq_mac_port #(
       .rd_rst_n(rst_n),
       .rd_valid(rx_fifo_rd_valid),
       .rd_ready(rx_fifo_rd_ready),
+      .rd_keep (rx_fifo_keep),
       .rd_data (rx_fifo_rd_data)
   );
+
+  // Receive link ready
+  // After a receive reset the FIFO's write side stays held until the core
+  // has taken the words written before it, which can outlast the hold of the
+  // SFD crossing. Frames start only once both crossings are open.
+  always @(posedge phy_rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      rx_fifo_open_q <= 1'b0;
+    end else if (!rx_sfd_ready) begin
+      rx_fifo_open_q <= 1'b0;
+    end else if (!rx_fifo_wr_full) begin
+      rx_fifo_open_q <= 1'b1;
+    end
+  end
+
+  assign rx_link_ready = rx_sfd_ready && rx_fifo_open_q;
 
   lq_sync_toggle u_rx_sfd_sync (
       .src_clk  (phy_rx_clk),
       .src_rst_n(rx_rst_n),
       .src_pulse(rx_sfd_pulse),
-      .src_ready(rx_link_ready),
+      .src_ready(rx_sfd_ready),
       .dst_clk  (clk),
       .dst_rst_n(rst_n),
       .dst_pulse(rx_sfd)
   );
+
+  // Frame start count
+  // A second toggle of every frame start reaches the core across a receive
+  // reset, so that a frame whose SFD crossing is cleared before the core sees
+  // it is still counted and ended with ABORT. Its rx flop is cleared only
+  // while both domains are in reset, and the core ignores it for a few cycles
+  // after its own reset because the two sides may then differ.
+  localparam integer ARM_W = 3;
+
+  wire             rx_core_rst_n;
+  wire             rx_start_rst_n;
+  reg              rx_start_toggle_q;
+  wire             rx_start_sync;
+  reg              rx_start_last_q;
+  reg  [ARM_W-1:0] rx_start_arm_q;
+  wire             rx_start_pulse;
+
+  lq_rst_sync u_rx_core_rst_sync (
+      .clk      (phy_rx_clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rx_core_rst_n)
+  );
+
+  assign rx_start_rst_n = rx_rst_n | rx_core_rst_n;
+
+  always @(posedge phy_rx_clk or negedge rx_start_rst_n) begin
+    if (!rx_start_rst_n) begin
+      rx_start_toggle_q <= 1'b0;
+    end else if (rx_sfd_pulse) begin
+      rx_start_toggle_q <= ~rx_start_toggle_q;
+    end
+  end
+
+  lq_sync_bit #(
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_rx_start_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (rx_start_toggle_q),
+      .q    (rx_start_sync)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_start_last_q <= 1'b0;
+      rx_start_arm_q  <= {ARM_W{1'b0}};
+    end else begin
+      rx_start_last_q <= rx_start_sync;
+      if (rx_start_arm_q != {ARM_W{1'b1}}) begin
+        rx_start_arm_q <= rx_start_arm_q + 1'b1;
+      end
+    end
+  end
+
+  assign rx_start_pulse = (rx_start_arm_q == {ARM_W{1'b1}}) && (rx_start_sync ^ rx_start_last_q);
 
   // verilator lint_off PINCONNECTEMPTY
   // The SFD crossing's ready already tells the rx side that the core is up
@@ -257,10 +334,11 @@ module lq_mac_port #(
       .core_ready     (core_ready),
       .rx_enable      (rx_enable),
       .rx_up          (rx_domain_up),
-      .sfd_pulse      (rx_sfd),
+      .start_pulse    (rx_start_pulse),
       .fifo_rd_valid  (rx_fifo_rd_valid),
       .fifo_rd_data   (rx_fifo_rd_data),
       .fifo_rd_ready  (rx_fifo_rd_ready),
+      .fifo_keep      (rx_fifo_keep),
       .stamp_in_valid (rx_stamp_in_valid),
       .stamp_in       (rx_stamp_in),
       .rx_valid       (rx_valid),
@@ -346,27 +424,28 @@ module lq_mac_port #(
   lq_mac_tx_core #(
       .FIFO_W(TX_FIFO_W)
   ) u_tx_core (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tx_enable   (tx_enable),
-      .tx_up       (tx_up),
-      .tx_valid    (tx_valid),
-      .tx_ready    (tx_ready),
-      .tx_data     (tx_data),
-      .tx_sof      (tx_sof),
-      .tx_eof      (tx_eof),
-      .tx_nbytes   (tx_nbytes),
-      .tx_hold     (tx_hold),
-      .fifo_wr_en  (tx_fifo_wr_en),
-      .fifo_wr_data(tx_fifo_wr_data),
-      .fifo_wr_full(tx_fifo_wr_full),
-      .frame_done  (tx_done),
-      .ev_valid    (tx_event_valid),
-      .ev_ready    (tx_event_ready),
-      .ev_len      (tx_event_len),
-      .ev_bcast    (tx_event_broadcast),
-      .ev_mcast    (tx_event_multicast),
-      .ev_abort    (tx_event_abort)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .core_ready     (core_ready),
+      .tx_enable      (tx_enable),
+      .tx_up          (tx_up),
+      .tx_valid       (tx_valid),
+      .tx_ready       (tx_ready),
+      .tx_data        (tx_data),
+      .tx_sof         (tx_sof),
+      .tx_eof         (tx_eof),
+      .tx_nbytes      (tx_nbytes),
+      .tx_hold        (tx_hold),
+      .fifo_wr_en     (tx_fifo_wr_en),
+      .fifo_wr_data   (tx_fifo_wr_data),
+      .fifo_wr_full   (tx_fifo_wr_full),
+      .frame_done     (tx_done),
+      .event_valid    (tx_event_valid),
+      .event_ready    (tx_event_ready),
+      .event_len      (tx_event_len),
+      .event_broadcast(tx_event_broadcast),
+      .event_multicast(tx_event_multicast),
+      .event_abort    (tx_event_abort)
   );
 
   lq_async_fifo #(
@@ -382,6 +461,7 @@ module lq_mac_port #(
       .rd_rst_n(tx_rst_n),
       .rd_valid(tx_fifo_rd_valid),
       .rd_ready(tx_fifo_rd_ready),
+      .rd_keep (1'b0),
       .rd_data (tx_fifo_rd_data)
   );
 

@@ -10,11 +10,12 @@ module lq_mac_rx_core #(
     input  wire              core_ready,
     input  wire              rx_enable,
     input  wire              rx_up,
-    input  wire              sfd_pulse,
+    input  wire              start_pulse,
     // rx FIFO read side
     input  wire              fifo_rd_valid,
     input  wire [FIFO_W-1:0] fifo_rd_data,
     output wire              fifo_rd_ready,
+    output reg               fifo_keep,
     // stamps from the time base
     input  wire              stamp_in_valid,
     input  wire [     109:0] stamp_in,
@@ -41,12 +42,12 @@ module lq_mac_rx_core #(
 
   `include "lq_defs.vh"
 
-  localparam integer W_SOF = 64;
-  localparam integer W_EOF = 65;
-  localparam integer W_NBYTES = 66;
-  localparam integer W_STATUS = 70;
-  localparam integer W_SEQ = 73;
-  localparam integer W_LOST = 75;
+  localparam integer FIELD_SOF = 64;
+  localparam integer FIELD_EOF = 65;
+  localparam integer FIELD_NBYTES = 66;
+  localparam integer FIELD_STATUS = 70;
+  localparam integer FIELD_SEQ = 73;
+  localparam integer FIELD_LOST = 75;
   localparam integer SEQ_W = 2;
   localparam integer LOST_W = 4;
 
@@ -64,7 +65,8 @@ module lq_mac_rx_core #(
   // Stamp queue
   // ==========================================================================
   // Stamps are numbered in arrival order, as the MAC numbers its SFDs. Both
-  // counts restart while the port's rx domain is down.
+  // counts restart when the frames of a receive reset have been ended.
+  reg cut_finish;
   reg [LQ_STAMP_W-1:0] queued_stamp_q[0:STAMP_DEPTH-1];
   reg [SEQ_W-1:0] queued_seq_q[0:STAMP_DEPTH-1];
   reg [STAMP_PTR_W-1:0] stamp_wr_q;
@@ -90,7 +92,7 @@ module lq_mac_rx_core #(
         queued_stamp_q[entry] <= {LQ_STAMP_W{1'b0}};
         queued_seq_q[entry]   <= {SEQ_W{1'b0}};
       end
-    end else if (!rx_up) begin
+    end else if (cut_finish) begin
       stamp_wr_q    <= {STAMP_PTR_W{1'b0}};
       stamp_rd_q    <= {STAMP_PTR_W{1'b0}};
       stamp_count_q <= {(STAMP_PTR_W + 1) {1'b0}};
@@ -121,28 +123,59 @@ module lq_mac_rx_core #(
   // Head word
   // ==========================================================================
   wire [LQ_WORD_W-1:0] head_data = fifo_rd_data[63:0];
-  wire head_sof = fifo_rd_data[W_SOF];
-  wire head_eof = fifo_rd_data[W_EOF];
-  wire [LQ_NBYTES_W-1:0] head_nbytes = fifo_rd_data[W_NBYTES+:LQ_NBYTES_W];
-  wire [LQ_RXST_W-1:0] head_status = fifo_rd_data[W_STATUS+:LQ_RXST_W];
-  wire [SEQ_W-1:0] head_seq = fifo_rd_data[W_SEQ+:SEQ_W];
-  wire [LOST_W-1:0] head_lost = fifo_rd_data[W_LOST+:LOST_W];
+  wire head_sof = fifo_rd_data[FIELD_SOF];
+  wire head_eof = fifo_rd_data[FIELD_EOF];
+  wire [LQ_NBYTES_W-1:0] head_nbytes = fifo_rd_data[FIELD_NBYTES+:LQ_NBYTES_W];
+  wire [LQ_RXST_W-1:0] head_status = fifo_rd_data[FIELD_STATUS+:LQ_RXST_W];
+  wire [SEQ_W-1:0] head_seq = fifo_rd_data[FIELD_SEQ+:SEQ_W];
+  wire [LOST_W-1:0] head_lost = fifo_rd_data[FIELD_LOST+:LOST_W];
   wire head_bcast = &head_data[47:0];
   wire head_mcast = head_data[0] && !head_bcast;
 
   // ==========================================================================
-  // Frames lost to a receive reset
+  // Receive reset
   // ==========================================================================
-  // The MAC numbers its SFDs as the stamps are numbered. An SFD whose first
-  // word has not been read when the rx domain goes down belongs to a frame
-  // that the FIFO clear throws away, and each such frame is still ended here
-  // as a one-word frame of status ABORT.
-  localparam integer OWED_W = 3;
+  // When the rx domain goes down, the FIFO keeps the words written before the
+  // reset and the core takes them as usual. Once they are taken and every
+  // late frame start has arrived, the frame in progress is ended with ABORT
+  // and the FIFO may clear. Every frame start of the MAC arrives here once,
+  // also across the reset, ahead of the frame's first word. A start whose
+  // first word was never read belongs to a frame lost in the reset, and each
+  // such frame is ended here as a one-word frame of status ABORT. The FIFO
+  // holds at most 16 frames, so the counts never wrap.
+  localparam integer OWED_W = 5;
+  localparam integer CUT_W = 3;
+  localparam [CUT_W-1:0] CUT_SETTLE = 3'd6;
 
-  reg [SEQ_W-1:0] sfd_seq_q;
-  reg [SEQ_W-1:0] first_seq_q;
+  reg rx_up_last_q;
+  reg cut_q;
+  reg [CUT_W-1:0] cut_wait_q;
+  reg [OWED_W-1:0] unread_q;
   reg [OWED_W-1:0] abort_owed_q;
-  wire [SEQ_W-1:0] sfd_unread = sfd_seq_q - first_seq_q;
+  wire cut_drained = cut_q && (cut_wait_q == CUT_SETTLE) && !fifo_rd_valid;
+
+  // The keep is registered because the FIFO's valid depends on it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_up_last_q <= 1'b0;
+      cut_q        <= 1'b0;
+      cut_wait_q   <= {CUT_W{1'b0}};
+      fifo_keep    <= 1'b1;
+    end else begin
+      rx_up_last_q <= rx_up;
+      fifo_keep    <= !cut_finish;
+      if (cut_finish) begin
+        cut_q <= 1'b0;
+      end else if (rx_up_last_q && !rx_up) begin
+        cut_q <= 1'b1;
+      end
+      if (!cut_q) begin
+        cut_wait_q <= {CUT_W{1'b0}};
+      end else if (cut_wait_q != CUT_SETTLE) begin
+        cut_wait_q <= cut_wait_q + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Frame gating
@@ -208,14 +241,17 @@ module lq_mac_rx_core #(
     drop_runt     = 1'b0;
     release_clear = 1'b0;
     stamp_pop     = 1'b0;
-    if ((pass_q || (release_q && !release_first)) && !rx_up) begin
+    cut_finish    = 1'b0;
+    if (cut_drained && (pass_q || (release_q && !release_first))) begin
       // rx reset in mid-frame
       emit_abort = out_free && event_free;
-    end else if ((collect_q || release_q) && !rx_up) begin
-      // nothing of the frame has left yet, so it is owed as a lost frame
+      cut_finish = emit_abort;
+    end else if (cut_drained) begin
+      // a frame of which nothing has left yet is owed as a lost frame
       collect_clear = collect_q;
       release_clear = release_q;
-      abandon       = 1'b1;
+      abandon       = collect_q || release_q;
+      cut_finish    = 1'b1;
     end else if (release_q) begin
       emit_held = out_free;
     end else if (collect_q) begin
@@ -247,10 +283,6 @@ module lq_mac_rx_core #(
         pop = !head_sof;
       end else if (!head_sof) begin
         pop = 1'b1;
-      end else if (!rx_up) begin
-        // left over from before the FIFO clear, already owed
-        pop        = 1'b1;
-        start_drop = 1'b1;
       end else if (stamp_stale) begin
         stamp_pop = 1'b1;
       end else if (stamp_match || stamp_gaveup) begin
@@ -307,27 +339,21 @@ module lq_mac_rx_core #(
     end
   end
 
-  // SFD count and owed aborts
+  // Unread starts and owed aborts
+  wire [OWED_W-1:0] start_one = {{(OWED_W - 1) {1'b0}}, start_pulse};
+  wire [OWED_W-1:0] unread_now = unread_q + start_one;
   wire [OWED_W-1:0] owed_add = (abandon ? {{(OWED_W - 1) {1'b0}}, 1'b1} : {OWED_W{1'b0}}) +
-                               ((!rx_up && accept_frame) ? {{(OWED_W - SEQ_W) {1'b0}}, sfd_unread} :
-                                                           {OWED_W{1'b0}});
+                               ((cut_finish && accept_frame) ? unread_now : {OWED_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sfd_seq_q    <= {SEQ_W{1'b0}};
-      first_seq_q  <= {SEQ_W{1'b0}};
+      unread_q     <= {OWED_W{1'b0}};
       abort_owed_q <= {OWED_W{1'b0}};
     end else begin
-      if (!rx_up) begin
-        sfd_seq_q   <= {SEQ_W{1'b0}};
-        first_seq_q <= {SEQ_W{1'b0}};
+      if (cut_finish) begin
+        unread_q <= {OWED_W{1'b0}};
       end else begin
-        if (sfd_pulse) begin
-          sfd_seq_q <= sfd_seq_q + 1'b1;
-        end
-        if (pop && head_sof) begin
-          first_seq_q <= head_seq + 1'b1;
-        end
+        unread_q <= unread_now - {{(OWED_W - 1) {1'b0}}, (pop && head_sof)};
       end
       abort_owed_q <= abort_owed_q + owed_add - {{(OWED_W - 1) {1'b0}}, emit_lost};
     end
@@ -406,7 +432,7 @@ module lq_mac_rx_core #(
 
       if (start_drop) begin
         drop_q <= !head_eof;
-      end else if (drop_q && (!rx_up || (fifo_rd_valid && head_sof))) begin
+      end else if (drop_q && (cut_finish || (fifo_rd_valid && head_sof))) begin
         drop_q <= 1'b0;
       end else if (pop && head_eof) begin
         drop_q <= 1'b0;

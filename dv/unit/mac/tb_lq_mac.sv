@@ -1544,6 +1544,213 @@ module tb_lq_mac;
   endtask
 
   // ==========================================================================
+  // Transmit words offered before core_ready
+  // ==========================================================================
+  // After a core reset core_ready is held low past init done while frames are
+  // offered on ports 0 and 8. No word may be taken and tx_up must stay low
+  // until core_ready rises, and then both frames leave whole.
+  task automatic test_tx_core_ready();
+    int taken_before[NP];
+    rst_n      = 0;
+    core_ready = 0;
+    #(20000);
+    rst_n = 1;
+    for (int q = 0; q < NP; q++) for (int i = 0; i < RMON_N; i++) rmon_model[q][i] = 0;
+    wait (init_done);
+    repeat (100) @(posedge clk);
+    foreach (taken_before[p]) taken_before[p] = tx_taken[p];
+    fork
+      begin
+        byte unsigned data[$];
+        random_frame(data, $urandom_range(60, 300));
+        tx_send(0, data, 0);
+      end
+      begin
+        byte unsigned data[$];
+        random_frame(data, $urandom_range(60, 300));
+        tx_send(8, data, 0);
+      end
+      begin
+        repeat (400) begin
+          @(posedge clk);
+          if (tx_up[0] || tx_up[8]) fail("tx_up high before core_ready");
+          if (tx_busy_wire[0] || tx_busy_wire[8]) fail("frame on the wire before core_ready");
+        end
+        if (tx_taken[0] != taken_before[0] || tx_taken[8] != taken_before[8])
+          fail($sformatf(
+               "%0d and %0d words taken on ports 0 and 8 before core_ready",
+               tx_taken[0] - taken_before[0],
+               tx_taken[8] - taken_before[8]
+               ));
+        core_ready = 1;
+      end
+    join
+    wait_tx_drained(0);
+    wait_tx_drained(8);
+  endtask
+
+  // ==========================================================================
+  // Receive reset right after the SFD
+  // ==========================================================================
+  // The reset comes within the first, second or third port clock after the
+  // clock that samples the SFD (XGMII: the word holding it), at a random point
+  // of that clock. From the second clock on the frame has started and must end
+  // in exactly one ABORT record. Within the first clock it may also be lost
+  // without a record. The frame after it must arrive whole.
+  int rx_reset_sfd_free[NP];
+
+  task automatic rx_reset_sfd_port(int p, int clocks);
+    byte unsigned data                                [$];
+    int           aborts_before = rx_abort_records[p];
+    int           skipped_before = rx_skipped[p];
+    int           expected_size = rx_expect[p].size();
+    int           aborts;
+    int           skipped;
+    bit           xgmii = (p >= NG);
+    rx_reset_window[p] = 1;
+    random_frame(data, $urandom_range(100, 300));
+    fork
+      rx_send(p, data, 0, -1, 12);
+      begin
+        wait (rx_expect[p].size() > expected_size);
+        if (xgmii) repeat (clocks) @(posedge xrx_clk[p-NG]);
+        else repeat (clocks) @(posedge rx_clk[p]);
+        #($urandom_range(xgmii ? 6399 : 7999) * 1ps);
+        if (xgmii) xrx_rst_n[p-NG] = 1'b0;
+        else rx_rst_n[p] = 1'b0;
+        #($urandom_range(2000, 60000) * 1ps);
+        if (xgmii) xrx_rst_n[p-NG] = 1'b1;
+        else rx_rst_n[p] = 1'b1;
+      end
+    join
+    #(1000000);
+    rx_reset_window[p] = 0;
+    random_frame(data, $urandom_range(60, 200));
+    rx_send(p, data, 0, -1, 12);
+    wait_rx_drained(p);
+    aborts  = rx_abort_records[p] - aborts_before;
+    skipped = rx_skipped[p] - skipped_before;
+    if (clocks == 0 && aborts + skipped == 1 && skipped == 1) rx_reset_sfd_free[p]++;
+    else if (aborts != 1 || skipped != 0)
+      fail($sformatf(
+           "port %0d: reset in clock %0d after the SFD gave %0d aborts and %0d lost frames",
+           p,
+           clocks,
+           aborts,
+           skipped
+           ));
+  endtask
+
+  task automatic test_rx_reset_sfd();
+    int rounds = 8;
+    void'($value$plusargs("rounds=%d", rounds));
+    for (int round = 0; round < rounds; round++) begin
+      for (int clocks = 0; clocks < 3; clocks++) begin
+        fork
+          rx_reset_sfd_port(0, clocks);
+          rx_reset_sfd_port(1, clocks);
+          rx_reset_sfd_port(8, clocks);
+          rx_reset_sfd_port(9, clocks);
+        join
+      end
+    end
+    $display("resets in the SFD clock that lost the frame without a record: %0d, %0d, %0d, %0d",
+             rx_reset_sfd_free[0], rx_reset_sfd_free[1], rx_reset_sfd_free[8],
+             rx_reset_sfd_free[9]);
+  endtask
+
+  // ==========================================================================
+  // Receive reset with whole frames in the FIFO
+  // ==========================================================================
+  // The core side takes no word while a short frame is received whole and
+  // waits in the rx FIFO. A receive reset then comes 40 to 100 ns after the
+  // frame's last byte, or 16 to 40 bytes into the frame after it. The whole
+  // frame must reach the core intact once rx_ready returns, a frame cut by the
+  // reset must end in exactly one ABORT record, and the frame after the reset
+  // must arrive whole.
+  task automatic rx_reset_whole_port(int p, bit cut_next);
+    byte unsigned whole                               [$];
+    byte unsigned cut                                 [$];
+    byte unsigned after                               [$];
+    int           matched_before = rx_matched[p];
+    int           aborts_before = rx_abort_records[p];
+    int           skipped_before = rx_skipped[p];
+    bit           xgmii = (p >= NG);
+    rx_ready_pct[p] = 0;
+    random_frame(whole, $urandom_range(60, 72));
+    rx_send(p, whole, 0, -1, 12);
+    rx_wait_sent(p);
+    if (cut_next) begin
+      int expected_size;
+      rx_reset_window[p] = 1;
+      random_frame(cut, 200);
+      expected_size = rx_expect[p].size();
+      fork
+        rx_send(p, cut, 0, -1, 12);
+        begin
+          wait (rx_expect[p].size() > expected_size);
+          #($urandom_range(16, 40) * (xgmii ? XGMII_PS / 8 : GMII_PS));
+          if (xgmii) xrx_rst_n[p-NG] = 1'b0;
+          else rx_rst_n[p] = 1'b0;
+        end
+      join
+    end else begin
+      #($urandom_range(40000, 100000) * 1ps);
+      rx_reset_window[p] = 1;
+      if (xgmii) xrx_rst_n[p-NG] = 1'b0;
+      else rx_rst_n[p] = 1'b0;
+    end
+    #($urandom_range(20000, 100000) * 1ps);
+    if (xgmii) xrx_rst_n[p-NG] = 1'b1;
+    else rx_rst_n[p] = 1'b1;
+
+    // the port may receive again only once the core has taken the FIFO
+    #(2000000);
+    if (rx_matched[p] != matched_before)
+      fail($sformatf("port %0d: a record arrived while rx_ready was low", p));
+    rx_ready_pct[p] = 80;
+    #(1000000);
+    rx_reset_window[p] = 0;
+    random_frame(after, $urandom_range(60, 200));
+    rx_send(p, after, 0, -1, 12);
+    rx_wait_sent(p);
+    wait_rx_drained(p);
+    if (rx_matched[p] - matched_before != 2 ||
+        rx_abort_records[p] - aborts_before != (cut_next ? 1 : 0) ||
+        rx_skipped[p] != skipped_before)
+      fail($sformatf(
+           "port %0d: reset %s gave %0d whole frames, %0d aborts and %0d lost frames",
+           p,
+           cut_next ? "in the next frame" : "after a whole frame",
+           rx_matched[p] - matched_before,
+           rx_abort_records[p] - aborts_before,
+           rx_skipped[p] - skipped_before
+           ));
+  endtask
+
+  // An XGMII frame is only queued by rx_send. This returns once its last
+  // byte has been driven, as rx_send does on GMII.
+  task automatic rx_wait_sent(int p);
+    if (p >= NG) begin
+      wait (xq_data[p-NG].size() == 0);
+      @(posedge xrx_clk[p-NG]);
+    end
+  endtask
+
+  task automatic test_rx_reset_whole();
+    int rounds = 6;
+    void'($value$plusargs("rounds=%d", rounds));
+    for (int round = 0; round < rounds; round++) begin
+      fork
+        rx_reset_whole_port(0, round % 2);
+        rx_reset_whole_port(1, (round + 1) % 2);
+        rx_reset_whole_port(8, round % 2);
+        rx_reset_whole_port(9, (round + 1) % 2);
+      join
+    end
+  endtask
+
+  // ==========================================================================
   // XGMII frames with short gaps
   // ==========================================================================
   // Frames follow each other with gaps of 0 to 4 idle bytes before start
@@ -1699,6 +1906,9 @@ module tb_lq_mac;
         "launch_pair":        test_launch_pair();
         "launch_after_reset": test_launch_after_reset();
         "rx_reset":           test_rx_reset();
+        "rx_reset_sfd":       test_rx_reset_sfd();
+        "tx_core_ready":      test_tx_core_ready();
+        "rx_reset_whole":     test_rx_reset_whole();
         "short_gap":          test_short_gap();
         default:              fail({"unknown test ", test_name});
       endcase
@@ -1932,7 +2142,8 @@ module tb_lq_mac;
   initial begin
     string name;
     if ($value$plusargs("test=%s", name)) begin
-      #((name == "rx_reset") ? 300_000_000.0 : 100_000_000.0);
+      #((name == "rx_reset" || name == "rx_reset_sfd" || name == "rx_reset_whole") ?
+            300_000_000.0 : 100_000_000.0);
       for (int p = 0; p < NP; p++)
       if (active[p])
         $display(
