@@ -33,18 +33,18 @@ memory_map
 prove: tcl lq_formal_words.tcl lq_buf_free_formal fifo_words dut.u_fifo_ram.g_flops.storage_q 8 3
 prove: tcl lq_formal_words.tcl lq_buf_free_formal push_words dut.pushq_q 8 3
 prove: tcl lq_formal_words.tcl lq_buf_free_formal done_words dut.u_done_ram.g_flops.storage_q 8 2
-prove: tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 8 3
-prove: tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 8 2
+prove: tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 16 3
+prove: tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 16 2
 bmc: tcl lq_formal_words.tcl lq_buf_free_formal fifo_words dut.u_fifo_ram.g_flops.storage_q 16 4
 cover: tcl lq_formal_words.tcl lq_buf_free_formal fifo_words dut.u_fifo_ram.g_flops.storage_q 16 4
 bmc: tcl lq_formal_words.tcl lq_buf_free_formal push_words dut.pushq_q 8 4
 cover: tcl lq_formal_words.tcl lq_buf_free_formal push_words dut.pushq_q 8 4
 bmc: tcl lq_formal_words.tcl lq_buf_free_formal done_words dut.u_done_ram.g_flops.storage_q 16 4
 cover: tcl lq_formal_words.tcl lq_buf_free_formal done_words dut.u_done_ram.g_flops.storage_q 16 4
-bmc: tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 8 4
-cover: tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 8 4
-bmc: tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 8 4
-cover: tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 8 4
+bmc: tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 16 4
+cover: tcl lq_formal_words.tcl lq_buf_free_formal wb_chunks dut.wbq_chunk_q 16 4
+bmc: tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 16 4
+cover: tcl lq_formal_words.tcl lq_buf_free_formal wb_values dut.wbq_value_q 16 4
 cd lq_buf_free_formal
 connect -set bump_count dut.bump_q
 connect -set fifo_rd_ptr dut.rd_ptr_q

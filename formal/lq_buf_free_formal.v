@@ -25,6 +25,8 @@ module lq_buf_free_formal (
   localparam integer CHUNKS = LQ_NCHUNK;
   localparam integer QUEUE = 8;
   localparam integer QUEUE_W = 3;
+  localparam integer WB_QUEUE = 16;
+  localparam integer WB_QUEUE_W = 4;
 
   wire                  init_done;
   wire                  pop_valid;
@@ -173,11 +175,11 @@ module lq_buf_free_formal (
   wire    [          QUEUE_W-1:0] push_tail;
   wire    [            QUEUE_W:0] push_count;
   wire    [ CHUNKS*LQ_DONE_W-1:0] done_words;
-  wire    [ QUEUE*LQ_CHUNK_W-1:0] wb_chunks;
-  wire    [  QUEUE*LQ_DONE_W-1:0] wb_values;
-  wire    [          QUEUE_W-1:0] wb_head;
-  wire    [          QUEUE_W-1:0] wb_tail;
-  wire    [            QUEUE_W:0] wb_count;
+  wire    [ WB_QUEUE*LQ_CHUNK_W-1:0] wb_chunks;
+  wire    [  WB_QUEUE*LQ_DONE_W-1:0] wb_values;
+  wire    [          WB_QUEUE_W-1:0] wb_head;
+  wire    [          WB_QUEUE_W-1:0] wb_tail;
+  wire    [            WB_QUEUE_W:0] wb_count;
   wire    [       LQ_CHUNK_W-1:0] sweep_count;
   wire    [        LQ_DONE_W-1:0] done_rdata;
   wire                            unit_rel_d;
@@ -195,6 +197,7 @@ module lq_buf_free_formal (
   reg     [           LQ_CNT_W:0] held_count;
   reg     [       LQ_CHUNK_W-1:0] fifo_offset;
   reg     [          QUEUE_W-1:0] queue_offset;
+  reg     [       WB_QUEUE_W-1:0] wb_offset;
 
   always @(*) begin
     held_count = {(LQ_CNT_W + 1) {1'b0}};
@@ -223,10 +226,10 @@ module lq_buf_free_formal (
       // Oldest first, so the newest write-back of the chunk wins
       done_seen[value] = done_words[value*LQ_DONE_W+:LQ_DONE_W];
       done_queued[value] = 1'b0;
-      for (slot = 0; slot < QUEUE; slot = slot + 1) begin
-        queue_offset = wb_head + slot[QUEUE_W-1:0];
-        if (slot < wb_count && wb_chunks[queue_offset*LQ_CHUNK_W+:LQ_CHUNK_W] == value) begin
-          done_seen[value]   = wb_values[queue_offset*LQ_DONE_W+:LQ_DONE_W];
+      for (slot = 0; slot < WB_QUEUE; slot = slot + 1) begin
+        wb_offset = wb_head + slot[WB_QUEUE_W-1:0];
+        if (slot < wb_count && wb_chunks[wb_offset*LQ_CHUNK_W+:LQ_CHUNK_W] == value) begin
+          done_seen[value]   = wb_values[wb_offset*LQ_DONE_W+:LQ_DONE_W];
           done_queued[value] = 1'b1;
         end
       end
@@ -264,16 +267,16 @@ module lq_buf_free_formal (
       assert (fifo_wr_ptr == fifo_rd_ptr + fifo_count[LQ_CHUNK_W-1:0]);
       assert (push_count <= QUEUE);
       assert (push_tail == push_head + push_count[QUEUE_W-1:0]);
-      assert (wb_count <= QUEUE);
-      assert (wb_tail == wb_head + wb_count[QUEUE_W-1:0]);
+      assert (wb_count <= WB_QUEUE);
+      assert (wb_tail == wb_head + wb_count[WB_QUEUE_W-1:0]);
       assert (CHUNKS - bump_count + fifo_count + push_count + held_count == CHUNKS);
       assert (push_count + rel_d_q <= QUEUE);
-      assert (wb_count + (rel_d_q && unit_multi_d) <= QUEUE);
+      assert (wb_count + (rel_d_q && unit_multi_d) <= WB_QUEUE);
       if (push_room_q) begin
         assert (push_count + rel_d_q < QUEUE);
       end
       if (wb_room_q) begin
-        assert (wb_count + (rel_d_q && unit_multi_d) < QUEUE);
+        assert (wb_count + (rel_d_q && unit_multi_d) < WB_QUEUE);
       end
       assert (unit_rel_d == rel_d_q);
       if (rel_d_q) begin
@@ -299,7 +302,7 @@ module lq_buf_free_formal (
         assert (bump_count == {LQ_CNT_W{1'b0}});
         assert (fifo_count == {LQ_CNT_W{1'b0}});
         assert (push_count == {(QUEUE_W + 1) {1'b0}});
-        assert (wb_count == {(QUEUE_W + 1) {1'b0}});
+        assert (wb_count == {(WB_QUEUE_W + 1) {1'b0}});
       end
       for (check = 0; check < CHUNKS; check = check + 1) begin
         if (init_done) begin
@@ -327,7 +330,7 @@ module lq_buf_free_formal (
     cover (popped && fifo_count != 0);
     cover (push_valid && rel_copies_d_q > 1);
     cover (push_count == QUEUE - 1);
-    cover (wb_count == QUEUE - 1);
+    cover (wb_count == WB_QUEUE - 1);
   end
 
 endmodule
