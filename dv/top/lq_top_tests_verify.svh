@@ -14,7 +14,9 @@
   // A frame is in progress at s_axis (0) or m_axis (1) from its first
   // accepted beat to its last.
   task verify_watch_stream(int which);
-    virtual lq_axis_if vif = which == 0 ? host_source.vif : host_sink.vif;
+    virtual lq_axis_if vif;
+    if (which == 0) vif = host_source.vif;
+    else vif = host_sink.vif;
     forever begin
       @(posedge ctl.clk);
       if (ctl.rst_n !== 1'b1) verify_stream_busy[which] = 0;
