@@ -556,60 +556,89 @@ and starting offset.
 ==============
 
 The following events must occur for the tests above to pass. Each is
-checked by the test named, which fails if the event is missing.
+checked by the test named, which fails if the event is missing. A test
+prints the line ``COVER name`` for every name of the last column once the
+event has been seen, and ``make coverage`` counts the names over the tests
+that passed. A name that no passing test printed is a miss. The drop reason
+OVERFLOW has no name, because section 4.2 of the specification says that the
+switch never causes it.
 
 .. list-table:: Cover points
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 30 20 20 30
 
    * - Event
      - Measured by
      - Test
+     - Printed as
    * - Last ingress byte in each of the 42 calendar phases
      - core cycle count at the frame end, modulo 42
      - ``latency``, ``dr2_phases``
+     - ``calendar_phases``
    * - Every ordered pair of 1G ports measured for latency
      - worst figure per pair
      - ``latency``
+     - ``latency_pairs``
    * - Each drop reason of section 9.2 that exists in the build
      - model and switch counters both above zero
-     - drop tests, ``reset_rx``, ``reset_tx``, ``dr3_shared``
+     - drop tests, ``reset_rx``, ``reset_tx``, ``dr3_shared``, PSFP tests,
+       ``sched_step``
+     - ``drop_FCS``, ``drop_RUNT``, ``drop_OVERSIZE``, ``drop_PHY``,
+       ``drop_RX_ABORT``, ``drop_PORT_OFF``, ``drop_VLAN``,
+       ``drop_NO_DEST``, ``drop_SDU``, ``drop_SGATE``, ``drop_METER``,
+       ``drop_THRESH``, ``drop_DESC``, ``drop_PPD``, ``drop_RESIDENCE``,
+       ``drop_TIME_STEP``, ``drop_TX_ABORT``
    * - Tag removed, inserted, kept and PCP rewritten
      - model comparison of every egress frame
      - ``vlan_tags``
+     - ``vlan_tag_removed``, ``vlan_tag_inserted``, ``vlan_tag_kept``,
+       ``vlan_pcp_rewritten``
    * - Frame cut by a receive reset and by a transmit reset
      - testbench note and RX_ABORT or TX_ABORT counted
      - ``reset_rx``, ``reset_tx``
+     - ``gmii_rx_reset_cut``, ``gmii_tx_reset_cut``
    * - Register access and frame in the first cycle after each reset
      - access issued with no bus delay, transfer monitor
      - ``reset_core``, ``reset_rx``, ``reset_tx``, ``reset_xgmii_rx``,
        ``reset_xgmii_tx``
+     - ``first_cycle_core``, ``first_cycle_gmii_rx``,
+       ``first_cycle_gmii_tx``, ``first_cycle_xgmii_rx``,
+       ``first_cycle_xgmii_tx``
    * - Frame cut by a receive and by a transmit reset of an uplink
      - RX_ABORT and TX_ABORT counted, 2 each, as predicted
      - ``reset_xgmii_rx``, ``reset_xgmii_tx``
+     - ``xgmii_rx_reset_cut``, ``xgmii_tx_reset_cut``
    * - Shared pool threshold reached while class 7 receives at full load
      - THRESH counted, class 7 frames all delivered
      - ``load_corner``
+     - ``shared_threshold_class7``
    * - Shared pool exhausted while a reserved class receives
      - PPD or THRESH counted, reserved frames all delivered
      - ``dr3_shared``
+     - ``shared_pool_exhausted``
    * - Receive and transmit stamps of 1G and 10G ports, in the FIFO and on
        ``m_axis``
      - a stamp count above zero per kind
      - ``time_accuracy``, ``time_pairing``
+     - ``stamp_rx_1g_fifo``, ``stamp_rx_10g_fifo``, ``stamp_tx_1g_fifo``,
+       ``stamp_tx_10g_fifo``, ``stamp_rx_1g_host``, ``stamp_rx_10g_host``
    * - Port clocks at +100 ppm, -100 ppm and swept, on both directions of
        both port kinds
      - three clock plans in one run
      - ``time_accuracy``
+     - ``clock_plans``
    * - Nanosecond rollover with seconds carrying into bit 32
      - captured seconds after the boundary
      - ``time_rollover``
+     - ``seconds_carry``
    * - Stamps inside a step or set window
      - count printed, either time accepted
      - ``time_step``
+     - ``stamp_in_step_window``
    * - Timestamp FIFO full, event FIFO full
      - ninth frame and fifth event refused
      - ``time_events``
+     - ``stamp_fifo_full``, ``event_fifo_full``
 
 4 Not written
 =============

@@ -24,6 +24,12 @@ class lq_tb_log;
     return ok;
   endfunction
 
+  // Test plan cover point, one line of fixed form that the coverage report
+  // counts. Print it only once the event has been seen.
+  static function void reached(string name);
+    $display("COVER %s", name);
+  endfunction
+
   static function void finish();
     if (finished) return;
     finished = 1;

@@ -520,6 +520,13 @@ class lq_top_env;
                            lost_sure + lost_free, int'(mac) + int'(egress) - 2 * cut)));
   endtask
 
+  function string reason_name(int code);
+    string names[$] = '{"FCS", "RUNT", "OVERSIZE", "PHY", "OVERFLOW", "RX_ABORT", "PORT_OFF", "VLAN", "NO_DEST",
+                        "SDU", "SGATE", "METER", "THRESH", "DESC", "PPD", "RESIDENCE", "TIME_STEP", "TX_ABORT"};
+    foreach (names[i]) if (lq_regs::get({"LQ_REASON_", names[i]}) == code) return names[i];
+    return $sformatf("%0d", code);
+  endfunction
+
   // Nothing pending, every predicted register as predicted, the reasons the
   // test set out to cause seen both in the model and in the switch, no
   // receive overflow unless expected, and the buffer back to all free.
@@ -538,6 +545,7 @@ class lq_top_env;
       void'(lq_tb_log::check(total > 0, "tb", $sformatf("the switch counted no drop of reason %0d", reason)));
       lq_tb_log::note("tb", $sformatf("reason %0d: %0d drops counted, model %0d", reason, total,
                                       lq_ref_drops(reason)));
+      if (total > 0 && lq_ref_drops(reason) > 0) lq_tb_log::reached({"drop_", reason_name(reason)});
     end
     if (!allow_overflow) begin
       drop_total(lq_regs::get("LQ_REASON_OVERFLOW"), total);

@@ -195,7 +195,47 @@ class lq_top_tests extends lq_top_shaper;
     send(3, make_frame(80, station(2), station(3), 100, 7));
     send(7, make_frame(80, station(5), station(7), 300, 2));
     wait_quiet();
+    tag_edit_cover();
     end_check(reasons('{"VLAN"}));
+  endtask
+
+  // Customer tag PCP of a frame of make_frame, -1 untagged, and its serial.
+  // Frames with a service tag are left out (-2).
+  function int tag_pcp(lq_frame frame, output int serial);
+    int at = 12;
+    int pcp = -1;
+    serial = -1;
+    if (frame.data.size() < 22) return -2;
+    if ({frame.data[at], frame.data[at+1]} == 16'h88A8) return -2;
+    if ({frame.data[at], frame.data[at+1]} == 16'h8100) begin
+      pcp = frame.data[at+2] >> 5;
+      at += 4;
+    end
+    if ({frame.data[at], frame.data[at+1]} != 16'h88B5) return -2;
+    serial = {frame.data[at+2], frame.data[at+3], frame.data[at+4], frame.data[at+5]};
+    return pcp;
+  endfunction
+
+  // Tag edits seen between each received frame and its copies on the pins
+  task tag_edit_cover();
+    int serial;
+    int sent_pcp [int];
+    bit seen     [string];
+    foreach (gmii_rx[port])
+      foreach (gmii_rx[port].frames[i]) begin
+        int pcp = tag_pcp(gmii_rx[port].frames[i], serial);
+        if (pcp >= -1) sent_pcp[serial] = pcp;
+      end
+    foreach (gmii_tx[port])
+      foreach (gmii_tx[port].frames[i]) begin
+        int pcp = tag_pcp(gmii_tx[port].frames[i], serial);
+        if (pcp < -1 || !sent_pcp.exists(serial)) continue;
+        if (sent_pcp[serial] >= 0 && pcp < 0) seen["vlan_tag_removed"] = 1;
+        if (sent_pcp[serial] < 0 && pcp >= 0) seen["vlan_tag_inserted"] = 1;
+        if (sent_pcp[serial] >= 0 && pcp == sent_pcp[serial]) seen["vlan_tag_kept"] = 1;
+        if (sent_pcp[serial] >= 0 && pcp >= 0 && pcp != sent_pcp[serial]) seen["vlan_pcp_rewritten"] = 1;
+      end
+    foreach (seen[point]) lq_tb_log::reached(point);
   endtask
 
   // ==========================================================================
@@ -436,6 +476,7 @@ class lq_top_tests extends lq_top_shaper;
         cut.port = port;
         lq_tb_log::note("tb", $sformatf("port %0d: transmit reset cuts a frame after %0d bytes", port,
                                         cut.data.size()));
+        lq_tb_log::reached("gmii_tx_reset_cut");
         board.tx_abort(cut);
       end
     end else begin
@@ -485,6 +526,7 @@ class lq_top_tests extends lq_top_shaper;
     early           = make_frame(64, BROADCAST, station(7));
     send(7, early);
     first_cycle_access("LQ_UNIT_CSR + LQ_STATUS");
+    lq_tb_log::reached("first_cycle_core");
     wait_init_done();
     wait_rx_idle();
     #(2us);
@@ -525,6 +567,7 @@ class lq_top_tests extends lq_top_shaper;
     rx_reset_at[port]   = $realtime;
     ctl.gmii_rx_rst_n[port] = 1'b0;
     while (frame.end_time < 0) @(posedge ctl.gmii_rx_clk[port]);
+    if (rx_reset_at[port] < frame.end_time) lq_tb_log::reached("gmii_rx_reset_cut");
     repeat (16) @(posedge ctl.gmii_rx_clk[port]);
 
     @(posedge ctl.gmii_rx_clk[port]);
@@ -534,6 +577,7 @@ class lq_top_tests extends lq_top_shaper;
     send(port, restart);
     @(posedge ctl.clk);
     first_cycle_access($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_STATUS", port));
+    lq_tb_log::reached("first_cycle_gmii_rx");
 
     #(2us);
     for (int i = 0; i < 9; i++) send(port, make_frame(random_length(), station(5), station(port)));
@@ -563,6 +607,7 @@ class lq_top_tests extends lq_top_shaper;
     send(7, make_frame(64, station(port), station(7)));
     @(posedge ctl.clk);
     first_cycle_access($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_STATUS", port));
+    lq_tb_log::reached("first_cycle_gmii_tx");
     #(2us);
     for (int i = 0; i < 5; i++) send(3, make_frame(random_length(), station(port), station(3)));
     wait_quiet();
@@ -622,9 +667,15 @@ class lq_top_tests extends lq_top_shaper;
     end while ((index < 2 * GMII_PORTS * (GMII_PORTS - 1) || missing != 0) && index < 600);
 
     void'(lq_tb_log::check(missing == 0, "tb", $sformatf("%0d calendar phases never reached", missing)));
+    if (missing == 0) lq_tb_log::reached("calendar_phases");
+    missing = 0;
     for (int s = 0; s < GMII_PORTS; s++)
       for (int d = 0; d < GMII_PORTS; d++)
-        if (s != d) void'(lq_tb_log::check(worst_pair[s][d] > 0, "tb", $sformatf("pair %0d to %0d not measured", s, d)));
+        if (s != d) begin
+          void'(lq_tb_log::check(worst_pair[s][d] > 0, "tb", $sformatf("pair %0d to %0d not measured", s, d)));
+          missing += worst_pair[s][d] == 0;
+        end
+    if (missing == 0) lq_tb_log::reached("latency_pairs");
     lq_tb_log::note("tb", $sformatf("worst latency %0.1f core cycles over %0d frames (limit %0d)", worst, index,
                                     LATENCY_LIMIT));
     end_check();
@@ -730,6 +781,7 @@ class lq_top_tests extends lq_top_shaper;
     missing = 0;
     foreach (phase_hits[k]) missing += phase_hits[k] == 0;
     void'(lq_tb_log::check(missing == 0, "tb", $sformatf("%0d calendar phases never reached", missing)));
+    if (missing == 0) lq_tb_log::reached("calendar_phases");
     end_check();
   endtask
 
@@ -774,6 +826,9 @@ class lq_top_tests extends lq_top_shaper;
     drop_total(reason("PPD"), total);
     drop_total(reason("THRESH"), threshold);
     void'(lq_tb_log::check(total + threshold > 0, "tb", "the shared pool was never exhausted"));
+    if (total > 0) lq_tb_log::reached("drop_PPD");
+    if (threshold > 0) lq_tb_log::reached("drop_THRESH");
+    if (total + threshold > 0 && reserved_seen == 6) lq_tb_log::reached("shared_pool_exhausted");
     lq_tb_log::note("tb", $sformatf("best effort drops: %0d PPD, %0d THRESH", total, threshold));
     end_check();
   endtask

@@ -325,6 +325,8 @@
                            "class 7 delivered %0d of %0d frames", delivered, load_reserved_sent)));
     drop_total(reason("THRESH"), total);
     lq_tb_log::note("tb", $sformatf("port 7: %0d frames sent, %0d THRESH drops", gmii_tx[7].frame_count, total));
+    if (total > 0 && delivered == load_reserved_sent && load_reserved_sent > 0)
+      lq_tb_log::reached("shared_threshold_class7");
     drop_total(reason("OVERFLOW"), total);
     void'(lq_tb_log::check(total == 0, "tb", $sformatf("%0d OVERFLOW drops", total)));
     read_sum("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_RMON + 4 * LQ_RMON_RX_OVERFLOW", ETH_PORTS, total);
@@ -517,6 +519,7 @@
       cut.port = GMII_PORTS + uplink;
       lq_tb_log::note("tb", $sformatf("port %0d: transmit reset cuts a frame after %0d bytes", cut.port,
                                       cut.data.size()));
+      lq_tb_log::reached("xgmii_tx_reset_cut");
       board.tx_abort(cut);
     end
     board.tx_hold(GMII_PORTS + uplink, 1);
@@ -549,6 +552,7 @@
       rx_release_at[port]              = -1;
       ctl.xgmii_rx_rst_n[uplink]       = 1'b0;
       while (frame.end_time < 0) @(posedge ctl.xgmii_rx_clk[uplink]);
+      if (rx_reset_at[port] < frame.end_time) lq_tb_log::reached("xgmii_rx_reset_cut");
       repeat (16) @(posedge ctl.xgmii_rx_clk[uplink]);
 
       @(posedge ctl.xgmii_rx_clk[uplink]);
@@ -558,6 +562,7 @@
       send(port, restart);
       @(posedge ctl.clk);
       first_cycle_access($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_STATUS", port));
+      lq_tb_log::reached("first_cycle_xgmii_rx");
       #(2us);
       for (int i = 0; i < 40; i++) send(port, make_frame(random_length(), station(other), station(port)));
       wait_quiet();
@@ -595,6 +600,7 @@
       send(2, make_frame(64, station(port), station(2)));
       @(posedge ctl.clk);
       first_cycle_access($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_STATUS", port));
+      lq_tb_log::reached("first_cycle_xgmii_tx");
       #(2us);
       for (int i = 0; i < 30; i++) send(3, make_frame(random_length(), station(port), station(3)));
       wait_quiet();

@@ -654,6 +654,7 @@ class lq_top_sched extends lq_top_env;
     void'(lq_tb_log::check(drops == 2, "tb", $sformatf("port 5 counted %0d time step drops, expected 2", drops)));
     void'(lq_tb_log::check(lq_ref_drops(int'(lq_regs::get("LQ_REASON_TIME_STEP"))) >= 2, "tb",
                            "the model predicted fewer than two sure time step drops"));
+    if (drops > 0 && lq_ref_drops(int'(lq_regs::get("LQ_REASON_TIME_STEP"))) > 0) lq_tb_log::reached("drop_TIME_STEP");
     reg_read("LQ_UNIT_CSR + LQ_IRQ_STATUS", data);
     void'(lq_tb_log::check(data[5], "tb", "TIME_STEP cause not raised"));
     report_launches(0, 2);

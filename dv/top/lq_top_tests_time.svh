@@ -320,6 +320,15 @@
     foreach (required[i])
       void'(lq_tb_log::check(stamp_stats.exists(required[i]) && stamp_stats[required[i]].count > 0, "time",
                              {"no stamp checked of kind ", required[i]}));
+
+    // cover points: "rx 1G fifo" is printed as stamp_rx_1g_fifo
+    foreach (stamp_stats[name])
+      if (stamp_stats[name].count > 0) begin
+        string point = {"stamp_", name.tolower()};
+        for (int k = 0; k < point.len(); k++) if (point.getc(k) == " ") point.putc(k, "_");
+        lq_tb_log::reached(point);
+      end
+    if (stamps_unchecked > 0) lq_tb_log::reached("stamp_in_step_window");
     lq_tb_log::note("time", $sformatf("%0d FIFO entries read, %0d stamps inside a command window left unchecked",
                                       entries_read, stamps_unchecked));
   endfunction
@@ -400,10 +409,11 @@
   // port's FIFO, and through m_axis for frames to the host, and every
   // transmit stamp through the FIFO.
   task test_time_accuracy();
-    int frames = 300;
-    int per_round = 7;
-    int rounds;
-    int sent = 0;
+    int       frames = 300;
+    int       per_round = 7;
+    int       rounds;
+    int       sent = 0;
+    bit [2:0] plans_run = 0;
     void'($value$plusargs("frames=%d", frames));
     stamp_limit = STAMP_LIMIT_NS;
     time_start();
@@ -421,6 +431,7 @@
         ctl.clock_plan = round / ((rounds + 2) / 3);
         lq_tb_log::note("time", $sformatf("clock plan %0d from round %0d", ctl.clock_plan, round));
       end
+      plans_run[ctl.clock_plan % 3] = 1'b1;
       for (int index = 0; index < per_round; index++) begin
         int shift = 1 + (round + index) % (ETH_PORTS - 1);
         for (int source = 0; source < ETH_PORTS; source++) begin
@@ -439,6 +450,7 @@
     end
     lq_tb_log::note("time", $sformatf("%0d PTP frames sent in %0d rounds", sent, rounds));
     report_stamps('{"rx 1G fifo", "rx 10G fifo", "tx 1G fifo", "tx 10G fifo", "rx 1G host", "rx 10G host"});
+    if (plans_run == 3'b111) lq_tb_log::reached("clock_plans");
     end_check();
   endtask
 
@@ -636,6 +648,7 @@
       void'(lq_tb_log::check(seconds == 48'(starts[i] + 1), "time", $sformatf(
                              "captured seconds 0x%012x after the boundary, expected 0x%012x", seconds,
                              48'(starts[i] + 1))));
+      if (seconds == 48'h0001_0000_0000 && starts[i] == 48'h0000_FFFF_FFFF) lq_tb_log::reached("seconds_carry");
       void'(lq_tb_log::check(pps_rises.size() == rises_before + 1, "time", $sformatf(
                              "%0d pps rises across the boundary after 0x%012x, expected 1",
                              pps_rises.size() - rises_before, starts[i])));
@@ -1067,6 +1080,7 @@
       if ((error < 0 ? -error : error) < (best < 0 ? -best : best)) offset = instants.size() - EVENT_DEPTH;
       lq_tb_log::note("time", $sformatf("event FIFO overflow: %s four of %0d kept", offset ? "newest" : "oldest",
                                         instants.size()));
+      lq_tb_log::reached("event_fifo_full");
     end
     foreach (stamp_ns[i]) begin
       if (offset + i >= instants.size()) break;
@@ -1103,6 +1117,7 @@
     void'(lq_tb_log::check(tsf_expected[destination][1].size() == TSF_DEPTH + 1
                            && tsf_expected[destination][1][$] == ninth.ptp_seq, "time",
                            $sformatf("port %0d: the ninth frame not seen last on the pins", destination)));
+    if (tsf_expected[destination][1].size() == TSF_DEPTH + 1) lq_tb_log::reached("stamp_fifo_full");
     void'(tsf_expected[destination][1].pop_back());
     tsf_drain(source, 0);
     tsf_drain(destination, 1);
