@@ -10,11 +10,12 @@ TESTS          ?=
 
 .PHONY: test test-long
 
-# Under make -j the runner joins make's job server and TEST_JOBS is not used
+# Under make -j the runner joins make's job server and TEST_JOBS is not used.
+# The results file lets make coverage count the cover points of these runs.
 test:
 	+@python3 dv/run_tests.py --list $(TEST_LIST) --known dv/known_fail.list \
 	  --runner tools/run_test.sh --build $(BUILD) --jobs $(TEST_JOBS) \
-	  --timeout $(TEST_TIMEOUT) $(TESTS)
+	  --timeout $(TEST_TIMEOUT) --results $(BUILD)/results.tsv $(TESTS)
 
 # Runs of milliseconds or thousands of frames, outside continuous integration
 test-long:
