@@ -35,7 +35,8 @@ include formal/formal.mk
 # ----------------------------------------------------------------------------
 # Line and branch coverage of rtl/ on Verilator, whose models are built with
 # coverage under $(BUILD)/coverage. The report runs after failed tests too,
-# and either failure fails the target.
+# and either failure fails the target. Cover points of the test plan are
+# counted over these runs and the last make test.
 COVERAGE_DIR    := $(BUILD)/coverage
 COVERAGE_JOBS   ?= 4
 COVERAGE_TARGET ?= 90
@@ -51,7 +52,8 @@ coverage:
 	python3 dv/coverage/report.py --results $(COVERAGE_DIR)/results.tsv \
 	  --tests $(COVERAGE_DIR)/tests --exclusions dv/coverage/exclusions.list \
 	  --sources rtl/lq_rtl.f --out $(COVERAGE_DIR)/report \
-	  --target $(COVERAGE_TARGET); report=$$?; \
+	  --target $(COVERAGE_TARGET) --plan doc/test_plan.rst \
+	  --cover-results $(BUILD)/results.tsv; report=$$?; \
 	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
 

@@ -7,10 +7,12 @@
 The coverage.dat of every test that passed is merged with verilator_coverage
 into merged.dat, written as lcov (merged.info) and annotated sources. Lines
 (DA records) and branches (BRDA records) of files under rtl/ are counted per
-unit, the folder below rtl/, after the exclusions are taken off. The exit code
-is 1 when lines or branches in total are below the target, when a test that
-passed wrote no coverage file, or when a source file with always blocks has
-no points.
+unit, the folder below rtl/, after the exclusions are taken off. The cover
+points of the test plan are the names its cover point table gives, counted
+from the "COVER name" lines in the logs of passing tests. The exit code is 1
+when lines or branches in total are below the target, when a test that
+passed wrote no coverage file, when a source file with always blocks has no
+points, or when a cover point was not reached.
 """
 
 import argparse
@@ -77,6 +79,60 @@ def read_info(path):
     return files
 
 
+COVER_LINE = re.compile(r"^COVER (\S+)\s*$")
+
+
+def read_plan(path):
+    """Cover point names of the plan's "Cover points" table, by row."""
+    with open(path) as handle:
+        text = handle.read()
+    match = re.search(r"^\.\. list-table:: Cover points\n(.*?)(?=^\S)", text, re.S | re.M)
+    if not match:
+        sys.exit(f"{path}: no list-table named Cover points")
+    rows, cell = [], None
+    for line in match.group(1).split("\n"):
+        if line.startswith("   * - "):
+            rows.append([line[7:]])
+        elif line.startswith("     - ") and rows:
+            rows[-1].append(line[7:])
+        elif line.startswith("       ") and rows:
+            rows[-1][-1] += " " + line.strip()
+    header, points = rows[0], []
+    if header[-1] != "Printed as":
+        sys.exit(f"{path}: the last column of Cover points is not 'Printed as'")
+    for row in rows[1:]:
+        names = re.findall(r"``(\w+)``", row[-1])
+        if len(row) != len(header) or not names:
+            sys.exit(f"{path}: cover point row '{row[0]}' has no names")
+        points.append((row[0], names))
+    return points
+
+
+def read_cover(results):
+    """{name: [tests]} from the logs of the passing tests of each results file.
+
+    A results file of run_tests.py has the work folders of its tests in the
+    folder tests beside it.
+    """
+    reached, missing = {}, []
+    for path in results:
+        if not os.path.exists(path):
+            missing.append(path)
+            continue
+        for name, verdict in read_results(path):
+            log = os.path.join(os.path.dirname(path), "tests", name, "run.log")
+            if verdict != "PASS" or not os.path.exists(log):
+                continue
+            with open(log, errors="replace") as handle:
+                for line in handle:
+                    match = COVER_LINE.match(line)
+                    if match:
+                        tests = reached.setdefault(match.group(1), [])
+                        if name not in tests:
+                            tests.append(name)
+    return reached, missing
+
+
 # ----------------------------------------------------------------------------
 # Counting
 # ----------------------------------------------------------------------------
@@ -135,6 +191,9 @@ def main():
     parser.add_argument("--sources", required=True, help="file list of the RTL")
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--plan", required=True, help="test plan with the cover point table")
+    parser.add_argument("--cover-results", nargs="*", default=[],
+                        help="further results files whose passing tests count for cover points")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     problems = []
@@ -206,6 +265,24 @@ def main():
     for path in no_points:
         lines.append(f"no points {path}")
 
+    # Cover points
+    points = read_plan(args.plan)
+    reached, absent = read_cover([args.results, *args.cover_results])
+    for path in absent:
+        problems.append(f"results file {path} is missing, so its cover points are not counted")
+    names = [name for _, group in points for name in group]
+    unmet = [name for name in names if name not in reached]
+    cover_lines = [f"{name:<26} {', '.join(reached[name]) if name in reached else 'MISSED'}" for name in names]
+    lines.append(f"cover points: {len(names) - len(unmet)} of {len(names)} reached")
+    for name in sorted(set(reached) - set(names)):
+        lines.append(f"not in the plan {name}, printed by {', '.join(reached[name])}")
+    for event, group in points:
+        missed = [name for name in group if name in unmet]
+        if missed:
+            lines.append(f"missed {' '.join(missed)} ({event})")
+
+    with open(os.path.join(args.out, "cover_points.txt"), "w") as handle:
+        handle.write("\n".join(cover_lines) + "\n")
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     with open(os.path.join(args.out, "holes.txt"), "w") as handle:
@@ -214,15 +291,22 @@ def main():
 
     for problem in problems:
         print(f"coverage: {problem}", file=sys.stderr)
+    code = 0
     if line_figure < args.target or branch_figure < args.target:
         print(f"FAIL   coverage  lines {line_figure:.1f}%, branches {branch_figure:.1f}%, "
               f"target {args.target:.0f}%")
-        return 1
-    if problems:
+        code = 1
+    elif problems:
         print("FAIL   coverage  missing data")
-        return 1
-    print(f"PASS   coverage  lines {line_figure:.1f}%, branches {branch_figure:.1f}%")
-    return 0
+        code = 1
+    else:
+        print(f"PASS   coverage  lines {line_figure:.1f}%, branches {branch_figure:.1f}%")
+    if unmet:
+        print(f"FAIL   cover_points  {len(unmet)} of {len(names)} missed")
+        code = 1
+    else:
+        print(f"PASS   cover_points  {len(names)} of {len(names)} reached")
+    return code
 
 
 if __name__ == "__main__":
