@@ -27,9 +27,13 @@ verilator_options=(--main --exe --timing --assert --timescale 1ps/1ps
 # Line and branch coverage of the RTL when LQ_COVERAGE names a Verilator
 # configuration file, which turns coverage off outside rtl/. Such a model
 # has its own key, and each run writes coverage.dat in its work folder.
+# Its C++ is compiled at -O0: at -Os the whole-switch model took over half
+# an hour of processor time to compile, far more than its runs gain.
 coverage_config=${LQ_COVERAGE:-}
+compile_options=()
 if [ -n "$coverage_config" ]; then
   verilator_options+=(--coverage-line "$coverage_config")
+  compile_options=(OPT_FAST=-O0)
 fi
 
 # Files that a model was built from: Verilator's own dependency list
@@ -63,10 +67,13 @@ compile_plain() {
 
 verilator_build() {
   local top=$1 filelist=$2
-  local version key model_dir jobs
+  local version key key_text model_dir jobs
   version=$(verilator --version)
-  key=$(printf '%s\n' "$top" "$filelist" "${verilator_options[*]}" "$version" "$(declare -f compile_plain)" |
-    sha1sum | cut -c1-12)
+  key_text=("$top" "$filelist" "${verilator_options[*]}" "$version" "$(declare -f compile_plain)")
+  if [ ${#compile_options[@]} -gt 0 ]; then
+    key_text+=("${compile_options[*]}")
+  fi
+  key=$(printf '%s\n' "${key_text[@]}" | sha1sum | cut -c1-12)
   model_dir=$build/verilator/${top}_${key}
   mkdir -p "$model_dir"
   model=$model_dir/obj/V$top
@@ -86,12 +93,18 @@ verilator_build() {
       *jobserver*) make_options=() ;;
     esac
 
-    # The compiler cache is shared by the tree and the mutant copies
+    # Every compile runs in a session of its own, as every test does. With
+    # the kernel's per-session scheduling groups, the compiles of one model
+    # otherwise share a single test's part of a loaded machine. A compile
+    # then outlives a kill of the build's process group, until it ends.
+    # The compiler cache is shared by the tree and the mutant copies.
+    compile_prefix="setsid -w"
     if command -v ccache >/dev/null; then
-      make_options+=(OBJCACHE=ccache)
+      compile_prefix="setsid -w ccache"
       export CCACHE_DIR=${LQ_COMPILER_CACHE:-$(realpath -m "$build/ccache")}
       export CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1 CCACHE_MAXSIZE=20G
     fi
+    make_options+=(OBJCACHE="$compile_prefix" "${compile_options[@]}")
     {
       verilator "${verilator_options[@]}" --Mdir "$model_dir/obj" --top-module "$top" -f "$filelist" &&
         compile_plain "$model_dir/obj" >"$model_dir/obj/plain.mk" &&
