@@ -167,9 +167,11 @@
   // SFD instants of PTP frames seen on a transmit pin, by sequence id, each
   // expected next in the port's transmit FIFO.
   function void scan_tx(int port);
-    lq_phy_base phy = port < GMII_PORTS ? lq_phy_base'(gmii_tx[port]) : lq_phy_base'(xgmii_tx[port-GMII_PORTS]);
+    lq_phy_base phy;
     int         message_type;
     int         sequence_id;
+    if (port < GMII_PORTS) phy = gmii_tx[port];
+    else phy = xgmii_tx[port-GMII_PORTS];
     for (; tx_scanned[port] < phy.frames.size(); tx_scanned[port]++) begin
       lq_frame frame = phy.frames[tx_scanned[port]];
       if (!ptp_fields(frame, message_type, sequence_id)) continue;
