@@ -10,12 +10,16 @@ Lacquer-TSN RTL coverage
 =============
 
 ``make coverage`` measures the line and branch coverage of the RTL under
-``rtl/`` and fails when either figure in total is below 90%. The simulator
-counts no line or branch coverage, so the tests of the coverage run are
-built and run on Verilator. Their models are built with line coverage and
-without toggle coverage. The configuration file ``dv/coverage/rtl_only.vlt``
-turns coverage off in ``dv/``, so the testbenches, checkers and reference
-model add no points and cost no run time.
+``rtl/`` and counts the cover points of the test plan. It fails when lines
+or branches in total are below 90%, when a test of the run fails, or when a
+cover point was missed.
+
+The simulator counts no line or branch coverage, so the tests of the
+coverage run are built and run on Verilator. Their models are built with
+line coverage and without toggle coverage. The configuration file
+``dv/coverage/rtl_only.vlt`` turns coverage off in ``dv/``, so the
+testbenches, checkers and reference model add no points and cost no run
+time.
 
 Each test writes its own ``coverage.dat``. Only tests that pass are merged,
 and a test that fails, also a known failure, is listed as left out. The
@@ -38,9 +42,11 @@ The outputs are placed in ``build/coverage/report``.
      - Contents
    * - ``summary.txt``
      - lines and branches hit per unit and in total, exclusions, tests left
-       out
+       out, cover points reached and missed
    * - ``holes.txt``
      - every line and branch arm that no test reached
+   * - ``cover_points.txt``
+     - every cover point with the tests that printed it
    * - ``merged.dat``, ``merged.info``
      - merged coverage and the same as lcov records
    * - ``annotated/``
@@ -52,15 +58,17 @@ The outputs are placed in ``build/coverage/report``.
 ``dv/coverage/tests.list`` names the tests of the run, taken from
 ``dv/tests.list`` and ``dv/tests_long.list`` with their seeds and plusargs.
 A test written for the simulator is run on Verilator instead. The list
-contains every unit test that runs on Verilator and the four tests of the
-default build of the whole switch that run on Verilator in
-``make test-long``. The flow meter model test (``psfp_meter_model_sim``) is
-not in the list, because its file list leaves out the scheduling part of the
-reference model and does not link on Verilator. The whole-switch model with coverage is the
-largest build of the run, so the other top-level tests are not in the list.
-The reduced build and ``tb_bringup`` would each need another whole-switch
-model and are not run either. Code that only the reduced build elaborates
-therefore gives no points and is not counted.
+contains every unit test that runs on Verilator and the whole-switch tests
+of the default build below. The whole-switch tests were chosen
+with ``dv/coverage/choose_tests.py``, which takes the unit tests as given and then
+adds, one at a time, the whole-switch test that reaches the most points not
+yet reached, until none adds a point.
+
+The flow meter model test (``psfp_meter_model_sim``) is not in the list,
+because its file list leaves out the scheduling part of the reference model
+and does not link on Verilator. The reduced build and ``tb_bringup`` would
+each need another whole-switch model and are not run. Code that only the
+reduced build elaborates therefore gives no points and is not counted.
 
 3 Exclusions
 ============
@@ -85,17 +93,65 @@ the following table.
      - constant functions that choose the macro tiles, evaluated at
        elaboration, so no run can reach them
 
-4 Results
+4 Cover points
+==============
+
+The cover points are the names in the last column of the cover point table
+of the test plan. A test prints ``COVER name`` when it has seen the event,
+and the report reads these lines from the logs of the tests that passed. Two
+sets of runs are read: the coverage run itself and the last ``make test``,
+whose runner writes ``build/results.tsv``. The whole-switch tests that reach
+most cover points run on the simulator in ``make test`` and are not repeated
+on Verilator. A name that no passing test printed is a miss. Without
+``build/results.tsv`` the run fails. A name printed by a test but absent
+from the plan is listed and not counted.
+
+5 Continuous integration
+========================
+
+``.ci/run`` runs ``make coverage`` as a step of its own after
+``make lint test elab`` and before the mutants, on a job server of
+``nproc`` jobs. The step counts the tests of the coverage run from the
+runner's summary line and one check each for the figure
+(``PASS coverage`` or ``FAIL coverage``) and for the cover points
+(``PASS cover_points`` or ``FAIL cover_points``), and it gives its own time.
+
+The coverage models are compiled at ``-O0``. At ``-Os`` the compile of the
+whole-switch model with coverage had not ended after 30 minutes of
+processor time, while at ``-O0`` it took about 12 minutes of wall time with
+four jobs on the loaded development machine. Each compile of a model runs
+in a session of its own, because the kernel's per-session scheduling groups
+otherwise give the four compiles together the share of a single test.
+
+6 Results
 =========
 
-The unit tests of the list were run on the development machine, 45 of them
-passing and merged. ``mac_traffic_b_vlt`` is a known failure and was left
-out. The whole-switch tests of the list were not part of this run, because
-the whole-switch model with coverage did not finish building on the loaded
-machine (30 of its 81 MB of C++ were compiled with four jobs). The time of a
-whole ``make coverage`` is therefore not known. The figures are given in the following table.
+The whole-switch model with coverage was built to its end for the first
+time on the development machine. Its first build at ``-O0`` took 11 minutes
+42 seconds of wall time with four jobs, at a load of about 35 on eight
+cores, with 0.57 GB of peak memory in one process (Verilator's front end).
+With the compiler cache filled, a rebuild took 4 minutes 29 seconds. Its
+runs are slower than the simulator's: ``top_reset_tx_sim`` took 456 s of
+processor time, ``top_shaper_mix_sim`` 413 s and ``top_host_stream_vlt``
+355 s.
 
-.. list-table:: Coverage of the unit tests
+The whole-switch tests of the list are ``top_unicast_flood_vlt``,
+``top_vlan_tags_vlt``, ``top_host_stream_vlt``, ``top_reset_tx_sim``,
+``top_dr4_race_sim``, ``top_sched_launch_sim``, ``top_sched_step_sim`` and
+``top_shaper_mix_sim``. Of those that ended, the chooser took
+``top_shaper_mix_sim`` (3,741 points beyond the unit tests that had ended),
+``top_host_stream_vlt`` (63) and ``top_reset_tx_sim`` (30).
+``top_sched_step_sim`` fails on Verilator, with three held frames of port 8
+launched 48.9 ns after their window opened against 42.3 ns within one port
+clock, although it passes on the simulator. It is left out of the merge.
+
+A whole ``make coverage`` did not end before this revision. The figures
+below merge the 18 runs that had passed, among them only 15 of the 45 unit
+tests, so the units whose unit tests had not yet run (``fwd``, ``parse``,
+``psfp``, ``csr``, ``oq``) are far below their earlier figures. They are
+given in the following table.
+
+.. list-table:: Coverage of the first 18 runs
    :header-rows: 1
    :widths: 25 20 10 20 10
 
@@ -105,87 +161,83 @@ whole ``make coverage`` is therefore not known. The figures are given in the fol
      - Branches hit
      - %
    * - ``rtl/buf``
-     - 1,018 of 1,028
-     - 99.0
-     - 1,206 of 1,221
+     - 1,039 of 1,048
+     - 99.1
+     - 1,228 of 1,243
      - 98.8
    * - ``rtl/common``
-     - 77 of 77
+     - 72 of 72
      - 100.0
-     - 91 of 92
-     - 98.9
+     - 85 of 86
+     - 98.8
    * - ``rtl/csr``
-     - 205 of 205
-     - 100.0
-     - 253 of 253
-     - 100.0
+     - 200 of 218
+     - 91.7
+     - 100 of 115
+     - 87.0
    * - ``rtl/egr``
-     - 153 of 164
-     - 93.3
-     - 75 of 84
-     - 89.3
+     - 171 of 195
+     - 87.7
+     - 170 of 195
+     - 87.2
    * - ``rtl/fwd``
-     - 556 of 556
-     - 100.0
-     - 186 of 186
-     - 100.0
+     - 435 of 556
+     - 78.2
+     - 142 of 186
+     - 76.3
    * - ``rtl/gate``
-     - 555 of 576
-     - 96.4
-     - 161 of 173
-     - 93.1
+     - 573 of 594
+     - 96.5
+     - 656 of 689
+     - 95.2
    * - ``rtl/include``
      - 26 of 26
      - 100.0
      - 26 of 26
      - 100.0
    * - ``rtl/mac``
-     - 1,064 of 1,170
-     - 90.9
-     - 373 of 405
-     - 92.1
+     - 1,073 of 1,192
+     - 90.0
+     - 1,252 of 1,399
+     - 89.5
    * - ``rtl/oq``
-     - 295 of 298
-     - 99.0
-     - 318 of 321
-     - 99.1
+     - 268 of 298
+     - 89.9
+     - 276 of 321
+     - 86.0
    * - ``rtl/parse``
-     - 421 of 422
-     - 99.8
-     - 380 of 380
-     - 100.0
+     - 329 of 417
+     - 78.9
+     - 192 of 231
+     - 83.1
    * - ``rtl/psfp``
-     - 994 of 997
-     - 99.7
-     - 1,156 of 1,164
-     - 99.3
+     - 659 of 994
+     - 66.3
+     - 195 of 360
+     - 54.2
    * - ``rtl/time``
-     - 381 of 389
-     - 97.9
-     - 181 of 186
-     - 97.3
+     - 401 of 409
+     - 98.0
+     - 480 of 491
+     - 97.8
    * - ``rtl/tsel``
-     - 316 of 356
-     - 88.8
-     - 316 of 378
+     - 333 of 373
+     - 89.3
+     - 311 of 372
      - 83.6
    * - Total
-     - 6,061 of 6,264
-     - 96.8
-     - 4,722 of 4,869
-     - 97.0
+     - 5,579 of 6,392
+     - 87.3
+     - 5,113 of 5,714
+     - 89.5
 
-Lines and branches in total are above the target of 90%. Lines of
-``rtl/tsel`` (88.8%) and branches of ``rtl/tsel`` (83.6%) and ``rtl/egr``
-(89.3%) are below it. The run still fails, because ``rtl/egr/lq_egr.v``
-is only elaborated by the whole switch and so has no points without the
-whole-switch tests. ``rtl/top/lq_top.v``, ``rtl/time/lq_time_tsf.v`` and
-``rtl/common/lq_ram_macro_tile.v`` hold assignments and instances only.
+``rtl/egr/lq_egr.v`` now has points, so the run no longer fails for a file
+without them. With the whole-switch tests, ``rtl/egr`` is at 87.7% of lines
+and 87.2% of branches and ``rtl/tsel`` at 89.3% and 83.6%, both below the
+target. Most of the holes left are in ``lq_egr_port.v`` (44) and
+``lq_tsel_port.v`` (90). No exclusion was added.
 
-5 Cover points
-==============
-
-The cover points of the test plan are checked inside the tests named there,
-which fail when an event is missing. The tests print no line that names a
-cover point, so the coverage run cannot count them, and no cover point is
-reported as hit.
+The cover points were counted over these runs and the simulator runs of 22
+whole-switch tests in ``make test``. 44 of the 45 were reached.
+``stamp_in_step_window`` was missed: ``top_time_step_sim`` passed with no
+stamp inside a step or set window.
