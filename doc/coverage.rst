@@ -231,10 +231,19 @@ given in the following table.
      - 5,113 of 5,714
      - 89.5
 
+A later merge of 36 runs, with ``top_unicast_flood_vlt`` and
+``top_vlan_tags_vlt`` and 31 unit tests, gave 91.0% of lines and 93.8% of
+branches in total, ``rtl/egr`` at 92.3% and 92.8% and ``rtl/tsel`` at
+90.3% and 89.3%. It is not a whole run either: tests were being run again
+in the same work folders while it was taken, and ``rtl/gate`` (44.8%) and
+``rtl/mac`` (85.2%) lack unit tests whose files were missing at that
+moment. ``top_dr4_race_sim`` and ``top_sched_launch_sim`` reached the
+wall-clock limit of 2,400 s (about 965 s of processor time) on the loaded
+machine and gave no data.
+
 ``rtl/egr/lq_egr.v`` now has points, so the run no longer fails for a file
-without them. With the whole-switch tests, ``rtl/egr`` is at 87.7% of lines
-and 87.2% of branches and ``rtl/tsel`` at 89.3% and 83.6%, both below the
-target. Most of the holes left are in ``lq_egr_port.v`` (44) and
+without them. In the first 18 runs ``rtl/egr`` is at 87.7% of lines
+and 87.2% of branches and ``rtl/tsel`` at 89.3% and 83.6%. Most of the holes left are in ``lq_egr_port.v`` (44) and
 ``lq_tsel_port.v`` (90). No exclusion was added.
 
 The cover points were counted over these runs and the simulator runs of 22
