@@ -109,12 +109,14 @@ from the plan is listed and not counted.
 5 Continuous integration
 ========================
 
-``.ci/run`` runs ``make coverage`` as a step of its own after
-``make lint test elab`` and before the mutants, on a job server of
-``nproc`` jobs. The step counts the tests of the coverage run from the
-runner's summary line and one check each for the figure
-(``PASS coverage`` or ``FAIL coverage``) and for the cover points
-(``PASS cover_points`` or ``FAIL cover_points``), and it gives its own time.
+``make coverage`` is not yet a step of ``.ci/run``. No whole run of it has
+ended, two of its whole-switch tests exceed the runner's 2,400 s limit on
+the coverage model, and its time on a quiet machine is not known, so a step
+in continuous integration would fail every landing. It runs by hand. When it
+joins, the step counts the tests of the coverage run from the runner's
+summary line and one check each for the figure (``PASS coverage`` or
+``FAIL coverage``) and for the cover points (``PASS cover_points`` or
+``FAIL cover_points``).
 
 The coverage models are compiled at ``-O0``. At ``-Os`` the compile of the
 whole-switch model with coverage had not ended after 30 minutes of
