@@ -427,8 +427,11 @@ The aging sweep, enabled by ``LQ_FWD_CTRL[1]``, visits one set every
 2,048 x AGE_STEP cycles. A dynamic entry with its age flag set has it
 cleared, and one with its age flag clear is removed and counted in
 ``LQ_FWD_AGED``. An entry therefore lives between one and two sweep periods
-after its last refresh. While a flush runs, the sweep pauses and resumes
-when the flush ends.
+after its last refresh. Values of ``LQ_FWD_AGE_STEP`` below 16 act as 16,
+the rate at which the table can serve the sweep while learning and
+register operations also use it. A visit is made at most 16 core cycles
+after its nominal time, and the delay does not accumulate. While a flush
+runs, the sweep pauses and resumes when the flush ends.
 
 A learn request and a register operation on the same set are served one
 after the other in the order they reach the table. Their order is free. Each

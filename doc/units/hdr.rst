@@ -242,18 +242,23 @@ then does this:
 
 Two requests for the same new key insert it once. The second finds the entry.
 
-With ``LQ_FWD_CTRL[1]`` set, a timer counts ``LQ_FWD_AGE_STEP`` cycles (0
-acts as 1), then asks for one set visit and stops until the visit is issued.
-Visits go through the sets in order, 0 to 2,047 and around, at least
-``AGE_STEP`` and at most ``AGE_STEP`` + 8 cycles apart, except that a
-running flush holds them. A visit clears the
+With ``LQ_FWD_CTRL[1]`` set, a timer counts ``LQ_FWD_AGE_STEP`` cycles
+(values below 16 act as 16) and then owes one set visit. The timer keeps
+counting while a visit waits for its slot, and a two-bit count holds the
+owed visits, so the sweep period is exact on average. Visits go through the
+sets in order, 0 to 2,047 and around, each issued at most 16 cycles after
+the timer asked for it. A running flush stops the timer and holds the
+visits. A visit clears the
 age flag of every dynamic entry that has it set and removes every dynamic
 entry that has it clear, counting each in ``LQ_FWD_AGED``. Static entries are
 never changed by a visit.
 
 In each slot the engine serves a waiting register operation first. Without a
 flush, the aging visit and the learn queue then take turns when both wait, so
-learning keeps at least one slot in two even with ``AGE_STEP`` at 1. During
+learning keeps at least one slot in two even with ``AGE_STEP`` at 1. A
+register operation takes at most every other slot, because the next one can
+only start after the previous one completes, so aging gets at least one slot
+in four. That is one visit per 16 cycles, the smallest step. During
 a flush the aging visits wait, and a waiting learn request is served after
 every two flush steps. The flush therefore takes at most 3,072 slots (12,288
 cycles) and learning keeps one slot in three.

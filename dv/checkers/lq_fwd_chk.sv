@@ -19,7 +19,8 @@ module lq_fwd_chk (
     input logic [ 31:0] entries,
     input logic         ram_en,
     input logic         ram_we,
-    input logic         mact_init_done
+    input logic         mact_init_done,
+    input logic [  1:0] age_owed
 );
 
   `include "lq_defs.vh"
@@ -97,6 +98,9 @@ module lq_fwd_chk (
   a_irq_only_learn_fail :
   assert property (@(posedge clk) disable iff (!rst_n)
                                            (irq_evt & ~(16'd1 << LQ_IRQB_LEARN_FAIL)) == 16'd0);
+  // One visit can be owed from before a flush and one more as it ends.
+  a_age_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) age_owed <= 2'd2);
   a_init_stays :
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
 
@@ -119,5 +123,6 @@ bind lq_fwd lq_fwd_chk u_lq_fwd_chk (
     .entries       (u_mact.count_entries),
     .ram_en        (u_mact.ram_en),
     .ram_we        (u_mact.ram_we),
-    .mact_init_done(u_mact.init_done)
+    .mact_init_done(u_mact.init_done),
+    .age_owed      (u_mact.age_owed_q)
 );

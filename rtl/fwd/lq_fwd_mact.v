@@ -124,27 +124,28 @@ module lq_fwd_mact (
   // Aging timer
   // ==========================================================================
   reg  [            23:0] age_timer_q;
-  reg                     age_pending_q;
+  reg  [            23:0] age_limit_q;
+  reg  [             1:0] age_owed_q;
   reg  [LQ_MAC_SET_W-1:0] age_set_q;
+  reg                     flush_active_q;
   wire                    age_take;
-  wire [            23:0] age_limit = (age_step == 24'd0) ? 24'd0 : age_step - 24'd1;
+  wire                    age_run = age_enable && init_done && !flush_active_q;
+  wire                    age_tick = age_run && (age_timer_q >= age_limit_q);
 
+  // The timer keeps counting while a visit waits for its slot, so the sweep
+  // period stays exact. Steps the table cannot serve are raised to its minimum.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_timer_q   <= 24'd0;
-      age_pending_q <= 1'b0;
-      age_set_q     <= {LQ_MAC_SET_W{1'b0}};
+      age_timer_q <= 24'd0;
+      age_limit_q <= LQ_AGE_STEP_MIN - 24'd1;
+      age_owed_q  <= 2'd0;
+      age_set_q   <= {LQ_MAC_SET_W{1'b0}};
     end else begin
+      age_limit_q <= (age_step < LQ_AGE_STEP_MIN) ? LQ_AGE_STEP_MIN - 24'd1 : age_step - 24'd1;
+      age_timer_q <= age_tick ? 24'd0 : age_timer_q + {23'd0, age_run};
+      age_owed_q  <= age_owed_q + {1'b0, age_tick} - {1'b0, age_take};
       if (age_take) begin
-        age_pending_q <= 1'b0;
-        age_set_q     <= age_set_q + 1'b1;
-      end else if (age_enable && init_done && !age_pending_q) begin
-        if (age_timer_q >= age_limit) begin
-          age_timer_q   <= 24'd0;
-          age_pending_q <= 1'b1;
-        end else begin
-          age_timer_q <= age_timer_q + 24'd1;
-        end
+        age_set_q <= age_set_q + 1'b1;
       end
     end
   end
@@ -157,7 +158,6 @@ module lq_fwd_mact (
   reg  [            12:0] req_index_q;
   reg  [       KEY_W-1:0] req_key_q;
   reg  [            15:0] req_data_q;
-  reg                     flush_active_q;
   reg  [LQ_MAC_SET_W-1:0] flush_set_q;
   reg                     flush_issued_q;
   wire                    req_take;
@@ -198,7 +198,7 @@ module lq_fwd_mact (
         issue      = 1'b1;
         issue_kind = KIND_FLUSH;
         issue_set  = flush_set_q;
-      end else if (age_pending_q && !flush_wait && (age_turn_q || learn_empty)) begin
+      end else if (age_owed_q != 2'd0 && !flush_wait && (age_turn_q || learn_empty)) begin
         issue      = 1'b1;
         issue_kind = KIND_AGE;
         issue_set  = age_set_q;

@@ -96,6 +96,9 @@ localparam integer LQ_MAC_WAYS    = 4;
 localparam integer LQ_MAC_SETS    = 2048;
 localparam integer LQ_MAC_SET_W   = 11;
 localparam integer LQ_MAC_IDX_W   = 13;
+// Register operations and learning can leave aging one table slot in four,
+// that is one set visit per 16 core cycles.
+localparam [23:0]  LQ_AGE_STEP_MIN = 24'd16;
 localparam integer LQ_NGROUP      = 256;
 localparam integer LQ_GROUP_W     = 8;
 localparam integer LQ_NVLAN       = 4096;

@@ -804,8 +804,9 @@ module tb_lq_fwd;
     idle(40);
     rb_write(LQ_FWD_AGE_STEP[11:0], 32'd1);
     rb_write(LQ_FWD_CTRL[11:0], 32'h3);
-    // a pass over 2,048 sets takes 2,048 slots; refresh mac_a every 3,000 cycles
-    for (int n = 0; n < 9; n++) begin
+    // AGE_STEP 1 acts as 16, so a pass takes 32,768 cycles and two passes
+    // remove an idle entry. mac_a is refreshed every 3,000 cycles.
+    for (int n = 0; n < 23; n++) begin
       idle(3000);
       learn(mac_a, 12'd1, 4'd1);
     end
