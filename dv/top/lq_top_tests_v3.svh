@@ -397,31 +397,79 @@
     while (core_cycle < cycle) @(posedge ctl.clk);
   endtask
 
-  // With LQ_FWD_AGE_STEP at 1 the sweep visits one set per core cycle, so a
-  // dynamic entry with its age flag clear is removed once every 2,048
-  // cycles. A probe is inserted again after every removal, and the two
-  // intervals between three removals must each be 2,048 cycles, within the
-  // 12-cycle resolution of the back-to-back LQ_FWD_AGED reads.
+  // Eight probes with the age flag clear sit in sets 256 apart, so the sweep
+  // removes one every 256 steps. A step below 16 acts as 16, and a visit may
+  // be up to 16 core cycles late. Removals are timed by back-to-back
+  // LQ_FWD_AGED reads (12-cycle resolution) at steps 1 and 21, then by
+  // back-to-back lookups (24 cycles), which also load the table slot that
+  // aging shares. The first removal after a step change is not checked.
+  task aging_period_check(longint earlier, longint later, int step, int resolution);
+    longint interval = later - earlier;
+    longint expected = 256 * (step < 16 ? 16 : step);
+    lq_tb_log::note("aging", $sformatf("step %0d: removals %0d cycles apart", step, interval));
+    void'(lq_tb_log::check(earlier >= 0 && later >= 0 && interval >= expected - 16 - resolution &&
+                           interval <= expected + 16 + resolution, "aging", $sformatf(
+                           "LQ_FWD_AGE_STEP %0d: removals %0d core cycles apart, expected %0d", step, interval,
+                           expected)));
+  endtask
+
   task test_v3_aging_period();
-    bit [47:0] probe = station(7, 'h500);
-    longint    visits[3];
+    bit [47:0] probes[8];
+    longint    visits[8];
+    bit [31:0] status;
+    int        first = -1;
+    int        base = mac_set(station(7, 'h500), 1);
+    int        lookup = int'(lq_regs::get("LQ_TBL_OP_LOOKUP"));
+    int        insert = int'(lq_regs::get("LQ_TBL_OP_INSERT"));
     int        delay = bus.max_delay;
+
+    // one probe per set base + 256 j
+    foreach (probes[j]) begin
+      for (int index = 0; index < 'h10000; index++) begin
+        if (mac_set(station(7, index), 1) == (base + 256 * j) % 2048) begin
+          probes[j] = station(7, index);
+          break;
+        end
+      end
+      void'(lq_tb_log::check(mac_set(probes[j], 1) == (base + 256 * j) % 2048, "aging", "no probe key found"));
+    end
+
     power_up();
     bus.max_delay = 0;
     bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_CTRL"), 32'h2);
     bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_AGE_STEP"), 1);
-    foreach (visits[i]) begin
-      v3_find_visit(probe, visits[i]);
-      if (visits[i] < 0) break;
+    foreach (probes[j]) v3_mact(insert, probes[j], 16'h8005, status);
+
+    // find which probe went first
+    v3_find_visit(probes[0], visits[0]);
+    foreach (probes[j]) begin
+      v3_mact(lookup, probes[j], 0, status);
+      if (!status[1]) first = j;
     end
-    for (int i = 1; i < 3; i++) begin
-      longint interval = visits[i] - visits[i-1];
-      lq_tb_log::note("aging", $sformatf("removals %0d cycles apart", interval));
-      void'(lq_tb_log::check(visits[i-1] >= 0 && visits[i] >= 0 && interval >= 2048 - 12 && interval <= 2048 + 12,
-                             "aging", $sformatf(
-                             "LQ_FWD_AGE_STEP 1: the probe went %0d core cycles after its last removal, expected 2048",
-                             interval)));
+    if (visits[0] < 0 || first < 0) begin
+      lq_tb_log::error("aging", "no probe removed");
+      lq_tb_log::finish();
+      return;
     end
+
+    // step 1, then 21, by counter reads
+    for (int n = 1; n < 6; n++) begin
+      if (n == 3) bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_AGE_STEP"), 21);
+      v3_find_visit(probes[(first+n)%8], visits[n]);
+      v3_mact(lookup, probes[(first+n)%8], 0, status);
+      void'(lq_tb_log::check(!status[1], "aging", $sformatf("probe %0d not the one removed", (first + n) % 8)));
+    end
+    aging_period_check(visits[0], visits[1], 1, 12);
+    aging_period_check(visits[1], visits[2], 1, 12);
+    aging_period_check(visits[3], visits[4], 21, 12);
+    aging_period_check(visits[4], visits[5], 21, 12);
+
+    // step 1 under back-to-back lookups
+    bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_AGE_STEP"), 1);
+    v3_find_removal(probes[(first+6)%8], visits[6]);
+    v3_find_removal(probes[(first+7)%8], visits[7]);
+    aging_period_check(visits[6], visits[7], 1, 24);
+
     bus.max_delay = delay;
     check_free_idle("at the end");
   endtask
@@ -430,7 +478,7 @@
   // Before each round the visit is found by lookups of an entry it removes,
   // which time it in the table's own cycles, and the round aims at the next
   // one, a period later. The period is measured without table operations,
-  // because they delay the sweep. One key carries the age flag set, the
+  // because they can delay a visit. One key carries the age flag set, the
   // other clear, and they alternate in going first. The order of an insert
   // and the visit is free, but each must see the other's result. With the
   // flag set the entry must stay and nothing is aged. With it clear it is
@@ -458,7 +506,7 @@
     int        delay = bus.max_delay;
     power_up();
 
-    // aging alone, a visit every core cycle, no dynamic entry but the keys;
+    // aging alone at the smallest step, no dynamic entry but the keys;
     // no bus delay, so that an offset means the same in every period
     bus.max_delay = 0;
     bus.write32(address_of("LQ_UNIT_FWD + LQ_FWD_CTRL"), 32'h2);
