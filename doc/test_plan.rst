@@ -91,8 +91,8 @@ status. The review cases are those of the design review document.
      - passes
    * - ``learn_age``
      - Learning, a station moving between ports, a static entry that
-       learning never moves, aging with ``LQ_FWD_AGE_STEP`` = 8 (a sweep
-       every 16,384 cycles) over three sweep periods, and flush keeping the
+       learning never moves, aging with ``LQ_FWD_AGE_STEP`` = 16 (a sweep
+       every 32,768 cycles) over three sweep periods, and flush keeping the
        static entry.
      - learning, aging
      - passes
@@ -1721,14 +1721,18 @@ The tests are listed below.
        two reads, and the final counts must be exact.
      - passes
    * - ``v3_aging_period``
-     - With ``LQ_FWD_AGE_STEP`` at 1 and learning off, a dynamic entry with
-       its age flag clear is inserted again after each removal. The two
-       intervals between three removals, timed by back-to-back reads of
-       ``LQ_FWD_AGED``, must each be 2,048 core cycles within 12.
-     - fails, section 12.3
+     - With learning off, eight dynamic entries with the age flag clear sit
+       in sets 256 apart, and the sweep must remove one every 256 steps,
+       where a step is ``LQ_FWD_AGE_STEP`` or 16 if that is smaller. The
+       intervals are timed by back-to-back reads of ``LQ_FWD_AGED`` at steps
+       1 and 21 (within 28 cycles), and by back-to-back lookups at step 1
+       (within 40 cycles). Each removal must be of the next probe in order.
+     - passes
    * - ``v3_aging_race`` (``dv/tests_long.list``)
-     - The sweep period is measured as above, with the visit timed by
-       back-to-back lookups of an entry it removes. In six later periods
+     - The sweep period is measured between two removals of one entry at
+       ``LQ_FWD_AGE_STEP`` 1, timed by reads of ``LQ_FWD_AGED``. Before
+       each round the visit is timed by back-to-back lookups of an entry it
+       removes. In six later periods
        two keys of the visited set are inserted, one with the age flag set
        and one with it clear, the first at -60 to +60 cycles from the visit
        and the second right after it. With the flag set the entry must stay and
@@ -1793,10 +1797,13 @@ machine, so the wall times are upper bounds.
        seen moving, 8,817 checks, no error
      - 232 s wall, 110 s processor
    * - ``top_v3_aging_period_sim``
-     - removals 8,195 core cycles apart, against 2,048, 2 errors
-     - 279 s wall, 96 s processor
+     - removals 4,095 and 4,100 core cycles apart at step 1 (4,096 due),
+       5,375 and 5,375 at step 21 (5,376 due), 4,100 under lookups, 7,547
+       checks, no error
+     - 336 s wall, 120 s processor
    * - ``top_v3_aging_race_sim``
-     - quiet period 8,195 cycles. Inserts 60 to 6 cycles before the visit
+     - measured before steps below 16 acted as 16, not run since. Quiet
+       period 8,195 cycles. Inserts 60 to 6 cycles before the visit
        were seen by it (removed or cleared), inserts 12 or more cycles after
        it were not, in either key order. 14,302 checks, no error
      - 12 min 49 s wall, 5 min 14 s processor
@@ -1818,15 +1825,10 @@ machine, so the wall times are upper bounds.
 12.3 Failures
 -------------
 
-``v3_aging_period`` fails. With ``LQ_FWD_AGE_STEP`` at 1 a dynamic entry
-whose age flag is clear is removed every 8,195 core cycles, where section
-6.5 of the interface specification gives one set per ``LQ_FWD_AGE_STEP``
-cycles and so 2,048 cycles per sweep. The interval fits a visit every four
-cycles. While a lookup was started every 20 cycles or so, the removals came
-10,240 cycles apart, so table operations also delay the sweep, which section
-6.5 mentions only for a flush. ``v3_aging_race`` therefore times each visit
-by lookups and aims at the next one a quiet period later, and it checks the
-order of inserts and visits whatever the period is.
+No test of this section fails. ``v3_aging_race`` times each visit by
+lookups and aims at the next one a quiet period later, because a table
+operation can delay a single visit by up to 16 cycles. It checks the order
+of inserts and visits whatever the period is.
 
 12.4 Gaps in the specification
 ------------------------------

@@ -94,8 +94,8 @@ class lq_top_tests extends lq_top_shaper;
     power_up();
     vlan_all(11'h0FF);
 
-    // one set visited every 8 cycles, a sweep every 16,384 cycles
-    reg_write("LQ_UNIT_FWD + LQ_FWD_AGE_STEP", 8);
+    // one set visited every 16 cycles, a sweep every 32,768 cycles
+    reg_write("LQ_UNIT_FWD + LQ_FWD_AGE_STEP", 16);
 
     send(0, make_frame(64, b, a));
     wait_quiet();
@@ -118,7 +118,7 @@ class lq_top_tests extends lq_top_shaper;
     wait_quiet();
 
     // three sweep periods without traffic age out a and b
-    #(3 * 16384 * CORE_PERIOD_NS * 1ns);
+    #(3 * 32768 * CORE_PERIOD_NS * 1ns);
     send(1, make_frame(64, a, b));
     send(1, make_frame(64, c, b));
     wait_quiet();
