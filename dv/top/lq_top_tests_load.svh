@@ -18,6 +18,7 @@
   bit                   load_held         [PORTS];
   byte unsigned         xgmii_partial     [XGMII_PORTS][$];
   bit                   xgmii_after_sfd   [XGMII_PORTS];
+  lq_frame              load_sent         [int];
 
   function int uplink_other(int port);
     return port == GMII_PORTS ? GMII_PORTS + 1 : GMII_PORTS;
@@ -41,15 +42,15 @@
     lq_frame frame;
     if (destination < 0) destination = load_destination(port, serial);
     if (port == HOST) begin
-      if (load_host_class < 0) return make_frame(length, station(destination), station(port));
-      return make_frame(length, station(destination), station(port), 1, load_host_class);
-    end
-    if (serial % load_reserved_every == 2 && length >= 68) begin
+      if (load_host_class < 0) frame = make_frame(length, station(destination), station(port));
+      else frame = make_frame(length, station(destination), station(port), 1, load_host_class);
+    end else if (serial % load_reserved_every == 2 && length >= 68) begin
       frame = make_frame(length, station(destination), station(port), 1, LOAD_CLASS, -1, 0, LOAD_TYPE);
       load_reserved_sent++;
     end else begin
       frame = make_frame(length, station(destination), station(port));
     end
+    load_sent[frame_serial-1] = frame;
     return frame;
   endfunction
 
@@ -126,6 +127,7 @@
     for (int i = first; i < last; i++) bytes += 8 + tx.frames[i].data.size() + 4 + 12;
     for (int i = first + 1; i <= last; i++) begin
       gaps += tx.frames[i].gap_before;
+      if (tx.frames[i].gap_before > 15 && long_gaps < 8) report_long_gap(uplink, i, label);
       if (tx.frames[i].gap_before > 15) long_gaps++;
       if (tx.frames[i].gap_before > widest) widest = tx.frames[i].gap_before;
     end
@@ -139,6 +141,41 @@
     void'(lq_tb_log::check(rate >= limit, "tb", $sformatf("%s: port %0d egress %.4f Gb/s below %.4f Gb/s", label,
                                                          GMII_PORTS + uplink, rate, limit)));
   endtask
+
+  // The frame after a long egress gap and the earliest arrival among the
+  // next 16 frames, to tell an empty queue from an egress that stood idle
+  // while a frame was waiting.
+  function void report_long_gap(int uplink, int index, string label);
+    lq_xgmii_tx_phy tx = xgmii_tx[uplink];
+    realtime        gap_start = tx.frames[index].sfd_time - (tx.frames[index].gap_before + 8) * 0.8;
+    lq_frame        next_sent;
+    lq_frame        earliest;
+    int             earliest_index;
+    for (int i = index; i < tx.frames.size() && i < index + 16; i++) begin
+      lq_frame seen = tx.frames[i];
+      int      serial = serial_of(seen, seen.data.size() > 18 && seen.data[12] == 8'h81 ? 18 : 14);
+      if (!load_sent.exists(serial)) continue;
+      if (i == index) next_sent = load_sent[serial];
+      if (earliest == null || load_sent[serial].end_time < earliest.end_time) begin
+        earliest       = load_sent[serial];
+        earliest_index = i;
+      end
+    end
+    if (next_sent == null || earliest == null) begin
+      lq_tb_log::note("tb", $sformatf("%s: port %0d gap of %0d bytes before egress frame %0d, sender not known", label,
+                                      GMII_PORTS + uplink, tx.frames[index].gap_before, index));
+      return;
+    end
+    lq_tb_log::note("tb", $sformatf(
+                    "%s: port %0d gap of %0d bytes from %0.1f ns, next from port %0d (%0d bytes, PCP %0d) in at %0.1f ns, earliest of 16 from port %0d (%0d bytes, PCP %0d, %0d later) in at %0.1f ns",
+                    label, GMII_PORTS + uplink, tx.frames[index].gap_before, gap_start, next_sent.port,
+                    next_sent.data.size() + 4, load_pcp(next_sent), next_sent.end_time, earliest.port,
+                    earliest.data.size() + 4, load_pcp(earliest), earliest_index - index, earliest.end_time));
+  endfunction
+
+  function int load_pcp(lq_frame frame);
+    return frame.data.size() > 14 && frame.data[12] == 8'h81 ? frame.data[14][7:5] : 0;
+  endfunction
 
   // No receive FIFO overflow and no drop at all, also of class 7.
   task check_no_loss(string label);
