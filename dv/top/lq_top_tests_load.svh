@@ -231,6 +231,8 @@
   // that the eight 1G ports cover every length between them for a stride of
   // 8 and each covers all for a stride of 1. Each step lasts as long as the
   // slowest port needs, and the uplinks send as many frames as fit.
+  // The uplinks' share of a step is divided by the stride, because the 1G
+  // ports run that many steps at once.
   task test_load_sweep(int shortest, int longest, int step, int stride, int sizes[$]);
     int plan[PORTS][$];
     int host_lengths[$];
@@ -253,7 +255,7 @@
           if (wire_ns(port, lengths[s]) > slot) slot = wire_ns(port, lengths[s]);
         end
       for (int port = GMII_PORTS; port < ETH_PORTS; port++)
-        repeat (lengths_for(port, slot, lengths[s])) plan[port].push_back(lengths[s]);
+        repeat (lengths_for(port, slot / stride, lengths[s])) plan[port].push_back(lengths[s]);
       host_lengths.push_back(lengths[s]);
     end
     lq_tb_log::note("tb", $sformatf("sweep of %0d lengths, %0d to %0d bytes, %0d frames on each uplink",
