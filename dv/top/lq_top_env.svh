@@ -392,6 +392,26 @@ class lq_top_env;
     wait_free_idle(data);
     void'(lq_tb_log::check(data == IDLE_FREE, "tb", $sformatf(
                            "free chunks %s: %0d, expected %0d", when, data, IDLE_FREE)));
+    if (data != IDLE_FREE) report_buffer_held();
+  endtask
+
+  // Queues still charged or holding frames, and the free count 100 us
+  // later, tell a frame stuck in a queue from a late free and from a leak.
+  task report_buffer_held();
+    bit [31:0] chunks;
+    bit [31:0] depth;
+    for (int queue = 0; queue < PORTS * 8; queue++) begin
+      bus.read_reg(q_reg("LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS", queue), chunks);
+      bus.read_reg(q_reg("LQ_UNIT_OQ + LQ_OQ_DEPTH", queue), depth);
+      if (chunks != 0 || depth != 0)
+        lq_tb_log::note("tb", $sformatf("port %0d class %0d: %0d chunks charged, %0d frames queued", queue / 8,
+                                        queue % 8, chunks, depth));
+    end
+    bus.read_reg("LQ_UNIT_BUF + LQ_BUF_SHARED_USED", chunks);
+    lq_tb_log::note("tb", $sformatf("shared chunks in use: %0d", chunks));
+    #(100us);
+    bus.read_reg("LQ_UNIT_BUF + LQ_BUF_FREE", chunks);
+    lq_tb_log::note("tb", $sformatf("free chunks 100 us later: %0d", chunks));
   endtask
 
   // ==========================================================================
