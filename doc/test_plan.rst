@@ -659,8 +659,9 @@ that the reference model does not predict. They are not written.
 
 Every test of section 2 runs in ``make test`` with the bound checkers on. The
 long versions of the load tests (``load_sweep_full`` over every length from
-64 to 1,522 bytes, about 1 ms, ``load_mix_long``, ``load_corner_long`` and
-``dr13_expiry_long``) are in ``dv/tests_long.list``.
+64 to 1,522 bytes, about 1.2 ms on the 1G ports and 1.9 ms on the uplinks,
+which send two frames of each length, ``load_mix_long``, ``load_corner_long``
+and ``dr13_expiry_long``) are in ``dv/tests_long.list``.
 ``top_random_init_sim`` starts ``lq_top`` from a random two-state state. The
 figures below were measured.
 
@@ -754,6 +755,35 @@ figures below were measured.
      - 1.00 to 1.02 core cycles
      - ``top_time_rollover_sim``, ``top_time_step_sim``
 
+5.1 Long runs
+-------------
+
+The runs of ``dv/tests_long.list`` below were made on the simulator with
+the seeds of the list, three at a time on a machine loaded four to six
+times over, so each run had about a third of a processor. Their results are
+given in the following table.
+
+.. list-table:: Long runs
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Run
+     - Result
+     - Wall and processor time
+   * - ``top_load_corner_long_sim``
+     - fails: 754 group frames (100 of class 7) in 400 us, 174 frames sent
+       on port 7, 568 THRESH drops counted against 423 sure in the model,
+       every class 7 frame delivered, no overflow, but ``LQ_BUF_FREE``
+       reads 16,313 instead of 16,362 at the end
+     - 23 min 27 s, 655 s
+   * - ``top_load_mix_long_sim``
+     - fails: in every round at least one uplink sends below 9.9983 Gb/s
+       (by round, port 8
+       9.7835, 9.9593, 9.9983 and 10.0010 Gb/s, port 9 9.9993, 9.9991,
+       9.9829 and 9.9980 Gb/s), widest gap 895 bytes; no drop, no overflow,
+       824 of 824 class 7 frames delivered
+     - 27 min 22 s, 738 s
+LONG_RUN_ROWS
 6 Open failures
 ===============
 
