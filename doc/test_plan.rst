@@ -778,12 +778,60 @@ given in the following table.
      - 23 min 27 s, 655 s
    * - ``top_load_mix_long_sim``
      - fails: in every round at least one uplink sends below 9.9983 Gb/s
-       (by round, port 8
-       9.7835, 9.9593, 9.9983 and 10.0010 Gb/s, port 9 9.9993, 9.9991,
-       9.9829 and 9.9980 Gb/s), widest gap 895 bytes; no drop, no overflow,
-       824 of 824 class 7 frames delivered
+       (by round, port 8 9.7835, 9.9593, 9.9983 and 10.0010 Gb/s, port 9
+       9.9993, 9.9991, 9.9829 and 9.9980 Gb/s), widest gap 895 bytes. No
+       drop, no overflow, 824 of 824 class 7 frames delivered
      - 27 min 22 s, 738 s
-LONG_RUN_ROWS
+   * - ``top_load_sweep_full_sim``
+     - fails: port 8 sends 9.9997 Gb/s and port 9 9.9984 Gb/s against
+       9.9985 Gb/s, over 3,077 frames and 1.89 ms each, widest gaps 88 and
+       73 bytes. No drop, no overflow, 1,455 of 1,455 class 7 frames
+       delivered, 8,218 frames in and 8,317 out
+     - 1 h 34 min, 2,146 s
+   * - ``top_sched_line_10g_long_sim``
+     - not finished when stopped
+     - over 1 h 36 min, 2,364 s
+   * - ``top_sched_ppm_slow_long_sim``
+     - passes: 7 held launches on each port kind, 1G 95.694 to 98.831 ns
+       after window open (worst error 5.331 ns against 8.0 ns), 10G 40.685
+       to 45.703 ns (worst error 3.403 ns against 6.4 ns), 3,285 frames in
+       and 3,173 out, 2.44 ms simulated
+     - 1 h 29 min, 2,120 s
+   * - ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
+       ``top_time_accuracy_long_sim``, ``top_time_slew_long_sim``
+     - not started for lack of time
+     - see below
+   * - ``top_psfp_meter_idle_sim``
+     - not started: its 31.5 ms of idle alone take about 10.5 million core
+       cycles
+     - see below
+
+The initialization after the core reset costs about 1.9 ms of processor
+time per core cycle, and full load about 0.93 s per simulated microsecond
+(``top_load_mix_long_sim``). The two scheduled traffic runs took more than
+twice the processor time of the mix run, so these figures are lower
+bounds. On that basis ``top_psfp_meter_idle_sim``
+needs at least 20,000 s of processor time, ``top_time_accuracy_long_sim``
+about 3,000 s, ``top_time_slew_long_sim`` at least 1,000 s,
+``top_sched_launch_long_sim`` at least 500 s and
+``top_sched_ppm_fast_long_sim`` as much as the slow run. With a third of a
+processor each, the wall time is about three times as long.
+
+Each of the 13 gaps over 15 bytes in the full sweep lies between 1.7 and
+11.5 us after the uplinks' gates open, just before a host frame of class 1
+and 82 to 106 bytes whose last beat was taken about 300 ns before the gap
+began. A class 0 frame from the other uplink had then been waiting for more
+than 5 us. The gaps fit an egress that holds the wire for the class 1
+head until that frame can be presented, which the selection rule of
+section 11.1 of the interface specification allows. The gaps cost 121 ppm of the rate on port
+8 and 85 ppm on port 9. The same pattern gives two of the 15 long gaps of
+the first two rounds of ``load_mix_long``, where a class 0 frame had waited
+0.9 and 3.3 us. Each of the other 13, up to 895 bytes, comes before a frame
+that arrived at most 301 ns before the gap began, with no earlier arrival
+among the next 16 frames, so the queue was empty or held only that frame.
+Each uplink is offered only about 0.7 % over line rate there, and
+its queue can drain within a round of 150 us.
+
 6 Open failures
 ===============
 
