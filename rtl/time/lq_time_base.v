@@ -83,6 +83,10 @@ module lq_time_base (
   reg [8:0] inc_mono_q;
   reg inc_step_q;
 
+  // increment of the previous cycle, and a one-cycle fraction trim for a set
+  reg [40:0] last_inc_q;
+  reg [31:0] addend_trim_q;
+
   // The fraction carry of each cycle is found a cycle ahead, from the next
   // fraction and the next increment, so that every count starts its add
   // with a registered carry in.
@@ -154,7 +158,8 @@ module lq_time_base (
     if (!rst_n) begin
       addend_eff_q <= 41'd0;
     end else begin
-      addend_eff_q <= {1'b0, addend_ns, addend_frac} + {{24{slew_adj_q[16]}}, slew_adj_q};
+      addend_eff_q <= {1'b0, addend_ns, addend_frac} + {{24{slew_adj_q[16]}}, slew_adj_q} +
+          {9'd0, addend_trim_q};
     end
   end
 
@@ -168,8 +173,9 @@ module lq_time_base (
   reg  [47:0] op_sec_q;
   reg  [29:0] op_ns_q;
   reg  [47:0] snap_sec_q;
-  reg  [29:0] snap_ns_q;
+  reg  [31:0] snap_ns_q;
   reg  [63:0] snap_sched_q;
+  reg  [41:0] lag_q;
   reg  [63:0] acc_q;
   reg  [47:0] mul_word_q;
   reg  [29:0] mul_bits_q;
@@ -190,28 +196,38 @@ module lq_time_base (
   wire [31:0] ns_diff_fixed = ns_diff_q + NS_PER_SEC;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A set is taken as of the cycle before its command reaches this unit,
+  // because the register bus registers the request once. The lag is the
+  // increment of that cycle less the fraction, -1 to 255 ns in whole ns plus
+  // a trim that rides on the addend in the cycle before the set applies.
+  wire [31:0] lag_ns = {{22{lag_q[41]}}, lag_q[41:32]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_state_q  <= SEQ_IDLE;
-      seq_bit_q    <= 5'd0;
-      op_set_q     <= 1'b0;
-      op_back_q    <= 1'b0;
-      op_sec_q     <= 48'd0;
-      op_ns_q      <= 30'd0;
-      snap_sec_q   <= 48'd0;
-      snap_ns_q    <= 30'd0;
-      snap_sched_q <= 64'd0;
-      acc_q        <= 64'd0;
-      mul_word_q   <= 48'd0;
-      mul_bits_q   <= 30'd0;
-      sec_diff_q   <= 48'd0;
-      ns_diff_q    <= 32'd0;
-      off_sec_q    <= 48'd0;
-      off_sec1_q   <= 48'd0;
-      off_sec2_q   <= 48'd0;
-      off_ns_q     <= 30'd0;
-      off_sched_q  <= 64'd0;
+      seq_state_q   <= SEQ_IDLE;
+      seq_bit_q     <= 5'd0;
+      op_set_q      <= 1'b0;
+      op_back_q     <= 1'b0;
+      op_sec_q      <= 48'd0;
+      op_ns_q       <= 30'd0;
+      snap_sec_q    <= 48'd0;
+      snap_ns_q     <= 32'd0;
+      snap_sched_q  <= 64'd0;
+      lag_q         <= 42'd0;
+      addend_trim_q <= 32'd0;
+      acc_q         <= 64'd0;
+      mul_word_q    <= 48'd0;
+      mul_bits_q    <= 30'd0;
+      sec_diff_q    <= 48'd0;
+      ns_diff_q     <= 32'd0;
+      off_sec_q     <= 48'd0;
+      off_sec1_q    <= 48'd0;
+      off_sec2_q    <= 48'd0;
+      off_ns_q      <= 30'd0;
+      off_sched_q   <= 64'd0;
     end else begin
+      addend_trim_q <= 32'd0;
+
       case (seq_state_q)
         SEQ_IDLE: begin
           if (seq_start) begin
@@ -221,8 +237,9 @@ module lq_time_base (
             op_sec_q     <= set_sec;
             op_ns_q      <= set_ns;
             snap_sec_q   <= sec_q;
-            snap_ns_q    <= ns_q;
+            snap_ns_q    <= {2'b00, ns_q};
             snap_sched_q <= sched_q;
+            lag_q        <= {1'b0, last_inc_q} - {10'd0, frac_q};
           end
         end
 
@@ -231,12 +248,14 @@ module lq_time_base (
           if (ns_carry) begin
             op_ns_q <= op_ns_q - NS_PER_SEC_30;
           end
-          op_sec_q    <= op_sec_norm;
-          acc_q       <= 64'd0;
-          mul_word_q  <= NS_PER_SEC[29] ? op_sec_norm : 48'd0;
-          mul_bits_q  <= {NS_PER_SEC[28:0], 1'b0};
-          seq_bit_q   <= 5'd29;
-          seq_state_q <= SEQ_MUL;
+          op_sec_q     <= op_sec_norm;
+          snap_ns_q    <= snap_ns_q - lag_ns;
+          snap_sched_q <= snap_sched_q - {{32{lag_ns[31]}}, lag_ns};
+          acc_q        <= 64'd0;
+          mul_word_q   <= NS_PER_SEC[29] ? op_sec_norm : 48'd0;
+          mul_bits_q   <= {NS_PER_SEC[28:0], 1'b0};
+          seq_bit_q    <= 5'd29;
+          seq_state_q  <= SEQ_MUL;
         end
 
         // Seconds x 10^9, one constant bit per cycle. The word to add is
@@ -253,9 +272,12 @@ module lq_time_base (
         end
 
         SEQ_ADDNS: begin
-          acc_q       <= acc_q + {34'd0, op_ns_q};
-          sec_diff_q  <= op_sec_q - snap_sec_q;
-          ns_diff_q   <= {2'b00, op_ns_q} - {2'b00, snap_ns_q};
+          acc_q      <= acc_q + {34'd0, op_ns_q};
+          sec_diff_q <= op_sec_q - snap_sec_q;
+          ns_diff_q  <= {2'b00, op_ns_q} - snap_ns_q;
+          if (op_set_q) begin
+            addend_trim_q <= lag_q[31:0];
+          end
           seq_state_q <= SEQ_FINAL;
         end
 
@@ -327,6 +349,7 @@ module lq_time_base (
       inc_sched_q <= 64'd0;
       inc_mono_q  <= 9'd0;
       inc_step_q  <= 1'b0;
+      last_inc_q  <= 41'd0;
     end else begin
       inc_frac_q  <= addend_eff_q[31:0];
       inc_ns0_q   <= inc_ns_base;
@@ -338,6 +361,7 @@ module lq_time_base (
       inc_sched_q <= {55'd0, addend_eff_q[40:32]} + (seq_apply ? off_sched_q : 64'd0);
       inc_mono_q  <= addend_eff_q[40:32];
       inc_step_q  <= seq_apply;
+      last_inc_q  <= {inc_mono_q, inc_frac_q};
     end
   end
 

@@ -198,6 +198,10 @@ module tb_lq_time;
   bit slew_pending;
   wide_t cap_ptp;
   wide_t cap_mono;
+  wide_t model_prev_ptp;
+  wide_t step_mono;
+  longint set_request_edge;
+  longint capture_request_edge;
 
   function automatic wide_t ns_units(input wide_t ns);
     return ns <<< 32;
@@ -231,7 +235,6 @@ module tb_lq_time;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      wide_t snapshot_ns;
       wide_t set_total;
       wide_t magnitude;
       cyc++;
@@ -239,19 +242,26 @@ module tb_lq_time;
       // requests seen in the cycle that this edge ends
       if (rb_req && rb_wr && rb_addr == A_CMD) begin
         if (rb_wdata[0]) begin
-          cap_ptp  = model_ptp;
+          capture_request_edge = cyc;
+          cap_ptp = model_ptp;
           cap_mono = model_mono;
         end
         if ((rb_wdata[1] || rb_wdata[2]) && step_edge < 0 && !step_expected) begin
           magnitude = wide_t'(model_set_sec) * NS_PER_SEC + wide_t'(model_set_ns);
+          // A set makes the time equal to the operand, fraction 0, in the
+          // cycle before its request cycle. The monotonic count shares the
+          // fraction, so it gains the fraction part of the set's offset.
           if (rb_wdata[2]) begin
-            snapshot_ns   = floor_ns(model_ptp);
-            step_delta_ns = magnitude - snapshot_ns;
+            set_request_edge = cyc;
+            step_offset      = ns_units(magnitude) - model_prev_ptp;
+            step_delta_ns    = step_offset >>> 32;
+            step_mono        = step_offset & 128'hFFFF_FFFF;
           end else begin
             step_delta_ns = model_set_back ? -magnitude : magnitude;
+            step_offset   = ns_units(step_delta_ns);
+            step_mono     = 0;
           end
-          step_offset = ns_units(step_delta_ns);
-          step_edge   = cyc + STEP_LATENCY - 1;
+          step_edge = cyc + STEP_LATENCY - 1;
         end
         if (rb_wdata[3]) begin
           slew_total    = ns_units(wide_t'($signed(model_slew_ns)));
@@ -261,10 +271,12 @@ module tb_lq_time;
       end
 
       // counts
-      model_ptp  = model_ptp + model_d2;
+      model_prev_ptp = model_ptp;
+      model_ptp = model_ptp + model_d2;
       model_mono = model_mono + model_d2;
       if (cyc == step_edge) begin
         model_ptp     = model_ptp + step_offset;
+        model_mono    = model_mono + step_mono;
         step_edge     = -1;
         step_expected = 1'b1;
       end
@@ -448,6 +460,79 @@ module tb_lq_time;
       do_set(48'(r + 7), 30'(NS_PER_SEC - $urandom_range(2000, 200)));
       wait_cycles(900);
     end
+  endtask
+
+  // Time right after a set, counted from the operand alone: the operand in
+  // the cycle before the set's request cycle, plus one addend per cycle.
+  function automatic wide_t after_set(input bit [47:0] sec, input bit [29:0] ns,
+                                      input wide_t addend, input longint request_edge,
+                                      input longint at_edge);
+    return ns_units(wide_t'(sec) * NS_PER_SEC + wide_t'(ns)) +
+        wide_t'(at_edge - request_edge + 1) * addend;
+  endfunction
+
+  task automatic test_set_exact(input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      bit [7:0] add_ns = 8'($urandom_range(9, 2));
+      bit [31:0] add_frac = (r % 2 == 0) ? 32'hF000_0000 | $urandom : $urandom;
+      wide_t addend = ns_units(wide_t'(add_ns)) + wide_t'(add_frac);
+      bit [47:0] sec = 48'($urandom_range(1 << 30));
+      bit [29:0] ns = (r % 3 == 0) ? 30'(NS_PER_SEC - $urandom_range(
+          200, 1
+      )) : 30'($urandom_range(
+          999999999
+      ));
+      wide_t expected;
+      bit [31:0] hi, lo, cap_ns, slo, shi;
+      set_addend(add_ns, add_frac);
+      wait_cycles($urandom_range(9, 3));
+      do_set(sec, ns);
+
+      // time bus, a few cycles after the set took effect
+      @(negedge clk);
+      expected = after_set(sec, ns, addend, set_request_edge, cyc + 1);
+      check(time_sec === exp_sec(expected) && time_ns === exp_ns(expected), $sformatf(
+            "time after set %0d.%09d, expected %0d.%09d",
+            time_sec,
+            time_ns,
+            exp_sec(
+                expected
+            ),
+            exp_ns(
+                expected
+            )
+            ));
+      check(time_sched === 64'(floor_ns(expected)), $sformatf(
+            "schedule count after set %0d, expected %0d", time_sched, 64'(floor_ns(expected))));
+
+      // captured counts
+      wait_cycles($urandom_range(20, 0));
+      rb_write(A_CMD, 32'h1);
+      rb_read(A_CAP_SEC_HI, hi);
+      rb_read(A_CAP_SEC_LO, lo);
+      rb_read(A_CAP_NS, cap_ns);
+      rb_read(A_CAP_SCHED_LO, slo);
+      rb_read(A_CAP_SCHED_HI, shi);
+      expected = after_set(sec, ns, addend, set_request_edge, capture_request_edge);
+      check({hi[15:0], lo} === exp_sec(expected) && cap_ns === {2'b00, exp_ns(expected)}, $sformatf(
+            "captured %0d.%09d after set, expected %0d.%09d",
+            {
+              hi[15:0], lo
+            },
+            cap_ns,
+            exp_sec(
+                expected
+            ),
+            exp_ns(
+                expected
+            )
+            ));
+      check(
+          {shi, slo} === 64'(floor_ns(expected)), $sformatf(
+          "captured schedule count %0d after set, expected %0d", {shi, slo}, 64'(floor_ns(expected))
+          ));
+    end
+    set_addend(8'd3, 32'h00C4CE08);
   endtask
 
   task automatic test_steps(input int rounds);
@@ -1062,6 +1147,8 @@ module tb_lq_time;
 
     test_reset_values();
     $display("%0t ps cycle %0d: test_reset_values() done", $time, cyc);
+    test_set_exact(12);
+    $display("%0t ps cycle %0d: test_set_exact(12) done", $time, cyc);
     test_capture();
     $display("%0t ps cycle %0d: test_capture() done", $time, cyc);
     test_rollover(30);
