@@ -1199,9 +1199,8 @@ synchronized SFD pulse. A receive stamp is the time base at that edge less
 the synchronized event less ``LQ_TIME_COMP_TX_*`` ns, plus 0.8 ns per lane on
 XGMII likewise. The reset values are given in the table below with the
 mean latency from the SFD instant of section 12.1 to the synchronized event.
-Each reset value is 2 ns below that latency, rounded down, because stamps
-taken with the latencies themselves lie 1.6 to 2.3 ns early in every kind
-against the time base of section 16 (the design document, section 7).
+Each reset value is that mean rounded to the nearest nanosecond, halves
+upward.
 
 .. list-table:: Compensation reset values
    :header-rows: 1
@@ -1213,22 +1212,21 @@ against the time base of section 16 (the design document, section 7).
    * - ``LQ_TIME_COMP_RX_1G``
      - one port clock, then 17 to 20 ns
      - 26.5 ns
-     - 24
+     - 27
    * - ``LQ_TIME_COMP_RX_10G``
      - one port clock, then 15.4 to 18.4 ns
      - 23.3 ns
-     - 21
+     - 23
    * - ``LQ_TIME_COMP_TX_1G``
      - 9 to 12 ns
      - 10.5 ns
-     - 8
+     - 11
    * - ``LQ_TIME_COMP_TX_10G``
      - 9 to 12 ns
      - 10.5 ns
-     - 8
+     - 11
 
-The spread of each latency is one core cycle. With the reset values the
-mean stamp error is 0.1 to 0.4 ns late in every kind.
+The spread of each latency is one core cycle.
 
 12.3 Fixed latencies
 --------------------
@@ -1615,14 +1613,22 @@ the same addend.
 Writing ``LQ_TIME_CMD`` bit 0 captures the PTP time, the schedule count and
 the monotonic count in one cycle into ``LQ_TIME_CAP_*``. Bit 1 steps the PTP
 time and the schedule count by the signed offset of ``LQ_TIME_SET_*`` (bit
-31 of ``LQ_TIME_SET_NS`` set for a backward step) in one cycle. Bit 2 sets
-them to ``LQ_TIME_SET_*``, where a set makes the time equal to the operand
-as of the cycle the command was written. Both take effect within 40 core
-cycles of the command write and raise TIME_STEP. ``LQ_TIME_STATUS[0]`` is
-set until then. Bit 3 starts a slew of
+31 of ``LQ_TIME_SET_NS`` set for a backward step) in one cycle, and leaves
+the fraction unchanged. Bit 2 sets them to ``LQ_TIME_SET_*``. Both take
+effect within 40 core cycles of the command write and raise TIME_STEP.
+``LQ_TIME_STATUS[0]`` is set until then. Bit 3 starts a slew of
 ``LQ_TIME_SLEW_NS`` ns: the addend fraction is raised or lowered by at most
 ``LQ_TIME_SLEW_RATE`` until the offset has been absorbed, then SLEW_DONE is
 raised. A slew never steps the time.
+
+A set makes the time equal to the operand, with a zero fraction, in the core
+cycle after the clock edge at which the write of ``LQ_TIME_CMD`` completes at
+the AXI4-Lite pins. Once the set has taken effect, the time is therefore the
+operand plus the addend for every cycle since that one. A capture holds the
+counts of the second core cycle after that edge. A command write that waits
+behind a register read in progress is taken as much later. The
+monotonic count shares the fraction of the PTP time, so a set also adds the
+fraction of its offset (below 1 ns) to the monotonic count.
 
 ``pps_out`` rises in the cycle the seconds count advances, when enabled by
 ``LQ_TIME_PPS_CTRL[0]``, and stays high for ``LQ_TIME_PPS_CTRL[31:8]``

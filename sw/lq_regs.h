@@ -247,14 +247,14 @@
 #define LQ_TIME_SLEW_NS            0x040u   /* RW signed offset to spread, ns */
 #define LQ_TIME_SLEW_RATE          0x044u   /* RW [15:0] largest change of the addend fraction */
 #define LQ_TIME_PPS_CTRL           0x050u   /* RW [0] enable [31:8] pulse width in core cycles */
-#define LQ_TIME_COMP_RX_1G         0x060u   /* RW [15:0] ns subtracted from 1G receive stamps, reset 24 */
-#define LQ_TIME_COMP_TX_1G         0x064u   /* RW [15:0] ns subtracted from 1G transmit stamps, reset 8 */
-#define LQ_TIME_COMP_RX_10G        0x068u   /* RW [15:0] ns subtracted from 10G receive stamps, reset 21 */
-#define LQ_TIME_COMP_TX_10G        0x06Cu   /* RW [15:0] ns subtracted from 10G transmit stamps, reset 8 */
-#define LQ_TIME_COMP_RX_1G_RESET   24u      /* reset of LQ_TIME_COMP_RX_1G, ns */
-#define LQ_TIME_COMP_TX_1G_RESET   8u       /* reset of LQ_TIME_COMP_TX_1G, ns */
-#define LQ_TIME_COMP_RX_10G_RESET  21u      /* reset of LQ_TIME_COMP_RX_10G, ns */
-#define LQ_TIME_COMP_TX_10G_RESET  8u       /* reset of LQ_TIME_COMP_TX_10G, ns */
+#define LQ_TIME_COMP_RX_1G         0x060u   /* RW [15:0] ns subtracted from 1G receive stamps, reset 27 */
+#define LQ_TIME_COMP_TX_1G         0x064u   /* RW [15:0] ns subtracted from 1G transmit stamps, reset 11 */
+#define LQ_TIME_COMP_RX_10G        0x068u   /* RW [15:0] ns subtracted from 10G receive stamps, reset 23 */
+#define LQ_TIME_COMP_TX_10G        0x06Cu   /* RW [15:0] ns subtracted from 10G transmit stamps, reset 11 */
+#define LQ_TIME_COMP_RX_1G_RESET   27u      /* reset of LQ_TIME_COMP_RX_1G, ns */
+#define LQ_TIME_COMP_TX_1G_RESET   11u      /* reset of LQ_TIME_COMP_TX_1G, ns */
+#define LQ_TIME_COMP_RX_10G_RESET  23u      /* reset of LQ_TIME_COMP_RX_10G, ns */
+#define LQ_TIME_COMP_TX_10G_RESET  11u      /* reset of LQ_TIME_COMP_TX_10G, ns */
 #define LQ_TIME_EVT(k)             (0x100u + 0x10u * (k))   /* events 0 to 3 */
 #define LQ_TIME_EVT_CTRL           0x000u   /* RW [0] enable [1] falling edge */
 #define LQ_TIME_EVT_SEC            0x004u   /* RO seconds [31:0] of the oldest entry */

@@ -64,12 +64,17 @@ Here the write's edge is the clock edge that ends the register request cycle.
 ----------------
 
 A step adds the signed offset ``{SET_SEC, SET_NS[29:0]}``, negative when
-``SET_NS[31]`` is set, to the PTP time and the schedule count. A set makes the
-PTP time equal to ``{SET_SEC, SET_NS}`` as of the request cycle of the command
-write. The unit turns a set into a step by the difference between the operand
-and the time it snapshots in that cycle, so the time read afterwards is the
-set value plus the time elapsed since the command. The fraction is never
-changed.
+``SET_NS[31]`` is set, to the PTP time and the schedule count, and leaves the
+fraction unchanged. A set makes the PTP time equal to ``{SET_SEC, SET_NS}``,
+fraction zero, in the cycle before the request cycle of the command write.
+That is the cycle after the write completes at the AXI4-Lite pins, because
+lq_csr registers the request once. The unit snapshots the time in the request
+cycle and the increment of the cycle before, and turns the set into a step by
+the operand less the snapshot plus that increment. The whole nanoseconds of
+this offset take the step path. Its fraction is added to the effective addend
+in the cycle before the step applies, so every count moves by the exact offset
+at one edge. The monotonic count shares the fraction and so gains that
+fraction, below 1 ns, at a set.
 
 Both run a sequence of 34 cycles. An operand with ``SET_NS`` of 10^9 or
 more is reduced by 10^9 with a carry into the seconds, the seconds are
@@ -149,17 +154,16 @@ zero. They include the synchronizer delay of lq_mac. Their reset values come
 from ``sw/lq_regs.h`` (``LQ_TIME_COMP_*_RESET``) and are listed below with
 the mean latency from the SFD instant of the interface specification,
 section 12.1, to the core event. A receive instant lies one port clock
-before the edge at which the MAC samples the SFD. Each reset value is 2 ns
-below the mean latency, rounded down, which centres the stamp errors that
-``top_time_accuracy_sim`` measures.
+before the edge at which the MAC samples the SFD. Each reset value is the mean
+latency rounded to the nearest nanosecond, halves upward.
 
 ===============  ============  =====
 Register         Mean latency  Reset
 ===============  ============  =====
-``COMP_RX_1G``   26.5 ns       24
-``COMP_RX_10G``  23.3 ns       21
-``COMP_TX_1G``   10.5 ns       8
-``COMP_TX_10G``  10.5 ns       8
+``COMP_RX_1G``   26.5 ns       27
+``COMP_RX_10G``  23.3 ns       23
+``COMP_TX_1G``   10.5 ns       11
+``COMP_TX_10G``  10.5 ns       11
 ===============  ============  =====
 
 1.7 Event inputs

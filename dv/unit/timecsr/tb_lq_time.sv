@@ -405,10 +405,10 @@ module tb_lq_time;
     expect_read(A_PPS_CTRL, 32'd0, "PPS_CTRL reset");
     expect_read(A_SLEW_RATE, 32'd0, "SLEW_RATE reset");
     // compensation reset values of the specification, section 12.2
-    expect_read(A_COMP_RX_1G, 32'd24, "COMP_RX_1G reset");
-    expect_read(A_COMP_TX_1G, 32'd8, "COMP_TX_1G reset");
-    expect_read(A_COMP_RX_10G, 32'd21, "COMP_RX_10G reset");
-    expect_read(A_COMP_TX_10G, 32'd8, "COMP_TX_10G reset");
+    expect_read(A_COMP_RX_1G, 32'd27, "COMP_RX_1G reset");
+    expect_read(A_COMP_TX_1G, 32'd11, "COMP_TX_1G reset");
+    expect_read(A_COMP_RX_10G, 32'd23, "COMP_RX_10G reset");
+    expect_read(A_COMP_TX_10G, 32'd11, "COMP_TX_10G reset");
     expect_read(12'h100, 32'd0, "EVT0 CTRL reset");
     expect_read(12'h408, 32'd0, "TSF 0 rx ID empty");
     foreach (bad_offsets[i]) begin
