@@ -398,16 +398,25 @@ clock either way.
      - 94.0 to 99.1 ns, mean 96.7, 5 launches
      - no 10G port
 
-The means lie 0.8 to 2.7 ns after the structural figures. Stamps taken with
-the structural compensation lie about 2 ns early by the same measure (see
-below), so the testbench's time model runs about 2 ns ahead of the switch's
-time base, which moves both results the same way. The time base takes a
-set as of the core cycle after the write handshake at the pins, because
-the register bus registers the request once, and it keeps its fraction.
-After each set it therefore runs 2.0 to 3.0 ns behind the count of the
-specification's section 16, by the design's count read beside the
-testbench's (2.1 ns after the set of ``top_sched_step_sim``). The capture
-command is delayed by the same cycle, so captured counts agree.
+The means lie 0.8 to 2.7 ns after the structural figures. They were
+measured while the time base ran 2.0 to 3.0 ns behind the count of the
+specification's section 16 after every set (see below). With the set
+corrected, ``top_sched_step_sim`` gives the same launches as in the table,
+so that lag does not account for the late means, and their cause is still
+open.
+
+A set is defined at the core cycle after the write of ``LQ_TIME_CMD``
+completes at the pins, but the register bus registers the request once, so
+the time unit sees the command a cycle later. The unit used to take the
+time of that cycle as the reference and kept the fraction, so every set left
+the time 2.0 to 3.0 ns behind (2.1 ns after the set of
+``top_sched_step_sim``). It now adds back the increment of the cycle before
+and clears the fraction. The whole nanoseconds of the correction go through
+the step sequence, and the fraction is added to the effective addend in the
+cycle before the step applies, so the counter stages are unchanged. The
+monotonic count shares the fraction and gains it, below 1 ns, at each set.
+A capture is not corrected and holds the counts of the cycle the unit sees
+the command, one cycle after the set's reference.
 
 With the 1G presentation time shortened to the first word, a held frame
 can be chosen so close to its start time that its launch reaches the MAC
@@ -432,17 +441,13 @@ egress more than about 120 ns later than its plan allows, and no top-level
 test has produced that. The MAC scenario ``launch_pair`` drives the case
 directly and lost the second launch with the flag.
 
-The compensation reset values were centred with ``top_time_accuracy_sim``
-(``make test``, seed 240, 300 frames). With the mean MAC latencies as reset
-values (18, 10, 17 and 10 ns, the receive ones counted from the sampling
-edge) every kind was early on average: 1G receive by 1.74 ns, 10G receive
-by 2.26 ns, 1G transmit by 1.82 ns and 10G transmit by 1.59 ns, with a
-spread of 2.8 to 3.9 ns. The offset is the same in both directions, so it
-does not lie in the MAC paths. The reset values are the latencies from the
-SFD instant of the specification's section 12.1 less 2 ns, rounded down.
-
-The same run with the new reset values gives the stamp errors of the table
-below against the SFD instant of section 12.1, in ns.
+The compensation reset values are the mean latencies of the
+specification's section 12.2, rounded to the nearest nanosecond. While the
+set lagged, stamps taken with these latencies lay 1.6 to 2.3 ns early in
+every kind, and the reset values were held 2 ns lower to absorb it.
+``top_time_accuracy_sim`` (``make test``, seed 240, 300 frames) gives the
+stamp errors of the table below against the SFD instant of section 12.1, in
+ns.
 
 .. list-table:: Stamp error, ``top_time_accuracy_sim``, limit ±3 ns
    :header-rows: 1
@@ -453,25 +458,25 @@ below against the SFD instant of section 12.1, in ns.
      - Range
    * - 1G receive, timestamp FIFO
      - 280
-     - +0.26
-     - -1.63 to +2.22
+     - -0.50
+     - -2.38 to +1.37
    * - 10G receive, timestamp FIFO
      - 70
-     - +0.15
-     - -1.47 to +1.75
+     - +0.29
+     - -1.35 to +1.75
    * - 1G transmit
      - 240
-     - +0.18
-     - -1.47 to +2.23
+     - -0.63
+     - -2.28 to +1.45
    * - 10G transmit
      - 60
-     - +0.41
-     - -1.51 to +2.17
+     - -0.59
+     - -2.03 to +1.43
 
 The ingress times on the host port's ``m_axis_tuser`` fall in the same
 ranges. The test itself counts a receive stamp against the edge at which
 its PHY model's SFD is sampled, one port clock after the instant of section
-12.1, so it still reports every receive stamp 4.6 to 9.6 ns early.
+12.1, so it still reports every receive stamp 4.6 to 10.4 ns early.
 
 6 Departures from the plan
 ==========================
