@@ -25,20 +25,33 @@ complete.
    * - Feature
      - State
    * - Formal proofs
-     - ``make formal`` proves the pulse crossing (``lq_sync_toggle``)
-       unbounded and checks the dual-clock FIFO (``lq_async_fifo``) only to
-       a depth of 40 steps at a hold of 7 cycles and a clock ratio of 1. The
-       unbounded FIFO proofs were undecided after 20 to 25 minutes. No proof
-       covers the descriptor free list (its harness was undecided after 15
-       minutes), the chunk free list, the queue lists or the gate walker.
-       The proofs treat each synchronizer as an exact delay.
+     - ``make formal`` proves unbounded the pulse crossing
+       (``lq_sync_toggle``), the descriptor free list (``lq_oq_free``, 8
+       descriptors) and the chunk free list (``lq_buf_free``, 8 chunks, copy
+       counts up to 3). It checks the chunk free list at 16 chunks to 16
+       cycles, the queue lists (``lq_oq_port``, 4 descriptors, two classes) to
+       8 cycles and the dual-clock FIFO (``lq_async_fifo``) to 40 steps at a
+       hold of 7 cycles and a clock ratio of 1. The unbounded FIFO proof is
+       undecided with pdr and with k-induction at depth 24, and the FIFO's
+       receive drain (``KEEP`` set) has no proof, because the harness builds
+       it with ``KEEP`` clear. No proof covers the gate walker.
+       ``lq_buf_free`` has no size parameter, so its proof supplies its own
+       size include. The proofs treat each synchronizer as an exact delay.
    * - Line and branch coverage
-     - ``make coverage`` exists and fails. The unit tests alone reach 96.8 %
-       of lines and 97.0 % of branches of ``rtl/``, with ``rtl/tsel`` at
-       88.8 % and 83.6 % and ``rtl/egr`` branches at 89.3 %, but
-       ``lq_egr.v`` gets no points without the whole-switch tests, and the
-       whole-switch coverage model was not built to its end. The tests do not
-       print the cover points of the test plan, so none is counted.
+     - ``make coverage`` exists, and no whole run of it has ended, so the 90 %
+       target is not shown. The whole-switch coverage model now builds (at
+       ``-O0``, about 12 minutes with four jobs on the loaded development
+       machine). Two partial merges gave 87.3 % of lines and 89.5 % of
+       branches (18 runs) and 91.0 % and 93.8 % (36 runs, with unit data of
+       ``rtl/gate`` and ``rtl/mac`` missing because tests were rerun while it
+       was taken), with ``rtl/tsel`` at 90.3 % and 89.3 % and ``rtl/egr`` at
+       92.3 % and 92.8 % there. ``top_dr4_race_sim`` and
+       ``top_sched_launch_sim`` exceed the runner's 2,400 s on the coverage
+       model, and ``top_sched_step_sim`` fails there (three held launches on
+       port 8 at 48.9 ns against 42.3 ns within one port clock) while it
+       passes on the simulator. The cover points of the test plan are printed
+       and counted: 44 of 45 were reached, and ``stamp_in_step_window`` was
+       missed because ``time_step`` put no stamp inside a command window.
        Continuous integration does not run the target.
    * - Layout
      - ``make pnr`` does not exist, so no routed netlist, hold timing,
@@ -66,16 +79,33 @@ in ``dv/known_fail.list``.
        ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
        up to 46 cycles for the 1G port's read slot, and the XGMII receive
        path takes 10.5 to 13.4 cycles against 10 in the budget.
-   * - ``top_sched_far_sim``
-     - The change requested 3 s ahead takes effect at its time, class 7
-       frames leave in the new list's windows and after the 2.2 s closed
-       entry, and 35,428 polled gate states agree with the model. One held
-       launch leaves 102.0 ns after window open against 93.5 ns within one
-       port clock, and the check still counts as an error a best-effort frame
-       chosen before a time set that starts 2.3 us after it while the gates
-       are closed for the restart, which section 11.3 of the interface
-       specification allows. Runs about 5 processor-minutes, in ``make
-       test-long``.
+   * - Chunks after the long load corner
+     - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
+       line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us) ends with
+       ``LQ_BUF_FREE`` at 16,313 instead of the idle 16,362, read at least 60
+       us after the last frame left. Whether a frame stays queued or 49 chunks
+       are lost is not known. This may be data loss in the buffer. The run
+       also counts 568 THRESH drops against 423 that the model predicts as
+       sure, the rest being free. The run was made before the write-back queue
+       of the chunk free list was enlarged.
+   * - Uplink rate under full load
+     - ``top_load_sweep_full_sim`` (1.89 ms on the uplinks) sends 9.9984 Gb/s
+       on port 9 against 9.9985 Gb/s (port 8 9.9997 passes). Each of its 13
+       gaps of 22 to 88 bytes comes just before a short class 1 host frame
+       whose last beat was taken about 300 ns earlier, while a class 0 frame
+       had waited over 5 us: the egress holds the wire for a head that cannot
+       yet be presented, which section 11.1 of the interface specification
+       allows. The rule of selection or the specification's line-rate
+       statement must change. ``top_load_mix_long_sim`` fails its rate check
+       too (lowest 9.7835 Gb/s) mostly because of its stimulus, which offers
+       each uplink only about 0.7 % over line rate, so its queue drains within
+       a 150 us round. That test is not yet fixed.
+   * - ``top_qsdu_reduced_sim``
+     - Every queue maximum SDU count and drop passes, but two held 600-byte
+       class 7 frames on port 9 leave 49.2 ns after their window opens against
+       42.3 ns within one port clock, each behind a best-effort frame of up to
+       1,500 bytes, as in the presentation time weakness. The default build's
+       run passes.
    * - Timestamp accuracy, long run
      - ``top_time_accuracy_sim`` (``make test``) passes: every stamp kind lies
        within -1.7 and +2.3 ns of the true SFD instant, means +0.15 to +0.41
@@ -95,20 +125,18 @@ in ``dv/known_fail.list``.
        expiry sweep, as section 13.5 of the interface specification allows,
        and only the unit testbench covers expiry and the wrap.
    * - Synthesis timing of the core clock
-     - Missed after two pipelining passes. ``make synth`` (default build)
-       gives a worst setup slack of -287.2 ps on the core clock by static
-       timing of the netlist before buffering, with a total of -72,294 ps
-       over 841 endpoints (-271.7 ps and -126,813 ps over more than 1,000
-       endpoints on the design before the second pass). The synthesis tool's
-       own layout estimate misses by 135 ps. The worst paths are the window
-       room of ``lq_tsel_queue``, and ``w_end``, ``wire_free`` and the start
-       time of ``lq_tsel_port`` and ``lq_egr_port``. Paths of up to about
-       140 ps remain in the time base, gate walker, shaper and stream gate
-       sweep. Synthesis folds carry-select adders written in the RTL back
-       into one ripple chain, so the remaining wide adds need splitting
-       across cycles. Port clocks have over 2 ns of slack. The last three
-       timing commits, the later merges and the reduced build were not
-       synthesized.
+     - Missed after two pipelining passes. ``make synth`` on the tree before
+       the queue maximum SDU, the receive drain and the aging change gives a
+       worst setup slack on the core clock of -240.7 ps (total -65,991 ps) for
+       the default build and -397.1 ps (total -72,267 ps) for the reduced
+       build, by static timing of the netlist before buffering. The worst
+       paths are the window room (``w3_room``) of ``lq_tsel_queue``, the wire-
+       free time of ``lq_tsel_port`` (the worst path of the reduced build),
+       the shaper's over-limit flag, the charge rooms of ``lq_buf_charge`` and
+       the start time of ``lq_egr_port``. Synthesis folds carry-select adders
+       written in the RTL back into one ripple chain, so the remaining wide
+       adds need splitting across cycles. Port clocks have over 1.9 ns of
+       slack. The changes of the last merges were not synthesized.
    * - Continuous integration time
      - Missed after two attempts. The aim is ten minutes for ``make lint
        test elab``. A run of ``.ci/run`` on a fresh clone took 2,920 s for it,
@@ -126,23 +154,30 @@ in ``dv/known_fail.list``.
        ``top_overflow_xgmii_sim``, ``top_psfp_meter_b2b_sim`` and
        ``top_dr13_expiry_sim``.
    * - Long runs
-     - Of ``dv/tests_long.list``, ``top_latency_pairs_sim``,
-       ``top_dr13_expiry_long_sim`` and ``top_reset_gmii_tx_sim`` were run
-       and pass, and ``top_sched_far_sim`` and ``top_latency_pairs_b_sim``
-       were run and fail as above. The others were not run, among them the 1 ms 10G
-       line-rate run of review case DR-12, the 520 us ppm runs of DR-5, the
-       10,000-frame timestamp run, the full frame-size sweeps, the idle meter
-       of ``top_psfp_meter_idle_sim`` (about 31 ms) and the whole-switch
-       tests on Verilator.
+     - Of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` (2.44 ms at
+       -100 ppm, review case DR-5), ``top_sched_far_sim``,
+       ``top_latency_pairs_sim``, ``top_dr13_expiry_long_sim``,
+       ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the
+       smallest aging step became 16) pass. ``top_load_sweep_full_sim``,
+       ``top_load_mix_long_sim``, ``top_load_corner_long_sim``,
+       ``top_latency_pairs_b_sim`` and ``top_qsdu_reduced_sim`` fail as listed
+       below. ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was
+       stopped unfinished after 2,364 s of processor time. Not run:
+       ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
+       ``top_time_accuracy_long_sim``, ``top_time_slew_long_sim``,
+       ``top_psfp_meter_idle_sim`` (at least 20,000 s of processor time), the
+       six runs of more than a thousand frames since their move out of ``make
+       test``, ``top_v3_aging_race_sim`` since the aging change, and the
+       whole-switch tests on Verilator. The estimates are in section 5.1 of
+       the test plan.
    * - Mutants
-     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 25
-       are killed by their tests and M18 and M20 are proven equal to the
-       design. M24 and M34 are waived in ``dv/mutants/waivers.tsv``, each on
-       an argument that is not proven. M31 (the gap reload at a cut-off 1G
-       frame) survives with no killing test or proof: after a short core
-       reset the next frame leaves 17 to 19 idle bytes after the cut with or
-       without the mutant, and a miter of every port output was undecided
-       after 600 s.
+     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 26
+       are killed by their tests and M18, M20, M24 and M34 are proven equal to
+       the design (``dv/mutants/equiv/``), so none is waived or open. The
+       proof of M24 covers the packet RAM as flops at full size and as macros
+       at two rows of tiles only (the 64 rows did not finish in 15 minutes).
+       ``mac_reset_launch_sim`` kills M31 only after a transmit reset, in
+       three of its six rounds with seed 58.
 
 4 Weaknesses
 ============
@@ -245,31 +280,33 @@ verifiers or by reasoning.
        alone, because an offset of about 2 ns between the time base and the
        model is not located.
    * - Receive reset
-     - A receive reset within about 13 ns after the SFD is sampled can clear
-       the SFD toggle before the core sees it, and that frame is lost without
-       RX_ABORT. A receive reset clears the receive FIFO, so a frame already
-       whole in it (within about 40 ns of its end) is lost and counted as
-       RX_ABORT, against section 3's rule that frames already received are
-       not affected.
-   * - GMII transmit start
+     - A receive reset asserted before the receive clock edge after the SFD is
+       sampled may lose that frame without a record. A frame whose last byte
+       was sampled less than 32 ns before the reset may end with ABORT rather
+       than whole (interface specification, section 3). The port receives
+       again only once the core has taken the words of its receive FIFO, so a
+       long stall of the core side delays the restart. The top-level
+       environment does not yet treat those two frames as free, and no top-
+       level test has met them.
+   * - Transmit start
      - The GMII transmitter starts a frame on its first word. A frame whose
-       outer tag the egress removes has three words queued at the SFD, and
-       its fourth arrives with chunk 1, about 40 cycles before it is due
-       (``a_tx_chunk0_by_sfd``, ``a_tx_word_ahead``). The XGMII transmitter
-       still keeps early launches in one flag, the hazard that lost a launch
-       on GMII, and no test has shown it.
+       outer tag the egress removes has three words queued at the SFD, and its
+       fourth arrives with chunk 1, about 40 cycles before it is due
+       (``a_tx_chunk0_by_sfd``, ``a_tx_word_ahead``).
    * - Frames longer than every window
-     - A frame whose wire occupancy is longer than every window of its class
-       is never eligible and blocks its queue for good, with no drop reason
-       or counter. The specification has no per-queue maximum SDU or
-       transmission overrun count of IEEE 802.1Q, and the reference model
-       does not predict the block. ``top_sched_launch_sim`` keeps the frames
-       into its port 1 at 760 bytes or less for this reason, because its
-       6,500 ns best-effort window holds at most 788 bytes.
-   * - MAC transmit and core_ready
-     - The transmit side of lq_mac does not use ``core_ready``, although the
-       unit ports document gives it as the condition for taking frames. No
-       test checks it.
+     - A frame longer than every window of its class still blocks its queue
+       when software leaves the class's ``LQ_BUF_MAX_SDU`` at 0 or sets it
+       above what the longest window holds (interface specification, section
+       10.4). The reference model does not predict the block.
+   * - Transmit enable and held frames
+     - A held frame whose first words are already in the transmit FIFO when
+       ``LQ_MAC_CTRL[1]`` is cleared never gets its launch: the egress sees
+       the port as down and empties its launch queue, while the MAC keeps the
+       frame. It then leaves on the next held frame's launch, every later held
+       frame leaves one window late, and the last one waits for good. Both
+       transmitter kinds are affected. This was found by reading the code and
+       is not simulated. The egress needs the transmit domain state apart from
+       the enable.
    * - 1G presentation
      - A held 1G frame chosen just past the latest presentation time can
        leave up to about a port clock late.
@@ -308,13 +345,30 @@ verifiers or by reasoning.
        read-valid mask was not caught by its test. The crossing scheme assumes
        neither clock is more than three times faster than the other. The
        constraints treat every pair of clocks as asynchronous, so the skew
-       between the bits of a gray-coded pointer is not constrained.
+       between the bits of a gray-coded pointer is not constrained. The frame
+       start toggle of the receive MAC samples a pulse that a receive reset
+       clears asynchronously, so a reset at that edge can leave the flop
+       metastable. It feeds only itself and a synchronizer, so the frame is
+       either counted or not.
    * - Protocol models
      - The Murphi models were cut to one sending write engine (message model)
        and three chunks and one writer (pipeline model), and liveness from
        every state is not checked. Two planted faults were not caught there.
-       The message model now has 1,759,156 states and can pass the 300 s
-       limit of ``make model`` on a loaded machine.
+       The models do not include copies refused for their queue maximum SDU,
+       the partial release of such copies or the hold of a multi-copy walk
+       while write-backs wait. The message model has 1,759,156 states and can
+       pass the 300 s limit of ``make model`` on a loaded machine.
    * - Names
-     - Abbreviated names remain in the stream table stage of lq_parse and the
-       read and write stages of ``lq_fwd_mact``.
+     - The abbreviations left in ``rtl/mac``, ``rtl/parse`` and ``rtl/fwd``
+       are standard or mirror register and include names (``cfg``, ``op``,
+       ``rd`` and ``wr``, ``seq``, ``len``, ``bcast`` and ``mcast``, ``src``,
+       ``LQ_PREC_*``). The other units were not scanned again.
+   * - Test runner
+     - ``tools/run_test.sh`` hashes a Verilator model's inputs after the
+       build, so a file edited during a build is recorded as built. A compile
+       started by the runner outlives a kill of the runner's process group
+       until it ends, because each compile runs in a session of its own.
+   * - Test coverage of resets
+     - The transmit resets of all eight GMII ports run only in
+       ``dv/tests_long.list`` (``top_reset_gmii_tx_sim``). Continuous
+       integration resets the transmit side of port 4 and of both uplinks.
