@@ -74,7 +74,7 @@ The findings of both reviews are listed in the table below.
      - The wire-free time is set again from every egress SFD stamp, and
        frames not yet stamped are planned at +100 ppm plus 3 bytes of deficit
        idle count.
-     - ``tsel_select_*`` (re-anchor on an egress stamp). ``top_sched_ppm_slow_sim`` and ``top_sched_ppm_fast_sim`` run both limits: no frame overruns its gate and every held launch lies within one port clock of the fixed latency of section 12.3 of the specification. Both pass. The 520 us runs of ``dv/tests_long.list`` were not made.
+     - ``tsel_select_*`` (re-anchor on an egress stamp). ``top_sched_ppm_slow_sim`` and ``top_sched_ppm_fast_sim`` run both limits: no frame overruns its gate and every held launch lies within one port clock of the fixed latency of section 12.3 of the specification. Both pass. Of the 520 us runs of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` passes (2.44 ms simulated, worst launch errors 5.3 ns on 1G and 3.4 ns on 10G), and ``top_sched_ppm_fast_long_sim`` was not run.
    * - DR-6
      - A frame held for 100.0 us meets a step at 99.95 us. It launches while
        every gate is closed, or after its window, and a wire-free time in the
@@ -83,7 +83,7 @@ The findings of both reviews are listed in the table below.
      - The step shifts the wire-free time in the same cycle, start times are
        in the schedule count, and held frames not yet launched are discarded
        with reason TIME_STEP.
-     - ``gate_lists_*`` (restart after a step). ``top_sched_step_sim``: on the last design merge a backward and a forward step each discard the held frame and count it, and the port resumes in the first restarted window. The test passes.
+     - ``gate_lists_*`` (restart after a step). ``top_sched_step_sim``: a backward and a forward step each discard the held frame and count it, and the port resumes in the first restarted window. The test passes.
    * - DR-7
      - A transmit reset clears the MAC side of the launch toggle while the
        core side is 1, so every later held frame launches one frame early. A
@@ -134,7 +134,7 @@ The findings of both reviews are listed in the table below.
      - high
      - The schedule count and every base, change, open and close time compared
        with it are 64 bits.
-     - ``gate_lists_*`` (64-bit times). ``top_sched_far_sim`` (``make test-long``): the change 3 s ahead takes effect at its time, class 7 frames leave in the new list's windows and after the 2.2 s closed entry, and 35,428 polled gate states agree with the model. The test still fails on one held launch 102.0 ns after window open and on a best-effort frame that its check does not yet allow after a time set (section 11.3 of the specification lets it leave).
+     - ``gate_lists_*`` (64-bit times). ``top_sched_far_sim`` (``make test-long``) passes: the change 3 s ahead takes effect at its time, class 7 frames leave in the new list's windows and after the 2.2 s closed entry, 35,428 polled gate states agree with the model, and the five held launches leave 94.0 to 99.1 ns after window open.
    * - DR-12
      - Back-to-back 10G frames are held to a start time padded by the deficit
        idle allowance, so egress runs 3.4 % below line rate and the
@@ -143,7 +143,7 @@ The findings of both reviews are listed in the table below.
      - A frame is held only until its window opens. The MAC's own gap logic
        waits for the wire, and the padded wire-free time is used only in the
        fit check.
-     - ``tsel_select_*`` (hold rule). ``top_sched_line_10g_sim`` passes (30 us at line rate under a running list). The 1 ms run of ``dv/tests_long.list`` was not made.
+     - ``tsel_select_*`` (hold rule). ``top_sched_line_10g_sim`` passes (30 us at line rate under a running list). The 1 ms run of ``dv/tests_long.list`` (``top_sched_line_10g_long_sim``) was stopped unfinished after 2,364 s of processor time on a loaded machine.
    * - DR-13
      - Multicast copies expiring by residence need more releases than the
        single discard walker can make, and the plan gave the backlog neither

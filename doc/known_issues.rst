@@ -107,14 +107,13 @@ in ``dv/known_fail.list``.
        1,500 bytes, as in the presentation time weakness. The default build's
        run passes.
    * - Timestamp accuracy, long run
-     - ``top_time_accuracy_sim`` (``make test``) passes: every stamp kind lies
-       within -1.7 and +2.3 ns of the true SFD instant, means +0.15 to +0.41
-       ns. The compensation reset values (24, 8, 21 and 8 ns) are 2 ns below
-       the latencies measured through the design, because stamps taken with
-       the structural values came out about 2 ns early in both directions.
-       The offset is probably the edge at which a time set takes effect
-       (section 16) and is not located. ``top_time_accuracy_long_sim``
-       (10,010 frames) has not been run since.
+     - ``top_time_accuracy_sim`` (``make test``) passes: with a set taken as
+       of its command's write cycle (section 16) and the compensation reset
+       values at the mean structural latencies (27, 23, 11 and 11 ns), every
+       stamp kind lies within -2.38 and +1.75 ns of the true SFD instant,
+       means -0.63 to +0.46 ns. ``top_time_accuracy_long_sim`` (10,010 frames)
+       has not been run since these changes. Event stamps lie within -1.75 and
+       +1.90 ns of their edges (``top_time_events_sim``).
    * - ``top_time_slew_long_sim``
      - Not run whole with 200 stamps per mean. Its +3 ns slew alone passes
        with moves of -0.04 ns (1G) and -0.15 ns (10G) and a standard error of
@@ -274,11 +273,16 @@ verifiers or by reasoning.
        ``LQ_TSEL_LEAD`` plus one frame's occupancy. The pin figures of
        section 13.6 are derived from the presentation budget and the fixed
        latency, not measured.
-   * - Timestamp compensation
-     - The compensation reset values are calibrated against the testbench
-       (2 ns below the measured latencies), not derived from the structure
-       alone, because an offset of about 2 ns between the time base and the
-       model is not located.
+   * - Time base and stamps
+     - For the one core cycle in which a set's fraction trim is on the
+       effective addend, about 35 cycles after the set command, an SFD or
+       event stamp can be off by up to 1.5 ns. At a set the monotonic count
+       gains the fraction of the set's offset (below 1 ns). A capture holds
+       the counts of the cycle after a set's reference cycle, and a command
+       write that waits behind a register read in progress is taken
+       correspondingly later (section 16). Held launches still measure 0.8 to
+       2.7 ns later than the structural figures of section 12.3 on average,
+       and the set lag was not the cause.
    * - Receive reset
      - A receive reset asserted before the receive clock edge after the SFD is
        sampled may lose that frame without a record. A frame whose last byte

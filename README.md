@@ -46,7 +46,8 @@ What is built and tested, unit by unit and through the whole switch:
   eleven read engines, free chunk FIFO, multicast done counts, discard
   walker, admission with reserves, the dynamic threshold and early and
   partial packet discard, one commit per cycle.
-- 88 output queues with head prefetch and residence-bound head drop.
+- 88 output queues with head prefetch, residence-bound head drop and a
+  maximum SDU per queue, as the queueMaxSDU of IEEE 802.1Q.
 - Time base with 10^9 rollover under a fractional addend, step, set, bounded
   slew, PPS, four event inputs, SFD stamps and timestamp FIFOs.
 - Gate control lists with administrative and operational banks, change at a
@@ -71,24 +72,19 @@ once on the development machine and are not part of continuous integration.
 |---|---|---|
 | Verilator `-Wall` and slang, default and reduced build | clean | `make lint` |
 | Synthesis lint: latches, loops, undriven or multiply driven nets, both builds | clean | `make elab` |
-| Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped | `make test-long` (`top_line_rate_sim`) |
-| All eleven ports loaded at once, both directions | no drop or overflow, class 7 delivered, 10G egress 9.9997 to 10.0013 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
+| Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped (last run before its move to the long list) | `make test-long` (`top_line_rate_sim`) |
+| All eleven ports loaded at once, both directions, 25 us rounds | no drop or overflow, class 7 delivered, 10G egress 9.9994 to 10.0008 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
+| The same over 1.9 ms, every length from 64 to 1,522 bytes | no drop or overflow, 1,455 class 7 frames delivered; port 9 egress 9.9984 Gb/s against 9.9985: missed | `make test-long` (`top_load_sweep_full_sim`) |
 | Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 104.6 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 115.3 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
 | Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7; twelve: 10G to 1G 121.9: missed, other pairs at most 118.6 | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
-| Timestamp error against the true SFD instant, limit ±3 ns | -1.7 to +2.3 ns, means +0.15 to +0.41 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
-| Held-frame SFD after window open, limit one port clock around the fixed latency | 1G 90.6 to 99.6 ns against 93.5 ns; 1G and 10G within one port clock in the step and ppm runs | `make test` (`top_sched_change_sim`, `top_sched_step_sim`, `top_sched_ppm_*`) |
-| Credit shaper rate against the average rate | 200.2, 1,000.0 and 500.4 Mbit/s against 200, 1,000 and 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_sim`) |
-| Whole design at 333 MHz, ASAP7 slow corner, default build | core clock -287.2 ps by netlist timing before buffering: missed; port clocks over 2 ns of slack | `make synth` |
-| Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation | `make model` |
-| Proofs | pulse crossing proven unbounded; dual-clock FIFO checked to 40 steps only | `make formal` |
-| Line and branch coverage of `rtl/`, target 90 % | unit tests 96.8 % of lines and 97.0 % of branches, `lq_egr.v` without points: the target fails | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | 25 killed, M18 and M20 proven equal, M24 and M34 waived, M31 survives; 298 s with eight jobs | `make mutants` |
-
-A run of `.ci/run` on a fresh clone took 2,920 s for `make lint test elab`
-(models built in 1,662 s beside the tests), 298 s for `make mutants` and
-35 s for `make formal`, on the development machine while other simulations
-shared it. The aim of ten minutes for `make lint test elab` is not met
-(`doc/known_issues.rst`).
+| Timestamp error against the true SFD instant, limit ±3 ns | -2.38 to +1.75 ns, means -0.63 to +0.46 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
+| Held-frame SFD after window open, limit one port clock around the fixed latency | worst error 6.1 ns (1G, limit 8) and 4.0 ns (10G, limit 6.4) in the change, launch, step and ppm runs; 5.3 ns and 3.4 ns over 2.44 ms at -100 ppm; 5.6 ns after a change 3 s ahead | `make test` (`top_sched_*`), `make test-long` (`top_sched_ppm_slow_long_sim`, `top_sched_far_sim`) |
+| Credit shaper rate against the average rate | 200.3, 999.5 and 500.0 Mbit/s against 200, 1,000 and 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_sim`) |
+| Whole design at 333 MHz, ASAP7 slow corner | core clock -240.7 ps (default build) and -397.1 ps (reduced build) by netlist timing before buffering, on the tree before the last merges: missed; port clocks over 1.9 ns of slack | `make synth` |
+| Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation (before the queue maximum SDU) | `make model` |
+| Proofs | pulse crossing, descriptor free list (8) and chunk free list (8 chunks) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
+| Line and branch coverage of `rtl/`, target 90 % | no whole run has ended; partial merges 87.3 % lines and 89.5 % branches, and 91.0 % and 93.8 % with unit data missing; 44 of 45 cover points | `make coverage` |
+| Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
 
 ## Documents
 
