@@ -29,7 +29,10 @@ window gives the same outcome, the outcome is predicted. Where they differ,
 the outcome is free: the frame may be sent or not, and each counter it would
 touch is predicted as a range. A later observation settles a free outcome. A
 copy seen on the wire was admitted, and a copy overtaken by a later frame of
-its queue, which it could not have followed, was dropped.
+its queue, which it could not have followed, was dropped. When such a copy
+may have been refused by the threshold or admitted and then lost to partial
+packet discard, the pins cannot tell the two apart, so THRESH and PPD both
+stay free until another copy of the frame is seen on the wire.
 
 Occupancy is bounded from both sides. A copy surely holds its chunks once its
 frame's last byte is charged and while it cannot have been released. A copy in
@@ -609,7 +612,8 @@ a time set, so a frame within that distance of a segment boundary is free.
 Free outcomes are tracked one frame at a time. Two overlapping frames near a
 threshold may both be accepted as sent, although at most one of them can be
 admitted. A free outcome settled later does not tighten the decisions made
-after it. The pending check covers only queues that drain, so a held queue is
+after it. A dropped copy whose reason stays free between THRESH and PPD is
+given zero to one of each, so the check does not require exactly one. The pending check covers only queues that drain, so a held queue is
 checked through ``LQ_OQ_DEPTH`` alone. A register operation and a learn
 request on one set are applied in the order the testbench reports them,
 although the specification leaves their order free. Inter-class order,

@@ -1976,6 +1976,12 @@ static int settle_skipped(copy_t *copy) {
       other->fate       = FATE_GONE;
       if (other != copy) queue_remove(other);
     }
+  } else if (copy->adm == ADM_MAYBE && frame->ppd == TRI_MAYBE) {
+    /* Refused by admission, or admitted and then lost to partial packet
+     * discard. Neither can be told from the pins, so both reasons stay open
+     * and the chunks stay charged until the buffer reads idle. */
+    copy->fate       = FATE_GONE;
+    copy->release_hi = WALKED;
   } else if (copy->adm == ADM_MAYBE) {
     copy->adm  = ADM_NO;
     copy->fate = FATE_GONE;
@@ -2077,7 +2083,15 @@ static void take(copy_t *copy, int sent, int64_t end) {
   copy->res_optional = 0;
   copy->step_drop    = 0;
   copy->tx_lost      = 0;
-  if (frame->ppd == TRI_MAYBE) frame->ppd = TRI_NO;
+  if (frame->ppd == TRI_MAYBE) {
+    frame->ppd = TRI_NO;
+    for (int i = 0; i < frame->copy_count; i++) {
+      copy_t *other = frame->copies[i];
+      if (other->fate != FATE_GONE || other->adm != ADM_MAYBE) continue;
+      other->adm        = ADM_NO;
+      other->release_hi = -T_INF;
+    }
+  }
   queue_remove(copy);
   frame_account(frame);
 }

@@ -1068,6 +1068,61 @@ static void case_queue_sdu(void) {
   check_clean("queue maximum SDU");
 }
 
+/* A copy that might have been refused or lost to partial packet discard is
+ * skipped at transmit. The pins cannot tell the two apart. */
+static void case_refused_or_discarded(void) {
+  const int stored = 1504; /* 47 chunks */
+  const uint64_t MAC_D = 0x020000000D0Dull;
+
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_RES_CHUNK(72), 14000);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_DT_SHIFT, 7);
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFE00);
+  wait_us(1);
+
+  /* S = 2,096 and 43 frames hold 2,021 */
+  for (int i = 0; i < 43; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, i));
+    rx(0, &frame, 0);
+  }
+
+  /* three overlapping frames: each one's decision meets the other two
+   * charging (2,021 + 94 >= S), and 2,021 + 47 fits */
+  frame_t first  = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 100));
+  frame_t second = with_fcs(make(MAC_B, MAC_C, 0, NULL, stored, 101));
+  frame_t third  = with_fcs(make(MAC_B, MAC_D, 0, NULL, stored, 102));
+  int64_t base   = now;
+  int64_t span   = (int64_t)first.length * 8000;
+  lq_ref_rx_frame(0, (svOpenArrayHandle)first.bytes, first.length, 0, base, base + span, 0);
+  lq_ref_rx_frame(1, (svOpenArrayHandle)second.bytes, second.length, 0, base + 400000, base + span + 400000, 0);
+  lq_ref_rx_frame(2, (svOpenArrayHandle)third.bytes, third.length, 0, base + 800000, base + span + 800000, 0);
+  now = base + span + 3000000;
+  lq_ref_time(now);
+
+  /* the first one is skipped by the second */
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFF00);
+  for (int i = 0; i < 43; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, i));
+    tx_expect(3, &frame, "fill frame");
+  }
+  tx_expect(3, &second, "second overlapping frame");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_THRESH), 0) &&
+            lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_THRESH), 1) &&
+            !lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_THRESH), 2),
+        "skipped frame: zero or one THRESH drop");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 0) &&
+            lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_PPD), 1),
+        "skipped frame: zero or one PPD drop");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 0) &&
+            lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 2), 0),
+        "skipped frame: no copy drop is sure");
+  tx_expect(3, &third, "third overlapping frame");
+  check_value(lq_ref_pending(3), 0, "drained");
+  check_clean("refused or discarded");
+}
+
 int main(void) {
   case_registers();
   case_flood_learn_unicast();
@@ -1078,6 +1133,7 @@ int main(void) {
   case_reserve_threshold();
   case_descriptors();
   case_threshold_boundary();
+  case_refused_or_discarded();
   case_aging();
   case_stream_filter();
   case_meter_arithmetic();
