@@ -110,8 +110,8 @@ in ``dv/known_fail.list``.
      - ``top_time_accuracy_sim`` (``make test``) passes: with a set taken as
        of its command's write cycle (section 16) and the compensation reset
        values at the mean structural latencies (27, 23, 11 and 11 ns), every
-       stamp kind lies within -2.38 and +1.75 ns of the true SFD instant,
-       means -0.63 to +0.46 ns. ``top_time_accuracy_long_sim`` (10,010 frames)
+       stamp kind lies within -2.47 and +1.96 ns of the true SFD instant,
+       means -0.78 to +0.45 ns. ``top_time_accuracy_long_sim`` (10,010 frames)
        has not been run since these changes. Event stamps lie within -1.75 and
        +1.90 ns of their edges (``top_time_events_sim``).
    * - ``top_time_slew_long_sim``
@@ -257,7 +257,10 @@ verifiers or by reasoning.
        not charged in the model's shared occupancy, although section 8.3
        charges them while they are written. Dropped chunks count in it until
        the buffer reads idle, so admissions near a full pool after drops are
-       left free.
+       left free. A copy overtaken at transmit that may have been refused by
+       the threshold or lost to partial packet discard leaves THRESH and PPD
+       each free between 0 and 1, so the check does not require exactly one of
+       them.
    * - Reference model, shaper
      - A frame within about 0.9 us of its arrival is bounded only by that
        arrival. Frames after a wait for the wire or a gate get windows wider

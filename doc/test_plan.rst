@@ -629,9 +629,9 @@ which send two frames of each length, ``load_mix_long``, ``load_corner_long``
 and ``dr13_expiry_long``) are in ``dv/tests_long.list``.
 ``top_random_init_sim`` starts ``lq_top`` from a random two-state state.
 
-The figures below are from the logs of one ``make test`` run of the tree
-before the last changes of the launch path, and of ``make test-long`` for
-the tests moved there. The headline figures with their targets are in the
+The figures below are from the logs of one ``make test`` run of the landed
+tree, and of the last run in ``make test`` for the tests since moved to
+``dv/tests_long.list``. The headline figures with their targets are in the
 README.
 
 .. list-table:: Measured figures
@@ -694,22 +694,22 @@ README.
      - ``top_dr13_expiry_sim``
    * - Stamp error against the true SFD instant, receive, 1G, FIFO and
        ``m_axis``, 320 stamps
-     - -1.63 to +2.22 ns, means +0.26 and +0.28
+     - -2.47 to +1.37 ns, means -0.49 and -0.59
      - ``top_time_accuracy_sim``
    * - The same, receive, 10G, 80 stamps
-     - -1.47 to +1.75 ns, means +0.15 and +0.16
+     - -1.18 to +1.96 ns, means +0.45 and +0.32
      - ``top_time_accuracy_sim``
    * - The same, transmit, 1G, 240 stamps
-     - -1.47 to +2.23 ns, mean +0.17
+     - -2.17 to +1.42 ns, mean -0.51
      - ``top_time_accuracy_sim``
    * - The same, transmit, 10G, 60 stamps
-     - -1.51 to +1.88 ns, mean +0.29
+     - -2.16 to +1.20 ns, mean -0.78
      - ``top_time_accuracy_sim``
    * - Event stamp error, 52 events
-     - -3.98 to -0.55 ns, mean -2.35, spread 3.44
+     - -1.75 to +1.90 ns, mean +0.05, spread 3.65
      - ``top_time_events_sim``
    * - ``pps_out`` rise after the model's second boundary
-     - 1.02 core cycles
+     - 0.02 core cycles
      - ``top_time_rollover_sim``, ``top_time_step_sim``
 
 5.1 Long runs
@@ -1396,18 +1396,18 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
        as the model predicts, held launches 93.3 to 97.4 ns (1G), schedule
        count captured within 1 ns of the testbench's count
    * - ``top_sched_change_sim``
-     - 70 held 1G launches at 90.6 to 99.6 ns, worst error 6.1 ns
+     - 70 held 1G launches at 89.6 to 98.2 ns, worst error 4.7 ns
    * - ``top_sched_line_10g_sim``
      - 432 frames of 64 and 65 bytes each way, no drop, last frames left
        268.0 and 284.3 ns after their arrival
    * - ``top_sched_ppm_slow_sim``
-     - held launches at -100 ppm: 1G 93.0 to 99.0 ns (worst error 5.5 ns),
+     - held launches at -100 ppm: 1G 88.6 to 96.0 ns (worst error 5.0 ns),
        10G 40.8 to 45.9 ns (worst error 3.6 ns)
    * - ``top_sched_ppm_fast_sim``
-     - held launches at +100 ppm: 1G 91.8 to 98.2 ns (worst error 4.7 ns),
-       10G 42.6 to 47.6 ns (worst error 5.3 ns)
+     - held launches at +100 ppm: 1G 89.9 to 96.3 ns (worst error 3.6 ns),
+       10G 39.2 to 44.1 ns (worst error 3.1 ns)
    * - ``top_sched_launch_sim``
-     - held launches: 1G 94.2 to 97.8 ns (worst error 4.3 ns), 10G 40.0 to
+     - held launches: 1G 89.7 to 97.8 ns (worst error 4.3 ns), 10G 40.0 to
        46.3 ns (worst error 4.0 ns)
 
 ``top_sched_far_sim`` (``make test-long``, seed 246) requests a change 3 s
