@@ -137,21 +137,19 @@ in ``dv/known_fail.list``.
        adds need splitting across cycles. Port clocks have over 1.9 ns of
        slack. The changes of the last merges were not synthesized.
    * - Continuous integration time
-     - Missed after two attempts. The aim is ten minutes for ``make lint
-       test elab``. A run of ``.ci/run`` on a fresh clone took 2,920 s for it,
-       with the Verilator models built in 1,662 s beside the simulator tests,
-       while other simulations shared the machine (2,068 s for the whole
-       ``.ci/run`` on an idle machine before this round of tests and
-       runner changes). The suite holds 170 tests, 73 of them whole-switch
-       runs on the simulator of 1.5 to 6 processor-minutes each, about 140
-       processor-minutes in all, so eight cores cannot meet the aim without
-       removing work. The simulator's compiled mode was tried and rejected,
-       because it runs in two states, so the testbench's unknown-value
-       checks could never fire, and it ran slower. Tests of more than a
-       thousand frames that could move to ``make test-long`` are
-       ``top_line_rate_sim``, ``top_short_gap_xgmii_sim``,
-       ``top_overflow_xgmii_sim``, ``top_psfp_meter_b2b_sim`` and
-       ``top_dr13_expiry_sim``.
+     - Missed after two attempts. The aim is ten minutes for ``make lint test
+       elab`` and half an hour for the whole of ``.ci/run``. A run of
+       ``.ci/run`` on a fresh clone of the landed tree, before its last two
+       test-side changes, took 2,290 s for ``make lint test elab`` (the models
+       built in 839 s beside the simulator tests), 274 s for ``make mutants``
+       and 105 s for ``make formal``, with few other jobs on the machine. The
+       suite holds 183 tests, 74 of them whole-switch runs on the simulator of
+       1 to 7 processor-minutes each, so eight cores cannot meet the aim
+       without removing work. The six whole-switch runs of more than a
+       thousand frames were moved to ``make test-long``. The simulator's
+       compiled mode was tried and rejected, because it runs in two states, so
+       the testbench's unknown-value checks could never fire, and it ran
+       slower. ``make coverage`` is not yet a step.
    * - Long runs
      - Of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` (2.44 ms at
        -100 ppm, review case DR-5), ``top_sched_far_sim``,
