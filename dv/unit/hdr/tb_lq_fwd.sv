@@ -491,6 +491,95 @@ module tb_lq_fwd;
   endtask
 
   // ==========================================================================
+  // Turns of aging and learning
+  // ==========================================================================
+  localparam int TURN_TRIES = 32;
+
+  // the low 11 MAC bits feed the set index straight, so they pick the set
+  function automatic bit [47:0] set_mac(int set, bit [11:0] vid, bit [15:0] tag);
+    bit [47:0] m = {8'h02, 8'h35, tag, 16'h0000};
+    bit [10:0] h = 11'(model_hash(m, vid));
+    m[10:0] = h ^ 11'(set);
+    return m;
+  endfunction
+
+  function automatic int turn_set(int group, int try_index);
+    return 64 + 128 * group + 2 * try_index;
+  endfunction
+
+  int turn_learn_first[2];
+
+  task automatic fwd_age_turn();
+    bit [31:0] status;
+    int enable_cycle;
+    int when;
+    string pattern[2];
+    rb_write(LQ_FWD_CTRL[11:0], 32'h1);
+    rb_write(LQ_FWD_AGE_STEP[11:0], 32'd16);
+
+    // four dynamic entries with the age flag clear in every target set
+    for (int group = 0; group < 2; group++)
+      for (int n = 0; n < TURN_TRIES; n++)
+        for (int w = 0; w < NWAY; w++)
+          insert_entry(set_mac(turn_set(group, n), 12'd1, 16'(w)), 12'd1, 16'h0003);
+
+    @(posedge clk);
+    enable_cycle = cycle;
+    rb_write(LQ_FWD_CTRL[11:0], 32'h3);
+
+    // Set s is visited about 16 x s cycles after aging starts. The tries open
+    // 12 cycles ahead of that and step one cycle each, so that every group
+    // holds both the last learn served first and the first one served after.
+    // The second group sends a learn to set 1500 or above, which the sweep
+    // does not reach here, two cycles ahead of each try.
+    for (int group = 0; group < 2; group++)
+      for (int n = 0; n < TURN_TRIES; n++) begin
+        int set = turn_set(group, n);
+        when = enable_cycle + 16 * set + n - 12;
+        if (group == 1) begin
+          while (cycle < when - 2) @(posedge clk);
+          learn(set_mac(1500 + n, 12'd1, 16'hD000), 12'd1, 4'd5, 1'b0);
+        end else begin
+          while (cycle < when) @(posedge clk);
+        end
+        learn(set_mac(set, 12'd1, 16'hBEEF), 12'd1, 4'd6, 1'b0);
+      end
+
+    while (cycle < enable_cycle + 16 * 300) @(posedge clk);
+    rb_write(LQ_FWD_CTRL[11:0], 32'h1);
+
+    // a refused learn leaves its key out, a learn after the visit keeps it
+    for (int group = 0; group < 2; group++) begin
+      turn_learn_first[group] = 0;
+      pattern[group] = "";
+      for (int n = 0; n < TURN_TRIES; n++) begin
+        mact_op(LQ_TBL_OP_LOOKUP[2:0], set_mac(turn_set(group, n), 12'd1, 16'hBEEF), 12'd1, '0, '0,
+                status);
+        if (!status[1]) turn_learn_first[group]++;
+        pattern[group] = {pattern[group], status[1] ? "V" : "L"};
+      end
+      $display("tb_lq_fwd: turns, %s before: %s", group ? "learn" : "visit", pattern[group]);
+      for (int n = 1; n < TURN_TRIES; n++)
+      check(!(pattern[group][n] == "L" && pattern[group][n-1] == "V"), $sformatf(
+            "turns: a later try was served before the visit, %s", pattern[group]));
+      check(turn_learn_first[group] > 0 && turn_learn_first[group] < TURN_TRIES, $sformatf(
+            "turns: the tries miss the visit, %s", pattern[group]));
+    end
+
+    // A try's learn first waits one slot later every four tries. When it
+    // waits in the visit's own slot it goes first in the first group, where
+    // a visit was the last grant, and last in the second, where the leading
+    // learn was. The leading learn must also be served one slot before the
+    // try and starts two cycles earlier. The first group therefore wins
+    // exactly six more tries than the second (one slot of four, plus two).
+    check(turn_learn_first[0] == turn_learn_first[1] + 6, $sformatf(
+          "turns: learn served first in %0d tries after a visit and %0d after a learn",
+          turn_learn_first[0],
+          turn_learn_first[1]
+          ));
+  endtask
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
   bit [31:0] value;
@@ -517,6 +606,17 @@ module tb_lq_fwd;
     rst_n <= 1'b1;
     wait (init_done);
     idle(4);
+
+    if ($test$plusargs("age_turn")) begin
+      fwd_age_turn();
+      $display("tb_lq_fwd: %0d checks, %0d errors", checks, errors);
+      if (errors != 0) begin
+        $display("TEST FAILED");
+        $fatal(1, "%0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // ------------------------------------------------------------------------
     // reset values and unmapped offsets
