@@ -168,18 +168,15 @@ in ``dv/known_fail.list``.
        whole-switch tests on Verilator. The estimates are in section 5.1 of
        the test plan.
    * - Mutants
-     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 25
+     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 26
        are killed by their tests and M18, M20, M24 and M34 are proven equal to
-       the design (``dv/mutants/equiv/``), and none is waived. M35 (the aging
-       turn after an aging visit) survives ``fwd_table_sim`` since the aging
-       change and is listed in ``dv/mutants/known_survivors.tsv`` with its
-       reason: aging now takes at most one table slot in four, so keeping its
-       turn starves no learn, and section 6.5 leaves the order of a learn and
-       an aging visit free. A unit scenario that checks the alternation is
-       owed. The proof of M24 covers the packet RAM as flops at full size and
-       as macros at two rows of tiles only (the 64 rows did not finish in 15
-       minutes). ``mac_reset_launch_sim`` kills M31 only after a transmit
-       reset, in three of its six rounds with seed 58.
+       the design (``dv/mutants/equiv/``), so none is waived or open. M35 (the
+       aging turn) is killed by ``fwd_age_turn_sim``, written after the aging
+       change left ``fwd_table_sim`` unable to see it. The proof of M24 covers
+       the packet RAM as flops at full size and as macros at two rows of tiles
+       only (the 64 rows did not finish in 15 minutes).
+       ``mac_reset_launch_sim`` kills M31 only after a transmit reset, in
+       three of its six rounds with seed 58.
 
 4 Weaknesses
 ============

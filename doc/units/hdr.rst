@@ -589,7 +589,9 @@ Test                   Content
                        learn traffic, learn queue refusals, flush, aging, core
                        reset in mid-traffic, every table operation timed (64
                        cycles, a flush 16,384) at ``AGE_STEP`` 8 and 1 with
-                       headers and learns flowing
+                       headers and learns flowing, and (``+age_turn``) the turns
+                       of aging and learning when a learn and an aging visit
+                       meet in one slot, after a visit and after a learn
 ``tb_lq_psfp``         filter writes and reads, 300 headers and 300 commits with
                        counters checked, answer latency, blocking and clearing,
                        unbuilt registers answering with an error, core reset in

@@ -84,7 +84,7 @@ once on the development machine and are not part of continuous integration.
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8) and chunk free list (8 chunks) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
 | Line and branch coverage of `rtl/`, target 90 % | no whole run has ended; partial merges 87.3 % lines and 89.5 % branches, and 91.0 % and 93.8 % with unit data missing; 44 of 45 cover points | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | 25 killed, M18, M20, M24 and M34 proven equal, none waived; M35 survives since the aging change | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
 
 A run of `.ci/run` on a fresh clone of the landed tree, before its last two
 test-side changes, took 2,290 s for `make lint test elab` (the models built in
