@@ -139,8 +139,9 @@ in ``dv/known_fail.list``.
    * - Continuous integration time
      - Missed after two attempts. The aim is ten minutes for ``make lint test
        elab`` and half an hour for the whole of ``.ci/run``. A run of
-       ``.ci/run`` on a fresh clone of the landed tree, before its last two
-       test-side changes, took 2,290 s for ``make lint test elab`` (the models
+       ``.ci/run`` on a fresh clone of the landed tree, before its last test-
+       side changes (a reference model fix and a new unit test, which settle
+       its two failures), took 2,290 s for ``make lint test elab`` (the models
        built in 839 s beside the simulator tests), 274 s for ``make mutants``
        and 105 s for ``make formal``, with few other jobs on the machine. The
        suite holds 183 tests, 74 of them whole-switch runs on the simulator of

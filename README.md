@@ -86,11 +86,13 @@ once on the development machine and are not part of continuous integration.
 | Line and branch coverage of `rtl/`, target 90 % | no whole run has ended; partial merges 87.3 % lines and 89.5 % branches, and 91.0 % and 93.8 % with unit data missing; 44 of 45 cover points | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
 
-A run of `.ci/run` on a fresh clone of the landed tree, before its last two
-test-side changes, took 2,290 s for `make lint test elab` (the models built in
-839 s beside the tests), 274 s for `make mutants` and 105 s for
-`make formal`. The aim of ten minutes for `make lint test elab` is not met
-(`doc/known_issues.rst`). `make coverage` is not yet part of it.
+A run of `.ci/run` on a fresh clone of the landed tree, before its last
+test-side changes (a reference model fix and a new unit test), took 2,290 s
+for `make lint test elab` (the models built in 839 s beside the tests),
+274 s for `make mutants` and 105 s for `make formal`, and reported two
+failures that those changes settle. The aim of ten minutes for
+`make lint test elab` is not met (`doc/known_issues.rst`). `make coverage`
+is not yet part of it.
 
 ## Documents
 
