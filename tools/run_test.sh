@@ -53,6 +53,27 @@ model_inputs() {
   } | grep -v '^$' | xargs -r realpath -m | grep "^$root/" | grep -v "^$(realpath -m "$obj")/" | sort -u | sed -e "s#^$root/##"
 }
 
+# SHA-1 of every file of the tree outside .git and the build folders
+tree_hashes() {
+  local out=$1 build_path
+  build_path=$(realpath -m "$build")
+  find "$root" \( -path "$root/.git" -o -path "$root/build" -o -path "$build_path" \) -prune -o \
+    -type f -printf '%P\0' |
+    (cd "$root" && xargs -0 -r sha1sum) >"$out"
+}
+
+# Manifest lines of the model's inputs from the hashes taken before the
+# build. An input that was not in the tree then is hashed now.
+manifest_of() {
+  local inputs=$1 hashes=$2
+  awk -v missing="$inputs.late" '
+    NR == FNR { wanted[$0] = 1; next }
+    { path = substr($0, 43); if (path in wanted) { print; delete wanted[path] } }
+    END { printf "" >missing; for (path in wanted) print path >missing }
+  ' "$inputs" "$hashes"
+  xargs -r -d '\n' sha1sum <"$inputs.late"
+}
+
 # A testbench's main initial block becomes one coroutine, which Verilator
 # cannot split. Files over 8 MB are compiled at -O0 and without the
 # precompiled header, because the 20 MB one of tb_buf took over ten minutes
@@ -86,6 +107,10 @@ verilator_build() {
     rm -f "$manifest"
     start=$(date +%s)
 
+    # Hashes of the tree taken before the build, so that a file edited while
+    # the model builds is recorded as it was read and builds again next time
+    tree_hashes "$model_dir/tree.sha1"
+
     # Inside a make job server, the compile takes its jobs from there
     jobs=${LQ_BUILD_JOBS:-$(nproc)}
     make_options=(-j "$jobs")
@@ -95,8 +120,9 @@ verilator_build() {
 
     # Every compile runs in a session of its own, as every test does. With
     # the kernel's per-session scheduling groups, the compiles of one model
-    # otherwise share a single test's part of a loaded machine. A compile
-    # then outlives a kill of the build's process group, until it ends.
+    # otherwise share a single test's part of a loaded machine. A kill of
+    # the build's process group therefore misses them, and dv/run_tests.py
+    # ends them by the mark LQ_RUN in their environment.
     # The compiler cache is shared by the tree and the mutant copies.
     compile_prefix="setsid -w"
     if command -v ccache >/dev/null; then
@@ -113,7 +139,8 @@ verilator_build() {
       cat "$model_dir/build.log"
       exit 3
     }
-    model_inputs "$model_dir/obj" | xargs sha1sum >"$manifest.new"
+    model_inputs "$model_dir/obj" >"$model_dir/inputs.list"
+    manifest_of "$model_dir/inputs.list" "$model_dir/tree.sha1" >"$manifest.new"
     mv "$manifest.new" "$manifest"
     echo "built $top from $filelist in $(($(date +%s) - start)) s"
   ) 9>"$model_dir/lock"
@@ -167,8 +194,23 @@ case "$simulator" in
         +lq_two_state=*) extra=(--two-state=random:"${word#+lq_two_state=}" --two-state-module lq_top) ;;
       esac
     done
+
+    # Poppy writes its DPI headers and the compiler's temporary files into
+    # the working folder and leaves them when it is killed. It therefore
+    # runs in a folder of the build whose links stand for the tree's
+    # entries, so that every relative path of the lists and plusargs holds.
+    cache=$(realpath -m "$build/poppy")
+    tree=$(realpath -m "$build/sim_tree")
+    mkdir -p "$tree"
+    for entry in "$root"/* "$root"/.[!.]*; do
+      name=${entry##*/}
+      if [ "$name" != .git ] && [ -e "$entry" ] && [ ! -L "$tree/$name" ]; then
+        ln -s "$entry" "$tree/$name" 2>/dev/null || true
+      fi
+    done
+    cd "$tree"
     exec poppy sim -f "$filelist" --top "$top" --seed "$seed" --timescale 1ps/1ps \
-      --cache "$build/poppy" "${extra[@]}" +seed="$seed" "$@"
+      --cache "$cache" "${extra[@]}" +seed="$seed" "$@"
     ;;
   native)
     # a C program: the file list names its sources

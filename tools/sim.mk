@@ -8,10 +8,14 @@ TEST_JOBS      ?= $(shell nproc)
 TEST_TIMEOUT   ?= 2400
 TESTS          ?=
 
+# Every Verilator model is built with line and branch coverage of rtl/, so
+# that one run of a test both checks it and gives its coverage.
+export LQ_COVERAGE ?= dv/coverage/rtl_only.vlt
+
 .PHONY: test test-long
 
 # Under make -j the runner joins make's job server and TEST_JOBS is not used.
-# The results file lets make coverage count the cover points of these runs.
+# make coverage merges the coverage of the tests in the results file.
 test:
 	+@python3 dv/run_tests.py --list $(TEST_LIST) --known dv/known_fail.list \
 	  --runner tools/run_test.sh --build $(BUILD) --jobs $(TEST_JOBS) \
