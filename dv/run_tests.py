@@ -64,10 +64,42 @@ def read_known(path):
     return known
 
 
+# Every process that this run starts carries this mark in its environment,
+# also the compiles and tests that run in sessions of their own.
+RUN_MARK = f"{os.getpid()}.{time.time_ns()}"
+
+
 def clean_environment(build_dir):
     env = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
     env["LQ_BUILD"] = build_dir
+    env["LQ_RUN"] = RUN_MARK
     return env
+
+
+def stop_run(signum, _frame):
+    """Kills every process with this run's mark and exits.
+
+    A kill of the runner's process group misses the compiles and tests,
+    which each run in a session of their own.
+    """
+    mark = f"LQ_RUN={RUN_MARK}".encode()
+    for _ in range(5):
+        found = False
+        for entry in os.listdir("/proc"):
+            if not entry.isdigit() or int(entry) == os.getpid():
+                continue
+            try:
+                with open(f"/proc/{entry}/environ", "rb") as handle:
+                    if mark in handle.read().split(b"\0"):
+                        os.kill(int(entry), signal.SIGKILL)
+                        found = True
+            except OSError:
+                continue
+        if not found:
+            break
+        time.sleep(0.2)
+    print(f"stopped by signal {signum}", file=sys.stderr, flush=True)
+    os._exit(128 + signum)
 
 
 def source_count(filelist, seen=None):
@@ -197,6 +229,10 @@ class Models:
         if finished and not self.done:
             self.done = True
             print(f"models ready in {time.monotonic() - self.start:.0f} s", flush=True)
+
+    def cpu(self):
+        """Processor seconds of every build, from their "times" files."""
+        return sum(build_cpu(stem + ".times") for model, stem in self.entries if model[0] not in NO_BUILD)
 
     def ready(self, model):
         return model in self.state
@@ -340,10 +376,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", nargs="+", default=["dv/tests.list"],
                         help="test lists, read in order")
-    parser.add_argument("--select", help="file naming the tests to run, one a line")
-    parser.add_argument("--simulator",
-                        help="run every test on this simulator; C programs are left out")
-    parser.add_argument("--results", help="write one line a test: name, verdict, reason")
+    parser.add_argument("--results",
+                        help="write one line a test: name, verdict, reason, seconds, cpu seconds, simulator")
     parser.add_argument("--known", default="dv/known_fail.list")
     parser.add_argument("--runner", required=True)
     parser.add_argument("--build", default="build")
@@ -358,18 +392,16 @@ def main():
     if duplicates:
         sys.exit(f"{' '.join(args.list)}: duplicate test names {sorted(duplicates)}")
     known = read_known(args.known)
+    simulators = {test[0]: test[1] for test in tests}
     chosen = list(args.names)
-    if args.select:
-        chosen += [row[0] for row in read_table(args.select, 1)]
     if chosen:
         missing = set(chosen) - set(names)
         if missing:
             sys.exit(f"unknown tests {sorted(missing)}")
         tests = [test for test in tests if test[0] in chosen]
 
-    # The same top and file list on another simulator
-    if args.simulator:
-        tests = [[test[0], args.simulator, *test[2:]] for test in tests if test[1] != "native"]
+    for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(number, stop_run)
 
     start = time.monotonic()
     jobs = max(1, args.jobs)
@@ -432,8 +464,11 @@ def main():
         with open(args.results, "w") as handle:
             for name, ok, reason, log_path, seconds in sorted(outcomes):
                 verdict = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
-                handle.write(f"{name}\t{verdict}\t{reason}\t{seconds[0]:.1f}\t{seconds[1]:.1f}\n")
-    print(f"suite ran in {time.monotonic() - start:.0f} s with {jobserver.jobs}", flush=True)
+                handle.write(f"{name}\t{verdict}\t{reason}\t{seconds[0]:.1f}\t{seconds[1]:.1f}\t"
+                             f"{simulators[name]}\n")
+    test_cpu = sum(outcome[4][1] for outcome in outcomes)
+    print(f"suite ran in {time.monotonic() - start:.0f} s with {jobserver.jobs}, processor time "
+          f"{models.cpu():.0f} s for the models and {test_cpu:.0f} s for the tests", flush=True)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
