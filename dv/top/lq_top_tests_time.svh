@@ -23,6 +23,7 @@
   longint                pps_rises       [$];
   int                    pps_widths      [$];
   int unsigned           stamps_unchecked;
+  int unsigned           stamps_in_window;
   int unsigned           entries_read;
   real                   stamp_limit     = PAIRING_LIMIT_NS;
   bit        [15:0]      ptp_ethertype   = 16'h88F7;
@@ -92,6 +93,24 @@
     time_write("LQ_TIME_SET_SEC_LO", seconds[31:0]);
     time_write("LQ_TIME_SET_NS", {backward, 1'b0, ns});
     time_write("LQ_TIME_CMD", 32'h2);
+  endtask
+
+  // A step whose command is written right after an SFD on the receive pins
+  // of port 0, with no bus delay, so that the stamp of that frame falls
+  // inside the command window. The wait ends after limit core cycles.
+  task time_step_at_sfd(bit backward, bit [29:0] ns, int limit);
+    virtual lq_gmii_if vif = gmii_rx[0].vif;
+    int                delay = bus.max_delay;
+    time_write("LQ_TIME_SET_SEC_HI", 0);
+    time_write("LQ_TIME_SET_SEC_LO", 0);
+    time_write("LQ_TIME_SET_NS", {backward, 1'b0, ns});
+    bus.max_delay = 0;
+    repeat (limit) begin
+      @(posedge ctl.clk);
+      if (vif.valid === 1'b1 && vif.data === SFD_BYTE) break;
+    end
+    time_write("LQ_TIME_CMD", 32'h2);
+    bus.max_delay = delay;
   endtask
 
   // Busy flag of the step or set clear within 40 cycles of the command.
@@ -202,9 +221,20 @@
     if (!other_stats.exists(category))
       other_stats[category] = new({category, ", sampling edge"}, stamp_limit);
     void'(other_stats[category].add(error - period));
-    if (!stamp_stats[category].add(error) && stamp_stats[category].failures <= 5)
-      lq_tb_log::error("time", $sformatf("%s: %s stamp %0d.%09d off the true SFD instant %0.3f ns by %0.3f ns",
-                                         category, what, seconds, ns, instant, error));
+    if (!stamp_stats[category].add(error)) begin
+      if (stamp_stats[category].failures <= 5)
+        lq_tb_log::error("time", $sformatf("%s: %s stamp %0d.%09d off the true SFD instant %0.3f ns by %0.3f ns",
+                                           category, what, seconds, ns, instant, error));
+    end else if (in_command_window(instant)) begin
+      stamps_in_window++;
+    end
+  endfunction
+
+  // The model holds the old and the new time as candidates at the instant.
+  function bit in_command_window(realtime instant);
+    lq_time_t lo[$];
+    lq_time_t hi[$];
+    return time_model.at_instant(instant, lo, hi) && lo.size() > 1;
   endfunction
 
   // Ingress time on m_axis of every PTP frame that reached the host.
@@ -330,9 +360,10 @@
         for (int k = 0; k < point.len(); k++) if (point.getc(k) == " ") point.putc(k, "_");
         lq_tb_log::reached(point);
       end
-    if (stamps_unchecked > 0) lq_tb_log::reached("stamp_in_step_window");
-    lq_tb_log::note("time", $sformatf("%0d FIFO entries read, %0d stamps inside a command window left unchecked",
-                                      entries_read, stamps_unchecked));
+    if (stamps_in_window > 0) lq_tb_log::reached("stamp_in_step_window");
+    lq_tb_log::note("time", $sformatf({"%0d FIFO entries read, %0d stamps inside a step or set window accepted ",
+                                       "against either time, %0d at the edge of a window or outside the model's ",
+                                       "record left unchecked"}, entries_read, stamps_in_window, stamps_unchecked));
   endfunction
 
   // ==========================================================================
@@ -729,7 +760,7 @@
         time_traffic(6);
         begin
           #($urandom_range(800, 2500) * 1ns);
-          time_step(offsets[i] < 0, 0, 30'(magnitude));
+          time_step_at_sfd(offsets[i] < 0, 30'(magnitude), 2000);
         end
       join
       check_step_done($sformatf("step of %0d ns", offsets[i]));
@@ -776,6 +807,7 @@
     check_step_done("set");
     time_traffic(4);
     report_stamps('{"rx 1G host", "rx 10G host", "rx 1G fifo", "tx 1G fifo", "tx 10G fifo"});
+    void'(lq_tb_log::check(stamps_in_window > 0, "time", "no stamp was accepted inside a step or set window"));
     end_check();
   endtask
 
