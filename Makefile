@@ -33,29 +33,24 @@ include formal/formal.mk
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# Line and branch coverage of rtl/ on Verilator, whose models are built with
-# coverage under $(BUILD)/coverage. The report runs after failed tests too,
-# and either failure fails the target. Cover points of the test plan are
-# counted over these runs and the last make test.
-COVERAGE_DIR    := $(BUILD)/coverage
-COVERAGE_JOBS   ?= 4
-COVERAGE_TARGET ?= 90
-COVERAGE_LIST   ?= dv/coverage/tests.list
+# Line and branch coverage of rtl/, merged from the Verilator tests of the
+# last make test, whose models are all built with coverage. The cover points
+# of the test plan are counted over every test of that run. With test among
+# the goals, the report waits for it.
+COVERAGE_DIR     := $(BUILD)/coverage
+COVERAGE_TARGET  ?= 90
+COVERAGE_TIMEOUT ?= 1200
 
-coverage:
-	+@rm -f $(COVERAGE_DIR)/results.tsv; \
-	LQ_COVERAGE=dv/coverage/rtl_only.vlt python3 dv/run_tests.py \
-	  --list $(TEST_LIST) $(TEST_LONG_LIST) --select $(COVERAGE_LIST) \
-	  --simulator verilator --known dv/known_fail.list --runner tools/run_test.sh \
-	  --build $(COVERAGE_DIR) --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) \
-	  --results $(COVERAGE_DIR)/results.tsv; tests=$$?; \
-	python3 dv/coverage/report.py --results $(COVERAGE_DIR)/results.tsv \
-	  --tests $(COVERAGE_DIR)/tests --exclusions dv/coverage/exclusions.list \
+coverage: $(filter test,$(MAKECMDGOALS))
+	@if [ ! -s $(BUILD)/results.tsv ]; then \
+	  echo "FAIL   coverage  no results of make test in $(BUILD)/results.tsv"; \
+	  echo "FAIL   cover_points  no results of make test in $(BUILD)/results.tsv"; exit 1; fi
+	@timeout $(COVERAGE_TIMEOUT) python3 dv/coverage/report.py --results $(BUILD)/results.tsv \
+	  --tests $(BUILD)/tests --exclusions dv/coverage/exclusions.list \
 	  --sources rtl/lq_rtl.f --out $(COVERAGE_DIR)/report \
-	  --target $(COVERAGE_TARGET) --plan doc/test_plan.rst \
-	  --cover-results $(BUILD)/results.tsv; report=$$?; \
-	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
-
+	  --target $(COVERAGE_TARGET) --plan doc/test_plan.rst; code=$$?; \
+	if [ $$code -eq 124 ]; then echo "FAIL   coverage  report not done in $(COVERAGE_TIMEOUT) s"; fi; \
+	exit $$code
 
 clean:
 	rm -rf $(BUILD)

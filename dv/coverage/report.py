@@ -4,15 +4,18 @@
 # ============================================================================
 """Merge the coverage files of the passing tests and report the RTL figure.
 
-The coverage.dat of every test that passed is merged with verilator_coverage
+The results file is that of run_tests.py, whose last column names the
+simulator of each test. The coverage.dat of every Verilator test that passed
+is merged with verilator_coverage
 into merged.dat, written as lcov (merged.info) and annotated sources. Lines
 (DA records) and branches (BRDA records) of files under rtl/ are counted per
 unit, the folder below rtl/, after the exclusions are taken off. The cover
 points of the test plan are the names its cover point table gives, counted
-from the "COVER name" lines in the logs of passing tests. The exit code is 1
-when lines or branches in total are below the target, when a test that
-passed wrote no coverage file, when a source file with always blocks has no
-points, or when a cover point was not reached.
+from the "COVER name" lines in the logs of passing tests on either
+simulator. The exit code is 1 when lines or branches in total are below the
+target, when a Verilator test failed or passed without a coverage file,
+when a source file with always blocks has no points, or when a cover point
+was not reached. A known failure is left out of the merge and listed.
 """
 
 import argparse
@@ -27,12 +30,14 @@ import sys
 # Inputs
 # ----------------------------------------------------------------------------
 def read_results(path):
+    """Rows of name, verdict, reason and simulator."""
     rows = []
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             words = line.rstrip("\n").split("\t")
-            if len(words) >= 2:
-                rows.append((words[0], words[1]))
+            if len(words) < 6:
+                sys.exit(f"{path}:{number}: expected six columns, the last the simulator")
+            rows.append((words[0], words[1], words[2], words[5]))
     return rows
 
 
@@ -119,7 +124,7 @@ def read_cover(results):
         if not os.path.exists(path):
             missing.append(path)
             continue
-        for name, verdict in read_results(path):
+        for name, verdict, _, _ in read_results(path):
             log = os.path.join(os.path.dirname(path), "tests", name, "run.log")
             if verdict != "PASS" or not os.path.exists(log):
                 continue
@@ -192,18 +197,20 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--plan", required=True, help="test plan with the cover point table")
-    parser.add_argument("--cover-results", nargs="*", default=[],
-                        help="further results files whose passing tests count for cover points")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     problems = []
 
-    # Passing tests only
+    # Passing Verilator tests only
     data, left_out = [], []
-    for name, verdict in read_results(args.results):
+    for name, verdict, reason, simulator in read_results(args.results):
         path = os.path.join(args.tests, name, "coverage.dat")
-        if verdict != "PASS":
-            left_out.append(f"{name} ({verdict})")
+        if simulator != "verilator":
+            continue
+        if verdict == "KNOWN":
+            left_out.append(f"{name} (known failure: {reason})")
+        elif verdict != "PASS":
+            problems.append(f"{name} failed ({reason}), so its coverage is missing")
         elif not os.path.exists(path):
             problems.append(f"{name} passed but wrote no coverage.dat")
         else:
@@ -267,7 +274,7 @@ def main():
 
     # Cover points
     points = read_plan(args.plan)
-    reached, absent = read_cover([args.results, *args.cover_results])
+    reached, absent = read_cover([args.results])
     for path in absent:
         problems.append(f"results file {path} is missing, so its cover points are not counted")
     names = [name for _, group in points for name in group]
