@@ -114,6 +114,25 @@ in ``dv/known_fail.list``.
        means -0.78 to +0.45 ns. ``top_time_accuracy_long_sim`` (10,010 frames)
        has not been run since these changes. Event stamps lie within -1.75 and
        +1.90 ns of their edges (``top_time_events_sim``).
+   * - ``top_sched_step_sim`` with other draws
+     - The test passes on the simulator with its seed (245). The same seed
+       gives other frame lengths and send instants on Verilator, because
+       the two simulators' random generators differ: after ``srandom(245)``
+       the first six draws of ``$urandom_range(64, 1518)`` are 1433, 1427,
+       291, 630, 829 and 1115 on the simulator and 1171, 1271, 1322, 323,
+       1445 and 242 on Verilator. On Verilator three held class 7 frames of
+       port 8 launched 48.9 ns after their window opened, against 42.3 ns
+       within one port clock, which is the symptom of the presentation time
+       weakness (section 4) and of ``top_qsdu_reduced_sim``. That run was
+       made before this revision and was not repeated, so the frames ahead
+       of the late launches were not examined. On the simulator with seed
+       1002 the switch and the model part 12 us after the backward step:
+       port 8 sends class 0 frames of 1,117 bytes and more while the model
+       expects its class 0 frame 55 (255 bytes) next, as if the switch had
+       discarded that frame at the step where the model does not allow it.
+       That case was not analysed. The failures follow the draws, which
+       differ between the simulators, so the difference between them is not
+       by itself a race. Whether a race adds to it was not checked.
    * - ``top_time_slew_long_sim``
      - Not run whole with 200 stamps per mean. Its +3 ns slew alone passes
        with moves of -0.04 ns (1G) and -0.15 ns (10G) and a standard error of
@@ -371,11 +390,6 @@ verifiers or by reasoning.
        are standard or mirror register and include names (``cfg``, ``op``,
        ``rd`` and ``wr``, ``seq``, ``len``, ``bcast`` and ``mcast``, ``src``,
        ``LQ_PREC_*``). The other units were not scanned again.
-   * - Test runner
-     - ``tools/run_test.sh`` hashes a Verilator model's inputs after the
-       build, so a file edited during a build is recorded as built. A compile
-       started by the runner outlives a kill of the runner's process group
-       until it ends, because each compile runs in a session of its own.
    * - Test coverage of resets
      - The transmit resets of all eight GMII ports run only in
        ``dv/tests_long.list`` (``top_reset_gmii_tx_sim``). Continuous

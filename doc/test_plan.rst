@@ -444,8 +444,12 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``time_step``
      - Steps of +123,457, -77,001, +5,000,003 and -999,999 ns, a step of
        1.00002 s across a second boundary and one back over it, and a set,
-       each under traffic. Stamps near a command may carry the old or the
-       new time, all others the new. Captures before and after each step
+       each under traffic. The command of each of the first four steps is
+       written with no bus delay right after an SFD on the receive pins of
+       port 0, so that the stamp of that frame falls inside the command
+       window. Stamps near a command may carry the old or the new time, all
+       others the new, and at least one stamp inside a window must be
+       accepted. Captures before and after each step
        check that the schedule count follows the PTP time and the monotonic
        count does not, the busy flag clears within 40 cycles, TIME_STEP
        reaches the irq pin, and ``pps_out`` pulses when the boundary comes
@@ -628,6 +632,10 @@ except the runs of more than a thousand frames (``top_line_rate_sim``,
 which send two frames of each length, ``load_mix_long``, ``load_corner_long``
 and ``dr13_expiry_long``) are in ``dv/tests_long.list``.
 ``top_random_init_sim`` starts ``lq_top`` from a random two-state state.
+``unicast_flood`` (``top_unicast_flood_vlt``) and ``shaper_mix``
+(``top_shaper_mix_vlt``) run on Verilator, whose models give the line and
+branch coverage, and every other test of section 2 runs on the simulator.
+The coverage document gives the reason.
 
 The figures below are from the logs of one ``make test`` run of the landed
 tree, and of the last run in ``make test`` for the tests since moved to
@@ -1448,7 +1456,7 @@ The tests are listed in the following table.
    * - Test
      - Stimulus
      - Checks
-   * - ``top_shaper_mix_sim``
+   * - ``top_shaper_mix_vlt``
      - Port 2 (1G) shapes class 5 from port 0 (Ta 200 Mbit/s, Tp
        640 Mbit/s, M 400) and class 3 from port 1 (400, 640, 3,200). Port 9
        (10G) shapes class 4 from port 8 (1,000, 1,600, 3,000) and class 6
@@ -1461,7 +1469,7 @@ The tests are listed in the following table.
        frame sum(L) x Ta - B after its first, within the spread of the
        departure estimate, and the rate is printed against Ta.
    * - ``top_shaper_reduced_sim``
-     - The stimulus of ``top_shaper_mix_sim`` in the reduced build.
+     - The stimulus of ``top_shaper_mix_vlt`` in the reduced build.
      - Every shaper register access answers SLVERR and no frame of any
        class on ports 2, 7 and 9 is held back.
    * - ``top_shaper_gate_sim``
@@ -1485,9 +1493,10 @@ The tests are listed in the following table.
 ------------
 
 The figures below are from the logs of one ``make test`` run, seeds as in
-``dv/tests.list``. The processor time is about two minutes for each test,
-most of it in the core reset sweep and the 60 us of set-up before the
-traffic.
+``dv/tests.list``. The processor time is about two minutes for each test on
+the simulator and 415 s for ``top_shaper_mix_vlt`` on the Verilator model
+with coverage, most of it in the core reset sweep and the 60 us of set-up
+before the traffic.
 
 .. list-table:: Credit shaper results
    :header-rows: 1
@@ -1495,11 +1504,14 @@ traffic.
 
    * - Test
      - Figures
-   * - ``top_shaper_mix_sim``
-     - Every shaped frame within its window. First bursts: class 5 of port 2
-       at 200.3 Mbit/s, class 4 of port 9 at 999.5 Mbit/s and class 6 of
-       port 9 at 500.0 Mbit/s after the burst allowance, each against its
-       Ta. Steady rate of class 4 of port 9 998.3 and 1,000.1 Mbit/s.
+   * - ``top_shaper_mix_vlt``
+     - Every shaped frame within its window, 144 of 144 shaped frames
+       checked against their latest SFD. First bursts after the burst
+       allowance: class 5 of port 2 at 199.3 Mbit/s and class 4 of port 9 at
+       999.5 Mbit/s, each against its Ta. Steady rates of class 4 of port 9
+       997.2 and 1,000.1 Mbit/s and of class 6 of port 9 500.0 and
+       500.2 Mbit/s. These figures come from Verilator, whose random draws
+       differ from the simulator's.
    * - ``top_shaper_reduced_sim``
      - Every shaper register answers SLVERR, and all 180 frames of ports 2,
        7 and 9 leave unheld.

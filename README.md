@@ -79,7 +79,7 @@ once on the development machine and are not part of continuous integration.
 | Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7; twelve: 10G to 1G 121.9: missed, other pairs at most 118.6 | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.47 to +1.96 ns, means -0.78 to +0.45 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
 | Held-frame SFD after window open, limit one port clock around the fixed latency | worst error 5.0 ns (1G, limit 8) and 4.0 ns (10G, limit 6.4) in the change, launch, step and ppm runs; before the last time base change, 5.3 ns and 3.4 ns over 2.44 ms at -100 ppm and 5.6 ns after a change 3 s ahead | `make test` (`top_sched_*`), `make test-long` (`top_sched_ppm_slow_long_sim`, `top_sched_far_sim`) |
-| Credit shaper rate against the average rate | 200.3, 999.5 and 500.0 Mbit/s against 200, 1,000 and 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_sim`) |
+| Credit shaper rate against the average rate | 199.3 and 999.5 Mbit/s after the burst allowance against 200 and 1,000, 500.0 and 500.2 Mbit/s steady against 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_vlt`) |
 | Whole design at 333 MHz, ASAP7 slow corner | core clock -240.7 ps (default build) and -397.1 ps (reduced build) by netlist timing before buffering, on the tree before the last merges: missed; port clocks over 1.9 ns of slack | `make synth` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8) and chunk free list (8 chunks) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
@@ -120,13 +120,17 @@ make -k -j"$(nproc)" lint test elab
 
 `make test` builds the model of each testbench top once, all models in
 parallel, and then runs the tests of `dv/tests.list` from them, `TEST_JOBS`
-at a time. `make test-long` runs `dv/tests_long.list` the same way, outside
-continuous integration: the whole-switch tests on Verilator, the runs of
-more than a thousand frames (the 10,000-frame timestamp run, the 1G line
-rate, the load corner, the runt flood, the back-to-back meter and the two
-XGMII bursts), the full frame-size sweeps and the millisecond runs.
-`make model` runs the Murphi models, `make coverage` the line and branch
-coverage on Verilator and `make synth` the whole-design synthesis, all
-outside continuous integration. `.ci/run` also runs `make mutants` (the
-mutant table) and `make formal` (the proofs).
+at a time. Every Verilator model is built with line and branch coverage, so
+the unit tests and the whole-switch tests on Verilator are run once, and
+`make coverage` then merges their coverage and counts the cover points of
+the test plan over the whole run. `make test-long` runs
+`dv/tests_long.list` the same way, outside continuous integration: more
+whole-switch tests on Verilator, the runs of more than a thousand frames
+(the 10,000-frame timestamp run, the 1G line rate, the load corner, the runt
+flood, the back-to-back meter and the two XGMII bursts), the full frame-size
+sweeps and the millisecond runs. `make model` runs the Murphi models and
+`make synth` the whole-design synthesis, both outside continuous
+integration. After the test command, `.ci/run` runs `make coverage`,
+`make mutants` (the mutant table) and `make formal` (the proofs), and it
+prints the wall and processor time of every step.
 Constraints are in `syn/`. The tool commands live in `tools/`.
