@@ -9,30 +9,36 @@ Lacquer-TSN RTL coverage
 1 Measurement
 =============
 
-``make coverage`` measures the line and branch coverage of the RTL under
-``rtl/`` and counts the cover points of the test plan. It fails when lines
-or branches in total are below 90%, when a test of the run fails, or when a
-cover point was missed.
-
-The simulator counts no line or branch coverage, so the tests of the
-coverage run are built and run on Verilator. Their models are built with
-line coverage and without toggle coverage. The configuration file
+The line and branch coverage of the RTL under ``rtl/`` is taken from the
+tests of ``make test`` that run on Verilator. Every Verilator model is built
+with line coverage and without toggle coverage, so each such test is run
+once, and that run both checks its results and gives its coverage. The
+simulator counts no coverage. The configuration file
 ``dv/coverage/rtl_only.vlt`` turns coverage off in ``dv/``, so the
 testbenches, checkers and reference model add no points and cost no run
 time.
 
-Each test writes its own ``coverage.dat``. Only tests that pass are merged,
-and a test that fails, also a known failure, is listed as left out. The
-merged file is written as lcov records, in which a line is a ``DA`` record
-and a branch is one arm of an ``if`` or ``case`` (``BRDA``). The figures
-are counted per unit, the folder below ``rtl/``, after the exclusions of
-section 3. A module is counted once for all its instances and parameter
-sets. A source file of ``rtl/lq_rtl.f`` with always blocks that gives no
-point was not elaborated by any test and fails the run. A file of
-assignments and instances alone carries no points and is listed in the
-summary.
+``make coverage`` reads the results file of the last ``make test``
+(``build/results.tsv``), merges the ``coverage.dat`` of every Verilator test
+that passed and checks the figure. With ``test`` among the goals of the same
+make call it waits for the tests. It fails when any of the following holds:
 
-The outputs are placed in ``build/coverage/report``.
+- lines or branches in total are below 90 %,
+- a Verilator test failed or timed out, or passed without a coverage file,
+- a source file of ``rtl/lq_rtl.f`` with always blocks has no point,
+- a cover point of the test plan was not reached,
+- there is no results file, or the report did not end within 1,200 s.
+
+A known failure of ``dv/known_fail.list`` is left out of the merge and
+listed in the summary. The merged file is written as lcov records, in which
+a line is a ``DA`` record and a branch is one arm of an ``if`` or ``case``
+(``BRDA``). The figures are counted per unit, the folder below ``rtl/``,
+after the exclusions of section 3. A module is counted once for all its
+instances and parameter sets. A file of assignments and instances alone
+carries no points and is listed in the summary.
+
+The outputs are placed in ``build/coverage/report`` and are listed in the
+following table.
 
 .. list-table:: Outputs of ``make coverage``
    :header-rows: 1
@@ -55,20 +61,40 @@ The outputs are placed in ``build/coverage/report``.
 2 Tests
 =======
 
-``dv/coverage/tests.list`` names the tests of the run, taken from
-``dv/tests.list`` and ``dv/tests_long.list`` with their seeds and plusargs.
-A test written for the simulator is run on Verilator instead. The list
-contains every unit test that runs on Verilator and the whole-switch tests
-of the default build below. The whole-switch tests were chosen
-with ``dv/coverage/choose_tests.py``, which takes the unit tests as given and then
-adds, one at a time, the whole-switch test that reaches the most points not
-yet reached, until none adds a point.
+Every unit testbench has rows on Verilator in ``dv/tests.list``, and their
+coverage is merged. Of the whole-switch tests, those of the following table run on
+Verilator, and the others run on the simulator, which checks unknown
+values. The whole-switch tests on Verilator were moved there from the
+simulator, and each runs nowhere else. ``top_random_init_sim`` and
+``top_host_held_2s_sim`` stay on the simulator because they start from a
+random two-state state, and so do the reset tests, whose checks of unknown
+values on the pins are the reason for them.
 
-The flow meter model test (``psfp_meter_model_sim``) is not in the list,
+.. list-table:: Whole-switch tests on Verilator
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_shaper_mix_vlt``
+     - the only whole-switch test of the credit shaper and transmission
+       selection with shaped classes, most of the points of ``rtl/tsel``
+       and ``rtl/egr`` that the unit tests leave
+   * - ``top_unicast_flood_vlt``
+     - forwarding, learning, flooding and the host port through every unit
+
+A new top-level test is placed on the simulator. It moves to Verilator when
+``dv/coverage/choose_tests.py`` shows that it adds points that no other test
+reaches, because a whole-switch run there costs several times its processor
+time on the simulator (section 5). The rule is given again in the header of
+``dv/tests.list``.
+
+The flow meter model test (``psfp_meter_model_sim``) has no Verilator row,
 because its file list leaves out the scheduling part of the reference model
-and does not link on Verilator. The reduced build and ``tb_bringup`` would
-each need another whole-switch model and are not run. Code that only the
-reduced build elaborates therefore gives no points and is not counted.
+and does not link there. The reduced build and ``tb_bringup`` would each
+need another whole-switch model and are not run on Verilator in ``make
+test``, so code that only the reduced build elaborates gives no points and
+is not counted.
 
 3 Exclusions
 ============
@@ -98,62 +124,119 @@ the following table.
 
 The cover points are the names in the last column of the cover point table
 of the test plan. A test prints ``COVER name`` when it has seen the event,
-and the report reads these lines from the logs of the tests that passed. Two
-sets of runs are read: the coverage run itself and the last ``make test``,
-whose runner writes ``build/results.tsv``. The whole-switch tests that reach
-most cover points run on the simulator in ``make test`` and are not repeated
-on Verilator. A name that no passing test printed is a miss. Without
-``build/results.tsv`` the run fails. A name printed by a test but absent
-from the plan is listed and not counted.
+and the report reads these lines from the logs of the tests of the results
+file that passed, on either simulator. A name that no passing test printed
+is a miss. A name printed by a test but absent from the plan is listed and
+not counted.
 
 5 Continuous integration
 ========================
 
-``make coverage`` is not yet a step of ``.ci/run``. No whole run of it has
-ended, two of its whole-switch tests exceed the runner's 2,400 s limit on
-the coverage model, and its time on a quiet machine is not known, so a step
-in continuous integration would fail every landing. It runs by hand. When it
-joins, the step counts the tests of the coverage run from the runner's
-summary line and one check each for the figure (``PASS coverage`` or
-``FAIL coverage``) and for the cover points (``PASS cover_points`` or
-``FAIL cover_points``).
+``.ci/run`` runs ``make coverage`` as a step of its own after ``make lint
+test elab``. The step counts one check for the figure (``PASS coverage`` or
+``FAIL coverage``) and one for the cover points (``PASS cover_points`` or
+``FAIL cover_points``), and a missing line of either is a failure.
+``.ci/run`` prints the wall time and the processor time of every step. The
+whole run must stay within 150 processor-minutes, so that it ends in about
+80 minutes on two cores.
 
-The coverage models are compiled at ``-O0``. At ``-Os`` the compile of the
-whole-switch model with coverage had not ended after 30 minutes of
-processor time, while at ``-O0`` it took about 12 minutes of wall time with
-four jobs on the loaded development machine. Each compile of a model runs
-in a session of its own, because the kernel's per-session scheduling groups
-otherwise give the four compiles together the share of a single test.
+The coverage itself costs the whole-switch model on Verilator, the runs of
+the whole-switch tests of section 2 there in place of the simulator, the
+difference between the coverage models of the units and plain ones, and
+the report. The figures of section 7 give each part.
 
-6 Results
+6 Build options
+===============
+
+The models are compiled at ``-O0``. Verilator splits its output into files
+of about 20,000 statements, which make compiles in parallel through the
+compiler cache. The whole-switch model with coverage has 194 files of C++
+(84 MB). 35 MB of them are initial code, which Verilator compiles without
+optimization at any level, so the level acts on the other 49 MB. Its build took 657 s of
+processor time at ``-O0``, 56 s of it in Verilator itself. An earlier build
+at ``-Os`` had not ended after 30 minutes of processor time.
+
+A profile of ``top_unicast_flood_vlt`` at ``-O0`` (perf, 20 s of samples)
+put 45 % of the time in the generated code and 48 % in small library
+functions that ``-O0`` leaves out of line (shared pointer counts, deque
+iterators, element access of Verilator's arrays, coroutine resumption).
+Any higher level inlines these, so a run would take well under the time at
+``-O0``, against a longer compile. The table of compile costs below was
+taken on three of the generated files (4.4 MB of the 49 MB) at each level.
+
+.. list-table:: Compile cost of the whole-switch coverage model by level
+   :header-rows: 1
+   :widths: 12 22 22 44
+
+   * - Level
+     - Precompiled header
+     - Three sample files
+     - Whole model, from the sample ratio
+   * - ``-O0``
+     - 14.3 s
+     - 24.3 s
+     - 657 s, measured
+   * - ``-O1``
+     - 14.4 s
+     - 75.6 s (3.1 times)
+     - about 1,220 s
+   * - ``-Os``
+     - 14.4 s
+     - 117.9 s (4.9 times)
+     - about 1,690 s
+   * - ``-O2``
+     - 14.9 s
+     - 139.5 s (5.7 times)
+     - about 1,880 s
+
+The whole-model figures add the sample ratio to the 267 s that the fast
+files take at ``-O0`` (the sample figure scaled by 49 MB over 4.4 MB). A
+whole-switch run at a higher level was not measured, because no such model
+was built. The gate list unit testbench was built and run at both levels
+instead, with the result given in the following table. Both runs passed
+with the same 9,376,312 checks.
+
+.. list-table:: Build and run of ``gate_lists_vlt`` by level
+   :header-rows: 1
+   :widths: 20 20 20 20
+
+   * - Level
+     - Build
+     - Run
+     - Sum
+   * - ``-O0``
+     - 62 s
+     - 219 s
+     - 281 s
+   * - ``-O1``
+     - 132 s
+     - 50 s
+     - 182 s
+
+The models stay at ``-O0`` in this revision, because only the unit
+figures are measured. For the whole-switch model ``-O1`` pays if its two
+runs (1,013 s at ``-O0``) shrink by more than its build grows (about
+560 s). With the unit's run ratio of 4.4 they would take about 230 s, and
+``-O1`` would then save about 220 s there and more on the unit runs
+(2,536 s at ``-O0``). That estimate has to be confirmed by a whole
+``make test`` at ``-O1`` before the level is changed.
+
+7 Results
 =========
 
-The whole-switch model with coverage was built to its end for the first
-time on the development machine. Its first build at ``-O0`` took 11 minutes
-42 seconds of wall time with four jobs, at a load of about 35 on eight
-cores, with 0.57 GB of peak memory in one process (Verilator's front end).
-With the compiler cache filled, a rebuild took 4 minutes 29 seconds. Its
-runs are slower than the simulator's: ``top_reset_tx_sim`` took 456 s of
-processor time, ``top_shaper_mix_sim`` 413 s and ``top_host_stream_vlt``
-355 s.
+The figures below were taken by ``make coverage`` after a ``make test``
+run of every Verilator row of ``dv/tests.list`` and of
+``top_time_step_sim``, on the tree of this revision, with three jobs on the
+shared development machine. The simulator rows of ``dv/tests.list`` were
+not run in it, so its cover point count (7 of 45) says nothing, and the
+step failed for that and for one failed run. ``tbinfra_phy_clean_vlt``
+failed because tshark was not installed on that machine, which ``.ci/run``
+installs. That testbench checks the testbench components, which carry no
+RTL point. The 58 runs that passed (56 unit runs, ``top_unicast_flood_vlt``
+and ``top_shaper_mix_vlt``) were merged, with the results given in the
+following table.
 
-The whole-switch tests of the list are ``top_unicast_flood_vlt``,
-``top_vlan_tags_vlt``, ``top_host_stream_vlt``, ``top_reset_tx_sim``,
-``top_dr4_race_sim``, ``top_sched_launch_sim``, ``top_sched_step_sim`` and
-``top_shaper_mix_sim``. Of those that ended, the chooser took
-``top_shaper_mix_sim`` (3,741 points beyond the unit tests that had ended),
-``top_host_stream_vlt`` (63) and ``top_reset_tx_sim`` (30).
-``top_sched_step_sim`` fails on Verilator, with three held frames of port 8
-launched 48.9 ns after their window opened against 42.3 ns within one port
-clock, although it passes on the simulator. It is left out of the merge.
-
-A whole ``make coverage`` did not end before this revision. The figures
-below merge the 18 runs that had passed, among them only 15 of the 45 unit
-tests, so the units whose unit tests had not yet run (``fwd``, ``parse``,
-``psfp``, ``csr``, ``oq``) are far below their earlier figures. They are
-given in the following table.
-
-.. list-table:: Coverage of the first 18 runs
+.. list-table:: Coverage of the Verilator runs of ``make test``
    :header-rows: 1
    :widths: 25 20 10 20 10
 
@@ -163,30 +246,30 @@ given in the following table.
      - Branches hit
      - %
    * - ``rtl/buf``
-     - 1,039 of 1,048
-     - 99.1
-     - 1,228 of 1,243
-     - 98.8
+     - 1,083 of 1,090
+     - 99.4
+     - 1,292 of 1,303
+     - 99.2
    * - ``rtl/common``
-     - 72 of 72
+     - 93 of 93
      - 100.0
-     - 85 of 86
-     - 98.8
+     - 111 of 112
+     - 99.1
    * - ``rtl/csr``
-     - 200 of 218
-     - 91.7
-     - 100 of 115
-     - 87.0
+     - 218 of 218
+     - 100.0
+     - 269 of 269
+     - 100.0
    * - ``rtl/egr``
-     - 171 of 195
-     - 87.7
-     - 170 of 195
-     - 87.2
+     - 185 of 195
+     - 94.9
+     - 204 of 218
+     - 93.6
    * - ``rtl/fwd``
-     - 435 of 556
-     - 78.2
-     - 142 of 186
-     - 76.3
+     - 552 of 552
+     - 100.0
+     - 646 of 646
+     - 100.0
    * - ``rtl/gate``
      - 573 of 594
      - 96.5
@@ -198,57 +281,74 @@ given in the following table.
      - 26 of 26
      - 100.0
    * - ``rtl/mac``
-     - 1,073 of 1,192
-     - 90.0
-     - 1,252 of 1,399
-     - 89.5
+     - 1,122 of 1,224
+     - 91.7
+     - 1,309 of 1,436
+     - 91.2
    * - ``rtl/oq``
-     - 268 of 298
-     - 89.9
-     - 276 of 321
-     - 86.0
+     - 295 of 298
+     - 99.0
+     - 355 of 358
+     - 99.2
    * - ``rtl/parse``
-     - 329 of 417
-     - 78.9
-     - 192 of 231
-     - 83.1
+     - 426 of 427
+     - 99.8
+     - 515 of 516
+     - 99.8
    * - ``rtl/psfp``
-     - 659 of 994
-     - 66.3
-     - 195 of 360
-     - 54.2
+     - 1,023 of 1,026
+     - 99.7
+     - 1,189 of 1,197
+     - 99.3
    * - ``rtl/time``
-     - 401 of 409
-     - 98.0
-     - 480 of 491
+     - 412 of 420
+     - 98.1
+     - 492 of 503
      - 97.8
    * - ``rtl/tsel``
-     - 333 of 373
-     - 89.3
-     - 311 of 372
-     - 83.6
+     - 337 of 373
+     - 90.3
+     - 417 of 468
+     - 89.1
    * - Total
-     - 5,579 of 6,392
-     - 87.3
-     - 5,113 of 5,714
-     - 89.5
+     - 6,345 of 6,536
+     - 97.1
+     - 7,481 of 7,741
+     - 96.6
 
-A later merge of 36 runs, with ``top_unicast_flood_vlt`` and
-``top_vlan_tags_vlt`` and 31 unit tests, gave 91.0% of lines and 93.8% of
-branches in total, ``rtl/egr`` at 92.3% and 92.8% and ``rtl/tsel`` at
-90.3% and 89.3%. It is not a whole run either: tests were being run again
-in the same work folders while it was taken, and ``rtl/gate`` (44.8%) and
-``rtl/mac`` (85.2%) lack unit tests whose files were missing at that
-moment. ``top_dr4_race_sim`` and ``top_sched_launch_sim`` reached the
-wall-clock limit of 2,400 s (about 965 s of processor time) on the loaded
-machine and gave no data.
+Both totals meet the 90 % target. ``rtl/tsel`` is the one unit below it in
+branches, with 84 of its 87 holes in ``lq_tsel_port.v``, and ``rtl/egr``
+keeps 19 holes in ``lq_egr_port.v``. ``rtl/common/lq_ram_macro_tile.v``,
+``rtl/time/lq_time_tsf.v`` and ``rtl/top/lq_top.v`` carry no points. No
+exclusion was added. ``top_time_step_sim`` reached ``stamp_in_step_window``
+in the same run, with 18 stamps inside a step or set window accepted.
 
-``rtl/egr/lq_egr.v`` now has points, so the run no longer fails for a file
-without them. In the first 18 runs ``rtl/egr`` is at 87.7% of lines
-and 87.2% of branches and ``rtl/tsel`` at 89.3% and 83.6%. Most of the holes left are in ``lq_egr_port.v`` (44) and
-``lq_tsel_port.v`` (90). No exclusion was added.
+The processor times of the run are given in the following table. The
+machine carried a load of 20 to 30 on eight cores from other work, which
+inflates processor times too.
 
-The cover points were counted over these runs and the simulator runs of 22
-whole-switch tests in ``make test``. 44 of the 45 were reached.
-``stamp_in_step_window`` was missed: ``top_time_step_sim`` passed with no
-stamp inside a step or set window.
+.. list-table:: Processor time of the Verilator part of ``make test``
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Part
+     - Processor time
+   * - 24 coverage models, cold compiler cache but for a few small units
+     - 2,034 s
+   * - of which the whole-switch model (Verilator 56 s)
+     - 657 s
+   * - of which ``tb_lq_mac`` and ``tb_buf``
+     - 301 s and 270 s
+   * - 57 unit runs
+     - 2,536 s
+   * - ``top_unicast_flood_vlt``
+     - 598 s
+   * - ``top_shaper_mix_vlt``
+     - 415 s
+   * - ``make coverage`` (merge, lcov records, annotation, report)
+     - 2.5 s
+
+The simulator runs of the tests that moved were not measured in this run.
+Other whole-switch runs on the simulator took 100 to 204 s in the same
+conditions (``top_reduced_sim``, ``top_psfp_reduced_sim``,
+``top_regs_map_reduced_sim``, ``top_time_step_sim``).

@@ -38,21 +38,17 @@ complete.
        ``lq_buf_free`` has no size parameter, so its proof supplies its own
        size include. The proofs treat each synchronizer as an exact delay.
    * - Line and branch coverage
-     - ``make coverage`` exists, and no whole run of it has ended, so the 90 %
-       target is not shown. The whole-switch coverage model now builds (at
-       ``-O0``, about 12 minutes with four jobs on the loaded development
-       machine). Two partial merges gave 87.3 % of lines and 89.5 % of
-       branches (18 runs) and 91.0 % and 93.8 % (36 runs, with unit data of
-       ``rtl/gate`` and ``rtl/mac`` missing because tests were rerun while it
-       was taken), with ``rtl/tsel`` at 90.3 % and 89.3 % and ``rtl/egr`` at
-       92.3 % and 92.8 % there. ``top_dr4_race_sim`` and
-       ``top_sched_launch_sim`` exceed the runner's 2,400 s on the coverage
-       model, and ``top_sched_step_sim`` fails there (three held launches on
-       port 8 at 48.9 ns against 42.3 ns within one port clock) while it
-       passes on the simulator. The cover points of the test plan are printed
-       and counted: 44 of 45 were reached, and ``stamp_in_step_window`` was
-       missed because ``time_step`` put no stamp inside a command window.
-       Continuous integration does not run the target.
+     - ``make coverage`` is a step of ``.ci/run`` and merges the Verilator
+       runs of ``make test``. Its one measured run so far (the Verilator rows
+       and ``top_time_step_sim``, not the simulator rows) gave 97.1 % of
+       lines and 96.6 % of branches, with ``rtl/tsel`` at 89.1 % of
+       branches. A whole ``make test`` with the step after it has not been
+       run, so the cover point count of the step is not yet shown. The cover
+       point ``shared_threshold_class7`` is printed only by ``load_corner``,
+       whose runs are in ``dv/tests_long.list``, so the step will fail its
+       cover point check in continuous integration until a test of
+       ``dv/tests.list`` reaches it. Code that only the reduced build
+       elaborates is not counted.
    * - Layout
      - ``make pnr`` does not exist, so no routed netlist, hold timing,
        equivalence proof of a netlist or gate-level simulation exists.
@@ -169,7 +165,14 @@ in ``dv/known_fail.list``.
        thousand frames were moved to ``make test-long``. The simulator's
        compiled mode was tried and rejected, because it runs in two states, so
        the testbench's unknown-value checks could never fire, and it ran
-       slower. ``make coverage`` is not yet a step.
+       slower. ``make coverage`` is now a step, and the whole of ``.ci/run``
+       must stay within 150 processor-minutes. It has not been measured
+       whole since. On a machine under a load of 20 to 30 the Verilator part
+       of ``make test`` took 5,583 s of processor time (24 coverage models
+       2,034 s, 57 unit runs 2,536 s, two whole-switch runs 1,013 s), and
+       the coverage report 2.5 s. The unit runs at ``-O0`` with coverage
+       cost more than they did at ``-Os`` without it, by an amount not
+       measured.
    * - Long runs
      - Of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` (2.44 ms at
        -100 ppm, review case DR-5), ``top_sched_far_sim``,

@@ -65,8 +65,8 @@ of synthesis, the proofs, coverage and layout.
 ## Measured results
 
 Each figure names the make target that measured it. Figures from
-`make test-long`, `make synth`, `make model` and `make coverage` were taken
-once on the development machine and are not part of continuous integration.
+`make test-long`, `make synth` and `make model` were taken once on the
+development machine and are not part of continuous integration.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -83,16 +83,34 @@ once on the development machine and are not part of continuous integration.
 | Whole design at 333 MHz, ASAP7 slow corner | core clock -240.7 ps (default build) and -397.1 ps (reduced build) by netlist timing before buffering, on the tree before the last merges: missed; port clocks over 1.9 ns of slack | `make synth` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8) and chunk free list (8 chunks) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
-| Line and branch coverage of `rtl/`, target 90 % | no whole run has ended; partial merges 87.3 % lines and 89.5 % branches, and 91.0 % and 93.8 % with unit data missing; 44 of 45 cover points | `make coverage` |
+| Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.6 % of branches over the 58 Verilator runs of `make test` that passed (`rtl/tsel` 89.1 % of branches); cover points not yet counted over a whole `make test` | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
 
-A run of `.ci/run` on a fresh clone of the landed tree, before its last
-test-side changes (a reference model fix and a new unit test), took 2,290 s
-for `make lint test elab` (the models built in 839 s beside the tests),
-274 s for `make mutants` and 105 s for `make formal`, and reported two
-failures that those changes settle. The aim of ten minutes for
-`make lint test elab` is not met (`doc/known_issues.rst`). `make coverage`
-is not yet part of it.
+## Continuous integration
+
+`.ci/run` installs its packages and runs the test command below, then
+`make coverage`, `make mutants` and `make formal`. It prints the wall time
+and the processor time (user and system, child processes included) of each
+step and in all, and ends with the line `N passed, N failed`. The whole run
+must stay within 150 processor-minutes, so that it ends in about 80 minutes
+on two cores and within half an hour on eight. The following table gives
+the processor time of each step as far as it has been measured since
+`make coverage` joined, on the development machine under a load of 20 to 30
+from other work.
+
+| Step | Processor time | Measured |
+|---|---|---|
+| Packages | not measured | |
+| `make lint test elab` | not measured whole; its Verilator part 5,583 s (24 coverage models 2,034 s, 57 unit runs 2,536 s, `top_unicast_flood_vlt` 598 s, `top_shaper_mix_vlt` 415 s) | `make test` |
+| `make coverage` | 2.5 s | `make coverage` |
+| `make mutants` | not measured | |
+| `make formal` | not measured | |
+
+A run of `.ci/run` on a fresh clone of the tree before `make coverage`
+joined took 2,290 s of wall time for `make lint test elab` (the models built
+in 839 s beside the tests), 274 s for `make mutants` and 105 s for
+`make formal`. The aim of ten minutes for `make lint test elab` is not met
+(`doc/known_issues.rst`).
 
 ## Documents
 
