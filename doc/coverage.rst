@@ -62,10 +62,9 @@ following table.
 =======
 
 Every unit testbench has rows on Verilator in ``dv/tests.list``, and their
-coverage is merged. Of the whole-switch tests, those of the following table run on
+coverage is merged. Of the whole-switch tests, the one of the following table runs on
 Verilator, and the others run on the simulator, which checks unknown
-values. The whole-switch tests on Verilator were moved there from the
-simulator, and each runs nowhere else. ``top_random_init_sim`` and
+values. It was moved there from the simulator and runs nowhere else. ``top_random_init_sim`` and
 ``top_host_held_2s_sim`` stay on the simulator because they start from a
 random two-state state, and so do the reset tests, whose checks of unknown
 values on the pins are the reason for them.
@@ -77,11 +76,8 @@ values on the pins are the reason for them.
    * - Test
      - Reason
    * - ``top_shaper_mix_vlt``
-     - the only whole-switch test of the credit shaper and transmission
-       selection with shaped classes, most of the points of ``rtl/tsel``
-       and ``rtl/egr`` that the unit tests leave
-   * - ``top_unicast_flood_vlt``
-     - forwarding, learning, flooding and the host port through every unit
+     - 157 points that the unit runs leave, the most of any whole-switch
+       run measured on Verilator
 
 A new top-level test is placed on the simulator. It moves to Verilator when
 ``dv/coverage/choose_tests.py`` shows that it adds points that no other test
@@ -156,7 +152,7 @@ optimization at any level, so the level acts on the other 49 MB. Its build took 
 processor time at ``-O0``, 56 s of it in Verilator itself. An earlier build
 at ``-Os`` had not ended after 30 minutes of processor time.
 
-A profile of ``top_unicast_flood_vlt`` at ``-O0`` (perf, 20 s of samples)
+A profile of ``unicast_flood`` on Verilator at ``-O0`` (perf, 20 s of samples)
 put 45 % of the time in the generated code and 48 % in small library
 functions that ``-O0`` leaves out of line (shared pointer counts, deque
 iterators, element access of Verilator's arrays, coroutine resumption).
@@ -214,11 +210,11 @@ with the same 9,376,312 checks.
      - 182 s
 
 The models stay at ``-O0`` in this revision, because only the unit
-figures are measured. For the whole-switch model ``-O1`` pays if its two
-runs (1,013 s at ``-O0``) shrink by more than its build grows (about
-560 s). With the unit's run ratio of 4.4 they would take about 230 s, and
-``-O1`` would then save about 220 s there and more on the unit runs
-(2,536 s at ``-O0``). That estimate has to be confirmed by a whole
+figures are measured. For the whole-switch model ``-O1`` pays if its run
+(415 s at ``-O0``) shrinks by more than its build grows (about 560 s),
+which the unit's run ratio of 4.4 does not give (about 320 s saved). On
+the unit runs (2,536 s at ``-O0``) the same ratio would save far more than
+their builds grow. That estimate has to be confirmed by a whole
 ``make test`` at ``-O1`` before the level is changed.
 
 7 Results
@@ -232,8 +228,9 @@ not run in it, so its cover point count (7 of 45) says nothing, and the
 step failed for that and for one failed run. ``tbinfra_phy_clean_vlt``
 failed because tshark was not installed on that machine, which ``.ci/run``
 installs. That testbench checks the testbench components, which carry no
-RTL point. The 58 runs that passed (56 unit runs, ``top_unicast_flood_vlt``
-and ``top_shaper_mix_vlt``) were merged, with the results given in the
+RTL point. The 58 runs that passed (56 unit runs, ``top_shaper_mix_vlt``
+and ``unicast_flood`` on Verilator with seed 201, then in the list) were
+merged, with the results given in the
 following table.
 
 .. list-table:: Coverage of the Verilator runs of ``make test``
@@ -316,7 +313,12 @@ following table.
      - 7,481 of 7,741
      - 96.6
 
-Both totals meet the 90 % target. ``rtl/tsel`` is the one unit below it in
+Both totals meet the 90 % target. ``dv/coverage/choose_tests.py`` over the
+same runs counted 9,325 points for the 56 unit runs, 157 more for
+``top_shaper_mix_vlt`` and none more for ``unicast_flood`` after it
+(131 on its own). ``unicast_flood`` was therefore moved back to the
+simulator after this run, and the merge without it reaches the same points,
+so the figures above hold for the list of this revision. ``rtl/tsel`` is the one unit below it in
 branches, with 84 of its 87 holes in ``lq_tsel_port.v``, and ``rtl/egr``
 keeps 19 holes in ``lq_egr_port.v``. ``rtl/common/lq_ram_macro_tile.v``,
 ``rtl/time/lq_time_tsf.v`` and ``rtl/top/lq_top.v`` carry no points. No
@@ -341,10 +343,10 @@ inflates processor times too.
      - 301 s and 270 s
    * - 57 unit runs
      - 2,536 s
-   * - ``top_unicast_flood_vlt``
-     - 598 s
    * - ``top_shaper_mix_vlt``
      - 415 s
+   * - ``unicast_flood`` (seed 201), since moved back to the simulator
+     - 598 s
    * - ``make coverage`` (merge, lcov records, annotation, report)
      - 2.5 s
 

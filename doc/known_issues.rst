@@ -168,9 +168,9 @@ in ``dv/known_fail.list``.
        slower. ``make coverage`` is now a step, and the whole of ``.ci/run``
        must stay within 150 processor-minutes. It has not been measured
        whole since. On a machine under a load of 20 to 30 the Verilator part
-       of ``make test`` took 5,583 s of processor time (24 coverage models
-       2,034 s, 57 unit runs 2,536 s, two whole-switch runs 1,013 s), and
-       the coverage report 2.5 s. The unit runs at ``-O0`` with coverage
+       of ``make test`` took 4,985 s of processor time (24 coverage models
+       2,034 s, 57 unit runs 2,536 s, ``top_shaper_mix_vlt`` 415 s), and the
+       coverage report 2.5 s. The unit runs at ``-O0`` with coverage
        cost more than they did at ``-Os`` without it, by an amount not
        measured.
    * - Long runs

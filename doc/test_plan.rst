@@ -632,10 +632,9 @@ except the runs of more than a thousand frames (``top_line_rate_sim``,
 which send two frames of each length, ``load_mix_long``, ``load_corner_long``
 and ``dr13_expiry_long``) are in ``dv/tests_long.list``.
 ``top_random_init_sim`` starts ``lq_top`` from a random two-state state.
-``unicast_flood`` (``top_unicast_flood_vlt``) and ``shaper_mix``
-(``top_shaper_mix_vlt``) run on Verilator, whose models give the line and
-branch coverage, and every other test of section 2 runs on the simulator.
-The coverage document gives the reason.
+``shaper_mix`` (``top_shaper_mix_vlt``) runs on Verilator, whose models
+give the line and branch coverage, and every other test of section 2 runs
+on the simulator. The coverage document gives the reason.
 
 The figures below are from the logs of one ``make test`` run of the landed
 tree, and of the last run in ``make test`` for the tests since moved to

@@ -83,7 +83,7 @@ development machine and are not part of continuous integration.
 | Whole design at 333 MHz, ASAP7 slow corner | core clock -240.7 ps (default build) and -397.1 ps (reduced build) by netlist timing before buffering, on the tree before the last merges: missed; port clocks over 1.9 ns of slack | `make synth` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8) and chunk free list (8 chunks) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
-| Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.6 % of branches over the 58 Verilator runs of `make test` that passed (`rtl/tsel` 89.1 % of branches); cover points not yet counted over a whole `make test` | `make coverage` |
+| Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.6 % of branches over the Verilator runs of `make test` (`rtl/tsel` 89.1 % of branches); cover points not yet counted over a whole `make test` | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
 
 ## Continuous integration
@@ -101,7 +101,7 @@ from other work.
 | Step | Processor time | Measured |
 |---|---|---|
 | Packages | not measured | |
-| `make lint test elab` | not measured whole; its Verilator part 5,583 s (24 coverage models 2,034 s, 57 unit runs 2,536 s, `top_unicast_flood_vlt` 598 s, `top_shaper_mix_vlt` 415 s) | `make test` |
+| `make lint test elab` | not measured whole; its Verilator part 4,985 s (24 coverage models 2,034 s, 57 unit runs 2,536 s, `top_shaper_mix_vlt` 415 s) | `make test` |
 | `make coverage` | 2.5 s | `make coverage` |
 | `make mutants` | not measured | |
 | `make formal` | not measured | |
