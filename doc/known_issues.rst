@@ -393,6 +393,11 @@ verifiers or by reasoning.
        are standard or mirror register and include names (``cfg``, ``op``,
        ``rd`` and ``wr``, ``seq``, ``len``, ``bcast`` and ``mcast``, ``src``,
        ``LQ_PREC_*``). The other units were not scanned again.
+   * - Test runner
+     - ``dv/run_tests.py`` ends the compiles and tests it started, which run
+       in sessions of their own, when it receives SIGTERM, SIGINT or SIGHUP.
+       A SIGKILL cannot be caught, so they then run on to their end. The
+       mutant runner ``dv/mutants/run_mutants.py`` has no such handling.
    * - Test coverage of resets
      - The transmit resets of all eight GMII ports run only in
        ``dv/tests_long.list`` (``top_reset_gmii_tx_sim``). Continuous
