@@ -625,9 +625,12 @@ issues document.
 
 Every test of section 2 runs with the bound checkers on, in ``make test``
 except the runs of more than a thousand frames (``top_line_rate_sim``,
-``top_load_corner_sim``, ``top_runt_flood_sim``, ``top_psfp_meter_b2b_sim``,
+``top_runt_flood_sim``, ``top_psfp_meter_b2b_sim``,
 ``top_short_gap_xgmii_sim`` and ``top_overflow_xgmii_sim``), which are in
-``dv/tests_long.list`` and run in ``make test-long``. The long versions of the load tests (``load_sweep_full`` over every length from
+``dv/tests_long.list`` and run in ``make test-long``. ``top_load_corner_sim``
+runs in ``make test`` although it sends more than a thousand frames, because
+it is the corner case of 65-byte uplink frames during a multicast flood and
+the only run that reaches the ``shared_threshold_class7`` cover point. The long versions of the load tests (``load_sweep_full`` over every length from
 64 to 1,522 bytes, about 1.2 ms on the 1G ports and 1.9 ms on the uplinks,
 which send two frames of each length, ``load_mix_long``, ``load_corner_long``
 and ``dr13_expiry_long``) are in ``dv/tests_long.list``.
