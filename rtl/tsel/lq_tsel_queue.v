@@ -61,7 +61,8 @@ module lq_tsel_queue #(
   // is registered once and compared with the room in the choice cycle, so a
   // new head can be chosen in the cycle after it appears.
   wire [31:0] room_start                                               [0:1];
-  wire [32:0] room                                                     [0:1];
+  wire [32:0] room_open                                                [0:1];
+  wire [32:0] room_base                                                [0:1];
   wire [ 1:0] room_ok;
   wire [ 1:0] room_hold;
   wire [ 1:0] room_wait;
@@ -88,7 +89,8 @@ module lq_tsel_queue #(
       reg  [31:0] w2_close;
       reg         w2_ok;
       reg  [31:0] w3_start;
-      reg  [32:0] w3_room;
+      reg  [32:0] w3_room_open;
+      reg  [32:0] w3_room_base;
       reg         w3_ok;
       reg         w3_hold;
       reg         w3_wait;
@@ -111,7 +113,8 @@ module lq_tsel_queue #(
           w2_close     <= 32'd0;
           w2_ok        <= 1'b0;
           w3_start     <= 32'd0;
-          w3_room      <= 33'd0;
+          w3_room_open <= 33'd0;
+          w3_room_base <= 33'd0;
           w3_ok        <= 1'b0;
           w3_hold      <= 1'b0;
           w3_wait      <= 1'b0;
@@ -128,9 +131,13 @@ module lq_tsel_queue #(
           w2_close     <= dclose_pos ? (dclose_big ? REL_MAX : w1_dclose[31:0]) : 32'd0;
           w2_ok        <= w1_valid && lead_ok && dclose_pos;
 
-          // stage 3: room left after the start, negative when none
+          // Stage 3: room after the open and after the base, negative when
+          // none. The room after the start is the smaller of the two, so
+          // the choice compares the need with both and no subtract waits
+          // for the start's compare.
           w3_start     <= start;
-          w3_room      <= {1'b0, w2_close} - {1'b0, start};
+          w3_room_open <= {1'b0, w2_close} - {1'b0, w2_open};
+          w3_room_base <= {1'b0, w2_close} - {1'b0, base_rel};
           w3_ok        <= w2_ok;
           w3_hold      <= (w2_open > present_max_rel);
           w3_wait      <= (w2_open > present_rel) && !(w2_open > present_max_rel);
@@ -140,7 +147,8 @@ module lq_tsel_queue #(
       end
 
       assign room_start[w]     = w3_start;
-      assign room[w]           = w3_room;
+      assign room_open[w]      = w3_room_open;
+      assign room_base[w]      = w3_room_base;
       assign room_ok[w]        = w3_ok;
       assign room_hold[w]      = w3_hold;
       assign room_wait[w]      = w3_wait;
@@ -187,8 +195,12 @@ module lq_tsel_queue #(
   wire [1:0] wait_now = h1_unwritten ? room_wait_late : room_wait;
   wire [1:0] hold_now = h1_unwritten ? room_hold_late : room_hold;
   wire [1:0] room_fits;
-  assign room_fits[0] = room_ok[0] && !room[0][32] && ({15'd0, need} <= room[0][31:0]);
-  assign room_fits[1] = room_ok[1] && !room[1][32] && ({15'd0, need} <= room[1][31:0]);
+  assign room_fits[0] = room_ok[0] && !room_open[0][32] && !room_base[0][32] &&
+                        ({15'd0, need} <= room_open[0][31:0]) &&
+                        ({15'd0, need} <= room_base[0][31:0]);
+  assign room_fits[1] = room_ok[1] && !room_open[1][32] && !room_base[1][32] &&
+                        ({15'd0, need} <= room_open[1][31:0]) &&
+                        ({15'd0, need} <= room_base[1][31:0]);
   wire fit_cur = room_fits[0] && !wait_now[0];
   wire fit_next = room_fits[1] && !wait_now[1] && !(room_fits[0] && wait_now[0]);
   wire use_next = !fit_cur;
