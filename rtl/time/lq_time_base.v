@@ -51,6 +51,8 @@ module lq_time_base (
   localparam [29:0] NS_PER_SEC_30 = 30'd1000000000;
   localparam [31:0] NS_LESS_ONE_SEC = 32'd0 - NS_PER_SEC;
   localparam [31:0] NS_LESS_TWO_SEC = 32'd0 - {NS_PER_SEC[30:0], 1'b0};
+  localparam signed [32:0] LIM_ONE = 33'sd1000000000;
+  localparam signed [32:0] LIM_TWO = 33'sd2000000000;
 
   // step sequencer states
   localparam [2:0] SEQ_IDLE = 3'd0;
@@ -76,6 +78,10 @@ module lq_time_base (
   reg [31:0] inc_ns0_q;
   reg [31:0] inc_ns1_q;
   reg [31:0] inc_ns2_q;
+  reg signed [32:0] lim1_q;
+  reg signed [32:0] lim1_up_q;
+  reg signed [32:0] lim2_q;
+  reg signed [32:0] lim2_up_q;
   reg [47:0] inc_sec0_q;
   reg [47:0] inc_sec1_q;
   reg [47:0] inc_sec2_q;
@@ -99,15 +105,17 @@ module lq_time_base (
   wire frac_carry_next = frac_ahead[33] | (frac_ahead[32] & ~frac_sum[32]);
 
   // The third wrap candidate is needed only in a step cycle, where the
-  // offset can push the sum past 2 x 10^9.
-  // Bit 31 is the sign, and bit 30 is never set in a kept result
+  // offset can push the sum past 2 x 10^9. The wraps are decided by
+  // comparing the count with registered limits, one for each carry in,
+  // because the sign of a candidate sum comes too late for the seconds.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] ns_cand0 = {2'b00, ns_q} + inc_ns0_q + {31'd0, frac_carry_q};
   wire [31:0] ns_cand1 = {2'b00, ns_q} + inc_ns1_q + {31'd0, frac_carry_q};
   wire [31:0] ns_cand2 = {2'b00, ns_q} + inc_ns2_q + {31'd0, frac_carry_q};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire wrap_two = ~ns_cand2[31];
-  wire wrap_one = ~ns_cand1[31] & ~wrap_two;
+  wire signed [32:0] ns_signed = {3'b000, ns_q};
+  wire wrap_two = frac_carry_q ? (ns_signed >= lim2_up_q) : (ns_signed >= lim2_q);
+  wire wrap_one = ~wrap_two & (frac_carry_q ? (ns_signed >= lim1_up_q) : (ns_signed >= lim1_q));
 
   // seconds candidates, upper halves by carry select
   wire [24:0] sec_low0 = {1'b0, sec_q[23:0]} + {1'b0, inc_sec0_q[23:0]};
@@ -176,16 +184,22 @@ module lq_time_base (
   reg  [31:0] snap_ns_q;
   reg  [63:0] snap_sched_q;
   reg  [41:0] lag_q;
-  reg  [63:0] acc_q;
+  reg  [63:0] acc_sum_q;
+  reg  [63:0] acc_carry_q;
+  reg  [63:0] adj_q;
+  reg         adj_carry_q;
+  reg         off_carry_q;
   reg  [47:0] mul_word_q;
   reg  [29:0] mul_bits_q;
   reg  [47:0] sec_diff_q;
+  reg         sec_carry_q;
   reg  [31:0] ns_diff_q;
   reg  [47:0] off_sec_q;
   reg  [47:0] off_sec1_q;
   reg  [47:0] off_sec2_q;
   reg  [29:0] off_ns_q;
   reg  [63:0] off_sched_q;
+  reg  [63:0] step_off_q;
 
   wire        seq_start = (seq_state_q == SEQ_IDLE) & (cmd_step | cmd_set);
   wire        seq_apply = (seq_state_q == SEQ_APPLY);
@@ -202,6 +216,46 @@ module lq_time_base (
   // a trim that rides on the addend in the cycle before the set applies.
   wire [31:0] lag_ns = {{22{lag_q[41]}}, lag_q[41:32]};
 
+  // carry row of a carry-save add, shifted into place
+  function automatic [63:0] carry_row;
+    input [63:0] a;
+    input [63:0] b;
+    input [63:0] c;
+    begin
+      carry_row = {(a[62:0] & b[62:0]) | (a[62:0] & c[62:0]) | (b[62:0] & c[62:0]), 1'b0};
+    end
+  endfunction
+
+  // The product is kept in carry-save form, so no cycle of the sequence holds
+  // a 64-bit carry chain. The nanoseconds and the set's correction join as
+  // two more carry-save rows, and the offset is resolved in two 32-bit
+  // halves with a registered carry.
+  wire [63:0] mul_sum_in = {acc_sum_q[62:0], 1'b0};
+  wire [63:0] mul_carry_in = {acc_carry_q[62:0], 1'b0};
+  wire [63:0] mul_word = {16'd0, mul_word_q};
+  wire [63:0] mul_sum = mul_sum_in ^ mul_carry_in ^ mul_word;
+  wire [63:0] mul_carry = carry_row(mul_sum_in, mul_carry_in, mul_word);
+
+  // correction of a set, lag less the snapshot, in halves over the product
+  wire [32:0] adj_low = {1'b0, lag_ns} + {1'b0, ~snap_sched_q[31:0]} + 33'd1;
+  wire [31:0] adj_high = {32{lag_ns[31]}} + ~snap_sched_q[63:32] + {31'd0, adj_carry_q};
+
+  // seconds difference in halves over the product
+  wire [24:0] sec_low = {1'b0, op_sec_q[23:0]} + {1'b0, ~snap_sec_q[23:0]} + 25'd1;
+  wire [23:0] sec_high = op_sec_q[47:24] + ~snap_sec_q[47:24] + {23'd0, sec_carry_q};
+
+  // Nanoseconds first. A backward step negates the sum as ~s + ~c + 2.
+  wire [63:0] ns_row = {34'd0, op_ns_q};
+  wire [63:0] add_sum = acc_sum_q ^ acc_carry_q ^ ns_row;
+  wire [63:0] add_carry = carry_row(acc_sum_q, acc_carry_q, ns_row);
+  wire [63:0] fix_sum_in = op_back_q ? ~add_sum : add_sum;
+  wire [63:0] fix_carry_in = op_back_q ? ~add_carry : add_carry;
+  wire [63:0] fix_row = op_set_q ? adj_q : (op_back_q ? 64'd2 : 64'd0);
+  wire [63:0] fix_sum = fix_sum_in ^ fix_carry_in ^ fix_row;
+  wire [63:0] fix_carry = carry_row(fix_sum_in, fix_carry_in, fix_row);
+  wire [32:0] off_low = {1'b0, fix_sum[31:0]} + {1'b0, fix_carry[31:0]};
+  wire [31:0] off_high = acc_sum_q[63:32] + acc_carry_q[63:32] + {31'd0, off_carry_q};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_state_q   <= SEQ_IDLE;
@@ -215,18 +269,25 @@ module lq_time_base (
       snap_sched_q  <= 64'd0;
       lag_q         <= 42'd0;
       addend_trim_q <= 32'd0;
-      acc_q         <= 64'd0;
+      acc_sum_q     <= 64'd0;
+      acc_carry_q   <= 64'd0;
+      adj_q         <= 64'd0;
+      adj_carry_q   <= 1'b0;
+      off_carry_q   <= 1'b0;
       mul_word_q    <= 48'd0;
       mul_bits_q    <= 30'd0;
       sec_diff_q    <= 48'd0;
+      sec_carry_q   <= 1'b0;
       ns_diff_q     <= 32'd0;
       off_sec_q     <= 48'd0;
       off_sec1_q    <= 48'd0;
       off_sec2_q    <= 48'd0;
       off_ns_q      <= 30'd0;
       off_sched_q   <= 64'd0;
+      step_off_q    <= 64'd0;
     end else begin
       addend_trim_q <= 32'd0;
+      step_off_q    <= 64'd0;
 
       case (seq_state_q)
         SEQ_IDLE: begin
@@ -248,20 +309,25 @@ module lq_time_base (
           if (ns_carry) begin
             op_ns_q <= op_ns_q - NS_PER_SEC_30;
           end
-          op_sec_q     <= op_sec_norm;
-          snap_ns_q    <= snap_ns_q - lag_ns;
-          snap_sched_q <= snap_sched_q - {{32{lag_ns[31]}}, lag_ns};
-          acc_q        <= 64'd0;
-          mul_word_q   <= NS_PER_SEC[29] ? op_sec_norm : 48'd0;
-          mul_bits_q   <= {NS_PER_SEC[28:0], 1'b0};
-          seq_bit_q    <= 5'd29;
-          seq_state_q  <= SEQ_MUL;
+          op_sec_q    <= op_sec_norm;
+          snap_ns_q   <= snap_ns_q - lag_ns;
+          acc_sum_q   <= 64'd0;
+          acc_carry_q <= 64'd0;
+          mul_word_q  <= NS_PER_SEC[29] ? op_sec_norm : 48'd0;
+          mul_bits_q  <= {NS_PER_SEC[28:0], 1'b0};
+          seq_bit_q   <= 5'd29;
+          seq_state_q <= SEQ_MUL;
         end
 
         // Seconds x 10^9, one constant bit per cycle. The word to add is
-        // chosen a cycle ahead, to keep the bit select off the 64-bit add.
+        // chosen a cycle ahead, to keep the bit select off the product rows.
         SEQ_MUL: begin
-          acc_q      <= {acc_q[62:0], 1'b0} + {16'd0, mul_word_q};
+          acc_sum_q <= mul_sum;
+          acc_carry_q <= mul_carry;
+          {adj_carry_q, adj_q[31:0]} <= adj_low;
+          adj_q[63:32] <= adj_high;
+          {sec_carry_q, sec_diff_q[23:0]} <= sec_low;
+          sec_diff_q[47:24] <= sec_high;
           mul_word_q <= mul_bits_q[29] ? op_sec_q : 48'd0;
           mul_bits_q <= {mul_bits_q[28:0], 1'b0};
           if (seq_bit_q == 5'd0) begin
@@ -272,9 +338,10 @@ module lq_time_base (
         end
 
         SEQ_ADDNS: begin
-          acc_q      <= acc_q + {34'd0, op_ns_q};
-          sec_diff_q <= op_sec_q - snap_sec_q;
-          ns_diff_q  <= {2'b00, op_ns_q} - snap_ns_q;
+          {off_carry_q, off_sched_q[31:0]} <= off_low;
+          acc_sum_q[63:32] <= fix_sum[63:32];
+          acc_carry_q[63:32] <= fix_carry[63:32];
+          ns_diff_q <= {2'b00, op_ns_q} - snap_ns_q;
           if (op_set_q) begin
             addend_trim_q <= lag_q[31:0];
           end
@@ -284,8 +351,9 @@ module lq_time_base (
         // The seconds offset plus one and plus two are kept beside it for
         // the wrap candidates of the apply cycle.
         SEQ_FINAL: begin
+          off_sched_q[63:32] <= off_high;
+          step_off_q <= {off_high, off_sched_q[31:0]};
           if (op_set_q) begin
-            off_sched_q <= acc_q - snap_sched_q;
             if (ns_diff_q[31]) begin
               off_sec_q  <= sec_diff_q - 48'd1;
               off_sec1_q <= sec_diff_q;
@@ -298,7 +366,6 @@ module lq_time_base (
               off_ns_q   <= ns_diff_q[29:0];
             end
           end else if (op_back_q) begin
-            off_sched_q <= 64'd0 - acc_q;
             if (op_ns_q == 30'd0) begin
               off_sec_q  <= 48'd0 - op_sec_q;
               off_sec1_q <= 48'd1 - op_sec_q;
@@ -311,11 +378,10 @@ module lq_time_base (
               off_ns_q   <= NS_PER_SEC_30 - op_ns_q;
             end
           end else begin
-            off_sched_q <= acc_q;
-            off_sec_q   <= op_sec_q;
-            off_sec1_q  <= op_sec_q + 48'd1;
-            off_sec2_q  <= op_sec_q + 48'd2;
-            off_ns_q    <= op_ns_q;
+            off_sec_q  <= op_sec_q;
+            off_sec1_q <= op_sec_q + 48'd1;
+            off_sec2_q <= op_sec_q + 48'd2;
+            off_ns_q   <= op_ns_q;
           end
           seq_state_q <= SEQ_APPLY;
         end
@@ -343,6 +409,10 @@ module lq_time_base (
       inc_ns0_q   <= 32'd0;
       inc_ns1_q   <= NS_LESS_ONE_SEC;
       inc_ns2_q   <= NS_LESS_TWO_SEC;
+      lim1_q      <= LIM_ONE;
+      lim1_up_q   <= LIM_ONE - 33'sd1;
+      lim2_q      <= LIM_TWO;
+      lim2_up_q   <= LIM_TWO - 33'sd1;
       inc_sec0_q  <= 48'd0;
       inc_sec1_q  <= 48'd1;
       inc_sec2_q  <= 48'd2;
@@ -355,10 +425,14 @@ module lq_time_base (
       inc_ns0_q   <= inc_ns_base;
       inc_ns1_q   <= inc_ns_base + NS_LESS_ONE_SEC;
       inc_ns2_q   <= inc_ns_base + NS_LESS_TWO_SEC;
+      lim1_q      <= LIM_ONE - $signed({1'b0, inc_ns_base});
+      lim1_up_q   <= LIM_ONE - 33'sd1 - $signed({1'b0, inc_ns_base});
+      lim2_q      <= LIM_TWO - $signed({1'b0, inc_ns_base});
+      lim2_up_q   <= LIM_TWO - 33'sd1 - $signed({1'b0, inc_ns_base});
       inc_sec0_q  <= seq_apply ? off_sec_q : 48'd0;
       inc_sec1_q  <= seq_apply ? off_sec1_q : 48'd1;
       inc_sec2_q  <= seq_apply ? off_sec2_q : 48'd2;
-      inc_sched_q <= {55'd0, addend_eff_q[40:32]} + (seq_apply ? off_sched_q : 64'd0);
+      inc_sched_q <= {55'd0, addend_eff_q[40:32]} + step_off_q;
       inc_mono_q  <= addend_eff_q[40:32];
       inc_step_q  <= seq_apply;
       last_inc_q  <= {inc_mono_q, inc_frac_q};
@@ -409,12 +483,16 @@ module lq_time_base (
   reg slew_busy_q;
   reg slew_done_q;
 
-  // Both limited results are formed in parallel, so one 64-bit add and a
-  // select decide the next remaining offset.
+  // Both limited results are formed in parallel, and whether the offset
+  // exceeds the rate is decided by compares on its bits, so only the select
+  // waits for the 64-bit add.
   wire rem_neg = slew_rem_q[63];
   wire [63:0] rem_less_rate = slew_rem_q - {48'd0, slew_rate};
   wire [63:0] rem_more_rate = slew_rem_q + {48'd0, slew_rate};
-  wire rem_big = rem_neg ? rem_more_rate[63] : (~rem_less_rate[63] & (rem_less_rate != 64'd0));
+  wire [16:0] rate_room = 17'h10000 - {1'b0, slew_rate};
+  wire rem_pos_big = (slew_rem_q[62:16] != 47'd0) | (slew_rem_q[15:0] > slew_rate);
+  wire rem_neg_big = (slew_rem_q[62:16] != {47{1'b1}}) | ({1'b0, slew_rem_q[15:0]} < rate_room);
+  wire rem_big = rem_neg ? rem_neg_big : rem_pos_big;
   wire [16:0] rate_pos = {1'b0, slew_rate};
   wire [16:0] rate_neg = 17'd0 - rate_pos;
   wire [16:0] adj_next = rem_big ? (rem_neg ? rate_neg : rate_pos) : slew_rem_q[16:0];

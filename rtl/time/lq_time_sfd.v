@@ -45,6 +45,7 @@ module lq_time_sfd #(
   // ==========================================================================
   // Stage 1: move in sixteenths, rounded to nearest
   // ==========================================================================
+  // The seconds either side are formed here, so that stage 2 only selects.
   // The move holds the addend less the compensation plus half a nanosecond,
   // so the sum is the rounded time of the sampling edge.
   wire [ 6:0] lane_part = (USE_LANE != 0) ? lane_sixteenths(lane) : 7'd0;
@@ -58,6 +59,8 @@ module lq_time_sfd #(
 
   reg         s1_valid_q;
   reg  [47:0] s1_sec_q;
+  reg  [47:0] s1_sec_down_q;
+  reg  [47:0] s1_sec_up_q;
   reg  [31:0] s1_ns_q;
   reg  [31:0] s1_mono_q;
 
@@ -65,13 +68,17 @@ module lq_time_sfd #(
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s1_sec_q   <= 48'd0;
+      s1_sec_down_q <= 48'd0;
+      s1_sec_up_q <= 48'd0;
       s1_ns_q    <= 32'd0;
       s1_mono_q  <= 32'd0;
     end else begin
       s1_valid_q <= sfd;
       if (sfd) begin
-        s1_sec_q  <= time_sec;
-        s1_ns_q   <= ns_moved[35:4];
+        s1_sec_q <= time_sec;
+        s1_sec_down_q <= time_sec - 48'd1;
+        s1_sec_up_q <= time_sec + 48'd1;
+        s1_ns_q <= ns_moved[35:4];
         s1_mono_q <= mono_moved[35:4];
       end
     end
@@ -102,10 +109,10 @@ module lq_time_sfd #(
         s2_stamp_q[LQ_STAMP_MONO_LSB+:LQ_MONO_W] <= s1_mono_q;
         if (ns_borrow) begin
           s2_stamp_q[LQ_STAMP_NS_LSB+:LQ_NS_W]   <= ns_up[29:0];
-          s2_stamp_q[LQ_STAMP_SEC_LSB+:LQ_SEC_W] <= s1_sec_q - 48'd1;
+          s2_stamp_q[LQ_STAMP_SEC_LSB+:LQ_SEC_W] <= s1_sec_down_q;
         end else if (ns_carry) begin
           s2_stamp_q[LQ_STAMP_NS_LSB+:LQ_NS_W]   <= ns_down[29:0];
-          s2_stamp_q[LQ_STAMP_SEC_LSB+:LQ_SEC_W] <= s1_sec_q + 48'd1;
+          s2_stamp_q[LQ_STAMP_SEC_LSB+:LQ_SEC_W] <= s1_sec_up_q;
         end else begin
           s2_stamp_q[LQ_STAMP_NS_LSB+:LQ_NS_W]   <= s1_ns_q[29:0];
           s2_stamp_q[LQ_STAMP_SEC_LSB+:LQ_SEC_W] <= s1_sec_q;
