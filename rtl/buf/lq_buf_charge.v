@@ -126,7 +126,9 @@ module lq_buf_charge (
   reg [LQ_CCNT_W-1:0] e2_to_sh_q[0:NP-1];
 
   reg cfg_apply_q;
-  wire start_op = (pend_q != {NP{1'b0}}) && !e1_valid_q && !cfg_valid && !cfg_apply_q;
+  reg cfg_commit_q;
+  wire start_op = (pend_q != {NP{1'b0}}) && !e1_valid_q && !cfg_valid && !cfg_apply_q &&
+      !cfg_commit_q;
 
   integer p;
   reg [LQ_CCNT_W-1:0] sel_count;
@@ -212,45 +214,57 @@ module lq_buf_charge (
   // ==========================================================================
   // Reserve writes
   // ==========================================================================
+  // The old reserve is read in the request cycle, the difference is formed
+  // in the next, and the write lands in the third against the room of that
+  // cycle, so no table read and add share a cycle with the pool update.
   reg [LQ_CNT_W-1:0] cfg_old;
-  reg [LQ_CNT_W-1:0] cfg_old_room;
   always @(*) begin
-    cfg_old      = {LQ_CNT_W{1'b0}};
-    cfg_old_room = {LQ_CNT_W{1'b0}};
+    cfg_old = {LQ_CNT_W{1'b0}};
     for (q = 0; q < NQ; q = q + 1) begin
       if (cfg_queue == q[LQ_QUEUE_W-1:0]) begin
-        cfg_old      = res_q[q];
+        cfg_old = res_q[q];
+      end
+    end
+  end
+
+  reg [LQ_QUEUE_W-1:0] cfg_queue_q;
+  reg [LQ_CNT_W-1:0] cfg_value_q;
+  reg [LQ_CNT_W-1:0] cfg_old_q;
+  reg signed [POOL_W-1:0] cfg_delta_q;
+
+  reg [LQ_CNT_W-1:0] cfg_old_room;
+  always @(*) begin
+    cfg_old_room = {LQ_CNT_W{1'b0}};
+    for (q = 0; q < NQ; q = q + 1) begin
+      if (cfg_queue_q == q[LQ_QUEUE_W-1:0]) begin
         cfg_old_room = room_q[q];
       end
     end
   end
-  wire signed [POOL_W-1:0] cfg_delta = $signed(
-      {{(POOL_W - LQ_CNT_W) {1'b0}}, cfg_value}
-  ) - $signed(
-      {{(POOL_W - LQ_CNT_W) {1'b0}}, cfg_old}
-  );
   wire signed [POOL_W-1:0] cfg_room = $signed(
       {{(POOL_W - LQ_CNT_W) {1'b0}}, cfg_old_room}
-  ) + cfg_delta;
+  ) + cfg_delta_q;
 
-  // applied one cycle later, to keep the table read out of the pool update
-  reg [LQ_QUEUE_W-1:0] cfg_queue_q;
-  reg [LQ_CNT_W-1:0] cfg_value_q;
-  reg signed [POOL_W-1:0] cfg_delta_q;
-  reg [LQ_CNT_W-1:0] cfg_room_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_apply_q <= 1'b0;
-      cfg_queue_q <= {LQ_QUEUE_W{1'b0}};
-      cfg_value_q <= {LQ_CNT_W{1'b0}};
-      cfg_delta_q <= {POOL_W{1'b0}};
-      cfg_room_q  <= {LQ_CNT_W{1'b0}};
+      cfg_apply_q  <= 1'b0;
+      cfg_commit_q <= 1'b0;
+      cfg_queue_q  <= {LQ_QUEUE_W{1'b0}};
+      cfg_value_q  <= {LQ_CNT_W{1'b0}};
+      cfg_old_q    <= {LQ_CNT_W{1'b0}};
+      cfg_delta_q  <= {POOL_W{1'b0}};
     end else begin
-      cfg_apply_q <= cfg_valid;
-      cfg_queue_q <= cfg_queue;
-      cfg_value_q <= cfg_value;
-      cfg_delta_q <= cfg_delta;
-      cfg_room_q  <= cfg_room[POOL_W-1] ? {LQ_CNT_W{1'b0}} : cfg_room[LQ_CNT_W-1:0];
+      cfg_apply_q  <= cfg_valid;
+      cfg_commit_q <= cfg_apply_q;
+      if (cfg_valid) begin
+        cfg_queue_q <= cfg_queue;
+        cfg_value_q <= cfg_value;
+        cfg_old_q   <= cfg_old;
+      end
+      if (cfg_apply_q) begin
+        cfg_delta_q <= $signed({{(POOL_W - LQ_CNT_W) {1'b0}}, cfg_value_q}) -
+            $signed({{(POOL_W - LQ_CNT_W) {1'b0}}, cfg_old_q});
+      end
     end
   end
 
@@ -329,13 +343,13 @@ module lq_buf_charge (
           {{(POOL_W - SUM_W) {1'b0}}, applied_total}
       ) + $signed(
           {{(POOL_W - 5) {1'b0}}, rel_shared_total}
-      ) - (cfg_apply_q ? cfg_delta_q : {POOL_W{1'b0}});
+      ) - (cfg_commit_q ? cfg_delta_q : {POOL_W{1'b0}});
 
       // A reserve write moves the reserve by the difference; a queue using
       // more reserve than the new value keeps it until it drains.
-      if (cfg_apply_q) begin
+      if (cfg_commit_q) begin
         res_q[cfg_queue_q]  <= cfg_value_q;
-        room_q[cfg_queue_q] <= cfg_room_q;
+        room_q[cfg_queue_q] <= cfg_room[POOL_W-1] ? {LQ_CNT_W{1'b0}} : cfg_room[LQ_CNT_W-1:0];
       end
     end
   end
