@@ -79,25 +79,31 @@ module lq_tsel_shaper (
   reg [LVL_W-1:0] d_bucket_q;
   reg [LVL_W:0] d_over_q;
   reg [LVL_W-1:0] d_wait_q;
-  reg [31:0] d_wait_ns_q;
+  reg [23:0] d_avg_low_q;
+  reg [23:0] d_peak_low_q;
+  reg d_avg_carry_q;
+  reg d_peak_carry_q;
+  reg d_over_borrow_q;
 
-  wire [LVL_W-1:0] elapsed_fx = {d_elapsed_q, 16'd0};
-  wire [LVL_W-1:0] avg_now = level_avg_q[d_class_q];
-  wire [LVL_W-1:0] peak_now = level_peak_q[d_class_q];
-  // Level sums and the excess over the bucket are split at bit 24, the upper
-  // halves formed for both carries and chosen by the lower one.
+  // Drain: the elapsed time has no fraction, so the level's fraction stays
+  // and a negative upper difference empties the bucket.
+  wire [32:0] avg_drain = {1'b0, d_avg_q[47:16]} - {1'b0, d_elapsed_q};
+  wire [32:0] peak_drain = {1'b0, d_peak_q[47:16]} - {1'b0, d_elapsed_q};
+
+  // Level sums and the excess over the bucket take their lower and upper 24
+  // bits in consecutive stages with a registered carry. The lower excess is
+  // formed beside the upper sum for both outcomes of the saturation.
   wire [24:0] avg_low = {1'b0, d_avg_q[23:0]} + {1'b0, d_add_avg_q[23:0]};
-  wire [24:0] avg_high = {1'b0, d_avg_q[47:24]} + {1'b0, d_add_avg_q[47:24]};
-  wire [24:0] avg_high_up = {1'b0, d_avg_q[47:24]} + {1'b0, d_add_avg_q[47:24]} + 25'd1;
-  wire [LVL_W:0] avg_sum = {avg_low[24] ? avg_high_up : avg_high, avg_low[23:0]};
   wire [24:0] peak_low = {1'b0, d_peak_q[23:0]} + {1'b0, d_add_peak_q[23:0]};
-  wire [24:0] peak_high = {1'b0, d_peak_q[47:24]} + {1'b0, d_add_peak_q[47:24]};
-  wire [24:0] peak_high_up = {1'b0, d_peak_q[47:24]} + {1'b0, d_add_peak_q[47:24]} + 25'd1;
-  wire [LVL_W:0] peak_sum = {peak_low[24] ? peak_high_up : peak_high, peak_low[23:0]};
-  wire [24:0] over_low = {1'b0, d_avg_q[23:0]} - {1'b0, d_bucket_q[23:0]};
-  wire [24:0] over_high = {1'b0, d_avg_q[47:24]} - {1'b0, d_bucket_q[47:24]};
-  wire [24:0] over_high_down = {1'b0, d_avg_q[47:24]} - {1'b0, d_bucket_q[47:24]} - 25'd1;
-  wire [LVL_W:0] over_diff = {over_low[24] ? over_high_down : over_high, over_low[23:0]};
+  wire [24:0] avg_high = {1'b0, d_avg_q[47:24]} + {1'b0, d_add_avg_q[47:24]} +
+      {24'd0, d_avg_carry_q};
+  wire [24:0] peak_high = {1'b0, d_peak_q[47:24]} + {1'b0, d_add_peak_q[47:24]} +
+      {24'd0, d_peak_carry_q};
+  wire avg_full = avg_high[24] | avg_high[23];
+  wire peak_full = peak_high[24] | peak_high[23];
+  wire [24:0] over_low = {1'b0, d_avg_low_q} - {1'b0, d_bucket_q[23:0]};
+  wire [24:0] over_high = {1'b0, d_avg_q[47:24]} - {1'b0, d_bucket_q[47:24]} -
+      {24'd0, d_over_borrow_q};
 
   // background expiry sweep
   reg [2:0] sweep_q;
@@ -115,38 +121,42 @@ module lq_tsel_shaper (
         last_q[k]       <= 32'd0;
         due_q[k]        <= 32'd0;
       end
-      expired_q    <= 8'hFF;
-      busy_q       <= 8'h00;
-      b_idx_q      <= 3'd0;
-      b_idx_d_q    <= 3'd0;
-      b_idx_p_q    <= 3'd0;
-      b_valid_q    <= 1'b0;
-      b_valid_p_q  <= 1'b0;
-      b_burst_q    <= 16'd0;
-      b_diff_q     <= 32'd0;
-      b_prod_lo_q  <= 32'd0;
-      b_prod_hi_q  <= 32'd0;
-      stage_q      <= 7'd0;
-      d_class_q    <= 3'd0;
-      d_bytes_q    <= 12'd0;
-      d_now_q      <= 32'd0;
-      d_elapsed_q  <= 32'd0;
-      d_fresh_q    <= 1'b0;
-      d_ta_q       <= 32'd0;
-      d_tp_q       <= 32'd0;
-      d_avg_lo_q   <= 28'd0;
-      d_avg_hi_q   <= 28'd0;
-      d_peak_lo_q  <= 28'd0;
-      d_peak_hi_q  <= 28'd0;
-      d_add_avg_q  <= {LVL_W{1'b0}};
-      d_add_peak_q <= {LVL_W{1'b0}};
-      d_avg_q      <= {LVL_W{1'b0}};
-      d_peak_q     <= {LVL_W{1'b0}};
-      d_bucket_q   <= {LVL_W{1'b0}};
-      d_over_q     <= {(LVL_W + 1) {1'b0}};
-      d_wait_q     <= {LVL_W{1'b0}};
-      d_wait_ns_q  <= 32'd0;
-      sweep_q      <= 3'd0;
+      expired_q       <= 8'hFF;
+      busy_q          <= 8'h00;
+      b_idx_q         <= 3'd0;
+      b_idx_d_q       <= 3'd0;
+      b_idx_p_q       <= 3'd0;
+      b_valid_q       <= 1'b0;
+      b_valid_p_q     <= 1'b0;
+      b_burst_q       <= 16'd0;
+      b_diff_q        <= 32'd0;
+      b_prod_lo_q     <= 32'd0;
+      b_prod_hi_q     <= 32'd0;
+      stage_q         <= 7'd0;
+      d_class_q       <= 3'd0;
+      d_bytes_q       <= 12'd0;
+      d_now_q         <= 32'd0;
+      d_elapsed_q     <= 32'd0;
+      d_fresh_q       <= 1'b0;
+      d_ta_q          <= 32'd0;
+      d_tp_q          <= 32'd0;
+      d_avg_lo_q      <= 28'd0;
+      d_avg_hi_q      <= 28'd0;
+      d_peak_lo_q     <= 28'd0;
+      d_peak_hi_q     <= 28'd0;
+      d_add_avg_q     <= {LVL_W{1'b0}};
+      d_add_peak_q    <= {LVL_W{1'b0}};
+      d_avg_q         <= {LVL_W{1'b0}};
+      d_peak_q        <= {LVL_W{1'b0}};
+      d_bucket_q      <= {LVL_W{1'b0}};
+      d_over_q        <= {(LVL_W + 1) {1'b0}};
+      d_wait_q        <= {LVL_W{1'b0}};
+      d_avg_low_q     <= 24'd0;
+      d_peak_low_q    <= 24'd0;
+      d_avg_carry_q   <= 1'b0;
+      d_peak_carry_q  <= 1'b0;
+      d_over_borrow_q <= 1'b0;
+      sweep_q         <= 3'd0;
     end else begin
       // ----------------------------------------------------------------------
       // Bucket size
@@ -187,6 +197,8 @@ module lq_tsel_shaper (
       if (stage_q[0]) begin
         d_elapsed_q <= d_now_q - last_q[d_class_q];
         d_fresh_q   <= expired_q[d_class_q];
+        d_avg_q     <= level_avg_q[d_class_q];
+        d_peak_q    <= level_peak_q[d_class_q];
         d_avg_lo_q  <= d_bytes_q * d_ta_q[15:0];
         d_avg_hi_q  <= d_bytes_q * d_ta_q[31:16];
         d_peak_lo_q <= d_bytes_q * d_tp_q[15:0];
@@ -195,21 +207,28 @@ module lq_tsel_shaper (
       if (stage_q[1]) begin
         d_add_avg_q <= {20'd0, d_avg_lo_q} + {4'd0, d_avg_hi_q, 16'd0};
         d_add_peak_q <= {20'd0, d_peak_lo_q} + {4'd0, d_peak_hi_q, 16'd0};
-        d_avg_q <= (d_fresh_q || elapsed_fx >= avg_now) ? {LVL_W{1'b0}} : avg_now - elapsed_fx;
-        d_peak_q <= (d_fresh_q || elapsed_fx >= peak_now) ? {LVL_W{1'b0}} : peak_now - elapsed_fx;
+        d_avg_q <= (d_fresh_q || avg_drain[32]) ? {LVL_W{1'b0}} : {avg_drain[31:0], d_avg_q[15:0]};
+        d_peak_q <= (d_fresh_q || peak_drain[32]) ? {LVL_W{1'b0}} :
+            {peak_drain[31:0], d_peak_q[15:0]};
         d_bucket_q <= bucket_q[d_class_q];
       end
       if (stage_q[2]) begin
-        d_avg_q  <= avg_sum[LVL_W] || avg_sum[LVL_W-1] ? LVL_MAX : avg_sum[LVL_W-1:0];
-        d_peak_q <= peak_sum[LVL_W] || peak_sum[LVL_W-1] ? LVL_MAX : peak_sum[LVL_W-1:0];
+        {d_avg_carry_q, d_avg_low_q}   <= avg_low;
+        {d_peak_carry_q, d_peak_low_q} <= peak_low;
       end
 
-      // Excess over the bucket, compare and round up each take a stage to
-      // keep the 48-bit subtract, compare and add apart at 333 MHz
+      // A level over 2^47 - 1 saturates, and its lower excess is then the
+      // complement of the bucket's lower half, with no borrow
       if (stage_q[3]) begin
-        d_over_q <= over_diff;
+        d_avg_q <= avg_full ? LVL_MAX : {avg_high[23:0], d_avg_low_q};
+        d_peak_q <= peak_full ? LVL_MAX : {peak_high[23:0], d_peak_low_q};
+        d_over_q[23:0] <= avg_full ? ~d_bucket_q[23:0] : over_low[23:0];
+        d_over_borrow_q <= !avg_full && over_low[24];
       end
       if (stage_q[4]) begin
+        d_over_q[LVL_W:24] <= over_high;
+      end
+      if (stage_q[5]) begin
         // wait = max(0, X_avg - B, X_peak), the peak bucket having no slack
         if (!d_over_q[LVL_W] && d_over_q[LVL_W-1:0] > d_peak_q) begin
           d_wait_q <= d_over_q[LVL_W-1:0];
@@ -217,14 +236,12 @@ module lq_tsel_shaper (
           d_wait_q <= d_peak_q;
         end
       end
-      if (stage_q[5]) begin
-        d_wait_ns_q <= d_wait_q[47:16] + {31'd0, (d_wait_q[15:0] != 16'd0)};
-      end
       if (stage_q[6]) begin
         level_avg_q[d_class_q]  <= d_avg_q;
         level_peak_q[d_class_q] <= d_peak_q;
         last_q[d_class_q]       <= d_now_q;
-        due_q[d_class_q]        <= d_now_q + d_wait_ns_q;
+        // the wait rounded up to whole ns, as a carry in
+        due_q[d_class_q]        <= d_now_q + d_wait_q[47:16] + {31'd0, (d_wait_q[15:0] != 16'd0)};
         expired_q[d_class_q]    <= 1'b0;
         busy_q[d_class_q]       <= 1'b0;
       end
