@@ -218,11 +218,11 @@ module lq_time_base (
 
   // carry row of a carry-save add, shifted into place
   function automatic [63:0] carry_row;
-    input [63:0] a;
-    input [63:0] b;
-    input [63:0] c;
+    input [62:0] a;
+    input [62:0] b;
+    input [62:0] c;
     begin
-      carry_row = {(a[62:0] & b[62:0]) | (a[62:0] & c[62:0]) | (b[62:0] & c[62:0]), 1'b0};
+      carry_row = {(a & b) | (a & c) | (b & c), 1'b0};
     end
   endfunction
 
@@ -234,7 +234,7 @@ module lq_time_base (
   wire [63:0] mul_carry_in = {acc_carry_q[62:0], 1'b0};
   wire [63:0] mul_word = {16'd0, mul_word_q};
   wire [63:0] mul_sum = mul_sum_in ^ mul_carry_in ^ mul_word;
-  wire [63:0] mul_carry = carry_row(mul_sum_in, mul_carry_in, mul_word);
+  wire [63:0] mul_carry = carry_row(mul_sum_in[62:0], mul_carry_in[62:0], mul_word[62:0]);
 
   // correction of a set, lag less the snapshot, in halves over the product
   wire [32:0] adj_low = {1'b0, lag_ns} + {1'b0, ~snap_sched_q[31:0]} + 33'd1;
@@ -247,12 +247,12 @@ module lq_time_base (
   // Nanoseconds first. A backward step negates the sum as ~s + ~c + 2.
   wire [63:0] ns_row = {34'd0, op_ns_q};
   wire [63:0] add_sum = acc_sum_q ^ acc_carry_q ^ ns_row;
-  wire [63:0] add_carry = carry_row(acc_sum_q, acc_carry_q, ns_row);
+  wire [63:0] add_carry = carry_row(acc_sum_q[62:0], acc_carry_q[62:0], ns_row[62:0]);
   wire [63:0] fix_sum_in = op_back_q ? ~add_sum : add_sum;
   wire [63:0] fix_carry_in = op_back_q ? ~add_carry : add_carry;
   wire [63:0] fix_row = op_set_q ? adj_q : (op_back_q ? 64'd2 : 64'd0);
   wire [63:0] fix_sum = fix_sum_in ^ fix_carry_in ^ fix_row;
-  wire [63:0] fix_carry = carry_row(fix_sum_in, fix_carry_in, fix_row);
+  wire [63:0] fix_carry = carry_row(fix_sum_in[62:0], fix_carry_in[62:0], fix_row[62:0]);
   wire [32:0] off_low = {1'b0, fix_sum[31:0]} + {1'b0, fix_carry[31:0]};
   wire [31:0] off_high = acc_sum_q[63:32] + acc_carry_q[63:32] + {31'd0, off_carry_q};
 
