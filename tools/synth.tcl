@@ -2,7 +2,8 @@
 # synth.tcl : gatesyn script for the whole switch on ASAP7
 # ============================================================================
 # Arguments: file list, SDC, output folder, then NAME=VALUE top parameters.
-# The cell libraries come from LQ_SYNTH_LIBS, the macros' last.
+# The cell libraries come from LQ_SYNTH_LIBS, the macros' last. LQ_SYNTH_TOP
+# names another top for a unit run (lq_top if unset).
 
 set filelist [lindex $argv 0]
 set sdc      [lindex $argv 1]
@@ -47,7 +48,8 @@ lassign [read_file_list $filelist] sources folders
 # cycle, which no single-port macro can serve.
 set_memory_limit 16384
 
-set options [list -top lq_top -define LQ_ASAP7_MACROS=1]
+set top [expr {[info exists ::env(LQ_SYNTH_TOP)] ? $::env(LQ_SYNTH_TOP) : "lq_top"}]
+set options [list -top $top -define LQ_ASAP7_MACROS=1]
 foreach folder $folders {
   lappend options -include $folder
 }
@@ -66,6 +68,7 @@ synthesize
 report_results                          > $out_dir/results.txt
 report_estimate -path_count 4           > $out_dir/estimate.txt
 report_checks -path_count 1000 -format end > $out_dir/worst_endpoints.txt
+report_checks -slack_max 0 -path_count 200000 -format end > $out_dir/failing_endpoints.txt
 report_checks -path_count 10            > $out_dir/worst_paths.txt
 
 set clock_file [open $out_dir/clock_slack.txt w]

@@ -12,7 +12,7 @@ SYNTH_LIBS     := $(foreach kind,$(SYNTH_CELLS),$(wildcard $(SYNTH_LIB_DIR)/asap
 SYNTH_THREADS  ?= 4
 SHELL          := /bin/bash
 
-.PHONY: synth synth-default synth-reduced
+.PHONY: synth synth-default synth-reduced synth-unit
 
 synth: synth-default synth-reduced
 
@@ -25,4 +25,23 @@ synth-default synth-reduced: synth-%:
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 \
 	  || { echo "FAIL   synth $*: see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
 	@python3 tools/synth_summary.py $(SYNTH_DIR)/$* | tee $(SYNTH_DIR)/$*/summary.txt; \
+	  exit $${PIPESTATUS[0]}
+
+# One unit on its own, from the same script and SDC: make synth-unit
+# UNIT=lq_tsel UNIT_PARAMS="LQ_HAS_CBS=1". Only paths between the unit's own
+# registers are timed, because the SDC names the ports of lq_top. UNIT_TAG
+# keeps runs of one unit with other parameters apart.
+UNIT          ?= lq_tsel
+UNIT_PARAMS   ?=
+UNIT_TAG      ?= $(UNIT)
+UNIT_DIR      := $(SYNTH_DIR)/unit-$(UNIT_TAG)
+
+synth-unit:
+	@mkdir -p $(UNIT_DIR)
+	@test -n "$(FLOW_HOME)" || { echo "FAIL   synth $(UNIT): FLOW_HOME is not set"; exit 1; }
+	@LQ_SYNTH_LIBS="$(SYNTH_LIBS)" LQ_SYNTH_THREADS=$(SYNTH_THREADS) LQ_SYNTH_TOP=$(UNIT) \
+	  gatesyn --run-record $(UNIT_DIR)/record.json tools/synth.tcl rtl/lq_rtl.f syn/lq_top.sdc \
+	  $(UNIT_DIR) $(UNIT_PARAMS) > $(UNIT_DIR)/synth.log 2>&1 \
+	  || { echo "FAIL   synth $(UNIT): see $(UNIT_DIR)/synth.log"; exit 1; }
+	@python3 tools/synth_summary.py $(UNIT_DIR) | tee $(UNIT_DIR)/summary.txt; \
 	  exit $${PIPESTATUS[0]}
