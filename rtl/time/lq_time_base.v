@@ -191,8 +191,14 @@ module lq_time_base (
   reg         off_carry_q;
   reg  [47:0] mul_word_q;
   reg  [29:0] mul_bits_q;
-  reg  [47:0] sec_diff_q;
+  reg  [47:0] sec_base_q;
   reg         sec_carry_q;
+  reg  [47:0] sec_less_q;
+  reg  [47:0] sec_more_q;
+  reg  [47:0] sec_more2_q;
+  reg         less_carry_q;
+  reg         more_carry_q;
+  reg         more2_carry_q;
   reg  [31:0] ns_diff_q;
   reg  [47:0] off_sec_q;
   reg  [47:0] off_sec1_q;
@@ -240,9 +246,19 @@ module lq_time_base (
   wire [32:0] adj_low = {1'b0, lag_ns} + {1'b0, ~snap_sched_q[31:0]} + 33'd1;
   wire [31:0] adj_high = {32{lag_ns[31]}} + ~snap_sched_q[63:32] + {31'd0, adj_carry_q};
 
-  // seconds difference in halves over the product
-  wire [24:0] sec_low = {1'b0, op_sec_q[23:0]} + {1'b0, ~snap_sec_q[23:0]} + 25'd1;
-  wire [23:0] sec_high = op_sec_q[47:24] + ~snap_sec_q[47:24] + {23'd0, sec_carry_q};
+  // Seconds offset and its neighbours, in halves over the product: the
+  // operand less the snapshot for a set, its negative for a backward step,
+  // the operand itself for a forward step
+  wire [47:0] sec_a = op_back_q ? ~op_sec_q : op_sec_q;
+  wire [47:0] sec_b = op_set_q ? ~snap_sec_q : 48'd0;
+  wire [24:0] sec_low = {1'b0, sec_a[23:0]} + {1'b0, sec_b[23:0]} + {24'd0, op_set_q | op_back_q};
+  wire [23:0] sec_high = sec_a[47:24] + sec_b[47:24] + {23'd0, sec_carry_q};
+  wire [24:0] less_low = {1'b0, sec_base_q[23:0]} + 25'hFFFFFF;
+  wire [23:0] less_high = sec_base_q[47:24] + 24'hFFFFFF + {23'd0, less_carry_q};
+  wire [24:0] more_low = {1'b0, sec_base_q[23:0]} + 25'd1;
+  wire [23:0] more_high = sec_base_q[47:24] + {23'd0, more_carry_q};
+  wire [24:0] more2_low = {1'b0, sec_base_q[23:0]} + 25'd2;
+  wire [23:0] more2_high = sec_base_q[47:24] + {23'd0, more2_carry_q};
 
   // Nanoseconds first. A backward step negates the sum as ~s + ~c + 2.
   wire [63:0] ns_row = {34'd0, op_ns_q};
@@ -276,8 +292,14 @@ module lq_time_base (
       off_carry_q   <= 1'b0;
       mul_word_q    <= 48'd0;
       mul_bits_q    <= 30'd0;
-      sec_diff_q    <= 48'd0;
+      sec_base_q    <= 48'd0;
       sec_carry_q   <= 1'b0;
+      sec_less_q    <= 48'd0;
+      sec_more_q    <= 48'd0;
+      sec_more2_q   <= 48'd0;
+      less_carry_q  <= 1'b0;
+      more_carry_q  <= 1'b0;
+      more2_carry_q <= 1'b0;
       ns_diff_q     <= 32'd0;
       off_sec_q     <= 48'd0;
       off_sec1_q    <= 48'd0;
@@ -326,8 +348,14 @@ module lq_time_base (
           acc_carry_q <= mul_carry;
           {adj_carry_q, adj_q[31:0]} <= adj_low;
           adj_q[63:32] <= adj_high;
-          {sec_carry_q, sec_diff_q[23:0]} <= sec_low;
-          sec_diff_q[47:24] <= sec_high;
+          {sec_carry_q, sec_base_q[23:0]} <= sec_low;
+          sec_base_q[47:24] <= sec_high;
+          {less_carry_q, sec_less_q[23:0]} <= less_low;
+          sec_less_q[47:24] <= less_high;
+          {more_carry_q, sec_more_q[23:0]} <= more_low;
+          sec_more_q[47:24] <= more_high;
+          {more2_carry_q, sec_more2_q[23:0]} <= more2_low;
+          sec_more2_q[47:24] <= more2_high;
           mul_word_q <= mul_bits_q[29] ? op_sec_q : 48'd0;
           mul_bits_q <= {mul_bits_q[28:0], 1'b0};
           if (seq_bit_q == 5'd0) begin
@@ -355,32 +383,32 @@ module lq_time_base (
           step_off_q <= {off_high, off_sched_q[31:0]};
           if (op_set_q) begin
             if (ns_diff_q[31]) begin
-              off_sec_q  <= sec_diff_q - 48'd1;
-              off_sec1_q <= sec_diff_q;
-              off_sec2_q <= sec_diff_q + 48'd1;
+              off_sec_q  <= sec_less_q;
+              off_sec1_q <= sec_base_q;
+              off_sec2_q <= sec_more_q;
               off_ns_q   <= ns_diff_fixed[29:0];
             end else begin
-              off_sec_q  <= sec_diff_q;
-              off_sec1_q <= sec_diff_q + 48'd1;
-              off_sec2_q <= sec_diff_q + 48'd2;
+              off_sec_q  <= sec_base_q;
+              off_sec1_q <= sec_more_q;
+              off_sec2_q <= sec_more2_q;
               off_ns_q   <= ns_diff_q[29:0];
             end
           end else if (op_back_q) begin
             if (op_ns_q == 30'd0) begin
-              off_sec_q  <= 48'd0 - op_sec_q;
-              off_sec1_q <= 48'd1 - op_sec_q;
-              off_sec2_q <= 48'd2 - op_sec_q;
+              off_sec_q  <= sec_base_q;
+              off_sec1_q <= sec_more_q;
+              off_sec2_q <= sec_more2_q;
               off_ns_q   <= 30'd0;
             end else begin
-              off_sec_q  <= ~op_sec_q;
-              off_sec1_q <= 48'd0 - op_sec_q;
-              off_sec2_q <= 48'd1 - op_sec_q;
+              off_sec_q  <= sec_less_q;
+              off_sec1_q <= sec_base_q;
+              off_sec2_q <= sec_more_q;
               off_ns_q   <= NS_PER_SEC_30 - op_ns_q;
             end
           end else begin
-            off_sec_q  <= op_sec_q;
-            off_sec1_q <= op_sec_q + 48'd1;
-            off_sec2_q <= op_sec_q + 48'd2;
+            off_sec_q  <= sec_base_q;
+            off_sec1_q <= sec_more_q;
+            off_sec2_q <= sec_more2_q;
             off_ns_q   <= op_ns_q;
           end
           seq_state_q <= SEQ_APPLY;
