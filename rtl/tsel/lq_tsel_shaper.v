@@ -68,12 +68,12 @@ module lq_tsel_shaper (
   reg d_fresh_q;
   reg [31:0] d_ta_q;
   reg [31:0] d_tp_q;
+  reg [19:0] d_avg_part_q[0:3];
+  reg [19:0] d_peak_part_q[0:3];
   reg [27:0] d_avg_lo_q;
   reg [27:0] d_avg_hi_q;
   reg [27:0] d_peak_lo_q;
   reg [27:0] d_peak_hi_q;
-  reg [LVL_W-1:0] d_add_avg_q;
-  reg [LVL_W-1:0] d_add_peak_q;
   reg [LVL_W-1:0] d_avg_q;
   reg [LVL_W-1:0] d_peak_q;
   reg [LVL_W-1:0] d_bucket_q;
@@ -81,8 +81,8 @@ module lq_tsel_shaper (
   reg [LVL_W-1:0] d_wait_q;
   reg [23:0] d_avg_low_q;
   reg [23:0] d_peak_low_q;
-  reg d_avg_carry_q;
-  reg d_peak_carry_q;
+  reg [1:0] d_avg_carry_q;
+  reg [1:0] d_peak_carry_q;
   reg d_over_borrow_q;
 
   // Drain: the elapsed time has no fraction, so the level's fraction stays
@@ -93,12 +93,16 @@ module lq_tsel_shaper (
   // Level sums and the excess over the bucket take their lower and upper 24
   // bits in consecutive stages with a registered carry. The lower excess is
   // formed beside the upper sum for both outcomes of the saturation.
-  wire [24:0] avg_low = {1'b0, d_avg_q[23:0]} + {1'b0, d_add_avg_q[23:0]};
-  wire [24:0] peak_low = {1'b0, d_peak_q[23:0]} + {1'b0, d_add_peak_q[23:0]};
-  wire [24:0] avg_high = {1'b0, d_avg_q[47:24]} + {1'b0, d_add_avg_q[47:24]} +
-      {24'd0, d_avg_carry_q};
-  wire [24:0] peak_high = {1'b0, d_peak_q[47:24]} + {1'b0, d_add_peak_q[47:24]} +
-      {24'd0, d_peak_carry_q};
+  // The charge L x T is the two 28-bit halves of the product, the upper one
+  // 16 bits up, and joins the level as two rows.
+  wire [25:0] avg_low = {2'b00, d_avg_q[23:0]} + {2'b00, d_avg_lo_q[23:0]} +
+      {2'b00, d_avg_hi_q[7:0], 16'd0};
+  wire [25:0] peak_low = {2'b00, d_peak_q[23:0]} + {2'b00, d_peak_lo_q[23:0]} +
+      {2'b00, d_peak_hi_q[7:0], 16'd0};
+  wire [24:0] avg_high = {1'b0, d_avg_q[47:24]} + {21'd0, d_avg_lo_q[27:24]} +
+      {5'd0, d_avg_hi_q[27:8]} + {23'd0, d_avg_carry_q};
+  wire [24:0] peak_high = {1'b0, d_peak_q[47:24]} + {21'd0, d_peak_lo_q[27:24]} +
+      {5'd0, d_peak_hi_q[27:8]} + {23'd0, d_peak_carry_q};
   wire avg_full = avg_high[24] | avg_high[23];
   wire peak_full = peak_high[24] | peak_high[23];
   wire [24:0] over_low = {1'b0, d_avg_low_q} - {1'b0, d_bucket_q[23:0]};
@@ -121,31 +125,33 @@ module lq_tsel_shaper (
         last_q[k]       <= 32'd0;
         due_q[k]        <= 32'd0;
       end
-      expired_q       <= 8'hFF;
-      busy_q          <= 8'h00;
-      b_idx_q         <= 3'd0;
-      b_idx_d_q       <= 3'd0;
-      b_idx_p_q       <= 3'd0;
-      b_valid_q       <= 1'b0;
-      b_valid_p_q     <= 1'b0;
-      b_burst_q       <= 16'd0;
-      b_diff_q        <= 32'd0;
-      b_prod_lo_q     <= 32'd0;
-      b_prod_hi_q     <= 32'd0;
-      stage_q         <= 7'd0;
-      d_class_q       <= 3'd0;
-      d_bytes_q       <= 12'd0;
-      d_now_q         <= 32'd0;
-      d_elapsed_q     <= 32'd0;
-      d_fresh_q       <= 1'b0;
-      d_ta_q          <= 32'd0;
-      d_tp_q          <= 32'd0;
+      expired_q   <= 8'hFF;
+      busy_q      <= 8'h00;
+      b_idx_q     <= 3'd0;
+      b_idx_d_q   <= 3'd0;
+      b_idx_p_q   <= 3'd0;
+      b_valid_q   <= 1'b0;
+      b_valid_p_q <= 1'b0;
+      b_burst_q   <= 16'd0;
+      b_diff_q    <= 32'd0;
+      b_prod_lo_q <= 32'd0;
+      b_prod_hi_q <= 32'd0;
+      stage_q     <= 7'd0;
+      d_class_q   <= 3'd0;
+      d_bytes_q   <= 12'd0;
+      d_now_q     <= 32'd0;
+      d_elapsed_q <= 32'd0;
+      d_fresh_q   <= 1'b0;
+      d_ta_q      <= 32'd0;
+      d_tp_q      <= 32'd0;
+      for (k = 0; k < 4; k = k + 1) begin
+        d_avg_part_q[k]  <= 20'd0;
+        d_peak_part_q[k] <= 20'd0;
+      end
       d_avg_lo_q      <= 28'd0;
       d_avg_hi_q      <= 28'd0;
       d_peak_lo_q     <= 28'd0;
       d_peak_hi_q     <= 28'd0;
-      d_add_avg_q     <= {LVL_W{1'b0}};
-      d_add_peak_q    <= {LVL_W{1'b0}};
       d_avg_q         <= {LVL_W{1'b0}};
       d_peak_q        <= {LVL_W{1'b0}};
       d_bucket_q      <= {LVL_W{1'b0}};
@@ -153,8 +159,8 @@ module lq_tsel_shaper (
       d_wait_q        <= {LVL_W{1'b0}};
       d_avg_low_q     <= 24'd0;
       d_peak_low_q    <= 24'd0;
-      d_avg_carry_q   <= 1'b0;
-      d_peak_carry_q  <= 1'b0;
+      d_avg_carry_q   <= 2'd0;
+      d_peak_carry_q  <= 2'd0;
       d_over_borrow_q <= 1'b0;
       sweep_q         <= 3'd0;
     end else begin
@@ -193,20 +199,22 @@ module lq_tsel_shaper (
         busy_q[dep_class] <= 1'b1;
       end
 
-      // length products in 16-bit halves, summed a stage later
+      // length products in 8-bit quarters, summed into halves a stage later
       if (stage_q[0]) begin
         d_elapsed_q <= d_now_q - last_q[d_class_q];
         d_fresh_q   <= expired_q[d_class_q];
         d_avg_q     <= level_avg_q[d_class_q];
         d_peak_q    <= level_peak_q[d_class_q];
-        d_avg_lo_q  <= d_bytes_q * d_ta_q[15:0];
-        d_avg_hi_q  <= d_bytes_q * d_ta_q[31:16];
-        d_peak_lo_q <= d_bytes_q * d_tp_q[15:0];
-        d_peak_hi_q <= d_bytes_q * d_tp_q[31:16];
+        for (k = 0; k < 4; k = k + 1) begin
+          d_avg_part_q[k]  <= d_bytes_q * d_ta_q[k*8+:8];
+          d_peak_part_q[k] <= d_bytes_q * d_tp_q[k*8+:8];
+        end
       end
       if (stage_q[1]) begin
-        d_add_avg_q <= {20'd0, d_avg_lo_q} + {4'd0, d_avg_hi_q, 16'd0};
-        d_add_peak_q <= {20'd0, d_peak_lo_q} + {4'd0, d_peak_hi_q, 16'd0};
+        d_avg_lo_q <= {8'd0, d_avg_part_q[0]} + {d_avg_part_q[1], 8'd0};
+        d_avg_hi_q <= {8'd0, d_avg_part_q[2]} + {d_avg_part_q[3], 8'd0};
+        d_peak_lo_q <= {8'd0, d_peak_part_q[0]} + {d_peak_part_q[1], 8'd0};
+        d_peak_hi_q <= {8'd0, d_peak_part_q[2]} + {d_peak_part_q[3], 8'd0};
         d_avg_q <= (d_fresh_q || avg_drain[32]) ? {LVL_W{1'b0}} : {avg_drain[31:0], d_avg_q[15:0]};
         d_peak_q <= (d_fresh_q || peak_drain[32]) ? {LVL_W{1'b0}} :
             {peak_drain[31:0], d_peak_q[15:0]};
