@@ -844,3 +844,291 @@ kill.
 eqy's partitioned check was tried first for M20. It needs the pick left
 unmatched, and its partitions then lose the register correspondence, so
 the Yosys equivalence commands that eqy is built on are used directly.
+
+9 Timing
+========
+
+The constraints of ``syn/lq_top.sdc`` set the core clock to 3,000 ps
+(333 MHz), every GMII clock to 8,000 ps and every XGMII clock to 6,400 ps.
+Every pair of clocks is asynchronous, because each crossing is a gray-pointer
+FIFO or a toggle synchronizer behind its guard, and the reset and event
+inputs are false paths, because they pass synchronizers. No other exception
+is set. ``make synth`` synthesizes both shipped builds with the ASAP7
+slow-corner (SS) RVT cells and times the netlist with ideal clocks and wires
+estimated from fan-out, before any buffering or repair (Tools of the flow,
+section 4).
+
+9.1 Arithmetic in one core cycle
+--------------------------------
+
+In these runs a 32-bit add took about 1.8 ns as a ripple of full adders, a
+32-bit compare about 0.8 ns, and a carry-select adder written in the RTL was
+built as one chain. The core logic is therefore pipelined to these rules:
+
+- no add or subtract over 32 bits in one cycle, and none whose operand is
+  picked by a state decode or a wide select in the same cycle;
+- a wider sum is split into halves with a registered carry, or kept as a
+  sum row and a carry row until it is resolved in halves;
+- a decision on a sum compares a register with a limit formed a cycle
+  earlier instead of waiting for the sign of the sum;
+- a test against the smaller of two results compares with both.
+
+9.2 Changes for the core clock
+------------------------------
+
+The paths below were changed for the core clock. None of them adds a cycle
+to the latency budget, the selection lead, the launch arithmetic or the
+shaper update of the specification, and a step or set still applies in the
+36th cycle after its request cycle.
+
+.. list-table:: Core clock changes
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Path
+     - Change
+     - Cycles
+   * - window room of ``lq_tsel_queue`` (``w3_room``)
+     - The room after the window's open and the room after the base are
+       formed side by side, and the choice compares the need with both,
+       because the room after the later start is the smaller of the two.
+     - none
+   * - level sums, excess and products of ``lq_tsel_shaper``
+     - The level is read in the first stage, the drain is one 32-bit
+       subtract, the products are taken in 8-bit quarters, the sums and the
+       excess run in 24-bit halves with a registered carry, and the wait's
+       round-up rides on the due-time add as a carry in.
+     - none (seven stages)
+   * - step and set sequencer of ``lq_time_base``
+     - The product is kept as a sum and a carry row, the nanoseconds and a
+       set's correction join as two more rows, and the offset is resolved in
+       two 32-bit halves. The seconds offset and its neighbours are formed in
+       halves while the product runs.
+     - none
+   * - seconds and slew of ``lq_time_base``
+     - The nanosecond wraps compare the count with registered limits, and
+       the slew limit is decided by compares on the remaining offset.
+     - none
+   * - stamp seconds of ``lq_time_sfd``
+     - The seconds either side of the stamp are formed in the first stage.
+     - none
+   * - reserve write of ``lq_buf_charge`` (``cfg_room_q``)
+     - The old reserve is registered in the request cycle and the difference
+       in the next, and the write lands in the third.
+     - one, not visible at the registers
+
+9.3 Results
+-----------
+
+The worst setup slack of every clock is given in the table below, in ps, on
+this tree (after) and on the tree before the changes of section 9.2
+(before), both by ``make synth`` at the slow corner. The changes of section
+9.2 were measured together, in one run of each build. The per-clock reports
+come last in a run and take over a minute per clock on the shared
+development machine, and those marked not reported had not ended when the
+figures were taken.
+
+.. list-table:: Worst setup slack
+   :header-rows: 1
+
+   * - Clock
+     - Period
+     - Default, before
+     - Default, after
+     - Reduced, before
+     - Reduced, after
+   * - ``clk`` (core)
+     - 3,000
+     - -262.8
+     - -300.7
+     - -406.1
+     - -213.8
+   * - ``gmii_rx_clk_0`` to ``_7``
+     - 8,000
+     - not reported
+     - not reported
+     - 3,970.0
+     - 3,970.0
+   * - ``gmii_tx_clk_0`` to ``_7``
+     - 8,000
+     - not reported
+     - not reported
+     - 3,884.1
+     - 3,884.1
+   * - ``xgmii_rx_clk_0``
+     - 6,400
+     - not reported
+     - not reported
+     - 2,129.9
+     - 2,125.3
+   * - ``xgmii_tx_clk_0``
+     - 6,400
+     - not reported
+     - not reported
+     - 2,150.0
+     - 2,342.5
+   * - ``xgmii_rx_clk_1``
+     - 6,400
+     - not reported
+     - not reported
+     - 2,075.4
+     - 2,326.4
+   * - ``xgmii_tx_clk_1``
+     - 6,400
+     - not reported
+     - not reported
+     - not reported
+     - 2,242.7
+
+The core clock's total negative slack fell from -83,645 ps to -25,693 ps in
+the default build, with 389 failing endpoints left, and from
+-108,431 ps to -19,715 ps in the reduced build, with 309 left. The window
+room of ``lq_tsel_queue``, the shaper's level sums, excess and length
+products, the time base sequencer and the reserve write no longer fail. The
+worst slack of the default build is lower than before, at the launch time
+of ``lq_egr_port``, which this pass did not change and which measured
+-71.9 ps before. Synthesis builds the same RTL differently when the rest of
+the design changes, so a path near the limit can move by some 200 ps
+between runs. The shaper's bucket-size products (``b_prod_lo_q``,
+``b_prod_hi_q``) met the clock before and now fail, although they were not
+changed.
+
+The ten worst core paths of each build are given in the tables below, one
+line for each endpoint register, with the register that starts the path.
+
+.. list-table:: Ten worst core paths, default build (``make synth``)
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -300.7
+     - ``u_egr.g_port[9].u_port.next_start_q``
+     - ``u_egr.g_port[9].u_port.head_launch_q``
+   * - -284.0
+     - ``u_tsel.g_port[6].u_port.t_state_q``
+     - ``u_tsel.g_port[6].u_port.wire_free_q``
+   * - -174.7
+     - ``u_tsel.g_port[10].u_port.g_shaper.u_shaper.b_burst_q``
+     - ``u_tsel.g_port[10].u_port.g_shaper.u_shaper.b_prod_lo_q``
+   * - -170.6
+     - ``u_time.u_base.slew_rem_q``
+     - ``u_time.u_base.slew_rem_q``
+   * - -168.1
+     - ``u_tsel.g_port[7].u_port.w_state_q``
+     - ``u_tsel.g_port[7].u_port.w_end_q``
+   * - -167.5
+     - ``u_tsel.g_port[10].u_port.g_shaper.u_shaper.b_burst_q``
+     - ``u_tsel.g_port[10].u_port.g_shaper.u_shaper.b_prod_hi_q``
+   * - -147.2
+     - ``u_gate.g_port[9].u_port.st_b_q``
+     - ``u_gate.g_port[9].u_port.st_dlt_q``
+   * - -147.2
+     - ``u_tsel.g_port[3].u_port.ch_start_rel_q``
+     - ``u_tsel.g_port[3].u_port.end_abs_q``
+   * - -139.1
+     - ``u_tsel.g_port[8].u_port.ch_now_q``
+     - ``u_tsel.g_port[8].u_port.end_abs_q``
+   * - -137.4
+     - ``u_gate.g_port[8].u_port.st_cyc_q``
+     - ``u_gate.g_port[8].u_port.dm_q``
+
+.. list-table:: Ten worst core paths, reduced build (``make synth``)
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -213.8
+     - ``u_tsel.g_port[0].u_port.w_state_q``
+     - ``u_tsel.g_port[0].u_port.w_end_q``
+   * - -190.5
+     - ``u_tsel.g_port[5].u_port.ch_now_q``
+     - ``u_tsel.g_port[5].u_port.end_abs_q``
+   * - -184.1
+     - ``u_tsel.g_port[2].u_port.ch_now_q``
+     - ``u_tsel.g_port[2].u_port.end_abs_q``
+   * - -175.1
+     - ``u_tsel.g_port[0].u_port.t_state_q``
+     - ``u_tsel.g_port[0].u_port.wire_free_q``
+   * - -172.2
+     - ``u_tsel.g_port[2].u_port.w_state_q``
+     - ``u_tsel.g_port[2].u_port.w_end_q``
+   * - -172.0
+     - ``u_gate.g_port[3].u_port.p_state_q``
+     - ``u_gate.g_port[3].u_port.room_q``
+   * - -170.5
+     - ``u_gate.g_port[8].u_port.p_state_q``
+     - ``u_gate.g_port[8].u_port.room_q``
+   * - -159.6
+     - ``u_gate.g_port[0].u_port.st_cyc_q``
+     - ``u_gate.g_port[0].u_port.dm_q``
+   * - -154.7
+     - ``u_gate.g_port[8].u_port.s_time_q``
+     - ``u_gate.g_port[8].u_port.dm_q``
+   * - -153.7
+     - ``u_gate.g_port[7].u_port.st_len_q``
+     - ``u_gate.g_port[7].u_port.st_b_q``
+
+9.4 Paths left
+--------------
+
+The core clock still misses in both builds. The paths left and the change
+each needs are given in the table below. The changes follow the rules of
+section 9.1 and are not yet made.
+
+.. list-table:: Core paths left
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Change needed
+   * - wire plan of ``lq_tsel_port`` (``w_end_q``, ``end_abs_q``,
+       ``wire_free_q``, ``start_q``, ``floor_abs_q``, ``fifo_floor_q``) and
+       the start time it offers to ``lq_egr_port`` (``next_start_q``)
+     - Form each 64-bit schedule-count sum as a 32-bit add of the relative
+       part with the upper half taken a cycle later from a registered carry,
+       sum the fit start, occupancy and write wait in their own cycle, and
+       add a time step's delta in a cycle of its own instead of through
+       ``acc_now``, so that no state decode or step select feeds a 64-bit
+       adder. The replay compare of ``w_start_q`` can then use the sign of a
+       registered difference.
+   * - walker arithmetic of ``lq_gate_port`` (``room_q``, ``dm_q``,
+       ``st_b_q``, ``st_dlt_q``) and the dividend of ``lq_gate_rem``
+     - Split each 64-bit add and subtract of the restart and segment
+       arithmetic into registered 32-bit halves, and take the room's
+       operand from a register rather than through the state decode.
+   * - slew remainder of ``lq_time_base`` (``slew_rem_q``)
+     - The select between the remainder less and plus the rate was merged
+       into one 64-bit adder behind the limit compare. The direction of a
+       slew is fixed for its run, so the remainder can be kept with its next
+       value formed a cycle ahead, leaving only a select in the loop.
+   * - launch time of ``lq_egr_port`` (``head_launch_q`` from
+       ``next_start_q``)
+     - Form the start less the launch lead as a registered value a cycle
+       after the next context is loaded, in two 32-bit halves, so that the
+       hand-over to the head context only copies it.
+   * - bucket size of ``lq_tsel_shaper`` (``b_prod_lo_q``, ``b_prod_hi_q``)
+     - Take the 16 x 32 product in 8-bit quarters of the interval
+       difference, as the length products are, with one more stage. The
+       bucket of a class is then written one cycle later after a register
+       write.
+   * - seconds of ``lq_time_base`` (``sec_q`` from ``inc_ns2_q``, and
+       ``inc_ns2_q`` from the sequencer state)
+     - Synthesis found that each registered wrap limit is the negative of
+       its increment and built the compare from the increment as an add
+       again. The limits must be formed so that they cannot be merged with
+       the increments, or the wrap decided a cycle ahead from the next
+       count.
+   * - flow meters and stream gates of ``lq_psfp`` (``credit_m2``,
+       ``tol_c``, ``tol_e``, ``head_c_m2``, ``head_e_m2``, ``eng_time_q``,
+       ``eng_from_step_q``), default build only
+     - Split the credit and tolerance sums and the stream gate's time sums
+       into registered 32-bit halves, and register the commit length before
+       the meter's head products.
+   * - residence drop counters of ``lq_oq`` (``drops_q``)
+     - The removal decision reaches the 32-bit counters in the cycle it is
+       made, behind the selection lock. Register the drop pulses before the
+       counters and the interrupt cause.

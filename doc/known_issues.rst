@@ -124,18 +124,29 @@ in ``dv/known_fail.list``.
        expiry sweep, as section 13.5 of the interface specification allows,
        and only the unit testbench covers expiry and the wrap.
    * - Synthesis timing of the core clock
-     - Missed after two pipelining passes. ``make synth`` on the tree before
-       the queue maximum SDU, the receive drain and the aging change gives a
-       worst setup slack on the core clock of -240.7 ps (total -65,991 ps) for
-       the default build and -397.1 ps (total -72,267 ps) for the reduced
-       build, by static timing of the netlist before buffering. The worst
-       paths are the window room (``w3_room``) of ``lq_tsel_queue``, the wire-
-       free time of ``lq_tsel_port`` (the worst path of the reduced build),
-       the shaper's over-limit flag, the charge rooms of ``lq_buf_charge`` and
-       the start time of ``lq_egr_port``. Synthesis folds carry-select adders
-       written in the RTL back into one ripple chain, so the remaining wide
-       adds need splitting across cycles. Port clocks have over 1.9 ns of
-       slack. The changes of the last merges were not synthesized.
+     - Missed after a third pipelining pass. ``make synth`` gives a worst
+       setup slack on the core clock of -300.7 ps (total -25,693 ps,
+       389 failing endpoints) for the default build and -213.8 ps
+       (total -19,715 ps, 309 endpoints) for the reduced build, by static
+       timing of the netlist before buffering, against -262.8 ps and
+       -406.1 ps before the pass. The paths left are the wire plan of
+       ``lq_tsel_port`` (``w_end_q``, ``end_abs_q``, ``wire_free_q``,
+       ``start_q``, ``floor_abs_q``, ``fifo_floor_q``) with the start time
+       it offers to ``lq_egr_port`` (``next_start_q``), the walker arithmetic
+       of ``lq_gate_port`` (``room_q``, ``dm_q``, ``st_b_q``, ``st_dlt_q``)
+       and the dividend of ``lq_gate_rem``, the slew remainder of
+       ``lq_time_base`` (``slew_rem_q``) and the residence drop counters of
+       ``lq_oq`` (``drops_q``), and in the default build also the launch
+       time of ``lq_egr_port`` (``head_launch_q``, the worst at -300.7 ps,
+       -71.9 ps before although unchanged), the shaper's bucket-size
+       products (``b_prod_lo_q``, ``b_prod_hi_q``, unchanged and passing
+       before), the seconds of ``lq_time_base`` (``sec_q``, whose wrap
+       limits synthesis merged with the increments) and the flow meters and
+       stream gates of ``lq_psfp``. The design description, section 9,
+       gives the ten worst paths of each build and the change each path left
+       needs. In the reduced build every port clock has at least 2,125 ps of
+       slack. The default build's per-clock reports had not ended when the
+       figures were taken.
    * - Continuous integration time
      - Missed after two attempts. The aim is ten minutes for ``make lint test
        elab`` and half an hour for the whole of ``.ci/run``. A run of

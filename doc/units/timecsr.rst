@@ -78,9 +78,13 @@ fraction, below 1 ns, at a set.
 
 Both run a sequence of 34 cycles. An operand with ``SET_NS`` of 10^9 or
 more is reduced by 10^9 with a carry into the seconds, the seconds are
-multiplied by 10^9 one constant bit per cycle (30 cycles of one 64-bit
-addition each), the nanoseconds are added, and the offset is brought into the
-form of whole seconds (modulo 2^48) and nanoseconds below 10^9. The offset
+multiplied by 10^9 one constant bit per cycle (30 cycles, the product kept as
+a sum and a carry row), the nanoseconds are added, and the offset is brought
+into the form of whole seconds (modulo 2^48) and nanoseconds below 10^9. The
+product is resolved in two 32-bit halves in the last two cycles, and the
+seconds offset and its neighbours are formed in 24-bit halves while the
+product runs, so no cycle of the sequence holds a carry chain over 32 bits.
+The offset
 then enters the increment registers for one cycle, so the counts move in one
 step in the 36th cycle after the request cycle. In that cycle ``time_step``
 pulses and ``time_step_delta`` holds the signed change of the schedule count
