@@ -924,9 +924,8 @@ The worst setup slack of every clock is given in the table below, in ps, on
 this tree (after) and on the tree before the changes of section 9.2
 (before), both by ``make synth`` at the slow corner. The changes of section
 9.2 were measured together, in one run of each build. The per-clock reports
-come last in a run and take over a minute per clock on the shared
-development machine, and those marked not reported had not ended when the
-figures were taken.
+of the default build before the changes were stopped unfinished, and the
+last XGMII clock of the reduced build had not been reported then.
 
 .. list-table:: Worst setup slack
    :header-rows: 1
@@ -946,37 +945,37 @@ figures were taken.
    * - ``gmii_rx_clk_0`` to ``_7``
      - 8,000
      - not reported
-     - not reported
+     - 3,970.0
      - 3,970.0
      - 3,970.0
    * - ``gmii_tx_clk_0`` to ``_7``
      - 8,000
      - not reported
-     - not reported
+     - 3,884.1
      - 3,884.1
      - 3,884.1
    * - ``xgmii_rx_clk_0``
      - 6,400
      - not reported
-     - not reported
+     - 2,064.2
      - 2,129.9
      - 2,125.3
    * - ``xgmii_tx_clk_0``
      - 6,400
      - not reported
-     - not reported
+     - 2,619.5
      - 2,150.0
      - 2,342.5
    * - ``xgmii_rx_clk_1``
      - 6,400
      - not reported
-     - not reported
+     - 2,292.2
      - 2,075.4
      - 2,326.4
    * - ``xgmii_tx_clk_1``
      - 6,400
      - not reported
-     - not reported
+     - 2,262.3
      - not reported
      - 2,242.7
 

@@ -144,9 +144,8 @@ in ``dv/known_fail.list``.
        limits synthesis merged with the increments) and the flow meters and
        stream gates of ``lq_psfp``. The design description, section 9,
        gives the ten worst paths of each build and the change each path left
-       needs. In the reduced build every port clock has at least 2,125 ps of
-       slack. The default build's per-clock reports had not ended when the
-       figures were taken.
+       needs. Every port clock has at least 2,064 ps of slack in both
+       builds.
    * - Continuous integration time
      - Missed after two attempts. The aim is ten minutes for ``make lint test
        elab`` and half an hour for the whole of ``.ci/run``. A run of

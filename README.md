@@ -80,7 +80,7 @@ once on the development machine and are not part of continuous integration.
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.47 to +1.96 ns, means -0.78 to +0.45 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
 | Held-frame SFD after window open, limit one port clock around the fixed latency | worst error 5.0 ns (1G, limit 8) and 4.0 ns (10G, limit 6.4) in the change, launch, step and ppm runs; before the last time base change, 5.3 ns and 3.4 ns over 2.44 ms at -100 ppm and 5.6 ns after a change 3 s ahead | `make test` (`top_sched_*`), `make test-long` (`top_sched_ppm_slow_long_sim`, `top_sched_far_sim`) |
 | Credit shaper rate against the average rate | 200.3, 999.5 and 500.0 Mbit/s against 200, 1,000 and 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_sim`) |
-| Whole design at 333 MHz, ASAP7 slow corner | core clock -300.7 ps (default build) and -213.8 ps (reduced build) by netlist timing before buffering: missed; reduced build's port clocks at least 2,125 ps of slack, default build's not reported | `make synth` |
+| Whole design at 333 MHz, ASAP7 slow corner | core clock -300.7 ps (default build) and -213.8 ps (reduced build) by netlist timing before buffering: missed; port clocks at least 2,064 ps of slack | `make synth` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8) and chunk free list (8 chunks) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
 | Line and branch coverage of `rtl/`, target 90 % | no whole run has ended; partial merges 87.3 % lines and 89.5 % branches, and 91.0 % and 93.8 % with unit data missing; 44 of 45 cover points | `make coverage` |
