@@ -80,7 +80,7 @@ development machine and are not part of continuous integration.
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.47 to +1.96 ns, means -0.78 to +0.45 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
 | Held-frame SFD after window open, limit one port clock around the fixed latency | worst error 5.0 ns (1G, limit 8) and 4.0 ns (10G, limit 6.4) in the change, launch, step and ppm runs; before the last time base change, 5.3 ns and 3.4 ns over 2.44 ms at -100 ppm and 5.6 ns after a change 3 s ahead | `make test` (`top_sched_*`), `make test-long` (`top_sched_ppm_slow_long_sim`, `top_sched_far_sim`) |
 | Credit shaper rate against the average rate | 199.3 and 999.5 Mbit/s after the burst allowance against 200 and 1,000, 500.0 and 500.2 Mbit/s steady against 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_vlt`) |
-| Whole design at 333 MHz, ASAP7 slow corner | core clock -240.7 ps (default build) and -397.1 ps (reduced build) by netlist timing before buffering, on the tree before the last merges: missed; port clocks over 1.9 ns of slack | `make synth` |
+| Whole design at 333 MHz, ASAP7 slow corner | core clock -300.7 ps (default build) and -213.8 ps (reduced build) by netlist timing before buffering: missed; port clocks at least 2,064 ps of slack | `make synth` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8) and chunk free list (8 chunks) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
 | Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.6 % of branches over the Verilator runs of `make test` (`rtl/tsel` 89.1 % of branches); cover points not yet counted over a whole `make test` | `make coverage` |
