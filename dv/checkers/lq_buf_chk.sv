@@ -25,7 +25,11 @@ module lq_buf_chk (
     input logic [428:0] rreq_rec,
     input logic         rd_valid,
     input logic [  3:0] rd_port,
+    input logic         rd_last,
     input logic [ 10:0] rd_credit,
+    input logic [ 10:0] rx_valid,
+    input logic [ 10:0] rx_ready,
+    input logic [ 10:0] rx_sof,
     // decisions
     input logic         dec_valid,
     input logic [ 10:0] dec_mask,
@@ -60,7 +64,11 @@ module lq_buf_chk (
     input logic [ 13:0] push_chunk,
     input logic         cd_valid,
     input logic [  4:0] cd_free,
-    input logic         count_overflow
+    input logic         count_overflow,
+    // owners of chunks in frames
+    input logic [ 10:0] cm_pop,
+    input logic         drop_valid,
+    input logic         wk_active
 );
 
   localparam int NP = 11;
@@ -200,6 +208,83 @@ module lq_buf_chk (
       int'(push_valid) == NCHUNK);
 
   // ==========================================================================
+  // Chunks out of the free list
+  // ==========================================================================
+  // Every chunk is free or out of the free list, and a chunk out of it is a
+  // held number or belongs to a frame. Once nothing can own a frame's chunk,
+  // every chunk out of the list must be a held number again, or a chunk was
+  // never freed.
+  localparam int IDLE_CYCLES = 8;
+
+  int taken;
+  int frames_rx[NP];
+  int copies_out[NP];
+  int committing;
+  logic [IDLE_CYCLES-1:0] idle_run;
+  logic owners_empty;
+  logic idle_long;
+
+  always_comb begin
+    owners_empty = committing == 0 && cd_free == 5'd16 && !wk_active && open_valid == '0;
+    for (int p = 0; p < NP; p++) begin
+      if (frames_rx[p] != 0 || copies_out[p] != 0) owners_empty = 1'b0;
+    end
+  end
+
+  assign idle_long = &idle_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken      <= 0;
+      committing <= 0;
+      idle_run   <= '0;
+      for (int p = 0; p < NP; p++) begin
+        frames_rx[p]  <= 0;
+        copies_out[p] <= 0;
+      end
+    end else begin
+      taken <= taken + int'(pop_valid && pop_ok) - int'(push_valid);
+      committing <= committing + int'(cm_pop != '0) - int'(enq_valid) - int'(drop_valid);
+      idle_run <= {idle_run[IDLE_CYCLES-2:0], owners_empty};
+      for (int p = 0; p < NP; p++) begin
+        frames_rx[p] <= frames_rx[p] + int'(rx_valid[p] && rx_ready[p] && rx_sof[p]) - int'(cm_pop[p]);
+        copies_out[p] <= copies_out[p] + int'(enq_valid && enq_mask[p]) -
+            int'(rd_valid && rd_last && rd_port == p) - int'(disc_valid[p] && disc_ready[p]);
+      end
+    end
+  end
+
+  // A pop has left the free count in the cycle of its answer, and a push
+  // has joined it in the cycle of push_valid, before taken follows either.
+  a_free_plus_taken :
+  assert property (int'(free_count) + taken + int'(pop_valid && pop_ok) - int'(push_valid) == NCHUNK)
+  else $error("buf: assertion a_free_plus_taken failed, %0d free and %0d taken", free_count, taken);
+
+  a_taken_held :
+  assert property (taken >= held)
+  else $error("buf: assertion a_taken_held failed, %0d taken and %0d held numbers", taken, held);
+
+  a_idle_none_taken :
+  assert property (run && idle_long |-> taken == held)
+  else
+    $error(
+        "buf: assertion a_idle_none_taken failed, %0d chunks out of the free list with no frame in the buffer",
+        taken - held
+    );
+
+  c_idle_checked :
+  cover property (run && idle_long && taken == held && in_frames == 0);
+
+  // The cycles checked idle are printed, because a run that never reaches
+  // an empty buffer tests nothing with the assertion above.
+  int idle_checks = 0;
+  always @(posedge clk) begin
+    if (rst_n && run && idle_long) idle_checks <= idle_checks + 1;
+  end
+
+  final $display("buf: %0d cycles checked with the buffer empty, %0d chunks taken", idle_checks, taken);
+
+  // ==========================================================================
   // Descriptors
   // ==========================================================================
   int reserved[NP][8];
@@ -287,7 +372,11 @@ bind lq_buf lq_buf_chk u_lq_buf_chk (
     .rreq_rec      (rreq_rec),
     .rd_valid      (rd_valid),
     .rd_port       (rd_port),
+    .rd_last       (rd_last),
     .rd_credit     (rd_credit),
+    .rx_valid      (rx_valid),
+    .rx_ready      (rx_ready),
+    .rx_sof        (rx_sof),
     .dec_valid     (dec_valid),
     .dec_mask      (dec_mask),
     .dec_class     (dec_class),
@@ -319,7 +408,10 @@ bind lq_buf lq_buf_chk u_lq_buf_chk (
     .push_chunk    (push_chunk),
     .cd_valid      (cd_valid),
     .cd_free       (cd_free),
-    .count_overflow(count_overflow)
+    .count_overflow(count_overflow),
+    .cm_pop        (cm_pop),
+    .drop_valid    (drop_valid),
+    .wk_active     (u_walker.active_q)
 );
 
 // ============================================================================
