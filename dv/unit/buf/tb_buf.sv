@@ -509,6 +509,8 @@ module tb_buf;
   longint eg_cr_t[NP][$];
   longint eg_next[NP];
   bit eg_hold[NP];
+  // a port marked here reads strict priority at the 1G line rate
+  bit eg_wire[NP];
   int eg_gap[NP];
   int dl_id[NP][$];
   int dl_cls[NP][$];
@@ -968,8 +970,9 @@ module tb_buf;
         if (trace_port == p) note($sformatf("rreq port %0d frame %0d", p, eg_req_id[p]));
         eg_rd_id[p].push_back(eg_req_id[p]);
         eg_rd_cls[p].push_back(eg_req_cls[p]);
+        if (eg_wire[p]) eg_next[p] = cyc + (fr[eg_req_id[p]].len + 24) * 8 / 3;
+        else eg_next[p] = cyc + rnd(eg_gap[p] + 1);
         eg_req_id[p] = -1;
-        eg_next[p] = cyc + rnd(eg_gap[p] + 1);
       end
       if (disc_valid[p] && disc_ready[p]) begin
         int id = dl_id[p].pop_front();
@@ -1088,10 +1091,10 @@ module tb_buf;
         end
       end
       if (eg_req_id[p] < 0 && !eg_hold[p] && cyc >= eg_next[p]) begin
-        c = rnd(8);
+        c = eg_wire[p] ? 7 : rnd(8);
         for (int i = 0; i < 8; i++) begin
-          if (oq[p][(c+i)%8].size() > 0) begin
-            c = (c + i) % 8;
+          if (oq[p][eg_wire[p] ? 7-i : (c+i)%8].size() > 0) begin
+            c = eg_wire[p] ? 7 - i : (c + i) % 8;
             eg_req_id[p] = oq[p][c].pop_front();
             eg_req_cls[p] = c;
             fq_cls[p].push_back(c);

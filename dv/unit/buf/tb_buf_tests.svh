@@ -580,6 +580,73 @@
     end
   endtask
 
+  // ==========================================================================
+  // Flood of one 1G port at a small threshold
+  // ==========================================================================
+  // Ports 0 to 6 send at line rate to a group of port 7, one frame in four
+  // also to the host port, port 7 sends to port 0 and the uplinks send
+  // 65-byte frames to each other. Port 7 reads at the 1G line rate, strict
+  // priority, so with k = -4 its class 0 queue sits at the threshold and
+  // most frames are refused while they arrive. Every eighth frame of a
+  // flooding port is class 7, reserved on port 7. For the second half the
+  // egress of ports 7 and 10 is held, so that both queues fill to their
+  // thresholds, and half the uplink frames go to the group of ports 7 and
+  // 10, so that refused 10G frames leave several chunks to the walker.
+  // Afterwards the buffer must read idle again.
+  task automatic test_flood();
+    int flood_cycles = 120000;
+    int serial[7];
+    int reserved[$];
+    int v, refused, lost;
+    hdr_lat = 24;
+    meter_pct = 0;
+    if ($value$plusargs("flood_cycles=%d", v)) flood_cycles = v;
+    set_shift(-4);
+    for (int d = 0; d < NP; d++) set_res(d * 8 + 7, 192, 64);
+    eg_wire[7] = 1;
+    for (int p = 0; p < 7; p++) serial[p] = 0;
+
+    for (int t = 0; t < flood_cycles; t++) begin
+      if (t == flood_cycles / 2) begin
+        eg_hold[7]  = 1;
+        eg_hold[10] = 1;
+      end
+      for (int p = 0; p < 10; p++) begin
+        if (rxq[p].size() == 0) begin
+          if (p < 7) begin
+            int n = serial[p]++;
+            int len = rnd(2) ? 65 : urange(64, 1518);
+            logic [10:0] m = n % 4 == 3 ? 11'h480 : 11'h080;
+            if (n % 8 == 2) reserved.push_back(send(p, len < 68 ? 68 : len, m, 7));
+            else void'(send(p, len, m, 0));
+          end else if (p == 7) begin
+            void'(send(7, urange(64, 1518), 11'h001, 0));
+          end else if (t >= flood_cycles / 2 && rnd(2)) begin
+            void'(send(p, urange(64, 1518), 11'h480, 0));
+          end else begin
+            void'(send(p, 65, p == 8 ? 11'h200 : 11'h100, 0));
+          end
+        end
+      end
+      cycles(1);
+    end
+
+    drain(1200000);
+    final_checks();
+    eg_wire[7] = 0;
+    refused = 0;
+    for (int p = 0; p < 7; p++) begin
+      rb_read(LQ_BUF_DROP_BASE + LQ_BUF_DROP_STRIDE * p + 4 * LQ_DROP_THRESH, v);
+      refused += v;
+    end
+    lost = 0;
+    foreach (reserved[i]) if (!fr[reserved[i]].enqueued) lost++;
+    note($sformatf("flood: %0d THRESH drops, %0d of %0d class 7 frames lost", refused, lost,
+                   reserved.size()));
+    if (refused < 100) fail($sformatf("only %0d THRESH drops, the flood did not reach the threshold", refused));
+    if (lost != 0) fail($sformatf("%0d reserved class 7 frames lost (interface 8.3)", lost));
+  endtask
+
   task automatic run_test();
     case (test_name)
       "random": test_random(0);
@@ -591,6 +658,7 @@
       "errors": test_errors();
       "expiry": test_expiry();
       "queue_sdu": test_queue_sdu();
+      "flood": test_flood();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
