@@ -35,7 +35,7 @@ The findings of both reviews are listed in the table below.
      - high
      - A chunk's link is written in its own write slot, to the next chunk
        number the write engine already holds (each engine holds two).
-     - ``top_dr1_short_sim``, ``buf_tb_phase_vlt`` and ``buf_tb_phase_sim`` (every chunk's content checked), ``make model`` (link written before it is followed)
+     - ``top_dr1_short_sim``, ``buf_tb_phase_vlt`` and ``buf_tb_phase_sim`` (every chunk's content checked), ``make model`` (link written before it is followed), the bound checker of lq_buf in every run (no chunk out of the free list once the buffer is empty)
    * - DR-2
      - A 69-byte 1G frame leaves two chunks unwritten at its end, so its tail
        can wait 83 cycles. A short host frame can even have chunk 0 unwritten

@@ -79,15 +79,23 @@ in ``dv/known_fail.list``.
        ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
        up to 46 cycles for the 1G port's read slot, and the XGMII receive
        path takes 10.5 to 13.4 cycles against 10 in the budget.
-   * - Chunks after the long load corner
-     - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
-       line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us) ends with
-       ``LQ_BUF_FREE`` at 16,313 instead of the idle 16,362, read at least 60
-       us after the last frame left. Whether a frame stays queued or 49 chunks
-       are lost is not known. This may be data loss in the buffer. The run
-       also counts 568 THRESH drops against 423 that the model predicts as
-       sure, the rest being free. The run was made before the write-back queue
-       of the chunk free list was enlarged.
+   * - ``top_load_corner_long_sim``
+     - Fails at its end check, which reads ``LQ_BUF_FREE`` at 16,314
+       against the idle 16,362 while port 7 is still sending. At that point
+       two frames are queued on port 7 class 0 with 35 chunks charged, and
+       100 us later the free count reads 16,362. A second run with port 7's
+       frames printed shows five more frames sent after that read, the last
+       14 us after it, and the bound checker of lq_buf then finds every chunk
+       back with the buffer empty. No chunk is lost. The end check waits
+       only for the frames that the reference model expects for sure, and
+       the model leaves free whether a frame near the threshold is dropped
+       (569 THRESH drops counted against 423 sure), so port 7 still has such
+       frames to send. Every frame of the test has one copy, so the
+       done counts and their write-back queue take no part. The end check of
+       the whole-switch testbench must wait until every queue is empty before
+       it reads the free count. Every class 7 frame is delivered and there
+       is no overflow. ``buf_tb_flood_*`` (``make test``) repeats the flood
+       on the unit and passes.
    * - Uplink rate under full load
      - ``top_load_sweep_full_sim`` (1.89 ms on the uplinks) sends 9.9984 Gb/s
        on port 9 against 9.9985 Gb/s (port 8 9.9997 passes). Each of its 13
@@ -344,6 +352,14 @@ verifiers or by reasoning.
        at different times cost one walk each, and the shared occupancy and
        queue charges include unwalked chunks until the walker catches up, as
        section 8.1 allows.
+   * - Chunk count at an empty buffer
+     - The bound checker of lq_buf finds a chunk that is never freed only
+       once the buffer reads empty, which needs every enqueued copy read to
+       its last chunk or taken by the walker. A copy that a neighbouring
+       unit loses after its dequeue keeps the buffer from reading empty, so
+       the rule never fires, and only the free count read at the end of a
+       test shows the loss. Runs that end with traffic in flight check the
+       rule only before their traffic starts.
    * - Residence removal
      - One removal per port per cycle and at most one per queue every third
        cycle. The discard list of a port is a stack, so removed copies of one

@@ -919,7 +919,8 @@ following table.
      - A frame is requested from a random non-empty class. The model keeps
        ``LQ_RD_CREDITS`` chunk places per port and returns each one 0 to 3
        cycles after its chunk, with a 3 % chance of a stall of up to 300
-       cycles. A port can be held so that its queues fill.
+       cycles. A port can be held so that its queues fill, or read at the 1G
+       line rate with strict priority among its classes.
    * - Register bus
      - One request at a time, ``rb_ack`` expected within 20 cycles.
 
@@ -1063,6 +1064,16 @@ on Verilator and on the simulator, with their own seeds.
        timed round must end within two cycles per chunk walked, counting
        one walk per frame and group, plus 200 cycles per group.
      - DR-13, walker rate, merged and partial releases, charge return
+   * - ``flood``
+     - Ports 0 to 6 send at line rate to a group of port 7 for 120,000
+       cycles, one frame in four also to port 10, every eighth frame class 7
+       with 192 reserved chunks on every queue of class 7, at k = -4. Port 7
+       sends to port 0, and the uplinks send 65-byte frames to each other.
+       Port 7 is read at the 1G line rate. For the second half ports 7 and
+       10 are held and half the uplink frames go to the group of ports 7 and
+       10. At least 100 THRESH drops and no lost class 7 frame are required,
+       and the idle state must return after the drain.
+     - threshold at k < 0, early packet discard, walker, first invariant
 
 7.4 Results
 -----------
@@ -1071,8 +1082,10 @@ The ``buf_tb_*`` lines were run through the test runner on both simulators
 after the merged walk of removed copies was added. After the queue maximum
 SDU, the hold of multi-copy walks and the 16-entry write-back queue were
 added, every line was run again on the simulator, and ``multicast``,
-``expiry`` and ``queue_sdu`` on Verilator. The results are given in the
-following table.
+``expiry`` and ``queue_sdu`` on Verilator. After the chunk counts of the
+bound checker (the empty-buffer rule of lq_buf as built, section 16) and
+``flood`` were added, every line and every ``buf_smoke_*`` line was run
+again on both simulators. The results are given in the following table.
 
 .. list-table:: lq_buf unit test results
    :header-rows: 1
@@ -1115,6 +1128,10 @@ following table.
      - pass
      - none
    * - ``queue_sdu``
+     - pass
+     - pass
+     - none
+   * - ``flood``
      - pass
      - pass
      - none

@@ -623,6 +623,11 @@ these invariants:
 
 * free chunks plus held numbers plus chunks in frames equal 16,384, with
   chunks in frames counted by the checker from writes and pushes;
+* free chunks plus chunks out of the free list equal 16,384, with chunks out
+  of the list counted by the checker from pops and pushes
+  (``a_free_plus_taken``);
+* once no frame can own a chunk for eight cycles, every chunk out of the
+  free list is a held number (``a_idle_none_taken``);
 * one slot owner per cycle, and the write or read owner is the calendar's;
 * no read or walker access to a chunk still held by a write engine;
 * no 10G frame start while an open mark names the frame;
@@ -632,6 +637,24 @@ these invariants:
 * no drop counter increment is lost and the commit-drop queue never
   overflows.
 
+The first invariant of the requirements (every chunk freed exactly once per
+reference) is checked by the last two chunk rules. The unit keeps no count
+of the chunks in frames, so the checker counts the owners a chunk can have
+and takes the buffer as empty while all of these hold:
+
+* no frame between its first word and its commit pick in any write engine,
+  and no closed chunk staged;
+* no frame in the commit pipeline;
+* no enqueued copy that has not been read to its last chunk or taken by the
+  walker from ``disc_valid``;
+* the commit-drop queue is empty and the walker has no frame.
+
+A chunk that is never freed then shows at the first empty buffer, in every
+testbench that contains ``lq_buf``, whatever the test checks at its end. At
+the end of a run the checker prints how many cycles it checked with the
+buffer empty, because a run that never empties the buffer does not exercise
+the rule.
+
 17 Synthesis
 ============
 
@@ -640,3 +663,31 @@ Synthesis of ``lq_buf`` alone at the slow corner (RVT, SS libraries) with a
 fakeram7 macros gives 119,029 cells, 26,031 of them flops. The period is met
 by the tool's layout estimate, and its guess for a build for speed leaves
 about 1,500 ps to spare. No latch, loop or multiple driver is reported.
+
+18 Flood of one port
+====================
+
+Seven 1G ports that send at line rate to one 1G port at k = -4 keep that
+port's class 0 queue at its threshold, so most frames are refused while they
+arrive and their first chunks go to the walker. ``top_load_corner_long_sim``
+(``make test-long``, 400 us) runs this case on the whole switch and fails its
+end check, which read ``LQ_BUF_FREE`` at 16,314 while port 7 still held two
+queued frames with 35 charged chunks. 100 us later the count read 16,362. A
+second run, with the frames sent by port 7 printed, showed 190 frames sent at
+that read and five more until 716.7 us, 14 us after it. No chunk was lost,
+and the bound checker of section 16 then checked 32,949 cycles with the
+buffer empty and found every chunk back. Every frame of that test has one
+copy, which leaves the done counts and their write-back queue out of it. The
+end check waits only for the frames that the reference model expects for
+sure, not for an empty buffer.
+
+``buf_tb_flood_vlt`` and ``buf_tb_flood_sim`` (``make test``) run the case on
+the unit for 120,000 cycles, with a copy of one frame in four also sent to the
+host port, and hold ports 7 and 10 for the second half while the uplinks send
+long frames to both, so that refused 10G frames leave several chunks to the
+walker. The run must end with the idle free count, U at 0 and every queue
+charge at 0, and the bound checker's empty-buffer rule of section 16 is
+checked after the drain. Both pass, with 442 and 464 THRESH drops and no lost
+class 7 frame. A fault planted in a copy of the walker, which ends every
+walk one chunk early, failed ``buf_tb_flood_sim`` through the free count and
+through ``a_idle_none_taken``.
