@@ -298,3 +298,124 @@ two cycles apart. No request arrives before ``init_done``. The colour, the
 updates and the registers are those of the flow meters,
 with t taken from ``time_mono`` in the request cycle (interface specification,
 section 7.4).
+
+17 Slot pipeline (lq_buf_slot inside lq_buf)
+============================================
+
+The slot pipeline of the shared buffer runs the check, grant and access
+stages of each calendar slot and contains the packet and link RAMs. Each
+slot has one owner, given by the calendar two cycles ahead (slot a, check
+stage) and one cycle ahead (slot b, grant stage). The engines, the walker
+and the free list stay in lq_buf, and the pipeline is connected to them by
+the ports listed below. Per-port buses carry port 0 in the least
+significant position, and the held and open marks carry two entries per
+port.
+
+.. list-table:: lq_buf_slot ports
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Core clock and reset.
+   * - ``run``
+     - in
+     - 1
+     - Initialization has ended. No slot is granted before it.
+   * - ``cal_a_port``, ``cal_a_write``
+     - in
+     - 4, 1
+     - Owner and kind of the slot in the check stage.
+   * - ``cal_b_port``, ``cal_b_write``
+     - in
+     - 4, 1
+     - Owner and kind of the slot in the grant stage.
+   * - ``wr_req``, ``wr_chunk``, ``wr_link``, ``wr_data``
+     - in
+     - 11, 11 x 14, 11 x 14, 11 x 256
+     - Each write engine's oldest full chunk, its link and its data.
+   * - ``wr_grant``
+     - out
+     - 11
+     - The write is granted in this slot (one-hot).
+   * - ``pop_req``, ``pop_grant``
+     - in, out
+     - 11, 11
+     - Free FIFO pop asked and granted in a write slot.
+   * - ``pop_owner``
+     - out
+     - 11
+     - Owner of the pop answer, aligned with the free list's ``pop_valid``.
+   * - ``hold_valid``, ``hold_chunk``
+     - in
+     - 22, 22 x 14
+     - Held chunk numbers of the write engines.
+   * - ``open_valid``, ``open_first``
+     - in
+     - 22, 22 x 14
+     - First chunks of frames with a staged chunk (open marks).
+   * - ``rd_cand_valid``, ``rd_cand_chunk``, ``rd_cand_start``,
+       ``rd_cand_last``, ``rd_cand_copies``, ``rd_cand_class``
+     - in
+     - 11, 11 x 14, 11, 11, 11 x 4, 11 x 3
+     - Each read engine's next chunk, with its frame start and end, copy
+       count and queue class.
+   * - ``rd_grant``
+     - out
+     - 11
+     - The read is granted in this slot (one-hot).
+   * - ``rd_link``
+     - out
+     - 11
+     - ``link_rdata`` holds the link of the chunk that this engine read, when
+       that chunk was not the last of its frame.
+   * - ``wk_job_first``, ``wk_job_complete``
+     - in, out
+     - 14, 1
+     - First chunk of the walker's frame, and no open mark names it.
+   * - ``wk_cand_valid``, ``wk_cand_chunk``, ``wk_cand_copies``,
+       ``wk_cand_count``, ``wk_cand_last``
+     - in
+     - 1, 14, 4, 4, 1
+     - The walker's next chunk, its copy count, the copies it releases and
+       its frame end.
+   * - ``wk_cand_unc_mask``, ``wk_cand_unc_class``
+     - in
+     - 11, 3
+     - Queues uncharged by the walker's release.
+   * - ``wk_grant``, ``wk_link``
+     - out
+     - 1, 1
+     - The walker takes this slot, and ``link_rdata`` holds the link of the
+       chunk that it walked, when that chunk was not the last of its frame.
+   * - ``link_rdata``
+     - out
+     - 14
+     - Link RAM read data, one cycle after the access.
+   * - ``push_room``, ``wb_room``, ``walk_room``
+     - in
+     - 1, 1, 1
+     - Room in the free list's release and write-back queues. A read or walk
+       is granted only with room for its release.
+   * - ``pop_c``
+     - out
+     - 1
+     - Free FIFO pop in the access stage.
+   * - ``rel_c``, ``rel_chunk_c``, ``rel_copies_c``, ``rel_count_c``
+     - out
+     - 1, 14, 4, 4
+     - Chunk release in the access stage, with the copy count and the
+       copies released.
+   * - ``unc_valid``, ``unc_mask``, ``unc_class``
+     - out
+     - 1, 11, 3
+     - One chunk uncharged from the queues of the mask, in the access stage.
+   * - ``rd_valid``, ``rd_port``, ``rd_data``, ``rd_last``
+     - out
+     - 1, 4, 256, 1
+     - Read return bus of lq_buf (section 10), in the cycle after the access.

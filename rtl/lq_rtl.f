@@ -64,6 +64,7 @@ rtl/buf/lq_buf_admit.v
 rtl/buf/lq_buf_charge.v
 rtl/buf/lq_buf_commit.v
 rtl/buf/lq_buf_regs.v
+rtl/buf/lq_buf_slot.v
 rtl/buf/lq_buf.v
 
 // ----------------------------------------------------------------------------

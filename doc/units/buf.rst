@@ -20,7 +20,10 @@ The unit is split into these modules.
    * - Module
      - Contents
    * - ``lq_buf``
-     - slot pipeline, packet and link RAMs, written-up-to checks, wiring
+     - initialization, wiring of the modules below
+   * - ``lq_buf_slot``
+     - slot pipeline, written-up-to checks, packet and link RAMs, read return
+       bus
    * - ``lq_buf_cal``
      - calendar counter and its two-slot look-ahead
    * - ``lq_buf_wreng``
@@ -616,7 +619,8 @@ queue charge at 0.
 16 Checker
 ==========
 
-``dv/checkers/lq_buf_chk.sv`` is bound into ``lq_buf``. It asserts the
+``dv/checkers/lq_buf_chk.sv`` is bound into ``lq_buf`` and reaches into
+``lq_buf_slot`` for the grant and access stages. It asserts the
 interface rules at the unit's ports (header spacing, policing answer
 latency and meter spacing, request and discard hold, read credit range) and
 these invariants:

@@ -117,10 +117,10 @@ module lq_buf (
   input wire [NP-1:0] rreq_valid;
   output wire [NP-1:0] rreq_ready;
   input wire [NP*LQ_RREQ_W-1:0] rreq_rec;
-  output reg rd_valid;
-  output reg [LQ_PORT_W-1:0] rd_port;
+  output wire rd_valid;
+  output wire [LQ_PORT_W-1:0] rd_port;
   output wire [LQ_CHUNK_DW-1:0] rd_data;
-  output reg rd_last;
+  output wire rd_last;
   input wire [NP-1:0] rd_credit;
 
   input wire rb_req;
@@ -213,9 +213,9 @@ module lq_buf (
   wire [           NP-1:0] chg_ack;
   wire                     chg_ppd;
 
-  reg                      unc_valid_q;
-  reg  [   LQ_PMASK_W-1:0] unc_mask_q;
-  reg  [   LQ_CLASS_W-1:0] unc_class_q;
+  wire                     unc_valid;
+  wire [   LQ_PMASK_W-1:0] unc_mask;
+  wire [   LQ_CLASS_W-1:0] unc_class;
 
   lq_buf_admit u_admit (
       .clk          (clk),
@@ -256,9 +256,9 @@ module lq_buf (
       .chg_class  (chg_class),
       .chg_ack    (chg_ack),
       .chg_ppd    (chg_ppd),
-      .unc_valid  (unc_valid_q),
-      .unc_mask   (unc_mask_q),
-      .unc_class  (unc_class_q),
+      .unc_valid  (unc_valid),
+      .unc_mask   (unc_mask),
+      .unc_class  (unc_class),
       .cfg_valid  (chunk_cfg_valid),
       .cfg_queue  (cfg_queue),
       .cfg_value  (cfg_value),
@@ -282,8 +282,7 @@ module lq_buf (
   wire                       pop_valid;
   wire                       pop_ok;
   wire [     LQ_CHUNK_W-1:0] pop_chunk;
-  reg  [             NP-1:0] pop_owner_c_q;
-  reg  [             NP-1:0] pop_owner_d_q;
+  wire [             NP-1:0] pop_owner;
   wire [           2*NP-1:0] hold_valid;
   wire [2*NP*LQ_CHUNK_W-1:0] hold_chunk;
   wire [           2*NP-1:0] open_valid;
@@ -340,7 +339,7 @@ module lq_buf (
           .wr_grant  (wr_grant[gp]),
           .pop_req   (pop_req[gp]),
           .pop_grant (pop_grant[gp]),
-          .pop_valid (pop_valid && pop_owner_d_q[gp]),
+          .pop_valid (pop_valid && pop_owner[gp]),
           .pop_ok    (pop_ok),
           .pop_chunk (pop_chunk),
           .hold_valid(hold_valid[2*gp+:2]),
@@ -374,8 +373,7 @@ module lq_buf (
   wire [NP*LQ_COPIES_W-1:0] rd_cand_copies;
   wire [ NP*LQ_CLASS_W-1:0] rd_cand_class;
   wire [            NP-1:0] rd_grant;
-  reg  [            NP-1:0] rd_link_c_q;
-  reg  [            NP-1:0] rd_link_d_q;
+  wire [            NP-1:0] rd_link;
   wire [    LQ_CHUNK_W-1:0] link_rdata;
 
   generate
@@ -394,7 +392,7 @@ module lq_buf (
           .cand_copies(rd_cand_copies[gp*LQ_COPIES_W+:LQ_COPIES_W]),
           .cand_class (rd_cand_class[gp*LQ_CLASS_W+:LQ_CLASS_W]),
           .grant      (rd_grant[gp]),
-          .link_valid (rd_link_d_q[gp]),
+          .link_valid (rd_link[gp]),
           .link_chunk (link_rdata)
       );
     end
@@ -413,7 +411,7 @@ module lq_buf (
   wire [LQ_COPIES_W-1:0] cd_count;
   wire [        CDQ_W:0] cd_free;
   wire [ LQ_CHUNK_W-1:0] wk_job_first;
-  reg                    wk_job_complete_q;
+  wire                   wk_job_complete;
   wire                   wk_cand_valid;
   wire [ LQ_CHUNK_W-1:0] wk_cand_chunk;
   wire [LQ_COPIES_W-1:0] wk_cand_copies;
@@ -422,8 +420,7 @@ module lq_buf (
   wire [ LQ_PMASK_W-1:0] wk_cand_unc_mask;
   wire [ LQ_CLASS_W-1:0] wk_cand_unc_class;
   wire                   wk_grant;
-  reg                    wk_link_c_q;
-  reg                    wk_link_d_q;
+  wire                   wk_link;
 
   lq_buf_walker u_walker (
       .clk           (clk),
@@ -441,7 +438,7 @@ module lq_buf (
       .disc_ready    (disc_ready),
       .disc_rec      (disc_rec),
       .job_first     (wk_job_first),
-      .job_complete  (wk_job_complete_q),
+      .job_complete  (wk_job_complete),
       .cand_valid    (wk_cand_valid),
       .cand_chunk    (wk_cand_chunk),
       .cand_copies   (wk_cand_copies),
@@ -450,227 +447,77 @@ module lq_buf (
       .cand_unc_mask (wk_cand_unc_mask),
       .cand_unc_class(wk_cand_unc_class),
       .grant         (wk_grant),
-      .link_valid    (wk_link_d_q),
+      .link_valid    (wk_link),
       .link_chunk    (link_rdata)
   );
 
   // ==========================================================================
-  // Check stage: written-up-to marks, two cycles before the slot
-  // ==========================================================================
-  // Every unwritten chunk of a frame is one of its engine's two held
-  // numbers, and a frame with an unwritten chunk has its first chunk among
-  // the engines' open marks. Both sets only shrink for chunks in frames, so a
-  // check made early can only leave a slot unused.
-  // slot owners are picked by AND-OR over the ports, so no index passes port 10
-  reg                      a_valid;
-  reg                      a_start;
-  reg     [LQ_CHUNK_W-1:0] a_chunk;
-  integer                  n;
-  always @(*) begin
-    a_valid = 1'b0;
-    a_start = 1'b0;
-    a_chunk = {LQ_CHUNK_W{1'b0}};
-    for (n = 0; n < NP; n = n + 1) begin
-      if (cal_a_port == n[LQ_PORT_W-1:0]) begin
-        a_valid = rd_cand_valid[n];
-        a_start = rd_cand_start[n];
-        a_chunk = rd_cand_chunk[n*LQ_CHUNK_W+:LQ_CHUNK_W];
-      end
-    end
-  end
-  wire a_fast = (cal_a_port == LQ_PORT_10G0[LQ_PORT_W-1:0]) ||
-      (cal_a_port == LQ_PORT_10G1[LQ_PORT_W-1:0]);
-
-  reg a_held_hit;
-  reg a_open_hit;
-  reg wk_open_hit;
-  integer m;
-  always @(*) begin
-    a_held_hit  = 1'b0;
-    a_open_hit  = 1'b0;
-    wk_open_hit = 1'b0;
-    for (m = 0; m < 2 * NP; m = m + 1) begin
-      if (hold_valid[m] && (hold_chunk[m*LQ_CHUNK_W+:LQ_CHUNK_W] == a_chunk)) begin
-        a_held_hit = 1'b1;
-      end
-      if (open_valid[m] && (open_first[m*LQ_CHUNK_W+:LQ_CHUNK_W] == a_chunk)) begin
-        a_open_hit = 1'b1;
-      end
-      if (open_valid[m] && (open_first[m*LQ_CHUNK_W+:LQ_CHUNK_W] == wk_job_first)) begin
-        wk_open_hit = 1'b1;
-      end
-    end
-  end
-
-  reg b_rd_ok_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_rd_ok_q         <= 1'b0;
-      wk_job_complete_q <= 1'b0;
-    end else begin
-      b_rd_ok_q <= !cal_a_write && a_valid && !a_held_hit && !(a_fast && a_start && a_open_hit);
-      wk_job_complete_q <= !wk_open_hit;
-    end
-  end
-
-  // ==========================================================================
-  // Grant stage, one cycle before the slot
+  // Slot pipeline: check, grant and access stages
   // ==========================================================================
   wire                   push_room;
   wire                   wb_room;
   wire                   walk_room;
-  wire [         NP-1:0] b_port_hot = {{(NP - 1) {1'b0}}, 1'b1} << cal_b_port;
+  wire                   pop_c;
+  wire                   rel_c;
+  wire [ LQ_CHUNK_W-1:0] rel_chunk_c;
+  wire [LQ_COPIES_W-1:0] rel_copies_c;
+  wire [LQ_COPIES_W-1:0] rel_count_c;
 
-  reg                    b_wr_req;
-  reg                    b_pop_req;
-  reg  [ LQ_CHUNK_W-1:0] b_wr_chunk;
-  reg  [ LQ_CHUNK_W-1:0] b_wr_link;
-  reg  [LQ_CHUNK_DW-1:0] b_wr_data;
-  reg                    b_rd_valid;
-  reg                    b_rd_last;
-  reg  [ LQ_CHUNK_W-1:0] b_rd_chunk;
-  reg  [LQ_COPIES_W-1:0] b_rd_copies;
-  reg  [ LQ_CLASS_W-1:0] b_rd_class;
-  always @(*) begin
-    b_wr_req    = 1'b0;
-    b_pop_req   = 1'b0;
-    b_wr_chunk  = {LQ_CHUNK_W{1'b0}};
-    b_wr_link   = {LQ_CHUNK_W{1'b0}};
-    b_wr_data   = {LQ_CHUNK_DW{1'b0}};
-    b_rd_valid  = 1'b0;
-    b_rd_last   = 1'b0;
-    b_rd_chunk  = {LQ_CHUNK_W{1'b0}};
-    b_rd_copies = {LQ_COPIES_W{1'b0}};
-    b_rd_class  = {LQ_CLASS_W{1'b0}};
-    for (n = 0; n < NP; n = n + 1) begin
-      if (b_port_hot[n]) begin
-        b_wr_req    = wr_req[n];
-        b_pop_req   = pop_req[n];
-        b_wr_chunk  = wr_chunk[n*LQ_CHUNK_W+:LQ_CHUNK_W];
-        b_wr_link   = wr_link[n*LQ_CHUNK_W+:LQ_CHUNK_W];
-        b_wr_data   = wr_data[n*LQ_CHUNK_DW+:LQ_CHUNK_DW];
-        b_rd_valid  = rd_cand_valid[n];
-        b_rd_last   = rd_cand_last[n];
-        b_rd_chunk  = rd_cand_chunk[n*LQ_CHUNK_W+:LQ_CHUNK_W];
-        b_rd_copies = rd_cand_copies[n*LQ_COPIES_W+:LQ_COPIES_W];
-        b_rd_class  = rd_cand_class[n*LQ_CLASS_W+:LQ_CLASS_W];
-      end
-    end
-  end
-
-  wire b_write = run && cal_b_write && b_wr_req;
-  wire b_rd_multi = (b_rd_copies > 4'd1);
-  wire b_read = run && !cal_b_write && b_rd_ok_q && b_rd_valid &&
-      push_room && (wb_room || !b_rd_multi);
-  wire b_wk_multi = (wk_cand_copies > wk_cand_count);
-  wire b_walk = run && !b_write && !b_read && wk_cand_valid && push_room &&
-      (walk_room || !b_wk_multi);
-  assign wr_grant  = b_write ? b_port_hot : {NP{1'b0}};
-  assign pop_grant = (run && cal_b_write && b_pop_req) ? b_port_hot : {NP{1'b0}};
-  assign rd_grant  = b_read ? b_port_hot : {NP{1'b0}};
-  assign wk_grant  = b_walk;
-
-
-  // access-stage commands
-  reg                   c_pkt_en_q;
-  reg                   c_pkt_we_q;
-  reg [ LQ_CHUNK_W-1:0] c_pkt_addr_q;
-  reg [LQ_CHUNK_DW-1:0] c_pkt_wdata_q;
-  reg                   c_link_en_q;
-  reg                   c_link_we_q;
-  reg [ LQ_CHUNK_W-1:0] c_link_wdata_q;
-  reg                   c_pop_q;
-  reg                   c_rel_q;
-  reg [LQ_COPIES_W-1:0] c_rel_copies_q;
-  reg [LQ_COPIES_W-1:0] c_rel_count_q;
-  reg                   c_read_q;
-  reg                   c_last_q;
-  reg [  LQ_PORT_W-1:0] c_port_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_pkt_en_q     <= 1'b0;
-      c_pkt_we_q     <= 1'b0;
-      c_link_en_q    <= 1'b0;
-      c_link_we_q    <= 1'b0;
-      c_pop_q        <= 1'b0;
-      c_rel_q        <= 1'b0;
-      c_read_q       <= 1'b0;
-      c_last_q       <= 1'b0;
-      c_port_q       <= {LQ_PORT_W{1'b0}};
-      pop_owner_c_q  <= {NP{1'b0}};
-      pop_owner_d_q  <= {NP{1'b0}};
-      rd_link_c_q    <= {NP{1'b0}};
-      rd_link_d_q    <= {NP{1'b0}};
-      wk_link_c_q    <= 1'b0;
-      wk_link_d_q    <= 1'b0;
-      unc_valid_q    <= 1'b0;
-      unc_mask_q     <= {LQ_PMASK_W{1'b0}};
-      unc_class_q    <= {LQ_CLASS_W{1'b0}};
-      c_rel_copies_q <= {LQ_COPIES_W{1'b0}};
-      c_rel_count_q  <= {LQ_COPIES_W{1'b0}};
-    end else begin
-      c_pkt_en_q    <= b_write || b_read;
-      c_pkt_we_q    <= b_write;
-      c_link_en_q   <= b_write || b_read || b_walk;
-      c_link_we_q   <= b_write;
-      c_pop_q       <= pop_grant != {NP{1'b0}};
-      pop_owner_c_q <= pop_grant;
-      pop_owner_d_q <= pop_owner_c_q;
-      c_rel_q       <= b_read || b_walk;
-      c_read_q      <= b_read;
-      c_last_q      <= b_read && b_rd_last;
-      c_port_q      <= cal_b_port;
-      rd_link_c_q   <= (b_read && !b_rd_last) ? b_port_hot : {NP{1'b0}};
-      rd_link_d_q   <= rd_link_c_q;
-      wk_link_c_q   <= b_walk && !wk_cand_last;
-      wk_link_d_q   <= wk_link_c_q;
-      if (b_read) begin
-        c_rel_copies_q <= b_rd_copies;
-        c_rel_count_q  <= {{(LQ_COPIES_W - 1) {1'b0}}, 1'b1};
-      end else begin
-        c_rel_copies_q <= wk_cand_copies;
-        c_rel_count_q  <= wk_cand_count;
-      end
-      unc_valid_q <= b_read || b_walk;
-      unc_mask_q  <= b_read ? b_port_hot : wk_cand_unc_mask;
-      unc_class_q <= b_read ? b_rd_class : wk_cand_unc_class;
-    end
-  end
-
-  always @(posedge clk) begin
-    c_pkt_addr_q   <= b_write ? b_wr_chunk : (b_read ? b_rd_chunk : wk_cand_chunk);
-    c_pkt_wdata_q  <= b_wr_data;
-    c_link_wdata_q <= b_wr_link;
-  end
-
-  // ==========================================================================
-  // Access stage: packet and link RAMs
-  // ==========================================================================
-  lq_ram_1p #(
-      .DEPTH(LQ_NCHUNK),
-      .WIDTH(LQ_CHUNK_DW)
-  ) u_packet_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (c_pkt_en_q),
-      .we   (c_pkt_we_q),
-      .addr (c_pkt_addr_q),
-      .wdata(c_pkt_wdata_q),
-      .rdata(rd_data)
-  );
-
-  lq_ram_1p #(
-      .DEPTH(LQ_NCHUNK),
-      .WIDTH(LQ_CHUNK_W)
-  ) u_link_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (c_link_en_q),
-      .we   (c_link_we_q),
-      .addr (c_pkt_addr_q),
-      .wdata(c_link_wdata_q),
-      .rdata(link_rdata)
+  lq_buf_slot u_slot (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run              (run),
+      .cal_a_port       (cal_a_port),
+      .cal_a_write      (cal_a_write),
+      .cal_b_port       (cal_b_port),
+      .cal_b_write      (cal_b_write),
+      .wr_req           (wr_req),
+      .wr_chunk         (wr_chunk),
+      .wr_link          (wr_link),
+      .wr_data          (wr_data),
+      .wr_grant         (wr_grant),
+      .pop_req          (pop_req),
+      .pop_grant        (pop_grant),
+      .pop_owner        (pop_owner),
+      .hold_valid       (hold_valid),
+      .hold_chunk       (hold_chunk),
+      .open_valid       (open_valid),
+      .open_first       (open_first),
+      .rd_cand_valid    (rd_cand_valid),
+      .rd_cand_chunk    (rd_cand_chunk),
+      .rd_cand_start    (rd_cand_start),
+      .rd_cand_last     (rd_cand_last),
+      .rd_cand_copies   (rd_cand_copies),
+      .rd_cand_class    (rd_cand_class),
+      .rd_grant         (rd_grant),
+      .rd_link          (rd_link),
+      .wk_job_first     (wk_job_first),
+      .wk_job_complete  (wk_job_complete),
+      .wk_cand_valid    (wk_cand_valid),
+      .wk_cand_chunk    (wk_cand_chunk),
+      .wk_cand_copies   (wk_cand_copies),
+      .wk_cand_count    (wk_cand_count),
+      .wk_cand_last     (wk_cand_last),
+      .wk_cand_unc_mask (wk_cand_unc_mask),
+      .wk_cand_unc_class(wk_cand_unc_class),
+      .wk_grant         (wk_grant),
+      .wk_link          (wk_link),
+      .link_rdata       (link_rdata),
+      .push_room        (push_room),
+      .wb_room          (wb_room),
+      .walk_room        (walk_room),
+      .pop_c            (pop_c),
+      .rel_c            (rel_c),
+      .rel_chunk_c      (rel_chunk_c),
+      .rel_copies_c     (rel_copies_c),
+      .rel_count_c      (rel_count_c),
+      .unc_valid        (unc_valid),
+      .unc_mask         (unc_mask),
+      .unc_class        (unc_class),
+      .rd_valid         (rd_valid),
+      .rd_port          (rd_port),
+      .rd_data          (rd_data),
+      .rd_last          (rd_last)
   );
 
   // ==========================================================================
@@ -682,14 +529,14 @@ module lq_buf (
       .clk         (clk),
       .rst_n       (rst_n),
       .init_done   (free_ready),
-      .pop_c       (c_pop_q),
+      .pop_c       (pop_c),
       .pop_valid   (pop_valid),
       .pop_ok      (pop_ok),
       .pop_chunk   (pop_chunk),
-      .rel_c       (c_rel_q),
-      .rel_chunk_c (c_pkt_addr_q),
-      .rel_copies_c(c_rel_copies_q),
-      .rel_count_c (c_rel_count_q),
+      .rel_c       (rel_c),
+      .rel_chunk_c (rel_chunk_c),
+      .rel_copies_c(rel_copies_c),
+      .rel_count_c (rel_count_c),
       .push_room   (push_room),
       .wb_room     (wb_room),
       .walk_room   (walk_room),
@@ -697,21 +544,6 @@ module lq_buf (
       .push_chunk  (push_chunk),
       .free_count  (free_count)
   );
-
-  // ==========================================================================
-  // Read return bus
-  // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid <= 1'b0;
-      rd_port  <= {LQ_PORT_W{1'b0}};
-      rd_last  <= 1'b0;
-    end else begin
-      rd_valid <= c_read_q;
-      rd_port  <= c_port_q;
-      rd_last  <= c_last_q;
-    end
-  end
 
   // ==========================================================================
   // Commit

@@ -14,6 +14,7 @@ rtl/buf/lq_buf_admit.v
 rtl/buf/lq_buf_charge.v
 rtl/buf/lq_buf_commit.v
 rtl/buf/lq_buf_regs.v
+rtl/buf/lq_buf_slot.v
 rtl/buf/lq_buf.v
 dv/checkers/lq_buf_chk.sv
 dv/unit/buf/smoke_buf_tb.sv
