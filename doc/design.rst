@@ -819,7 +819,7 @@ kill.
        buffer inputs. ``M24-flops.sby`` and ``M24-macros.sby``: the packet
        RAM returns the same words whatever its write data is outside write
        cycles, as flops at its full 16,384 by 256 bits and as two rows of
-       fakeram7_256x256 tiles (512 words). 165 s for the three parts
+       fakeram7_256x256 tiles (512 words). 80 s for the three parts
    * - M34
      - proven equal
      - ``dv/mutants/equiv/M34.ys``, Yosys equivalence of the XGMII receiver

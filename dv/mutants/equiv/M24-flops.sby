@@ -1,7 +1,7 @@
 # ============================================================================
 # M24-flops.sby : packet RAM as flops ignores write data without a write
 # ============================================================================
-# gate: rtl/buf/lq_buf.v
+# gate: rtl/buf/lq_buf_slot.v
 # The flop array that simulation uses, at the packet RAM's size of 16,384
 # words of 256 bits.
 [options]

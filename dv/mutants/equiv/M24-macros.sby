@@ -1,7 +1,7 @@
 # ============================================================================
 # M24-macros.sby : packet RAM as macros ignores write data without a write
 # ============================================================================
-# gate: rtl/buf/lq_buf.v
+# gate: rtl/buf/lq_buf_slot.v
 # The macro tiling that synthesis uses, with the macros' own models. The
 # packet RAM is 64 rows of one fakeram7_256x256 tile each. The proof takes
 # two rows (512 words), which covers the row select and the read mux,

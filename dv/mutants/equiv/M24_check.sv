@@ -37,7 +37,7 @@ module lq_m24_check (
   reg default_q;
 
   always @(posedge clk) begin
-    default_q <= (mutant.b_port_hot == 0);
+    default_q <= (mutant.u_slot.b_port_hot == 0);
   end
 
   // Start in reset
@@ -51,7 +51,7 @@ module lq_m24_check (
   // No packet RAM write takes the default
   always @(*) begin
     if (started_q) begin
-      assert (!(mutant.u_packet_ram.en && mutant.u_packet_ram.we && default_q));
+      assert (!(mutant.u_slot.u_packet_ram.en && mutant.u_slot.u_packet_ram.we && default_q));
     end
   end
 
