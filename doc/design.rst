@@ -683,9 +683,10 @@ traffic there, and a head expires when its class bound is 1 and ``now``
 passes 1. The toggle harness was checked against a copy whose destination
 pulse ignores the clear, and the proof then fails on ``a_pulse_has_credit``.
 
-``lq_buf_free`` has no size parameter, so its SymbiYosys file supplies its
-own ``lq_defs.vh`` with the five values the unit reads. The sizes are given
-in the results table.
+``lq_buf_free`` takes its number of chunks (``CHUNKS``) and the width of
+its copy counts (``COPIES_W``) as parameters, whose defaults are the shipped
+sizes. Its harness passes both on, and the SymbiYosys file sets them for each
+task. The sizes are given in the results table.
 
 8.2 Results
 -----------

@@ -34,9 +34,8 @@ complete.
        hold of 7 cycles and a clock ratio of 1. The unbounded FIFO proof is
        undecided with pdr and with k-induction at depth 24, and the FIFO's
        receive drain (``KEEP`` set) has no proof, because the harness builds
-       it with ``KEEP`` clear. No proof covers the gate walker.
-       ``lq_buf_free`` has no size parameter, so its proof supplies its own
-       size include. The proofs treat each synchronizer as an exact delay.
+       it with ``KEEP`` clear. No proof covers the gate walker. The proofs
+       treat each synchronizer as an exact delay.
    * - Line and branch coverage
      - ``make coverage`` exists, and no whole run of it has ended, so the 90 %
        target is not shown. The whole-switch coverage model now builds (at

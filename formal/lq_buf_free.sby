@@ -20,13 +20,11 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_verilog -formal -Ismall lq_buf_free_formal.v
-prove: read_verilog -Ismall lq_buf_free.v lq_ram_1p.v
-bmc: read_verilog -formal -Imedium lq_buf_free_formal.v
-cover: read_verilog -formal -Imedium lq_buf_free_formal.v
-bmc: read_verilog -Imedium lq_buf_free.v lq_ram_1p.v
-cover: read_verilog -Imedium lq_buf_free.v lq_ram_1p.v
-hierarchy -top lq_buf_free_formal
+read_verilog -formal lq_buf_free_formal.v
+read_verilog lq_buf_free.v lq_ram_1p.v
+prove: hierarchy -top lq_buf_free_formal -chparam CHUNKS 8 -chparam COPIES_W 2
+bmc: hierarchy -top lq_buf_free_formal -chparam CHUNKS 16 -chparam COPIES_W 4
+cover: hierarchy -top lq_buf_free_formal -chparam CHUNKS 16 -chparam COPIES_W 4
 proc
 flatten
 memory_map
@@ -72,20 +70,7 @@ lq_formal_words.tcl
 lq_buf_free_formal.v
 ../rtl/buf/lq_buf_free.v
 ../rtl/common/lq_ram_1p.v
+../rtl/include/lq_defs.vh
 
-# The unit takes its sizes from the include. The proof uses 8 chunks and
-# copy counts up to 3. The bounded check uses 16 chunks, which lets the push
-# queue fill, and the full 4-bit copy counts.
-[file small/lq_defs.vh]
-localparam integer LQ_NCHUNK   = 8;
-localparam integer LQ_CHUNK_W  = 3;
-localparam integer LQ_CNT_W    = 4;
-localparam integer LQ_COPIES_W = 2;
-localparam integer LQ_DONE_W   = 2;
-
-[file medium/lq_defs.vh]
-localparam integer LQ_NCHUNK   = 16;
-localparam integer LQ_CHUNK_W  = 4;
-localparam integer LQ_CNT_W    = 5;
-localparam integer LQ_COPIES_W = 4;
-localparam integer LQ_DONE_W   = 4;
+# The proof uses 8 chunks and copy counts up to 3. The bounded check uses 16
+# chunks, which lets the push queue fill, and the full 4-bit copy counts.
