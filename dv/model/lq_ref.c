@@ -2183,6 +2183,25 @@ int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes_handle, int nbytes) 
   return 0;
 }
 
+/* A frame cut off by clearing the transmit enable (section 11.5). It counts
+ * in TX_ABORT, and not in LQ_EGR_ABORTS, which counts transmit resets only. */
+int lq_ref_tx_cut(int port, const svOpenArrayHandle bytes_handle, int nbytes) {
+  static uint8_t scratch[MAX_BYTES];
+  char           heads[512];
+  const uint8_t *bytes = dpi_bytes(bytes_handle, nbytes, scratch);
+  if (port < 0 || port >= ETH_PORTS) return 1;
+  copy_t *copy = find_match(port, bytes, nbytes, 1, heads, sizeof heads);
+  if (copy == NULL) {
+    set_error("port %d: frame cut by the transmit enable, %d bytes, matches no frame that may leave:%s", port,
+              nbytes, heads[0] ? heads : " nothing");
+    return 1;
+  }
+  rmon(port, LQ_RMON_TX_ABORT, 1);
+  shaper_lost(port, copy->queue % CLASSES);
+  take(copy, 0, now_ps);
+  return 0;
+}
+
 /* At the assertion of a transmit reset, every copy that selection may
  * already have taken can be lost whole (section 3). Queues that could not
  * send are left alone. */

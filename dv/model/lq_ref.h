@@ -71,6 +71,10 @@ void lq_ref_rx_lost(int port, int kind);
 void lq_ref_tx_hold(int port, int hold);
 int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes, int nbytes);
 
+/* a frame cut off because LQ_MAC_CTRL[1] was cleared, with the bytes sent
+ * before the error; counted in TX_ABORT only */
+int lq_ref_tx_cut(int port, const svOpenArrayHandle bytes, int nbytes);
+
 /* frames of port lost to its transmit resets: cut on the wire, surely lost
  * whole (a later frame of the queue left), and not seen since a reset */
 void lq_ref_tx_losses(int port, int *cut, int *lost_sure, int *lost_free);
