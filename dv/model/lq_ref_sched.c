@@ -346,6 +346,16 @@ static int store_list(port_sched_t *port, const gate_list_t *list) {
   return port->list_count++;
 }
 
+/* A change time in the past is taken as now (interface specification,
+ * section 10.2), and now is the instant the request reaches the gates, up to
+ * the command window after its write. Between the first cycle start at or
+ * after the write and the one after the latest such instant the gates are
+ * free. This returns that latest instant. */
+static double change_taken_late(int64_t change_ns, double now_ns) {
+  double late = now_ns + (double)COMMAND_PS / 1000.0;
+  return (double)change_ns > late ? (double)change_ns : late;
+}
+
 /* Enters a change at the schedule count change_ns into the timeline. The
  * old cycle is cut at the change time, or extended when it would end within
  * the extension after it or has begun less than the extension before it.
@@ -354,7 +364,8 @@ static void enter_change(port_sched_t *port, int list_index, int64_t change_ns, 
   const gate_list_t *list = &port->lists[list_index];
   double             now_ns = sched_of(now_ps);
   double             change = (double)change_ns < now_ns ? now_ns : (double)change_ns;
-  int64_t            start = cycle_start_from(list, change);
+  double             change_late = change_taken_late(change_ns, now_ns);
+  int64_t            start = cycle_start_from(list, change_late);
   int64_t            change_ps = ps_of(change, now_ps);
   int64_t            start_ps = ps_of((double)start, now_ps);
   int64_t            until;
@@ -451,6 +462,7 @@ static void gate_write(int p, uint32_t offset, uint32_t data, int64_t now_ps) {
       if (change_refused(admin, port->change_ns)) return;
       port->pending    = store_list(port, admin);
       port->pending_ns = port->change_ns;
+      if ((double)port->pending_ns < sched_of(now_ps)) port->pending_ns = floor_ns(sched_of(now_ps));
       if (port->control & 1u) enter_change(port, port->pending, port->pending_ns, now_ps);
       return;
     default:

@@ -208,6 +208,64 @@ static void case_change(void) {
   check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 101500)), 1, "new list from its first cycle start");
 }
 
+/* Changes to (0x40 2,000, 0x01 1,000) with a 3 us cycle from BASE_NS + 1,000
+ * requested with change times in the past, which are taken as now. At
+ * BASE_NS + 56,000 the first cycle start at or after now is 58,000, and the
+ * old list's class 7 window at 60,000 never opens. At 57,500 the cycle start
+ * at 58,000 lies within the command window, so the gates are free up to the
+ * one after it. */
+static void case_past_change(void) {
+  static const uint8_t  masks[2] = {0x40, 0x01};
+  static const uint32_t intervals[2] = {2000, 1000};
+  start();
+  advance_to(ps_at(BASE_NS + 56000));
+  gate_list(1, masks, intervals, 2, BASE_NS + 1000, 3000, 0, BASE_NS + 30000);
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 55500)), 1, "old list just before the request");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 57200)), 2, "free up to the first new cycle start");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 58500)), 1, "new list from its first cycle start");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 60500)), 0, "old class 7 window gone");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 63500)), 1, "new list entry 1");
+
+  start();
+  advance_to(ps_at(BASE_NS + 57500));
+  gate_list(1, masks, intervals, 2, BASE_NS + 1000, 3000, 0, BASE_NS + 57000);
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 58500)), 2, "cycle start inside the command window free");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 61500)), 1, "new list from the next cycle start");
+}
+
+/* A frame cut by clearing the transmit enable counts in TX_ABORT only, and a
+ * disabled transmitter holds its queues. */
+static void case_tx_cut(void) {
+  frame_t  frame;
+  frame_t  egress;
+  uint32_t mac_ctrl = LQ_UNIT_MAC + LQ_MAC_PORT(1) + LQ_MAC_CTRL;
+  uint32_t tx_abort = LQ_UNIT_MAC + LQ_MAC_PORT(1) + LQ_MAC_RMON + 4 * LQ_RMON_TX_ABORT;
+  uint32_t tx_frames = LQ_UNIT_MAC + LQ_MAC_PORT(1) + LQ_MAC_RMON + 4 * LQ_RMON_TX_FRAMES;
+  uint32_t egr_aborts = LQ_UNIT_EGR + LQ_EGR_PORT(1) + LQ_EGR_ABORTS;
+  start();
+  advance_to(ps_at(BASE_NS + 26000));
+  reg_write(mac_ctrl, 1);
+  frame = class_frame(0, 200, 12, &egress);
+  rx(&frame);
+  advance_to(ps_at(BASE_NS + 30000));
+  check_value(lq_ref_pending(1), 0, "disabled transmitter owes nothing");
+  check_value(lq_ref_held(1), 1, "and holds the frame");
+  reg_write(mac_ctrl, 3);
+  check_value(lq_ref_pending(1), 1, "enabled again, the frame is owed");
+  advance_to(ps_at(BASE_NS + 32000));
+  check_value(lq_ref_tx_cut(1, (svOpenArrayHandle)egress.bytes, 40), 0, "cut prefix of the frame accepted");
+  check_value(lq_ref_pending(1), 0, "cut frame taken");
+  check(lq_ref_reg_check((int)tx_abort, 1) && !lq_ref_reg_check((int)tx_abort, 0), "TX_ABORT counts the cut");
+  check(lq_ref_reg_check((int)tx_frames, 0) && !lq_ref_reg_check((int)tx_frames, 1), "TX_FRAMES does not");
+  check(lq_ref_reg_check((int)egr_aborts, 0) && !lq_ref_reg_check((int)egr_aborts, 1),
+        "LQ_EGR_ABORTS counts transmit resets only");
+
+  frame = class_frame(0, 200, 13, &egress);
+  rx(&frame);
+  egress.bytes[20] ^= 0xFF;
+  check(lq_ref_tx_cut(1, (svOpenArrayHandle)egress.bytes, 40) != 0, "cut prefix of other bytes refused");
+}
+
 /* One class 7 frame launched at window open plus the 1G launch latency, one
  * 9 ns late, one best-effort frame inside its window and one across the
  * close. */
@@ -308,6 +366,8 @@ int main(void) {
   case_launch();
   case_step();
   case_step_wire();
+  case_past_change();
+  case_tx_cut();
   printf("summary: %d checks, %d failures\n", checks, failures);
   printf(failures == 0 && checks > 0 ? "TEST PASSED\n" : "TEST FAILED\n");
   return failures == 0 ? 0 : 1;
