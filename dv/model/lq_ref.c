@@ -196,6 +196,9 @@ static int          frame_capacity;
 static copy_t     **live;
 static int          live_count;
 static int          live_capacity;
+static int64_t      tx_last_end[PORTS];
+static int64_t      tx_hold_changed[PORTS];
+static int          select_rule;
 static char         error_text[1024];
 static char         status_text[1024];
 static int          status_count;
@@ -470,6 +473,7 @@ static int copy_optional(const copy_t *copy) {
 static void update_holds(void) {
   for (int queue = 0; queue < QUEUES; queue++) {
     int held = queue_held(queue);
+    if (queues[queue].held != held) tx_hold_changed[queue / CLASSES] = now_ps;
     if (queues[queue].held && !held) {
       for (copy_t *copy = queues[queue].head; copy != NULL; copy = copy->next)
         if (copy->release_lo >= T_INF) copy->release_lo = now_ps;
@@ -1224,6 +1228,8 @@ void lq_ref_init(int psfp, int cbs) {
   memset(tx_hold, 0, sizeof tx_hold);
   memset(tx_cut, 0, sizeof tx_cut);
   memset(tx_lost_sure, 0, sizeof tx_lost_sure);
+  memset(tx_last_end, 0, sizeof tx_last_end);
+  memset(tx_hold_changed, 0, sizeof tx_hold_changed);
   now_ps = last_age_scan = 0;
   fwd_learned_lo = fwd_learned_hi = fwd_aged_lo = fwd_aged_hi = fwd_learn_fail = 0;
   memset(shaper_enable, 0, sizeof shaper_enable);
@@ -2096,6 +2102,82 @@ static void take(copy_t *copy, int sent, int64_t end) {
   frame_account(frame);
 }
 
+/* ============================================================================
+ * Selection between the heads of a port
+ * ============================================================================
+ * Interface specification, section 11.1. Under rule 0, the rule as written,
+ * a higher head that cannot yet be presented may keep lower heads off the
+ * wire. Under rule 1 only heads that can start compete, so the wire never
+ * idles while a head could go. The idle check runs under rule 1 only, and
+ * rule 0 stays the default until the specification changes.
+ */
+#define SELECT_PRESENT_PS 1000000 /* commit to surely presentable, the model's own bound */
+#define SELECT_HOLD_PS    4000000 /* a held frame is chosen at most this long before its start */
+#define SELECT_MARGIN_PS  100000
+
+void lq_ref_select_rule(int rule) { select_rule = rule; }
+
+/* Whether a queued head of a higher class may keep the wire idle at at_ps
+ * while a lower head could start. This is the one place of the rule. */
+static int head_holds_wire(const copy_t *higher, int64_t at_ps) {
+  if (select_rule == 0) return higher->frame->commit_lo <= at_ps;
+  return 0;
+}
+
+static copy_t *first_queued(int queue) {
+  for (copy_t *copy = queues[queue].head; copy != NULL; copy = copy->next)
+    if (copy_in_queue(copy)) return copy;
+  return NULL;
+}
+
+/* The wire of port was idle before next started. A head that was surely
+ * presentable and surely inside an open window of its class for its whole
+ * occupancy, from a point that leaves the longest choice-to-SFD time of
+ * sections 13.4 and 13.6 before next's start, should have gone first,
+ * unless a frame may have been held for its window, the transmitter was
+ * off, a shaper runs on the port, or a higher head holds the wire. */
+static int select_idle_error(int port, const copy_t *next, int64_t sfd_ps) {
+  int64_t byte_ps = port_byte_ps(port);
+  int64_t clock_ps = port < 8 ? 8000 : 6400;
+  int64_t latency_ps = (port < 8 ? 265000 : 124000) + 27 * CORE_PS;
+  int64_t start_ps = sfd_ps - 8 * byte_ps;
+  int64_t idle_from = tx_last_end[port] + 15 * byte_ps + 2 * clock_ps;
+  int64_t hold_from = idle_from - SELECT_HOLD_PS;
+
+  if (select_rule == 0 || port >= ETH_PORTS || tx_last_end[port] <= 0) return 0;
+  if (start_ps <= idle_from + SELECT_MARGIN_PS) return 0;
+  if (has_cbs && shaper_enable[port] != 0) return 0;
+  if (tx_hold[port] || tx_hold_changed[port] >= hold_from) return 0;
+  for (int klass = 0; klass < CLASSES; klass++)
+    for (copy_t *copy = queues[port * CLASSES + klass].head; copy != NULL; copy = copy->next)
+      if (copy_in_queue(copy) && copy->frame->commit_lo <= start_ps &&
+          !sched_surely_open(port, klass, hold_from, start_ps))
+        return 0;
+
+  for (int klass = 0; klass < CLASSES; klass++) {
+    int      queue = port * CLASSES + klass;
+    copy_t  *head = first_queued(queue);
+    int64_t  begin;
+    int      held_off = 0;
+    if (head == NULL || head == next || copy_optional(head) || queues[queue].held) continue;
+    begin = max64(head->frame->commit_hi + SELECT_PRESENT_PS + latency_ps, idle_from);
+    if (begin + SELECT_MARGIN_PS > start_ps) continue;
+    for (int higher = klass + 1; higher < CLASSES && !held_off; higher++)
+      for (copy_t *copy = queues[port * CLASSES + higher].head; copy != NULL && !held_off; copy = copy->next)
+        if (copy_in_queue(copy) && head_holds_wire(copy, begin)) held_off = 1;
+    if (held_off) continue;
+    if (!sched_surely_open(port, klass, begin - 2 * SELECT_MARGIN_PS,
+                           start_ps + lq_ref_sched_occupancy(port, head->egress_len) + 2 * SELECT_MARGIN_PS))
+      continue;
+    set_error("port %d: the wire was idle %lld ps before frame %d of class %d while frame %d of class %d could "
+              "start (selection rule %d)",
+              port, (long long)(start_ps - idle_from), next->frame->id, next->queue % CLASSES, head->frame->id,
+              klass, select_rule);
+    return 1;
+  }
+  return 0;
+}
+
 int lq_ref_tx_frame(int port, const svOpenArrayHandle bytes_handle, int nbytes, int64_t sfd_ps, int64_t host_tuser) {
   static uint8_t scratch[MAX_BYTES];
   const uint8_t *bytes = dpi_bytes(bytes_handle, nbytes, scratch);
@@ -2125,6 +2207,8 @@ int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, 
   frame_t *frame = copy->frame;
   int64_t  bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
   launch_error = launch_window(copy, nbytes, sfd_ps);
+  if (!launch_error) launch_error = select_idle_error(port, copy, sfd_ps);
+  tx_last_end[port] = end;
   if (port != HOST) {
     char text[512];
     if (shaper_frame(port, copy->queue % CLASSES, nbytes, sfd_ps, frame->end, text, (int)sizeof text) &&
@@ -2178,6 +2262,7 @@ int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes_handle, int nbytes) 
   count(egr_reg(port, LQ_EGR_ABORTS), 1, 1);
   rmon(port, LQ_RMON_TX_ABORT, 1);
   tx_cut[port]++;
+  tx_last_end[port] = now_ps;
   shaper_lost(port, copy->queue % CLASSES);
   take(copy, 0, now_ps);
   return 0;
@@ -2197,6 +2282,7 @@ int lq_ref_tx_cut(int port, const svOpenArrayHandle bytes_handle, int nbytes) {
     return 1;
   }
   rmon(port, LQ_RMON_TX_ABORT, 1);
+  tx_last_end[port] = now_ps;
   shaper_lost(port, copy->queue % CLASSES);
   take(copy, 0, now_ps);
   return 0;
@@ -2218,6 +2304,7 @@ void lq_ref_tx_hold(int port, int hold) {
       }
     }
   }
+  if (tx_hold[port] != (hold != 0)) tx_hold_changed[port] = now_ps;
   tx_hold[port] = hold != 0;
   update_holds();
 }

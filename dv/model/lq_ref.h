@@ -71,6 +71,10 @@ void lq_ref_rx_lost(int port, int kind);
 void lq_ref_tx_hold(int port, int hold);
 int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes, int nbytes);
 
+/* selection rule between the heads of a port: 0 as section 11.1 of the
+ * interface specification reads, 1 only heads that can start compete */
+void lq_ref_select_rule(int rule);
+
 /* a frame cut off because LQ_MAC_CTRL[1] was cleared, with the bytes sent
  * before the error; counted in TX_ABORT only */
 int lq_ref_tx_cut(int port, const svOpenArrayHandle bytes, int nbytes);
@@ -161,6 +165,9 @@ int lq_ref_sched_launches(int kind, int64_t *min_ps, int64_t *max_ps, int64_t *m
 
 /* gate state of a class at sim_ps: 0 closed, 1 open, 2 free */
 int lq_ref_sched_gate(int port, int klass, int64_t sim_ps);
+
+/* simulation time at which the schedule count reaches count_ns, near near_ps */
+int64_t lq_ref_sched_ps_of(int64_t count_ns, int64_t near_ps);
 
 /* schedule count the model holds for sim_ps */
 int64_t lq_ref_sched_count(int64_t sim_ps);

@@ -724,12 +724,27 @@ int lq_ref_sched_launches(int kind, int64_t *min_ps, int64_t *max_ps, int64_t *m
   return stats[kind].count;
 }
 
+int sched_surely_open(int port, int klass, int64_t from_ps, int64_t to_ps) {
+  int64_t ps = from_ps;
+  int64_t next;
+  if (port < 0 || port >= PORTS || klass < 0 || klass >= CLASSES) return 0;
+  while (ps < to_ps) {
+    if (gate_state(&ports[port], klass, ps, &next) != GATE_OPEN || next <= ps) return 0;
+    ps = next;
+  }
+  return 1;
+}
+
 /* Gate state of a class at ps, as the model sees it: 0 closed, 1 open, 2 free. */
 int lq_ref_sched_gate(int port, int klass, int64_t ps) {
   int64_t next;
   if (port < 0 || port >= PORTS || klass < 0 || klass >= CLASSES) return 2;
   return gate_state(&ports[port], klass, ps, &next);
 }
+
+/* Simulation time at which the schedule count reaches count_ns, searched
+ * from near_ps. */
+int64_t lq_ref_sched_ps_of(int64_t count_ns, int64_t near_ps) { return ps_of((double)count_ns, near_ps); }
 
 /* Schedule count the model holds for ps, whole nanoseconds. */
 int64_t lq_ref_sched_count(int64_t ps) { return floor_ns(sched_of(ps)); }

@@ -36,4 +36,7 @@ void sched_step_done(int64_t now_ps);
 int sched_launch_check(int port, int klass, int64_t commit_hi_ps, int nbytes, int64_t sfd_ps, char *text,
                        int text_size);
 
+/* 1 when the gate of klass is surely open from from_ps to to_ps */
+int sched_surely_open(int port, int klass, int64_t from_ps, int64_t to_ps);
+
 #endif /* LQ_REF_SCHED_H */

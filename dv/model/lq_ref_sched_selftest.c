@@ -360,6 +360,43 @@ static void case_step_wire(void) {
         "frame after 2 us of idle wire in the restart refused");
 }
 
+/* Selection between heads on port 1 with its gates fixed open. Class 0
+ * frames A and B wait, A leaves, and class 1 frame C, whose last byte came
+ * while A was on the wire, leaves 3 us after A with B still waiting. Rule 0
+ * lets C hold the wire, rule 1 refuses the idle wire. Under rule 1, B right
+ * behind A is accepted. */
+static void case_select_rule(void) {
+  for (int rule = 0; rule < 3; rule++) {
+    frame_t a, a_out, b, b_out, c, c_out;
+    int64_t a_sfd, a_end, result;
+    start();
+    lq_ref_select_rule(rule == 0 ? 0 : 1);
+    advance_to(ps_at(BASE_NS + 21000));
+    reg_write(gate(1, LQ_GATE_CTRL), 0xFF00u);
+    advance_to(ps_at(BASE_NS + 24000));
+    a = class_frame(0, 200, 20 + 3 * rule, &a_out);
+    rx(&a);
+    b = class_frame(0, 200, 21 + 3 * rule, &b_out);
+    rx(&b);
+    a_sfd = now + 1500000;
+    a_end = a_sfd + (int64_t)a_out.length * 8000;
+    advance_to(a_sfd + 500000);
+    c = class_frame(1, 100, 22 + 3 * rule, &c_out);
+    rx(&c);
+    advance_to(a_end + 4000000);
+    check_value(lq_ref_tx_bytes(1, a_out.bytes, a_out.length, a_sfd, 0), 0, "first frame of the port");
+    if (rule == 2) {
+      check_value(lq_ref_tx_bytes(1, b_out.bytes, b_out.length, a_end + 20 * 8000, 0), 0,
+                  "rule 1: a head right behind the last frame");
+      continue;
+    }
+    result = lq_ref_tx_bytes(1, c_out.bytes, c_out.length, a_end + 3000000, 0);
+    if (rule == 0) check_value(result, 0, "rule 0: a class 1 head not yet presentable holds the wire");
+    else check(result != 0, "rule 1: the wire idle while a class 0 head could start refused");
+  }
+  lq_ref_select_rule(0);
+}
+
 int main(void) {
   case_gate_states();
   case_change();
@@ -368,6 +405,7 @@ int main(void) {
   case_step_wire();
   case_past_change();
   case_tx_cut();
+  case_select_rule();
   printf("summary: %d checks, %d failures\n", checks, failures);
   printf(failures == 0 && checks > 0 ? "TEST PASSED\n" : "TEST FAILED\n");
   return failures == 0 ? 0 : 1;
