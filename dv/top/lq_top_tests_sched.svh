@@ -388,46 +388,79 @@ class lq_top_sched extends lq_top_env;
   // best-effort window. Every GMII port sends to the next one at line rate
   // and the XGMII ports to each other, so every egress is fully loaded.
   // Class 7 frames ride on the XGMII ingress streams, one a cycle, posted
-  // well before their window.
+  // well before their window. Best-effort frames run to 1,522 bytes on every
+  // port, so each best-effort window is sized from the planned occupancy of
+  // the longest one (an untagged 1,522-byte frame keeps 1,518 bytes at
+  // egress) plus 1 us. A shorter window would hold a long head for good.
+  lq_frame held_1g  [$];
+  lq_frame held_10g [$];
+  lq_frame no_frames[$];
+
   task test_sched_launch(int windows_1g);
-    longint cycle_1g = 8000;
-    longint cycle_10g = 5000;
+    longint window_1g = 2000;
+    longint window_10g = 1000;
+    longint best_effort_1g = lq_ref_sched_occupancy(1, 1518) / 1000 + 1000;
+    longint best_effort_10g = lq_ref_sched_occupancy(9, 1518) / 1000 + 1000;
+    longint cycle_1g = window_1g + best_effort_1g;
+    longint cycle_10g = window_10g + best_effort_10g;
     longint start_1g;
     longint start_10g;
     longint finish;
     power_up_sched();
+    lq_tb_log::note("tb", $sformatf("cycles of %0d ns (1G) and %0d ns (10G), best-effort windows of %0d and %0d ns",
+                                    cycle_1g, cycle_10g, best_effort_1g, best_effort_10g));
     start_1g  = change_ahead(cycle_1g);
     start_10g = change_ahead(cycle_10g);
-    gate_list(1, '{8'h80, 8'h7F}, '{1500, cycle_1g - 1500}, start_1g, cycle_1g, 0, start_1g);
-    gate_list(9, '{8'h80, 8'h7F}, '{1000, cycle_10g - 1000}, start_10g, cycle_10g, 0, start_10g);
+    gate_list(1, '{8'h80, 8'h7F}, '{window_1g, best_effort_1g}, start_1g, cycle_1g, 0, start_1g);
+    gate_list(9, '{8'h80, 8'h7F}, '{window_10g, best_effort_10g}, start_10g, cycle_10g, 0, start_10g);
     gate_enable(1);
     gate_enable(9);
 
-    // Port 0 sends to port 1 at most 760 bytes, because the 6,500 ns
-    // best-effort window holds 788 at most. A longer head would never fit
-    // and would stop its queue for good.
-    for (int port = 0; port < GMII_PORTS; port++)
-      start_flow(port, (port + 1) % GMII_PORTS, 64, port == 0 ? 760 : 1518);
-    start_flow(8, 9, 64, 600);
-    start_flow(9, 8, 64, 600);
+    for (int port = 0; port < GMII_PORTS; port++) start_flow(port, (port + 1) % GMII_PORTS, 64, 1522);
+    start_flow(8, 9, 64, 1522);
+    start_flow(9, 8, 64, 1522);
 
     finish = start_1g + windows_1g * cycle_1g;
     fork
       for (longint open = start_1g + cycle_1g; open < finish; open += cycle_1g) begin
         wait_sched(open - 5000);
-        send(9, class_frame($urandom_range(64, 200), 1, 9, 7));
+        held_1g.push_back(class_frame($urandom_range(64, 200), 1, 9, 7));
+        send(9, held_1g[$]);
       end
       for (longint open = start_10g + cycle_10g; open < finish; open += cycle_10g) begin
         wait_sched(open - 3000);
-        send(8, class_frame($urandom_range(64, 200), 9, 8, 7));
+        held_10g.push_back(class_frame($urandom_range(64, 200), 9, 8, 7));
+        send(8, held_10g[$]);
       end
     join
     wait_sched(finish);
     stop_flows();
     end_check();
+    report_longest(1, held_1g);
+    report_longest(8, no_frames);
+    report_longest(9, held_10g);
     report_launches(0, windows_1g / 2);
     report_launches(1, windows_1g);
   endtask
+
+  // The longest frame that left the port, which must reach 1,500 bytes for
+  // the test to have run long best-effort frames there, and the held class 7
+  // frames that followed a frame of 1,000 bytes or more within 1 us.
+  function void report_longest(int port, lq_frame held[$]);
+    lq_frame seen[$] = port < GMII_PORTS ? gmii_tx[port].frames : xgmii_tx[port-GMII_PORTS].frames;
+    int      longest;
+    int      behind_long;
+    foreach (seen[i]) if (seen[i].data.size() + 4 > longest) longest = seen[i].data.size() + 4;
+    foreach (held[h]) begin
+      lq_frame frame = find_tx(port, held[h]);
+      if (frame == null || frame.index == 0) continue;
+      if (seen[frame.index-1].data.size() + 4 >= 1000 && frame.start_time - seen[frame.index-1].end_time < 1000.0)
+        behind_long++;
+    end
+    lq_tb_log::note("tb", $sformatf("port %0d: longest frame %0d bytes, %0d held class 7 frames right behind a frame of 1,000 bytes or more",
+                                    port, longest, behind_long));
+    void'(lq_tb_log::check(longest >= 1500, "tb", $sformatf("port %0d: no frame of 1,500 bytes or more left", port)));
+  endfunction
 
   task power_up_sched();
     sched_setup(64'd1_000_000_000 + 64'($urandom_range(0, 999_999)));
