@@ -2,6 +2,25 @@
 // lq_top_latency.svh : latency of every port pair kind
 // ============================================================================
 
+import "DPI-C" function int lq_ref_tx_cut(
+  input int port,
+  input byte unsigned bytes[],
+  input int nbytes
+);
+import "DPI-C" function void lq_ref_select_rule(input int rule);
+import "DPI-C" function longint lq_ref_sched_ps_of(
+  input longint count_ns,
+  input longint near_ps
+);
+
+// Bytes of a frame cut at the transmit pins, up to its first error.
+class lq_cut_record;
+  byte unsigned data[$];
+  int           errors;
+  int           after_error;
+  realtime      end_time;
+endclass
+
 class lq_top_latency extends lq_top_tests;
   localparam int KIND_1G = 0;
   localparam int KIND_10G = 1;
@@ -132,11 +151,210 @@ class lq_top_latency extends lq_top_tests;
     end_check();
   endtask
 
+  // ==========================================================================
+  // Every pair kind with aligned arrivals
+  // ==========================================================================
+  // Each round measures one frame from a port of the source kind to a port
+  // of the destination kind, gate open and the destination's queues empty.
+  // Every other port sends a frame to another egress port whose last byte
+  // reaches the pins in the same core cycles as that of the measured frame,
+  // so the measured frame meets the most contention at the header pipeline
+  // and at commit. Round r aims the measured last byte at calendar phase
+  // r mod 42. The other frames are 64 or 65 bytes, or with +aligned_mix any
+  // of the four sizes.
+  localparam int SIZES = 4;
+  real host_lead[int];
+
+  // Time from a post just after a receive clock edge to the frame's end.
+  // A GMII frame ends one clock after its last byte, and an XGMII frame with
+  // the word of its last byte, or one word earlier when the terminate falls
+  // in lanes 1 to 6 of that word (the receive model's end time).
+  function real lead_time(int port, int length);
+    int end_lane = length % 8;
+    if (port < GMII_PORTS) return (length + 10) * 8.0;
+    if (port < ETH_PORTS) return (3 + (length - 1) / 8 - (end_lane >= 1 && end_lane <= 6)) * 6.4;
+    if (!host_lead.exists(length)) return ((length + 3) / 8) * 7.0 / 4.0 * CORE_PERIOD_NS + 30.0;
+    return host_lead[length];
+  endfunction
+
+  // Posts the frame so that its last byte enters at about target.
+  task post_aligned(int port, lq_frame frame, realtime target);
+    real     lead = lead_time(port, frame.data.size() + (port == HOST ? 0 : 4));
+    realtime posted;
+    if (target - lead - 8.0 > $realtime) #(target - lead - 8.0 - $realtime);
+    if (port < GMII_PORTS) @(posedge ctl.gmii_rx_clk[port]);
+    else if (port < ETH_PORTS) @(posedge ctl.xgmii_rx_clk[port-GMII_PORTS]);
+    else begin
+      if (target - lead - $realtime > 0) #(target - lead - $realtime);
+      @(posedge ctl.clk);
+    end
+    #1ps;
+    posted = $realtime;
+    send(port, frame);
+    if (port == HOST) begin
+      int length = frame.data.size();
+      while (frame.end_time < 0) @(posedge ctl.clk);
+      host_lead[length] = host_lead.exists(length) ? (host_lead[length] + frame.end_time - posted) / 2.0 :
+          frame.end_time - posted;
+    end
+  endtask
+
+  task test_latency_aligned(int repeats);
+    int      pairs[8][2] = '{
+        '{KIND_1G, KIND_1G},
+        '{KIND_1G, KIND_10G},
+        '{KIND_10G, KIND_1G},
+        '{KIND_10G, KIND_10G},
+        '{KIND_HOST, KIND_1G},
+        '{KIND_1G, KIND_HOST},
+        '{KIND_HOST, KIND_10G},
+        '{KIND_10G, KIND_HOST}
+    };
+    int      sizes[SIZES] = '{64, 65, 1518, 1522};
+    real     worst      [8];
+    int      worst_size [8];
+    int      worst_phase[8];
+    int      measured   [8];
+    bit      phase_seen [8] [CALENDAR_SLOTS];
+    bit      phase_all       [CALENDAR_SLOTS];
+    real     worst_spread;
+    real     worst_host_offset;
+    int      missing;
+    int      round;
+    bit      mix = $test$plusargs("aligned_mix");
+
+    power_up();
+    host_sink.ready_percent = 100;
+    host_source.gap_percent = 0;
+    vlan_all(11'h7FF);
+    learn_ports(11'h7FF);
+
+    round = 0;
+    do begin
+      int      k = (round / SIZES) % 8;
+      int      size = sizes[round % SIZES];
+      int      source = port_of(pairs[k][0], -1);
+      int      destination = port_of(pairs[k][1], source);
+      int      count_before = egress_count(destination);
+      lq_frame frames[PORTS];
+      real     longest;
+      int      start_cycle;
+      int      ahead;
+      realtime target;
+      realtime first_end;
+      realtime last_end;
+      int      phase;
+      real     cycles;
+      realtime limit;
+
+      // one frame from every port, the others to ports other than the destination
+      for (int port = 0; port < PORTS; port++) begin
+        int other;
+        int length = mix ? sizes[$urandom_range(3)] : $urandom_range(64, 65);
+        if (port == source) begin
+          frames[port] = make_frame(size, station(destination), station(source));
+          continue;
+        end
+        do other = $urandom_range(PORTS - 1); while (other == port || other == destination);
+        frames[port] = make_frame(length, station(other), station(port));
+      end
+      foreach (frames[port]) begin
+        real lead = lead_time(port, frames[port].data.size() + (port == HOST ? 0 : 4));
+        if (lead > longest) longest = lead;
+      end
+
+      // the core edge at which the measured last byte should enter
+      @(posedge ctl.clk);
+      start_cycle = int'(core_cycle % CALENDAR_SLOTS);
+      ahead       = int'((longest + 200.0) / CORE_PERIOD_NS);
+      ahead += ((round % CALENDAR_SLOTS) - (start_cycle + ahead) % CALENDAR_SLOTS + CALENDAR_SLOTS) % CALENDAR_SLOTS;
+      target = $realtime + ahead * CORE_PERIOD_NS + CORE_PERIOD_NS / 2;
+      for (int port = 0; port < PORTS; port++) begin
+        automatic int index = port;
+        fork
+          post_aligned(index, frames[index], target);
+        join_none
+      end
+      #0;
+
+      while (frames[source].end_time < 0) @(posedge ctl.clk);
+      phase = int'(core_cycle % CALENDAR_SLOTS);
+      limit = $realtime + 30us;
+      while (egress_count(destination) == count_before && $realtime < limit) #(1ns);
+      if (lq_tb_log::check(egress_count(destination) == count_before + 1, "tb", $sformatf(
+                           "%0d-byte frame from %0d to %0d: %0d frames left the destination, expected 1", size,
+                           source, destination, egress_count(destination) - count_before))) begin
+        cycles = (egress_time(destination) - frames[source].end_time) / CORE_PERIOD_NS;
+        void'(lq_tb_log::check(cycles <= LATENCY_LIMIT, "tb", $sformatf(
+                               "latency %0.1f cycles, %0d bytes from port %0d to %0d at phase %0d with aligned arrivals",
+                               cycles, size, source, destination, phase)));
+        measured[k]++;
+        phase_seen[k][phase] = 1;
+        phase_all[phase]     = 1;
+        if (cycles > worst[k]) begin
+          worst[k]       = cycles;
+          worst_size[k]  = size;
+          worst_phase[k] = phase;
+        end
+      end
+
+      // how closely the last bytes met
+      foreach (frames[port]) while (frames[port].end_time < 0) #(10ns);
+      first_end = frames[0].end_time;
+      last_end  = frames[0].end_time;
+      for (int port = 1; port < ETH_PORTS; port++) begin
+        if (frames[port].end_time < first_end) first_end = frames[port].end_time;
+        if (frames[port].end_time > last_end) last_end = frames[port].end_time;
+      end
+      if ((last_end - first_end) / CORE_PERIOD_NS > worst_spread) worst_spread = (last_end - first_end) / CORE_PERIOD_NS;
+      void'(lq_tb_log::check(last_end - first_end <= 8.0 + 1.0, "tb", $sformatf(
+                             "Ethernet last bytes of round %0d spread over %0.1f ns", round, last_end - first_end)));
+      if ((frames[HOST].end_time - target) / CORE_PERIOD_NS > worst_host_offset ||
+          (target - frames[HOST].end_time) / CORE_PERIOD_NS > worst_host_offset)
+        worst_host_offset = (frames[HOST].end_time > target ? frames[HOST].end_time - target :
+                             target - frames[HOST].end_time) / CORE_PERIOD_NS;
+
+      wait_rx_idle();
+      board.drain(50us);
+      #(300ns);
+      round++;
+      missing = 0;
+      foreach (phase_all[p]) missing += !phase_all[p];
+    end while (round < 8 * SIZES * repeats || (missing != 0 && round < 8 * SIZES * repeats + 84));
+
+    void'(lq_tb_log::check(missing == 0, "tb", $sformatf("%0d calendar phases never reached", missing)));
+    if (missing == 0) lq_tb_log::reached("calendar_phases_aligned");
+    foreach (pairs[k]) begin
+      int phases = 0;
+      for (int p = 0; p < CALENDAR_SLOTS; p++) phases += phase_seen[k][p];
+      void'(lq_tb_log::check(measured[k] >= SIZES * repeats, "tb", $sformatf(
+                             "%s to %s: %0d frames measured", kind_name(pairs[k][0]), kind_name(pairs[k][1]),
+                             measured[k])));
+      lq_tb_log::note("tb", $sformatf(
+                      "worst latency with aligned arrivals %s to %s: %0.1f core cycles (%0d bytes, phase %0d), %0d frames, %0d phases",
+                      kind_name(pairs[k][0]), kind_name(pairs[k][1]), worst[k], worst_size[k], worst_phase[k],
+                      measured[k], phases));
+    end
+    lq_tb_log::note("tb", $sformatf(
+                    "%0d rounds; Ethernet last bytes within %0.1f core cycles of each other, host last beat within %0.1f of the aim",
+                    round, worst_spread, worst_host_offset));
+    end_check();
+  endtask
+
+  `include "lq_top_tests_held.svh"
+
+  // +lq_select_rule=1 checks selection with the rule that only heads that
+  // can start compete (reference model description, section 5).
   task run_test(string name);
+    int value;
+    if ($value$plusargs("lq_select_rule=%d", value)) lq_ref_select_rule(value);
     case (name)
       "latency_pairs":      test_latency_pairs('{64, 65, 1518, 1522}, 1);
       "latency_pairs_long": test_latency_pairs('{64, 65, 1518, 1522}, 12);
       "latency_short":      test_latency_pairs('{64, 65}, 4);
+      "latency_aligned":    test_latency_aligned($value$plusargs("repeats=%d", value) ? value : 2);
+      "tx_enable":          test_tx_enable();
+      "gate_past":          test_gate_past();
       default:              super.run_test(name);
     endcase
   endtask
