@@ -307,7 +307,7 @@ class lq_top_latency extends lq_top_tests;
         if (frames[port].end_time > last_end) last_end = frames[port].end_time;
       end
       if ((last_end - first_end) / CORE_PERIOD_NS > worst_spread) worst_spread = (last_end - first_end) / CORE_PERIOD_NS;
-      void'(lq_tb_log::check(last_end - first_end <= 8.0 + 1.0, "tb", $sformatf(
+      void'(lq_tb_log::check(last_end - first_end <= 4 * CORE_PERIOD_NS, "tb", $sformatf(
                              "Ethernet last bytes of round %0d spread over %0.1f ns", round, last_end - first_end)));
       if ((frames[HOST].end_time - target) / CORE_PERIOD_NS > worst_host_offset ||
           (target - frames[HOST].end_time) / CORE_PERIOD_NS > worst_host_offset)

@@ -4,6 +4,20 @@
 // Included in the body of lq_top_latency.
 
   // ==========================================================================
+  // Schedule count
+  // ==========================================================================
+  // The scheduling versions of sched_now and wait_sched, which the stream
+  // gate tests replace for every test below lq_top_tests.
+  function longint count_now();
+    return sched_ns;
+  endfunction
+
+  task wait_count(longint target);
+    while (target - sched_ns > 200) #((target - sched_ns - 100) * 1ns);
+    while (sched_ns < target) @(posedge ctl.clk);
+  endtask
+
+  // ==========================================================================
   // Pins of a port whose transmit enable is cleared
   // ==========================================================================
   lq_cut_record       cut_records [PORTS][$];
@@ -248,13 +262,13 @@
 
     // warm-up, then the clear in the middle of a best-effort frame
     for (int round = 0; round < 10 && !cut_tried; round++, open += cycle) begin
-      wait_sched(open - post_ahead);
+      wait_count(open - post_ahead);
       held_frame(port, held_source, held);
       if (round < 2) continue;
-      wait_sched(open - post_ahead + 1000);
-      while (sched_now() < open - 800 && !(wire_bytes[port] >= 100 && wire_bytes[port] <= (gmii ? 500 : 300)))
+      wait_count(open - post_ahead + 1000);
+      while (count_now() < open - 800 && !(wire_bytes[port] >= 100 && wire_bytes[port] <= (gmii ? 500 : 300)))
         @(posedge ctl.clk);
-      if (sched_now() >= open - 800) continue;
+      if (count_now() >= open - 800) continue;
       transmit_enable(port, 0);
       cut_tried = 1;
     end
@@ -262,10 +276,10 @@
 
     // two more held frames queue while the transmitter is off
     for (int round = 0; round < 2; round++, open += cycle) begin
-      wait_sched(open - post_ahead);
+      wait_count(open - post_ahead);
       held_frame(port, held_source, held);
     end
-    wait_sched(open - post_ahead);
+    wait_count(open - post_ahead);
     transmit_enable(port, 1);
     void'(lq_tb_log::check(cut_count[port] == 1, "tb", $sformatf(
                            "port %0d: %0d frames cut by the clear in mid-frame, expected 1", port, cut_count[port])));
@@ -273,27 +287,27 @@
     // every held frame after the backlog on time
     open += 3 * cycle;
     for (int later = 0; later < 3; later++, open += cycle) begin
-      wait_sched(open - post_ahead);
+      wait_count(open - post_ahead);
       held_frame(port, held_source, held);
-      wait_sched(open + window + 100);
+      wait_count(open + window + 100);
       void'(check_on_time(port, held, open, $sformatf("held frame %0d after the mid-frame clear", later)));
     end
 
     // The clear between frames, with the held frame staged at the MAC. The
     // frame is sent whole at its launch, or cut, or, if it was not yet at
     // the MAC, held for the window after the enable is set again.
-    wait_sched(open - post_ahead);
+    wait_count(open - post_ahead);
     held_frame(port, held_source, staged);
-    wait_sched(open - 80);
+    wait_count(open - 80);
     delay         = bus.max_delay;
     bus.max_delay = 0;
     transmit_enable(port, 0);
     bus.max_delay = delay;
     lq_tb_log::note("tb", $sformatf("port %0d: clear answered %0d ns before the window opens", port,
-                                    open - sched_now()));
-    wait_sched(open + cycle - 1000);
+                                    open - count_now()));
+    wait_count(open + cycle - 1000);
     transmit_enable(port, 1);
-    wait_sched(open + 2 * cycle - post_ahead);
+    wait_count(open + 2 * cycle - post_ahead);
     if (cut_count[port] == 2) lq_tb_log::note("tb", $sformatf("port %0d: the staged frame was cut", port));
     else if (find_tx(port, staged) == null)
       lq_tb_log::error("tb", $sformatf("port %0d: the staged held frame neither left nor was cut in two windows",
@@ -304,9 +318,9 @@
     open += 2 * cycle;
 
     for (int later = 0; later < 3; later++, open += cycle) begin
-      wait_sched(open - post_ahead);
+      wait_count(open - post_ahead);
       held_frame(port, held_source, held);
-      wait_sched(open + window + 100);
+      wait_count(open + window + 100);
       void'(check_on_time(port, held, open, $sformatf("held frame %0d after the clear between frames", later)));
     end
   endtask
@@ -381,9 +395,9 @@
 
     // The last five writes take about 150 ns, so the request lands well
     // over 1 us before the first cycle start.
-    first_start = sched_now() + 300 + cycle / 2;
+    first_start = count_now() + 300 + cycle / 2;
     base        = first_start - 20 * cycle;
-    change      = sched_now() - past;
+    change      = count_now() - past;
     reg_write(gate_reg(port, "ADMIN_BASE_LO"), base[31:0]);
     reg_write(gate_reg(port, "ADMIN_BASE_HI"), base[63:32]);
     reg_write(gate_reg(port, "CHANGE_LO"), change[31:0]);
@@ -391,14 +405,14 @@
     reg_write(gate_reg(port, "CMD"), 1);
     lq_tb_log::note("tb", $sformatf(
                     "port %0d: change requested with its time %0d ns in the past, %0d ns before a cycle start of the new list",
-                    port, sched_now() - change, first_start - sched_now()));
+                    port, count_now() - change, first_start - count_now()));
   endtask
 
   task class_sender(int source, int port, int klass, longint period);
     flows_running++;
     while (!class_stop[port]) begin
       send(source, class_frame($urandom_range(64, 100), port, source, klass));
-      wait_sched(sched_now() + period);
+      wait_count(count_now() + period);
     end
     flows_running--;
   endtask
@@ -422,10 +436,11 @@
     fork
       class_sender(source, port, 7, cycle_a);
     join_none
-    wait_sched(start + 2 * cycle_a + 1000);
+    wait_count(start + 2 * cycle_a + 1000);
     check_switched(port, cycle_a, "the first change");
+    lq_tb_log::note("tb", $sformatf("port %0d: list A runs with a cycle of %0d ns", port, cycle_a));
     class_stop[port] = 1;
-    wait_sched(sched_now() + 2 * cycle_a);
+    wait_count(count_now() + 2 * cycle_a);
 
     foreach (pasts[i]) begin
       longint  cycle = i == 0 ? cycle_b : cycle_a;
@@ -441,22 +456,22 @@
 
       held = class_frame(64, port, source, klass);
       send(source, held);
-      wait_sched(open + 500);
+      wait_count(open + 500);
       gate_status(port, status);
       void'(lq_tb_log::check(status[0] == 0, "tb", $sformatf(
                              "port %0d: change with a past change time still pending 500 ns after the new list's first cycle start",
                              port)));
       for (int k = 0; k < 3; k++) begin
         if (k > 0) begin
-          wait_sched(open + (k - 1) * cycle + window + 200);
+          wait_count(open + (k - 1) * cycle + window + 200);
           held = class_frame($urandom_range(64, 100), port, source, klass);
           send(source, held);
         end
-        wait_sched(open + k * cycle + window + 100);
+        wait_count(open + k * cycle + window + 100);
         void'(check_on_time(port, held, open + k * cycle, $sformatf(
                             "class %0d frame in window %0d of the list requested %0d ns late", klass, k, pasts[i])));
       end
-      wait_sched(open + 3 * cycle + 1000);
+      wait_count(open + 3 * cycle + 1000);
       check_switched(port, cycle, $sformatf("the change %0d ns in the past", pasts[i]));
     end
   endtask
