@@ -1346,11 +1346,13 @@ void lq_ref_reg_write(int address_in, int data_in) {
  */
 static int shaper_active(int queue) { return (int)((shaper_enable[queue / CLASSES] >> (queue % CLASSES)) & 1u); }
 
-/* Launch window and gate check of a frame seen while a gate list runs. */
+/* Launch window and gate check of a frame seen while a gate list runs. A
+ * queue that was held (transmit disabled or in reset) presents its frames
+ * only once released, so the release counts as their commit. */
 static int launch_window(const copy_t *copy, int nbytes, int64_t sfd_ps) {
-  char text[512];
-  if (!sched_launch_check(copy->port, copy->queue % CLASSES, copy->frame->commit_hi, nbytes, sfd_ps, text,
-                          (int)sizeof text))
+  char    text[512];
+  int64_t ready = max64(copy->frame->commit_hi, tx_hold_changed[copy->port]);
+  if (!sched_launch_check(copy->port, copy->queue % CLASSES, ready, nbytes, sfd_ps, text, (int)sizeof text))
     return 0;
   set_error("frame %d: %s", copy->frame->id, text);
   return 1;

@@ -264,6 +264,19 @@ static void case_tx_cut(void) {
   rx(&frame);
   egress.bytes[20] ^= 0xFF;
   check(lq_ref_tx_cut(1, (svOpenArrayHandle)egress.bytes, 40) != 0, "cut prefix of other bytes refused");
+
+  /* a class 7 frame whose window opens while the transmitter is off leaves
+   * once it is enabled, 300 ns into the window, and is not a late launch */
+  start();
+  advance_to(ps_at(BASE_NS + 26000));
+  reg_write(mac_ctrl, 1);
+  frame = class_frame(7, 64, 14, &egress);
+  rx(&frame);
+  advance_to(ps_at(BASE_NS + 30200));
+  reg_write(mac_ctrl, 3);
+  advance_to(ps_at(BASE_NS + 32000));
+  check_value(lq_ref_tx_bytes(1, egress.bytes, egress.length, ps_at(BASE_NS + 30300), 0), 0,
+              "frame of a released queue in its open window");
 }
 
 /* One class 7 frame launched at window open plus the 1G launch latency, one
