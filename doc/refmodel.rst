@@ -86,6 +86,9 @@ self-test.
    * - ``lq_ref_tx_losses``
      - Frames of a port cut by its transmit resets, and frames lost whole
        behind them, surely or not seen since.
+   * - ``lq_ref_tx_cut``
+     - A frame cut off by clearing ``LQ_MAC_CTRL[1]``, with the bytes sent
+       before its error.
    * - ``lq_ref_buffer_idle``
      - The testbench read ``LQ_BUF_FREE`` at its idle value, so every dropped
        frame's chunks are free again.
@@ -111,6 +114,10 @@ self-test.
      - Gate state of a class at an instant, and the next window of a class.
    * - ``lq_ref_sched_occupancy``
      - Planned wire occupancy of a frame (interface specification, section 11.1).
+   * - ``lq_ref_sched_ps_of``
+     - Simulation time at which the schedule count reaches a value.
+   * - ``lq_ref_select_rule``
+     - The selection rule between the heads of a port (section 5).
    * - ``lq_ref_shaper_update``, ``lq_ref_shaper_conforms``, ``lq_ref_shaper_bucket``, ``lq_ref_shaper_length``
      - One shaper update, the conformance test, the bucket size and the
        charged length, exact (section 9).
@@ -184,6 +191,10 @@ The model predicts the functions in the table below.
      - Tag removal and insertion, PCP rewrite, padding to 60 bytes, new FCS,
        host ``m_axis_tuser`` bits 63 to 32, transmit RMON counters, transmit
        aborts.
+   * - Transmit enable
+     - While ``LQ_MAC_CTRL[1]`` is clear the port's queues are held, as at a
+       transmit reset. A frame cut off by the clear counts in ``TX_ABORT``
+       and in no other transmit counter, and not in ``LQ_EGR_ABORTS``.
    * - Transmit reset
      - The frame cut on the wire counts in ``TX_ABORT`` and
        ``LQ_EGR_ABORTS``. Every frame that selection may have taken before
@@ -197,9 +208,11 @@ The model predicts the functions in the table below.
        from the register writes. Cycles at base + n x cycle, entries in turn,
        zero intervals skipped, the last entry held to the cycle end, entries
        cut at the cycle end. A change starts the new list at its first cycle
-       start at or after the change time (a past change time is taken as
-       now), and a change with cycle time 0, length 0 or a first cycle start
-       more than 2^62 ns away is refused. After a step or set a running list
+       start at or after the change time, and a change with cycle time 0, length 0 or a first cycle start
+       more than 2^62 ns away is refused. A past change time is taken as
+       the instant the request reaches the gates, up to the command window
+       after its write, so the gates are free from the write to the first
+       cycle start after that window. After a step or set a running list
        is closed until its first cycle start at or after the new time plus
        8,192 ns.
    * - Schedule count
@@ -226,6 +239,22 @@ The model predicts the functions in the table below.
        byte times and two port clocks, or if it starts within the
        presentation window of 1 us after the landing, because selection
        chose it before the step (interface specification, section 11.3).
+   * - Selection between heads
+     - Under selection rule 1 (section 5), the wire of an Ethernet port must
+       not idle before a frame while another head of the port was surely
+       presentable (1 us after its commit) and surely inside an open window
+       of its class for its whole occupancy, from a point that leaves the
+       longest choice-to-SFD time before the frame (265 ns on 1G and 124 ns
+       on 10G after the dequeue, which comes two core cycles after the
+       choice, plus the 25-cycle pause of section 13.4 of the interface
+       specification). Idle time is counted from the end of the previous
+       frame plus 15 bytes and two port clocks. The check is left out
+       where any queued frame of the port may have been held for its window
+       (its gate not surely open within 4 us before the idle time), a shaper
+       is enabled on the port, or its transmitter was held or released
+       within that time. ``head_holds_wire`` in ``lq_ref.c`` holds the rule:
+       under rule 0 a higher head that may be queued keeps the wire, and
+       the check never fires.
    * - Time step drops
      - At a step, a queue head that is the only frame queued on its port,
        whose class is closed and whose window opens inside the look-ahead,
@@ -309,6 +338,10 @@ The scheduling bounds below are the model's own in the same way.
    * - Gate enable, disable, fixed states
      - 1 us
      - Gate states are free after a write of ``LQ_GATE_CTRL``.
+   * - Past change time
+     - 1 us
+     - A change request with a past change time takes effect within this
+       time of its write.
    * - Gate check tolerance
      - one port clock plus 1 ns
      - Around each window at the pins.
@@ -468,6 +501,17 @@ compile switch of the model, so a different answer is a rebuild.
    * - How is the planned occupancy rounded to the count's nanoseconds?
      - Not at all. Directed windows leave at least 0.19 ns of slack.
      - none
+   * - Does ``LQ_EGR_ABORTS`` count a frame cut off by clearing the transmit
+       enable?
+     - No. Drop reason 18 and the register header give it transmit resets
+       only, and section 11.5 counts the cut frame in ``TX_ABORT``.
+     - none
+   * - May a head that cannot yet be presented keep lower heads off the
+       wire?
+     - Yes, as section 11.1 reads (rule 0). Rule 1, where only heads that
+       can start compete, is built for the rule the specification is
+       expected to take, and a test selects it with ``+lq_select_rule=1``.
+     - ``head_holds_wire``, ``lq_ref_select_rule`` (0)
 
 6 Self-test
 ===========
@@ -569,6 +613,21 @@ listed below.
        follow it back to back while the gates are closed for the restart
        are accepted, and one that starts there after 2 us of idle wire is
        refused.
+   * - Past change
+     - A change requested with its time 26 us in the past starts at the
+       first cycle start after the request, with free states before it, and
+       the old list's next window never opens. A cycle start inside the
+       command window is free, and the list starts at the next one.
+   * - Enable cut
+     - A frame queued while the transmitter is disabled is held, not owed,
+       and owed again once enabled. Its cut prefix counts in ``TX_ABORT``
+       and not in ``TX_FRAMES`` or ``LQ_EGR_ABORTS``, and a prefix of other
+       bytes is refused.
+   * - Selection rule
+     - With the gates fixed open, a class 1 frame that leaves 3 us after the
+       previous frame while a class 0 head had waited is accepted under rule
+       0 and refused under rule 1, and under rule 1 the class 0 head right
+       behind the previous frame is accepted.
 
 ``dv/model/lq_ref_shaper_selftest.c`` covers the credit shaper, built
 from ``dv/model/lq_ref_shaper_selftest.f``. Its cases are listed below.
@@ -623,6 +682,11 @@ replaces a pending one, and a step close to a change, are modelled only
 roughly (the running list is taken from the last change two cycles past).
 although the specification leaves their order free. Inter-class order and
 every timing (launch windows, latency) are outside the model.
+
+Selection rule 1 has run only in the self-test, because the specification
+still gives rule 0, under which the idle-wire check never fires. Its
+exemptions are wide, so it finds an idle wire only where no frame of the
+port may have been held and no shaper runs. It does not check the host port.
 
 8 Time base model
 =================
