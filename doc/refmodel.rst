@@ -227,7 +227,9 @@ The model predicts the functions in the table below.
        within one port clock. A held frame, whose window opened at least
        1 us after its commit and which followed more than a gap of idle,
        must have its SFD within one port clock of window open plus the
-       launch latency of the interface specification, section 12.3. Those
+       launch latency of the interface specification, section 12.3. For a
+       port whose queues were held (transmit disabled or in reset) the
+       release counts as the commit of every frame queued before it. Those
        figures are to the edge that drives the SFD, and the transmit models
        record the edge one port clock later that samples it, with seven
        lanes of 0.8 ns on 10G, so the model expects 93.5 ns on 1G and
