@@ -420,6 +420,13 @@ class lq_top_sched extends lq_top_env;
     start_flow(8, 9, 64, 1522);
     start_flow(9, 8, 64, 1522);
 
+    // One frame of the longest length into each scheduled port and uplink,
+    // because a port with a long cycle sees too few random lengths for one
+    // of them to be sure.
+    send(0, make_frame(1522, station(1), station(0)));
+    send(8, make_frame(1522, station(9), station(8)));
+    send(9, make_frame(1522, station(8), station(9)));
+
     finish = start_1g + windows_1g * cycle_1g;
     fork
       for (longint open = start_1g + cycle_1g; open < finish; open += cycle_1g) begin
@@ -443,9 +450,9 @@ class lq_top_sched extends lq_top_env;
     report_launches(1, windows_1g);
   endtask
 
-  // The longest frame that left the port, which must reach 1,500 bytes for
-  // the test to have run long best-effort frames there, and the held class 7
-  // frames that followed a frame of 1,000 bytes or more within 1 us.
+  // The longest frame that left the port, which must be 1,522 bytes for the
+  // test to have run the longest best-effort frames there, and the held class
+  // 7 frames that followed a frame of 1,000 bytes or more within 1 us.
   function void report_longest(int port, lq_frame held[$]);
     lq_frame seen[$] = port < GMII_PORTS ? gmii_tx[port].frames : xgmii_tx[port-GMII_PORTS].frames;
     int      longest;
@@ -459,7 +466,7 @@ class lq_top_sched extends lq_top_env;
     end
     lq_tb_log::note("tb", $sformatf("port %0d: longest frame %0d bytes, %0d held class 7 frames right behind a frame of 1,000 bytes or more",
                                     port, longest, behind_long));
-    void'(lq_tb_log::check(longest >= 1500, "tb", $sformatf("port %0d: no frame of 1,500 bytes or more left", port)));
+    void'(lq_tb_log::check(longest == 1522, "tb", $sformatf("port %0d: no frame of 1,522 bytes left", port)));
   endfunction
 
   task power_up_sched();
