@@ -110,8 +110,18 @@ The findings of both reviews are listed in the table below.
        with the switch otherwise idle, at most 115.3 cycles (10G to 1G), host
        to 1G 92.9 and host to 10G 105.1. ``top_latency_pairs_sim`` (``make
        test-long``, 64 to 1,522 bytes) measures at most 117.7 (host to 10G).
-       Both pass. No test measures latency with aligned arrivals on the
-       other ports.
+       Both pass. ``top_latency_aligned_sim`` measures every pair kind at
+       64, 65, 1,518 and 1,522 bytes while every other port, the host port
+       included, sends a frame to another egress port whose last byte
+       enters in the same core cycles, with the measured last byte aimed at
+       each of the 42 calendar phases. ``top_latency_aligned_long_*_sim``
+       (``make test-long``) repeat it with other seeds and clock phases,
+       one of them with eleven rounds of each pair kind and size and two
+       with frames of any of the four sizes on the other ports.
+       The short run (seed 804, 132 rounds) fails: 10G to 1G reaches
+       123.4 cycles (65 bytes, calendar phase 40), and two of its 16 frames
+       exceed 120. The other pair kinds stay at or below 118.4 (host to
+       10G), with host to 1G at 112.4. The long runs have not been made.
    * - DR-10
      - A metered commit reads and writes two arrival times in a single-port
        RAM, and a same-meter bypass closes a loop of 2.9 ns against 3.0 ns.

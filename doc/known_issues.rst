@@ -79,6 +79,43 @@ in ``dv/known_fail.list``.
        ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
        up to 46 cycles for the 1G port's read slot, and the XGMII receive
        path takes 10.5 to 13.4 cycles against 10 in the budget.
+   * - ``top_sched_tx_enable_sim``
+     - Fails. The run (seed 801) was stopped at 307 us, after every launch
+       check and before the end-of-test check. Both frames cut in mid-frame
+       end as section 11.5 of the interface specification gives (port 3 after
+       432 bytes with one ``gmii_tx_er`` byte, port 8 after 304 bytes with
+       seven error characters and a terminate), and the three held frames
+       posted after that backlog leave on time (errors -3.0 to +4.5 ns).
+       On port 8 the class 7 frame that waited for its window at that clear
+       never left. After the clear 65 ns before a class 7 window, the staged
+       held frame is cut only after the enable is set again (2.1 us later on
+       port 8, 3.5 us on port 3), and the next three held frames of each port
+       leave in none of their windows. The reference model then also
+       rejected the later class 7 frames of port 8, which it expects behind
+       the lost one, and a best-effort frame sent right after the enable,
+       which the model took for a late held launch (fixed in the model after
+       the run).
+   * - ``top_sched_gate_past_sim``
+     - Fails. In its run (seed 802) a change requested on port 6 with its
+       change time 50 us in the past, 3.2 us before a cycle start of the new
+       list, is still pending 500 ns after that cycle start and 22 us after
+       the request, GATE_SWITCH is not raised by then, 2,410 of 6,296 polled
+       gate states differ from the model, and the held class 6 frames leave
+       outside the new list's windows. The second request, 1 ns in the past,
+       then meets the pending change, so its list writes are refused as
+       section 10.2 gives. The run was stopped at 182 us, before the 10G part.
+   * - ``top_latency_aligned_sim``
+     - Fails. With a frame on every other port ending in the same core
+       cycles, 10G to 1G reaches 123.4 core cycles (65 bytes, port 8 to 4,
+       calendar phase 40) and 121.2 (64 bytes, port 9 to 3, phase 40)
+       against the limit of 120. The worst figures of the short run (seed
+       804, 132 rounds, all 42 phases) per pair kind are 1G to 1G 106.3, 1G
+       to 10G 107.1, 10G to 1G 123.4, 10G to 10G 89.3, host to 1G 112.4, 1G
+       to host 86.0, host to 10G 118.4 and 10G to host 90.1. The run took
+       about 14 minutes of processor time on a machine loaded three times
+       over, more than the few minutes a test of ``make test`` should take,
+       because 68 rounds beyond the 64 planned were needed to reach every
+       phase. The long runs have not been made.
    * - Chunks after the long load corner
      - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
        line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us) ends with
@@ -199,7 +236,10 @@ verifiers or by reasoning.
      - A change time earlier than the end of the scanned range (up to
        32,768 ns plus two or three entries ahead), or earlier than now plus
        8,192 ns, is taken as that point, while the specification takes a past
-       change time as now. A request that replaces a pending one after the
+       change time as now. ``top_sched_gate_past_sim`` requests changes with
+       their time 50 us and 1 ns in the past on a 1G and a 10G port and
+       checks that the new list runs from its first cycle start after the
+       request. Its run fails on the 1G port (section 3). A request that replaces a pending one after the
        walker has finished the cycle it cut for the old one, or has emitted
        its extension, leaves that cycle cut or extended.
    * - Presentation time
@@ -209,10 +249,18 @@ verifiers or by reasoning.
        about 140 ns on 1G or host ports and 290 ns on 10G ports, after which
        the frame leaves unheld. The latest presentation time assumes an idle
        read engine, so a held frame chosen while a long frame is still being
-       read may launch late.
+       read may launch late. With best-effort frames to 1,522 bytes on every
+       port, ``top_sched_launch_sim`` and ``top_sched_launch_reduced_sim``
+       measured worst launch errors of 4.6 and 4.4 ns (1G) and 4.5 and 4.3 ns
+       (10G), seven held frames of the reduced run right behind a frame of
+       1,000 bytes or more, so neither run showed it.
    * - Latency under load
-     - Every latency figure is taken with the switch otherwise idle. No test
-       measures latency with aligned arrivals on other ports. The XGMII
+     - ``top_latency_aligned_sim`` measures every pair kind with a frame on
+       every other port ending in the same core cycles (section 3). The host
+       source is aimed at the same cycle from the time earlier host frames of
+       the same length took, so the first host frame of each length can end
+       far from it (up to 1,570 core cycles in the short run), and that round
+       has no aligned host arrival. The XGMII
        receive path takes 10.5 to 13.4 core cycles from last byte to last
        word against 10 in the budget, and the stage figures of the design
        document's probe table predate the 10-cycle commit.
@@ -301,6 +349,12 @@ verifiers or by reasoning.
        outer tag the egress removes has three words queued at the SFD, and its
        fourth arrives with chunk 1, about 40 cycles before it is due
        (``a_tx_chunk0_by_sfd``, ``a_tx_word_ahead``).
+   * - Reference model, selection
+     - The idle-wire check of selection rule 1 (only heads that can start
+       compete) has run only in the model's self-test. The model keeps rule
+       0, the rule of section 11.1 of the interface specification as it
+       reads, under which the check never fires, so no top-level test checks
+       that the wire does not idle while a head could go.
    * - Frames longer than every window
      - A frame longer than every window of its class still blocks its queue
        when software leaves the class's ``LQ_BUF_MAX_SDU`` at 0 or sets it
@@ -312,9 +366,12 @@ verifiers or by reasoning.
        the port as down and empties its launch queue, while the MAC keeps the
        frame. It then leaves on the next held frame's launch, every later held
        frame leaves one window late, and the last one waits for good. Both
-       transmitter kinds are affected. This was found by reading the code and
-       is not simulated. The egress needs the transmit domain state apart from
-       the enable.
+       transmitter kinds are affected. This was found by reading the code.
+       ``top_sched_tx_enable_sim`` clears the enable on port 3 and port 8 in
+       the middle of a frame and 80 ns before a held frame's window, and
+       checks every held frame after each clear. Its run (seed 801) shows the
+       weakness on both ports (section 3). The egress
+       needs the transmit domain state apart from the enable.
    * - 1G presentation
      - A held 1G frame chosen just past the latest presentation time can
        leave up to about a port clock late.

@@ -167,6 +167,17 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        calendar phases. Prints the worst latency in core cycles and fails
        above 120.
      - latency target
+   * - ``latency_aligned``
+     - Every pair kind (1G, 10G and host, each direction) at 64, 65, 1,518
+       and 1,522 bytes, gate open and the destination's queues empty, while
+       every other port sends a frame to another egress port whose last byte
+       enters in the same core cycles (GMII and XGMII within four core cycles,
+       the host's last beat aimed at the same cycle). Round r aims the
+       measured last byte at calendar phase r mod 42, and rounds go on until
+       all 42 phases are reached. The other frames are 64 or 65 bytes, or
+       any of the four sizes with ``+aligned_mix``. Prints the worst latency
+       of each pair kind and fails above 120 core cycles.
+     - latency target, DR-9
    * - ``pcap``
      - The size and PTP case frames from port 0 to port 1 with tags kept
        and all classes mapped to one queue, captured and decoded by tshark
@@ -335,14 +346,44 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        switch then comes up and carries 40 host frames. Run also from a
        random two-state start (``top_host_held_2s_sim``).
      - host input in reset
-   * - ``sched_launch``
+   * - ``sched_launch``, both builds
      - Every GMII port sends to the next one and the XGMII ports to each
-       other at line rate with 64- to 1,518-byte frames. Port 1 runs an 8 us
-       list with a 1.5 us class 7 window and port 9 a 5 us list with a 1 us
-       window, at random phases. One class 7 frame per window reaches each
-       of them ahead of its window. Held launches are measured and every
-       frame is checked against its gate (section 8).
+       other at line rate with 64- to 1,522-byte frames. Port 1 runs a list
+       with a 2 us class 7 window and port 9 one with a 1 us window, each
+       followed by a best-effort window 1 us longer than the planned
+       occupancy of the longest frame (15.3 us and 3.2 us cycles), at random
+       phases. One class 7 frame per window reaches each of them ahead of
+       its window. Held launches are measured, every frame is checked
+       against its gate (section 10.1), and a frame of at least 1,500 bytes
+       must have left ports 1, 8 and 9.
      - launch target, gate invariant
+   * - ``tx_enable``
+     - Port 3 (1G) and port 8 (10G) run a class 7 window and a best-effort
+       window, with long best-effort frames and one held class 7 frame a
+       cycle. ``LQ_MAC_CTRL[1]`` is cleared in the middle of a best-effort
+       frame while a class 7 frame waits, set again two cycles later, then
+       cleared 80 ns before a class 7 window opens, when its held frame is
+       staged at the MAC, and set again a cycle later. The frame cut in
+       mid-frame must end with one ``gmii_tx_er`` byte, or seven error
+       characters and a terminate, its bytes must start a queued frame, and
+       it must count in ``TX_ABORT`` only. The staged frame must leave whole
+       on time in its own window or the next one, or be cut. Each of the
+       three class 7 frames posted after each backlog must launch within one
+       port clock of its own window plus the launch latency, and
+       ``TX_ABORT``, ``TX_FRAMES`` and ``LQ_EGR_ABORTS`` must equal what was
+       seen at the pins.
+     - section 11.5, launch target
+   * - ``gate_past``
+     - On port 6 (1G), then port 9 (10G), list A runs with best-effort and
+       class 7 traffic. List B is requested with its change time 50 us in
+       the past, then A again with its change time 1 ns in the past, each
+       with its base placed so that the first cycle start after the request
+       lies half a cycle ahead. The new list must run from that cycle start:
+       the pending flag clear 500 ns after it, the gate states of
+       ``LQ_GATE_STATUS`` as the model has them for three cycles, one held
+       frame of the new list's gated class on time in each of its first
+       three windows, and the operational cycle and GATE_SWITCH afterwards.
+     - section 10.2
    * - ``sched_fit_1g``, ``sched_fit_10g``
      - A class 6 window sized to the planned occupancy of a 100-byte (10G:
        102-byte) frame rounded up to the next nanosecond, a longer class 6
@@ -533,6 +574,15 @@ switch never causes it.
      - worst figure per pair
      - ``latency``
      - ``latency_pairs``
+   * - Measured last byte in each of the 42 calendar phases with aligned
+       arrivals on the other ports
+     - core cycle count at the frame end, modulo 42
+     - ``latency_aligned``
+     - ``calendar_phases_aligned``
+   * - Frame cut by clearing the transmit enable, GMII and XGMII
+     - cut seen at the pins and counted in ``TX_ABORT``
+     - ``tx_enable``
+     - ``gmii_tx_enable_cut``, ``xgmii_tx_enable_cut``
    * - Each drop reason of section 9.2 that exists in the build
      - model and switch counters both above zero
      - drop tests, ``reset_rx``, ``reset_tx``, ``dr3_shared``, PSFP tests,
@@ -644,6 +694,13 @@ README.
    * - Worst latency, last ingress byte to egress SFD, 1G to 1G
      - 104.6 core cycles over 166 frames
      - ``top_latency_sim``
+   * - Worst latency with a frame on every other port ending in the same
+       core cycles, 64 to 1,522 bytes, 132 rounds over all 42 phases
+     - 1G to 1G 106.3, 1G to 10G 107.1, 10G to 1G 123.4 (fails), 10G to
+       10G 89.3, host to 1G 112.4, 1G to host 86.0, host to 10G 118.4, 10G
+       to host 90.1 core cycles; Ethernet last bytes within 2.9 core cycles
+       of each other
+     - ``top_latency_aligned_sim``
    * - Frames at full line rate on eight 1G ports, no drop
      - 2,056 in, 2,104 out
      - ``top_line_rate_sim``
@@ -757,6 +814,13 @@ given in the following table.
    * - ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
        ``top_time_accuracy_long_sim``, ``top_time_slew_long_sim``
      - not started for lack of time
+     - see below
+   * - ``top_sched_launch_reduced_long_sim``,
+       ``top_latency_aligned_long_a_sim``, ``top_latency_aligned_long_b_sim``,
+       ``top_latency_aligned_long_c_sim``
+     - not started for lack of time. The first runs 920 us at full load,
+       the second 352 rounds (about 1.4 ms), the other two 128 rounds of up
+       to 13.5 us each
      - see below
    * - ``top_psfp_meter_idle_sim``
      - not started: its 31.5 ms of idle alone take about 10.5 million core
@@ -1407,8 +1471,37 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
      - held launches at +100 ppm: 1G 89.9 to 96.3 ns (worst error 3.6 ns),
        10G 39.2 to 44.1 ns (worst error 3.1 ns)
    * - ``top_sched_launch_sim``
-     - held launches: 1G 89.7 to 97.8 ns (worst error 4.3 ns), 10G 40.0 to
-       46.3 ns (worst error 4.0 ns)
+     - with best-effort frames of 64 to 1,522 bytes on every port, held
+       launches (class 7 and best-effort frames held for their windows): 1G
+       21 at 88.9 to 97.4 ns (worst error 4.6 ns), 10G 107 at 38.3 to
+       46.8 ns (worst error 4.5 ns); 646 frames in, 726 out. This run was
+       made before the check of the longest frame per port and the posted
+       1,522-byte frames were added.
+   * - ``top_sched_launch_reduced_sim``
+     - held launches: 1G 20 at 89.4 to 97.9 ns (worst error 4.4 ns), 10G
+       108 at 38.0 to 46.6 ns (worst error 4.3 ns), seven held class 7
+       frames on port 9 right behind a frame of 1,000 bytes or more. That
+       run failed only its stimulus check, because no frame of 1,500 bytes
+       or more had left port 1 (longest 1,494 bytes), so the test now posts
+       one 1,522-byte frame into each scheduled port and uplink. It has not
+       been run since.
+   * - ``top_sched_tx_enable_sim``
+     - fails (run stopped at 307 us before the end check): the mid-frame
+       clears cut frames as specified (port 3 after 432 bytes and one
+       ``gmii_tx_er`` byte, 1.27 us after the clear; port 8 after 304 bytes,
+       seven error characters and a terminate, 166 ns after it), and the held
+       frames after that backlog leave 39.8 to 43.8 ns (10G) and 90.5 to
+       98.0 ns (1G) after their windows open. On port 8 one class 7 frame
+       waiting at the clear never leaves. After each clear 65 ns before a
+       window the staged frame is cut after the enable returns, and the next
+       three held frames of each port leave in none of their windows
+       (known issues)
+   * - ``top_sched_gate_past_sim``
+     - fails on port 6 (run stopped at 182 us, before the 10G part): the
+       change requested 50 us in the past is still pending 500 ns after the
+       new list's first cycle start and 22 us after the request, 2,410 of
+       6,296 polled gate states differ from the model, and the class 6
+       frames leave outside the new list's windows (known issues)
 
 ``top_sched_far_sim`` (``make test-long``, seed 246) requests a change 3 s
 ahead and closes class 7 for 2.2 s. The time base is set close to each

@@ -76,6 +76,7 @@ once on the development machine and are not part of continuous integration.
 | All eleven ports loaded at once, both directions, 25 us rounds | no drop or overflow, class 7 delivered, 10G egress 9.9994 to 10.0008 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
 | The same over 1.9 ms, every length from 64 to 1,522 bytes | no drop or overflow, 1,455 class 7 frames delivered; port 9 egress 9.9984 Gb/s against 9.9985: missed | `make test-long` (`top_load_sweep_full_sim`) |
 | Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 104.6 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 115.3 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
+| The same with a frame on every other port ending in the same core cycles, every pair kind, 64 to 1,522 bytes | 10G to 1G 123.4: missed; other pair kinds at most 118.4 (host to 10G) | `make test` (`top_latency_aligned_sim`) |
 | Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7; twelve: 10G to 1G 121.9: missed, other pairs at most 118.6 | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.47 to +1.96 ns, means -0.78 to +0.45 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
 | Held-frame SFD after window open, limit one port clock around the fixed latency | worst error 5.0 ns (1G, limit 8) and 4.5 ns (10G, limit 6.4) in the change, launch, step and ppm runs, the launch run with best-effort frames to 1,522 bytes on every port; after a transmit enable clear 65 ns before a window, later held frames miss their windows (`top_sched_tx_enable_sim`): missed; before the last time base change, 5.3 ns and 3.4 ns over 2.44 ms at -100 ppm and 5.6 ns after a change 3 s ahead | `make test` (`top_sched_*`), `make test-long` (`top_sched_ppm_slow_long_sim`, `top_sched_far_sim`) |
