@@ -104,6 +104,14 @@ in ``dv/known_fail.list``.
        outside the new list's windows. The second request, 1 ns in the past,
        then meets the pending change, so its list writes are refused as
        section 10.2 gives. The run was stopped at 182 us, before the 10G part.
+   * - ``top_sched_launch_reduced_sim``
+     - Not run in its present form. Its one run (seed 803) met the launch
+       target (worst errors 4.4 ns on 1G and 4.3 ns on 10G) and failed only
+       the test's own check that a frame of 1,500 bytes or more left port 1
+       (longest 1,494 bytes). The test now posts one 1,522-byte frame into
+       each scheduled port and uplink and requires it at egress, as does
+       ``top_sched_launch_sim``, whose present form has not finished a run
+       either.
    * - ``top_latency_aligned_sim``
      - Fails. With a frame on every other port ending in the same core
        cycles, 10G to 1G reaches 123.4 core cycles (65 bytes, port 8 to 4,
@@ -200,7 +208,9 @@ in ``dv/known_fail.list``.
        stopped unfinished after 2,364 s of processor time. Not run:
        ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
        ``top_time_accuracy_long_sim``, ``top_time_slew_long_sim``,
-       ``top_psfp_meter_idle_sim`` (at least 20,000 s of processor time), the
+       ``top_psfp_meter_idle_sim`` (at least 20,000 s of processor time),
+       ``top_sched_launch_reduced_long_sim``, the three
+       ``top_latency_aligned_long_*_sim``, the
        six runs of more than a thousand frames since their move out of ``make
        test``, ``top_v3_aging_race_sim`` since the aging change, and the
        whole-switch tests on Verilator. The estimates are in section 5.1 of
