@@ -110,8 +110,7 @@ in ``dv/known_fail.list``.
        the test's own check that a frame of 1,500 bytes or more left port 1
        (longest 1,494 bytes). The test now posts one 1,522-byte frame into
        each scheduled port and uplink and requires it at egress, as does
-       ``top_sched_launch_sim``, whose present form has not finished a run
-       either.
+       ``top_sched_launch_sim``, which passes in that form.
    * - ``top_latency_aligned_sim``
      - Fails. With a frame on every other port ending in the same core
        cycles, 10G to 1G reaches 123.4 core cycles (65 bytes, port 8 to 4,

@@ -1471,12 +1471,12 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
      - held launches at +100 ppm: 1G 89.9 to 96.3 ns (worst error 3.6 ns),
        10G 39.2 to 44.1 ns (worst error 3.1 ns)
    * - ``top_sched_launch_sim``
-     - with best-effort frames of 64 to 1,522 bytes on every port, held
-       launches (class 7 and best-effort frames held for their windows): 1G
-       21 at 88.9 to 97.4 ns (worst error 4.6 ns), 10G 107 at 38.3 to
-       46.8 ns (worst error 4.5 ns); 646 frames in, 726 out. This run was
-       made before the check of the longest frame per port and the posted
-       1,522-byte frames were added.
+     - with best-effort frames of 64 to 1,522 bytes on every port and a
+       1,522-byte frame seen leaving ports 1, 8 and 9, held launches (class
+       7 and best-effort frames held for their windows): 1G 20 at 88.9 to
+       97.4 ns (worst error 4.6 ns), 10G 104 at 38.3 to 46.8 ns (worst
+       error 4.5 ns), seven held class 7 frames on port 9 right behind a
+       frame of 1,000 bytes or more; 642 frames in, 722 out
    * - ``top_sched_launch_reduced_sim``
      - held launches: 1G 20 at 89.4 to 97.9 ns (worst error 4.4 ns), 10G
        108 at 38.0 to 46.6 ns (worst error 4.3 ns), seven held class 7
