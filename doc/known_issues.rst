@@ -104,13 +104,6 @@ in ``dv/known_fail.list``.
        outside the new list's windows. The second request, 1 ns in the past,
        then meets the pending change, so its list writes are refused as
        section 10.2 gives. The run was stopped at 182 us, before the 10G part.
-   * - ``top_sched_launch_reduced_sim``
-     - Not run in its present form. Its one run (seed 803) met the launch
-       target (worst errors 4.4 ns on 1G and 4.3 ns on 10G) and failed only
-       the test's own check that a frame of 1,500 bytes or more left port 1
-       (longest 1,494 bytes). The test now posts one 1,522-byte frame into
-       each scheduled port and uplink and requires it at egress, as does
-       ``top_sched_launch_sim``, which passes in that form.
    * - ``top_latency_aligned_sim``
      - Fails. With a frame on every other port ending in the same core
        cycles, 10G to 1G reaches 123.4 core cycles (65 bytes, port 8 to 4,
@@ -261,7 +254,7 @@ verifiers or by reasoning.
        read may launch late. With best-effort frames to 1,522 bytes on every
        port, ``top_sched_launch_sim`` and ``top_sched_launch_reduced_sim``
        measured worst launch errors of 4.6 and 4.4 ns (1G) and 4.5 and 4.3 ns
-       (10G), seven held frames of the reduced run right behind a frame of
+       (10G), with 7 and 12 held frames on port 9 right behind a frame of
        1,000 bytes or more, so neither run showed it.
    * - Latency under load
      - ``top_latency_aligned_sim`` measures every pair kind with a frame on

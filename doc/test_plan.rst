@@ -1478,13 +1478,13 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
        error 4.5 ns), seven held class 7 frames on port 9 right behind a
        frame of 1,000 bytes or more; 642 frames in, 722 out
    * - ``top_sched_launch_reduced_sim``
-     - held launches: 1G 20 at 89.4 to 97.9 ns (worst error 4.4 ns), 10G
-       108 at 38.0 to 46.6 ns (worst error 4.3 ns), seven held class 7
-       frames on port 9 right behind a frame of 1,000 bytes or more. That
-       run failed only its stimulus check, because no frame of 1,500 bytes
-       or more had left port 1 (longest 1,494 bytes), so the test now posts
-       one 1,522-byte frame into each scheduled port and uplink. It has not
-       been run since.
+     - with the same traffic in the build without stream filtering and
+       shaper, held launches: 1G 21 at 89.4 to 97.9 ns (worst error 4.4 ns),
+       10G 108 at 38.0 to 46.6 ns (worst error 4.3 ns), twelve held class 7
+       frames on port 9 right behind a frame of 1,000 bytes or more; 643
+       frames in, 723 out. An earlier run failed only its stimulus check,
+       because no frame of 1,500 bytes or more had left port 1, so the test
+       now posts one 1,522-byte frame into each scheduled port and uplink.
    * - ``top_sched_tx_enable_sim``
      - fails (run stopped at 307 us before the end check): the mid-frame
        clears cut frames as specified (port 3 after 432 bytes and one
