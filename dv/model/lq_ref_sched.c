@@ -346,6 +346,16 @@ static int store_list(port_sched_t *port, const gate_list_t *list) {
   return port->list_count++;
 }
 
+/* A change time in the past is taken as now (interface specification,
+ * section 10.2), and now is the instant the request reaches the gates, up to
+ * the command window after its write. Between the first cycle start at or
+ * after the write and the one after the latest such instant the gates are
+ * free. This returns that latest instant. */
+static double change_taken_late(int64_t change_ns, double now_ns) {
+  double late = now_ns + (double)COMMAND_PS / 1000.0;
+  return (double)change_ns > late ? (double)change_ns : late;
+}
+
 /* Enters a change at the schedule count change_ns into the timeline. The
  * old cycle is cut at the change time, or extended when it would end within
  * the extension after it or has begun less than the extension before it.
@@ -354,7 +364,8 @@ static void enter_change(port_sched_t *port, int list_index, int64_t change_ns, 
   const gate_list_t *list = &port->lists[list_index];
   double             now_ns = sched_of(now_ps);
   double             change = (double)change_ns < now_ns ? now_ns : (double)change_ns;
-  int64_t            start = cycle_start_from(list, change);
+  double             change_late = change_taken_late(change_ns, now_ns);
+  int64_t            start = cycle_start_from(list, change_late);
   int64_t            change_ps = ps_of(change, now_ps);
   int64_t            start_ps = ps_of((double)start, now_ps);
   int64_t            until;
@@ -451,6 +462,7 @@ static void gate_write(int p, uint32_t offset, uint32_t data, int64_t now_ps) {
       if (change_refused(admin, port->change_ns)) return;
       port->pending    = store_list(port, admin);
       port->pending_ns = port->change_ns;
+      if ((double)port->pending_ns < sched_of(now_ps)) port->pending_ns = floor_ns(sched_of(now_ps));
       if (port->control & 1u) enter_change(port, port->pending, port->pending_ns, now_ps);
       return;
     default:
@@ -712,12 +724,27 @@ int lq_ref_sched_launches(int kind, int64_t *min_ps, int64_t *max_ps, int64_t *m
   return stats[kind].count;
 }
 
+int sched_surely_open(int port, int klass, int64_t from_ps, int64_t to_ps) {
+  int64_t ps = from_ps;
+  int64_t next;
+  if (port < 0 || port >= PORTS || klass < 0 || klass >= CLASSES) return 0;
+  while (ps < to_ps) {
+    if (gate_state(&ports[port], klass, ps, &next) != GATE_OPEN || next <= ps) return 0;
+    ps = next;
+  }
+  return 1;
+}
+
 /* Gate state of a class at ps, as the model sees it: 0 closed, 1 open, 2 free. */
 int lq_ref_sched_gate(int port, int klass, int64_t ps) {
   int64_t next;
   if (port < 0 || port >= PORTS || klass < 0 || klass >= CLASSES) return 2;
   return gate_state(&ports[port], klass, ps, &next);
 }
+
+/* Simulation time at which the schedule count reaches count_ns, searched
+ * from near_ps. */
+int64_t lq_ref_sched_ps_of(int64_t count_ns, int64_t near_ps) { return ps_of((double)count_ns, near_ps); }
 
 /* Schedule count the model holds for ps, whole nanoseconds. */
 int64_t lq_ref_sched_count(int64_t ps) { return floor_ns(sched_of(ps)); }
