@@ -42,6 +42,17 @@ Every test ends with the same check, in this order.
 4. No receive overflow was counted, and no transmit model saw a fault.
 5. ``LQ_BUF_FREE`` reads 16,362 once the switch is idle (every write engine
    holds two chunk numbers), so no chunk leaked.
+6. ``LQ_BUF_SHARED_USED``, every ``LQ_BUF_Q_CHUNKS`` and every
+   ``LQ_OQ_DEPTH`` read 0, because with every chunk free no queue can hold
+   a charge or a frame (interface specification, section 8.1). The
+   registers are read up to five times 1,000 core cycles apart, and each
+   one still not 0 fails the test with its queue and value.
+
+Items 5 and 6 also run after the initialization. A test that returns
+without having run them since its last frame gets them from the testbench
+top, once its receive models are idle and the model expects no more frames.
+A test that must end with frames held would name its reason there. No test
+does so now.
 
 1.2 Resets
 ----------

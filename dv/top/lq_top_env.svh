@@ -11,6 +11,7 @@ class lq_top_env;
   localparam int CHUNKS = 16384;
   // idle free count: every write engine holds two chunk numbers (spec 8.1)
   localparam int IDLE_FREE = CHUNKS - 22;
+  localparam int IDLE_ATTEMPTS = 5;
   localparam int CALENDAR_SLOTS = 42;
   localparam real CORE_PERIOD_NS = 1000.0 / 333.0;
   localparam int LATENCY_LIMIT = 120;
@@ -40,6 +41,8 @@ class lq_top_env;
   longint               core_cycle;
   bit                   init_seen;
   int unsigned          frame_serial;
+  bit                   idle_checked;
+  string                idle_exempt;
 
   // Frames that overlap a core reset, from its assertion to the end of the
   // reconfiguration, are left out because the model starts again from reset.
@@ -387,12 +390,67 @@ class lq_top_env;
     end
   endtask
 
+  // Every chunk free, and with it no shared use, queue charge or queued
+  // frame left (interface specification, section 8.1). The charges get the
+  // same bounded wait as the free count, because the specification gives no
+  // order between a release and the return to the free list.
   task check_free_idle(string when);
     bit [31:0] data;
+    int        held;
     wait_free_idle(data);
     void'(lq_tb_log::check(data == IDLE_FREE, "tb", $sformatf(
                            "free chunks %s: %0d, expected %0d", when, data, IDLE_FREE)));
-    if (data != IDLE_FREE) report_buffer_held();
+    wait_charges_idle(when, held);
+    if (data != IDLE_FREE || held != 0) report_buffer_held();
+    else lq_tb_log::note("tb", $sformatf("idle %s: %0d chunks free, no shared use, charge or queued frame", when,
+                                         data));
+    idle_checked = 1;
+  endtask
+
+  // Reads LQ_BUF_SHARED_USED and every LQ_BUF_Q_CHUNKS and LQ_OQ_DEPTH, up
+  // to five times 1,000 core cycles apart, and fails each one still not 0.
+  task wait_charges_idle(string when, output int held);
+    bit [31:0] data;
+    for (int attempt = 0; attempt < IDLE_ATTEMPTS; attempt++) begin
+      bit last = attempt == IDLE_ATTEMPTS - 1;
+      held = 0;
+      bus.read_reg("LQ_UNIT_BUF + LQ_BUF_SHARED_USED", data);
+      if (data != 0) begin
+        held++;
+        if (last) lq_tb_log::error("tb", $sformatf("idle %s: LQ_BUF_SHARED_USED %0d, expected 0", when, data));
+      end
+      for (int queue = 0; queue < PORTS * 8; queue++) begin
+        bus.read_reg(q_reg("LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS", queue), data);
+        if (data != 0) begin
+          held++;
+          if (last)
+            lq_tb_log::error("tb", $sformatf("idle %s: port %0d class %0d LQ_BUF_Q_CHUNKS %0d, expected 0", when,
+                                             queue / 8, queue % 8, data));
+        end
+        bus.read_reg(q_reg("LQ_UNIT_OQ + LQ_OQ_DEPTH", queue), data);
+        if (data != 0) begin
+          held++;
+          if (last)
+            lq_tb_log::error("tb", $sformatf("idle %s: port %0d class %0d LQ_OQ_DEPTH %0d, expected 0", when,
+                                             queue / 8, queue % 8, data));
+        end
+      end
+      if (held == 0) return;
+      if (!last) repeat (1000) @(posedge ctl.clk);
+    end
+  endtask
+
+  // A test that returns without having run the idle check since its last
+  // frame gets it here, after its input is idle and the model expects no
+  // more frames. A test that must end with frames held names the reason.
+  task final_idle_check();
+    if (!init_seen || idle_checked) return;
+    if (idle_exempt != "") begin
+      lq_tb_log::note("tb", {"no idle check at the end: ", idle_exempt});
+      return;
+    end
+    wait_quiet();
+    check_free_idle("at the end of the test");
   endtask
 
   // Queues still charged or holding frames, and the free count 100 us
@@ -452,6 +510,7 @@ class lq_top_env;
   endfunction
 
   task send(int port, lq_frame frame);
+    idle_checked = 0;
     if (port < GMII_PORTS) gmii_rx[port].post(frame);
     else if (port < ETH_PORTS) xgmii_rx[port-GMII_PORTS].post(frame);
     else void'(host_queue.try_put(frame));

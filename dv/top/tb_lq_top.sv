@@ -353,6 +353,7 @@ module tb_lq_top;
 
     lq_tb_log::note("tb", $sformatf("test %s, seed %0d, build psfp %0d cbs %0d", name, seed, HAS_PSFP, HAS_CBS));
     test.run_test(name);
+    test.final_idle_check();
     lq_tb_log::finish();
   end
 endmodule
