@@ -297,6 +297,14 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``load_mix``
      - As ``load_sweep`` with random lengths from 64 to 1,522 for 25 us.
      - full line rate, random mix
+   * - ``load_mix_long``
+     - As ``load_mix`` in four rounds of 150 us, with every fourth frame of
+       each 1G port sent to uplink 8 + port mod 2 instead of the ring. Each
+       uplink is then offered about 11 Gb/s on the wire, so its class 0
+       queue stays busy for the whole round, and a round fails when the
+       offered rate, counted from the frames sent to the uplink, is below
+       10.5 Gb/s. The 1G egress rates are not checked.
+     - uplink egress rate with a busy queue
    * - ``load_corner``
      - 65-byte frames on both uplinks to each other at line rate while ports
        0 to 6 send multicast at line rate to a group whose mask is port 7,

@@ -8,26 +8,33 @@
   localparam int        LOAD_CLASS = 7;
   localparam bit [15:0] LOAD_TYPE = 16'h88B6;
   localparam bit [47:0] LOAD_GROUP = 48'h0100_5E00_0042;
+  localparam real       OVERLOAD_FACTOR = 1.05;
 
   int unsigned          load_reserved_sent;
   int unsigned          load_serial       [PORTS];
   int                   load_host_every   = 12;
   int                   load_reserved_every = 5;
   int                   load_host_class   = 1;
+  int                   load_uplink_every = 0;
   bit                   load_feeding;
   bit                   load_held         [PORTS];
   byte unsigned         xgmii_partial     [XGMII_PORTS][$];
   bit                   xgmii_after_sfd   [XGMII_PORTS];
   lq_frame              load_sent         [int];
+  real                  load_offered      [PORTS];
 
   function int uplink_other(int port);
     return port == GMII_PORTS ? GMII_PORTS + 1 : GMII_PORTS;
   endfunction
 
   // 1G ports in a ring, the uplinks to each other with every twelfth frame
-  // to the host, and the host to the uplinks in turn.
+  // to the host, and the host to the uplinks in turn. With load_uplink_every
+  // set, that share of each 1G port's frames goes to uplink 8 + port mod 2
+  // instead of the ring.
   function int load_destination(int port, int serial);
-    if (port < GMII_PORTS) return (port + 1) % GMII_PORTS;
+    if (port < GMII_PORTS)
+      return load_uplink_every > 0 && serial % load_uplink_every == load_uplink_every - 1 ? GMII_PORTS + port % 2
+                                                                                           : (port + 1) % GMII_PORTS;
     if (port < ETH_PORTS) return serial % load_host_every == load_host_every - 1 ? HOST : uplink_other(port);
     return GMII_PORTS + serial % 2;
   endfunction
@@ -51,6 +58,7 @@
       frame = make_frame(length, station(destination), station(port));
     end
     load_sent[frame_serial-1] = frame;
+    load_offered[destination] += frame.data.size() + (port == HOST ? 4 : 0) + 20;
     return frame;
   endfunction
 
@@ -267,16 +275,21 @@
   endtask
 
   // Random mix of lengths from 64 to 1,522 on every port for the given time.
-  task test_load_mix(realtime duration, int rounds);
+  // A nonzero uplink_every sends every uplink_every-th 1G frame to an
+  // uplink, so that each uplink is offered more than its line rate and its
+  // class 0 queue stays busy for the whole round.
+  task test_load_mix(realtime duration, int rounds, int uplink_every = 0);
     int plan[PORTS][$];
     int host_lengths[$];
     int first_egress[XGMII_PORTS];
     realtime load_end;
+    realtime round_start;
     power_up();
     vlan_all(11'h7FF);
     load_reserve();
     host_sink.ready_percent = 100;
     learn_ports(11'h7FF);
+    load_uplink_every = uplink_every;
 
     for (int round = 0; round < rounds; round++) begin
       for (int port = 0; port < ETH_PORTS; port++) begin
@@ -290,10 +303,20 @@
       end
       host_lengths.delete();
       repeat (64) host_lengths.push_back(random_length());
+      foreach (load_offered[port]) load_offered[port] = 0;
+      round_start = $realtime;
       load_run(plan, host_lengths, first_egress, load_end);
       wait_quiet();
-      for (int u = 0; u < XGMII_PORTS; u++)
+      for (int u = 0; u < XGMII_PORTS; u++) begin
+        real offered = load_offered[GMII_PORTS+u] * 8.0 / (load_end - round_start);
+        lq_tb_log::note("tb", $sformatf("mix %0d: port %0d offered %.4f Gb/s on the wire over %.1f us", round,
+                                        GMII_PORTS + u, offered, (load_end - round_start) / 1000.0));
+        if (uplink_every > 0)
+          void'(lq_tb_log::check(offered >= 10.0 * OVERLOAD_FACTOR, "tb", $sformatf(
+                                 "mix %0d: port %0d offered only %.4f Gb/s, the queue may drain", round,
+                                 GMII_PORTS + u, offered)));
         check_uplink_rate(u, first_egress[u], load_end, $sformatf("mix %0d", round));
+      end
     end
     load_finish();
   endtask
@@ -712,7 +735,7 @@
       "load_sweep":        test_load_sweep(64, 1522, 1, 1, '{64, 65, 66, 67, 127, 128, 1518, 1522});
       "load_sweep_full":   test_load_sweep(64, 1522, 1, 8, no_sizes);
       "load_mix":          test_load_mix(25us, 1);
-      "load_mix_long":     test_load_mix(150us, 4);
+      "load_mix_long":     test_load_mix(150us, 4, 4);
       "load_corner":       test_load_corner(60us);
       "load_corner_long":  test_load_corner(400us);
       "dr13_expiry":       test_dr13_expiry(30us);
