@@ -176,9 +176,10 @@
     end
     lq_tb_log::note("tb", $sformatf(
                     "%s: port %0d gap of %0d bytes from %0.1f ns, next from port %0d (%0d bytes, PCP %0d) in at %0.1f ns, earliest of 16 from port %0d (%0d bytes, PCP %0d, %0d later) in at %0.1f ns",
-                    label, GMII_PORTS + uplink, tx.frames[index].gap_before, gap_start, next_sent.port,
-                    next_sent.data.size() + 4, load_pcp(next_sent), next_sent.end_time, earliest.port,
-                    earliest.data.size() + 4, load_pcp(earliest), earliest_index - index, earliest.end_time));
+                    label, GMII_PORTS + uplink, tx.frames[index].gap_before, gap_start,
+                    next_sent.port < 0 ? HOST : next_sent.port, next_sent.data.size() + 4, load_pcp(next_sent),
+                    next_sent.end_time, earliest.port < 0 ? HOST : earliest.port, earliest.data.size() + 4,
+                    load_pcp(earliest), earliest_index - index, earliest.end_time));
   endfunction
 
   function int load_pcp(lq_frame frame);
