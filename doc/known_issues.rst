@@ -96,10 +96,13 @@ in ``dv/known_fail.list``.
        had waited over 5 us: the egress holds the wire for a head that cannot
        yet be presented, which section 11.1 of the interface specification
        allows. The rule of selection or the specification's line-rate
-       statement must change. ``top_load_mix_long_sim`` fails its rate check
-       too (lowest 9.7835 Gb/s) mostly because of its stimulus, which offers
-       each uplink only about 0.7 % over line rate, so its queue drains within
-       a 150 us round. That test is not yet fixed.
+       statement must change. ``top_load_mix_long_sim`` (``make test-long``)
+       now offers each uplink 10.88 to 11.68 Gb/s, so its class 0 queue never
+       drains, and still fails in every 150 us round on one uplink, lowest
+       9.9912 Gb/s on port 8 against 9.9983 Gb/s. Each of its 19 gaps over 15
+       bytes (widest 84) comes before a class 1 host frame whose last beat was
+       taken 273 to 334 ns before the gap, while a class 0 frame had waited
+       5.9 to 22.7 us, which is the same hold.
    * - ``top_qsdu_reduced_sim``
      - Every queue maximum SDU count and drop passes, but two held 600-byte
        class 7 frames on port 9 leave 49.2 ns after their window opens against

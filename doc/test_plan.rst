@@ -753,11 +753,13 @@ given in the following table.
        reads 16,313 instead of 16,362 at the end
      - 23 min 27 s, 655 s
    * - ``top_load_mix_long_sim``
-     - fails: in every round at least one uplink sends below 9.9983 Gb/s
-       (by round, port 8 9.7835, 9.9593, 9.9983 and 10.0010 Gb/s, port 9
-       9.9993, 9.9991, 9.9829 and 9.9980 Gb/s), widest gap 895 bytes. No
-       drop, no overflow, 824 of 824 class 7 frames delivered
-     - 27 min 22 s, 738 s
+     - fails: with each uplink offered 10.88 to 11.68 Gb/s, in every round
+       one uplink sends below 9.9983 Gb/s (by round, port 8 9.9912, 9.9953,
+       9.9984 and 9.9986 Gb/s, port 9 9.9990, 9.9985, 9.9975 and 9.9934
+       Gb/s), widest gap 84 bytes, every gap over 15 bytes before a class 1
+       host frame. No drop, no overflow, 822 of 822 class 7 frames delivered,
+       idle at the end
+     - 14 min 50 s, 620 s
    * - ``top_load_sweep_full_sim``
      - fails: port 8 sends 9.9997 Gb/s and port 9 9.9984 Gb/s against
        9.9985 Gb/s, over 3,077 frames and 1.89 ms each, widest gaps 88 and
@@ -800,13 +802,17 @@ began. A class 0 frame from the other uplink had then been waiting for more
 than 5 us. The gaps fit an egress that holds the wire for the class 1
 head until that frame can be presented, which the selection rule of
 section 11.1 of the interface specification allows. The gaps cost 121 ppm of the rate on port
-8 and 85 ppm on port 9. The same pattern gives two of the 15 long gaps of
-the first two rounds of ``load_mix_long``, where a class 0 frame had waited
-0.9 and 3.3 us. Each of the other 13, up to 895 bytes, comes before a frame
-that arrived at most 301 ns before the gap began, with no earlier arrival
-among the next 16 frames, so the queue was empty or held only that frame.
-Each uplink is offered only about 0.7 % over line rate there, and
-its queue can drain within a round of 150 us.
+8 and 85 ppm on port 9. The same pattern gave two of the 15 long gaps of
+the first two rounds of the earlier ``load_mix_long``, where a class 0 frame
+had waited 0.9 and 3.3 us. Each of the other 13, up to 895 bytes, came before
+a frame that arrived at most 301 ns before the gap began, with no earlier
+arrival among the next 16 frames, so the queue was empty or held only that
+frame.
+Each uplink was offered only about 0.7 % over line rate in that run, and
+its queue could drain within a round of 150 us. The test now sends every
+fourth 1G frame to an uplink. In its run every one of the 19 gaps over 15
+bytes came before a class 1 host frame whose last beat was taken 273 to
+334 ns before the gap, while a class 0 frame had waited 5.9 to 22.7 us.
 
 6 Failures found
 ================
