@@ -117,10 +117,6 @@ in ``dv/known_fail.list``.
        means -0.78 to +0.45 ns. ``top_time_accuracy_long_sim`` (10,010 frames)
        has not been run since these changes. Event stamps lie within -1.75 and
        +1.90 ns of their edges (``top_time_events_sim``).
-   * - ``top_time_slew_long_sim``
-     - Not run whole with 200 stamps per mean. Its +3 ns slew alone passes
-       with moves of -0.04 ns (1G) and -0.15 ns (10G) and a standard error of
-       0.09 ns. The -2 ns slew is undecided.
    * - Credit shaper expiry
      - The expiry of an idle shaper (2^30 ns) and the 2^32 ns count wrap
        cannot be reached at the top level. The reference model ignores the
@@ -156,7 +152,8 @@ in ``dv/known_fail.list``.
        slower. ``make coverage`` is not yet a step.
    * - Long runs
      - Of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` (2.44 ms at
-       -100 ppm, review case DR-5), ``top_sched_far_sim``,
+       -100 ppm, review case DR-5), ``top_time_slew_long_sim``,
+       ``top_sched_far_sim``,
        ``top_latency_pairs_sim``, ``top_dr13_expiry_long_sim``,
        ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the
        smallest aging step became 16) pass. ``top_load_sweep_full_sim``,
@@ -165,7 +162,6 @@ in ``dv/known_fail.list``.
        below. ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was
        stopped unfinished after 2,364 s of processor time. Not run:
        ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
-       ``top_time_accuracy_long_sim``, ``top_time_slew_long_sim``,
        ``top_psfp_meter_idle_sim`` (at least 20,000 s of processor time), the
        six runs of more than a thousand frames since their move out of ``make
        test``, ``top_v3_aging_race_sim`` since the aging change, and the

@@ -736,8 +736,9 @@ README.
 
 The runs of ``dv/tests_long.list`` below were made on the simulator with
 the seeds of the list, three at a time on a machine loaded four to six
-times over, so each run had about a third of a processor. Their results are
-given in the following table.
+times over, so each run had about a third of a processor. The later runs of
+the time base and of ``top_load_mix_long_sim`` had about two thirds. Their
+results are given in the following table.
 
 .. list-table:: Long runs
    :header-rows: 1
@@ -775,8 +776,16 @@ given in the following table.
        to 45.703 ns (worst error 3.403 ns against 6.4 ns), 3,285 frames in
        and 3,173 out, 2.44 ms simulated
      - 1 h 29 min, 2,120 s
+   * - ``top_time_slew_long_sim``
+     - passes: the +3 ns slew took 199,357 cycles (at least 196,611) and
+       moved the mean ingress time error by -0.222 ns (1G) and -0.032 ns
+       (10G), the -2 ns slew took 132,629 cycles (at least 131,074) and
+       moved it by -0.082 ns and -0.077 ns, each mean of 200 stamps with a
+       standard error of the move of 0.089 to 0.094 ns, against at most
+       0.5 ns. Every stamp lay within -2.424 and +2.205 ns
+     - 38 min 19 s, 1,436 s
    * - ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
-       ``top_time_accuracy_long_sim``, ``top_time_slew_long_sim``
+       ``top_time_accuracy_long_sim``
      - not started for lack of time
      - see below
    * - ``top_psfp_meter_idle_sim``
