@@ -253,13 +253,18 @@ verifiers or by reasoning.
        cycles counted in ``TX_ABORT``) is not modelled, and the tests cut
        frames mid-frame, so it does not arise.
    * - Reference model, admission
-     - Frames dropped at commit for receive status, maximum SDU or meter are
-       not charged in the model's shared occupancy, although section 8.3
-       charges them while they are written. Dropped chunks count in it until
-       the buffer reads idle, so admissions near a full pool after drops are
-       left free. A copy overtaken at transmit that may have been refused by
-       the threshold or lost to partial packet discard leaves THRESH and PPD
-       each free between 0 and 1, so the check does not require exactly one of
+     - Frames dropped at commit are charged in the upper bounds only, and
+       every dropped chunk counts there until the buffer reads idle, because
+       the specification bounds neither the time to the drop nor the time to
+       the free list. Admissions near a full pool after drops are therefore
+       left free. Frames lost to a receive reset or an overflow are not
+       charged at all, because the model gets no bytes for them. The lower
+       bound of a draining 1G queue leaves out about 32 us of its wire, so a
+       queue that its own refusals hold at the threshold, as in
+       ``load_corner``, keeps its decisions free until what leaves settles
+       them. A copy overtaken at transmit that may have been refused by the
+       threshold or lost to partial packet discard leaves THRESH and PPD each
+       free between 0 and 1, so the check does not require exactly one of
        them.
    * - Reference model, shaper
      - A frame within about 0.9 us of its arrival is bounded only by that

@@ -38,8 +38,24 @@ Occupancy is bounded from both sides. A copy surely holds its chunks once its
 frame's last byte is charged and while it cannot have been released. A copy in
 a queue whose port cannot send (transmit domain in reset, transmit disabled, or
 its class gate fixed closed) cannot be released, so tests that hold an egress
-port fill its queues with exact predictions. A copy in a draining queue may be
-released from its commit until it is seen on the wire.
+port fill its queues with exact predictions. A copy in a draining queue of an
+Ethernet port is released no earlier than its dequeue, and it is dequeued at
+most the dequeue lead of section 3 before its SFD. A copy not yet seen at the
+pins has not ended, and it cannot start before the sure copies committed more
+than the order window ahead of it in its queue have been on the wire, so
+every copy behind the first few of a long queue is surely held. A copy seen
+on the wire may be released from its SFD less the dequeue lead. Copies of
+the host port's queues may be released from their commit on.
+
+A frame dropped at commit for its receive status, or by its stream filter,
+stream gate or meter, is decided and charged while it is written, as
+section 8.3 of the interface specification states. Its copies count in the
+upper bounds of occupancy until the buffer reads idle, and never in the lower
+ones, so an admission near a full pool that such a charge could refuse is
+left free rather than predicted. When the testbench reads the idle free
+count with every transmit pin quiet for 500 ns, no queue can hold a frame,
+so the model also settles every free copy still in its queues as not queued,
+as a later frame of the queue would have done.
 
 The scoreboard class ``lq_scoreboard`` (``dv/tb/lq_scoreboard.svh``) wraps the
 DPI calls for the testbench. Its ``final_check`` task waits for every expected
@@ -165,7 +181,8 @@ The model predicts the functions in the table below.
        that may commit before it has been reported.
    * - Admission
      - Reserved chunks, dynamic threshold, descriptors (reserved and the port
-       pool), THRESH and DESC reasons, partial packet discard.
+       pool), THRESH and DESC reasons, partial packet discard, the charges
+       of frames dropped at commit, the order of draining queues.
    * - Queue maximum SDU
      - Each copy's egress length against ``LQ_BUF_MAX_SDU`` of its queue as
        written before the frame was reported. A refused copy is never
@@ -263,9 +280,20 @@ set of predicted ones.
      - Last byte to the last chunk charged.
    * - Dropped chunks free
      - unknown until ``LQ_BUF_FREE`` reads idle
-     - Chunks of a frame or copy dropped by PPD, a stream gate or meter, its
-       queue maximum SDU, its residence bound, a time step or a transmit
-       reset stay charged.
+     - Chunks of a frame dropped at commit (receive status, stream filter,
+       gate or meter) or by PPD, and of a copy dropped by its queue maximum
+       SDU, its residence bound, a time step or a transmit reset, stay
+       charged.
+   * - Dequeue lead
+     - the largest ``LQ_TSEL_LEAD`` written (at least 2 us), one 2,071-byte
+       frame, 600 ns, and 265 ns (1G) or 124 ns (10G)
+     - Longest time from a copy's dequeue to its SFD: a wait for the
+       window, for the wire and for the last chunks, then the read slot and
+       fixed latency of section 13.6 of the interface specification. The
+       chunks of a sent copy are not released before its dequeue.
+   * - Transmit report
+     - 1 us
+     - Frame end at the transmit pins until the model has the frame.
    * - Learn
      - 2 us
      - Commit to the table update.
@@ -366,12 +394,12 @@ Also not predicted are ``LQ_BUF_FREE`` (the write engines' prefetched chunks
 are not specified), the interrupt status, the time base and timestamp FIFO
 registers, the learn queue running full, and receive FIFO overflow.
 
-A frame dropped at commit for its receive status, its maximum SDU or its
-meter holds no charge in the model, although section 8.3 of the interface
-specification charges its chunks to the admitted queues as they are written
-and until they are free again. Near a full shared pool the model can
-therefore predict an admission that such a frame's charges refuse. No test
-mixes these drops with a full pool yet.
+A frame lost to a receive reset (RX_ABORT) or a receive FIFO overflow
+reaches the model without its bytes, so its charges are not modelled. A
+frame dropped for its receive status is charged to the queues of its
+destination set and of its class from the PCP. Stream identification is not
+run for it, so a stream gate's internal priority value does not move its
+charge to another class.
 
 5 Assumptions
 =============
@@ -413,6 +441,21 @@ compile switch of the model, so a different answer is a rebuild.
      - constants
    * - How long after a drop are the frame's chunks free again?
      - Unknown. They count in U until the testbench has seen the buffer idle.
+     - none
+   * - When are the chunks of a sent copy released, and how long before
+       its SFD can a copy be dequeued while it waits for the wire?
+     - Not before its dequeue, which lies at most the dequeue lead of
+       section 3 before its SFD.
+     - constants
+   * - Is a copy refused by admission counted in ``LQ_BUF_COPY_DROP`` when
+       its frame is dropped at commit for its receive status or by its
+       stream filter, gate or meter?
+     - No. The frame's drop reason comes first in the precedence of
+       section 9.1 of the interface specification.
+     - none
+   * - Is a frame that its stream gate drops (SGATE, a header pipeline
+       reason) decided and charged?
+     - Either. Its copies count in the upper bounds only.
      - none
    * - Does a direct host frame pass stream identification?
      - Yes. The specification settles it in section 6.4.
@@ -534,6 +577,18 @@ listed below.
        a later frame of its queue leaves, and a second reset whose frame
        behind the cut one leaves after the release. ``TX_ABORT`` and
        ``LQ_EGR_ABORTS`` ranges and the loss tally.
+   * - Draining order
+     - Ten frames from an uplink into a 1G queue that drains, then k = -4:
+       the next frame is surely refused, because copies 3 to 9 cannot have
+       left yet, and the ten leave in order.
+   * - Dropped charge
+     - A frame with a bad FCS next to a pool 88 chunks short of full makes
+       the PPD of a good frame from another port free, its chunks stay in
+       the shared use until the buffer reads idle, and the good frame seen
+       on the wire settles PPD to 0.
+   * - Idle settles
+     - A frame whose refusal is free and that nothing follows is settled as
+       refused, with its THRESH drop, once the buffer reads idle.
    * - Queue maximum SDU
      - A tagged flood to a port that removes the tag and one that keeps it:
        a copy at its limit sent, a copy one byte over refused, a frame with
@@ -611,7 +666,11 @@ on drained buckets instead. Stream gate windows are about 300 ns wide after
 a time set, so a frame within that distance of a segment boundary is free.
 Free outcomes are tracked one frame at a time. Two overlapping frames near a
 threshold may both be accepted as sent, although at most one of them can be
-admitted. A free outcome settled later does not tighten the decisions made
+admitted. The lower bound of a draining queue leaves out the copies within
+the dequeue lead and one frame of the wire, about 32 us on a 1G port. A queue
+that its own refusals hold at the threshold therefore keeps its decisions
+inside that band, and they are settled only by what leaves or by the idle
+buffer. A decision left free between THRESH and PPD stays free even then. A free outcome settled later does not tighten the decisions made
 after it. A dropped copy whose reason stays free between THRESH and PPD is
 given zero to one of each, so the check does not require exactly one. The pending check covers only queues that drain, so a held queue is
 checked through ``LQ_OQ_DEPTH`` alone. A register operation and a learn

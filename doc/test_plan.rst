@@ -48,6 +48,12 @@ Every test ends with the same check, in this order.
    registers are read up to five times 1,000 core cycles apart, and each
    one still not 0 fails the test with its queue and value.
 
+When ``LQ_BUF_FREE`` reads its idle value and every transmit pin has been
+quiet for 500 ns, the model settles the outcomes it had left free, because
+no queue can then hold a frame. If that happens only at item 5, after the
+register comparison, the drop, copy drop and residence drop counters are
+compared with the model again.
+
 Items 5 and 6 also run after the initialization. A test that returns
 without having run them since its last frame gets them from the testbench
 top, once its receive models are idle and the model expects no more frames.

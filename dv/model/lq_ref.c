@@ -69,6 +69,9 @@
 #define WALKED       T_INF                /* dropped chunks free again: unknown until the buffer is seen idle */
 #define RES_GRACE_PS 2000000              /* removal after the age passes the bound */
 #define TX_SEEN_PS   (10 * CORE_PS)       /* transmit reset assertion until selection stops */
+#define LEAD_PS      2000000              /* reset of LQ_TSEL_LEAD */
+#define WRITTEN_PS   600000               /* last byte to the last chunk written */
+#define TX_REPORT_PS 1000000              /* frame end at the pins until the model has it */
 
 enum { ADM_NO, ADM_YES, ADM_MAYBE };
 enum { FATE_QUEUED, FATE_SENT, FATE_RESDROP, FATE_ABORTED, FATE_GONE, FATE_STEPDROP, FATE_TXLOST, FATE_REFUSED };
@@ -93,6 +96,11 @@ typedef struct copy {
   int           res_optional;
   int           step_drop; /* SCHED_MAYBE or SCHED_SURE: discarded by a time step */
   int           tx_lost;   /* may have been lost whole at a transmit reset */
+  int           charge_only; /* of a frame dropped at commit: charged while written, never queued */
+  int           sent_known;
+  int64_t       sent_sfd;
+  int64_t       order_lo;  /* earliest release from the queue order, valid for order_pass */
+  int           order_pass;
   int64_t       release_lo;
   int64_t       release_hi;
   uint8_t      *expect;
@@ -190,6 +198,8 @@ static int64_t      fwd_learned_lo, fwd_learned_hi;
 static int64_t      fwd_aged_lo, fwd_aged_hi;
 static int64_t      fwd_learn_fail;
 static uint32_t     shaper_enable[PORTS];
+static int64_t      lead_max_ps[PORTS];
+static int          order_pass;
 static frame_t    **frames;
 static int          frame_count;
 static int          frame_capacity;
@@ -679,18 +689,85 @@ static void prune_live(void) {
   live_count = kept;
 }
 
+/* A copy that surely exists and must leave before the copies committed
+ * after it */
+static int copy_sure_queued(const copy_t *copy) {
+  return copy->adm == ADM_YES && copy->fate == FATE_QUEUED && !copy->charge_only && !copy->over_sdu &&
+         copy->frame->ppd == TRI_NO && copy->frame->psfp_drop == TRI_NO && !copy_optional(copy);
+}
+
+/* Longest time from the dequeue of a frame to its SFD at the pins: a wait
+ * for the window (the look-ahead) or for the wire (one longest frame), for
+ * the last chunks to be written, then the read slot and fixed latency of
+ * the interface specification, section 13.6. */
+static int64_t dequeue_lead_ps(int port) {
+  int64_t longest = (int64_t)((2047 + 24) * port_byte_ps(port) * (1.0 + PPM_TOL));
+  return lead_max_ps[port] + longest + WRITTEN_PS + (port < 8 ? 265000 : 124000);
+}
+
+static int64_t wire_ps(const copy_t *copy, int longest) {
+  int     port  = copy->port;
+  int64_t bytes = 8 + (copy->egress_len < 60 ? 60 : copy->egress_len) + 4;
+  if (longest) return (int64_t)(bytes * port_byte_ps(port) * (1.0 + PPM_TOL));
+  bytes += port < 8 ? 12 : 5;
+  return (int64_t)(bytes * port_byte_ps(port) * (1.0 - PPM_TOL));
+}
+
+/* Earliest release of every sure copy still queued on an Ethernet port. A
+ * copy not yet seen at the pins has not ended, and it starts only after the
+ * sure copies committed well before it in its queue have been on the wire.
+ * It is dequeued at most dequeue_lead_ps before its SFD, and its chunks are
+ * not released before its dequeue. */
+static void order_bounds(void) {
+  order_pass++;
+  for (int queue = 0; queue < HOST * CLASSES; queue++) {
+    int64_t lead   = dequeue_lead_ps(queue / CLASSES);
+    int64_t ahead  = 0;
+    int64_t first  = -1;
+    copy_t *prefix = queues[queue].head;
+    for (copy_t *copy = queues[queue].head; copy != NULL; copy = copy->next) {
+      while (prefix != copy && prefix->frame->end < copy->frame->end - ORDER_PS) {
+        if (copy_sure_queued(prefix)) {
+          if (first < 0) first = wire_ps(prefix, 1);
+          ahead += wire_ps(prefix, 0);
+        }
+        prefix = prefix->next;
+      }
+      int64_t start = now_ps - TX_REPORT_PS - wire_ps(copy, 1);
+      if (first >= 0) start = max64(start, now_ps - TX_REPORT_PS - first + ahead);
+      copy->order_lo   = start - lead;
+      copy->order_pass = order_pass;
+    }
+  }
+}
+
+static int64_t release_floor(const copy_t *copy) {
+  int64_t floor = copy->release_lo;
+  int64_t bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
+  if (copy->fate == FATE_SENT && copy->sent_known)
+    floor = max64(floor, copy->sent_sfd - dequeue_lead_ps(copy->port));
+  else if (copy->order_pass == order_pass && copy_sure_queued(copy))
+    floor = max64(floor, copy->order_lo);
+
+  /* a residence bound may remove it first */
+  if (bound != 0 && copy->fate == FATE_QUEUED)
+    floor = min64(floor, max64(copy->release_lo, copy->frame->sfd + bound - (int64_t)(bound * PPM_TOL) - 10000));
+  return floor;
+}
+
 static void occupancy_at(int64_t t_lo, int64_t t_hi, const frame_t *exclude, occupancy_t *occupancy) {
   memset(occupancy, 0, sizeof *occupancy);
+  order_bounds();
   for (int i = 0; i < live_count; i++) {
     copy_t *copy = live[i];
     if (copy->frame == exclude || copy->adm == ADM_NO) continue;
     /* charging starts at the decision and is complete shortly after the last byte */
     int maybe_held = copy->frame->decide_lo <= t_hi && copy->release_hi >= t_lo;
     int sure_held  = copy->adm == ADM_YES && copy->frame->ppd == TRI_NO && copy->frame->psfp_drop == TRI_NO &&
-                    copy->frame->end + CHARGE_PS < t_lo && copy->release_lo > t_hi;
+                    !copy->charge_only && copy->frame->end + CHARGE_PS < t_lo && release_floor(copy) > t_hi;
     if (maybe_held) {
       occupancy->chunks_hi[copy->queue] += copy->frame->chunks;
-      occupancy->depth_hi[copy->queue]++;
+      if (!copy->charge_only) occupancy->depth_hi[copy->queue]++;
     }
     if (sure_held) {
       occupancy->chunks_lo[copy->queue] += copy->frame->chunks;
@@ -1227,6 +1304,7 @@ void lq_ref_init(int psfp, int cbs) {
   now_ps = last_age_scan = 0;
   fwd_learned_lo = fwd_learned_hi = fwd_aged_lo = fwd_aged_hi = fwd_learn_fail = 0;
   memset(shaper_enable, 0, sizeof shaper_enable);
+  for (int port = 0; port < PORTS; port++) lead_max_ps[port] = LEAD_PS;
   sched_init();
   shaper_init(cbs);
   error_text[0] = status_text[0] = '\0';
@@ -1286,6 +1364,8 @@ void lq_ref_reg_write(int address_in, int data_in) {
   int        step = sched_reg_write(address, data, now_ps);
 
   if (lq_psfp_write(address, data, now_ps)) return;
+  if ((address & 0xF000u) == LQ_UNIT_TSEL && (address & 0xFFu) == LQ_TSEL_LEAD && ((address >> 8) & 0xFu) < PORTS)
+    lead_max_ps[(address >> 8) & 0xFu] = max64(lead_max_ps[(address >> 8) & 0xFu], (int64_t)data * 1000);
   if (entry.kind == KIND_RW) {
     uint32_t old = regs[address >> 2];
     regs[address >> 2] = data & entry.mask;
@@ -1706,6 +1786,24 @@ static void reconsider(const frame_t *later) {
       old_mask[k] = frame->copies[k]->refuse_mask;
     }
     admit(frame);
+
+    /* charges of a frame dropped at commit: only the upper bounds move */
+    if (frame->copies[0]->charge_only) {
+      frame->ppd = old_ppd;
+      for (int k = 0; k < frame->copy_count; k++) {
+        copy_t *copy  = frame->copies[k];
+        int     fresh = copy->adm;
+        copy->adm         = old_adm[k];
+        copy->refuse_mask = old_mask[k];
+        if (fresh == old_adm[k] || old_adm[k] == ADM_MAYBE) continue;
+        if (old_adm[k] == ADM_NO) {
+          copy->release_hi = WALKED;
+          live_add(copy);
+        }
+        copy->adm = ADM_MAYBE;
+      }
+      continue;
+    }
     int changed = frame->ppd != old_ppd;
     frame->ppd = frame->ppd == old_ppd ? old_ppd : TRI_MAYBE;
     if (old_ppd == TRI_NO && changed) {
@@ -1748,6 +1846,97 @@ static void reconsider(const frame_t *later) {
     }
     if (changed) frame_account(frame);
   }
+}
+
+/* Destination set and header pipeline reason. Without unsure, a lookup
+ * that races a table change is reported as unmodelled. With it, the set
+ * is every VLAN member, which holds every outcome of the race, and *unsure
+ * is set. */
+static uint32_t destinations(frame_t *frame, int direct, int tuser, int *reason, int *unsure) {
+  int      port = frame->port;
+  uint32_t port_cfg = fwd_port_cfg(port);
+  uint32_t members = vlan_table[frame->vid] & 0x7FFu;
+  uint32_t forwarding = 0;
+  uint32_t set = 0;
+  for (int p = 0; p < PORTS; p++) forwarding |= (fwd_port_cfg(p) & 1u) << p;
+  if (!(port_cfg & 1u)) {
+    *reason = LQ_REASON_PORT_OFF;
+  } else if (!direct && (port_cfg & 4u) && !((members >> port) & 1u)) {
+    *reason = LQ_REASON_VLAN;
+  } else if (direct) {
+    set = (uint32_t)tuser & 0x3FFu & forwarding;
+  } else {
+    uint64_t destination = read_mac(frame->stored);
+    int      found;
+    int      data = lookup_data(destination, frame->vid, frame->decide_lo, frame->decide_hi, &found);
+    int      multicast = frame->stored[0] & 1;
+    if (data < 0 && unsure != NULL) {
+      *unsure = 1;
+      set     = members;
+    } else {
+      if (data < 0) {
+        unmodelled("frame %d: destination lookup races a learn or an aging visit", frame->id);
+        data  = 0;
+        found = 0;
+      }
+      if (found && !multicast) {
+        set = (1u << (data & 0xF)) & members;
+      } else if (found && multicast && (data & (1 << 12))) {
+        set = group_table[(data >> 4) & 0xFF] & members;
+      } else {
+        set = members;
+      }
+    }
+    set &= forwarding;
+  }
+  set &= ~(1u << port);
+  if (!*reason && set == 0) *reason = LQ_REASON_NO_DEST;
+  return set;
+}
+
+/* A frame dropped at commit, for its receive status or by its stream
+ * filter, gate or meter, was decided and charged while it was written
+ * (interface specification, section 8.3). Its copies count in the upper
+ * bounds of occupancy until the buffer reads idle, never in the lower
+ * ones, and are never queued. */
+static void charge_dropped(frame_t *frame, uint32_t set, int unsure) {
+  for (int p = 0; p < PORTS; p++) {
+    if (!((set >> p) & 1u)) continue;
+    copy_t *copy = (copy_t *)calloc(1, sizeof *copy);
+    copy->frame       = frame;
+    copy->port        = p;
+    copy->queue       = p * CLASSES + frame->klass;
+    copy->fate        = FATE_GONE;
+    copy->charge_only = 1;
+    copy->release_lo  = frame->commit_lo;
+    copy->release_hi  = WALKED;
+    frame->copies[frame->copy_count++] = copy;
+  }
+  int ppd = frame->ppd;
+  admit(frame);
+  frame->ppd = ppd;
+  for (int i = 0; i < frame->copy_count; i++) {
+    copy_t *copy = frame->copies[i];
+    if (unsure && copy->adm == ADM_YES) copy->adm = ADM_MAYBE;
+    if (copy->adm == ADM_NO) copy->release_hi = -T_INF;
+    else live_add(copy);
+  }
+  reconsider(frame);
+}
+
+/* A frame with a receive status other than OK from a port that passes it
+ * to the buffer. A frame over the maximum is stored up to the maximum. */
+static void charge_rx_dropped(int port, const uint8_t *bytes, int stored_len, int64_t sfd, int64_t end, int tuser) {
+  int reason = 0;
+  int unsure = 0;
+  if (stored_len < 18) return;
+  frame_t *frame = new_frame(port, bytes, stored_len, sfd, end);
+  int      direct = port == HOST && ((tuser >> 15) & 1);
+  classify(frame);
+  if (direct) frame->klass = (tuser >> 10) & 7;
+  uint32_t set = destinations(frame, direct, tuser, &reason, &unsure);
+  if (reason) return;
+  charge_dropped(frame, set, unsure);
 }
 
 static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, int64_t sfd, int64_t end, int tuser) {
@@ -1798,14 +1987,14 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
     stored_len = nbytes;
   }
   if (reason) {
+    int maxlen = (int)(reg(mac_port_reg(port < ETH_PORTS ? port : 0, LQ_MAC_MAXLEN)) & 0x7FFu);
     drop_frame(port, reason);
+    charge_rx_dropped(port, bytes, stored_len < maxlen - 4 ? stored_len : maxlen - 4, sfd, end, tuser);
     return;
   }
 
   frame_t *frame = new_frame(port, bytes, stored_len, sfd, end);
   int      direct = port == HOST && ((tuser >> 15) & 1);
-  uint32_t forwarding = 0;
-  for (int p = 0; p < PORTS; p++) forwarding |= (fwd_port_cfg(p) & 1u) << p;
   classify(frame);
   if (direct) frame->klass = (tuser >> 10) & 7;
 
@@ -1817,41 +2006,14 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
     learn(frame, source);
 
   /* header pipeline */
-  uint32_t members = vlan_table[frame->vid] & 0x7FFu;
-  uint32_t set = 0;
-  if (!(port_cfg & 1u)) {
-    reason = LQ_REASON_PORT_OFF;
-  } else if (!direct && (port_cfg & 4u) && !((members >> port) & 1u)) {
-    reason = LQ_REASON_VLAN;
-  } else if (direct) {
-    set = (uint32_t)tuser & 0x3FFu & forwarding;
-  } else {
-    uint64_t destination = read_mac(frame->stored);
-    int      found;
-    int      data = lookup_data(destination, frame->vid, frame->decide_lo, frame->decide_hi, &found);
-    if (data < 0) {
-      unmodelled("frame %d: destination lookup races a learn or an aging visit", frame->id);
-      data  = 0;
-      found = 0;
-    }
-    int multicast = frame->stored[0] & 1;
-    if (found && !multicast) {
-      set = (1u << (data & 0xF)) & members;
-    } else if (found && multicast && (data & (1 << 12))) {
-      set = group_table[(data >> 4) & 0xFF] & members;
-    } else {
-      set = members;
-    }
-    set &= forwarding;
-  }
-  set &= ~(1u << port);
-  if (!reason && set == 0) reason = LQ_REASON_NO_DEST;
+  uint32_t set = destinations(frame, direct, tuser, &reason, NULL);
 
   /* stream filtering */
   if (!reason && has_psfp) {
     stream_filter(frame, 0);
     if (frame->psfp_drop == TRI_YES) {
       frame_account(frame);
+      charge_dropped(frame, set, 0);
       return;
     }
   } else if (has_psfp && !LQ_REF_FILTER_COUNT_AFTER_HEADER) {
@@ -2159,6 +2321,8 @@ int lq_ref_tx_bytes(int port, const uint8_t *bytes, int nbytes, int64_t sfd_ps, 
     if (read_mac(bytes) == 0xFFFFFFFFFFFFull) rmon(port, LQ_RMON_TX_BCAST, 1);
     else if (bytes[0] & 1) rmon(port, LQ_RMON_TX_MCAST, 1);
   }
+  copy->sent_known = 1;
+  copy->sent_sfd   = sfd_ps;
   take(copy, 1, end);
   return launch_error ? 4 : 0;
 }
@@ -2203,8 +2367,18 @@ void lq_ref_tx_hold(int port, int hold) {
   update_holds();
 }
 
-/* Every chunk is free again, so every dropped copy has been walked. */
+/* Every chunk is free again, so every dropped copy has been walked, and no
+ * queue holds a frame: a copy the model still keeps as free was not
+ * queued, exactly as if a later frame of its queue had overtaken it. */
 void lq_ref_buffer_idle(void) {
+  for (int queue = 0; queue < QUEUES; queue++) {
+    copy_t *copy = queues[queue].head;
+    while (copy != NULL) {
+      copy_t *next = copy->next;
+      if (copy_in_queue(copy) && copy_optional(copy)) settle_skipped(copy);
+      copy = next;
+    }
+  }
   for (int i = 0; i < live_count; i++) {
     copy_t *copy = live[i];
     if (copy->release_hi == WALKED && copy->fate != FATE_QUEUED) copy->release_hi = now_ps;

@@ -1123,6 +1123,158 @@ static void case_refused_or_discarded(void) {
   check_clean("refused or discarded");
 }
 
+/* ============================================================================
+ * Shared pool: queue order, charges of dropped frames, idle buffer
+ * ============================================================================
+ */
+static void rx_10g(int port, const frame_t *frame) {
+  int64_t sfd = now;
+  int64_t end = sfd + (int64_t)frame->length * 800;
+  lq_ref_time(end);
+  lq_ref_rx_frame(port, (svOpenArrayHandle)frame->bytes, frame->length, 0, sfd, end, 0);
+  now = end + 20 * 800;
+  lq_ref_time(now);
+}
+
+static void case_draining_order(void) {
+  const int stored = 1514; /* 48 chunks */
+  frame_t   frames[11];
+  char      text[64];
+
+  start();
+  vlan_write(1, 0x30F, 0x30F);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_RES_CHUNK(72), 15000);
+  wait_us(1);
+
+  /* S = 16,384 - 288 - 15,000 = 1,096. Ten frames from the uplink fill
+   * port 3 faster than it drains, all admitted with k = 0. */
+  for (int i = 0; i < 10; i++) {
+    frames[i] = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 100 + i));
+    rx_10g(8, &frames[i]);
+  }
+  check(lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 10), "ten frames may be queued");
+  check_value(lq_ref_pending(3), 10, "ten frames to send");
+
+  /* With k = -4, T = (1,096 - U) / 16. Copies 3 to 9 cannot have left yet,
+   * because copies 0 to 2 need 36.9 us of wire and a copy leaves its
+   * queue at most 19.4 us before its SFD, so o >= 336 >= T: sure refusal. */
+  reg_write(LQ_UNIT_BUF + LQ_BUF_DT_SHIFT, 0xC);
+  frames[10] = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 110));
+  rx_10g(8, &frames[10]);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1, "refused behind a draining queue");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(8, LQ_REASON_THRESH), 1, "THRESH drop predicted");
+  check_value(lq_ref_pending(3), 10, "still ten frames to send");
+  for (int i = 0; i < 10; i++) {
+    snprintf(text, sizeof text, "queued frame %d", i);
+    tx_expect(3, &frames[i], text);
+  }
+  check_value(lq_ref_pending(3), 0, "drained");
+  check_clean("draining order");
+}
+
+static void case_dropped_charge(void) {
+  const int stored = 1514; /* 48 chunks */
+  frame_t   filled[21];
+  char      text[64];
+
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_RES_CHUNK(72), 15000);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_DT_SHIFT, 7);
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFE00);
+  wait_us(1);
+
+  /* 21 held frames of 48 chunks leave 1,096 - 1,008 = 88 shared chunks */
+  for (int i = 0; i < 21; i++) {
+    filled[i] = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 200 + i));
+    rx(0, &filled[i], 0);
+  }
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 1008, "21 frames held");
+
+  /* A frame with a bad FCS from port 1 is charged while it is written,
+   * and a good frame from port 2 ends 2 us later. With the bad frame's
+   * 48 chunks, 1,008 + 48 + 48 > 1,096, so PPD of the good one is free. */
+  frame_t bad = with_fcs(make(MAC_B, MAC_C, 0, NULL, stored, 300));
+  frame_t good = with_fcs(make(MAC_B, MAC_C + 1, 0, NULL, stored, 301));
+  bad.bytes[bad.length - 1] ^= 0xFF;
+  int64_t base = now;
+  lq_ref_rx_frame(1, (svOpenArrayHandle)bad.bytes, bad.length, 0, base, base + bad.length * 8000, 0);
+  lq_ref_rx_frame(2, (svOpenArrayHandle)good.bytes, good.length, 0, base + 2000000,
+                  base + 2000000 + good.length * 8000, 0);
+  now = base + 2000000 + (good.length + 20) * 8000;
+  lq_ref_time(now);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(1, LQ_REASON_FCS), 1, "FCS drop");
+  check(lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 21) && lq_ref_reg_check(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 22),
+        "the good frame may be lost to PPD behind the bad frame's charge");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_DROP(2, LQ_REASON_PPD), 0) &&
+            lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_DROP(2, LQ_REASON_PPD), 1),
+        "zero or one PPD drop");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 1104), "the bad frame's chunks may still be charged");
+
+  /* the good frame leaves, so it was kept */
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFF00);
+  for (int i = 0; i < 21; i++) {
+    snprintf(text, sizeof text, "held frame %d", i);
+    tx_expect(3, &filled[i], text);
+  }
+  tx_expect(3, &good, "good frame");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(2, LQ_REASON_PPD), 0, "no PPD once the frame was seen");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 48), "bad frame's chunks not yet known free");
+  wait_us(1);
+  lq_ref_buffer_idle();
+  wait_us(1);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 0, "all free once the buffer reads idle");
+  check_clean("dropped charge");
+}
+
+static void case_idle_settles(void) {
+  char text[64];
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  reg_write(LQ_UNIT_MAC + LQ_MAC_PORT(0) + LQ_MAC_MAXLEN, 2047);
+  reg_write(LQ_UNIT_MAC + LQ_MAC_PORT(1) + LQ_MAC_MAXLEN, 2047);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0x0000);
+  wait_us(1);
+
+  /* As in the threshold boundary case, 502 frames leave room for one
+   * more. The first of two overlapping frames (port 1) is decided before
+   * the second (port 0) starts, so it is admitted. The second is decided
+   * while the first is charging, so its refusal is free. */
+  for (int i = 0; i < 502; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 512, i));
+    rx(0, &frame, 0);
+  }
+  frame_t first = with_fcs(make(MAC_B, MAC_C, 0, NULL, 512, 1500));
+  frame_t second = with_fcs(make(MAC_B, MAC_A, 0, NULL, 512, 1501));
+  int64_t base = now;
+  lq_ref_rx_frame(1, (svOpenArrayHandle)first.bytes, first.length, 0, base, base + 516 * 8000, 0);
+  lq_ref_rx_frame(0, (svOpenArrayHandle)second.bytes, second.length, 0, base + 1000000, base + 1000000 + 516 * 8000, 0);
+  now = base + 516 * 8000 + 3000000;
+  lq_ref_time(now);
+
+  /* every frame but the second leaves, and nothing follows it */
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFF00);
+  for (int i = 0; i < 502; i++) {
+    frame_t frame = with_fcs(make(MAC_B, MAC_A, 0, NULL, 512, i));
+    snprintf(text, sizeof text, "frame %d", i);
+    tx_expect(3, &frame, text);
+  }
+  tx_expect(3, &first, "first overlapping frame");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 0) && lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1),
+        "before idle: the second frame's refusal is free");
+
+  /* with the buffer idle it cannot still be queued */
+  wait_us(20);
+  lq_ref_buffer_idle();
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1, "idle: the second frame was refused");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_THRESH), 1, "idle: THRESH drop of port 0");
+  check_reg(LQ_UNIT_OQ + LQ_OQ_DEPTH(24), 0, "idle: queue empty");
+  check_clean("idle settles");
+}
+
 int main(void) {
   case_registers();
   case_flood_learn_unicast();
@@ -1134,6 +1286,9 @@ int main(void) {
   case_descriptors();
   case_threshold_boundary();
   case_refused_or_discarded();
+  case_draining_order();
+  case_dropped_charge();
+  case_idle_settles();
   case_aging();
   case_stream_filter();
   case_meter_arithmetic();

@@ -42,6 +42,7 @@ class lq_top_env;
   bit                   init_seen;
   int unsigned          frame_serial;
   bit                   idle_checked;
+  bit                   buffer_settled;
   string                idle_exempt;
 
   // Frames that overlap a core reset, from its assertion to the end of the
@@ -379,15 +380,38 @@ class lq_top_env;
   // learns from it that the chunks of dropped frames are free, because the
   // specification gives no time for that.
   task wait_free_idle(output bit [31:0] data);
+    bit quiet;
     for (int attempt = 0; attempt < 20; attempt++) begin
       bus.read_reg("LQ_UNIT_BUF + LQ_BUF_FREE", data);
       if (data == IDLE_FREE) begin
+        wait_tx_pins_idle(quiet);
         board.sync();
-        lq_ref_buffer_idle();
+        if (quiet) begin
+          lq_ref_buffer_idle();
+          buffer_settled = 1;
+        end
         return;
       end
       repeat (200) @(posedge ctl.clk);
     end
+  endtask
+
+  // A frame whose chunks are all read can still be on the wire, and the
+  // model must have seen it before it learns that the queues are empty.
+  // Every transmit pin and m_axis must be idle for 500 ns, which no gap
+  // inside a frame lasts, within 50 us.
+  task wait_tx_pins_idle(output bit quiet);
+    int samples = 0;
+    for (int step = 0; step < 5000 && samples < 50; step++) begin
+      bit busy;
+      #(10ns);
+      busy = host_sink.vif.tvalid === 1'b1;
+      for (int port = 0; port < GMII_PORTS; port++) busy |= gmii_tx[port].vif.valid !== 1'b0;
+      for (int port = 0; port < XGMII_PORTS; port++) busy |= xgmii_tx[port].vif.ctrl !== 8'hFF;
+      samples = busy ? 0 : samples + 1;
+    end
+    quiet = samples >= 50;
+    if (!quiet) lq_tb_log::note("tb", "transmit pins not idle 50 us after the buffer read idle");
   endtask
 
   // Every chunk free, and with it no shared use, queue charge or queued
@@ -612,8 +636,11 @@ class lq_top_env;
   task end_check(bit [31:0] reasons = 0, bit allow_overflow = 0);
     longint    total;
     bit [31:0] data;
+    bit        settled_early;
     wait_quiet();
+    buffer_settled = 0;
     wait_free_idle(data);
+    settled_early = buffer_settled;
     board.final_check(400us);
 
     for (int reason = 1; reason < 32; reason++) begin
@@ -636,6 +663,35 @@ class lq_top_env;
                              "port %0d transmit faults: %0d", port, gmii_tx[port].error_count)));
     for (int port = 0; port < ETH_PORTS; port++) check_tx_losses(port);
     check_free_idle("at the end");
+    if (!settled_early && buffer_settled) check_drops_settled(reasons);
     lq_tb_log::note("tb", $sformatf("frames left out around resets: %0d in, %0d out", ignored_rx, ignored_tx));
+  endtask
+
+  // The buffer read idle only after the register comparison, and the model
+  // has since settled the outcomes it had left free, so the drop counters
+  // are compared again.
+  task check_drops_settled(bit [31:0] reasons);
+    string  names[$] = '{"THRESH", "DESC", "PPD", "QUEUE_SDU"};
+    longint total;
+    board.sync();
+    for (int port = 0; port < PORTS; port++) begin
+      foreach (names[i])
+        compare_settled($sformatf("LQ_UNIT_BUF + LQ_BUF_DROP(%0d, %0d)", port, lq_regs::get({"LQ_REASON_", names[i]})));
+      for (int kind = 0; kind < 4; kind++) compare_settled($sformatf("LQ_UNIT_BUF + LQ_BUF_COPY_DROP(%0d, %0d)", port, kind));
+    end
+    for (int queue = 0; queue < PORTS * 8; queue++) compare_settled(q_reg("LQ_UNIT_OQ + LQ_OQ_RES_DROPS", queue));
+    for (int reason = 1; reason < 32; reason++) begin
+      if (!reasons[reason]) continue;
+      drop_total(reason, total);
+      lq_tb_log::note("tb", $sformatf("reason %0d after the idle buffer: %0d drops counted, model %0d", reason, total,
+                                      lq_ref_drops(reason)));
+    end
+  endtask
+
+  task compare_settled(string expression);
+    bit [31:0] data;
+    reg_read(expression, data);
+    void'(lq_tb_log::check(lq_ref_reg_check(int'(address_of(expression)), int'(data)) != 0, "tb",
+                           {"after the idle buffer: ", lq_ref_error()}));
   endtask
 endclass
