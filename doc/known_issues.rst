@@ -81,13 +81,19 @@ in ``dv/known_fail.list``.
        path takes 10.5 to 13.4 cycles against 10 in the budget.
    * - Chunks after the long load corner
      - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
-       line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us) ends with
-       ``LQ_BUF_FREE`` at 16,313 instead of the idle 16,362, read at least 60
-       us after the last frame left. Whether a frame stays queued or 49 chunks
-       are lost is not known. This may be data loss in the buffer. The run
-       also counts 568 THRESH drops against 423 that the model predicts as
-       sure, the rest being free. The run was made before the write-back queue
-       of the chunk free list was enlarged.
+       line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us, ``make
+       test-long``) fails its end check. On this tree ``LQ_BUF_FREE`` reads
+       16,350 instead of the idle 16,362 at least 60 us after the last frame
+       left, while ``LQ_BUF_SHARED_USED`` and every queue charge and depth
+       read 0, and 16,362 100 us later, so 12 chunks that no queue was
+       charged for were freed late. The run before the write-back queue of
+       the chunk free list was enlarged lost 49 chunks for good. The
+       specification gives no time for the chunks of a dropped frame to be
+       free again. The switch counts 611 THRESH drops, of which the model
+       predicts 323. The other 296 lie behind the last class 0 frame that
+       port 7 admitted, which is starved by class 7, so no later frame
+       settles them, and the buffer did not read idle within the end
+       check's wait for the model to settle them there.
    * - Uplink rate under full load
      - ``top_load_sweep_full_sim`` (1.89 ms on the uplinks) sends 9.9984 Gb/s
        on port 9 against 9.9985 Gb/s (port 8 9.9997 passes). Each of its 13

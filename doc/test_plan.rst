@@ -754,11 +754,13 @@ results are given in the following table.
      - Result
      - Wall and processor time
    * - ``top_load_corner_long_sim``
-     - fails: 754 group frames (100 of class 7) in 400 us, 174 frames sent
-       on port 7, 568 THRESH drops counted against 423 sure in the model,
+     - fails: 824 group frames (112 of class 7) in 400 us, 206 frames sent
+       on port 7, 611 THRESH drops counted against 323 sure in the model,
        every class 7 frame delivered, no overflow, but ``LQ_BUF_FREE``
-       reads 16,313 instead of 16,362 at the end
-     - 23 min 27 s, 655 s
+       reads 16,350 instead of 16,362 at the end check, with no charge
+       left, and 16,362 100 us later. The run before, on an older tree,
+       read 16,313 for good
+     - 24 min 45 s, 718 s
    * - ``top_load_mix_long_sim``
      - fails: with each uplink offered 10.88 to 11.68 Gb/s, in every round
        one uplink sends below 9.9983 Gb/s (by round, port 8 9.9912, 9.9953,
