@@ -704,8 +704,9 @@ README.
      - ``top_load_sweep_sim``
    * - THRESH drops on port 7 with 65-byte uplinks and seven 1G ports
        flooding it
-     - 47 of 80 frames, 6 predicted as sure, the rest free; 20 of 20 class
-       7 frames delivered, no overflow
+     - 27 of 103 group frames, 8 predicted as sure at the register
+       comparison and all 27 once the buffer read idle; 15 of 15 class 7
+       frames delivered, no overflow (``make test-long``)
      - ``top_load_corner_sim``
    * - Uplink egress rate with random lengths (47 and 50 frames)
      - port 8 9.9994 Gb/s, port 9 9.9996 Gb/s, mean gaps 12.064 and 11.980
