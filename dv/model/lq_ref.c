@@ -744,7 +744,8 @@ static void order_bounds(void) {
 static int64_t release_floor(const copy_t *copy) {
   int64_t floor = copy->release_lo;
   int64_t bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
-  if (copy->fate == FATE_SENT && copy->sent_known)
+  /* m_axis may stall a frame for any time, so a host copy has no floor */
+  if (copy->fate == FATE_SENT && copy->sent_known && copy->port != HOST)
     floor = max64(floor, copy->sent_sfd - dequeue_lead_ps(copy->port));
   else if (copy->order_pass == order_pass && copy_sure_queued(copy))
     floor = max64(floor, copy->order_lo);
