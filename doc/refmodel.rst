@@ -44,8 +44,9 @@ most the dequeue lead of section 3 before its SFD. A copy not yet seen at the
 pins has not ended, and it cannot start before the sure copies committed more
 than the order window ahead of it in its queue have been on the wire, so
 every copy behind the first few of a long queue is surely held. A copy seen
-on the wire may be released from its SFD less the dequeue lead. Copies of
-the host port's queues may be released from their commit on.
+on an Ethernet wire may be released from its SFD less the dequeue lead.
+Copies of the host port's queues may be released from their commit on,
+because ``m_axis`` may stall a frame for any time.
 
 A frame dropped at commit for its receive status, or by its stream filter,
 stream gate or meter, is decided and charged while it is written, as
