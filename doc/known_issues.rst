@@ -115,14 +115,6 @@ in ``dv/known_fail.list``.
        42.3 ns within one port clock, each behind a best-effort frame of up to
        1,500 bytes, as in the presentation time weakness. The default build's
        run passes.
-   * - Timestamp accuracy, long run
-     - ``top_time_accuracy_sim`` (``make test``) passes: with a set taken as
-       of its command's write cycle (section 16) and the compensation reset
-       values at the mean structural latencies (27, 23, 11 and 11 ns), every
-       stamp kind lies within -2.47 and +1.96 ns of the true SFD instant,
-       means -0.78 to +0.45 ns. ``top_time_accuracy_long_sim`` (10,010 frames)
-       has not been run since these changes. Event stamps lie within -1.75 and
-       +1.90 ns of their edges (``top_time_events_sim``).
    * - Credit shaper expiry
      - The expiry of an idle shaper (2^30 ns) and the 2^32 ns count wrap
        cannot be reached at the top level. The reference model ignores the
@@ -158,7 +150,8 @@ in ``dv/known_fail.list``.
        slower. ``make coverage`` is not yet a step.
    * - Long runs
      - Of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` (2.44 ms at
-       -100 ppm, review case DR-5), ``top_time_slew_long_sim``,
+       -100 ppm, review case DR-5), ``top_time_accuracy_long_sim`` (10,010
+       frames, every stamp within -2.463 and +2.268 ns), ``top_time_slew_long_sim``,
        ``top_sched_far_sim``,
        ``top_latency_pairs_sim``, ``top_dr13_expiry_long_sim``,
        ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the

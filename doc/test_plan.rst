@@ -793,8 +793,17 @@ results are given in the following table.
        standard error of the move of 0.089 to 0.094 ns, against at most
        0.5 ns. Every stamp lay within -2.424 and +2.205 ns
      - 38 min 19 s, 1,436 s
-   * - ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
-       ``top_time_accuracy_long_sim``
+   * - ``top_time_accuracy_long_sim``
+     - passes: 10,010 PTP frames in 143 rounds under the three clock plans
+       (ports at +100 ppm, -100 ppm or swept between them, random phase),
+       no stamp beyond ±3 ns. Receive 1G -2.463 to +1.489 ns (9,152
+       stamps, mean -0.49), receive 10G -1.627 to +2.268 ns (2,288, mean
+       +0.32), transmit 1G -2.443 to +1.500 ns (6,864, mean -0.55),
+       transmit 10G -2.414 to +1.509 ns (1,716, mean -0.48), FIFO and
+       ``m_axis`` stamps together. The run started before the idle check of
+       section 1.1 item 6 was added
+     - 1 h 40 min, 3,196 s
+   * - ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``
      - not started for lack of time
      - see below
    * - ``top_psfp_meter_idle_sim``
