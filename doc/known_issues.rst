@@ -151,9 +151,10 @@ in ``dv/known_fail.list``.
    * - Long runs
      - Of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` (2.44 ms at
        -100 ppm, review case DR-5), ``top_time_accuracy_long_sim`` (10,010
-       frames, every stamp within -2.463 and +2.268 ns), ``top_time_slew_long_sim``,
-       ``top_sched_far_sim``,
-       ``top_latency_pairs_sim``, ``top_dr13_expiry_long_sim``,
+       frames, every stamp within -2.463 and +2.268 ns),
+       ``top_time_slew_long_sim``, ``top_sched_far_sim``,
+       ``top_latency_pairs_sim``, ``top_load_corner_sim``,
+       ``top_dr13_expiry_long_sim``,
        ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the
        smallest aging step became 16) pass. ``top_load_sweep_full_sim``,
        ``top_load_mix_long_sim``, ``top_load_corner_long_sim``,
@@ -162,8 +163,8 @@ in ``dv/known_fail.list``.
        stopped unfinished after 2,364 s of processor time. Not run:
        ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
        ``top_psfp_meter_idle_sim`` (at least 20,000 s of processor time), the
-       six runs of more than a thousand frames since their move out of ``make
-       test``, ``top_v3_aging_race_sim`` since the aging change, and the
+       other five runs of more than a thousand frames since their move out of
+       ``make test``, ``top_v3_aging_race_sim`` since the aging change, and the
        whole-switch tests on Verilator. The estimates are in section 5.1 of
        the test plan.
    * - Mutants
