@@ -54,7 +54,8 @@ no queue can then hold a frame. If that happens only at item 5, after the
 register comparison, the drop, copy drop and residence drop counters are
 compared with the model again.
 
-Items 5 and 6 also run after the initialization. A test that returns
+Item 5 also runs after the initialization. Item 6 does not, so that the
+instants of a test's traffic do not move. A test that returns
 without having run them since its last frame gets them from the testbench
 top, once its receive models are idle and the model expects no more frames.
 A test that must end with frames held would name its reason there. No test

@@ -358,7 +358,7 @@ class lq_top_env;
     bus.read_check(address_of("LQ_UNIT_CSR + LQ_ID"), lq_regs::get("LQ_ID_VALUE"));
     bus.read_check(address_of("LQ_UNIT_CSR + LQ_CAPABILITY"), {8'd0, 8'd8, 8'd11, 6'd0, 1'(has_cbs), 1'(has_psfp)},
                    32'h00FF_FF03);
-    check_free_idle("after initialization");
+    check_free_idle("after initialization", 0);
   endtask
 
   task wait_init_done();
@@ -379,12 +379,12 @@ class lq_top_env;
   // Every chunk is back in the free list once the switch is idle. The model
   // learns from it that the chunks of dropped frames are free, because the
   // specification gives no time for that.
-  task wait_free_idle(output bit [31:0] data);
-    bit quiet;
+  task wait_free_idle(output bit [31:0] data, input bit traffic = 1);
+    bit quiet = 1;
     for (int attempt = 0; attempt < 20; attempt++) begin
       bus.read_reg("LQ_UNIT_BUF + LQ_BUF_FREE", data);
       if (data == IDLE_FREE) begin
-        wait_tx_pins_idle(quiet);
+        if (traffic) wait_tx_pins_idle(quiet);
         board.sync();
         if (quiet) begin
           lq_ref_buffer_idle();
@@ -417,17 +417,19 @@ class lq_top_env;
   // Every chunk free, and with it no shared use, queue charge or queued
   // frame left (interface specification, section 8.1). The charges get the
   // same bounded wait as the free count, because the specification gives no
-  // order between a release and the return to the free list.
-  task check_free_idle(string when);
+  // order between a release and the return to the free list. Before any
+  // traffic only the free count is read, so that the instants of every test
+  // stay as they were.
+  task check_free_idle(string when, bit traffic = 1);
     bit [31:0] data;
-    int        held;
-    wait_free_idle(data);
+    int        held = 0;
+    wait_free_idle(data, traffic);
     void'(lq_tb_log::check(data == IDLE_FREE, "tb", $sformatf(
                            "free chunks %s: %0d, expected %0d", when, data, IDLE_FREE)));
-    wait_charges_idle(when, held);
+    if (traffic) wait_charges_idle(when, held);
     if (data != IDLE_FREE || held != 0) report_buffer_held();
-    else lq_tb_log::note("tb", $sformatf("idle %s: %0d chunks free, no shared use, charge or queued frame", when,
-                                         data));
+    else if (traffic)
+      lq_tb_log::note("tb", $sformatf("idle %s: %0d chunks free, no shared use, charge or queued frame", when, data));
     idle_checked = 1;
   endtask
 
