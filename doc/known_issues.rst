@@ -109,12 +109,6 @@ in ``dv/known_fail.list``.
        bytes (widest 84) comes before a class 1 host frame whose last beat was
        taken 273 to 334 ns before the gap, while a class 0 frame had waited
        5.9 to 22.7 us, which is the same hold.
-   * - ``top_qsdu_reduced_sim``
-     - Every queue maximum SDU count and drop passes, but two held 600-byte
-       class 7 frames on port 9 leave 49.2 ns after their window opens against
-       42.3 ns within one port clock, each behind a best-effort frame of up to
-       1,500 bytes, as in the presentation time weakness. The default build's
-       run passes.
    * - Credit shaper expiry
      - The expiry of an idle shaper (2^30 ns) and the 2^32 ns count wrap
        cannot be reached at the top level. The reference model ignores the
@@ -158,9 +152,9 @@ in ``dv/known_fail.list``.
        ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the
        smallest aging step became 16) pass. ``top_load_sweep_full_sim``,
        ``top_load_mix_long_sim``, ``top_load_corner_long_sim``,
-       ``top_latency_pairs_b_sim`` and ``top_qsdu_reduced_sim`` fail as listed
-       below. ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was
-       stopped unfinished after 2,364 s of processor time. Not run:
+       ``top_latency_pairs_b_sim`` fail as listed above.
+       ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was stopped
+       unfinished after 2,364 s of processor time. Not run:
        ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
        ``top_psfp_meter_idle_sim`` (at least 20,000 s of processor time), the
        other five runs of more than a thousand frames since their move out of
