@@ -103,12 +103,12 @@ in ``dv/known_fail.list``.
        yet be presented, which section 11.1 of the interface specification
        allows. The rule of selection or the specification's line-rate
        statement must change. ``top_load_mix_long_sim`` (``make test-long``)
-       now offers each uplink 10.88 to 11.68 Gb/s, so its class 0 queue never
+       now offers each uplink 10.64 to 11.57 Gb/s, so its class 0 queue never
        drains, and still fails in every 150 us round on one uplink, lowest
-       9.9912 Gb/s on port 8 against 9.9983 Gb/s. Each of its 19 gaps over 15
+       9.9935 Gb/s on port 8 against 9.9983 Gb/s. Each of its 11 gaps over 15
        bytes (widest 84) comes before a class 1 host frame whose last beat was
-       taken 273 to 334 ns before the gap, while a class 0 frame had waited
-       5.9 to 22.7 us, which is the same hold.
+       taken 273 to 333 ns before the gap, while a class 0 frame had waited
+       3.9 to 23.8 us, which is the same hold.
    * - Credit shaper expiry
      - The expiry of an idle shaper (2^30 ns) and the 2^32 ns count wrap
        cannot be reached at the top level. The reference model ignores the

@@ -764,13 +764,13 @@ results are given in the following table.
        read 16,313 for good
      - 24 min 45 s, 718 s
    * - ``top_load_mix_long_sim``
-     - fails: with each uplink offered 10.88 to 11.68 Gb/s, in every round
-       one uplink sends below 9.9983 Gb/s (by round, port 8 9.9912, 9.9953,
-       9.9984 and 9.9986 Gb/s, port 9 9.9990, 9.9985, 9.9975 and 9.9934
+     - fails: with each uplink offered 10.64 to 11.57 Gb/s, in every round
+       one uplink sends below 9.9983 Gb/s (by round, port 8 9.9958, 9.9935,
+       10.0007 and 9.9971 Gb/s, port 9 9.9993, 9.9991, 9.9969 and 9.9978
        Gb/s), widest gap 84 bytes, every gap over 15 bytes before a class 1
-       host frame. No drop, no overflow, 822 of 822 class 7 frames delivered,
-       idle at the end
-     - 14 min 50 s, 620 s
+       host frame. No drop, no overflow, 824 of 824 class 7 frames
+       delivered, idle at the end
+     - 9 min 25 s, 566 s
    * - ``top_load_sweep_full_sim``
      - fails: port 8 sends 9.9997 Gb/s and port 9 9.9984 Gb/s against
        9.9985 Gb/s, over 3,077 frames and 1.89 ms each, widest gaps 88 and
@@ -838,9 +838,9 @@ arrival among the next 16 frames, so the queue was empty or held only that
 frame.
 Each uplink was offered only about 0.7 % over line rate in that run, and
 its queue could drain within a round of 150 us. The test now sends every
-fourth 1G frame to an uplink. In its run every one of the 19 gaps over 15
+fourth 1G frame to an uplink. In its run every one of the 11 gaps over 15
 bytes came before a class 1 host frame whose last beat was taken 273 to
-334 ns before the gap, while a class 0 frame had waited 5.9 to 22.7 us.
+333 ns before the gap, while a class 0 frame had waited 3.9 to 23.8 us.
 
 6 Failures found
 ================
