@@ -74,23 +74,21 @@ in ``dv/known_fail.list``.
        ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
        up to 46 cycles for the 1G port's read slot, and the XGMII receive
        path takes 10.5 to 13.4 cycles against 10 in the budget.
-   * - ``top_load_corner_long_sim``
-     - Fails at its end check, which reads ``LQ_BUF_FREE`` at 16,314
-       against the idle 16,362 while port 7 is still sending. At that point
-       two frames are queued on port 7 class 0 with 35 chunks charged, and
-       100 us later the free count reads 16,362. A second run with port 7's
-       frames printed shows five more frames sent after that read, the last
-       14 us after it, and the bound checker of lq_buf then finds every chunk
-       back with the buffer empty. No chunk is lost. The end check waits
-       only for the frames that the reference model expects for sure, and
-       the model leaves free whether a frame near the threshold is dropped
-       (569 THRESH drops counted against 423 sure), so port 7 still has such
-       frames to send. Every frame of the test has one copy, so the
-       done counts and their write-back queue take no part. The end check of
-       the whole-switch testbench must wait until every queue is empty before
-       it reads the free count. Every class 7 frame is delivered and there
-       is no overflow. ``buf_tb_flood_*`` (``make test``) repeats the flood
-       on the unit and passes.
+   * - Chunks after the long load corner
+     - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
+       line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us, ``make
+       test-long``) fails its end check. On this tree ``LQ_BUF_FREE`` reads
+       16,350 instead of the idle 16,362 at least 60 us after the last frame
+       left, while ``LQ_BUF_SHARED_USED`` and every queue charge and depth
+       read 0, and 16,362 100 us later, so 12 chunks that no queue was
+       charged for were freed late. The run before the write-back queue of
+       the chunk free list was enlarged lost 49 chunks for good. The
+       specification gives no time for the chunks of a dropped frame to be
+       free again. The switch counts 611 THRESH drops, of which the model
+       predicts 323. The other 296 lie behind the last class 0 frame that
+       port 7 admitted, which is starved by class 7, so no later frame
+       settles them, and the buffer did not read idle within the end
+       check's wait for the model to settle them there.
    * - ``top_sched_tx_enable_sim``
      - Fails. The run (seed 801) was stopped at 307 us, after every launch
        check and before the end-of-test check. Both frames cut in mid-frame
@@ -136,24 +134,13 @@ in ``dv/known_fail.list``.
        had waited over 5 us: the egress holds the wire for a head that cannot
        yet be presented, which section 11.1 of the interface specification
        allows. The rule of selection or the specification's line-rate
-       statement must change. ``top_load_mix_long_sim`` fails its rate check
-       too (lowest 9.7835 Gb/s) mostly because of its stimulus, which offers
-       each uplink only about 0.7 % over line rate, so its queue drains within
-       a 150 us round. That test is not yet fixed.
-   * - ``top_qsdu_reduced_sim``
-     - Every queue maximum SDU count and drop passes, but two held 600-byte
-       class 7 frames on port 9 leave 49.2 ns after their window opens against
-       42.3 ns within one port clock, each behind a best-effort frame of up to
-       1,500 bytes, as in the presentation time weakness. The default build's
-       run passes.
-   * - Timestamp accuracy, long run
-     - ``top_time_accuracy_sim`` (``make test``) passes: with a set taken as
-       of its command's write cycle (section 16) and the compensation reset
-       values at the mean structural latencies (27, 23, 11 and 11 ns), every
-       stamp kind lies within -2.47 and +1.96 ns of the true SFD instant,
-       means -0.78 to +0.45 ns. ``top_time_accuracy_long_sim`` (10,010 frames)
-       has not been run since these changes. Event stamps lie within -1.75 and
-       +1.90 ns of their edges (``top_time_events_sim``).
+       statement must change. ``top_load_mix_long_sim`` (``make test-long``)
+       now offers each uplink 10.64 to 11.57 Gb/s, so its class 0 queue never
+       drains, and still fails in every 150 us round on one uplink, lowest
+       9.9935 Gb/s on port 8 against 9.9983 Gb/s. Each of its 11 gaps over 15
+       bytes (widest 84) comes before a class 1 host frame whose last beat was
+       taken 273 to 333 ns before the gap, while a class 0 frame had waited
+       3.9 to 23.8 us, which is the same hold.
    * - ``top_sched_step_sim`` with other draws
      - The test passes on the simulator with its seed (245). The same seed
        gives other frame lengths and send instants on Verilator, because
@@ -173,10 +160,6 @@ in ``dv/known_fail.list``.
        That case was not analysed. The failures follow the draws, which
        differ between the simulators, so the difference between them is not
        by itself a race. Whether a race adds to it was not checked.
-   * - ``top_time_slew_long_sim``
-     - Not run whole with 200 stamps per mean. Its +3 ns slew alone passes
-       with moves of -0.04 ns (1G) and -0.15 ns (10G) and a standard error of
-       0.09 ns. The -2 ns slew is undecided.
    * - Credit shaper expiry
      - The expiry of an idle shaper (2^30 ns) and the 2^32 ns count wrap
        cannot be reached at the top level. The reference model ignores the
@@ -229,21 +212,23 @@ in ``dv/known_fail.list``.
        measured.
    * - Long runs
      - Of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` (2.44 ms at
-       -100 ppm, review case DR-5), ``top_sched_far_sim``,
-       ``top_latency_pairs_sim``, ``top_dr13_expiry_long_sim``,
+       -100 ppm, review case DR-5), ``top_time_accuracy_long_sim`` (10,010
+       frames, every stamp within -2.463 and +2.268 ns),
+       ``top_time_slew_long_sim``, ``top_sched_far_sim``,
+       ``top_latency_pairs_sim``, ``top_load_corner_sim``,
+       ``top_dr13_expiry_long_sim``,
        ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the
        smallest aging step became 16) pass. ``top_load_sweep_full_sim``,
        ``top_load_mix_long_sim``, ``top_load_corner_long_sim``,
-       ``top_latency_pairs_b_sim`` and ``top_qsdu_reduced_sim`` fail as listed
-       below. ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was
-       stopped unfinished after 2,364 s of processor time. Not run:
+       ``top_latency_pairs_b_sim`` fail as listed above.
+       ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was stopped
+       unfinished after 2,364 s of processor time. Not run:
        ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
-       ``top_time_accuracy_long_sim``, ``top_time_slew_long_sim``,
        ``top_psfp_meter_idle_sim`` (at least 20,000 s of processor time),
        ``top_sched_launch_reduced_long_sim``, the three
-       ``top_latency_aligned_long_*_sim``, the
-       six runs of more than a thousand frames since their move out of ``make
-       test``, ``top_v3_aging_race_sim`` since the aging change, and the
+       ``top_latency_aligned_long_*_sim``, the other runs of more than a
+       thousand frames since their move out of ``make test``,
+       ``top_v3_aging_race_sim`` since the aging change, and the
        whole-switch tests on Verilator. The estimates are in section 5.1 of
        the test plan.
    * - Mutants
@@ -343,13 +328,18 @@ verifiers or by reasoning.
        cycles counted in ``TX_ABORT``) is not modelled, and the tests cut
        frames mid-frame, so it does not arise.
    * - Reference model, admission
-     - Frames dropped at commit for receive status, maximum SDU or meter are
-       not charged in the model's shared occupancy, although section 8.3
-       charges them while they are written. Dropped chunks count in it until
-       the buffer reads idle, so admissions near a full pool after drops are
-       left free. A copy overtaken at transmit that may have been refused by
-       the threshold or lost to partial packet discard leaves THRESH and PPD
-       each free between 0 and 1, so the check does not require exactly one of
+     - Frames dropped at commit are charged in the upper bounds only, and
+       every dropped chunk counts there until the buffer reads idle, because
+       the specification bounds neither the time to the drop nor the time to
+       the free list. Admissions near a full pool after drops are therefore
+       left free. Frames lost to a receive reset or an overflow are not
+       charged at all, because the model gets no bytes for them. The lower
+       bound of a draining 1G queue leaves out about 32 us of its wire, so a
+       queue that its own refusals hold at the threshold, as in
+       ``load_corner``, keeps its decisions free until what leaves settles
+       them. A copy overtaken at transmit that may have been refused by the
+       threshold or lost to partial packet discard leaves THRESH and PPD each
+       free between 0 and 1, so the check does not require exactly one of
        them.
    * - Reference model, shaper
      - A frame within about 0.9 us of its arrival is bounded only by that

@@ -42,6 +42,24 @@ Every test ends with the same check, in this order.
 4. No receive overflow was counted, and no transmit model saw a fault.
 5. ``LQ_BUF_FREE`` reads 16,362 once the switch is idle (every write engine
    holds two chunk numbers), so no chunk leaked.
+6. ``LQ_BUF_SHARED_USED``, every ``LQ_BUF_Q_CHUNKS`` and every
+   ``LQ_OQ_DEPTH`` read 0, because with every chunk free no queue can hold
+   a charge or a frame (interface specification, section 8.1). The
+   registers are read up to five times 1,000 core cycles apart, and each
+   one still not 0 fails the test with its queue and value.
+
+When ``LQ_BUF_FREE`` reads its idle value and every transmit pin has been
+quiet for 500 ns, the model settles the outcomes it had left free, because
+no queue can then hold a frame. If that happens only at item 5, after the
+register comparison, the drop, copy drop and residence drop counters are
+compared with the model again.
+
+Item 5 also runs after the initialization. Item 6 does not, so that the
+instants of a test's traffic do not move. A test that returns
+without having run them since its last frame gets them from the testbench
+top, once its receive models are idle and the model expects no more frames.
+A test that must end with frames held would name its reason there. No test
+does so now.
 
 1.2 Resets
 ----------
@@ -297,6 +315,14 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``load_mix``
      - As ``load_sweep`` with random lengths from 64 to 1,522 for 25 us.
      - full line rate, random mix
+   * - ``load_mix_long``
+     - As ``load_mix`` in four rounds of 150 us, with every fourth frame of
+       each 1G port sent to uplink 8 + port mod 2 instead of the ring. Each
+       uplink is then offered about 11 Gb/s on the wire, so its class 0
+       queue stays busy for the whole round, and a round fails when the
+       offered rate, counted from the frames sent to the uplink, is below
+       10.5 Gb/s. The 1G egress rates are not checked.
+     - uplink egress rate with a busy queue
    * - ``load_corner``
      - 65-byte frames on both uplinks to each other at line rate while ports
        0 to 6 send multicast at line rate to a group whose mask is port 7,
@@ -746,8 +772,9 @@ README.
      - ``top_load_sweep_sim``
    * - THRESH drops on port 7 with 65-byte uplinks and seven 1G ports
        flooding it
-     - 47 of 80 frames, 6 predicted as sure, the rest free; 20 of 20 class
-       7 frames delivered, no overflow
+     - 27 of 103 group frames, 8 predicted as sure at the register
+       comparison and all 27 once the buffer read idle; 15 of 15 class 7
+       frames delivered, no overflow (``make test-long``)
      - ``top_load_corner_sim``
    * - Uplink egress rate with random lengths (47 and 50 frames)
      - port 8 9.9994 Gb/s, port 9 9.9996 Gb/s, mean gaps 12.064 and 11.980
@@ -784,8 +811,9 @@ README.
 
 The runs of ``dv/tests_long.list`` below were made on the simulator with
 the seeds of the list, three at a time on a machine loaded four to six
-times over, so each run had about a third of a processor. Their results are
-given in the following table.
+times over, so each run had about a third of a processor. The later runs of
+the time base and of ``top_load_mix_long_sim`` had about two thirds. Their
+results are given in the following table.
 
 .. list-table:: Long runs
    :header-rows: 1
@@ -795,17 +823,21 @@ given in the following table.
      - Result
      - Wall and processor time
    * - ``top_load_corner_long_sim``
-     - fails: 754 group frames (100 of class 7) in 400 us, 174 frames sent
-       on port 7, 568 THRESH drops counted against 423 sure in the model,
+     - fails: 824 group frames (112 of class 7) in 400 us, 206 frames sent
+       on port 7, 611 THRESH drops counted against 323 sure in the model,
        every class 7 frame delivered, no overflow, but ``LQ_BUF_FREE``
-       reads 16,313 instead of 16,362 at the end
-     - 23 min 27 s, 655 s
+       reads 16,350 instead of 16,362 at the end check, with no charge
+       left, and 16,362 100 us later. The run before, on an older tree,
+       read 16,313 for good
+     - 24 min 45 s, 718 s
    * - ``top_load_mix_long_sim``
-     - fails: in every round at least one uplink sends below 9.9983 Gb/s
-       (by round, port 8 9.7835, 9.9593, 9.9983 and 10.0010 Gb/s, port 9
-       9.9993, 9.9991, 9.9829 and 9.9980 Gb/s), widest gap 895 bytes. No
-       drop, no overflow, 824 of 824 class 7 frames delivered
-     - 27 min 22 s, 738 s
+     - fails: with each uplink offered 10.64 to 11.57 Gb/s, in every round
+       one uplink sends below 9.9983 Gb/s (by round, port 8 9.9958, 9.9935,
+       10.0007 and 9.9971 Gb/s, port 9 9.9993, 9.9991, 9.9969 and 9.9978
+       Gb/s), widest gap 84 bytes, every gap over 15 bytes before a class 1
+       host frame. No drop, no overflow, 824 of 824 class 7 frames
+       delivered, idle at the end
+     - 9 min 25 s, 566 s
    * - ``top_load_sweep_full_sim``
      - fails: port 8 sends 9.9997 Gb/s and port 9 9.9984 Gb/s against
        9.9985 Gb/s, over 3,077 frames and 1.89 ms each, widest gaps 88 and
@@ -821,8 +853,25 @@ given in the following table.
        to 45.703 ns (worst error 3.403 ns against 6.4 ns), 3,285 frames in
        and 3,173 out, 2.44 ms simulated
      - 1 h 29 min, 2,120 s
-   * - ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
-       ``top_time_accuracy_long_sim``, ``top_time_slew_long_sim``
+   * - ``top_time_slew_long_sim``
+     - passes: the +3 ns slew took 199,357 cycles (at least 196,611) and
+       moved the mean ingress time error by -0.222 ns (1G) and -0.032 ns
+       (10G), the -2 ns slew took 132,629 cycles (at least 131,074) and
+       moved it by -0.082 ns and -0.077 ns, each mean of 200 stamps with a
+       standard error of the move of 0.089 to 0.094 ns, against at most
+       0.5 ns. Every stamp lay within -2.424 and +2.205 ns
+     - 38 min 19 s, 1,436 s
+   * - ``top_time_accuracy_long_sim``
+     - passes: 10,010 PTP frames in 143 rounds under the three clock plans
+       (ports at +100 ppm, -100 ppm or swept between them, random phase),
+       no stamp beyond ±3 ns. Receive 1G -2.463 to +1.489 ns (9,152
+       stamps, mean -0.49), receive 10G -1.627 to +2.268 ns (2,288, mean
+       +0.32), transmit 1G -2.443 to +1.500 ns (6,864, mean -0.55),
+       transmit 10G -2.414 to +1.509 ns (1,716, mean -0.48), FIFO and
+       ``m_axis`` stamps together. The run started before the idle check of
+       section 1.1 item 6 was added
+     - 1 h 40 min, 3,196 s
+   * - ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``
      - not started for lack of time
      - see below
    * - ``top_sched_launch_reduced_long_sim``,
@@ -855,13 +904,17 @@ began. A class 0 frame from the other uplink had then been waiting for more
 than 5 us. The gaps fit an egress that holds the wire for the class 1
 head until that frame can be presented, which the selection rule of
 section 11.1 of the interface specification allows. The gaps cost 121 ppm of the rate on port
-8 and 85 ppm on port 9. The same pattern gives two of the 15 long gaps of
-the first two rounds of ``load_mix_long``, where a class 0 frame had waited
-0.9 and 3.3 us. Each of the other 13, up to 895 bytes, comes before a frame
-that arrived at most 301 ns before the gap began, with no earlier arrival
-among the next 16 frames, so the queue was empty or held only that frame.
-Each uplink is offered only about 0.7 % over line rate there, and
-its queue can drain within a round of 150 us.
+8 and 85 ppm on port 9. The same pattern gave two of the 15 long gaps of
+the first two rounds of the earlier ``load_mix_long``, where a class 0 frame
+had waited 0.9 and 3.3 us. Each of the other 13, up to 895 bytes, came before
+a frame that arrived at most 301 ns before the gap began, with no earlier
+arrival among the next 16 frames, so the queue was empty or held only that
+frame.
+Each uplink was offered only about 0.7 % over line rate in that run, and
+its queue could drain within a round of 150 us. The test now sends every
+fourth 1G frame to an uplink. In its run every one of the 11 gaps over 15
+bytes came before a class 1 host frame whose last beat was taken 273 to
+333 ns before the gap, while a class 0 frame had waited 3.9 to 23.8 us.
 
 6 Failures found
 ================

@@ -11,6 +11,7 @@ class lq_top_env;
   localparam int CHUNKS = 16384;
   // idle free count: every write engine holds two chunk numbers (spec 8.1)
   localparam int IDLE_FREE = CHUNKS - 22;
+  localparam int IDLE_ATTEMPTS = 5;
   localparam int CALENDAR_SLOTS = 42;
   localparam real CORE_PERIOD_NS = 1000.0 / 333.0;
   localparam int LATENCY_LIMIT = 120;
@@ -40,6 +41,9 @@ class lq_top_env;
   longint               core_cycle;
   bit                   init_seen;
   int unsigned          frame_serial;
+  bit                   idle_checked;
+  bit                   buffer_settled;
+  string                idle_exempt;
 
   // Frames that overlap a core reset, from its assertion to the end of the
   // reconfiguration, are left out because the model starts again from reset.
@@ -354,7 +358,7 @@ class lq_top_env;
     bus.read_check(address_of("LQ_UNIT_CSR + LQ_ID"), lq_regs::get("LQ_ID_VALUE"));
     bus.read_check(address_of("LQ_UNIT_CSR + LQ_CAPABILITY"), {8'd0, 8'd8, 8'd11, 6'd0, 1'(has_cbs), 1'(has_psfp)},
                    32'h00FF_FF03);
-    check_free_idle("after initialization");
+    check_free_idle("after initialization", 0);
   endtask
 
   task wait_init_done();
@@ -375,24 +379,104 @@ class lq_top_env;
   // Every chunk is back in the free list once the switch is idle. The model
   // learns from it that the chunks of dropped frames are free, because the
   // specification gives no time for that.
-  task wait_free_idle(output bit [31:0] data);
+  task wait_free_idle(output bit [31:0] data, input bit traffic = 1);
+    bit quiet = 1;
     for (int attempt = 0; attempt < 20; attempt++) begin
       bus.read_reg("LQ_UNIT_BUF + LQ_BUF_FREE", data);
       if (data == IDLE_FREE) begin
+        if (traffic) wait_tx_pins_idle(quiet);
         board.sync();
-        lq_ref_buffer_idle();
+        if (quiet) begin
+          lq_ref_buffer_idle();
+          buffer_settled = 1;
+        end
         return;
       end
       repeat (200) @(posedge ctl.clk);
     end
   endtask
 
-  task check_free_idle(string when);
+  // A frame whose chunks are all read can still be on the wire, and the
+  // model must have seen it before it learns that the queues are empty.
+  // Every transmit pin and m_axis must be idle for 500 ns, which no gap
+  // inside a frame lasts, within 50 us.
+  task wait_tx_pins_idle(output bit quiet);
+    int samples = 0;
+    for (int step = 0; step < 5000 && samples < 50; step++) begin
+      bit busy;
+      #(10ns);
+      busy = host_sink.vif.tvalid === 1'b1;
+      for (int port = 0; port < GMII_PORTS; port++) busy |= gmii_tx[port].vif.valid !== 1'b0;
+      for (int port = 0; port < XGMII_PORTS; port++) busy |= xgmii_tx[port].vif.ctrl !== 8'hFF;
+      samples = busy ? 0 : samples + 1;
+    end
+    quiet = samples >= 50;
+    if (!quiet) lq_tb_log::note("tb", "transmit pins not idle 50 us after the buffer read idle");
+  endtask
+
+  // Every chunk free, and with it no shared use, queue charge or queued
+  // frame left (interface specification, section 8.1). The charges get the
+  // same bounded wait as the free count, because the specification gives no
+  // order between a release and the return to the free list. Before any
+  // traffic only the free count is read, so that the instants of every test
+  // stay as they were.
+  task check_free_idle(string when, bit traffic = 1);
     bit [31:0] data;
-    wait_free_idle(data);
+    int        held = 0;
+    wait_free_idle(data, traffic);
     void'(lq_tb_log::check(data == IDLE_FREE, "tb", $sformatf(
                            "free chunks %s: %0d, expected %0d", when, data, IDLE_FREE)));
-    if (data != IDLE_FREE) report_buffer_held();
+    if (traffic) wait_charges_idle(when, held);
+    if (data != IDLE_FREE || held != 0) report_buffer_held();
+    else if (traffic)
+      lq_tb_log::note("tb", $sformatf("idle %s: %0d chunks free, no shared use, charge or queued frame", when, data));
+    idle_checked = 1;
+  endtask
+
+  // Reads LQ_BUF_SHARED_USED and every LQ_BUF_Q_CHUNKS and LQ_OQ_DEPTH, up
+  // to five times 1,000 core cycles apart, and fails each one still not 0.
+  task wait_charges_idle(string when, output int held);
+    bit [31:0] data;
+    for (int attempt = 0; attempt < IDLE_ATTEMPTS; attempt++) begin
+      bit last = attempt == IDLE_ATTEMPTS - 1;
+      held = 0;
+      bus.read_reg("LQ_UNIT_BUF + LQ_BUF_SHARED_USED", data);
+      if (data != 0) begin
+        held++;
+        if (last) lq_tb_log::error("tb", $sformatf("idle %s: LQ_BUF_SHARED_USED %0d, expected 0", when, data));
+      end
+      for (int queue = 0; queue < PORTS * 8; queue++) begin
+        bus.read_reg(q_reg("LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS", queue), data);
+        if (data != 0) begin
+          held++;
+          if (last)
+            lq_tb_log::error("tb", $sformatf("idle %s: port %0d class %0d LQ_BUF_Q_CHUNKS %0d, expected 0", when,
+                                             queue / 8, queue % 8, data));
+        end
+        bus.read_reg(q_reg("LQ_UNIT_OQ + LQ_OQ_DEPTH", queue), data);
+        if (data != 0) begin
+          held++;
+          if (last)
+            lq_tb_log::error("tb", $sformatf("idle %s: port %0d class %0d LQ_OQ_DEPTH %0d, expected 0", when,
+                                             queue / 8, queue % 8, data));
+        end
+      end
+      if (held == 0) return;
+      if (!last) repeat (1000) @(posedge ctl.clk);
+    end
+  endtask
+
+  // A test that returns without having run the idle check since its last
+  // frame gets it here, after its input is idle and the model expects no
+  // more frames. A test that must end with frames held names the reason.
+  task final_idle_check();
+    if (!init_seen || idle_checked) return;
+    if (idle_exempt != "") begin
+      lq_tb_log::note("tb", {"no idle check at the end: ", idle_exempt});
+      return;
+    end
+    wait_quiet();
+    check_free_idle("at the end of the test");
   endtask
 
   // Queues still charged or holding frames, and the free count 100 us
@@ -452,6 +536,7 @@ class lq_top_env;
   endfunction
 
   task send(int port, lq_frame frame);
+    idle_checked = 0;
     if (port < GMII_PORTS) gmii_rx[port].post(frame);
     else if (port < ETH_PORTS) xgmii_rx[port-GMII_PORTS].post(frame);
     else void'(host_queue.try_put(frame));
@@ -553,8 +638,11 @@ class lq_top_env;
   task end_check(bit [31:0] reasons = 0, bit allow_overflow = 0);
     longint    total;
     bit [31:0] data;
+    bit        settled_early;
     wait_quiet();
+    buffer_settled = 0;
     wait_free_idle(data);
+    settled_early = buffer_settled;
     board.final_check(400us);
 
     for (int reason = 1; reason < 32; reason++) begin
@@ -577,6 +665,35 @@ class lq_top_env;
                              "port %0d transmit faults: %0d", port, gmii_tx[port].error_count)));
     for (int port = 0; port < ETH_PORTS; port++) check_tx_losses(port);
     check_free_idle("at the end");
+    if (!settled_early && buffer_settled) check_drops_settled(reasons);
     lq_tb_log::note("tb", $sformatf("frames left out around resets: %0d in, %0d out", ignored_rx, ignored_tx));
+  endtask
+
+  // The buffer read idle only after the register comparison, and the model
+  // has since settled the outcomes it had left free, so the drop counters
+  // are compared again.
+  task check_drops_settled(bit [31:0] reasons);
+    string  names[$] = '{"THRESH", "DESC", "PPD", "QUEUE_SDU"};
+    longint total;
+    board.sync();
+    for (int port = 0; port < PORTS; port++) begin
+      foreach (names[i])
+        compare_settled($sformatf("LQ_UNIT_BUF + LQ_BUF_DROP(%0d, %0d)", port, lq_regs::get({"LQ_REASON_", names[i]})));
+      for (int kind = 0; kind < 4; kind++) compare_settled($sformatf("LQ_UNIT_BUF + LQ_BUF_COPY_DROP(%0d, %0d)", port, kind));
+    end
+    for (int queue = 0; queue < PORTS * 8; queue++) compare_settled(q_reg("LQ_UNIT_OQ + LQ_OQ_RES_DROPS", queue));
+    for (int reason = 1; reason < 32; reason++) begin
+      if (!reasons[reason]) continue;
+      drop_total(reason, total);
+      lq_tb_log::note("tb", $sformatf("reason %0d after the idle buffer: %0d drops counted, model %0d", reason, total,
+                                      lq_ref_drops(reason)));
+    end
+  endtask
+
+  task compare_settled(string expression);
+    bit [31:0] data;
+    reg_read(expression, data);
+    void'(lq_tb_log::check(lq_ref_reg_check(int'(address_of(expression)), int'(data)) != 0, "tb",
+                           {"after the idle buffer: ", lq_ref_error()}));
   endtask
 endclass
