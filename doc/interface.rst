@@ -1137,9 +1137,32 @@ at least 60, the FCS (4) and the gap (12), planned at 8 ns per byte on a 1G
 port and 0.8 ns per byte on a 10G port, lengthened by 100 ppm, plus 3 bytes
 on a 10G port for the deficit idle count. The start time is the latest of
 the earliest time the egress can present the frame, the time the wire
-becomes free and the window's open time. Among the eligible queues the
-highest class wins. A frame that exactly fills the rest of its window is
-eligible.
+becomes free and the window's open time. A frame that exactly fills the
+rest of its window is eligible.
+
+A head can start when the egress could read it at once: on a 10G port every
+chunk of its frame is written, on a 1G or host port its first chunk is. A
+head that is held (section 11.3) can always start, because its window and
+not its data sets its start. Among the eligible queues whose head can start
+the highest class wins. Only when no eligible head can start does the
+highest eligible class win, and that frame leaves once its chunks are
+written. A head that is still being written therefore never keeps the wire
+idle while another eligible frame could be sent, and every Ethernet port
+sends at line rate while it has eligible frames.
+
+Chunks are written in the write slots of the frame's ingress port. At commit
+at most the last two chunks of a frame are unwritten, and they are written in
+the ingress port's next two write slots, within 14 core cycles of the commit
+on a 10G port and within 84 on a 1G or host port. Selection counts a chunk
+as written from the second core cycle after its write slot and applies the
+rule above in every core cycle in which it chooses a frame. A head whose
+frame was committed 86 core cycles or more before the choice can therefore
+always start. Selection chooses a port's next frame as soon as the egress
+has taken the frame chosen before it and has handed the frame before that
+completely to the MAC, which on a busy port is shortly before the frame
+chosen before it starts on the wire. Where a higher-class head was committed less than 86
+core cycles before that point, it may leave before or after a lower eligible
+class, and a testbench treats that order as free.
 
 The wire-free time is advanced by each selected frame's planned occupancy
 and set again from every egress SFD stamp. So a transmit clock slower than
