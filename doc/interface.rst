@@ -982,8 +982,9 @@ of ``sw/lq_regs.h``.
      - ``LQ_EGR_STEP_DROPS`` of the egress port
    * - 18
      - TX_ABORT
-     - copy cut off by a transmit reset while egress was handing it to the
-       MAC (section 11.5 for ``TX_ABORT`` of the MAC)
+     - copy cut off by a transmit reset or by clearing ``LQ_MAC_CTRL[1]``
+       while egress was handing it to the MAC, or taken by egress and not
+       yet started then (section 11.5 for ``TX_ABORT`` of the MAC)
      - ``LQ_EGR_ABORTS`` of the egress port
    * - 19
      - QUEUE_SDU
@@ -1247,12 +1248,25 @@ below.
      - The MAC takes no further word of it. The part already in the
        transmit FIFO is sent and ended with an error: on GMII one byte with
        ``gmii_tx_er`` high, on XGMII seven error characters and a
-       terminate, so the frame carries no valid FCS. Counted in
-       ``TX_ABORT``. Frames after it leave whole.
+       terminate, so the frame carries no valid FCS. A held frame cut this
+       way still starts at its start time (section 11.3). The frame is
+       counted in ``TX_ABORT`` and, because the egress reads the rest of it
+       from the buffer and discards it, in ``LQ_EGR_ABORTS`` with drop
+       reason TX_ABORT. Its SFD gives no timestamp FIFO entry. Frames after
+       it leave whole.
    * - ``LQ_MAC_CTRL[1]`` clear
      - No new frame is taken, so the port's queues hold their frames as
        during a transmit reset. Frames already whole in the transmit FIFO
-       are sent and counted as usual.
+       are sent and counted as usual, a held one at its start time, and
+       their timestamps are taken as usual. Up to two frames that
+       selection had handed to the egress but whose first word had not
+       reached the MAC are discarded and counted in ``LQ_EGR_ABORTS`` with
+       drop reason TX_ABORT, and in no MAC counter.
+   * - ``LQ_MAC_CTRL[1]`` set again
+     - Selection resumes. A frame still waiting in
+       the transmit FIFO for its start time leaves at that time, ahead of
+       the frames selected after the enable was set. Held frames selected
+       after it leave at their own start times.
    * - transmit reset
      - The frame on the wire is cut off and the frames waiting whole in the
        transmit FIFO are lost. Each is counted in ``TX_ABORT`` (section 3).

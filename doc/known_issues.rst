@@ -307,14 +307,15 @@ verifiers or by reasoning.
        above what the longest window holds (interface specification, section
        10.4). The reference model does not predict the block.
    * - Transmit enable and held frames
-     - A held frame whose first words are already in the transmit FIFO when
-       ``LQ_MAC_CTRL[1]`` is cleared never gets its launch: the egress sees
-       the port as down and empties its launch queue, while the MAC keeps the
-       frame. It then leaves on the next held frame's launch, every later held
-       frame leaves one window late, and the last one waits for good. Both
-       transmitter kinds are affected. This was found by reading the code and
-       is not simulated. The egress needs the transmit domain state apart from
-       the enable.
+     - The egress now keeps its launches while only ``LQ_MAC_CTRL[1]`` is
+       clear and empties its launch queue only when the transmit domain goes
+       down, and lq_time keeps its transmit stamp pairing likewise.
+       ``egr_port_edits_sim`` and ``egr_port_edits_vlt`` show it at the
+       egress (enable cleared in mid-frame and between frames, with a held
+       frame waiting), and the copy with the old rule fails there. No top-
+       level test of held frames across an enable change has run yet on
+       either transmitter kind, so the whole path through the MAC is not
+       shown.
    * - 1G presentation
      - A held 1G frame chosen just past the latest presentation time can
        leave up to about a port clock late.

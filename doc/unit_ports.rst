@@ -175,9 +175,12 @@ applied, and ``time_step_delta`` is the signed change of the schedule count.
 An SFD event ``rx_sfd[p]`` or ``tx_sfd[p]`` (pulse, with the XGMII lane)
 returns a compensated stamp ``*_stamp_valid`` / ``*_stamp`` exactly two
 cycles later, in ``LQ_STAMP_*`` layout. lq_time pairs transmit stamps with lq_egr's
-``ts_*`` records in order and clears both of a port while its ``tx_up`` is
-low. ``tx_up[p]`` is high while the port's transmit domain is usable, its
-transmit is enabled and ``core_ready`` is high.
+``ts_*`` records in order and clears both of a port while its
+``tx_path_up`` is low. ``tx_up[p]`` is high while the port's transmit domain
+is usable, its transmit is enabled and ``core_ready`` is high, and gates new
+frames into selection and egress. ``tx_path_up[p]`` is the same without the
+enable, and gates the launches and the stamp pairing of frames already in the
+MAC.
 
 13 Register bus (lq_csr to every unit)
 ======================================

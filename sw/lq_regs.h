@@ -308,6 +308,6 @@
 #define LQ_EGR_CFG                 0x000u   /* RW [0] PCP rewrite enable */
 #define LQ_EGR_PCP_MAP             0x004u   /* RW PCP for class c in [3c+2:3c], reset identity 0xFAC688 */
 #define LQ_EGR_STEP_DROPS          0x008u   /* RO held frames discarded by a time step */
-#define LQ_EGR_ABORTS              0x00Cu   /* RO frames cut off by a transmit reset */
+#define LQ_EGR_ABORTS              0x00Cu   /* RO frames cut off by a transmit reset or disable */
 
 #endif /* LQ_REGS_H */

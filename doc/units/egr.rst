@@ -71,15 +71,22 @@ can be in the transmit FIFO completely, with its context free for the next
 frame, long before its start, and the next held frame can begin before that
 launch. Pulses are kept at least seven cycles apart, as the MAC requires,
 so a launch that is late for any reason can push the next one back by a few
-cycles. A time step shifts the queued starts by the step, and a falling
-``tx_up`` empties the queue. A held frame that has not begun does not begin
+cycles. A time step shifts the queued starts by the step. Only a falling
+``tx_path_up`` (transmit domain down) empties the queue, because the MAC
+then loses its FIFO. While only the transmit enable is clear (``tx_up``
+low, ``tx_path_up`` high) the MAC keeps the frames already in its FIFO, a
+cut one included, and each still needs its launch. A start time is queued
+only for a first word that the MAC took, that is one sent while ``tx_up``
+is high. A held frame that has not begun does not begin
 in the cycle of a time step, which discards it instead. The host port has no launch. Its held frames are
 sent from their start time.
 
 A time step discards every held frame that has not started, in either
-context, and counts it in ``LQ_EGR_STEP_DROPS``. While the port's transmit
-domain is down, the frame in the head context is read out and discarded and
-counted in ``LQ_EGR_ABORTS``.
+context, and counts it in ``LQ_EGR_STEP_DROPS``. While ``tx_up`` is low
+(transmit domain down or transmit disabled), the frame in the head context
+is read out and discarded, and so is every frame that moves into it. Each
+is counted in ``LQ_EGR_ABORTS`` once, unless all its words had already gone
+to the MAC.
 
 5 Transmit timestamp records
 ============================
@@ -87,7 +94,11 @@ counted in ``LQ_EGR_ABORTS``.
 The message type (byte 14 + 4n of the outgoing frame, n its tag count) and
 sequence id (bytes 44 + 4n and 45 + 4n) are taken from the outgoing words.
 ``ts_valid`` pulses one cycle after the last word of every frame sent to an
-Ethernet port, with ``ts_ptp`` from the descriptor.
+Ethernet port, with ``ts_ptp`` from the descriptor. A frame cut off while
+the transmit domain stays up still reaches the wire with its SFD, so it
+gets a record in the cycle after ``tx_up`` falls, with ``ts_ptp`` clear. The
+transmit stamp pairing of lq_time is therefore cleared only by
+``tx_path_up`` and stays in step across a change of the enable.
 
 6 Registers
 ===========
@@ -128,14 +139,22 @@ with an error.
 ``egr_port_edits_vlt`` and ``egr_port_edits_sim`` send 400 frames of random
 length and edit through one port with random read and transmit back-pressure
 and compare every byte with a byte-level model of the edit in the testbench.
-The same tests drop ``tx_up`` in mid-frame three times and check that
-every frame selected after it rises leaves intact and that the lost frames
-equal the ``cut_off`` pulses. A third of the frames are held, to rising
+The same tests drop ``tx_up`` five times and check that every frame
+selected after it rises leaves intact and that the lost frames equal the
+``cut_off`` pulses. Two of the cuts take the transmit domain down
+(``tx_path_up`` low too), two clear only the enable in mid-frame, and one
+clears the enable right after the last word of a held frame whose launch is
+still due. Every frame whose first word the MAC took must give exactly one
+timestamp record, without PTP for a cut one. A third of the frames are held, to rising
 start times up to 600 ns ahead, and the test checks that no held frame's
 first word leaves more than 96 ns before its start and that every held frame
 that starts gets one launch, in order, sampled at the first clock edge at
 or after its start, or at most two cycles after its first word if that is
-later. The launch checks caught the earlier
+later, also while only the enable is clear. At least one launch must come
+while the enable is clear. The launch checks caught the earlier
 launch logic, which lost the launch of a held frame that had left its
-context before its start. Time-step discards are not covered by a unit
-test.
+context before its start. A copy of the design that empties the launch
+queue when ``tx_up`` falls, as the design did before ``tx_path_up``, fails
+``egr_port_edits_sim`` with 46 errors: the launch of the held frame waiting
+at the enable cut never comes and every later launch belongs to the held
+frame before it. Time-step discards are not covered by a unit test.

@@ -265,7 +265,12 @@ later than its earliest position clears the deficit.
 Each of the 21 domains is reset through its own ``lq_rst_sync``. The crossings
 are held in reset while either side is in reset. ``rx_up`` (STATUS[0]) and
 ``tx_up`` (STATUS[1]) are the synchronized domain-up flags, and ``tx_up`` also
-requires the launch crossing to be out of its hold.
+requires the launch crossing to be out of its hold. ``lq_mac`` gives the
+core two views of each transmit side: ``tx_up``, which also needs
+MAC_CTRL[1] and ``core_ready`` and tells selection and egress whether a new
+frame may be handed over, and ``tx_path_up``, which needs only the domain
+flag and ``core_ready``. While ``tx_path_up`` is high the tx FIFO keeps its frames,
+so the egress keeps their launches and lq_time its transmit stamp pairing.
 
 The effect of each reset is given in the table below.
 

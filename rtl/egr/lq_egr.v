@@ -9,6 +9,7 @@ module lq_egr (
     time_step,
     time_step_delta,
     tx_up,
+    tx_path_up,
     sel_valid,
     sel_ready,
     sel_rec,
@@ -53,6 +54,7 @@ module lq_egr (
   input  wire                            time_step;
   input  wire [LQ_SCHED_W-1:0]           time_step_delta;
   input  wire [LQ_NETH-1:0]              tx_up;
+  input  wire [LQ_NETH-1:0]              tx_path_up;
 
   input  wire [LQ_NPORT-1:0]             sel_valid;
   output wire [LQ_NPORT-1:0]             sel_ready;
@@ -114,7 +116,8 @@ module lq_egr (
   genvar p;
   generate
     for (p = 0; p < LQ_NPORT; p = p + 1) begin : g_port
-      wire port_tx_up = (p == LQ_PORT_HOST) ? 1'b1 : tx_up[(p < LQ_NETH) ? p : 0];
+      wire port_tx_up   = (p == LQ_PORT_HOST) ? 1'b1 : tx_up[(p < LQ_NETH) ? p : 0];
+      wire port_path_up = (p == LQ_PORT_HOST) ? 1'b1 : tx_path_up[(p < LQ_NETH) ? p : 0];
 
       lq_egr_port #(
           .HOST((p == LQ_PORT_HOST) ? 1 : 0)
@@ -125,6 +128,7 @@ module lq_egr (
           .time_step      (time_step),
           .time_step_delta(time_step_delta),
           .tx_up          (port_tx_up),
+          .tx_path_up     (port_path_up),
           .cfg_pcp_rewrite(cfg_rewrite_q[p]),
           .cfg_pcp_map    (cfg_pcp_map_q[p*24+:24]),
           .sel_valid      (sel_valid[p]),

@@ -11,6 +11,7 @@ module lq_egr_port #(
     time_step,
     time_step_delta,
     tx_up,
+    tx_path_up,
     cfg_pcp_rewrite,
     cfg_pcp_map,
     sel_valid,
@@ -50,6 +51,7 @@ module lq_egr_port #(
   input  wire                    time_step;
   input  wire [LQ_SCHED_W-1:0]   time_step_delta;
   input  wire                    tx_up;
+  input  wire                    tx_path_up;
 
   // settings
   input  wire                    cfg_pcp_rewrite;
@@ -117,6 +119,7 @@ module lq_egr_port #(
   reg                  head_hold_q;
   reg                  head_drop_q;
   reg                  head_started_q;
+  reg                  head_in_mac_q;
 
   wire                 head_done_s0;
   wire                 head_take_s0;
@@ -299,8 +302,14 @@ module lq_egr_port #(
   wire                 sending_s0   = head_valid_q & ~head_drop_q & gate_open_s0;
   wire                 last_out_s0  = (out_index_q == out_words_s0 - 9'd1);
 
+  // A word offered in the cycle in which tx_up falls is thrown away by the
+  // MAC, so only words emitted with tx_up high are in the transmit FIFO
+  wire                 mac_take_s0;
+
   assign emit_s0 = head_valid_q & (out_index_q < out_words_s0) & emit_ready_s0 &
                    (head_drop_q | (sending_s0 & tx_ready));
+
+  assign mac_take_s0 = emit_s0 & ~head_drop_q & tx_up;
 
   // consume real source words from the chunk buffer, then zero words to keep
   // the last output word aligned
@@ -326,6 +335,7 @@ module lq_egr_port #(
       head_hold_q     <= 1'b0;
       head_drop_q     <= 1'b0;
       head_started_q  <= 1'b0;
+      head_in_mac_q   <= 1'b0;
       src_a_q         <= 64'd0;
       src_b_q         <= 64'd0;
       src_count_q     <= 9'd0;
@@ -339,6 +349,7 @@ module lq_egr_port #(
         head_hold_q     <= next_hold_q;
         head_drop_q     <= ~tx_up | next_drop_q | next_step_s0;
         head_started_q  <= 1'b0;
+        head_in_mac_q   <= 1'b0;
         src_count_q     <= 9'd0;
         out_index_q     <= 9'd0;
       end else begin
@@ -353,6 +364,9 @@ module lq_egr_port #(
         if (emit_s0) begin
           out_index_q    <= out_index_q + 9'd1;
           head_started_q <= 1'b1;
+        end
+        if (mac_take_s0) begin
+          head_in_mac_q <= 1'b1;
         end
         // a time step discards a held frame not yet started, a transmit
         // reset cuts off the frame in progress
@@ -370,7 +384,8 @@ module lq_egr_port #(
                       ~head_take_s0 & tx_up;
 
   assign step_drop = {next_step_s0, head_step_s0};
-  assign cut_off   = (head_valid_q & ~head_drop_q & ~tx_up & ~head_take_s0) |
+  assign cut_off   = (head_valid_q & ~head_drop_q & ~tx_up & ~head_take_s0 &
+                      (out_index_q < out_words_s0)) |
                      (head_take_s0 & ~tx_up & ~next_drop_q & ~next_step_s0);
 
   // ==========================================================================
@@ -396,7 +411,7 @@ module lq_egr_port #(
       reg         launch_wr_q;
       reg  [ 2:0] launch_gap_q;
 
-      wire        launch_push = emit_s0 & ~head_drop_q & head_hold_q & (out_index_q == 9'd0);
+      wire        launch_push = mac_take_s0 & head_hold_q & (out_index_q == 9'd0);
       // The MAC needs launch pulses seven cycles apart, so a late launch
       // that meets the next one's start keeps that spacing
       wire        launch_due = launch_valid_q[launch_rd_q] & (launch_gap_q == 3'd0) &
@@ -410,7 +425,7 @@ module lq_egr_port #(
           launch_rd_q      <= 1'b0;
           launch_wr_q      <= 1'b0;
           launch_gap_q     <= 3'd0;
-        end else if (~tx_up) begin
+        end else if (~tx_path_up) begin
           launch_valid_q <= 2'b00;
           launch_rd_q    <= 1'b0;
           launch_wr_q    <= 1'b0;
@@ -435,13 +450,14 @@ module lq_egr_port #(
         end
       end
 
-      assign tx_launch      = launch_due & ~time_step & tx_up;
-      assign launch_lost_s0 = launch_push & launch_valid_q[launch_wr_q] & ~tx_launch & tx_up;
+      assign tx_launch      = launch_due & ~time_step & tx_path_up;
+      assign launch_lost_s0 = launch_push & launch_valid_q[launch_wr_q] & ~tx_launch;
     end else begin : g_no_launch
       // the host port launches nothing, so steps do not concern it here
       /* verilator lint_off UNUSEDSIGNAL */
       wire [LQ_SCHED_W-1:0] unused_delta = time_step_delta;
       wire [63:0] unused_launch = head_launch_q;
+      wire unused_path = tx_path_up;
       /* verilator lint_on UNUSEDSIGNAL */
       assign tx_launch      = 1'b0;
       assign launch_lost_s0 = 1'b0;
@@ -530,15 +546,22 @@ module lq_egr_port #(
     end
   end
 
-  reg ts_valid_q;
-  reg ts_ptp_q;
+  // A frame cut off by the transmit enable still reaches the wire with its
+  // SFD, so it gets a record too, without PTP, to keep the stamp pairing in
+  // step. After a transmit reset the MAC loses it and the pairing is cleared.
+  wire ts_whole_s0 = mac_take_s0 & last_out_s0;
+  wire ts_cut_s0   = head_valid_q & ~head_drop_q & head_in_mac_q & ~tx_up &
+                     (out_index_q < out_words_s0);
+
+  reg  ts_valid_q;
+  reg  ts_ptp_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ts_valid_q <= 1'b0;
       ts_ptp_q   <= 1'b0;
     end else begin
-      ts_valid_q <= emit_s0 & ~head_drop_q & last_out_s0 & (HOST == 0);
-      ts_ptp_q   <= head_rec_q[LQ_DREC_PTP_BIT];
+      ts_valid_q <= (ts_whole_s0 | ts_cut_s0) & (HOST == 0);
+      ts_ptp_q   <= head_rec_q[LQ_DREC_PTP_BIT] & ~ts_cut_s0;
     end
   end
 

@@ -51,6 +51,7 @@ module lq_mac (
     output wire [   9:0] tx_sfd,
     output wire [  29:0] tx_sfd_lane,
     output wire [   9:0] tx_up,
+    output wire [   9:0] tx_path_up,
     // register bus
     input  wire          rb_req,
     input  wire          rb_wr,
@@ -183,11 +184,14 @@ module lq_mac (
   endgenerate
 
   // A disabled transmit, or one before init done, takes no new frame, so the
-  // core sees the port as down and its queues hold their frames.
+  // core sees the port as down and its queues hold their frames. The
+  // transmit path stays up while only the enable is clear, because the
+  // frames already in the crossing still need their launches and stamps.
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < LQ_NETH; bit_index = bit_index + 1) begin : g_tx_up
-      assign tx_up[bit_index] = tx_domain_up[bit_index] & ctrl_q[bit_index*2+1] & core_ready;
+      assign tx_up[bit_index]      = tx_domain_up[bit_index] & ctrl_q[bit_index*2+1] & core_ready;
+      assign tx_path_up[bit_index] = tx_domain_up[bit_index] & core_ready;
     end
   endgenerate
 

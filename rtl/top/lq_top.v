@@ -108,8 +108,9 @@ module lq_top #(
   wire [LQ_NETH-1:0]              time_tx_stamp_valid;
   wire [LQ_NETH*LQ_STAMP_W-1:0]   time_tx_stamp;
 
-  // transmit domains usable, seen in the core
+  // transmit domains usable, seen in the core, with and without the enable
   wire [LQ_NETH-1:0]              mac_tx_up;
+  wire [LQ_NETH-1:0]              mac_tx_path_up;
 
   // receive streams, ports 0 to 9 from the MACs, port 10 from the host port
   wire [LQ_NETH-1:0]              mac_rx_valid;
@@ -330,6 +331,7 @@ module lq_top #(
       .tx_sfd             (mac_tx_sfd),
       .tx_sfd_lane        (mac_tx_sfd_lane),
       .tx_up              (mac_tx_up),
+      .tx_path_up         (mac_tx_path_up),
       .rb_req             (csr_rb_req[1]),
       .rb_wr              (csr_rb_wr),
       .rb_addr            (csr_rb_addr),
@@ -553,7 +555,7 @@ module lq_top #(
       .tx_ts_valid       (egr_ts_valid),
       .tx_ts_ptp         (egr_ts_ptp),
       .tx_ts_info        (egr_ts_info),
-      .tx_up             (mac_tx_up),
+      .tx_up             (mac_tx_path_up),
       .pps_out           (pps_out),
       .evt_in            (evt_in),
       .rb_req            (csr_rb_req[7]),
@@ -639,6 +641,7 @@ module lq_top #(
       .time_step       (time_step),
       .time_step_delta (time_step_delta),
       .tx_up           (mac_tx_up),
+      .tx_path_up      (mac_tx_path_up),
       .sel_valid       (tsel_sel_valid),
       .sel_ready       (egr_sel_ready),
       .sel_rec         (tsel_sel_rec),

@@ -12,6 +12,7 @@ module tb_egr_port;
   reg                       clk = 1'b0;
   reg                       rst_n = 1'b0;
   reg                       tx_up = 1'b1;
+  reg                       tx_path_up = 1'b1;
   reg  [LQ_SCHED_W-1:0]     time_sched = 64'd1000;
   reg                       sel_valid = 1'b0;
   wire                      sel_ready;
@@ -51,6 +52,7 @@ module tb_egr_port;
       .time_step      (1'b0),
       .time_step_delta(64'd0),
       .tx_up          (tx_up),
+      .tx_path_up     (tx_path_up),
       .cfg_pcp_rewrite(1'b0),
       .cfg_pcp_map    (24'hFAC688),
       .sel_valid      (sel_valid),
@@ -180,12 +182,19 @@ module tb_egr_port;
   // --------------------------------------------------------------------------
   // transmit domain cut-offs
   // --------------------------------------------------------------------------
-  // tx_up falls in mid-frame after frames CUT_AT. The cut frame and any frame
+  // tx_up falls after frames CUT_AT, with the transmit domain going down
+  // (CUT_DOMAIN, tx_path_up falls too) or only the enable cleared, in
+  // mid-frame (CUT_ENABLE) or right after the last word of a held frame
+  // whose launch is still due (CUT_BETWEEN). The cut frame and any frame
   // taken from selection while tx_up is low may be lost, and each of them
   // must be counted by cut_off. Every frame selected after tx_up has risen
   // again must leave intact.
-  localparam integer CUTS = 3;
-  int cut_at[CUTS] = '{100, 200, 300};
+  localparam integer CUTS = 5;
+  localparam integer CUT_DOMAIN = 0;
+  localparam integer CUT_ENABLE = 1;
+  localparam integer CUT_BETWEEN = 2;
+  int cut_at[CUTS] = '{80, 160, 240, 320, 360};
+  int cut_kind[CUTS] = '{CUT_DOMAIN, CUT_ENABLE, CUT_BETWEEN, CUT_DOMAIN, CUT_ENABLE};
   int cut_index = 0;
   int down_cycles = 0;
   int first_safe = 0;
@@ -206,16 +215,20 @@ module tb_egr_port;
   // A held frame's first word goes out no earlier than 96 ns before its
   // start. Each held frame that starts gets one launch, in order, sampled at
   // the first clock edge at or after its start and after its first word.
-  // Frames cut off with tx_up lose their launches.
+  // The MAC keeps the frames in its FIFO while only the enable is clear, so
+  // their launches must still come. Frames lost with the transmit domain
+  // lose their launches.
   longint launch_q[$];
   longint first_at[$];
   int     launches = 0;
+  int     enable_launches = 0;
 
   always @(posedge clk) begin
-    if (!tx_up) begin
+    if (!tx_path_up) begin
       launch_q.delete();
       first_at.delete();
     end else if (rst_n) begin
+      if (tx_launch && !tx_up) enable_launches++;
       if (tx_launch) begin
         if (launch_q.size() == 0) begin
           $display("ERROR launch with no held frame waiting");
@@ -243,17 +256,41 @@ module tb_egr_port;
     first_at.push_back(longint'(time_sched));
   endfunction
 
+  // transmit timestamp records: one for every frame whose first word the
+  // MAC took, a cut one included, because its SFD still reaches the wire
+  int started = 0;
+  int ts_records = 0;
+  int ts_ptp_cut = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ts_valid) begin
+      ts_records++;
+      if (ts_ptp) ts_ptp_cut++;
+    end
+  end
+
+  task automatic cut(int kind);
+    tx_up <= 1'b0;
+    if (kind == CUT_DOMAIN) tx_path_up <= 1'b0;
+    // the waiting launch must fall inside the time with the enable clear
+    down_cycles = (kind == CUT_BETWEEN) ? 60 + $urandom_range(0, 40) : 20 + $urandom_range(0, 60);
+    first_safe  = FRAMES;
+    cut_index++;
+  endtask
+
   // transmit checker
   int out_pos = 0;
   always @(posedge clk) begin
     if (!tx_up) begin
       down_cycles--;
       if (down_cycles <= 0) begin
-        tx_up <= 1'b1;
+        tx_up      <= 1'b1;
+        tx_path_up <= 1'b1;
         first_safe = sent + int'(sel_valid);
       end
     end else if (rst_n && tx_valid && tx_ready) begin
       if (tx_sof && out_pos == 0) begin
+        started++;
         // frames that never started were dropped while tx_up was low
         while (checked < sent && first_word(checked) != tx_data) begin
           if (checked >= first_safe) begin
@@ -282,14 +319,17 @@ module tb_egr_port;
           $display("ERROR frame %0d: %0d bytes sent, %0d expected", checked, out_pos, exp_bytes[checked].size());
           errors++;
         end
+        // clear the enable between frames while this held frame waits
+        if (cut_index < CUTS && checked >= cut_at[cut_index] && cut_kind[cut_index] == CUT_BETWEEN &&
+            frame_held[checked] && launch_q.size() != 0 && longint'(time_sched) + 12 < launch_q[$]) begin
+          cut(CUT_BETWEEN);
+        end
         out_pos = 0;
         checked++;
-      end else if (cut_index < CUTS && checked >= cut_at[cut_index] && out_pos > 8) begin
+      end else if (cut_index < CUTS && checked >= cut_at[cut_index] && cut_kind[cut_index] != CUT_BETWEEN &&
+                   out_pos > 8) begin
         // cut this frame after the word just taken
-        tx_up       <= 1'b0;
-        down_cycles = 20 + $urandom_range(0, 60);
-        first_safe  = FRAMES;
-        cut_index++;
+        cut(cut_kind[cut_index]);
         lost++;
         out_pos = 0;
         checked++;
@@ -328,8 +368,17 @@ module tb_egr_port;
       $display("ERROR %0d launches, %0d still waiting", launches, launch_q.size());
       errors++;
     end
-    $display("%0d frames checked, %0d lost in %0d cut-offs, %0d launches, %0d errors", checked, lost, cut_index,
-             launches, errors);
+    if (enable_launches == 0) begin
+      $display("ERROR no launch came while only the enable was clear");
+      errors++;
+    end
+    if (ts_records != started || ts_ptp_cut != 0) begin
+      $display("ERROR %0d timestamp records for %0d frames started, %0d with PTP", ts_records, started,
+               ts_ptp_cut);
+      errors++;
+    end
+    $display("%0d frames checked, %0d lost in %0d cut-offs, %0d launches (%0d with the enable clear), %0d errors",
+             checked, lost, cut_index, launches, enable_launches, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
