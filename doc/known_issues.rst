@@ -93,10 +93,11 @@ in ``dv/known_fail.list``.
        on port 9 against 9.9985 Gb/s (port 8 9.9997 passes). Each of its 13
        gaps of 22 to 88 bytes comes just before a short class 1 host frame
        whose last beat was taken about 300 ns earlier, while a class 0 frame
-       had waited over 5 us: the egress holds the wire for a head that cannot
-       yet be presented, which section 11.1 of the interface specification
-       allows. The rule of selection or the specification's line-rate
-       statement must change. ``top_load_mix_long_sim`` fails its rate check
+       had waited over 5 us: the egress held the wire for a head that could
+       not yet be presented. Selection now prefers the eligible heads that
+       can start (section 11.1 of the interface specification), and
+       ``tsel_select_sim`` shows the rule, but the full sweep has not yet
+       passed on it. ``top_load_mix_long_sim`` fails its rate check
        too (lowest 9.7835 Gb/s) mostly because of its stimulus, which offers
        each uplink only about 0.7 % over line rate, so its queue drains within
        a 150 us round. That test is not yet fixed.

@@ -153,6 +153,12 @@ starts from that many credits after reset. The engine never reads a chunk
 above the writer's written-up-to mark, starts a frame for a 10G port only when
 it is completely written, and releases every chunk after reading it.
 
+lq_buf also shows lq_tsel the marks of every write engine, two entries per
+port at index 2 x port + n: ``mark_held_valid`` and ``mark_held_chunk`` (the
+numbers held for chunks not yet written) and ``mark_open_valid`` and
+``mark_open_first`` (the first chunk of each frame with a full staged chunk).
+A queued frame leaves both sets once and never enters them again.
+
 11 Transmit stream (lq_egr to lq_mac and lq_csr)
 =================================================
 

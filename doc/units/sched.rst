@@ -308,7 +308,24 @@ for one window launch one after another. An unheld frame's ``sel_start`` is
 only on its window, so back-to-back best-effort frames are never held and
 leave at line rate.
 
-Among eligible queues the highest class wins. The window arithmetic runs in
+Among eligible queues whose head can start, the highest class wins, and only
+when no eligible head can start does the highest eligible class win. A head
+can start when it is held (``sel_hold`` would be set) or when its frame is
+written far enough for the egress: on a 10G port no open mark of lq_buf
+names its first chunk (the whole frame is written), on a 1G or host port no
+engine holds its first chunk as an unwritten number (chunk 0 is written).
+lq_buf publishes the two held numbers and the two open marks of each write
+engine. lq_tsel registers them once and gives each port the set its kind
+needs, and each port compares every head's first chunk with the two marks of
+the head's ingress port and registers the result, so it lines up with the
+head stage of the queue pipeline. A write is therefore seen two cycles after
+it happens. Both sets only lose members of queued frames, so a late compare
+can only keep a head waiting a cycle longer. This keeps a head that is still
+being written (a short host frame just committed, for example) from taking
+the wire while a lower class frame is ready, which cost line rate on a 10G
+port, because a 10G egress starts a frame only once it is whole.
+
+The window arithmetic runs in
 three pipeline stages whether a head is present or not (distances, clamp and
 lead, start and room). A head's occupancy is one multiply and add from its
 length, registered once, and is compared with the room of both windows in
@@ -403,6 +420,8 @@ held by it.
      - 3 cycles
    * - new head to choice
      - 1 cycle
+   * - chunk write to a head that can start
+     - 2 cycles
    * - choice to ``deq_valid``, to answer and ``sel_valid``
      - 1, 2 cycles
    * - time sample to first word in the transmit FIFO, read slot free
@@ -465,6 +484,12 @@ at the next window after closed gaps of 1, 10, 100 and 300 ns on the same
 three ports, the hold rule, re-anchoring with a late and an early wire, no
 choice while ``tx_up`` is low, the shaper against a dual-bucket model, and
 random traffic on three ports with residence removals racing the dequeues.
+A last case gives a class 5 head the write mark of its port kind, on a 10G
+and a 1G port with class 0 frames waiting: class 0 must leave while the
+mark stands, class 5 next once it clears (one class 0 frame already chosen
+allowed), class 5 alone must still be chosen, and the mark of the other
+kind must not hold it back. A copy of the design that picks among all
+eligible heads, as before the rule, fails it on both ports.
 The shaper cases are a burst, an idle time across a whole wrap of the
 monotonic count, a burst across the wrap, an average level that saturates,
 rates and burst written under traffic, and the enable cleared and set again
@@ -490,7 +515,7 @@ test if any frame starts outside its window or ends after its close.
      - pass
    * - ``tsel_select_sim``
      - the simulator, seed 114
-     - pass, 6,734 checks, 4 refused dequeues, 874 holds
+     - pass, 6,868 checks, 2 refused dequeues, 888 holds
 
 The gate test takes about 35 s in Verilator and simulates 2.2 ms. Seeds 2 to
 5 of the gate test ran before ``lq_gate_fetch`` was split out of

@@ -48,6 +48,10 @@ module lq_buf (
     rd_data,
     rd_last,
     rd_credit,
+    mark_held_valid,
+    mark_held_chunk,
+    mark_open_valid,
+    mark_open_first,
     rb_req,
     rb_wr,
     rb_addr,
@@ -122,6 +126,11 @@ module lq_buf (
   output wire [LQ_CHUNK_DW-1:0] rd_data;
   output reg rd_last;
   input wire [NP-1:0] rd_credit;
+  // written-up-to marks of the write engines, for transmission selection
+  output wire [2*NP-1:0] mark_held_valid;
+  output wire [2*NP*LQ_CHUNK_W-1:0] mark_held_chunk;
+  output wire [2*NP-1:0] mark_open_valid;
+  output wire [2*NP*LQ_CHUNK_W-1:0] mark_open_first;
 
   input wire rb_req;
   input wire rb_wr;
@@ -457,6 +466,11 @@ module lq_buf (
   // ==========================================================================
   // Check stage: written-up-to marks, two cycles before the slot
   // ==========================================================================
+  assign mark_held_valid = hold_valid;
+  assign mark_held_chunk = hold_chunk;
+  assign mark_open_valid = open_valid;
+  assign mark_open_first = open_first;
+
   // Every unwritten chunk of a frame is one of its engine's two held
   // numbers, and a frame with an unwritten chunk has its first chunk among
   // the engines' open marks. Both sets only shrink for chunks in frames, so a

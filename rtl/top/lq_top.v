@@ -215,6 +215,12 @@ module lq_top #(
   wire [LQ_PORT_W-1:0]            buf_rd_port;
   wire [LQ_CHUNK_DW-1:0]          buf_rd_data;
   wire                            buf_rd_last;
+
+  // written-up-to marks of the write engines
+  wire [2*LQ_NPORT-1:0]            buf_mark_held_valid;
+  wire [2*LQ_NPORT*LQ_CHUNK_W-1:0] buf_mark_held_chunk;
+  wire [2*LQ_NPORT-1:0]            buf_mark_open_valid;
+  wire [2*LQ_NPORT*LQ_CHUNK_W-1:0] buf_mark_open_first;
   wire [LQ_NPORT-1:0]             egr_rd_credit;
 
   // transmit streams, ports 0 to 9 to the MACs, port 10 to the host port
@@ -482,6 +488,10 @@ module lq_top #(
       .rd_data     (buf_rd_data),
       .rd_last     (buf_rd_last),
       .rd_credit   (egr_rd_credit),
+      .mark_held_valid(buf_mark_held_valid),
+      .mark_held_chunk(buf_mark_held_chunk),
+      .mark_open_valid(buf_mark_open_valid),
+      .mark_open_first(buf_mark_open_first),
       .rb_req      (csr_rb_req[5]),
       .rb_wr       (csr_rb_wr),
       .rb_addr     (csr_rb_addr),
@@ -617,6 +627,10 @@ module lq_top #(
       .win_next_open   (gate_next_open),
       .win_next_close  (gate_next_close),
       .cal_run         (buf_init_done),
+      .mark_held_valid (buf_mark_held_valid),
+      .mark_held_chunk (buf_mark_held_chunk),
+      .mark_open_valid (buf_mark_open_valid),
+      .mark_open_first (buf_mark_open_first),
       .tx_stamp_valid  (time_tx_stamp_valid),
       .tx_stamp        (time_tx_stamp),
       .tx_up           (mac_tx_up),

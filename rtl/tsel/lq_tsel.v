@@ -29,6 +29,10 @@ module lq_tsel #(
     input  wire [10*110-1:0] tx_stamp,
     input  wire [       9:0] tx_up,
     input  wire              cal_run,
+    input  wire [      21:0] mark_held_valid,
+    input  wire [ 22*14-1:0] mark_held_chunk,
+    input  wire [      21:0] mark_open_valid,
+    input  wire [ 22*14-1:0] mark_open_first,
     output wire [      10:0] sel_valid,
     input  wire [      10:0] sel_ready,
     output wire [11*143-1:0] sel_rec,
@@ -136,6 +140,30 @@ module lq_tsel #(
   end
 
   // ==========================================================================
+  // Written-up-to marks
+  // ==========================================================================
+  // A 10G egress needs the whole frame written, so it looks at the open
+  // marks, a 1G or host egress only at chunk 0, so at the held numbers
+  reg [           2*NP-1:0] held_valid_q;
+  reg [2*NP*LQ_CHUNK_W-1:0] held_chunk_q;
+  reg [           2*NP-1:0] open_valid_q;
+  reg [2*NP*LQ_CHUNK_W-1:0] open_first_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= {(2 * NP) {1'b0}};
+      held_chunk_q <= {(2 * NP * LQ_CHUNK_W) {1'b0}};
+      open_valid_q <= {(2 * NP) {1'b0}};
+      open_first_q <= {(2 * NP * LQ_CHUNK_W) {1'b0}};
+    end else begin
+      held_valid_q <= mark_held_valid;
+      held_chunk_q <= mark_held_chunk;
+      open_valid_q <= mark_open_valid;
+      open_first_q <= mark_open_first;
+    end
+  end
+
+  // ==========================================================================
   // Ports
   // ==========================================================================
   genvar p;
@@ -159,6 +187,10 @@ module lq_tsel #(
       wire [255:0] sh_avg;
       wire [255:0] sh_peak;
       wire [255:0] sh_burst;
+
+      wire is_fast = (p == LQ_PORT_10G0) || (p == LQ_PORT_10G0 + 1);
+      wire [2*NP-1:0] mark_valid = is_fast ? open_valid_q : held_valid_q;
+      wire [2*NP*LQ_CHUNK_W-1:0] mark_chunk = is_fast ? open_first_q : held_chunk_q;
 
       for (c = 0; c < 8; c = c + 1) begin : g_class
         assign sh_avg[c*32+:32]   = sh_avg_q[p*8+c];
@@ -194,6 +226,8 @@ module lq_tsel #(
           .stamp_mono     (stamp_mono),
           .tx_up          (up),
           .cal_slot       (cal_slot_q),
+          .mark_valid     (mark_valid),
+          .mark_chunk     (mark_chunk),
           .sel_valid      (sel_valid[p]),
           .sel_ready      (sel_ready[p]),
           .sel_rec        (sel_rec[p*LQ_DREC_W+:LQ_DREC_W]),

@@ -30,6 +30,8 @@ module lq_tsel_port #(
     input  wire [     31:0] stamp_mono,
     input  wire             tx_up,
     input  wire [      5:0] cal_slot,
+    input  wire [     21:0] mark_valid,
+    input  wire [22*14-1:0] mark_chunk,
     output wire             sel_valid,
     input  wire             sel_ready,
     output reg  [    142:0] sel_rec,
@@ -209,6 +211,43 @@ module lq_tsel_port #(
     end
   endgenerate
 
+  // ==========================================================================
+  // Heads still being written
+  // ==========================================================================
+  // A head is pending while its first chunk is one of the marks of its
+  // ingress port's write engine. The marks only lose members of frames, so a
+  // stale compare can only keep a head pending a cycle longer. Registered,
+  // the flag lines up with the queues' head stage.
+  reg [7:0] pending_q;
+
+  integer cls;
+  integer n;
+  integer j;
+  reg [7:0] pending_d;
+  always @(*) begin
+    pending_d = 8'd0;
+    for (cls = 0; cls < LQ_NCLASS; cls = cls + 1) begin
+      for (n = 0; n < LQ_NPORT; n = n + 1) begin
+        for (j = 0; j < 2; j = j + 1) begin
+          if (head_rec[cls*LQ_DREC_W+LQ_DREC_INPORT_LSB+:LQ_PORT_W] == n[LQ_PORT_W-1:0] &&
+              mark_valid[2*n+j] &&
+              mark_chunk[(2*n+j)*LQ_CHUNK_W+:LQ_CHUNK_W] ==
+              head_rec[cls*LQ_DREC_W+LQ_DREC_FIRST_LSB+:LQ_CHUNK_W]) begin
+            pending_d[cls] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 8'd0;
+    end else begin
+      pending_q <= pending_d;
+    end
+  end
+
   // Wire-free distance, sampled with the queues' stage 1
   wire        dwire_neg = p1_dwire[63];
   wire        dwire_big = !p1_dwire[63] && (p1_dwire[62:31] != 32'd0);
@@ -249,12 +288,18 @@ module lq_tsel_port #(
 
   wire [7:0] ready_q = q_elig & head_match;
 
+  // Strict priority among the heads that can start, and only when none can,
+  // among the rest. A held head can always start, because its window and
+  // not its data sets its start.
+  wire [7:0] ready_start = ready_q & (~pending_q | q_hold);
+  wire [7:0] ready_pick = (ready_start != 8'd0) ? ready_start : ready_q;
+
   reg [2:0] pick;
   integer k;
   always @(*) begin
     pick = 3'd0;
     for (k = 0; k < LQ_NCLASS; k = k + 1) begin
-      if (ready_q[k]) begin
+      if (ready_pick[k]) begin
         pick = k[2:0];
       end
     end

@@ -45,6 +45,10 @@ module tb_lq_tsel;
   logic [10*110-1:0] tx_stamp;
   logic [       9:0] tx_up;
   logic              cal_run;
+  logic [      21:0] mark_held_valid;
+  logic [ 22*14-1:0] mark_held_chunk;
+  logic [      21:0] mark_open_valid;
+  logic [ 22*14-1:0] mark_open_first;
   logic [      10:0] sel_valid;
   logic [      10:0] sel_ready;
   logic [ 11*DW-1:0] sel_rec;
@@ -561,6 +565,29 @@ module tb_lq_tsel;
     return -1;
   endfunction
 
+  // A head still being written: the first chunk of the frame as a held
+  // number (1G and host egress) or an open mark (10G egress) of write engine
+  // 0, the ingress port of every frame here
+  function automatic void mark_pending(int id, bit held, bit open);
+    mark_held_valid[0]     = held;
+    mark_held_chunk[0+:14] = 14'(id);
+    mark_open_valid[0]     = open;
+    mark_open_first[0+:14] = 14'(id);
+  endfunction
+
+  function automatic void mark_clear();
+    mark_held_valid = '0;
+    mark_open_valid = '0;
+  endfunction
+
+  // Frames of class 0 sent between the mark's clear at index from and the
+  // frame id, or -1 when id was never sent
+  function automatic int sent_before(int id, int from);
+    automatic int i = sent_index(id);
+    if (i < 0) return -1;
+    return (i > from) ? i - from : 0;
+  endfunction
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -579,6 +606,10 @@ module tb_lq_tsel;
     rb_addr = 0;
     rb_wdata = 0;
     tx_up = '1;
+    mark_held_valid = '0;
+    mark_held_chunk = '0;
+    mark_open_valid = '0;
+    mark_open_first = '0;
     drop_rate = 0.0;
     for (int p = 0; p < NP; p++) begin
       extra_delay[p] = 0;
@@ -1214,6 +1245,80 @@ module tb_lq_tsel;
       rb_access(1, P10G * 256 + 0, 32'h0, data, err);
       clear_all();
     end
+    run_ns(5000);
+
+    // ------------------------------------------------------------------------
+    // Heads still being written: a class 5 head whose frame is not yet
+    // written far enough for its egress yields to class 0 frames that can
+    // start, goes first once it is written, and goes alone when nothing else
+    // is eligible. On a 1G port only the held numbers count, on a 10G port
+    // only the open marks.
+    // ------------------------------------------------------------------------
+    for (int pi = 0; pi < 2; pi++) begin
+      automatic int p = (pi == 0) ? P10G : P1G;
+      automatic int pend_id;
+      automatic int from;
+      automatic int late;
+      automatic int early;
+      always_open[p][0] = 1;
+      always_open[p][5] = 1;
+      for (int n = 0; n < 40; n++) push_frame(p, 0, (p == P10G) ? 1000 : 200);
+      push_frame(p, 5, 100);
+      pend_id = queue_q[p][5][0].id;
+      mark_pending(pend_id, p != P10G, p == P10G);
+      sent.delete();
+      run_ns((p == P10G) ? 4000 : 8000);
+      early = sent.size();
+      void'(lq_tb_log::check(
+          early >= 2 && sent_index(pend_id) < 0,
+          "written",
+          $sformatf("port %0d: %0d class 0 frames sent, pending head %s", p, early,
+                    (sent_index(pend_id) < 0) ? "waiting" : "sent")
+      ));
+      mark_clear();
+      from = sent.size();
+      run_ns((p == P10G) ? 4000 : 8000);
+      // a class 0 frame may already be chosen when the mark clears
+      late = sent_before(pend_id, from);
+      void'(lq_tb_log::check(
+          late >= 0 && late <= 1,
+          "written",
+          $sformatf("port %0d: written head after %0d more class 0 frames", p, late)
+      ));
+      clear_all();
+      sent.delete();
+      run_ns(3000);
+
+      // the pending head alone is still chosen
+      always_open[p][5] = 1;
+      push_frame(p, 5, 100);
+      pend_id = queue_q[p][5][0].id;
+      mark_pending(pend_id, p != P10G, p == P10G);
+      run_ns(3000);
+      void'(lq_tb_log::check(sent_index(pend_id) >= 0, "written",
+                             $sformatf("port %0d: pending head alone not sent", p)));
+      mark_clear();
+      clear_all();
+      sent.delete();
+      run_ns(3000);
+
+      // the other set of marks does not hold the head back
+      always_open[p][0] = 1;
+      always_open[p][5] = 1;
+      for (int n = 0; n < 10; n++) push_frame(p, 0, 200);
+      push_frame(p, 5, 100);
+      pend_id = queue_q[p][5][0].id;
+      mark_pending(pend_id, p == P10G, p != P10G);
+      run_ns(3000);
+      early = sent_index(pend_id);
+      void'(lq_tb_log::check(early >= 0 && early <= 1, "written",
+                             $sformatf("port %0d: head held back by the other marks (index %0d)", p, early)));
+      mark_clear();
+      clear_all();
+      sent.delete();
+      run_ns(5000);
+    end
+
     lq_tb_log::finish();
   end
 
