@@ -483,6 +483,15 @@ A scenario that hangs fails after 100 us of simulated time (300 us for
      - MAC_CTRL[1] cleared while a 1,500-byte frame is on the wire of port 0
        and of port 8, then set again; the cut frame ends with an error and
        counts in TX_ABORT, and the frames after it leave whole
+   * - ``tx_disable_held``
+     - on ports 0 and 8, MAC_CTRL[1] cleared after twelve words of a held
+       1,200-byte frame, whose launch then comes with the enable still
+       clear; it must not start before the launch and must end with an
+       error. A whole held frame of 60 bytes is then in the crossing when
+       the enable is cleared, and must leave whole on its launch, 80 to 88
+       ns (GMII) or 25.6 to 32 ns (XGMII) later. Four held frames after the
+       enable is set again must leave on their own launches within the
+       same bounds
    * - ``tx_reset``
      - a held frame that is never launched and a whole frame behind it in
        the crossing of port 0 and of port 8, then a transmit reset; both
@@ -542,6 +551,12 @@ left, and the scenario hung on port 9. With counted launches it passes on
 both simulators (``mac_launch_pair_vlt``, ``mac_launch_pair_sim``), and the
 held frame after the pairs leaves 25.7 to 27.4 ns (XGMII) and 84.6 to
 85.1 ns (GMII) after its launch.
+``tx_disable_held`` passes on the simulator (``mac_tx_disable_held_sim``):
+on both ports the cut held frame left only after its launch, 120 bytes long
+and ended with an error, and the whole held frame and the four after it left
+within the launch bounds. The MAC itself did not change for it, so it also
+passes on the transmitter before the egress kept its launches. Its Verilator
+row has not been run.
 Against the design before the frame start toggle of section 2.5,
 ``rx_reset_sfd`` failed in 24 of 32 resets in the second clock, each cut
 frame lost without a record. Against the design before the drain of section

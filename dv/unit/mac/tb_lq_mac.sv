@@ -1234,6 +1234,86 @@ module tb_lq_mac;
     tx_disable_port(8);
   endtask
 
+  // Held frames across a clear of the transmit enable. A held frame cut in
+  // mid-frame, and a whole held frame behind it in the crossing, both wait
+  // for their launches, which come while the enable is still clear. The cut
+  // one leaves with an error, the whole one leaves whole at the launch
+  // latency, and held frames after the enable is set again leave on their
+  // own launches.
+  task automatic tx_disable_held_port(int p);
+    byte unsigned data[$];
+    byte unsigned whole[$];
+    int value;
+    bit err;
+    int taken;
+    int cut = tx_cut[p];
+    int seen;
+    real taken_at;
+    real launch_min = (p >= NG) ? 25600.0 : 80000.0;
+    real launch_max = (p >= NG) ? 32000.0 : 88000.0;
+
+    random_frame(data, random_length());
+    tx_send(p, data, 0);
+    wait_tx_drained(p);
+    seen = tx_seen[p];
+
+    // the cut frame, its words cut after twelve
+    tx_reset_window[p] = 1;
+    random_frame(data, 1200);
+    taken = tx_taken[p];
+    fork
+      tx_send(p, data, 1, 1);
+      begin
+        wait (tx_taken[p] >= taken + 12);
+        rb_access(1, p * 256, 32'h1, value, err);
+      end
+    join
+    tx_reset_window[p] = 0;
+    rmon_model[p][TX_ABORT]++;
+
+    repeat (40) @(posedge clk);
+    if (tx_busy_wire[p]) fail($sformatf("tx port %0d: cut held frame left before its launch", p));
+
+    launch_pulse(p, taken_at);
+    repeat (2000) begin
+      if (tx_cut[p] != cut + 1) @(posedge clk);
+    end
+    if (tx_cut[p] != cut + 1) fail($sformatf("tx port %0d: cut held frame not sent after its launch", p));
+    rb_access(1, p * 256, 32'h3, value, err);
+
+    // a whole held frame in the crossing when the enable is cleared
+    random_frame(whole, 60);
+    tx_send(p, whole, 1, 1);
+    rb_access(1, p * 256, 32'h1, value, err);
+    repeat (40) @(posedge clk);
+    if (tx_busy_wire[p] || tx_seen[p] != seen)
+      fail($sformatf("tx port %0d: whole held frame left before its launch", p));
+    launch_pulse(p, taken_at);
+    tx_expect[p][tx_expect[p].size()-1].launch_time = taken_at;
+    wait_tx_drained(p);
+    if (tx_seen[p] != seen + 1) fail($sformatf("tx port %0d: whole held frame not sent on its launch", p));
+    else if (launch_lat_last[p] < launch_min || launch_lat_last[p] > launch_max)
+      fail($sformatf("tx port %0d: launch to SFD %0.2f ns with the enable clear", p,
+                     launch_lat_last[p] / 1000.0));
+    rb_access(1, p * 256, 32'h3, value, err);
+
+    // held frames after the enable is set again
+    repeat (4) begin
+      random_frame(data, random_length());
+      tx_send(p, data, 1);
+      wait_tx_drained(p);
+      if (launch_lat_last[p] < launch_min || launch_lat_last[p] > launch_max)
+        fail($sformatf("tx port %0d: launch to SFD %0.2f ns after the enable was set", p,
+                       launch_lat_last[p] / 1000.0));
+    end
+    if (tx_cut[p] != cut + 1) fail($sformatf("tx port %0d: %0d frames cut, one expected", p, tx_cut[p] - cut));
+  endtask
+
+  task automatic test_tx_disable_held();
+    tx_disable_held_port(0);
+    tx_disable_held_port(8);
+  endtask
+
   // A transmit reset while two whole frames wait in the crossing behind a
   // held frame that is never launched: both are lost and count as aborts.
   task automatic tx_reset_port(int p);
@@ -1901,6 +1981,7 @@ module tb_lq_mac;
       case (test_name)
         "preamble":           test_preamble();
         "tx_disable":         test_tx_disable();
+        "tx_disable_held":    test_tx_disable_held();
         "tx_reset":           test_tx_reset();
         "tx_core_reset":      test_tx_core_reset();
         "launch_pair":        test_launch_pair();
