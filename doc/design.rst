@@ -407,12 +407,23 @@ clock either way.
      - 94.0 to 99.1 ns, mean 96.7, 5 launches
      - no 10G port
 
-The means lie 0.8 to 2.7 ns after the structural figures. They were
-measured while the time base ran 2.0 to 3.0 ns behind the count of the
-specification's section 16 after every set (see below). With the set
-corrected, ``top_sched_step_sim`` gives the same launches as in the table,
-so that lag does not account for the late means, and their cause is still
-open.
+The means lie 0.8 to 2.7 ns after the structural figures. The lag of the
+time base after a set (see below) was ruled out first: with the set
+corrected, ``top_sched_step_sim`` gives the same launches. The cause is the
+phase of the launch edge. The structural mean assumes that the first core
+clock edge at or after the start time is 0 to 3 ns late with a uniform
+spread, but the windows of one test open at a fixed period that is almost a
+whole number of 3.003 ns steps of the time base (5,000 ns is 1,665.0 steps,
+8,000 ns 2,664.0), so every launch of one list meets the same phase. A
+probe added to a copy of the testbench for ``top_sched_launch_sim`` (seed
+240, not committed) read the time base at each launch edge and the pins at
+each SFD. On port 9 every class 7 launch edge lay 2.39 ns after its start
+time, and on port 1 the edges alternated between 1.40 and 2.90 ns. From
+the edge to the SFD the means were 28.80 ns (26 launches) and 83.87 ns (11
+launches), against the structural 28.8 and 84.0 ns. The design has no
+offset to correct, and the figures of section 12.3 stand. A test whose
+windows open at random phases of the time base measures the structural
+means.
 
 A set is defined at the core cycle after the write of ``LQ_TIME_CMD``
 completes at the pins, but the register bus registers the request once, so

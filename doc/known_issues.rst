@@ -89,18 +89,13 @@ in ``dv/known_fail.list``.
        sure, the rest being free. The run was made before the write-back queue
        of the chunk free list was enlarged.
    * - Uplink rate under full load
-     - ``top_load_sweep_full_sim`` (1.89 ms on the uplinks) sends 9.9984 Gb/s
-       on port 9 against 9.9985 Gb/s (port 8 9.9997 passes). Each of its 13
-       gaps of 22 to 88 bytes comes just before a short class 1 host frame
-       whose last beat was taken about 300 ns earlier, while a class 0 frame
-       had waited over 5 us: the egress held the wire for a head that could
-       not yet be presented. Selection now prefers the eligible heads that
-       can start (section 11.1 of the interface specification), and
-       ``tsel_select_sim`` shows the rule, but the full sweep has not yet
-       passed on it. ``top_load_mix_long_sim`` fails its rate check
-       too (lowest 9.7835 Gb/s) mostly because of its stimulus, which offers
+     - ``top_load_mix_long_sim`` fails its rate check (lowest 9.7835 Gb/s,
+       before the selection rule of section 11.1 of the interface
+       specification changed) mostly because of its stimulus, which offers
        each uplink only about 0.7 % over line rate, so its queue drains within
-       a 150 us round. That test is not yet fixed.
+       a 150 us round. That test is not yet fixed and has not been run on
+       the new rule. ``top_load_sweep_full_sim`` now passes (section 5.1 of
+       the test plan).
    * - ``top_qsdu_reduced_sim``
      - Every queue maximum SDU count and drop passes, but two held 600-byte
        class 7 frames on port 9 leave 49.2 ns after their window opens against
@@ -157,7 +152,7 @@ in ``dv/known_fail.list``.
        -100 ppm, review case DR-5), ``top_sched_far_sim``,
        ``top_latency_pairs_sim``, ``top_dr13_expiry_long_sim``,
        ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the
-       smallest aging step became 16) pass. ``top_load_sweep_full_sim``,
+       smallest aging step became 16) and ``top_load_sweep_full_sim`` pass.
        ``top_load_mix_long_sim``, ``top_load_corner_long_sim``,
        ``top_latency_pairs_b_sim`` and ``top_qsdu_reduced_sim`` fail as listed
        below. ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was
@@ -209,8 +204,11 @@ verifiers or by reasoning.
        earliest and latest presentation time makes its queue wait, by up to
        about 140 ns on 1G or host ports and 290 ns on 10G ports, after which
        the frame leaves unheld. The latest presentation time assumes an idle
-       read engine, so a held frame chosen while a long frame is still being
-       read may launch late.
+       read engine. The wire plan covers the reads owed for the frame ahead
+       (the unit document of lq_tsel, section 8), and a copy of
+       ``top_sched_launch_sim`` with best-effort frames of up to 1,522 bytes
+       on port 9 (a probe run, not committed) put every held first word 94
+       to 96 ns before its start and every launch within its bounds.
    * - Latency under load
      - Every latency figure is taken with the switch otherwise idle. No test
        measures latency with aligned arrivals on other ports. The XGMII
@@ -285,9 +283,12 @@ verifiers or by reasoning.
        gains the fraction of the set's offset (below 1 ns). A capture holds
        the counts of the cycle after a set's reference cycle, and a command
        write that waits behind a register read in progress is taken
-       correspondingly later (section 16). Held launches still measure 0.8 to
-       2.7 ns later than the structural figures of section 12.3 on average,
-       and the set lag was not the cause.
+       correspondingly later (section 16). Held launches of one scheduling
+       test measure 0.8 to 2.7 ns later than the structural figures of
+       section 12.3 on average, because its windows open at one phase of the
+       core clock grid (design document, section 7). No scheduling test draws
+       the window phase at random, so the structural means are not measured
+       at the top level.
    * - Receive reset
      - A receive reset asserted before the receive clock edge after the SFD is
        sampled may lose that frame without a record. A frame whose last byte
@@ -313,10 +314,12 @@ verifiers or by reasoning.
        down, and lq_time keeps its transmit stamp pairing likewise.
        ``egr_port_edits_sim`` and ``egr_port_edits_vlt`` show it at the
        egress (enable cleared in mid-frame and between frames, with a held
-       frame waiting), and the copy with the old rule fails there. No top-
-       level test of held frames across an enable change has run yet on
-       either transmitter kind, so the whole path through the MAC is not
-       shown.
+       frame waiting), and the copy with the old rule fails there. The MAC
+       scenario ``mac_tx_disable_held_sim`` shows that both transmitter kinds
+       keep a cut and a whole held frame for their launches while the enable
+       is clear. No top-level test of held frames across an enable change
+       has run yet, so the whole path is not shown, and the Verilator row of
+       the MAC scenario has not been run.
    * - 1G presentation
      - A held 1G frame chosen just past the latest presentation time can
        leave up to about a port clock late.

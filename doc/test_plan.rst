@@ -740,11 +740,11 @@ given in the following table.
        drop, no overflow, 824 of 824 class 7 frames delivered
      - 27 min 22 s, 738 s
    * - ``top_load_sweep_full_sim``
-     - fails: port 8 sends 9.9997 Gb/s and port 9 9.9984 Gb/s against
-       9.9985 Gb/s, over 3,077 frames and 1.89 ms each, widest gaps 88 and
-       73 bytes. No drop, no overflow, 1,455 of 1,455 class 7 frames
-       delivered, 8,218 frames in and 8,317 out
-     - 1 h 34 min, 2,146 s
+     - passes: port 8 sends 10.0009 Gb/s and port 9 9.9992 Gb/s against at
+       least 9.9985 Gb/s, over 3,077 frames and 1.89 ms each, mean gap
+       12.000 bytes, widest 15. No drop, no overflow, 1,455 of 1,455 class 7
+       frames delivered, 8,218 frames in and 8,317 out
+     - 1 h 16 min, over 1,620 s
    * - ``top_sched_line_10g_long_sim``
      - not finished when stopped
      - over 1 h 36 min, 2,364 s
@@ -774,13 +774,16 @@ about 3,000 s, ``top_time_slew_long_sim`` at least 1,000 s,
 ``top_sched_ppm_fast_long_sim`` as much as the slow run. With a third of a
 processor each, the wall time is about three times as long.
 
-Each of the 13 gaps over 15 bytes in the full sweep lies between 1.7 and
+Before selection preferred the heads that can start (section 11.1 of the
+interface specification), the full sweep failed with port 8 at 9.9997 Gb/s
+and port 9 at 9.9984 Gb/s, widest gaps 88 and 73 bytes. Each of the 13 gaps
+over 15 bytes in that run lay between 1.7 and
 11.5 us after the uplinks' gates open, just before a host frame of class 1
 and 82 to 106 bytes whose last beat was taken about 300 ns before the gap
 began. A class 0 frame from the other uplink had then been waiting for more
-than 5 us. The gaps fit an egress that holds the wire for the class 1
-head until that frame can be presented, which the selection rule of
-section 11.1 of the interface specification allows. The gaps cost 121 ppm of the rate on port
+than 5 us. The gaps fit an egress that held the wire for the class 1
+head until that frame could be presented, which the earlier selection rule
+allowed. The gaps cost 121 ppm of the rate on port
 8 and 85 ppm on port 9. The same pattern gives two of the 15 long gaps of
 the first two rounds of ``load_mix_long``, where a class 0 frame had waited
 0.9 and 3.3 us. Each of the other 13, up to 895 bytes, comes before a frame

@@ -293,6 +293,18 @@ egress needs only chunk 0, or for the write of the whole frame (270 ns) on a
 occupancy plus the wait, its hold and waiting thresholds are ``EPT_MAX``
 plus the wait, and its floor and planned end move by the wait.
 
+Both times assume that the port's read engine is idle, although a frame is
+often chosen while the egress still reads the frame before it. The owed
+reads are covered by the wire plan. A frame never starts before
+``wire_free``, the planned end of the frame ahead, and the reads of that
+frame run ahead of its wire time, because the two chunk places return a
+credit as soon as the transmit FIFO takes a chunk and a chunk's wire time
+(25.6 ns on 10G, 256 ns on 1G) exceeds the read slot period (21.0 ns and
+126.1 ns). The last chunk of the frame ahead is therefore read about 24
+words of wire time before that frame ends (the transmit FIFO and the MAC's
+prefetch queue), and the first chunks of the next frame in the next slots,
+well before a start at ``wire_free``.
+
 A chosen frame is held (``sel_hold``) exactly when its window opens later
 than ``EPT_MAX``, so it is in the MAC before its start time and launches
 exactly then. A window that opens after ``EPT_MIN`` but not after

@@ -74,7 +74,7 @@ once on the development machine and are not part of continuous integration.
 | Synthesis lint: latches, loops, undriven or multiply driven nets, both builds | clean | `make elab` |
 | Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped (last run before its move to the long list) | `make test-long` (`top_line_rate_sim`) |
 | All eleven ports loaded at once, both directions, 25 us rounds | no drop or overflow, class 7 delivered, 10G egress 9.9994 to 10.0008 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
-| The same over 1.9 ms, every length from 64 to 1,522 bytes | no drop or overflow, 1,455 class 7 frames delivered; port 9 egress 9.9984 Gb/s against 9.9985: missed | `make test-long` (`top_load_sweep_full_sim`) |
+| The same over 1.9 ms, every length from 64 to 1,522 bytes | no drop or overflow, 1,455 class 7 frames delivered, 10G egress 10.0009 and 9.9992 Gb/s against at least 9.9985, widest gap 15 bytes | `make test-long` (`top_load_sweep_full_sim`) |
 | Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 104.6 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 115.3 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
 | Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7; twelve: 10G to 1G 121.9: missed, other pairs at most 118.6 | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.47 to +1.96 ns, means -0.78 to +0.45 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
