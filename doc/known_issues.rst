@@ -96,12 +96,6 @@ in ``dv/known_fail.list``.
        a 150 us round. That test is not yet fixed and has not been run on
        the new rule. ``top_load_sweep_full_sim`` now passes (section 5.1 of
        the test plan).
-   * - ``top_qsdu_reduced_sim``
-     - Every queue maximum SDU count and drop passes, but two held 600-byte
-       class 7 frames on port 9 leave 49.2 ns after their window opens against
-       42.3 ns within one port clock, each behind a best-effort frame of up to
-       1,500 bytes, as in the presentation time weakness. The default build's
-       run passes.
    * - Timestamp accuracy, long run
      - ``top_time_accuracy_sim`` (``make test``) passes: with a set taken as
        of its command's write cycle (section 16) and the compensation reset
@@ -154,8 +148,7 @@ in ``dv/known_fail.list``.
        ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the
        smallest aging step became 16) and ``top_load_sweep_full_sim`` pass.
        ``top_load_mix_long_sim``, ``top_load_corner_long_sim``,
-       ``top_latency_pairs_b_sim`` and ``top_qsdu_reduced_sim`` fail as listed
-       below. ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was
+       and ``top_latency_pairs_b_sim`` fail as listed below. ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was
        stopped unfinished after 2,364 s of processor time. Not run:
        ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
        ``top_time_accuracy_long_sim``, ``top_time_slew_long_sim``,
@@ -209,6 +202,13 @@ verifiers or by reasoning.
        ``top_sched_launch_sim`` with best-effort frames of up to 1,522 bytes
        on port 9 (a probe run, not committed) put every held first word 94
        to 96 ns before its start and every launch within its bounds.
+       ``top_qsdu_reduced_sim``, whose held 600-byte class 7 frames follow
+       best-effort frames of up to 1,500 bytes on port 9, failed once with
+       two launches 49.2 ns after window open against 42.3 ns. It now passes
+       with and without the selection change of section 11.1, and the other
+       change since its failure (launches kept while only the transmit
+       enable is clear) does not act in it, so the cause of the old failure
+       was not found.
    * - Latency under load
      - Every latency figure is taken with the switch otherwise idle. No test
        measures latency with aligned arrivals on other ports. The XGMII
