@@ -386,10 +386,10 @@ clock either way.
      - 1G
      - 10G
    * - ``top_sched_change_sim``
-     - 90.6 to 99.6 ns, mean 94.9, 70 launches
+     - 89.6 to 98.2 ns, mean 94.1, 70 launches
      - no 10G port
    * - ``top_sched_launch_sim``
-     - 92.5 to 99.9 ns, mean 95.9, 25 launches
+     - 89.7 to 97.8 ns, mean 94.0, 25 launches
      - 40.0 to 46.3 ns, mean 43.3, 36 launches
    * - ``top_sched_step_sim``
      - 93.3 to 97.4 ns, mean 95.4, 2 launches
@@ -401,13 +401,17 @@ clock either way.
      - 91.8 to 98.2 ns, mean 94.3, 8 launches
      - 42.6 to 47.6 ns, mean 44.7, 8 launches
    * - ``top_sched_fit_1g_sim``, ``top_sched_fit_10g_sim``
-     - 98.0 and 97.3 ns
-     - 41.4 and 46.6 ns
+     - 90.0 and 97.3 ns
+     - 41.1 and 39.9 ns
    * - ``top_sched_far_sim`` (``make test-long``)
      - 94.0 to 99.1 ns, mean 96.7, 5 launches
      - no 10G port
 
-The means lie 0.8 to 2.7 ns after the structural figures. The lag of the
+The change, launch, step and fit rows were taken on the design with the
+selection rule of the specification's section 11.1 that prefers heads that
+can start, and with launches kept while only the transmit enable is clear.
+The ppm and far rows are older. The means lie 0.5 to 2.7 ns after the
+structural figures. The lag of the
 time base after a set (see below) was ruled out first: with the set
 corrected, ``top_sched_step_sim`` gives the same launches. The cause is the
 phase of the launch edge. The structural mean assumes that the first core
