@@ -395,11 +395,11 @@ clock either way.
      - 93.3 to 97.4 ns, mean 95.4, 2 launches
      - none counted
    * - ``top_sched_ppm_slow_sim``
-     - 93.0 to 99.0 ns, mean 96.2, 8 launches
+     - 88.6 to 96.0 ns, mean 92.2, 8 launches
      - 40.8 to 45.9 ns, mean 43.7, 8 launches
    * - ``top_sched_ppm_fast_sim``
-     - 91.8 to 98.2 ns, mean 94.3, 8 launches
-     - 42.6 to 47.6 ns, mean 44.7, 8 launches
+     - 89.9 to 96.3 ns, mean 92.4, 8 launches
+     - 39.2 to 44.1 ns, mean 42.0, 8 launches
    * - ``top_sched_fit_1g_sim``, ``top_sched_fit_10g_sim``
      - 90.0 and 97.3 ns
      - 41.1 and 39.9 ns
@@ -407,11 +407,12 @@ clock either way.
      - 94.0 to 99.1 ns, mean 96.7, 5 launches
      - no 10G port
 
-The change, launch, step and fit rows were taken on the design with the
-selection rule of the specification's section 11.1 that prefers heads that
-can start, and with launches kept while only the transmit enable is clear.
-The ppm and far rows are older. The means lie 0.5 to 2.7 ns after the
-structural figures. The lag of the
+All rows but the far one were taken on the design with the selection rule
+of the specification's section 11.1 that prefers heads that can start, and
+with launches kept while only the transmit enable is clear. The far row is
+older. The means lie from 1.3 ns before to 1.9 ns after the structural
+figures (3.2 ns after in the far run), and earlier runs of the same tests
+gave means 0.8 to 2.7 ns after them. The lag of the
 time base after a set (see below) was ruled out first: with the set
 corrected, ``top_sched_step_sim`` gives the same launches. The cause is the
 phase of the launch edge. The structural mean assumes that the first core

@@ -283,10 +283,10 @@ verifiers or by reasoning.
        gains the fraction of the set's offset (below 1 ns). A capture holds
        the counts of the cycle after a set's reference cycle, and a command
        write that waits behind a register read in progress is taken
-       correspondingly later (section 16). Held launches of one scheduling
-       test measure 0.8 to 2.7 ns later than the structural figures of
-       section 12.3 on average, because its windows open at one phase of the
-       core clock grid (design document, section 7). No scheduling test draws
+       correspondingly later (section 16). The mean held launch of one
+       scheduling test lies up to 1.9 ns (3.2 ns in the far run) from the
+       structural figures of section 12.3, because its windows open at one
+       phase of the core clock grid (design document, section 7). No scheduling test draws
        the window phase at random, so the structural means are not measured
        at the top level.
    * - Receive reset
