@@ -318,8 +318,7 @@ verifiers or by reasoning.
        scenario ``mac_tx_disable_held_sim`` shows that both transmitter kinds
        keep a cut and a whole held frame for their launches while the enable
        is clear. No top-level test of held frames across an enable change
-       has run yet, so the whole path is not shown, and the Verilator row of
-       the MAC scenario has not been run.
+       has run yet, so the whole path is not shown.
    * - 1G presentation
      - A held 1G frame chosen just past the latest presentation time can
        leave up to about a port clock late.

@@ -551,12 +551,12 @@ left, and the scenario hung on port 9. With counted launches it passes on
 both simulators (``mac_launch_pair_vlt``, ``mac_launch_pair_sim``), and the
 held frame after the pairs leaves 25.7 to 27.4 ns (XGMII) and 84.6 to
 85.1 ns (GMII) after its launch.
-``tx_disable_held`` passes on the simulator (``mac_tx_disable_held_sim``):
+``tx_disable_held`` passes on both simulators (``mac_tx_disable_held_sim``,
+``mac_tx_disable_held_vlt``):
 on both ports the cut held frame left only after its launch and ended with
 an error (on port 8 after 120 bytes), and the whole held frame and the four after it left
 within the launch bounds. The MAC itself did not change for it, so it also
-passes on the transmitter before the egress kept its launches. Its Verilator
-row has not been run.
+passes on the transmitter before the egress kept its launches.
 Against the design before the frame start toggle of section 2.5,
 ``rx_reset_sfd`` failed in 24 of 32 resets in the second clock, each cut
 frame lost without a record. Against the design before the drain of section
