@@ -386,33 +386,49 @@ clock either way.
      - 1G
      - 10G
    * - ``top_sched_change_sim``
-     - 90.6 to 99.6 ns, mean 94.9, 70 launches
+     - 89.6 to 98.2 ns, mean 94.1, 70 launches
      - no 10G port
    * - ``top_sched_launch_sim``
-     - 92.5 to 99.9 ns, mean 95.9, 25 launches
+     - 89.7 to 97.8 ns, mean 94.0, 25 launches
      - 40.0 to 46.3 ns, mean 43.3, 36 launches
    * - ``top_sched_step_sim``
      - 93.3 to 97.4 ns, mean 95.4, 2 launches
      - none counted
    * - ``top_sched_ppm_slow_sim``
-     - 93.0 to 99.0 ns, mean 96.2, 8 launches
+     - 88.6 to 96.0 ns, mean 92.2, 8 launches
      - 40.8 to 45.9 ns, mean 43.7, 8 launches
    * - ``top_sched_ppm_fast_sim``
-     - 91.8 to 98.2 ns, mean 94.3, 8 launches
-     - 42.6 to 47.6 ns, mean 44.7, 8 launches
+     - 89.9 to 96.3 ns, mean 92.4, 8 launches
+     - 39.2 to 44.1 ns, mean 42.0, 8 launches
    * - ``top_sched_fit_1g_sim``, ``top_sched_fit_10g_sim``
-     - 98.0 and 97.3 ns
-     - 41.4 and 46.6 ns
+     - 90.0 and 97.3 ns
+     - 41.1 and 39.9 ns
    * - ``top_sched_far_sim`` (``make test-long``)
      - 94.0 to 99.1 ns, mean 96.7, 5 launches
      - no 10G port
 
-The means lie 0.8 to 2.7 ns after the structural figures. They were
-measured while the time base ran 2.0 to 3.0 ns behind the count of the
-specification's section 16 after every set (see below). With the set
-corrected, ``top_sched_step_sim`` gives the same launches as in the table,
-so that lag does not account for the late means, and their cause is still
-open.
+All rows but the far one were taken on the design with the selection rule
+of the specification's section 11.1 that prefers heads that can start, and
+with launches kept while only the transmit enable is clear. The far row is
+older. The means lie from 1.3 ns before to 1.9 ns after the structural
+figures (3.2 ns after in the far run), and earlier runs of the same tests
+gave means 0.8 to 2.7 ns after them. The lag of the
+time base after a set (see below) was ruled out first: with the set
+corrected, ``top_sched_step_sim`` gives the same launches. The cause is the
+phase of the launch edge. The structural mean assumes that the first core
+clock edge at or after the start time is 0 to 3 ns late with a uniform
+spread, but the windows of one test open at a fixed period that is almost a
+whole number of 3.003 ns steps of the time base (5,000 ns is 1,665.0 steps,
+8,000 ns 2,664.0), so every launch of one list meets the same phase. A
+probe added to a copy of the testbench for ``top_sched_launch_sim`` (seed
+240, not committed) read the time base at each launch edge and the pins at
+each SFD. On port 9 every class 7 launch edge lay 2.39 ns after its start
+time, and on port 1 the edges alternated between 1.40 and 2.90 ns. From
+the edge to the SFD the means were 28.80 ns (26 launches) and 83.87 ns (11
+launches), against the structural 28.8 and 84.0 ns. The design has no
+offset to correct, and the figures of section 12.3 stand. A test whose
+windows open at random phases of the time base measures the structural
+means.
 
 A set is defined at the core cycle after the write of ``LQ_TIME_CMD``
 completes at the pins, but the register bus registers the request once, so

@@ -982,8 +982,9 @@ of ``sw/lq_regs.h``.
      - ``LQ_EGR_STEP_DROPS`` of the egress port
    * - 18
      - TX_ABORT
-     - copy cut off by a transmit reset while egress was handing it to the
-       MAC (section 11.5 for ``TX_ABORT`` of the MAC)
+     - copy cut off by a transmit reset or by clearing ``LQ_MAC_CTRL[1]``
+       while egress was handing it to the MAC, or taken by egress and not
+       yet started then (section 11.5 for ``TX_ABORT`` of the MAC)
      - ``LQ_EGR_ABORTS`` of the egress port
    * - 19
      - QUEUE_SDU
@@ -1137,9 +1138,32 @@ at least 60, the FCS (4) and the gap (12), planned at 8 ns per byte on a 1G
 port and 0.8 ns per byte on a 10G port, lengthened by 100 ppm, plus 3 bytes
 on a 10G port for the deficit idle count. The start time is the latest of
 the earliest time the egress can present the frame, the time the wire
-becomes free and the window's open time. Among the eligible queues the
-highest class wins. A frame that exactly fills the rest of its window is
-eligible.
+becomes free and the window's open time. A frame that exactly fills the
+rest of its window is eligible.
+
+A head can start when the egress could read it at once: on a 10G port every
+chunk of its frame is written, on a 1G or host port its first chunk is. A
+head that is held (section 11.3) can always start, because its window and
+not its data sets its start. Among the eligible queues whose head can start
+the highest class wins. Only when no eligible head can start does the
+highest eligible class win, and that frame leaves once its chunks are
+written. A head that is still being written therefore never keeps the wire
+idle while another eligible frame could be sent, and every Ethernet port
+sends at line rate while it has eligible frames.
+
+Chunks are written in the write slots of the frame's ingress port. At commit
+at most the last two chunks of a frame are unwritten, and they are written in
+the ingress port's next two write slots, within 14 core cycles of the commit
+on a 10G port and within 84 on a 1G or host port. Selection counts a chunk
+as written from the second core cycle after its write slot and applies the
+rule above in every core cycle in which it chooses a frame. A head whose
+frame was committed 86 core cycles or more before the choice can therefore
+always start. Selection chooses a port's next frame as soon as the egress
+has taken the frame chosen before it and has handed the frame before that
+completely to the MAC, which on a busy port is shortly before the frame
+chosen before it starts on the wire. Where a higher-class head was committed less than 86
+core cycles before that point, it may leave before or after a lower eligible
+class, and a testbench treats that order as free.
 
 The wire-free time is advanced by each selected frame's planned occupancy
 and set again from every egress SFD stamp. So a transmit clock slower than
@@ -1224,12 +1248,25 @@ below.
      - The MAC takes no further word of it. The part already in the
        transmit FIFO is sent and ended with an error: on GMII one byte with
        ``gmii_tx_er`` high, on XGMII seven error characters and a
-       terminate, so the frame carries no valid FCS. Counted in
-       ``TX_ABORT``. Frames after it leave whole.
+       terminate, so the frame carries no valid FCS. A held frame cut this
+       way still starts at its start time (section 11.3). The frame is
+       counted in ``TX_ABORT`` and, because the egress reads the rest of it
+       from the buffer and discards it, in ``LQ_EGR_ABORTS`` with drop
+       reason TX_ABORT. Its SFD gives no timestamp FIFO entry. Frames after
+       it leave whole.
    * - ``LQ_MAC_CTRL[1]`` clear
      - No new frame is taken, so the port's queues hold their frames as
        during a transmit reset. Frames already whole in the transmit FIFO
-       are sent and counted as usual.
+       are sent and counted as usual, a held one at its start time, and
+       their timestamps are taken as usual. Up to two frames that
+       selection had handed to the egress but whose first word had not
+       reached the MAC are discarded and counted in ``LQ_EGR_ABORTS`` with
+       drop reason TX_ABORT, and in no MAC counter.
+   * - ``LQ_MAC_CTRL[1]`` set again
+     - Selection resumes. A frame still waiting in
+       the transmit FIFO for its start time leaves at that time, ahead of
+       the frames selected after the enable was set. Held frames selected
+       after it leave at their own start times.
    * - transmit reset
      - The frame on the wire is cut off and the frames waiting whole in the
        transmit FIFO are lost. Each is counted in ``TX_ABORT`` (section 3).

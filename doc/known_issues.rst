@@ -127,20 +127,17 @@ in ``dv/known_fail.list``.
        because 68 rounds beyond the 64 planned were needed to reach every
        phase. The long runs have not been made.
    * - Uplink rate under full load
-     - ``top_load_sweep_full_sim`` (1.89 ms on the uplinks) sends 9.9984 Gb/s
-       on port 9 against 9.9985 Gb/s (port 8 9.9997 passes). Each of its 13
-       gaps of 22 to 88 bytes comes just before a short class 1 host frame
-       whose last beat was taken about 300 ns earlier, while a class 0 frame
-       had waited over 5 us: the egress holds the wire for a head that cannot
-       yet be presented, which section 11.1 of the interface specification
-       allows. The rule of selection or the specification's line-rate
-       statement must change. ``top_load_mix_long_sim`` (``make test-long``)
-       now offers each uplink 10.64 to 11.57 Gb/s, so its class 0 queue never
-       drains, and still fails in every 150 us round on one uplink, lowest
-       9.9935 Gb/s on port 8 against 9.9983 Gb/s. Each of its 11 gaps over 15
-       bytes (widest 84) comes before a class 1 host frame whose last beat was
-       taken 273 to 333 ns before the gap, while a class 0 frame had waited
-       3.9 to 23.8 us, which is the same hold.
+     - ``top_load_sweep_full_sim`` now passes (section 5.1 of the test
+       plan) on the selection rule of section 11.1 of the interface
+       specification. ``top_load_mix_long_sim`` (``make test-long``) now
+       offers each uplink 10.64 to 11.57 Gb/s, so its class 0 queue never
+       drains. Its only run, made before the selection rule changed, failed
+       in every 150 us round on one uplink, lowest 9.9935 Gb/s on port 8
+       against 9.9983 Gb/s, and each of its 11 gaps over 15 bytes (widest
+       84) came before a class 1 host frame whose last beat was taken 273 to
+       333 ns before the gap, while a class 0 frame had waited 3.9 to 23.8
+       us, which is the hold that the new rule removes. It has not been run
+       on the new rule.
    * - ``top_sched_step_sim`` with other draws
      - The test passes on the simulator with its seed (245). The same seed
        gives other frame lengths and send instants on Verilator, because
@@ -218,11 +215,10 @@ in ``dv/known_fail.list``.
        ``top_latency_pairs_sim``, ``top_load_corner_sim``,
        ``top_dr13_expiry_long_sim``,
        ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the
-       smallest aging step became 16) pass. ``top_load_sweep_full_sim``,
+       smallest aging step became 16) and ``top_load_sweep_full_sim`` pass.
        ``top_load_mix_long_sim``, ``top_load_corner_long_sim``,
-       ``top_latency_pairs_b_sim`` fail as listed above.
-       ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was stopped
-       unfinished after 2,364 s of processor time. Not run:
+       and ``top_latency_pairs_b_sim`` fail as listed below. ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was
+       stopped unfinished after 2,364 s of processor time. Not run:
        ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
        ``top_psfp_meter_idle_sim`` (at least 20,000 s of processor time),
        ``top_sched_launch_reduced_long_sim``, the three
@@ -274,12 +270,22 @@ verifiers or by reasoning.
        earliest and latest presentation time makes its queue wait, by up to
        about 140 ns on 1G or host ports and 290 ns on 10G ports, after which
        the frame leaves unheld. The latest presentation time assumes an idle
-       read engine, so a held frame chosen while a long frame is still being
-       read may launch late. With best-effort frames to 1,522 bytes on every
-       port, ``top_sched_launch_sim`` and ``top_sched_launch_reduced_sim``
-       measured worst launch errors of 4.6 and 4.4 ns (1G) and 4.5 and 4.3 ns
-       (10G), with 7 and 12 held frames on port 9 right behind a frame of
-       1,000 bytes or more, so neither run showed it.
+       read engine. The wire plan covers the reads owed for the frame ahead
+       (the unit document of lq_tsel, section 8), and a copy of
+       ``top_sched_launch_sim`` with best-effort frames of up to 1,522 bytes
+       on port 9 (a probe run, not committed) put every held first word 94
+       to 96 ns before its start and every launch within its bounds.
+       ``top_qsdu_reduced_sim``, whose held 600-byte class 7 frames follow
+       best-effort frames of up to 1,500 bytes on port 9, failed once with
+       two launches 49.2 ns after window open against 42.3 ns. It now passes
+       with and without the selection change of section 11.1, and the other
+       change since its failure (launches kept while only the transmit
+       enable is clear) does not act in it, so the cause of the old failure
+       was not found.
+       With best-effort frames to 1,522 bytes on every port,
+       ``top_sched_launch_sim`` and ``top_sched_launch_reduced_sim``
+       measured worst launch errors of 4.6 and 4.4 ns (1G) and 4.5 and 4.3
+       ns (10G) before the selection change.
    * - Latency under load
      - ``top_latency_aligned_sim`` measures every pair kind with a frame on
        every other port ending in the same core cycles (section 3). The host
@@ -363,9 +369,12 @@ verifiers or by reasoning.
        gains the fraction of the set's offset (below 1 ns). A capture holds
        the counts of the cycle after a set's reference cycle, and a command
        write that waits behind a register read in progress is taken
-       correspondingly later (section 16). Held launches still measure 0.8 to
-       2.7 ns later than the structural figures of section 12.3 on average,
-       and the set lag was not the cause.
+       correspondingly later (section 16). The mean held launch of one
+       scheduling test lies up to 1.9 ns (3.2 ns in the far run) from the
+       structural figures of section 12.3, because its windows open at one
+       phase of the core clock grid (design document, section 7). No scheduling test draws
+       the window phase at random, so the structural means are not measured
+       at the top level.
    * - Receive reset
      - A receive reset asserted before the receive clock edge after the SFD is
        sampled may lose that frame without a record. A frame whose last byte
@@ -392,17 +401,18 @@ verifiers or by reasoning.
        above what the longest window holds (interface specification, section
        10.4). The reference model does not predict the block.
    * - Transmit enable and held frames
-     - A held frame whose first words are already in the transmit FIFO when
-       ``LQ_MAC_CTRL[1]`` is cleared never gets its launch: the egress sees
-       the port as down and empties its launch queue, while the MAC keeps the
-       frame. It then leaves on the next held frame's launch, every later held
-       frame leaves one window late, and the last one waits for good. Both
-       transmitter kinds are affected. This was found by reading the code.
-       ``top_sched_tx_enable_sim`` clears the enable on port 3 and port 8 in
-       the middle of a frame and 80 ns before a held frame's window, and
-       checks every held frame after each clear. Its run (seed 801) shows the
-       weakness on both ports (section 3). The egress
-       needs the transmit domain state apart from the enable.
+     - The egress now keeps its launches while only ``LQ_MAC_CTRL[1]`` is
+       clear and empties its launch queue only when the transmit domain goes
+       down, and lq_time keeps its transmit stamp pairing likewise.
+       ``egr_port_edits_sim`` and ``egr_port_edits_vlt`` show it at the
+       egress (enable cleared in mid-frame and between frames, with a held
+       frame waiting), and the copy with the old rule fails there. The MAC
+       scenario ``mac_tx_disable_held_sim`` shows that both transmitter kinds
+       keep a cut and a whole held frame for their launches while the enable
+       is clear. ``top_sched_tx_enable_sim`` clears the enable on port 3
+       and port 8 in the middle of a frame and before a held frame's window.
+       Its only run was made before this change and showed the weakness on
+       both ports (section 3).
    * - 1G presentation
      - A held 1G frame chosen just past the latest presentation time can
        leave up to about a port clock late.

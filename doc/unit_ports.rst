@@ -153,6 +153,12 @@ starts from that many credits after reset. The engine never reads a chunk
 above the writer's written-up-to mark, starts a frame for a 10G port only when
 it is completely written, and releases every chunk after reading it.
 
+lq_buf also shows lq_tsel the marks of every write engine, two entries per
+port at index 2 x port + n: ``mark_held_valid`` and ``mark_held_chunk`` (the
+numbers held for chunks not yet written) and ``mark_open_valid`` and
+``mark_open_first`` (the first chunk of each frame with a full staged chunk).
+A queued frame leaves both sets once and never enters them again.
+
 11 Transmit stream (lq_egr to lq_mac and lq_csr)
 =================================================
 
@@ -175,9 +181,12 @@ applied, and ``time_step_delta`` is the signed change of the schedule count.
 An SFD event ``rx_sfd[p]`` or ``tx_sfd[p]`` (pulse, with the XGMII lane)
 returns a compensated stamp ``*_stamp_valid`` / ``*_stamp`` exactly two
 cycles later, in ``LQ_STAMP_*`` layout. lq_time pairs transmit stamps with lq_egr's
-``ts_*`` records in order and clears both of a port while its ``tx_up`` is
-low. ``tx_up[p]`` is high while the port's transmit domain is usable, its
-transmit is enabled and ``core_ready`` is high.
+``ts_*`` records in order and clears both of a port while its
+``tx_path_up`` is low. ``tx_up[p]`` is high while the port's transmit domain
+is usable, its transmit is enabled and ``core_ready`` is high, and gates new
+frames into selection and egress. ``tx_path_up[p]`` is the same without the
+enable, and gates the launches and the stamp pairing of frames already in the
+MAC.
 
 13 Register bus (lq_csr to every unit)
 ======================================

@@ -265,7 +265,12 @@ later than its earliest position clears the deficit.
 Each of the 21 domains is reset through its own ``lq_rst_sync``. The crossings
 are held in reset while either side is in reset. ``rx_up`` (STATUS[0]) and
 ``tx_up`` (STATUS[1]) are the synchronized domain-up flags, and ``tx_up`` also
-requires the launch crossing to be out of its hold.
+requires the launch crossing to be out of its hold. ``lq_mac`` gives the
+core two views of each transmit side: ``tx_up``, which also needs
+MAC_CTRL[1] and ``core_ready`` and tells selection and egress whether a new
+frame may be handed over, and ``tx_path_up``, which needs only the domain
+flag and ``core_ready``. While ``tx_path_up`` is high the tx FIFO keeps its frames,
+so the egress keeps their launches and lq_time its transmit stamp pairing.
 
 The effect of each reset is given in the table below.
 
@@ -478,6 +483,15 @@ A scenario that hangs fails after 100 us of simulated time (300 us for
      - MAC_CTRL[1] cleared while a 1,500-byte frame is on the wire of port 0
        and of port 8, then set again; the cut frame ends with an error and
        counts in TX_ABORT, and the frames after it leave whole
+   * - ``tx_disable_held``
+     - on ports 0 and 8, MAC_CTRL[1] cleared after twelve words of a held
+       1,200-byte frame, whose launch then comes with the enable still
+       clear; it must not start before the launch and must end with an
+       error. A whole held frame of 60 bytes is then in the crossing when
+       the enable is cleared, and must leave whole on its launch, 80 to 88
+       ns (GMII) or 25.6 to 32 ns (XGMII) later. Four held frames after the
+       enable is set again must leave on their own launches within the
+       same bounds
    * - ``tx_reset``
      - a held frame that is never launched and a whole frame behind it in
        the crossing of port 0 and of port 8, then a transmit reset; both
@@ -537,6 +551,12 @@ left, and the scenario hung on port 9. With counted launches it passes on
 both simulators (``mac_launch_pair_vlt``, ``mac_launch_pair_sim``), and the
 held frame after the pairs leaves 25.7 to 27.4 ns (XGMII) and 84.6 to
 85.1 ns (GMII) after its launch.
+``tx_disable_held`` passes on both simulators (``mac_tx_disable_held_sim``,
+``mac_tx_disable_held_vlt``):
+on both ports the cut held frame left only after its launch and ended with
+an error (on port 8 after 120 bytes), and the whole held frame and the four after it left
+within the launch bounds. The MAC itself did not change for it, so it also
+passes on the transmitter before the egress kept its launches.
 Against the design before the frame start toggle of section 2.5,
 ``rx_reset_sfd`` failed in 24 of 32 resets in the second clock, each cut
 frame lost without a record. Against the design before the drain of section

@@ -108,8 +108,9 @@ module lq_top #(
   wire [LQ_NETH-1:0]              time_tx_stamp_valid;
   wire [LQ_NETH*LQ_STAMP_W-1:0]   time_tx_stamp;
 
-  // transmit domains usable, seen in the core
+  // transmit domains usable, seen in the core, with and without the enable
   wire [LQ_NETH-1:0]              mac_tx_up;
+  wire [LQ_NETH-1:0]              mac_tx_path_up;
 
   // receive streams, ports 0 to 9 from the MACs, port 10 from the host port
   wire [LQ_NETH-1:0]              mac_rx_valid;
@@ -214,6 +215,12 @@ module lq_top #(
   wire [LQ_PORT_W-1:0]            buf_rd_port;
   wire [LQ_CHUNK_DW-1:0]          buf_rd_data;
   wire                            buf_rd_last;
+
+  // written-up-to marks of the write engines
+  wire [2*LQ_NPORT-1:0]            buf_mark_held_valid;
+  wire [2*LQ_NPORT*LQ_CHUNK_W-1:0] buf_mark_held_chunk;
+  wire [2*LQ_NPORT-1:0]            buf_mark_open_valid;
+  wire [2*LQ_NPORT*LQ_CHUNK_W-1:0] buf_mark_open_first;
   wire [LQ_NPORT-1:0]             egr_rd_credit;
 
   // transmit streams, ports 0 to 9 to the MACs, port 10 to the host port
@@ -330,6 +337,7 @@ module lq_top #(
       .tx_sfd             (mac_tx_sfd),
       .tx_sfd_lane        (mac_tx_sfd_lane),
       .tx_up              (mac_tx_up),
+      .tx_path_up         (mac_tx_path_up),
       .rb_req             (csr_rb_req[1]),
       .rb_wr              (csr_rb_wr),
       .rb_addr            (csr_rb_addr),
@@ -480,6 +488,10 @@ module lq_top #(
       .rd_data     (buf_rd_data),
       .rd_last     (buf_rd_last),
       .rd_credit   (egr_rd_credit),
+      .mark_held_valid(buf_mark_held_valid),
+      .mark_held_chunk(buf_mark_held_chunk),
+      .mark_open_valid(buf_mark_open_valid),
+      .mark_open_first(buf_mark_open_first),
       .rb_req      (csr_rb_req[5]),
       .rb_wr       (csr_rb_wr),
       .rb_addr     (csr_rb_addr),
@@ -553,7 +565,7 @@ module lq_top #(
       .tx_ts_valid       (egr_ts_valid),
       .tx_ts_ptp         (egr_ts_ptp),
       .tx_ts_info        (egr_ts_info),
-      .tx_up             (mac_tx_up),
+      .tx_up             (mac_tx_path_up),
       .pps_out           (pps_out),
       .evt_in            (evt_in),
       .rb_req            (csr_rb_req[7]),
@@ -615,6 +627,10 @@ module lq_top #(
       .win_next_open   (gate_next_open),
       .win_next_close  (gate_next_close),
       .cal_run         (buf_init_done),
+      .mark_held_valid (buf_mark_held_valid),
+      .mark_held_chunk (buf_mark_held_chunk),
+      .mark_open_valid (buf_mark_open_valid),
+      .mark_open_first (buf_mark_open_first),
       .tx_stamp_valid  (time_tx_stamp_valid),
       .tx_stamp        (time_tx_stamp),
       .tx_up           (mac_tx_up),
@@ -639,6 +655,7 @@ module lq_top #(
       .time_step       (time_step),
       .time_step_delta (time_step_delta),
       .tx_up           (mac_tx_up),
+      .tx_path_up      (mac_tx_path_up),
       .sel_valid       (tsel_sel_valid),
       .sel_ready       (egr_sel_ready),
       .sel_rec         (tsel_sel_rec),
