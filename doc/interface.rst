@@ -1074,9 +1074,26 @@ starts from its first cycle start at or after the change time. Until then
 the old list runs. If the old list's cycle that contains the change time
 would end within the cycle extension after the change time, that cycle is
 extended to the change time, as in IEEE 802.1Qbv. Otherwise the old cycle is
-cut at the change time. A change time in the past is taken as now. The banks
-swap at the change, so the administrative list then holds the previous
-operational list. GATE_SWITCH is raised when the new list starts.
+cut at the change time. The banks swap at the change, so the administrative
+list then holds the previous operational list. GATE_SWITCH is raised when the
+new list starts.
+
+The change time used is the later of the written change time and the request
+time plus 36,864 ns. The request time is the schedule count in the fourth
+core cycle before the cycle in which ``bvalid`` of the ``LQ_GATE_CMD`` write
+rises. A change time in the past, or less than 36,864 ns after the request,
+is therefore taken as the request time plus 36,864 ns, and the new list
+starts from its first cycle start at or after that point. The lead covers the
+range that the gates have already scanned ahead (section 10.4). A request
+still pending at a time step or set is taken as made in the cycle in which
+the step lands (section 10.3).
+
+The rule above is exact for a request made while ``LQ_GATE_STATUS[0]`` is
+clear, at least 10 us after the lists restarted from the last time step or
+set. A request that replaces a pending one, or that is made between a step
+and 10 us after its restart, can take a later change time, up to the end of
+the range the gates had scanned when the request was computed, and its list
+then starts at the first cycle start at or after that point.
 
 While ``LQ_GATE_STATUS[0]`` of a port is set, a write to that port's
 administrative list entries, length, base time, cycle time or cycle
