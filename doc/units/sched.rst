@@ -89,6 +89,12 @@ window update are separate pipeline stages. At every cycle end the walker
 restarts its reads at entry 0, which costs three cycles per list cycle, and
 spends three cycles on the next cycle start.
 
+A segment longer than ``PIECE`` (512 ns) is emitted as pieces of ``PIECE``
+and a last piece of the rest, one piece a cycle, and so is the final state
+that an extension holds (section 4). The entry stays at the head of the queue
+until its last piece. The pieces of one segment join into one window,
+because none of them starts a new one.
+
 For every class ``lq_gate_win`` keeps a current and a next window. A segment
 with the class's bit set extends the window that is growing, or opens a new
 one in the first free slot. A segment without it ends the growing window. Both
@@ -98,6 +104,8 @@ place, one cycle after the time reaches its close (two cycles after the
 close at most). The walker stops in these cases:
 
 * its last segment end is ``HORIZON`` (32,768 ns) or more ahead of the time,
+  which stops it two cycles later, so the scanned range ends less than
+  ``HORIZON`` plus three pieces (34,304 ns) ahead,
 * a class needs a third window while its current and next are both held,
 * a change request is being computed (section 4).
 
@@ -125,13 +133,22 @@ scheduled frame.
 ============
 
 A write of ``GATE_CMD[0]`` with a valid configuration samples the
-administrative length, base, cycle time, extension and change time and marks
-the change pending. The sequencer then freezes the walker at the end of the
-range it has scanned (``P0``), and computes
+administrative length, base, cycle time, extension and change time, takes
+``F = now + LEAD`` (``LEAD`` = 36,864 ns, ``now`` the time of the cycle
+before the write) and marks the change pending. The sequencer then freezes
+the walker at the end of the range it has scanned (``P0``), and computes
 
-* ``T = max(change time, P0, now + SETTLE)``, with ``SETTLE`` = 8,192 ns,
+* ``T = max(change time, F, P0, now + SETTLE)``, with ``SETTLE`` = 8,192 ns,
 * ``S = base`` if ``base >= T``, else the first ``base + n x cycle`` at or
   after ``T``.
+
+``LEAD`` lies 2,560 ns above the largest ``P0`` (section 3), which covers
+the cycles from the write to the freeze, also the up to 68 cycles in which a
+replaced request's result is still computed while the walker runs on. ``P0``
+and ``now + SETTLE`` therefore stay in the maximum only for a request made
+just after a restart (section 5), when the walker starts at the restart
+point, which can lie more than ``HORIZON`` ahead. A time step sets ``F``
+again from the time of the step cycle.
 
 ``S`` is found by the shared remainder engine, which takes 68 cycles per
 request and serves the eleven ports round robin, so a request waits at most
@@ -146,11 +163,11 @@ final gate state holds from ``B`` to ``S``. Otherwise the cycle starting at
 first cycle, and a window never spans ``S``: a class open on both sides gets
 one window ending at ``S`` and a new one starting there.
 
-A change time in the past, or any change time nearer than ``P0``, therefore
-takes effect at the first new-list cycle start at or after ``P0``, which lies
-at most ``HORIZON`` plus one segment ahead of the time. If the walker was
-already inside the last old cycle when ``S`` became known, that cycle is cut
-at ``S`` and not extended.
+A change time in the past, or any change time nearer than ``LEAD``,
+therefore takes effect at the first new-list cycle start at or after ``F``.
+If the walker was already inside the last old cycle when ``S`` became known,
+that cycle is cut at ``S`` and not extended. If it was inside an extension,
+the extension ends at the new ``S`` when that lies within it.
 
 ``GATE_IRQ_SWITCH`` (``LQ_IRQB_GATE_SWITCH``) pulses when the time reaches
 ``S``. The operational registers and banks change earlier, when the walker
@@ -393,6 +410,10 @@ held by it.
      - 32,768 ns
    * - ``SETTLE``, earliest computed start after a request or step
      - 8,192 ns
+   * - ``LEAD``, earliest change time after a request
+     - 36,864 ns
+   * - ``PIECE``, longest emitted segment
+     - 512 ns
    * - remainder engine, cycles per request
      - 68
    * - window retire after its close
@@ -415,10 +436,10 @@ held by it.
 13 Deviations from the architecture
 ===================================
 
-* The change time is taken no earlier than the end of the range already
-  scanned (section 4), because the walker never rewinds. A change time in the
-  past starts at the first new cycle start at or after that point, not at or
-  after now.
+* The change time is taken no earlier than the request plus ``LEAD``
+  (section 4), because the walker never rewinds. A change time in the past
+  starts at the first new cycle start at or after that point, not at or after
+  now.
 * A restart after a step starts at the first operational cycle start at or
   after now plus ``SETTLE``, not at the current position within the cycle.
 * Banks are swapped, not copied, at a switchover.

@@ -4,7 +4,9 @@
 
 module lq_gate_port #(
     parameter integer HORIZON_NS = 32768,
-    parameter integer SETTLE_NS  = 8192
+    parameter integer SETTLE_NS  = 8192,
+    parameter integer LEAD_NS    = 36864,
+    parameter integer PIECE_NS   = 512
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -46,6 +48,8 @@ module lq_gate_port #(
   // ==========================================================================
   localparam [63:0] HORIZON = {32'd0, HORIZON_NS[31:0]};
   localparam [63:0] SETTLE = {32'd0, SETTLE_NS[31:0]};
+  localparam [63:0] LEAD = {32'd0, LEAD_NS[31:0]};
+  localparam [31:0] PIECE = PIECE_NS[31:0];
   localparam integer ENTRY_W = LQ_NCLASS + LQ_GCL_IVL_W;
 
   localparam [2:0] C_IDLE = 3'd0;
@@ -56,14 +60,15 @@ module lq_gate_port #(
   localparam [2:0] C_BND3 = 3'd5;
   localparam [2:0] C_EXT = 3'd6;
 
-  localparam [2:0] P_IDLE = 3'd0;
-  localparam [2:0] P_DRAIN = 3'd1;
-  localparam [2:0] P_T1 = 3'd2;
-  localparam [2:0] P_T2 = 3'd3;
-  localparam [2:0] P_REQ = 3'd4;
-  localparam [2:0] P_WAIT = 3'd5;
-  localparam [2:0] P_ADJ1 = 3'd6;
-  localparam [2:0] P_ADJ2 = 3'd7;
+  localparam [3:0] P_IDLE = 4'd0;
+  localparam [3:0] P_DRAIN = 4'd1;
+  localparam [3:0] P_T1 = 4'd2;
+  localparam [3:0] P_T2 = 4'd3;
+  localparam [3:0] P_REQ = 4'd4;
+  localparam [3:0] P_WAIT = 4'd5;
+  localparam [3:0] P_ADJ1 = 4'd6;
+  localparam [3:0] P_ADJ2 = 4'd7;
+  localparam [3:0] P_T3 = 4'd8;
 
   localparam JOB_CHANGE = 1'b0;
   localparam JOB_RESTART = 1'b1;
@@ -94,16 +99,19 @@ module lq_gate_port #(
   reg [63:0] now_q;
   reg [63:0] now_h_q;
   reg [63:0] now_m_q;
+  reg [63:0] now_l_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q   <= 64'd0;
       now_h_q <= HORIZON;
       now_m_q <= SETTLE;
+      now_l_q <= LEAD;
     end else begin
       now_q   <= time_sched;
       now_h_q <= time_sched + HORIZON;
       now_m_q <= time_sched + SETTLE;
+      now_l_q <= time_sched + LEAD;
     end
   end
 
@@ -136,6 +144,8 @@ module lq_gate_port #(
   reg [31:0] pend_cycle_q;
   reg [31:0] pend_ext_q;
   reg [63:0] pend_time_q;
+  reg [63:0] pend_floor_q;
+  reg refloor_q;
   reg chg_pending_q;
   reg need_change_q;
   reg s_valid_q;
@@ -148,7 +158,7 @@ module lq_gate_port #(
   reg [63:0] sw_time_q;
 
   // control sequencer
-  reg [2:0] p_state_q;
+  reg [3:0] p_state_q;
   reg job_q;
   reg stale_q;
   reg freeze_q;
@@ -166,6 +176,9 @@ module lq_gate_port #(
   reg [31:0] st_off_q;
   reg [31:0] st_len_q;
   reg [31:0] room_q;
+  reg [31:0] pos_q;
+  reg [31:0] piece_end_q;
+  reg [31:0] piece_lim_q;
   reg [63:0] st_b_q;
   reg [63:0] st_dlt_q;
   reg [7:0] last_mask_q;
@@ -244,22 +257,32 @@ module lq_gate_port #(
   wire [31:0] oper_room = oper_cycle_q - st_off_q;
   wire cycle_fin = fb_last || end_cut;
   wire [31:0] seg_end = cycle_fin ? st_len_q : end_raw;
-  wire seg_emit = cycle_fin ? (st_len_q != st_off_q) : (fb_ivl != 32'd0);
+  wire seg_emit = cycle_fin ? (st_len_q != pos_q) : (fb_ivl != 32'd0);
+
+  // A segment longer than PIECE is emitted in pieces of PIECE, so the scanned
+  // range never runs more than three pieces past the horizon and a change
+  // request can be placed beyond it at a fixed lead. Both compares are
+  // against the piece limit from the entry start and run in parallel.
+  wire piece_room = room_q > piece_lim_q;
+  wire piece_ivl = fb_ivl > piece_lim_q;
+  wire piece_cut = cycle_fin ? piece_room : piece_ivl;
 
   wire dlt_le0 = st_dlt_q[63] || (st_dlt_q == 64'd0);
   wire dlt_lt_cycle = (st_dlt_q[63:32] == 32'd0) && (st_dlt_q[31:0] < oper_cycle_q);
   wire dlt_lt_ext = (st_dlt_q[63:32] == 32'd0) && (st_dlt_q[31:0] < oper_ext_q);
 
-  assign fb_pop = fb_drop || c_proc;
+  assign fb_pop = fb_drop || (c_proc && !piece_cut);
 
   wire before_horizon = sched_before(walk_pos_q, now_h_q);
   wire walk_behind = walk_ok_q && walker_on && sched_before(walk_pos_q, now_q);
-  wire change_before_walk = sched_before(pend_time_q, walk_pos_q);
+  wire change_before_floor = sched_before(pend_time_q, pend_floor_q);
+  wire t1_before_walk = sched_before(t1_q, walk_pos_q);
   wire t1_before_settle = sched_before(t1_q, now_m_q);
   wire switch_due = sw_wait_q && !sched_before(now_q, sw_time_q);
   wire abort_wait = (p_state_q == P_WAIT) || (p_state_q == P_REQ && rem_gnt);
   wire bad_config = (adm_len_q == 8'd0) || (adm_len_q > 8'd128) || (adm_cycle_q == 32'd0);
-  wire drained = !d_valid_q && ((c_state_q == C_RUN) || (c_state_q == C_BND2) || !walker_on);
+  wire drained = !d_valid_q &&
+      ((c_state_q == C_RUN) || (c_state_q == C_BND2) || (c_state_q == C_EXT) || !walker_on);
 
   // register decode
   wire admin_lock = chg_pending_q || sw_wait_q;
@@ -300,6 +323,8 @@ module lq_gate_port #(
       pend_cycle_q    <= 32'd0;
       pend_ext_q      <= 32'd0;
       pend_time_q     <= 64'd0;
+      pend_floor_q    <= 64'd0;
+      refloor_q       <= 1'b0;
       chg_pending_q   <= 1'b0;
       need_change_q   <= 1'b0;
       s_valid_q       <= 1'b0;
@@ -324,6 +349,9 @@ module lq_gate_port #(
       st_off_q        <= 32'd0;
       st_len_q        <= 32'd0;
       room_q          <= 32'd0;
+      pos_q           <= 32'd0;
+      piece_end_q     <= PIECE;
+      piece_lim_q     <= PIECE;
       st_b_q          <= 64'd0;
       st_dlt_q        <= 64'd0;
       last_mask_q     <= 8'd0;
@@ -457,6 +485,9 @@ module lq_gate_port #(
             st_off_q      <= 32'd0;
             st_len_q      <= pend_cycle_q;
             room_q        <= pend_cycle_q;
+            pos_q         <= 32'd0;
+            piece_end_q   <= PIECE;
+            piece_lim_q   <= PIECE;
             have_prev_q   <= 1'b0;
             brk_next_q    <= 1'b1;
             chg_pending_q <= 1'b0;
@@ -474,6 +505,9 @@ module lq_gate_port #(
             st_len_q    <= 32'd0;
             st_off_q    <= 32'd0;
             room_q      <= 32'd0;
+            pos_q       <= 32'd0;
+            piece_end_q <= PIECE;
+            piece_lim_q <= PIECE;
             have_prev_q <= 1'b0;
             brk_next_q  <= 1'b1;
             r_valid_q   <= 1'b0;
@@ -486,14 +520,25 @@ module lq_gate_port #(
           // valid bit waits for the emit decision, to keep it off their enables.
           if (d_ready) begin
             d_cyc_q  <= st_cyc_q;
-            d_soff_q <= st_off_q;
-            d_eoff_q <= seg_end;
+            d_soff_q <= pos_q;
+            d_eoff_q <= piece_cut ? piece_end_q : seg_end;
             d_mask_q <= fb_mask;
             d_brk_q  <= brk_next_q;
           end
-          if (c_proc) begin
-            st_off_q <= seg_end;
-            room_q   <= cycle_fin ? 32'd0 : room_left;
+          if (c_proc && piece_cut) begin
+            pos_q       <= piece_end_q;
+            piece_end_q <= piece_end_q + PIECE;
+            piece_lim_q <= piece_lim_q + PIECE;
+            d_valid_q   <= 1'b1;
+            brk_next_q  <= 1'b0;
+            last_mask_q <= fb_mask;
+          end
+          if (c_proc && !piece_cut) begin
+            st_off_q    <= seg_end;
+            room_q      <= cycle_fin ? 32'd0 : room_left;
+            pos_q       <= seg_end;
+            piece_end_q <= seg_end + PIECE;
+            piece_lim_q <= PIECE;
             if (seg_emit) begin
               d_valid_q   <= 1'b1;
               brk_next_q  <= 1'b0;
@@ -518,11 +563,14 @@ module lq_gate_port #(
               st_dlt_q  <= s_time_q - st_b_q;
               c_state_q <= C_BND3;
             end else begin
-              st_cyc_q  <= st_b_q;
-              st_off_q  <= 32'd0;
-              st_len_q  <= oper_cycle_q;
-              room_q    <= oper_cycle_q;
-              c_state_q <= C_RUN;
+              st_cyc_q    <= st_b_q;
+              st_off_q    <= 32'd0;
+              st_len_q    <= oper_cycle_q;
+              room_q      <= oper_cycle_q;
+              pos_q       <= 32'd0;
+              piece_end_q <= PIECE;
+              piece_lim_q <= PIECE;
+              c_state_q   <= C_RUN;
             end
           end
         end
@@ -539,6 +587,9 @@ module lq_gate_port #(
             st_off_q      <= 32'd0;
             st_len_q      <= pend_cycle_q;
             room_q        <= pend_cycle_q;
+            pos_q         <= 32'd0;
+            piece_end_q   <= PIECE;
+            piece_lim_q   <= PIECE;
             have_prev_q   <= 1'b0;
             brk_next_q    <= 1'b1;
             chg_pending_q <= 1'b0;
@@ -546,37 +597,48 @@ module lq_gate_port #(
             sw_wait_q     <= 1'b1;
             sw_time_q     <= s_time_q;
             c_state_q     <= C_RUN;
-          end else if (dlt_lt_cycle && have_prev_q && dlt_lt_ext) begin
-            c_state_q <= C_EXT;
-          end else if (dlt_lt_cycle) begin
-            st_cyc_q  <= st_b_q;
-            st_off_q  <= 32'd0;
-            st_len_q  <= st_dlt_q[31:0];
-            room_q    <= st_dlt_q[31:0];
-            c_state_q <= C_RUN;
           end else begin
-            st_cyc_q  <= st_b_q;
-            st_off_q  <= 32'd0;
-            st_len_q  <= oper_cycle_q;
-            room_q    <= oper_cycle_q;
-            c_state_q <= C_RUN;
+            st_cyc_q    <= st_b_q;
+            st_off_q    <= 32'd0;
+            pos_q       <= 32'd0;
+            piece_end_q <= PIECE;
+            piece_lim_q <= PIECE;
+            if (dlt_lt_cycle) begin
+              st_len_q <= st_dlt_q[31:0];
+              room_q   <= st_dlt_q[31:0];
+            end else begin
+              st_len_q <= oper_cycle_q;
+              room_q   <= oper_cycle_q;
+            end
+            if (dlt_lt_cycle && have_prev_q && dlt_lt_ext) begin
+              c_state_q <= C_EXT;
+            end else begin
+              c_state_q <= C_RUN;
+            end
           end
         end
 
         C_EXT: begin
           // Last old cycle ends within the extension, so its final state holds
-          if (d_ready) begin
+          // from the boundary to the change, emitted in pieces like any segment
+          if (d_ready && !freeze_q && !ahead_q) begin
             d_valid_q <= 1'b1;
-            d_cyc_q   <= st_b_q;
-            d_soff_q  <= 32'd0;
-            d_eoff_q  <= st_dlt_q[31:0];
+            d_cyc_q   <= st_cyc_q;
+            d_soff_q  <= pos_q;
             d_mask_q  <= last_mask_q;
             d_brk_q   <= 1'b0;
-            st_cyc_q  <= st_b_q;
-            st_off_q  <= st_dlt_q[31:0];
-            st_len_q  <= st_dlt_q[31:0];
-            room_q    <= 32'd0;
-            c_state_q <= C_BND1;
+            if (piece_room) begin
+              d_eoff_q    <= piece_end_q;
+              pos_q       <= piece_end_q;
+              piece_end_q <= piece_end_q + PIECE;
+              piece_lim_q <= piece_lim_q + PIECE;
+            end else begin
+              d_eoff_q  <= st_len_q;
+              st_off_q  <= st_len_q;
+              pos_q     <= st_len_q;
+              room_q    <= 32'd0;
+              c_state_q <= C_BND1;
+            end
           end
         end
 
@@ -608,18 +670,28 @@ module lq_gate_port #(
           end
         end
 
+        // The change time is taken no earlier than the request plus LEAD.
+        // The scanned end and now plus SETTLE lie before that point except
+        // for a request that replaces one or follows a restart closely, and
+        // stay in the maximum for those.
         P_T1: begin
           if (job_q == JOB_RESTART) begin
-            t1_q <= now_m_q;
-          end else if (walker_on && walk_ok_q && change_before_walk) begin
-            t1_q <= walk_pos_q;
+            t1_q      <= now_m_q;
+            p_state_q <= P_T3;
           end else begin
-            t1_q <= pend_time_q;
+            t1_q      <= change_before_floor ? pend_floor_q : pend_time_q;
+            p_state_q <= P_T2;
           end
-          p_state_q <= P_T2;
         end
 
         P_T2: begin
+          if (walker_on && walk_ok_q && t1_before_walk) begin
+            t1_q <= walk_pos_q;
+          end
+          p_state_q <= P_T3;
+        end
+
+        P_T3: begin
           teff_q    <= t1_before_settle ? now_m_q : t1_q;
           p_state_q <= P_REQ;
         end
@@ -644,7 +716,7 @@ module lq_gate_port #(
               s_time_q      <= rem_result;
               s_valid_q     <= 1'b1;
               need_change_q <= 1'b0;
-              if (c_state_q == C_RUN) begin
+              if ((c_state_q == C_RUN) || (c_state_q == C_EXT)) begin
                 p_state_q <= P_ADJ1;
               end else begin
                 freeze_q  <= 1'b0;
@@ -662,8 +734,14 @@ module lq_gate_port #(
         P_ADJ2: begin
           // Cut the walker's current cycle at a change that lands inside it.
           // A cycle cut for a request that this one replaced gets its full
-          // length back when the new change lies beyond it.
-          if (dm_q[63:32] == 32'd0 && dm_q[31:0] < oper_cycle_q) begin
+          // length back when the new change lies beyond it. An extension in
+          // progress is only shortened.
+          if (c_state_q == C_EXT) begin
+            if (dm_q[63:32] == 32'd0 && dm_q[31:0] < st_len_q) begin
+              st_len_q <= (dm_q[31:0] < pos_q) ? pos_q : dm_q[31:0];
+              room_q   <= (dm_q[31:0] < pos_q) ? pos_q : dm_q[31:0];
+            end
+          end else if (dm_q[63:32] == 32'd0 && dm_q[31:0] < oper_cycle_q) begin
             st_len_q <= (dm_q[31:0] < st_off_q) ? st_off_q : dm_q[31:0];
             room_q   <= cut_room[32] ? 32'd0 : cut_room[31:0];
           end else begin
@@ -689,6 +767,7 @@ module lq_gate_port #(
           pend_cycle_q  <= adm_cycle_q;
           pend_ext_q    <= adm_ext_q;
           pend_time_q   <= chg_time_q;
+          pend_floor_q  <= now_l_q;
           chg_pending_q <= 1'b1;
           need_change_q <= 1'b1;
           s_valid_q     <= 1'b0;
@@ -707,6 +786,13 @@ module lq_gate_port #(
       // ----------------------------------------------------------------------
       // Time step
       // ----------------------------------------------------------------------
+      // A pending request counts from the cycle in which the step lands,
+      // whose time reaches now_l_q one cycle later
+      refloor_q <= time_step;
+      if (refloor_q) begin
+        pend_floor_q <= now_l_q;
+      end
+
       if (time_step) begin
         gen_q     <= gen_q + 3'd1;
         d_valid_q <= 1'b0;

@@ -14,6 +14,7 @@ module tb_lq_gate;
   localparam int NP = 11;
   localparam int HORIZON = 32768;
   localparam int SETTLE = 8192;
+  localparam int LEAD = 36864;
   localparam int TP0 = 0;
   localparam int TP1 = 10;
 
@@ -146,6 +147,10 @@ module tb_lq_gate;
   int unsigned         replacements;
   bit                  verbose;
   longint              req_now         [NP];
+  longint              req_time        [NP];
+  longint              sched_last;
+  int unsigned         exact_starts;
+  int unsigned         lead_starts;
   longint              pend_change     [NP];
   logic         [63:0] seen_open       [NP] [8];
   logic         [63:0] seen_close      [NP] [8];
@@ -182,31 +187,35 @@ module tb_lq_gate;
               "port %0d restart %0d outside [%0d, %0d]", p, s, lo, hi)
       ));
       restarts[p]++;
-    end else if (past_change[p]) begin
-      lo = req_now[p];
-      hi = req_now[p] + HORIZON + 20000 + l.cycle + SETTLE + 20000;
-      void'(lq_tb_log::check(
-          s >= lo && s <= hi && s == lq_gate_model::first_start(
-              l.base, l.cycle, s
-          ),
-          "change",
-          $sformatf(
-              "port %0d past change start %0d outside [%0d, %0d]", p, s, lo, hi)
-      ));
     end else begin
-      void'(lq_tb_log::check(
-          s == lq_gate_model::first_start(
-              l.base, l.cycle, pend_change[p]
-          ),
-          "change",
-          $sformatf(
-              "port %0d change start %0d, model %0d",
-              p,
-              s,
-              lq_gate_model::first_start(
-                  l.base, l.cycle, pend_change[p]
-              ))
-      ));
+      // the written change time, but no earlier than the request plus LEAD
+      automatic longint floor_time = req_time[p] + LEAD;
+      automatic longint used = (pend_change[p] < floor_time) ? floor_time : pend_change[p];
+      automatic longint expected = lq_gate_model::first_start(l.base, l.cycle, used);
+      if (replacing[p]) begin
+        // a replacing request may also be held back by the scanned range
+        hi = floor_time + HORIZON + l.cycle;
+        void'(lq_tb_log::check(
+            s >= expected && (s == expected || s <= hi),
+            "change",
+            $sformatf(
+                "port %0d replacing change start %0d outside [%0d, %0d]", p, s, expected, hi)
+        ));
+      end else begin
+        void'(lq_tb_log::check(
+            s == expected,
+            "change",
+            $sformatf(
+                "port %0d change start %0d for change time %0d requested at %0d, expected %0d",
+                p,
+                s,
+                pend_change[p],
+                req_time[p],
+                expected)
+        ));
+        exact_starts++;
+        if (pend_change[p] < floor_time) lead_starts++;
+      end
     end
     if (verbose)
       $display("[%0d] port %0d %s start %0d", sched_now(), p, restart ? "restart" : "change", s);
@@ -356,6 +365,23 @@ module tb_lq_gate;
         end
         if (checking[p] && time_hist[7] != 0) check_port(p);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Request time
+  // ==========================================================================
+  // A request counts from the time of the cycle before its register cycle,
+  // and a pending one from the cycle in which a step lands
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        if (rb_req && rb_wr && rb_wdata[0] &&
+            rb_addr == 12'(p * LQ_GATE_PORT_STRIDE + LQ_GATE_CMD))
+          req_time[p] = sched_last;
+        if (time_step) req_time[p] = longint'(time_sched);
+      end
+      sched_last = longint'(time_sched);
     end
   end
 
@@ -698,6 +724,42 @@ module tb_lq_gate;
     request_change(TP0, l, sched_now() - 50000, 1);
     run_ns(150000);
 
+    // Change times in the past and inside the lead while port 0 runs entries
+    // far longer than the scan range, which its walker emits in pieces
+    begin
+      int unsigned before0;
+      before0     = switches[TP0];
+      l           = new();
+      l.len       = 2;
+      l.mask[0:1] = '{8'h81, 8'h7E};
+      l.ivl[0:1]  = '{40000, 60000};
+      l.cycle     = 100000;
+      l.ext       = 0;
+      l.base      = sched_now() - 7777;
+      request_change(TP0, l, sched_now() + LEAD + 5000, 0);
+      while (switches[TP0] == before0) @(posedge clk);
+      run_ns(30000);
+      l = random_list(sched_now());
+      request_change(TP0, l, sched_now() - 1000000, 1);
+      l = random_list(sched_now());
+      request_change(TP1, l, sched_now() + 10000, 0);
+      run_ns(150000);
+      before0     = switches[TP0];
+      l           = new();
+      l.len       = 1;
+      l.mask[0]   = 8'h3C;
+      l.ivl[0]    = 250000;
+      l.cycle     = 250000;
+      l.ext       = 0;
+      l.base      = sched_now() + 123;
+      request_change(TP0, l, sched_now() + LEAD + 2000, 0);
+      while (switches[TP0] == before0) @(posedge clk);
+      run_ns(70000);
+      l = random_list(sched_now());
+      request_change(TP0, l, sched_now() + LEAD / 2, 0);
+      run_ns(150000);
+    end
+
     // A change that cuts the long cycle the walker is in, requested again
     // 4 us later with a change time beyond that cycle: the cycle runs to
     // its full length
@@ -758,6 +820,9 @@ module tb_lq_gate;
         model[TP0].truncations + model[TP1].truncations > 0, "coverage", "no truncation case"
     ));
     void'(lq_tb_log::check(window_checks > 1000, "coverage", "too few window checks"));
+    $display("exact change starts %0d, %0d of them at the request plus the lead", exact_starts,
+             lead_starts);
+    void'(lq_tb_log::check(lead_starts >= 6, "coverage", "too few change times inside the lead"));
     lq_tb_log::finish();
   end
 
