@@ -98,9 +98,17 @@ The rx FIFO is 16 words of 79 bits: data, sof, eof, byte count, status, the
 2-bit SFD sequence number and a 4-bit lost count. A frame's words are written
 as they fill, the last word once the end status is known. On XGMII the
 aligned word, its CRC and the end status are worked out in the cycle after
-the word is sampled at the pins, and the end word is written in that cycle.
-A second end word follows one cycle later when the FCS leaves more than four
-bytes in the last word. When a word meets a
+the word is sampled at the pins. A word is written in that cycle when at
+least five more bytes follow it, so it holds no FCS byte. The receiver finds
+this from the end characters of the next word while that word is still at
+the pins (lanes 0 to 4), or in a frame started in lane 4 from the upper half
+already sampled and lane 0 at the pins. Any other word is held for one cycle,
+and the next word is then the frame's last, of at most four bytes. The end
+word is therefore always written in the cycle after the word that holds the
+terminate character is sampled: the held word with up to eight bytes, or the
+last word with the bytes that precede the FCS. In a frame started in lane 4, a word whose
+end lies in the upper half of the sampled word is the last one, and the CRC
+covers up to three FCS bytes beyond it in the same cycle. When a word meets a
 full FIFO, it becomes the frame's end word with status OFLOW, is held in the
 MAC and is written as soon as there is room. The rest of the frame is
 dropped. An SFD that arrives while such an end word still waits is not

@@ -206,15 +206,30 @@ endmodule
 // XGMII framing
 // ============================================================================
 module lq_mac_xgmii_rx_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic fifo_wr_en,
-    input logic fifo_wr_full
+    input logic       clk,
+    input logic       rst_n,
+    input logic       fifo_wr_en,
+    input logic       fifo_wr_full,
+    input logic       aligned_valid,
+    input logic       aligned_last,
+    input logic [3:0] aligned_count,
+    input logic       held_ready
 );
 
   a_xrx_no_full_write :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_wr_en |-> !fifo_wr_full)
   else $error("mac xgmii rx: FIFO write while full");
+
+  // A word is held only when at most four bytes follow it, so the end word
+  // is one FIFO write
+  a_xrx_one_end_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aligned_valid && aligned_last && held_ready |-> aligned_count <= 4'd4)
+  else $error("mac xgmii rx: held word before a last word of more than four bytes");
+
+  a_xrx_held_before_last :
+  assert property (@(posedge clk) disable iff (!rst_n) aligned_valid && held_ready |-> aligned_last)
+  else $error("mac xgmii rx: held word followed by more than four bytes");
 
 endmodule
 

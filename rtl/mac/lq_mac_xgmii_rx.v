@@ -77,6 +77,19 @@ module lq_mac_xgmii_rx #(
     end
   end
 
+  // End characters of the word at the pins, in the lanes that decide
+  // whether the word in the flops is followed by five more bytes
+  localparam integer LOOK_LANES = 5;
+
+  reg [LOOK_LANES-1:0] pin_end;
+
+  integer look_lane;
+  always @(*) begin
+    for (look_lane = 0; look_lane < LOOK_LANES; look_lane = look_lane + 1) begin
+      pin_end[look_lane] = xgmii_rxc[look_lane] && (xgmii_rxd[look_lane*8+:8] != ERROR_CHAR);
+    end
+  end
+
   wire                 start_in_lane0 = rxc_q[0] && (rxd_q[7:0] == START_CHAR);
   wire                 start_in_lane4 = rxc_q[4] && (rxd_q[39:32] == START_CHAR);
   wire                 sfd_in_lane3 = !rxc_q[3] && (rxd_q[31:24] == SFD_BYTE);
@@ -141,12 +154,12 @@ module lq_mac_xgmii_rx #(
   // Word alignment
   // ==========================================================================
   // The aligned word is not registered, so the FCS check below sees a word
-  // in the cycle after it arrives at the pins.
+  // in the cycle after it arrives at the pins. In a frame started in lane 4,
+  // a word whose end lies in the upper half is the last aligned word, with
+  // up to three FCS bytes beyond it that only the CRC takes.
   reg              lane4_phase_q;
   reg  [     31:0] upper_half_q;
   reg              first_q;
-  reg              tail_q;
-  reg  [      3:0] tail_count_q;
   reg  [SEQ_W-1:0] frame_seq_q;
 
   reg              aligned_valid;
@@ -187,19 +200,15 @@ module lq_mac_xgmii_rx #(
       aligned_word  = {rxd_q[31:0], upper_half_q};
       aligned_first = first_q;
       aligned_error = error_now;
-      if (!end_found || (lane_count > 4'd4)) begin
-        aligned_count = 4'd8;
-      end else begin
-        aligned_count = lane_count + 4'd4;
-        aligned_last  = 1'b1;
-      end
-    end else if (tail_q) begin
-      aligned_valid = 1'b1;
-      aligned_word  = {32'd0, upper_half_q};
-      aligned_count = tail_count_q;
-      aligned_last  = 1'b1;
+      aligned_last  = end_found;
+      aligned_count = end_found ? lane_count + 4'd4 : 4'd8;
     end
   end
+
+  // At least five bytes follow a word that does not end the frame, so it
+  // holds no FCS byte and is written at once. In a lane 4 frame the upper
+  // half in the flops gives four of them.
+  wire look_ok = lane4_phase_q ? !pin_end[0] : !(|pin_end);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,11 +220,7 @@ module lq_mac_xgmii_rx #(
       lane4_phase_q <= 1'b0;
       upper_half_q  <= 32'd0;
       first_q       <= 1'b0;
-      tail_q        <= 1'b0;
-      tail_count_q  <= 4'd0;
     end else begin
-      tail_q <= 1'b0;
-
       // state
       case (state_q)
         STATE_IDLE: begin
@@ -266,8 +271,6 @@ module lq_mac_xgmii_rx #(
         upper_half_q <= rxd_q[63:32];
       end else if (in_data && lane4_phase_q) begin
         upper_half_q <= rxd_q[63:32];
-        tail_q       <= end_found && (lane_count > 4'd4);
-        tail_count_q <= lane_count - 4'd4;
       end
 
       // crossing held in reset
@@ -280,29 +283,48 @@ module lq_mac_xgmii_rx #(
   // ==========================================================================
   // FCS check and strip
   // ==========================================================================
-  // The last four bytes are the FCS. The word before the last is held, so
-  // the FCS can straddle two words. The end word is written in the cycle of
-  // the last aligned word, or after the held word when the FCS leaves more
-  // than four bytes in the last word.
+  // The last four bytes are the FCS. A word followed by fewer than five
+  // bytes is held, because the FCS can straddle it and the next one. The end
+  // word is written in the cycle of the last aligned word, as the held word
+  // or as the last word itself, never both.
+  localparam integer CRC_BYTES = 11;
+
   reg [31:0] crc_q;
   wire [31:0] crc_base = aligned_first ? CRC_INIT : crc_q;
-  wire [31:0] crc_byte[0:8];
+  wire [CRC_BYTES*8-1:0] crc_data = {rxd_q[55:32], aligned_word};
+  wire [31:0] crc_byte[0:CRC_BYTES];
 
   assign crc_byte[0] = crc_base;
 
   genvar byte_index;
   generate
-    for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin : g_crc
+    for (byte_index = 0; byte_index < CRC_BYTES; byte_index = byte_index + 1) begin : g_crc
       lq_mac_crc8 u_crc (
           .crc_in (crc_byte[byte_index]),
-          .data   (aligned_word[byte_index*8+:8]),
+          .data   (crc_data[byte_index*8+:8]),
           .crc_out(crc_byte[byte_index+1])
       );
     end
   endgenerate
 
-  // aligned_count never exceeds 8, so bit 3 alone selects the last stage
-  wire [31:0] crc_next = aligned_count[3] ? crc_byte[8] : crc_byte[{1'b0, aligned_count[2:0]}];
+  // Counts above 8 occur only at the end of a lane 4 frame
+  reg [31:0] crc_next;
+  always @(*) begin
+    case (aligned_count)
+      4'd0:    crc_next = crc_byte[0];
+      4'd1:    crc_next = crc_byte[1];
+      4'd2:    crc_next = crc_byte[2];
+      4'd3:    crc_next = crc_byte[3];
+      4'd4:    crc_next = crc_byte[4];
+      4'd5:    crc_next = crc_byte[5];
+      4'd6:    crc_next = crc_byte[6];
+      4'd7:    crc_next = crc_byte[7];
+      4'd8:    crc_next = crc_byte[8];
+      4'd9:    crc_next = crc_byte[9];
+      4'd10:   crc_next = crc_byte[10];
+      default: crc_next = crc_byte[11];
+    endcase
+  end
 
   reg [COUNT_W-1:0] count_q;
   reg error_q;
@@ -310,10 +332,6 @@ module lq_mac_xgmii_rx #(
   reg [63:0] held_q;
   reg held_valid_q;
   reg held_sof_q;
-  reg rest_q;
-  reg [63:0] rest_word_q;
-  reg [3:0] rest_count_q;
-  reg [LQ_RXST_W-1:0] rest_status_q;
   reg [SEQ_W-1:0] word_seq_q;
 
   wire [COUNT_W-1:0] count_base = aligned_first ? {COUNT_W{1'b0}} : count_q;
@@ -327,8 +345,10 @@ module lq_mac_xgmii_rx #(
   wire held_ready = held_valid_q && !aligned_first;
   wire [SEQ_W-1:0] write_seq = aligned_first ? aligned_seq : word_seq_q;
 
-  // middle words past MAXLEN are not stored
+  // middle words past MAXLEN are not stored, whether held or not
   wire keep_middle = ({1'b0, count_q} + 13'd8) <= {2'b00, maxlen};
+  wire keep_now = ({1'b0, count_next} + 13'd8) <= {2'b00, maxlen};
+  wire write_now = aligned_valid && !aligned_last && !held_ready && look_ok;
 
   reg [LQ_RXST_W-1:0] end_status;
   always @(*) begin
@@ -348,33 +368,18 @@ module lq_mac_xgmii_rx #(
   // Write selection
   reg              write_want;
   reg [FIFO_W-1:0] write_word;
-  reg              rest_next;
 
   always @(*) begin
     write_want                   = 1'b0;
-    rest_next                    = 1'b0;
     write_word                   = {FIFO_W{1'b0}};
     write_word[FIELD_SEQ+:SEQ_W] = write_seq;
-    if (rest_q) begin
-      write_want                            = !truncated_q;
-      write_word[63:0]                      = rest_word_q;
-      write_word[FIELD_EOF]                 = 1'b1;
-      write_word[FIELD_NBYTES+:LQ_NBYTES_W] = rest_count_q - 4'd4;
-      write_word[FIELD_STATUS+:LQ_RXST_W]   = rest_status_q;
-    end else if (aligned_valid && aligned_last) begin
+    if (aligned_valid && aligned_last) begin
       write_want                          = !truncated;
       write_word[FIELD_EOF]               = 1'b1;
       write_word[FIELD_STATUS+:LQ_RXST_W] = end_status;
-      if ((aligned_count > 4'd4) && held_ready) begin
-        write_word[63:0]                      = held_q;
-        write_word[FIELD_SOF]                 = held_sof_q;
-        write_word[FIELD_EOF]                 = 1'b0;
-        write_word[FIELD_STATUS+:LQ_RXST_W]   = LQ_RXST_OK;
-        write_word[FIELD_NBYTES+:LQ_NBYTES_W] = 4'd8;
-        rest_next                             = 1'b1;
-      end else if (aligned_count > 4'd4) begin
+      if (aligned_count > 4'd4) begin
         write_word[63:0]                      = aligned_word;
-        write_word[FIELD_SOF]                 = 1'b1;
+        write_word[FIELD_SOF]                 = aligned_first;
         write_word[FIELD_NBYTES+:LQ_NBYTES_W] = aligned_count - 4'd4;
       end else if (held_ready) begin
         write_word[63:0]                      = held_q;
@@ -389,6 +394,11 @@ module lq_mac_xgmii_rx #(
       write_want                            = !truncated && keep_middle;
       write_word[63:0]                      = held_q;
       write_word[FIELD_SOF]                 = held_sof_q;
+      write_word[FIELD_NBYTES+:LQ_NBYTES_W] = 4'd8;
+    end else if (write_now) begin
+      write_want                            = !truncated && keep_now;
+      write_word[63:0]                      = aligned_word;
+      write_word[FIELD_SOF]                 = aligned_first;
       write_word[FIELD_NBYTES+:LQ_NBYTES_W] = 4'd8;
     end
   end
@@ -408,21 +418,10 @@ module lq_mac_xgmii_rx #(
       held_q         <= 64'd0;
       held_valid_q   <= 1'b0;
       held_sof_q     <= 1'b0;
-      rest_q         <= 1'b0;
-      rest_word_q    <= 64'd0;
-      rest_count_q   <= 4'd0;
-      rest_status_q  <= LQ_RXST_OK;
       word_seq_q     <= {SEQ_W{1'b0}};
       pending_q      <= 1'b0;
       pending_word_q <= {FIFO_W{1'b0}};
     end else begin
-      rest_q <= rest_next;
-      if (rest_next) begin
-        rest_word_q   <= aligned_word;
-        rest_count_q  <= aligned_count;
-        rest_status_q <= end_status;
-      end
-
       if (aligned_valid) begin
         crc_q   <= crc_next;
         count_q <= count_next;
@@ -431,7 +430,7 @@ module lq_mac_xgmii_rx #(
           truncated_q <= pending_q;
           word_seq_q  <= aligned_seq;
         end
-        if (aligned_last) begin
+        if (aligned_last || write_now) begin
           held_valid_q <= 1'b0;
         end else begin
           held_q       <= aligned_word;
