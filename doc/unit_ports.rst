@@ -298,3 +298,84 @@ two cycles apart. No request arrives before ``init_done``. The colour, the
 updates and the registers are those of the flow meters,
 with t taken from ``time_mono`` in the request cycle (interface specification,
 section 7.4).
+
+17 Gate walker (lq_gate_walk inside lq_gate_port)
+=================================================
+
+Each gate port holds its registers (``lq_gate_regs``), its change and restart
+sequencer and the look-ahead walker (``lq_gate_walk``, with the list banks of
+``lq_gate_fetch``). The sequencer hands the walker a computed start and reads
+back where the walker stands. The walker's ports towards the sequencer are
+listed below. The list bank ports pass the register side's bank access to
+``lq_gate_fetch`` unchanged, and the segment ports feed ``lq_gate_win``.
+
+.. list-table:: Walker ports towards the sequencer
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``now``, ``now_horizon``
+     - in
+     - 64, 64
+     - Time of the previous cycle, and that time plus ``HORIZON``.
+   * - ``pend_len``, ``pend_base``, ``pend_cycle``, ``pend_ext``
+     - in
+     - 8, 64, 32, 32
+     - Pending list, installed as the operational one at the switchover.
+   * - ``change_ready``, ``change_start``
+     - in
+     - 1, 64
+     - A change is pending and its start ``S`` is computed.
+   * - ``restart_ready``, ``restart_time``
+     - in
+     - 1, 64
+     - A restart start ``R`` is computed and no change waits for its start.
+   * - ``freeze``
+     - in
+     - 1
+     - Stop emitting segments while a change is computed.
+   * - ``cut``, ``cut_offset``
+     - in
+     - 1, 64
+     - Cut the current cycle (or an extension) at ``cut_offset`` from its
+       start (pulse).
+   * - ``installed``
+     - out
+     - 1
+     - The new list becomes operational in this cycle (pulse). The
+       sequencer clears the pending change and waits for the time to reach
+       ``S``.
+   * - ``restart_taken``
+     - out
+     - 1
+     - The walker takes ``R`` in this cycle (pulse).
+   * - ``walker_on``, ``drained``, ``adjustable``
+     - out
+     - 1, 1, 1
+     - The walker runs a list, its segment stages are empty at a point
+       where it can be frozen, and it is inside a cycle or extension that a
+       cut can shorten.
+   * - ``cycle_start``
+     - out
+     - 64
+     - Start of the cycle the walker is in, the base of ``cut_offset``.
+   * - ``walk_ok``, ``walk_pos``
+     - out
+     - 1, 64
+     - End of the scanned range (``P0``), valid once a segment has been
+       emitted since the last step.
+   * - ``underrun``
+     - out
+     - 1
+     - The scanned end fell behind the time (pulse, once per episode).
+   * - ``running``, ``oper_len``, ``oper_base``, ``oper_cycle``, ``oper_sel``
+     - out
+     - 1, 8, 64, 32, 1
+     - Operational list and its bank, for reads and restarts.
+
+A time step clears the walker's segment stages and sends a running walker to
+wait for its restart. Every segment that the walker emits is at most
+``PIECE`` (512 ns) long, asserted by ``lq_gate_chk``.

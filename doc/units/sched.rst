@@ -22,7 +22,11 @@ The units are split into these modules.
    * - ``lq_gate``
      - eleven ports, register decode, interrupt causes
    * - ``lq_gate_port``
-     - registers, change and restart sequencer, look-ahead walker
+     - change and restart sequencer, static states
+   * - ``lq_gate_regs``
+     - registers of one port, list bank access
+   * - ``lq_gate_walk``
+     - look-ahead walker, segment pieces, cut and extension
    * - ``lq_gate_fetch``
      - list banks, the walker's reads ahead and its three-entry queue
    * - ``lq_gate_win``
@@ -93,7 +97,10 @@ A segment longer than ``PIECE`` (512 ns) is emitted as pieces of ``PIECE``
 and a last piece of the rest, one piece a cycle, and so is the final state
 that an extension holds (section 4). The entry stays at the head of the queue
 until its last piece. The pieces of one segment join into one window,
-because none of them starts a new one.
+because none of them starts a new one. The piece limit carries a 33rd bit,
+so a cycle that ends near 2^32 ns never wraps it. A cut (section 4) never
+ends a cycle before the pieces already emitted, and a rest of zero length
+after a cut is not emitted.
 
 For every class ``lq_gate_win`` keeps a current and a next window. A segment
 with the class's bit set extends the window that is growing, or opens a new
@@ -463,6 +470,11 @@ held by it.
   frames already chosen.
 * The remainder engine is shared, so eleven simultaneous restarts take up to
   about 4.6 us, within ``SETTLE``.
+* A new request while ``GATE_STATUS[0]`` is still set, after the walker has
+  already installed the pending list (it waits only for the time to reach
+  ``S``), installs the other bank, which then holds the previous operational
+  list, with the parameters of the pending one. This follows from the bank
+  swap and was found by reading the RTL. No test covers it.
 
 15 Verification
 ===============

@@ -27,8 +27,15 @@ module lq_gate_chk (
     input logic         chg_pending,
     input logic         s_valid,
     input logic         sw_wait,
-    input logic         evt_switch
+    input logic         evt_switch,
+    input logic [ 31:0] pos,
+    input logic         cut,
+    input logic         seg_valid,
+    input logic [ 63:0] seg_start,
+    input logic [ 63:0] seg_end
 );
+
+  localparam logic [63:0] PIECE = 64'd512;
 
   localparam logic [2:0] C_RUN = 3'd2;
 
@@ -68,6 +75,12 @@ module lq_gate_chk (
   assert property (@(posedge clk) disable iff (!rst_n) c_state == C_RUN |-> st_off <= st_len);
   a_room_register :
   assert property (@(posedge clk) disable iff (!rst_n) room == st_len - st_off);
+  // pieces of a long segment start at or after the entry and end in the cycle
+  a_piece_in_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) c_state == C_RUN |-> st_off <= pos && pos <= st_len);
+  a_piece_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> seg_end != seg_start && seg_end - seg_start <= PIECE);
   a_switch_needs_change :
   assert property (@(posedge clk) disable iff (!rst_n) evt_switch |-> $past(sw_wait));
   a_install_needs_change :
@@ -76,6 +89,8 @@ module lq_gate_chk (
   ) |-> $past(
       chg_pending && s_valid
   ));
+  a_cut_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> freeze);
   a_freeze_holds_walker :
   assert property (@(posedge clk) disable iff (!rst_n) freeze && c_state == C_RUN && !d_valid |=> !d_valid);
 
@@ -95,16 +110,21 @@ bind lq_gate_port lq_gate_chk u_chk (
     .next_open  (next_open),
     .next_close (next_close),
     .gate_state (gate_state),
-    .ctrl_en    (ctrl_en_q),
-    .fb_cnt     (u_fetch.fb_cnt_q),
-    .c_state    (c_state_q),
-    .st_off     (st_off_q),
-    .st_len     (st_len_q),
-    .room       (room_q),
+    .ctrl_en    (ctrl_en),
+    .fb_cnt     (u_walk.u_fetch.fb_cnt_q),
+    .c_state    (u_walk.c_state_q),
+    .st_off     (u_walk.st_off_q),
+    .st_len     (u_walk.st_len_q),
+    .room       (u_walk.room_q),
     .freeze     (freeze_q),
-    .d_valid    (d_valid_q),
+    .d_valid    (u_walk.d_valid_q),
     .chg_pending(chg_pending_q),
     .s_valid    (s_valid_q),
     .sw_wait    (sw_wait_q),
-    .evt_switch (evt_switch)
+    .evt_switch (evt_switch),
+    .pos        (u_walk.pos_q),
+    .cut        (u_walk.cut),
+    .seg_valid  (seg_valid),
+    .seg_start  (seg_start),
+    .seg_end    (seg_end)
 );

@@ -4,5 +4,7 @@
 rtl/gate/lq_gate_rem.v
 rtl/gate/lq_gate_win.v
 rtl/gate/lq_gate_fetch.v
+rtl/gate/lq_gate_regs.v
+rtl/gate/lq_gate_walk.v
 rtl/gate/lq_gate_port.v
 rtl/gate/lq_gate.v

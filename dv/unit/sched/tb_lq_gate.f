@@ -9,6 +9,8 @@ rtl/common/lq_ram_1p.v
 rtl/gate/lq_gate_rem.v
 rtl/gate/lq_gate_win.v
 rtl/gate/lq_gate_fetch.v
+rtl/gate/lq_gate_regs.v
+rtl/gate/lq_gate_walk.v
 rtl/gate/lq_gate_port.v
 rtl/gate/lq_gate.v
 dv/checkers/lq_gate_chk.sv
