@@ -205,7 +205,7 @@ are given in the table below, in core cycles.
    * - last byte at the pins to last word in the core
      - 11
      - 9.4 to 10.3
-     - 10.5 to 13.4
+     - 10.4 to 11.3 (10.5 to 13.4 before)
    * - last word to enqueue
      - 26 (with arbitration)
      - 11 (idle switch)
@@ -299,12 +299,62 @@ design before and after the change.
      - 1.0 to 39.0
      - 1.0
 
-The XGMII path is still up to 3.4 cycles over its budget. It takes two
-receive clocks (input flop and FIFO write), a third when the FCS leaves more
-than four bytes in the last word, three flops of the pointer crossing and the
-output register of the receive core. The 39 cycles of the host path before
-the change were the wait of a 1,518-byte or longer frame's last beat for the
-next write slot of the host port.
+The 39 cycles of the host path before the change were the wait of a
+1,518-byte or longer frame's last beat for the next write slot of the host
+port.
+
+The XGMII receiver then lost its third receive clock. It used to hold every
+word until the next one showed whether the FCS reached into it, so a last
+word with more than four bytes (frames started in lane 0 whose length with
+FCS is 5 to 7 modulo 8, such as 1,518 bytes) or the upper half of a frame
+started in lane 4 needed two FIFO writes after the terminate character. It
+now writes a word at once when the end characters of the next word, still at
+the pins, show at least five more bytes, and holds a word only when the
+next one is a last word of at most four bytes (``lq_mac`` unit document,
+section 2.2). The end word is then always written one receive clock after
+the word holding the terminate character is sampled. The table below gives
+the receive path, in core cycles, from the probe on the test and seed of
+``top_latency_short_sim`` (seed 231, 64 and 65 bytes) and of
+``top_latency_pairs_b_sim`` with ``+pair=2`` (seed 302, 10G to 1G only, 64,
+65, 1,518 and 1,522 bytes, twelve frames each, 28 of the 42 calendar
+phases). The short run was repeated on the build before the change, the
+other was not. No frame of the short run took a third receive clock before
+the change either (at most 11.4 cycles), so the change left its figures as
+they were.
+
+.. list-table:: XGMII receive path, last byte to last word in the buffer
+   :header-rows: 1
+
+   * - Run
+     - Budget
+     - Before
+     - After
+   * - ``top_latency_short_sim``, 24 XGMII frames
+     - 10
+     - 10.4 to 11.4
+     - 10.4 to 11.3
+   * - ``top_latency_pairs_b_sim``, ``+pair=2``, 48 frames
+     - 10
+     - 10.5 to 13.4 (this document's earlier figure over the short and
+       one-frame runs)
+     - 10.4 to 11.4, 1,518 and 1,522-byte frames included
+
+The ``+pair=2`` run measured at most 114.1 cycles from last byte to egress
+SFD for 10G to 1G, against 121.9 in the whole ``top_latency_pairs_b_sim``
+run before the change, which placed its frames on other calendar phases. The
+whole run was not repeated. In the worst frame of the ``+pair=2`` run (64
+bytes, port 8 to 5) the receive path took 11.0 cycles, the last word to
+enqueue 23, enqueue to read request 4, the wait for the 1G port's read slot
+41, chunk data to the first word in the transmit FIFO 1 and the first word to
+the SFD 34.1.
+
+The path is still up to 1.4 cycles over its budget. Its parts are fixed by
+the structure and are listed in the ``lq_mac`` unit document, section 5.
+Two changes outside the receiver would bring it within 10: a pointer
+crossing of two flops for the receive FIFO (one cycle less, at a lower MTBF
+of the synchronizer) and passing the end word from the FIFO to the receive
+stream without the receive core's output register (one cycle less, on a
+longer path from the crossing into the buffer).
 
 The latencies measured by ``top_latency_short_sim`` (``make test``) and by
 ``top_latency_pairs_sim`` and ``top_latency_pairs_b_sim`` (``make
@@ -358,7 +408,8 @@ first word and 120.2 before the path was first shortened. The short and
 one-frame runs do not cover every calendar phase of every pair. With twelve
 frames, four of 48 10G-to-1G frames of 64 and 65 bytes exceed the limit by
 up to 1.9 cycles. They wait up to 46 cycles for the 1G port's read slot, and
-the XGMII receive path takes up to 3.4 cycles more than its budget.
+in that run the XGMII receive path took up to 3.4 cycles more than its
+budget, against 1.4 since its end word no longer waits a receive clock.
 
 The fixed launch latency of the specification's section 12.3 follows from
 the structure. lq_egr raises the launch pulse in the cycle before the start

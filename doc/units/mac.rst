@@ -333,6 +333,34 @@ crossing, set by the phase between the clocks.
      - 9.00 to 12.00 ns
      - 10.5 ns
 
+The XGMII receive path from the last byte at the pins, as the top-level
+testbench times it, to the cycle in which the buffer takes the frame's last
+word is made up as the table below shows. The testbench times the last byte
+at the flush of the word before the word with the terminate character, so
+both words count.
+
+.. list-table:: XGMII receive path, last byte to last word taken
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - word with the terminate character at the pins, then sampled
+     - 2 rx clocks (4.3 core cycles)
+   * - end word written to the rx FIFO
+     - 1 rx clock (2.1 core cycles)
+   * - write pointer through three core flops, with the clock phase
+     - 2 to 3 core cycles
+   * - output register of ``lq_mac_rx_core``
+     - 1 core cycle
+   * - buffer takes the word at the next edge
+     - 1 core cycle
+   * - total, as measured by the probe of the design document, section 7
+     - 10.4 to 11.4 core cycles
+
+Before the receiver wrote words as soon as five more bytes follow them, a
+last word of more than four bytes, or the upper half of a frame started in
+lane 4, took one more rx clock (up to 13.4 core cycles).
+
 The means of the structure column are 18.5, 16.9, 84.0, 28.8 and 10.5 ns;
 the XGMII launch row has only 28 samples in all. The unheld GMII row counts
 frames whose first word reached an idle wire, 12 over seeds 41 and 42
