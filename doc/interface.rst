@@ -1085,8 +1085,10 @@ rises. A change time in the past, or less than 36,864 ns after the request,
 is therefore taken as the request time plus 36,864 ns, and the new list
 starts from its first cycle start at or after that point. The lead covers the
 range that the gates have already scanned ahead (section 10.4). A request
-still pending at a time step or set is taken as made in the cycle in which
-the step lands (section 10.3).
+still pending at a time step or set keeps its change time. It is computed
+again after the restart of section 10.3, within 5 us of the step, and a
+change time less than 8,192 ns after that computation is taken as that
+point.
 
 The rule above is exact for a request made while ``LQ_GATE_STATUS[0]`` is
 clear, at least 10 us after the lists restarted from the last time step or

@@ -154,8 +154,11 @@ the cycles from the write to the freeze, also the up to 68 cycles in which a
 replaced request's result is still computed while the walker runs on. ``P0``
 and ``now + SETTLE`` therefore stay in the maximum only for a request made
 just after a restart (section 5), when the walker starts at the restart
-point, which can lie more than ``HORIZON`` ahead. A time step sets ``F``
-again from the time of the step cycle.
+point, which can lie more than ``HORIZON`` ahead. A time step sets ``F`` to
+the time of the step cycle plus ``SETTLE``, so that a floor in the old time
+scale never delays a pending change. Such a change keeps its change time
+unless that lies less than ``SETTLE`` after the computation that follows the
+restart.
 
 ``S`` is found by the shared remainder engine, which takes 68 cycles per
 request and serves the eleven ports round robin, so a request waits at most
@@ -483,14 +486,19 @@ Both testbenches are in ``dv/unit/sched`` and check against models written in
 the testbench. The gate testbench runs a behavioral gate-list model
 (``lq_gate_model.svh``) of two ports through random lists (1 to 8 entries,
 10% of intervals 0, cycle times above, below and equal to the interval sum),
-eleven switchovers per port with the extension and cut cases, a change time
-in the past, a change that cuts the walker's current cycle replaced by one
-beyond that cycle, backward and forward steps and a step with a change pending. It
+eleven switchovers per port with the extension and cut cases, change times
+in the past and inside ``LEAD``, also while the list runs entries of 40 to
+250 us that the walker emits in pieces, a change that cuts the walker's
+current cycle replaced by one beyond that cycle, backward and forward steps
+and a step with a change pending. It
 checks every new or grown window against the model (open throughout, opens
 on an opening edge, no window skipped, closes on a closing edge or a
-switchover), ``gate_state`` against the model every cycle, the computed start
-times against the cycle-start rule, static states, read-back of both banks
-and the error cases. The selection testbench checks strict priority, line
+switchover), ``gate_state`` against the model every cycle, every computed
+start against the rule of section 4 (exactly, except for a replacing request,
+which may start later), static states, read-back of both banks and the error
+cases. The request time is taken from the register bus as the time of the
+cycle before the ``GATE_CMD`` write, and a pending request's from the step
+cycle. The selection testbench checks strict priority, line
 rate at 10G without holds, exact fill (a held frame whose window is exactly
 its occupancy long is sent, one ns shorter is refused) on a 1G, a 10G and the
 host port, a frame that misses the rest of its window and is launched exactly
@@ -513,11 +521,16 @@ test if any frame starts outside its window or ends after its close.
      - Simulator and seeds
      - Result
    * - ``gate_lists_vlt``
-     - Verilator, seeds 1 to 5 and 111
-     - pass, 7.6 to 9.0 million checks each, 10 to 13 extensions and cuts
+     - Verilator, seed 111
+     - pass, 12.7 million checks, 13 extensions and 18 cuts, 32 starts
+       checked exactly, 6 of them at the request plus ``LEAD``
    * - ``gate_lists_sim``
      - the simulator, seed 112
-     - pass, 11.1 million checks, one replaced change
+     - pass, 15.0 million checks, 14 extensions and 17 cuts, one replaced
+       change, 32 starts checked exactly
+   * - ``gate_replace_busy_sim``
+     - the simulator, seed 113
+     - pass, 1.3 million checks
    * - ``tsel_select_vlt``
      - Verilator, seed 113
      - pass
@@ -525,15 +538,35 @@ test if any frame starts outside its window or ends after its close.
      - the simulator, seed 114
      - pass, 6,734 checks, 4 refused dequeues, 874 holds
 
-The gate test takes about 35 s in Verilator and simulates 2.2 ms. Seeds 2 to
-5 of the gate test ran before ``lq_gate_fetch`` was split out of
-``lq_gate_port``. Seeds 111 (Verilator) and 112 (the simulator) ran again on
-the final RTL. The replaced-change case fails with 292,623 errors on the
-earlier cut rule, and the hold-boundary case of the selection test fails
+The gate test simulates 2.9 ms. The gate results above are those of the
+RTL after the split into ``lq_gate_regs``, ``lq_gate_walk`` and the
+sequencer. On the RTL before the change time rule of section 4 (walker
+without pieces, change time taken no earlier than the scanned end), the same
+testbench fails seed 111 with eight change starts off the rule, among them
+both starts inside ``LEAD`` and the past change on the list of long entries,
+and 546,485 errors in all. The replaced-change case fails with 292,623
+errors on the earlier cut rule, and the hold-boundary case of the selection
+test fails
 when a frame is held only if its window opens after the latest presentation
 time and is otherwise sent at once, as the first build did (frames start
 before their window opens). The selection results are those of the
 final RTL.
+
+``formal/lq_gate_walk.sby`` proves ``lq_gate_walk`` with ``PIECE`` = 16 ns
+and, in place of ``lq_gate_fetch``, an entry queue whose head holds until it
+is popped and then takes any value. Every segment that reaches the window
+builder is 1 to ``PIECE`` ns long, proven unbounded by k-induction at depth
+3 with the piece registers, the cycle bounds and the split entry at the head
+as further proven assertions. The only assumption is that a cut comes while
+the walker is frozen, which ``lq_gate_chk`` asserts in simulation (the
+bound checker carries the piece length as well). Two cover properties reach
+a piece of a split entry and an extension piece. The proof found three
+faults that the unit test had not hit, now fixed: an empty piece after a
+replacing request gave a cut cycle its length back, a wrapped piece limit in
+a cycle ending within ``PIECE`` of 2^32 ns, and an empty extension piece
+after a cut at the pieces already emitted. On a copy with the first fault put
+back, the induction fails. The bound on the scanned range (section 3) is not
+proven.
 
 Mutants of the fit compare, priority, hold, look-ahead, re-anchor,
 extension, window growth, shaper burst and shaper drain were each caught by

@@ -440,11 +440,12 @@ module lq_gate_port #(
       // ----------------------------------------------------------------------
       // Time step
       // ----------------------------------------------------------------------
-      // A pending request counts from the cycle in which the step lands,
-      // whose time reaches now_l_q one cycle later
+      // A pending request keeps its change time across a step. Its floor in
+      // the old time scale is replaced by the step time plus SETTLE, which
+      // reaches now_m_q one cycle after the step.
       refloor_q <= time_step;
       if (refloor_q) begin
-        pend_floor_q <= now_l_q;
+        pend_floor_q <= now_m_q;
       end
 
       if (time_step) begin

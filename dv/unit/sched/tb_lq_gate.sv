@@ -148,6 +148,7 @@ module tb_lq_gate;
   bit                  verbose;
   longint              req_now         [NP];
   longint              req_time        [NP];
+  bit                  req_stepped     [NP];
   longint              sched_last;
   int unsigned         exact_starts;
   int unsigned         lead_starts;
@@ -188,18 +189,22 @@ module tb_lq_gate;
       ));
       restarts[p]++;
     end else begin
-      // the written change time, but no earlier than the request plus LEAD
-      automatic longint floor_time = req_time[p] + LEAD;
+      // The written change time, but no earlier than the request plus LEAD.
+      // After a step the floor is the step plus SETTLE, and the port takes
+      // now plus SETTLE again when it computes the start, up to about 5 us
+      // later, so a floor that binds there is only bounded.
+      automatic longint floor_time = req_stepped[p] ? req_time[p] + SETTLE : req_time[p] + LEAD;
       automatic longint used = (pend_change[p] < floor_time) ? floor_time : pend_change[p];
       automatic longint expected = lq_gate_model::first_start(l.base, l.cycle, used);
-      if (replacing[p]) begin
+      automatic bit loose = replacing[p] || (req_stepped[p] && pend_change[p] < floor_time + 5000);
+      if (loose) begin
         // a replacing request may also be held back by the scanned range
         hi = floor_time + HORIZON + l.cycle;
         void'(lq_tb_log::check(
             s >= expected && (s == expected || s <= hi),
             "change",
             $sformatf(
-                "port %0d replacing change start %0d outside [%0d, %0d]", p, s, expected, hi)
+                "port %0d replacing or stepped change start %0d outside [%0d, %0d]", p, s, expected, hi)
         ));
       end else begin
         void'(lq_tb_log::check(
@@ -377,9 +382,14 @@ module tb_lq_gate;
     if (rst_n) begin
       for (int p = 0; p < NP; p++) begin
         if (rb_req && rb_wr && rb_wdata[0] &&
-            rb_addr == 12'(p * LQ_GATE_PORT_STRIDE + LQ_GATE_CMD))
-          req_time[p] = sched_last;
-        if (time_step) req_time[p] = longint'(time_sched);
+            rb_addr == 12'(p * LQ_GATE_PORT_STRIDE + LQ_GATE_CMD)) begin
+          req_time[p]    = sched_last;
+          req_stepped[p] = 0;
+        end
+        if (time_step) begin
+          req_time[p]    = longint'(time_sched);
+          req_stepped[p] = 1;
+        end
       end
       sched_last = longint'(time_sched);
     end
