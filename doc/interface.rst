@@ -1087,8 +1087,8 @@ starts from its first cycle start at or after that point. The lead covers the
 range that the gates have already scanned ahead (section 10.4). A request
 still pending at a time step or set keeps its change time. It is computed
 again after the restart of section 10.3, within 5 us of the step, and a
-change time less than 8,192 ns after that computation is taken as that
-point.
+change time less than 8,192 ns after that computation is taken as the time
+of the computation plus 8,192 ns.
 
 The rule above is exact for a request made while ``LQ_GATE_STATUS[0]`` is
 clear, at least 10 us after the lists restarted from the last time step or
