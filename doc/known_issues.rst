@@ -34,7 +34,12 @@ complete.
        hold of 7 cycles and a clock ratio of 1. The unbounded FIFO proof is
        undecided with pdr and with k-induction at depth 24, and the FIFO's
        receive drain (``KEEP`` set) has no proof, because the harness builds
-       it with ``KEEP`` clear. No proof covers the gate walker.
+       it with ``KEEP`` clear. The gate walker (``lq_gate_walk``, with any
+       entry sequence in place of its list banks) is proven unbounded, by
+       k-induction at depth 3, to hand the window builder only segments of 1
+       to ``PIECE`` ns, with a piece of 16 ns. No proof covers the bound on
+       the scanned range on which the change time rule of the specification
+       rests, only the gate unit test checks that rule.
        ``lq_buf_free`` has no size parameter, so its proof supplies its own
        size include. The proofs treat each synchronizer as an exact delay.
    * - Line and branch coverage
@@ -77,8 +82,12 @@ in ``dv/known_fail.list``.
        every other pair kind. ``top_latency_sim`` (104.6, 1G to 1G over all
        42 calendar phases), ``top_latency_short_sim`` (at most 115.3) and
        ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
-       up to 46 cycles for the 1G port's read slot, and the XGMII receive
-       path takes 10.5 to 13.4 cycles against 10 in the budget.
+       up to 46 cycles for the 1G port's read slot. The XGMII receive path
+       took 10.5 to 13.4 cycles against 10 in the budget and takes 10.4 to
+       11.4 since its end word no longer waits a receive clock. With that
+       build the 10G-to-1G part of the test (``+pair=2``, 48 frames on 28
+       calendar phases) measured at most 114.1. The whole test has not been
+       run again, so the target stays missed until it is.
    * - Chunks after the long load corner
      - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
        line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us) ends with
@@ -196,12 +205,16 @@ verifiers or by reasoning.
        every window and closed gap of the port's list lasts at least 80 ns.
        The 80 ns figure is reasoned, not measured.
    * - Gate change
-     - A change time earlier than the end of the scanned range (up to
-       32,768 ns plus two or three entries ahead), or earlier than now plus
-       8,192 ns, is taken as that point, while the specification takes a past
-       change time as now. A request that replaces a pending one after the
-       walker has finished the cycle it cut for the old one, or has emitted
-       its extension, leaves that cycle cut or extended.
+     - A change time in the past or less than 36,864 ns after the request is
+       taken as the request plus 36,864 ns, as the specification states,
+       not as now. A request made just after a time step can start later, up
+       to the end of the range scanned from the restart point. A request that
+       replaces a pending one after the walker has finished the cycle it cut
+       for the old one, or has emitted its extension, leaves that cycle cut or
+       extended. A request made while ``LQ_GATE_STATUS[0]`` is still set after
+       the walker has installed the pending list installs the other bank,
+       which holds the previous operational list (found by reading the RTL,
+       not tested).
    * - Presentation time
      - A head received less than 8 ns per byte plus 384 ns ago is planned with
        the longest chunk-write wait, and a window that opens between the
@@ -213,9 +226,9 @@ verifiers or by reasoning.
    * - Latency under load
      - Every latency figure is taken with the switch otherwise idle. No test
        measures latency with aligned arrivals on other ports. The XGMII
-       receive path takes 10.5 to 13.4 core cycles from last byte to last
-       word against 10 in the budget, and the stage figures of the design
-       document's probe table predate the 10-cycle commit.
+       receive path takes 10.4 to 11.4 core cycles from last byte to last
+       word against 10 in the budget, and the other stage figures of the
+       design document's probe table predate the 10-cycle commit.
    * - Host receive pacing
      - ``s_axis_tready`` falls for about three cycles after every 32-byte
        chunk, so that no beat waits in the register slice for the host
