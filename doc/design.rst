@@ -317,8 +317,8 @@ the receive path, in core cycles, from the probe on the test and seed of
 ``top_latency_short_sim`` (seed 231, 64 and 65 bytes) and of
 ``top_latency_pairs_b_sim`` with ``+pair=2`` (seed 302, 10G to 1G only, 64,
 65, 1,518 and 1,522 bytes, twelve frames each, 28 of the 42 calendar
-phases). The short run was repeated on the build before the change, the
-other was not. No frame of the short run took a third receive clock before
+phases), each repeated on the build before the change. No frame of the
+short run took a third receive clock before
 the change either (at most 11.4 cycles), so the change left its figures as
 they were.
 
@@ -335,18 +335,22 @@ they were.
      - 10.4 to 11.3
    * - ``top_latency_pairs_b_sim``, ``+pair=2``, 48 frames
      - 10
-     - 10.5 to 13.4 (this document's earlier figure over the short and
-       one-frame runs)
-     - 10.4 to 11.4, 1,518 and 1,522-byte frames included
+     - 10.5 to 13.4
+     - 10.4 to 11.4
 
-The ``+pair=2`` run measured at most 114.1 cycles from last byte to egress
-SFD for 10G to 1G, against 121.9 in the whole ``top_latency_pairs_b_sim``
-run before the change, which placed its frames on other calendar phases. The
-whole run was not repeated. In the worst frame of the ``+pair=2`` run (64
-bytes, port 8 to 5) the receive path took 11.0 cycles, the last word to
-enqueue 23, enqueue to read request 4, the wait for the 1G port's read slot
-41, chunk data to the first word in the transmit FIFO 1 and the first word to
-the SFD 34.1.
+In the ``+pair=2`` run the worst latency from last byte to egress SFD for
+10G to 1G fell from 121.2 cycles (two of 48 frames over the limit of 120) to
+114.1 (none over). The first words of a frame now reach the header pipeline
+a receive clock earlier as well, so the last word to enqueue of the 64 and
+65-byte frames fell from 27 cycles to 22 to 26. Over the 48 frames the
+latency fell by 1.7 cycles on average (3.7 and 3.5 for 64 and 65 bytes, 0.2
+for 1,518 and 1,522 bytes), while single frames moved by up to 43 cycles
+either way as they met another read slot of the 1G port. The whole
+``top_latency_pairs_b_sim`` run (121.9 before the change) was not repeated.
+In the worst frame of the new run (64 bytes, port 8 to 5) the receive path
+took 11.0 cycles, the last word to enqueue 23, enqueue to read request 4,
+the wait for the 1G port's read slot 41, chunk data to the first word in the
+transmit FIFO 1 and the first word to the SFD 34.1.
 
 The path is still up to 1.4 cycles over its budget. Its parts are fixed by
 the structure and are listed in the ``lq_mac`` unit document, section 5.

@@ -84,10 +84,11 @@ in ``dv/known_fail.list``.
        ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
        up to 46 cycles for the 1G port's read slot. The XGMII receive path
        took 10.5 to 13.4 cycles against 10 in the budget and takes 10.4 to
-       11.4 since its end word no longer waits a receive clock. With that
-       build the 10G-to-1G part of the test (``+pair=2``, 48 frames on 28
-       calendar phases) measured at most 114.1. The whole test has not been
-       run again, so the target stays missed until it is.
+       11.4 since its end word no longer waits a receive clock. The
+       10G-to-1G part of the test alone (``+pair=2``, seed 302, 48 frames)
+       measured at most 121.2 before that change (two frames over) and 114.1
+       after it (none over). The whole test has not been run again, so the
+       target stays missed until it is.
    * - Chunks after the long load corner
      - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
        line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us) ends with
