@@ -346,7 +346,9 @@ a receive clock earlier as well, so the last word to enqueue of the 64 and
 latency fell by 1.7 cycles on average (3.7 and 3.5 for 64 and 65 bytes, 0.2
 for 1,518 and 1,522 bytes), while single frames moved by up to 43 cycles
 either way as they met another read slot of the 1G port. The whole
-``top_latency_pairs_b_sim`` run (121.9 before the change) was not repeated.
+``top_latency_pairs_b_sim`` run after the change measured 122.0 for 10G to 1G
+(one of 48 frames over, 65 bytes, port 9 to 0, calendar phase 32) against
+121.9 (four over) before it, and at most 118.6 for the other pair kinds.
 In the worst frame of the new run (64 bytes, port 8 to 5) the receive path
 took 11.0 cycles, the last word to enqueue 23, enqueue to read request 4,
 the wait for the 1G port's read slot 41, chunk data to the first word in the

@@ -87,8 +87,9 @@ in ``dv/known_fail.list``.
        11.4 since its end word no longer waits a receive clock. The
        10G-to-1G part of the test alone (``+pair=2``, seed 302, 48 frames)
        measured at most 121.2 before that change (two frames over) and 114.1
-       after it (none over). The whole test has not been run again, so the
-       target stays missed until it is.
+       after it (none over). The whole test after that change measures 122.0
+       for 10G to 1G (one of 48 frames over, 65 bytes, port 9 to 0, phase
+       32), so the target stays missed.
    * - Chunks after the long load corner
      - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
        line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us) ends with
