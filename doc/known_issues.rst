@@ -34,8 +34,13 @@ complete.
        hold of 7 cycles and a clock ratio of 1. The unbounded FIFO proof is
        undecided with pdr and with k-induction at depth 24, and the FIFO's
        receive drain (``KEEP`` set) has no proof, because the harness builds
-       it with ``KEEP`` clear. No proof covers the gate walker. The proofs
-       treat each synchronizer as an exact delay.
+       it with ``KEEP`` clear. The gate walker (``lq_gate_walk``, with any
+       entry sequence in place of its list banks) is proven unbounded, by
+       k-induction at depth 3, to hand the window builder only segments of 1
+       to ``PIECE`` ns, with a piece of 16 ns. No proof covers the bound on
+       the scanned range on which the change time rule of the specification
+       rests, only the gate unit test checks that rule.
+       The proofs treat each synchronizer as an exact delay.
    * - Line and branch coverage
      - ``make coverage`` is a step of ``.ci/run`` and merges the Verilator
        runs of ``make test``. Its one measured run so far (the Verilator rows
@@ -72,8 +77,14 @@ in ``dv/known_fail.list``.
        every other pair kind. ``top_latency_sim`` (104.6, 1G to 1G over all
        42 calendar phases), ``top_latency_short_sim`` (at most 115.3) and
        ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
-       up to 46 cycles for the 1G port's read slot, and the XGMII receive
-       path takes 10.5 to 13.4 cycles against 10 in the budget.
+       up to 46 cycles for the 1G port's read slot. The XGMII receive path
+       took 10.5 to 13.4 cycles against 10 in the budget and takes 10.4 to
+       11.4 since its end word no longer waits a receive clock. The
+       10G-to-1G part of the test alone (``+pair=2``, seed 302, 48 frames)
+       measured at most 121.2 before that change (two frames over) and 114.1
+       after it (none over). The whole test after that change measures 122.0
+       for 10G to 1G (one of 48 frames over, 65 bytes, port 9 to 0, phase
+       32), so the target stays missed.
    * - Chunks after the long load corner
      - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
        line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us, ``make
@@ -255,15 +266,16 @@ verifiers or by reasoning.
        every window and closed gap of the port's list lasts at least 80 ns.
        The 80 ns figure is reasoned, not measured.
    * - Gate change
-     - A change time earlier than the end of the scanned range (up to
-       32,768 ns plus two or three entries ahead), or earlier than now plus
-       8,192 ns, is taken as that point, while the specification takes a past
-       change time as now. ``top_sched_gate_past_sim`` requests changes with
-       their time 50 us and 1 ns in the past on a 1G and a 10G port and
-       checks that the new list runs from its first cycle start after the
-       request. Its run fails on the 1G port (section 3). A request that replaces a pending one after the
-       walker has finished the cycle it cut for the old one, or has emitted
-       its extension, leaves that cycle cut or extended.
+     - A change time in the past or less than 36,864 ns after the request is
+       taken as the request plus 36,864 ns, as the specification states,
+       not as now. A request made just after a time step can start later, up
+       to the end of the range scanned from the restart point. A request that
+       replaces a pending one after the walker has finished the cycle it cut
+       for the old one, or has emitted its extension, leaves that cycle cut or
+       extended. A request made while ``LQ_GATE_STATUS[0]`` is still set after
+       the walker has installed the pending list installs the other bank,
+       which holds the previous operational list (found by reading the RTL,
+       not tested).
    * - Presentation time
      - A head received less than 8 ns per byte plus 384 ns ago is planned with
        the longest chunk-write wait, and a window that opens between the
@@ -292,10 +304,10 @@ verifiers or by reasoning.
        source is aimed at the same cycle from the time earlier host frames of
        the same length took, so the first host frame of each length can end
        far from it (up to 1,570 core cycles in the short run), and that round
-       has no aligned host arrival. The XGMII
-       receive path takes 10.5 to 13.4 core cycles from last byte to last
-       word against 10 in the budget, and the stage figures of the design
-       document's probe table predate the 10-cycle commit.
+       has no aligned host arrival. The XGMII receive path takes 10.4 to 11.4
+       core cycles from last byte to last word against 10 in the budget, and
+       the other stage figures of the design document's probe table predate
+       the 10-cycle commit.
    * - Host receive pacing
      - ``s_axis_tready`` falls for about three cycles after every 32-byte
        chunk, so that no beat waits in the register slice for the host

@@ -98,9 +98,17 @@ The rx FIFO is 16 words of 79 bits: data, sof, eof, byte count, status, the
 2-bit SFD sequence number and a 4-bit lost count. A frame's words are written
 as they fill, the last word once the end status is known. On XGMII the
 aligned word, its CRC and the end status are worked out in the cycle after
-the word is sampled at the pins, and the end word is written in that cycle.
-A second end word follows one cycle later when the FCS leaves more than four
-bytes in the last word. When a word meets a
+the word is sampled at the pins. A word is written in that cycle when at
+least five more bytes follow it, so it holds no FCS byte. The receiver finds
+this from the end characters of the next word while that word is still at
+the pins (lanes 0 to 4), or in a frame started in lane 4 from the upper half
+already sampled and lane 0 at the pins. Any other word is held for one cycle,
+and the next word is then the frame's last, of at most four bytes. The end
+word is therefore always written in the cycle after the word that holds the
+terminate character is sampled: the held word with up to eight bytes, or the
+last word with the bytes that precede the FCS. In a frame started in lane 4, a word whose
+end lies in the upper half of the sampled word is the last one, and the CRC
+covers up to three FCS bytes beyond it in the same cycle. When a word meets a
 full FIFO, it becomes the frame's end word with status OFLOW, is held in the
 MAC and is written as soon as there is room. The rest of the frame is
 dropped. An SFD that arrives while such an end word still waits is not
@@ -329,6 +337,34 @@ crossing, set by the phase between the clocks.
      - 3 to 4 core cycles
      - 9.00 to 12.00 ns
      - 10.5 ns
+
+The XGMII receive path from the last byte at the pins, as the top-level
+testbench times it, to the cycle in which the buffer takes the frame's last
+word is made up as the table below shows. The testbench times the last byte
+at the flush of the word before the word with the terminate character, so
+both words count.
+
+.. list-table:: XGMII receive path, last byte to last word taken
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - word with the terminate character at the pins, then sampled
+     - 2 rx clocks (4.3 core cycles)
+   * - end word written to the rx FIFO
+     - 1 rx clock (2.1 core cycles)
+   * - write pointer through three core flops, with the clock phase
+     - 2 to 3 core cycles
+   * - output register of ``lq_mac_rx_core``
+     - 1 core cycle
+   * - buffer takes the word at the next edge
+     - 1 core cycle
+   * - total, as measured by the probe of the design document, section 7
+     - 10.4 to 11.4 core cycles
+
+Before the receiver wrote words as soon as five more bytes follow them, a
+last word of more than four bytes, or the upper half of a frame started in
+lane 4, took one more rx clock (up to 13.4 core cycles).
 
 The means of the structure column are 18.5, 16.9, 84.0, 28.8 and 10.5 ns;
 the XGMII launch row has only 28 samples in all. The unheld GMII row counts

@@ -86,7 +86,7 @@ development machine and are not part of continuous integration.
 | Credit shaper rate against the average rate | 199.3 and 999.5 Mbit/s after the burst allowance against 200 and 1,000, 500.0 and 500.2 Mbit/s steady against 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_vlt`) |
 | Whole design at 333 MHz, ASAP7 slow corner | core clock -300.7 ps (default build) and -213.8 ps (reduced build) by netlist timing before buffering: missed; port clocks at least 2,064 ps of slack | `make synth` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
-| Proofs | pulse crossing, descriptor free list (8) and chunk free list (8 chunks) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
+| Proofs | pulse crossing, descriptor free list (8), chunk free list (8 chunks) and the gate walker's segment pieces (16 ns pieces, any entry sequence) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
 | Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.6 % of branches over the Verilator runs of `make test` (`rtl/tsel` 89.1 % of branches); cover points not yet counted over a whole `make test` | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
 
