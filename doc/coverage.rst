@@ -92,6 +92,9 @@ the following table.
      - 45 to 110
      - constant functions that choose the macro tiles, evaluated at
        elaboration, so no run can reach them
+   * - ``rtl/common/lq_ram_1r1w.v``
+     - 44 to 96
+     - the same for the register file tiles
 
 4 Cover points
 ==============

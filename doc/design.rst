@@ -59,8 +59,9 @@ specified in ``doc/unit_ports.rst`` and the records in
      - 1
      - AXI4-Lite slave, register bus, interrupts, host stream port
 
-Common wrappers sit beside the units: ``lq_ram_1p``, ``lq_sync_bit``,
-``lq_sync_toggle``, ``lq_async_fifo``, ``lq_cdc_guard`` and ``lq_rst_sync``.
+Common wrappers sit beside the units: ``lq_ram_1p``, ``lq_ram_1r1w``,
+``lq_sync_bit``, ``lq_sync_toggle``, ``lq_async_fifo``, ``lq_cdc_guard`` and
+``lq_rst_sync``.
 No other module holds a memory array, a synchronizer or a reset
 synchronizer.
 

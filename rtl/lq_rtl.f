@@ -14,6 +14,8 @@ rtl/common/lq_sync_toggle.v
 rtl/common/lq_async_fifo.v
 rtl/common/lq_ram_macro_tile.v
 rtl/common/lq_ram_1p.v
+rtl/common/lq_ram_regfile_tile.v
+rtl/common/lq_ram_1r1w.v
 
 // ----------------------------------------------------------------------------
 // lq_mac

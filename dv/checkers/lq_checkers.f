@@ -3,6 +3,7 @@
 // ============================================================================
 dv/checkers/lq_common_async_fifo_chk.sv
 dv/checkers/lq_common_ram_1p_chk.sv
+dv/checkers/lq_common_ram_1r1w_chk.sv
 dv/checkers/lq_common_sync_toggle_chk.sv
 dv/checkers/lq_mac_chk.sv
 dv/checkers/lq_parse_chk.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// macro_models.f : simulation models of the fakeram7 macros
+// macro_models.f : simulation models of the platform macros
 // ============================================================================
 rtl/common/macro_models/fakeram7_256x256.v
 rtl/common/macro_models/fakeram7_2048x39.v
@@ -10,3 +10,6 @@ rtl/common/macro_models/fakeram7_64x256.v
 rtl/common/macro_models/fakeram7_64x21.v
 rtl/common/macro_models/fakeram7_64x25.v
 rtl/common/macro_models/fakeram7_64x28.v
+rtl/common/macro_models/fakeregfile_128x64.v
+rtl/common/macro_models/fakeregfile_64x64.v
+rtl/common/macro_models/fakeregfile_32x46.v
