@@ -535,10 +535,13 @@ says otherwise.
      - Selection does not see the write engines' marks. The arrival time
        in the descriptor bounds the write, and the longer plan can only
        refuse or delay a frame.
-   * - The flow meters keep their arrival times, flags and counters in flops
-     - Every metered commit reads and writes its meter in one cycle, which a
-       single-port RAM cannot serve. Same-meter commits two cycles apart
-       make a bypass unnecessary. The state takes about 50,000 flops.
+   * - The flow meters answer a commit in four cycles, and commit takes one
+       cycle more
+     - The meter state sits in a one-read one-write RAM, read in the
+       request cycle, so the coupling credit's product follows the state
+       read by a stage. Same-meter commits two cycles apart take the state
+       of the frames ahead from the write stages, and the plan's
+       read-then-write spacing is kept.
    * - The discard walker, done-count bypass and commit-drop queue differ in
        detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
      - ``doc/units/buf.rst`` section 13 gives each difference and why it

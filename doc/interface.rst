@@ -793,10 +793,11 @@ the write and none committed after busy clears.
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 TATs are held in the 32-bit monotonic count with 16 fractional bits, so they
-wrap every 4.29 s. A background sweep visits every meter once every 256 core
-cycles and marks as expired each TAT that lies more than 2^30 ns behind the
-count. An expired TAT reads as a full bucket. This is the book's handling of
-timestamp overflow (section 5.4.2) with its periodic purge (section 3.2.4).
+wrap every 4.29 s. A background sweep visits every meter at least once every
+512 core cycles and marks as expired each TAT that lies more than 2^30 ns
+behind the count. An expired TAT reads as a full bucket. This is the book's
+handling of timestamp overflow (section 5.4.2) with its periodic purge
+(section 3.2.4).
 A meter therefore behaves exactly as if its times did not wrap, however long
 it stays idle, and a reference model may compute in unbounded time.
 
@@ -807,10 +808,11 @@ last byte at the pins and 300 ns later. The unit testbench of the meter has
 the exact t.
 
 A meter command or counter read pauses commit, waits until no frame is in
-the meter, and is then carried out in one cycle. A frame committed before the
-``LQ_MTR_CMD`` write is metered with the old configuration and state, a frame
-committed after ``LQ_MTR_STATUS[0]`` has cleared with the new ones, and a
-frame committed in between with either, wholly. A meter write ends within
+the meter, and is then carried out in one cycle, a counter read in two. A
+frame committed before the ``LQ_MTR_CMD`` write is metered with the old
+configuration and state, a frame committed after ``LQ_MTR_STATUS[0]`` has
+cleared with the new ones, and a frame committed in between with either,
+wholly. A meter write ends within
 256 core cycles, a meter read and a counter read within 16. Every write of a
 meter register while busy is ignored, a command and a counter address
 included.

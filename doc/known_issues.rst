@@ -234,11 +234,17 @@ verifiers or by reasoning.
      - No count is lost while at most 32 + n/2 filtered commits arrive in any
        n cycles, which is asserted. Every commit pattern of the switch meets
        it, but a sustained one filtered commit per cycle would not.
-   * - Flow meter state
-     - The arrival times, flags and counters of the 256 meters are about
-       50,000 flops in flop arrays outside the RAM wrapper, because each
-       metered commit reads and writes them in one cycle and the wrapper has
-       no one-read-one-write variant.
+   * - Commit latency
+     - The meter state in RAM added one cycle to every commit
+       (``LQ_PSFP_CM_LAT`` is 4). The latency figures of section 3 and of
+       the design document were measured before that change, so each is
+       one cycle short of the present design unless a run since says
+       otherwise.
+   * - Flow meter timing
+     - The meter stages have not been synthesized since the state moved
+       into RAM. The rebuild of the committed full time in M1 waits for the
+       colour of the frame two cycles ahead, the same loop that review case
+       DR-10 describes.
    * - Reference model, meters and stream gates
      - Where frames of one meter from two ports end within 300 ns of each
        other, the model leaves most single colours free, so the back-to-back

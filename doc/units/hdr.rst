@@ -27,7 +27,7 @@ arbitration (parse phase 0) to ``hdr_valid``       exactly 6, ``hdr_valid`` in p
 ``in_valid`` to ``out_valid`` in lq_fwd            6 to 9, 7 behind lq_parse
 ``in_valid`` to ``out_valid`` in lq_psfp           exactly 3, in both builds
 arbitration to the lq_psfp record                  16 in the top level
-``cm_valid`` to ``cm_rsp_valid``                   exactly ``LQ_PSFP_CM_LAT`` (3)
+``cm_valid`` to ``cm_rsp_valid``                   exactly ``LQ_PSFP_CM_LAT`` (4)
 =================================================  ======================================
 
 MAC addresses are held with the first byte on the wire in bits [47:40], so the
@@ -477,53 +477,77 @@ to the meter unit, which reports whether it owns them.
 4.5 Flow meters (lq_psfp_meter)
 -------------------------------
 
-The meter unit answers every commit request in exactly three cycles through
-three stages: request (R), read (M1) and decision (M2). A request that is
-metered (filter meter enable set, no drop reason yet) reads the meter's
-configuration row in R. M1 forms the length products L x Ic and L x Ie from
-the row, reads the two TATs, the marked flag and the three counters, and
-forms both deficits, both headrooms (tolerance less length product) and the
-coupling credit. M2 colours the frame, writes the TATs, the flag and one
-counter, and registers the answer.
+The meter unit answers every commit request in exactly four cycles through
+its stages request (R), state read (M1), products (M2) and colour (M3), and
+writes the meter's state in M4. A metered request (filter meter enable set,
+no drop reason yet) reads its meter's state row in R and its configuration
+row in M1. M1 takes the state and forms the committed bucket's full time. M2
+forms the length products L x Ic and L x Ie, both deficits, both headrooms
+(tolerance less length product) and the coupling credit (full time x ratio,
+30 x 32 bits). M3 colours the frame, builds the new state row and registers
+the answer, and M4 writes the row back.
 
-The TATs, expiry flags, marked flags and counters of all 256 meters are
-flops, about 50,000 bits. A metered commit reads and writes them and a commit
-on another meter can follow in the next cycle, which a single-port RAM cannot
-serve, and the RAM wrapper has no one-read-one-write variant. The
-configuration (programmed values, increments, tolerances and ratio, 289
-bits per meter) is read once per commit and written only by commands, so it
-sits in one ``lq_ram_1p``.
+The state row of a meter holds both TATs and the three counters, 192 bits,
+in one ``lq_ram_1r1w`` of 256 rows (six 128 x 64 register files on the
+platform). A frame rewrites the whole row, so a counter is raised by a read,
+an increment in M3 and the write in M4. The expiry and marked flags, 768
+bits in all, are flops beside the RAM, because the sweep and the commands
+set and clear them as well. The configuration (programmed values,
+increments, tolerances and ratio, 289 bits per meter) is written only by
+commands and sits in one ``lq_ram_1p``.
 
 Two requests on one meter are at least two cycles apart, which the commit
-arbiter guarantees. A frame's M1 therefore reads the state that the frame two
-cycles ahead has just written, and the flops need no bypass. Only the
-coupling credit needs the committed TAT earlier: R reads it to form the
-committed bucket's full time, and M1 multiplies that by the ratio (30 x 32
-bits). When the frame two cycles ahead, then in M2, writes the committed TAT
-at the end of that cycle, R rebuilds the new full time from that frame's own
-registers instead (time gap less its deficit, less its length product when
-it was green). The bound checker compares the result with the value M1 reads.
+arbiter guarantees, but the RAM read in R misses the rows of the frames two,
+three and four cycles ahead on the same meter (four ahead writes in the cycle
+of the read, which returns an undefined word). The table lists where each
+frame takes its state from instead.
 
-A background sweep visits one meter per cycle and marks a TAT as expired when
-bits [47:40] lie 65 to 127 steps behind bits [31:24] of the monotonic count,
-that is between 2^30 and 2^31 ns behind. An expired TAT is a full bucket. A
-commit that writes the same TAT in the same cycle wins over the sweep.
+=============  ==========================  ===============================
+Frame ahead    Row and flags               Committed full time in M1
+=============  ==========================  ===============================
+2 cycles       M4 register, in stage M2    rebuilt from its M3 registers
+3 cycles       M4 register, in stage M1    from the M4 row
+4 cycles       M5 register, in stage M1    from the M5 row
+5 or more      state RAM and flags         from the RAM row
+=============  ==========================  ===============================
+
+Only the coupling credit needs the committed TAT before the frame two ahead
+has its colour. M1 then forms both full times that frame can leave (time gap
+less its deficit, and less its length product as well when green) and the
+one it leaves without a write, and picks one by its colour at the end of the
+cycle. The bound checker keeps a shadow of the RAM from its write port and
+compares the row every frame sees in M3 with it, and compares the full time
+formed in M1 with the row seen in M2.
+
+A background sweep reads one meter in every cycle in which neither a metered
+request nor a counter read uses the read port, and in the next cycle marks a
+TAT as expired when bits [47:40] lie 65 to 127 steps behind bits [31:24] of
+the monotonic count, that is between 2^30 and 2^31 ns behind. An expired TAT
+is a full bucket. A verdict is dropped when the row was written in the cycle
+of its read, and a commit that writes the same TAT in the cycle of the
+verdict wins over it. A frame in flight may still carry a flag from before a
+sweep verdict. That changes no colour, because such a TAT is already more
+than 2^30 ns behind, which gives a zero deficit and a saturated full time
+exactly as the flag does. Because no more than 26 + n / 4 metered commits
+fall into any n cycles, every meter is visited at least once every 512
+cycles.
 
 A command (``LQ_MTR_CMD`` or ``LQ_MTR_CNT_ADDR``) is carried out by a small
 state machine. A meter write first runs the shift-subtract engine
 (``lq_psfp_meter_calc``): three 40-step divisions (Ic, Ie, ratio) and two
 24-step shift-add products (the tolerances), 175 cycles in all. The unit then
 raises ``cm_hold``, which stops commit arbitration, waits until no request is
-in its stages, and carries out the command in one cycle: a write stores the
-row and marks both TATs expired and the marked flag clear, a read fetches the
-row, a counter read takes the counter through the M1 read port. Commit pauses
-for 3 to 6 cycles per command.
+in its stages R to M4, and carries out the command in one cycle: a write
+stores the configuration row and marks both TATs expired and the marked flag
+clear, a read fetches the row, a counter read reads the state row and takes
+the counter in the next cycle. Commit pauses for 3 to 7 cycles per command.
 
 5 RAMs
 ======
 
-Each table is one ``lq_ram_1p``. The sweep after reset writes zero to every
-row, one row per cycle, and ``init_done`` rises when the last table is done.
+Each table is one ``lq_ram_1p``, the meter state one ``lq_ram_1r1w``. The
+sweep after reset writes zero to every row, one row per cycle, and
+``init_done`` rises when the last table is done.
 
 ==================  ============  ===========================  ===============
 Table               Rows x bits   Port use                     Sweep (cycles)
@@ -535,6 +559,7 @@ group masks         256 x 11      section 3.1 (flops)          256
 filters             256 x 29      header read first, then ops  256
 filter counters     256 x 160     read, then write per count   256
 meter config        256 x 289     one read per metered commit  256
+meter state         256 x 192     1R1W, section 4.5            256
 gate admin rows     128 x 277     sweep, commands, engine      128
 gate next rows      128 x 213     sweep read, engine write     none
 gate walk rows      128 x 399     sweep, engine read           none
@@ -557,9 +582,11 @@ drop and answers every register access with ``rb_err``. Both raise
 * The stream gate rows without a sweep (next, walk and evaluation rows) are
   not cleared at reset. Nothing reads them before a change or restart has
   written them.
-* The timing of the meter stages has not been checked by synthesis. M1
-  holds the longest paths: the RAM output through the 11 x 32 length
-  product and the headroom subtraction, and the 30 x 32 coupling product.
+* The timing of the meter stages has not been checked by synthesis. M2
+  holds the longest paths: the configuration RAM output through the
+  11 x 32 length product and the headroom subtraction, and the 30 x 32
+  coupling product. M1 holds the colour of the frame two ahead through the
+  pick of the rebuilt full time.
 * The header FIFOs overflow under sustained runts beyond the rate of
   section 2.2 (asserted, not handled).
 
@@ -610,12 +637,15 @@ Test                   Content
 ``tb_lq_meter_pipe``   meter writes and reads, rates below the minimum, clamped
                        ratio, requests on two meters in alternate cycles and on
                        one meter every second cycle (the full-time rebuild),
-                       random traffic with meter writes in between, counters
+                       one meter every third and fourth cycle and mixed
+                       spacings (each bypass of section 4.5 taken more than
+                       200 times), random traffic with meter writes in between, counters
                        after traffic, idle time across the count's wrap and
                        past half its range, coupling credit near the cap,
                        mark all red and its clearing; checked against the
                        testbench's own model of the interface specification in
-                       unbounded time
+                       unbounded time, also on the macro models
+                       (``psfp_meter_pipe_macros_sim``)
 =====================  =========================================================
 
 Each reset test makes a register access in the first cycle after the reset

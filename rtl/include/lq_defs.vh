@@ -76,7 +76,7 @@ localparam integer LQ_COPIES_W    = 4;
 localparam integer LQ_DONE_W      = 4;
 localparam integer LQ_HELD_CHUNKS = 2;
 localparam integer LQ_RD_CREDITS  = 2;
-localparam integer LQ_PSFP_CM_LAT = 3;
+localparam integer LQ_PSFP_CM_LAT = 4;
 
 // calendar
 localparam integer LQ_CAL_SLOTS   = 42;

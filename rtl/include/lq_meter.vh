@@ -57,6 +57,16 @@ localparam integer LQ_MROW_RATIO_LSB = 257;
 localparam integer LQ_MROW_W         = 289;
 
 // ----------------------------------------------------------------------------
+// State RAM row
+// ----------------------------------------------------------------------------
+localparam integer LQ_MSTATE_TATC_LSB   = 0;
+localparam integer LQ_MSTATE_TATE_LSB   = 48;
+localparam integer LQ_MSTATE_GREEN_LSB  = 96;
+localparam integer LQ_MSTATE_YELLOW_LSB = 128;
+localparam integer LQ_MSTATE_RED_LSB    = 160;
+localparam integer LQ_MSTATE_W          = 192;
+
+// ----------------------------------------------------------------------------
 // Command states
 // ----------------------------------------------------------------------------
 localparam integer LQ_MCMD_W       = 3;
@@ -65,6 +75,7 @@ localparam [2:0]   LQ_MCMD_CALC    = 3'd1;
 localparam [2:0]   LQ_MCMD_DRAIN   = 3'd2;
 localparam [2:0]   LQ_MCMD_APPLY   = 3'd3;
 localparam [2:0]   LQ_MCMD_FETCH   = 3'd4;
+localparam [2:0]   LQ_MCMD_COUNT   = 3'd5;
 
 localparam integer LQ_MCALC_W      = 3;
 localparam [2:0]   LQ_MCALC_IDLE   = 3'd0;

@@ -39,17 +39,16 @@ module lq_psfp_meter (
   localparam integer FW = LQ_MTR_FRAC_W;
   localparam [CRW-1:0] CREDIT_CAP = {1'b1, {(CRW - 1) {1'b0}}};
 
+  localparam integer SW = LQ_MSTATE_W;
+
   // ==========================================================================
-  // Meter state: flops, because every metered commit reads and writes it
+  // Meter flags
   // ==========================================================================
-  reg  [       TW-1:0] tatc_q                                 [0:NM-1];
-  reg  [       TW-1:0] tate_q                                 [0:NM-1];
+  // The sweep and the commands change these too, so they stay in flops
+  // beside the state RAM.
   reg  [       NM-1:0] expc_q;
   reg  [       NM-1:0] expe_q;
   reg  [       NM-1:0] marked_q;
-  reg  [       CW-1:0] cnt_green_q                            [0:NM-1];
-  reg  [       CW-1:0] cnt_yellow_q                           [0:NM-1];
-  reg  [       CW-1:0] cnt_red_q                              [0:NM-1];
 
   // ==========================================================================
   // Command registers
@@ -81,42 +80,68 @@ module lq_psfp_meter (
   // ==========================================================================
   // Pipeline registers
   // ==========================================================================
-  // request stage R, read stage M1, decision stage M2
+  // request R, state read M1, products and credit M2, colour M3, state
+  // write M4, written row kept one more cycle in M5
   reg                  valid_m1;
   reg                  metered_m1;
   reg  [       MW-1:0] meter_m1;
   reg  [         10:0] len_m1;
   reg                  dei_m1;
   reg  [         31:0] time_m1;
-  reg                  full_pos_m1;
-  reg                  full_sat_m1;
-  reg  [         29:0] full_ns_m1;
 
   reg                  valid_m2;
   reg                  metered_m2;
   reg  [       MW-1:0] meter_m2;
+  reg  [         10:0] len_m2;
   reg                  dei_m2;
   reg  [         31:0] time_m2;
-  reg  [          4:0] cfg_m2;
-  reg                  zero_c_m2;
-  reg                  zero_e_m2;
-  reg  [       PW-1:0] prod_c_m2;
-  reg  [       PW-1:0] prod_e_m2;
-  reg  [       DW-1:0] deficit_c_m2;
-  reg  [       DW-1:0] deficit_e_m2;
-  reg  [         47:0] head_c_m2;
-  reg  [         47:0] head_e_m2;
-  reg  [      CRW-1:0] credit_m2;
+  reg                  full_pos_m2;
+  reg                  full_sat_m2;
+  reg  [         29:0] full_ns_m2;
+  reg  [       SW-1:0] row_m2;
+  reg                  exp_c_m2;
+  reg                  exp_e_m2;
   reg                  marked_m2;
-  reg  [       CW-1:0] next_green_m2;
-  reg  [       CW-1:0] next_yellow_m2;
-  reg  [       CW-1:0] next_red_m2;
+
+  reg                  valid_m3;
+  reg                  metered_m3;
+  reg  [       MW-1:0] meter_m3;
+  reg                  dei_m3;
+  reg  [         31:0] time_m3;
+  reg  [          4:0] cfg_m3;
+  reg                  zero_c_m3;
+  reg                  zero_e_m3;
+  reg  [       PW-1:0] prod_c_m3;
+  reg  [       PW-1:0] prod_e_m3;
+  reg  [       DW-1:0] deficit_c_m3;
+  reg  [       DW-1:0] deficit_e_m3;
+  reg  [         47:0] head_c_m3;
+  reg  [         47:0] head_e_m3;
+  reg  [      CRW-1:0] credit_m3;
+  reg                  marked_m3;
+  reg                  exp_c_m3;
+  reg  [       TW-1:0] tatc_m3;
+  reg  [       TW-1:0] tate_m3;
+  reg  [       CW-1:0] green_count_m3;
+  reg  [       CW-1:0] yellow_count_m3;
+  reg  [       CW-1:0] red_count_m3;
+
+  reg                  write_m4;
+  reg  [       MW-1:0] meter_m4;
+  reg  [       SW-1:0] row_m4;
+  reg                  write_c_m4;
+  reg                  write_e_m4;
+  reg                  set_marked_m4;
+
+  reg                  write_m5;
+  reg  [       MW-1:0] meter_m5;
+  reg  [       SW-1:0] row_m5;
 
   // ==========================================================================
   // Configuration RAM
   // ==========================================================================
   wire                 apply = (cmd_state_q == LQ_MCMD_APPLY);
-  wire                 req_read = req_valid && req_metered;
+  wire                 cfg_read = valid_m1 && metered_m1;
 
   reg                  ram_en;
   reg                  ram_we;
@@ -127,7 +152,7 @@ module lq_psfp_meter (
   always @(*) begin
     ram_en = 1'b0;
     ram_we = 1'b0;
-    ram_addr = req_meter;
+    ram_addr = meter_m1;
     ram_wdata = {
       calc_ratio, calc_tol_e, calc_tol_c, calc_inc_e, calc_inc_c, cfg_q, ebs_q, eir_q, cbs_q, cir_q
     };
@@ -136,7 +161,7 @@ module lq_psfp_meter (
       ram_we    = 1'b1;
       ram_addr  = init_idx_q;
       ram_wdata = {LQ_MROW_W{1'b0}};
-    end else if (req_read) begin
+    end else if (cfg_read) begin
       ram_en = 1'b1;
     end else if (apply && !op_count_q) begin
       ram_en   = 1'b1;
@@ -159,226 +184,335 @@ module lq_psfp_meter (
   );
 
   // ==========================================================================
-  // Stage R: the committed bucket's full time
+  // State RAM: arrival times and counters
   // ==========================================================================
-  wire [TW-1:0] now_r = {time_mono, {FW{1'b0}}};
+  // A metered request has the read port first, then a counter read, and the
+  // sweep takes every cycle left over.
+  reg  [MW-1:0] sweep_idx_q;
+  wire          req_read = req_valid && req_metered;
+  wire          count_read = apply && op_count_q;
+  wire          sweep_read = init_done && !req_read && !count_read;
 
-  // The frame two cycles ahead on the same meter writes its committed TAT
-  // at the end of this cycle, so its result is rebuilt here from its own
-  // registers instead of being read.
-  wire ahead_same = valid_m2 && metered_m2 && (meter_m2 == req_meter);
-  wire ahead_write_c;
-  wire ahead_green;
-  wire [TW-1:0] gap_r = {time_mono - time_m2, {FW{1'b0}}};
-  wire [TW-1:0] full_stored_r = now_r - tatc_q[req_meter];
-  wire [TW-1:0] full_ahead_r = gap_r - {{(TW - DW) {1'b0}}, deficit_c_m2};
-  wire [TW-1:0] full_green_r = full_ahead_r - {{(TW - PW) {1'b0}}, prod_c_m2};
-
-  reg [TW-1:0] full_r;
-  reg full_exp_r;
+  reg  [MW-1:0] state_raddr;
   always @(*) begin
-    full_r     = full_stored_r;
-    full_exp_r = expc_q[req_meter];
-    if (ahead_same && ahead_write_c) begin
-      full_r     = ahead_green ? full_green_r : full_ahead_r;
-      full_exp_r = 1'b0;
+    state_raddr = sweep_idx_q;
+    if (req_read) begin
+      state_raddr = req_meter;
+    end else if (count_read) begin
+      state_raddr = cnt_meter_q;
     end
   end
 
-  wire full_pos_r = !full_r[TW-1] && (full_r != {TW{1'b0}});
+  wire          state_ren = req_read || count_read || sweep_read;
+  wire          state_wen = !init_done || write_m4;
+  wire [MW-1:0] state_waddr = init_done ? meter_m4 : init_idx_q;
+  wire [SW-1:0] state_wdata = init_done ? row_m4 : {SW{1'b0}};
+  wire [SW-1:0] state_rdata;
+
+  lq_ram_1r1w #(
+      .DEPTH(NM),
+      .WIDTH(SW)
+  ) u_state_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ren  (state_ren),
+      .raddr(state_raddr),
+      .rdata(state_rdata),
+      .wen  (state_wen),
+      .waddr(state_waddr),
+      .wdata(state_wdata)
+  );
 
   // ==========================================================================
-  // Stage M1: configuration, length products, state read, coupling credit
+  // Stage M1: state of the frame's meter, committed bucket's full time
   // ==========================================================================
-  wire [4:0] cfg_m1 = ram_rdata[LQ_MROW_CFG_LSB+:LQ_MTR_CFG_W];
-  wire [31:0] inc_c_m1 = ram_rdata[LQ_MROW_INCC_LSB+:LQ_MTR_INC_W];
-  wire [31:0] inc_e_m1 = ram_rdata[LQ_MROW_INCE_LSB+:LQ_MTR_INC_W];
-  wire [45:0] tol_c_m1 = ram_rdata[LQ_MROW_TOLC_LSB+:LQ_MTR_TOL_W];
-  wire [45:0] tol_e_m1 = ram_rdata[LQ_MROW_TOLE_LSB+:LQ_MTR_TOL_W];
-  wire [31:0] ratio_m1 = ram_rdata[LQ_MROW_RATIO_LSB+:LQ_MTR_RATIO_W];
-  wire zero_c_m1 = (inc_c_m1 == 32'd0);
-  wire zero_e_m1 = (inc_e_m1 == 32'd0);
-  wire [PW-1:0] prod_c_m1 = len_m1 * inc_c_m1;
-  wire [PW-1:0] prod_e_m1 = len_m1 * inc_e_m1;
+  // The RAM misses the rows of the frames two to four cycles ahead. Three
+  // and four ahead have written and are taken from M4 and M5 here. Two ahead
+  // is still deciding, so its row is taken from M4 in stage M2.
+  wire write_ok_m3;
+  wire write_c_m3;
+  wire green_m3;
+  wire ahead_m3 = write_ok_m3 && (meter_m3 == meter_m1);
+  wire near_m4 = write_m4 && (meter_m4 == meter_m1);
+  wire near_m5 = write_m5 && (meter_m5 == meter_m1);
 
-  // Only the counters are read for a counter command, so the arrival times
-  // take the frame's own index with no command state in front of the read.
-  wire [MW-1:0] read_idx = (apply && op_count_q) ? cnt_meter_q : meter_m1;
-  wire [TW-1:0] tatc_m1 = tatc_q[meter_m1];
-  wire [TW-1:0] tate_m1 = tate_q[meter_m1];
-  wire [CW-1:0] green_m1 = cnt_green_q[read_idx];
-  wire [CW-1:0] yellow_m1 = cnt_yellow_q[read_idx];
-  wire [CW-1:0] red_m1 = cnt_red_q[read_idx];
+  reg [SW-1:0] row_m1;
+  reg exp_c_m1;
+  reg exp_e_m1;
+  reg marked_m1;
+  always @(*) begin
+    row_m1    = state_rdata;
+    exp_c_m1  = expc_q[meter_m1];
+    exp_e_m1  = expe_q[meter_m1];
+    marked_m1 = marked_q[meter_m1];
+    if (near_m4) begin
+      row_m1 = row_m4;
+      if (write_c_m4) begin
+        exp_c_m1 = 1'b0;
+      end
+      if (write_e_m4) begin
+        exp_e_m1 = 1'b0;
+      end
+      if (set_marked_m4) begin
+        marked_m1 = 1'b1;
+      end
+    end else if (near_m5) begin
+      row_m1 = row_m5;
+    end
+  end
+
+  // The credit needs the full time before the frame two ahead has its
+  // colour, so both of its possible writes are rebuilt from its own
+  // registers and picked by its colour at the end of the cycle.
   wire [TW-1:0] now_m1 = {time_m1, {FW{1'b0}}};
-  wire [TW-1:0] ahead_c_m1 = tatc_m1 - now_m1;
-  wire [TW-1:0] ahead_e_m1 = tate_m1 - now_m1;
+  wire [TW-1:0] tatc_m1 = row_m1[LQ_MSTATE_TATC_LSB+:TW];
+  wire [TW-1:0] gap_m1 = {time_m1 - time_m3, {FW{1'b0}}};
+  wire [TW-1:0] full_kept_m1 = now_m1 - (ahead_m3 ? tatc_m3 : tatc_m1);
+  wire [TW-1:0] full_reset_m1 = gap_m1 - {{(TW - DW) {1'b0}}, deficit_c_m3};
+  wire [TW-1:0] full_green_m1 = full_reset_m1 - {{(TW - PW) {1'b0}}, prod_c_m3};
+
+  reg [TW-1:0] full_m1;
+  reg full_exp_m1;
+  always @(*) begin
+    full_m1     = full_kept_m1;
+    full_exp_m1 = ahead_m3 ? exp_c_m3 : exp_c_m1;
+    if (ahead_m3 && write_c_m3) begin
+      full_m1     = green_m3 ? full_green_m1 : full_reset_m1;
+      full_exp_m1 = 1'b0;
+    end
+  end
+
+  wire full_pos_m1 = !full_m1[TW-1] && (full_m1 != {TW{1'b0}});
+
+  // ==========================================================================
+  // Stage M2: configuration, length products, deficits, coupling credit
+  // ==========================================================================
+  wire near_m2 = write_m4 && (meter_m4 == meter_m2);
+  wire [SW-1:0] row_fresh_m2 = near_m2 ? row_m4 : row_m2;
+  wire exp_c_fresh_m2 = (near_m2 && write_c_m4) ? 1'b0 : exp_c_m2;
+  wire exp_e_fresh_m2 = (near_m2 && write_e_m4) ? 1'b0 : exp_e_m2;
+  wire marked_fresh_m2 = marked_m2 || (near_m2 && set_marked_m4);
+  wire [TW-1:0] tatc_m2 = row_fresh_m2[LQ_MSTATE_TATC_LSB+:TW];
+  wire [TW-1:0] tate_m2 = row_fresh_m2[LQ_MSTATE_TATE_LSB+:TW];
+
+  wire [4:0] cfg_m2 = ram_rdata[LQ_MROW_CFG_LSB+:LQ_MTR_CFG_W];
+  wire [31:0] inc_c_m2 = ram_rdata[LQ_MROW_INCC_LSB+:LQ_MTR_INC_W];
+  wire [31:0] inc_e_m2 = ram_rdata[LQ_MROW_INCE_LSB+:LQ_MTR_INC_W];
+  wire [45:0] tol_c_m2 = ram_rdata[LQ_MROW_TOLC_LSB+:LQ_MTR_TOL_W];
+  wire [45:0] tol_e_m2 = ram_rdata[LQ_MROW_TOLE_LSB+:LQ_MTR_TOL_W];
+  wire [31:0] ratio_m2 = ram_rdata[LQ_MROW_RATIO_LSB+:LQ_MTR_RATIO_W];
+  wire zero_c_m2 = (inc_c_m2 == 32'd0);
+  wire zero_e_m2 = (inc_e_m2 == 32'd0);
+  wire [PW-1:0] prod_c_m2 = len_m2 * inc_c_m2;
+  wire [PW-1:0] prod_e_m2 = len_m2 * inc_e_m2;
+
+  wire [TW-1:0] now_m2 = {time_m2, {FW{1'b0}}};
+  wire [TW-1:0] ahead_c_m2 = tatc_m2 - now_m2;
+  wire [TW-1:0] ahead_e_m2 = tate_m2 - now_m2;
 
   // a TAT behind the count, or expired, is a full bucket
-  wire [DW-1:0] deficit_c_m1 = (expc_q[meter_m1] || ahead_c_m1[TW-1]) ? {DW{1'b0}} :
-                                                                         ahead_c_m1[DW-1:0];
-  wire [DW-1:0] deficit_e_m1 = (expe_q[meter_m1] || ahead_e_m1[TW-1]) ? {DW{1'b0}} :
-                                                                         ahead_e_m1[DW-1:0];
-  wire [47:0] head_c_m1 = {2'b00, tol_c_m1} - {{(48 - PW) {1'b0}}, prod_c_m1};
-  wire [47:0] head_e_m1 = {2'b00, tol_e_m1} - {{(48 - PW) {1'b0}}, prod_e_m1};
+  wire [DW-1:0] deficit_c_m2 = (exp_c_fresh_m2 || ahead_c_m2[TW-1]) ? {DW{1'b0}} :
+                                                                       ahead_c_m2[DW-1:0];
+  wire [DW-1:0] deficit_e_m2 = (exp_e_fresh_m2 || ahead_e_m2[TW-1]) ? {DW{1'b0}} :
+                                                                       ahead_e_m2[DW-1:0];
+  wire [47:0] head_c_m2 = {2'b00, tol_c_m2} - {{(48 - PW) {1'b0}}, prod_c_m2};
+  wire [47:0] head_e_m2 = {2'b00, tol_e_m2} - {{(48 - PW) {1'b0}}, prod_e_m2};
 
-  wire [61:0] credit_prod_m1 = full_ns_m1 * ratio_m1;
-  reg [CRW-1:0] credit_m1;
+  wire [61:0] credit_prod_m2 = full_ns_m2 * ratio_m2;
+  reg [CRW-1:0] credit_m2;
   always @(*) begin
-    if (!full_pos_m1 || (ratio_m1 == 32'd0)) begin
-      credit_m1 = {CRW{1'b0}};
-    end else if (full_sat_m1 || (credit_prod_m1[61:CRW-1] != {(62 - CRW + 1) {1'b0}})) begin
-      credit_m1 = CREDIT_CAP;
+    if (!full_pos_m2 || (ratio_m2 == 32'd0)) begin
+      credit_m2 = {CRW{1'b0}};
+    end else if (full_sat_m2 || (credit_prod_m2[61:CRW-1] != {(62 - CRW + 1) {1'b0}})) begin
+      credit_m2 = CREDIT_CAP;
     end else begin
-      credit_m1 = {1'b0, credit_prod_m1[CRW-2:0]};
+      credit_m2 = {1'b0, credit_prod_m2[CRW-2:0]};
     end
   end
 
   // ==========================================================================
-  // Stage M2: colour and updates
+  // Stage M3: colour and the new row
   // ==========================================================================
-  wire [TW-1:0] now_m2 = {time_m2, {FW{1'b0}}};
-  wire enabled_m2 = valid_m2 && metered_m2 && cfg_m2[LQ_MTR_CFGB_ENABLE];
-  wire coupled_m2 = cfg_m2[LQ_MTR_CFGB_COUPLING];
-  wire marked_red_m2 = cfg_m2[LQ_MTR_CFGB_MARKALL] && marked_m2;
-  wire arrive_yellow_m2 = cfg_m2[LQ_MTR_CFGB_AWARE] && dei_m2;
+  wire [TW-1:0] now_m3 = {time_m3, {FW{1'b0}}};
+  wire enabled_m3 = valid_m3 && metered_m3 && cfg_m3[LQ_MTR_CFGB_ENABLE];
+  wire coupled_m3 = cfg_m3[LQ_MTR_CFGB_COUPLING];
+  wire marked_red_m3 = cfg_m3[LQ_MTR_CFGB_MARKALL] && marked_m3;
+  wire arrive_yellow_m3 = cfg_m3[LQ_MTR_CFGB_AWARE] && dei_m3;
 
-  wire conform_c_m2 = !zero_c_m2 && !head_c_m2[47] && (head_c_m2[DW-1:0] >= deficit_c_m2);
+  wire conform_c_m3 = !zero_c_m3 && !head_c_m3[47] && (head_c_m3[DW-1:0] >= deficit_c_m3);
 
-  wire [47:0] reduced_e_m2 = {1'b0, deficit_e_m2} - {1'b0, credit_m2};
-  wire [DW-1:0] deficit_eff_m2 = !coupled_m2 ? deficit_e_m2 :
-                                 reduced_e_m2[47] ? {DW{1'b0}} : reduced_e_m2[DW-1:0];
-  wire conform_e_m2 = !zero_e_m2 && !head_e_m2[47] && (head_e_m2[DW-1:0] >= deficit_eff_m2);
+  wire [47:0] reduced_e_m3 = {1'b0, deficit_e_m3} - {1'b0, credit_m3};
+  wire [DW-1:0] deficit_eff_m3 = !coupled_m3 ? deficit_e_m3 :
+                                 reduced_e_m3[47] ? {DW{1'b0}} : reduced_e_m3[DW-1:0];
+  wire conform_e_m3 = !zero_e_m3 && !head_e_m3[47] && (head_e_m3[DW-1:0] >= deficit_eff_m3);
 
-  wire green_m2 = enabled_m2 && !marked_red_m2 && !arrive_yellow_m2 && conform_c_m2;
-  wire yellow_m2 = enabled_m2 && !marked_red_m2 && !green_m2 && conform_e_m2;
-  wire red_m2 = enabled_m2 && !green_m2 && !yellow_m2;
-  wire write_c_m2 = green_m2 || (yellow_m2 && coupled_m2);
-  wire write_e_m2 = yellow_m2 || (green_m2 && coupled_m2);
-  wire set_marked_m2 = red_m2 && cfg_m2[LQ_MTR_CFGB_MARKALL];
-  wire drop_m2 = red_m2 || (yellow_m2 && cfg_m2[LQ_MTR_CFGB_DROPY]);
+  assign green_m3 = enabled_m3 && !marked_red_m3 && !arrive_yellow_m3 && conform_c_m3;
+  wire yellow_m3 = enabled_m3 && !marked_red_m3 && !green_m3 && conform_e_m3;
+  wire red_m3 = enabled_m3 && !green_m3 && !yellow_m3;
+  assign write_ok_m3 = enabled_m3;
+  assign write_c_m3  = green_m3 || (yellow_m3 && coupled_m3);
+  wire write_e_m3 = yellow_m3 || (green_m3 && coupled_m3);
+  wire set_marked_m3 = red_m3 && cfg_m3[LQ_MTR_CFGB_MARKALL];
+  wire drop_m3 = red_m3 || (yellow_m3 && cfg_m3[LQ_MTR_CFGB_DROPY]);
 
-  wire [TW-1:0] tatc_new_m2 = now_m2 + {{(TW - DW) {1'b0}}, deficit_c_m2} +
-                              (green_m2 ? {{(TW - PW) {1'b0}}, prod_c_m2} : {TW{1'b0}});
-  wire [TW-1:0] tate_new_m2 = now_m2 + {{(TW - DW) {1'b0}}, deficit_eff_m2} +
-                              (yellow_m2 ? {{(TW - PW) {1'b0}}, prod_e_m2} : {TW{1'b0}});
+  wire [TW-1:0] tatc_new_m3 = now_m3 + {{(TW - DW) {1'b0}}, deficit_c_m3} +
+                              (green_m3 ? {{(TW - PW) {1'b0}}, prod_c_m3} : {TW{1'b0}});
+  wire [TW-1:0] tate_new_m3 = now_m3 + {{(TW - DW) {1'b0}}, deficit_eff_m3} +
+                              (yellow_m3 ? {{(TW - PW) {1'b0}}, prod_e_m3} : {TW{1'b0}});
 
-  assign ahead_write_c = write_c_m2;
-  assign ahead_green   = green_m2;
+  // Counts are read, raised and written back whole with the row, so a
+  // count is lost only if a row is, and the bypass covers every row.
+  wire [CW-1:0] green_next_m3 = green_count_m3 + {{(CW - 1) {1'b0}}, green_m3};
+  wire [CW-1:0] yellow_next_m3 = yellow_count_m3 + {{(CW - 1) {1'b0}}, yellow_m3};
+  wire [CW-1:0] red_next_m3 = red_count_m3 + {{(CW - 1) {1'b0}}, red_m3};
+
+  wire [SW-1:0] row_m3 = {
+    red_next_m3,
+    yellow_next_m3,
+    green_next_m3,
+    write_e_m3 ? tate_new_m3 : tate_m3,
+    write_c_m3 ? tatc_new_m3 : tatc_m3
+  };
 
   // ==========================================================================
   // Sweep
   // ==========================================================================
-  // One meter per cycle. A TAT whose top byte lies 65 to 127 steps of
-  // 2^24 ns behind the count is more than 2^30 ns behind and not ahead.
-  reg [MW-1:0] sweep_idx_q;
-  wire [7:0] sweep_gap_c = time_mono[31:24] - tatc_q[sweep_idx_q][47:40];
-  wire [7:0] sweep_gap_e = time_mono[31:24] - tate_q[sweep_idx_q][47:40];
-  wire sweep_exp_c = (sweep_gap_c >= LQ_MTR_EXPIRE_LO) && (sweep_gap_c <= LQ_MTR_EXPIRE_HI);
-  wire sweep_exp_e = (sweep_gap_e >= LQ_MTR_EXPIRE_LO) && (sweep_gap_e <= LQ_MTR_EXPIRE_HI);
+  // One meter per free read cycle. A TAT whose top byte lies 65 to 127
+  // steps of 2^24 ns behind the count is more than 2^30 ns behind and not
+  // ahead. A row written in the cycle of its read is skipped, and a commit
+  // that writes the row in the cycle of the verdict overrides it.
+  reg sweep_valid_q;
+  reg sweep_clash_q;
+  reg [MW-1:0] sweep_meter_q;
+  wire [7:0] sweep_gap_c = time_mono[31:24] - state_rdata[LQ_MSTATE_TATC_LSB+40+:8];
+  wire [7:0] sweep_gap_e = time_mono[31:24] - state_rdata[LQ_MSTATE_TATE_LSB+40+:8];
+  wire sweep_use = sweep_valid_q && !sweep_clash_q;
+  wire sweep_exp_c = sweep_use && (sweep_gap_c >= LQ_MTR_EXPIRE_LO) &&
+      (sweep_gap_c <= LQ_MTR_EXPIRE_HI);
+  wire sweep_exp_e = sweep_use && (sweep_gap_e >= LQ_MTR_EXPIRE_LO) &&
+      (sweep_gap_e <= LQ_MTR_EXPIRE_HI);
+
+  always @(posedge clk) begin
+    sweep_meter_q <= sweep_idx_q;
+  end
 
   // ==========================================================================
   // Pipeline
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_m1   <= 1'b0;
-      valid_m2   <= 1'b0;
-      rsp_valid  <= 1'b0;
-      rsp_drop   <= 1'b0;
-      rsp_de     <= 1'b0;
-      rsp_colour <= LQ_COLOUR_NONE;
+      valid_m1      <= 1'b0;
+      valid_m2      <= 1'b0;
+      valid_m3      <= 1'b0;
+      rsp_valid     <= 1'b0;
+      rsp_drop      <= 1'b0;
+      rsp_de        <= 1'b0;
+      rsp_colour    <= LQ_COLOUR_NONE;
+      write_m4      <= 1'b0;
+      write_c_m4    <= 1'b0;
+      write_e_m4    <= 1'b0;
+      set_marked_m4 <= 1'b0;
+      write_m5      <= 1'b0;
+      sweep_idx_q   <= {MW{1'b0}};
+      sweep_valid_q <= 1'b0;
+      sweep_clash_q <= 1'b0;
     end else begin
       valid_m1 <= req_valid;
       valid_m2 <= valid_m1;
-      rsp_valid <= valid_m2;
-      rsp_drop <= enabled_m2 && drop_m2;
-      rsp_de <= yellow_m2 && !drop_m2;
-      rsp_colour <= !enabled_m2 ? LQ_COLOUR_NONE : green_m2 ? LQ_COLOUR_GREEN :
-                    yellow_m2 ? LQ_COLOUR_YELLOW : LQ_COLOUR_RED;
+      valid_m3 <= valid_m2;
+      rsp_valid <= valid_m3;
+      rsp_drop <= enabled_m3 && drop_m3;
+      rsp_de <= yellow_m3 && !drop_m3;
+      rsp_colour <= !enabled_m3 ? LQ_COLOUR_NONE : green_m3 ? LQ_COLOUR_GREEN :
+                    yellow_m3 ? LQ_COLOUR_YELLOW : LQ_COLOUR_RED;
+      write_m4 <= write_ok_m3;
+      write_c_m4 <= write_c_m3;
+      write_e_m4 <= write_e_m3;
+      set_marked_m4 <= set_marked_m3;
+      write_m5 <= write_m4;
+
+      sweep_valid_q <= sweep_read;
+      sweep_clash_q <= state_wen && (state_waddr == sweep_idx_q);
+      if (sweep_read) begin
+        sweep_idx_q <= sweep_idx_q + 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    metered_m1     <= req_metered;
-    meter_m1       <= req_meter;
-    len_m1         <= req_len;
-    dei_m1         <= req_dei;
-    time_m1        <= time_mono;
-    full_pos_m1    <= full_exp_r || full_pos_r;
-    full_sat_m1    <= full_exp_r || (full_pos_r && full_r[TW-2]);
-    full_ns_m1     <= full_r[FW+:LQ_MTR_DELTA_W];
+    metered_m1      <= req_metered;
+    meter_m1        <= req_meter;
+    len_m1          <= req_len;
+    dei_m1          <= req_dei;
+    time_m1         <= time_mono;
 
-    metered_m2     <= metered_m1;
-    meter_m2       <= meter_m1;
-    dei_m2         <= dei_m1;
-    time_m2        <= time_m1;
-    cfg_m2         <= cfg_m1;
-    zero_c_m2      <= zero_c_m1;
-    zero_e_m2      <= zero_e_m1;
-    prod_c_m2      <= prod_c_m1;
-    prod_e_m2      <= prod_e_m1;
-    deficit_c_m2   <= deficit_c_m1;
-    deficit_e_m2   <= deficit_e_m1;
-    head_c_m2      <= head_c_m1;
-    head_e_m2      <= head_e_m1;
-    credit_m2      <= credit_m1;
-    marked_m2      <= marked_q[meter_m1];
-    next_green_m2  <= green_m1 + 1'b1;
-    next_yellow_m2 <= yellow_m1 + 1'b1;
-    next_red_m2    <= red_m1 + 1'b1;
+    metered_m2      <= metered_m1;
+    meter_m2        <= meter_m1;
+    len_m2          <= len_m1;
+    dei_m2          <= dei_m1;
+    time_m2         <= time_m1;
+    full_pos_m2     <= full_exp_m1 || full_pos_m1;
+    full_sat_m2     <= full_exp_m1 || (full_pos_m1 && full_m1[TW-2]);
+    full_ns_m2      <= full_m1[FW+:LQ_MTR_DELTA_W];
+    row_m2          <= row_m1;
+    exp_c_m2        <= exp_c_m1;
+    exp_e_m2        <= exp_e_m1;
+    marked_m2       <= marked_m1;
+
+    metered_m3      <= metered_m2;
+    meter_m3        <= meter_m2;
+    dei_m3          <= dei_m2;
+    time_m3         <= time_m2;
+    cfg_m3          <= cfg_m2;
+    zero_c_m3       <= zero_c_m2;
+    zero_e_m3       <= zero_e_m2;
+    prod_c_m3       <= prod_c_m2;
+    prod_e_m3       <= prod_e_m2;
+    deficit_c_m3    <= deficit_c_m2;
+    deficit_e_m3    <= deficit_e_m2;
+    head_c_m3       <= head_c_m2;
+    head_e_m3       <= head_e_m2;
+    credit_m3       <= credit_m2;
+    marked_m3       <= marked_fresh_m2;
+    exp_c_m3        <= exp_c_fresh_m2;
+    tatc_m3         <= tatc_m2;
+    tate_m3         <= tate_m2;
+    green_count_m3  <= row_fresh_m2[LQ_MSTATE_GREEN_LSB+:CW];
+    yellow_count_m3 <= row_fresh_m2[LQ_MSTATE_YELLOW_LSB+:CW];
+    red_count_m3    <= row_fresh_m2[LQ_MSTATE_RED_LSB+:CW];
+
+    meter_m4        <= meter_m3;
+    row_m4          <= row_m3;
+
+    meter_m5        <= meter_m4;
+    row_m5          <= row_m4;
   end
 
   // ==========================================================================
-  // State updates
+  // Flag updates
   // ==========================================================================
-  always @(posedge clk) begin
-    if (write_c_m2) begin
-      tatc_q[meter_m2] <= tatc_new_m2;
-    end
-    if (write_e_m2) begin
-      tate_q[meter_m2] <= tate_new_m2;
-    end
-  end
-
-  integer m;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expc_q      <= {NM{1'b1}};
-      expe_q      <= {NM{1'b1}};
-      marked_q    <= {NM{1'b0}};
-      sweep_idx_q <= {MW{1'b0}};
-      for (m = 0; m < NM; m = m + 1) begin
-        cnt_green_q[m]  <= {CW{1'b0}};
-        cnt_yellow_q[m] <= {CW{1'b0}};
-        cnt_red_q[m]    <= {CW{1'b0}};
-      end
+      expc_q   <= {NM{1'b1}};
+      expe_q   <= {NM{1'b1}};
+      marked_q <= {NM{1'b0}};
     end else begin
-      sweep_idx_q <= sweep_idx_q + 1'b1;
       if (sweep_exp_c) begin
-        expc_q[sweep_idx_q] <= 1'b1;
+        expc_q[sweep_meter_q] <= 1'b1;
       end
       if (sweep_exp_e) begin
-        expe_q[sweep_idx_q] <= 1'b1;
+        expe_q[sweep_meter_q] <= 1'b1;
       end
 
       // a commit's write overrides the sweep's verdict on the old TAT
-      if (write_c_m2) begin
-        expc_q[meter_m2] <= 1'b0;
+      if (write_c_m4) begin
+        expc_q[meter_m4] <= 1'b0;
       end
-      if (write_e_m2) begin
-        expe_q[meter_m2] <= 1'b0;
+      if (write_e_m4) begin
+        expe_q[meter_m4] <= 1'b0;
       end
-      if (set_marked_m2) begin
-        marked_q[meter_m2] <= 1'b1;
-      end
-      if (green_m2) begin
-        cnt_green_q[meter_m2] <= next_green_m2;
-      end
-      if (yellow_m2) begin
-        cnt_yellow_q[meter_m2] <= next_yellow_m2;
-      end
-      if (red_m2) begin
-        cnt_red_q[meter_m2] <= next_red_m2;
+      if (set_marked_m4) begin
+        marked_q[meter_m4] <= 1'b1;
       end
 
       // meter write: full buckets, marked flag clear
@@ -409,15 +543,15 @@ module lq_psfp_meter (
       .ratio(calc_ratio)
   );
 
-  wire pipe_empty = !req_valid && !valid_m1 && !valid_m2;
+  wire pipe_empty = !req_valid && !valid_m1 && !valid_m2 && !valid_m3 && !rsp_valid;
   wire wr = rb_req && rb_wr && rb_mapped && !busy;
 
   reg [CW-1:0] cnt_pick;
   always @(*) begin
     case (cnt_colour_q)
-      2'd0:    cnt_pick = green_m1;
-      2'd1:    cnt_pick = yellow_m1;
-      2'd2:    cnt_pick = red_m1;
+      2'd0:    cnt_pick = state_rdata[LQ_MSTATE_GREEN_LSB+:CW];
+      2'd1:    cnt_pick = state_rdata[LQ_MSTATE_YELLOW_LSB+:CW];
+      2'd2:    cnt_pick = state_rdata[LQ_MSTATE_RED_LSB+:CW];
       default: cnt_pick = {CW{1'b0}};
     endcase
   end
@@ -488,8 +622,7 @@ module lq_psfp_meter (
         end
         LQ_MCMD_APPLY: begin
           if (op_count_q) begin
-            cnt_data_q  <= cnt_pick;
-            cmd_state_q <= LQ_MCMD_IDLE;
+            cmd_state_q <= LQ_MCMD_COUNT;
             hold        <= 1'b0;
           end else if (op_write_q) begin
             marked_rd_q <= 1'b0;
@@ -499,6 +632,10 @@ module lq_psfp_meter (
             cmd_state_q <= LQ_MCMD_FETCH;
             hold        <= 1'b0;
           end
+        end
+        LQ_MCMD_COUNT: begin
+          cnt_data_q  <= cnt_pick;
+          cmd_state_q <= LQ_MCMD_IDLE;
         end
         LQ_MCMD_FETCH: begin
           cir_q       <= ram_rdata[LQ_MROW_CIR_LSB+:24];

@@ -14,7 +14,14 @@ module tb_lq_meter_pipe;
   localparam longint TOL_MAX = (64'd1 << 46) - 1;
 
   logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
+  logic        rst_n;
+
+  // Reset falls before the first clock edge, so the design is in reset
+  // from that edge on rather than only after it
+  initial begin
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+  end
   logic [31:0] time_mono;
   logic        req_valid = 1'b0;
   logic        req_metered = 1'b0;
@@ -300,9 +307,15 @@ module tb_lq_meter_pipe;
 
   // back-to-back requests, two cycles apart on one meter when spacing is 2
   task automatic burst(int m0, int m1, int n, int gap);
+    rotate('{m0, m1}, n, gap);
+  endtask
+
+  // back-to-back requests over a list of meters in turn, so that a meter
+  // comes back after as many cycles as the list is long
+  task automatic rotate(int meters[], int n, int gap);
     answer_t a;
     for (int i = 0; i < n; i++) begin
-      int m = (i % 2 == 0) ? m0 : m1;
+      int m = meters[i%meters.size()];
       int len = $urandom_range(60, 1514);
       bit dei = 1'($urandom);
       @(posedge clk);
@@ -341,11 +354,17 @@ module tb_lq_meter_pipe;
     end
   end
 
-  // count the cycles in which the two-ahead rebuild of the full time is used
+  // Count the frames that take their meter's state from a frame two, three
+  // or four cycles ahead instead of the state RAM, and the rebuilds of the
+  // full time from the frame two ahead.
+  int ahead_cases[2:4] = '{0, 0, 0};
   always @(posedge clk) begin
-    if (rst_n && req_valid && req_metered && dut.ahead_same && dut.ahead_write_c) begin
-      bypass_cases++;
+    if (rst_n && dut.valid_m1 && dut.metered_m1) begin
+      if (dut.ahead_m3 && dut.write_c_m3) bypass_cases++;
+      if (dut.near_m4) ahead_cases[3]++;
+      if (dut.near_m5) ahead_cases[4]++;
     end
+    if (rst_n && dut.valid_m2 && dut.metered_m2 && dut.near_m2) ahead_cases[2]++;
   end
 
   // ==========================================================================
@@ -409,6 +428,14 @@ module tb_lq_meter_pipe;
     step_hi = 40;
     burst(7, 3, 600, 0);
     burst(5, 6, 300, 0);
+
+    // the same meter three and four cycles apart, and mixed spacings
+    step_lo = 2;
+    step_hi = 5;
+    rotate('{3, 7, 2}, 600, 0);
+    rotate('{1, 3, 7, 5}, 800, 0);
+    rotate('{2, 3, 2, 7, 3, 1, 7}, 700, 0);
+    rotate('{6, 3, 5, 3, 7}, 500, 0);
     repeat (10) @(posedge clk);
 
     // counters after traffic has drained
@@ -474,9 +501,15 @@ module tb_lq_meter_pipe;
     check(seen_colour[0] > 100 && seen_colour[1] > 100 && seen_colour[2] > 100,
           $sformatf("colour mix %0d/%0d/%0d", seen_colour[0], seen_colour[1], seen_colour[2]));
     check(bypass_cases > 200, $sformatf("two-ahead rebuild used %0d times", bypass_cases));
+    for (int d = 2; d <= 4; d++) begin
+      check(ahead_cases[d] > 200, $sformatf("state of the frame %0d ahead taken %0d times", d,
+                                            ahead_cases[d]));
+    end
     $display("tb_lq_meter_pipe: %0d checks, %0d frames (%0d/%0d/%0d/%0d), %0d rebuilds, %0d errors",
              checks, frames, seen_colour[0], seen_colour[1], seen_colour[2], seen_colour[3],
              bypass_cases, errors);
+    $display("tb_lq_meter_pipe: state taken from the frame 2, 3 and 4 ahead %0d, %0d, %0d times",
+             ahead_cases[2], ahead_cases[3], ahead_cases[4]);
     if (errors != 0) begin
       $display("TEST FAILED");
       $fatal(1, "%0d errors", errors);

@@ -16,7 +16,14 @@ module tb_lq_psfp;
   `include "lq_regs.vh"
 
   logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
+  logic         rst_n;
+
+  // Reset falls before the first clock edge, so the design is in reset
+  // from that edge on rather than only after it
+  initial begin
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+  end
   logic         in_valid = 1'b0;
   logic [335:0] in_rec = '0;
   logic         out_valid;

@@ -5,6 +5,8 @@
 +define+LQ_TB_REDUCED
 rtl/common/lq_ram_macro_tile.v
 rtl/common/lq_ram_1p.v
+rtl/common/lq_ram_regfile_tile.v
+rtl/common/lq_ram_1r1w.v
 rtl/psfp/lq_psfp_count.v
 rtl/psfp/lq_psfp_meter_calc.v
 rtl/psfp/lq_psfp_meter.v

@@ -4,6 +4,8 @@
 +incdir+rtl/include
 rtl/common/lq_ram_macro_tile.v
 rtl/common/lq_ram_1p.v
+rtl/common/lq_ram_regfile_tile.v
+rtl/common/lq_ram_1r1w.v
 rtl/psfp/lq_psfp_count.v
 rtl/psfp/lq_psfp_meter_calc.v
 rtl/psfp/lq_psfp_meter.v
@@ -11,6 +13,7 @@ rtl/psfp/lq_psfp_sgate_walk.v
 rtl/psfp/lq_psfp_sgate.v
 rtl/psfp/lq_psfp.v
 dv/checkers/lq_common_ram_1p_chk.sv
+dv/checkers/lq_common_ram_1r1w_chk.sv
 dv/checkers/lq_psfp_chk.sv
 dv/checkers/lq_psfp_meter_chk.sv
 dv/checkers/lq_psfp_sgate_chk.sv

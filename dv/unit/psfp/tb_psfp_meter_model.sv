@@ -5,6 +5,7 @@
 
 module tb_psfp_meter_model;
 
+  `include "lq_defs.vh"
   `include "lq_regs.vh"
 
   import "DPI-C" function int lq_ref_meter_update(
@@ -26,7 +27,14 @@ module tb_psfp_meter_model;
   localparam int NOT_METERED = 3;
 
   logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
+  logic        rst_n;
+
+  // Reset falls before the first clock edge, so the design is in reset
+  // from that edge on rather than only after it
+  initial begin
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+  end
   logic [31:0] time_mono;
   logic        req_valid = 1'b0;
   logic        req_metered = 1'b0;
@@ -228,7 +236,8 @@ module tb_psfp_meter_model;
     end else begin
       valid_pipe <= {valid_pipe[3:0], req_valid};
       check(!(req_valid === 1'b1 && hold_before === 1'b1), "request in the cycle after hold");
-      check(rsp_valid === valid_pipe[2], "answer not exactly 3 cycles after its request");
+      check(rsp_valid === valid_pipe[LQ_PSFP_CM_LAT-1],
+            $sformatf("answer not exactly %0d cycles after its request", LQ_PSFP_CM_LAT));
       if (rsp_valid === 1'b1 && expect_q.size() > 0) begin
         expect_t want;
         want = expect_q.pop_front();
