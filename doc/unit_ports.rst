@@ -298,3 +298,71 @@ two cycles apart. No request arrives before ``init_done``. The colour, the
 updates and the registers are those of the flow meters,
 with t taken from ``time_mono`` in the request cycle (interface specification,
 section 7.4).
+
+17 Stream gate start time engine (lq_psfp_sgate_engine inside lq_psfp_sgate)
+=============================================================================
+
+The engine takes one gate at a time, restarts before changes, and computes
+the start time of the gate's next list as in the design of the stream gates.
+Its ports are listed below. Gate vectors hold one bit per gate.
+
+.. list-table:: lq_psfp_sgate_engine ports
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Core clock and reset.
+   * - ``time_step``
+     - in
+     - 1
+     - A time step in this cycle. The engine drops its gate and goes idle.
+   * - ``init_done``, ``init_cfg``
+     - in
+     - 1, 1
+     - The initial sweep has ended, and it holds the admin RAM in this cycle.
+   * - ``restart``, ``restart_ready``, ``requested``
+     - in
+     - 128 each
+     - Gates that must restart, that have a restart row waiting for the
+       sweep, and that have a change request.
+   * - ``list``
+     - in
+     - 128
+     - Gates with an operational list, whose old cycle time counts in a change.
+   * - ``step_time``, ``from_step``
+     - in
+     - 64, 1
+     - Schedule count at the last step, and whether the chosen gate's change
+       is timed from it.
+   * - ``gate``, ``restart_run``
+     - out
+     - 7, 1
+     - Gate in work and whether its job is a restart.
+   * - ``walk_req``, ``walk_ack``, ``walk_row``
+     - out, in, in
+     - 1, 1, 399
+     - Read of the gate's walk row from the sweep, held until acknowledged.
+   * - ``cfg_read``, ``cfg_rdata``
+     - out, in
+     - 1, 277
+     - Read of the gate's admin row, data in the next cycle.
+   * - ``next_req``, ``next_ack``, ``next_row``
+     - out, in, out
+     - 1, 1, 213
+     - Write of the next-list row (list fields and start time), held until
+       acknowledged.
+   * - ``done``, ``refuse``
+     - out
+     - 1, 1
+     - Pulse when the row is written, and when a change is refused for a bad
+       list or a base too far from its start.
+   * - ``error``
+     - out
+     - 1
+     - Registered refusal, the GATE_ERROR cause.

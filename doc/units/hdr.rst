@@ -364,8 +364,9 @@ the length by lq_buf at commit.
 4.2 Stream gates
 ----------------
 
-``lq_psfp_sgate`` holds the registers, the per-gate flags, the start time
-engine and the header's gate read. ``lq_psfp_sgate_walk`` is the sweep. Each
+``lq_psfp_sgate`` holds the registers, the per-gate flags and the header's
+gate read. ``lq_psfp_sgate_engine`` is the start time engine and
+``lq_psfp_sgate_walk`` the sweep. Each
 gate has a segment row: the current segment A (start and end in the schedule
 count, state), the state of the segment before A, and the next segment B
 (end, state, pool index, room left in its cycle), together with a copy of the
@@ -676,6 +677,7 @@ filter registers answer ``rb_err``.
 
 ``tb_lq_psfp_sgate`` passes on both simulators. On its own it covers every
 line of ``lq_psfp_sgate``, ``lq_psfp_sgate_walk`` and ``lq_psfp_count``
+(measured before the start time engine moved to ``lq_psfp_sgate_engine``)
 except the engine's unreachable ``default`` arm (line coverage in Verilator,
 branches not measured, random start state not tried). It catches a sweep
 without the cycle extension, a sweep without the cut at the change time and

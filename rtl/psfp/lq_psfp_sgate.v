@@ -34,34 +34,6 @@ module lq_psfp_sgate (
   localparam integer NG = LQ_NSGATE;
   localparam integer GW = LQ_SGATE_W;
 
-  localparam [3:0] E_IDLE = 4'd0;
-  localparam [3:0] E_WALK = 4'd1;
-  localparam [3:0] E_WALK_DATA = 4'd2;
-  localparam [3:0] E_CFG = 4'd3;
-  localparam [3:0] E_CFG_DATA = 4'd4;
-  localparam [3:0] E_SUM = 4'd5;
-  localparam [3:0] E_MAX = 4'd6;
-  localparam [3:0] E_CHECK = 4'd7;
-  localparam [3:0] E_REM = 4'd8;
-  localparam [3:0] E_REM_STEP = 4'd9;
-  localparam [3:0] E_REM_FIX = 4'd10;
-  localparam [3:0] E_REM_ADD = 4'd11;
-  localparam [3:0] E_WRITE = 4'd12;
-
-  // lowest set bit of a gate vector, with a found flag on top
-  function [GW:0] lq_sg_pick;
-    input [NG-1:0] vector;
-    integer gate;
-    begin
-      lq_sg_pick = {(GW + 1) {1'b0}};
-      for (gate = NG - 1; gate >= 0; gate = gate - 1) begin
-        if (vector[gate]) begin
-          lq_sg_pick = {1'b1, gate[GW-1:0]};
-        end
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // Per-gate state
   // ==========================================================================
@@ -80,7 +52,7 @@ module lq_psfp_sgate (
   wire [            NG-1:0] pending = pend_q | armed_q | switch_wait_q;
 
   // shared between the register side, the sweep and the engine
-  reg  [            GW-1:0] eng_gate_q;
+  wire [            GW-1:0] eng_gate;
   wire                      walk_pool_rd;
   wire                      sgp_op_go;
   wire [LQ_SGP_ENTRY_W-1:0] pool_rdata;
@@ -177,7 +149,7 @@ module lq_psfp_sgate (
       .rst_n(rst_n),
       .en(init_cfg || eng_cfg_rd || sg_op_go),
       .we(init_cfg || (sg_op_go && sg_op_write_q)),
-      .addr(init_cfg ? init_idx_q[GW-1:0] : (eng_cfg_rd ? eng_gate_q : sg_op_gate_q)),
+      .addr(init_cfg ? init_idx_q[GW-1:0] : (eng_cfg_rd ? eng_gate : sg_op_gate_q)),
       .wdata(init_cfg ? {LQ_SGA_W{1'b0}} :
              {time_sched, sg_change_q, sg_count_q, sg_first_q, sg_ext_q, sg_cycle_q, sg_base_q}),
       .rdata(cfg_rdata)
@@ -300,7 +272,7 @@ module lq_psfp_sgate (
   wire [LQ_SGW_W-1:0] eng_rd_row;
   wire                eng_wr_req;
   wire                eng_wr_ack;
-  reg  [LQ_SGN_W-1:0] eng_next_q;
+  wire [LQ_SGN_W-1:0] eng_next;
 
   lq_psfp_sgate_walk u_walk (
       .clk          (clk),
@@ -321,194 +293,52 @@ module lq_psfp_sgate (
       .pool_addr    (walk_pool_addr),
       .pool_rdata   (pool_rdata),
       .eng_rd_req   (eng_rd_req),
-      .eng_rd_gate  (eng_gate_q),
+      .eng_rd_gate  (eng_gate),
       .eng_rd_ack   (eng_rd_ack),
       .eng_rd_row   (eng_rd_row),
       .eng_wr_req   (eng_wr_req),
-      .eng_wr_gate  (eng_gate_q),
-      .eng_wr_row   (eng_next_q),
+      .eng_wr_gate  (eng_gate),
+      .eng_wr_row   (eng_next),
       .eng_wr_ack   (eng_wr_ack)
   );
 
   // ==========================================================================
-  // Start time engine: restarts first, then changes
+  // Start time engine
   // ==========================================================================
-  reg  [ 3:0] eng_state_q;
-  reg         eng_restart_q;
-  reg  [ 1:0] eng_sum_step_q;
-  reg  [31:0] eng_old_cycle_q;
-  reg  [63:0] eng_time_q;
-  reg  [63:0] eng_base_q;
-  reg  [31:0] eng_cycle_q;
-  reg  [63:0] eng_change_q;
-  reg         eng_bad_list_q;
-  reg         eng_error_q;
-  reg  [63:0] rem_dividend_q;
-  reg  [32:0] rem_q;
-  reg  [ 5:0] rem_step_q;
-  reg         eng_from_step_q;
+  wire eng_restart;
+  wire eng_done;
+  wire eng_refuse;
+  wire eng_error;
+  reg  eng_from_step_q;
 
-  wire [GW:0] pick_restart = lq_sg_pick(restart_q);
-  wire [GW:0] pick_change = lq_sg_pick(pend_q & ~restart_q & ~restart_ready_q);
+  lq_psfp_sgate_engine u_engine (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_step    (time_step),
+      .init_done    (init_done_q),
+      .init_cfg     (init_cfg),
+      .restart      (restart_q),
+      .restart_ready(restart_ready_q),
+      .requested    (pend_q),
+      .list         (list_q),
+      .step_time    (step_time_q),
+      .from_step    (eng_from_step_q),
+      .gate         (eng_gate),
+      .restart_run  (eng_restart),
+      .walk_req     (eng_rd_req),
+      .walk_ack     (eng_rd_ack),
+      .walk_row     (eng_rd_row),
+      .cfg_read     (eng_cfg_rd),
+      .cfg_rdata    (cfg_rdata),
+      .next_req     (eng_wr_req),
+      .next_ack     (eng_wr_ack),
+      .next_row     (eng_next),
+      .done         (eng_done),
+      .refuse       (eng_refuse),
+      .error        (eng_error)
+  );
 
-  assign eng_rd_req = (eng_state_q == E_WALK);
-  assign eng_cfg_rd = (eng_state_q == E_CFG) && !init_cfg;
-  assign eng_wr_req = (eng_state_q == E_WRITE);
-
-  wire [LQ_SGP_CNT_W:0] list_end = {2'b00, cfg_rdata[LQ_SGL_FIRST_LSB+:LQ_SGP_IDX_W]} +
-      {1'b0, cfg_rdata[LQ_SGL_COUNT_LSB+:LQ_SGP_CNT_W]};
-  wire [63:0] request_time = eng_from_step_q ? step_time_q : cfg_rdata[LQ_SGA_REQ_LSB+:64];
-  wire [63:0] sum_in = (eng_sum_step_q == 2'd0) ? request_time : eng_time_q;
-  wire [31:0] sum_add = (eng_sum_step_q == 2'd2) ? LQ_SG_SETTLE[31:0] : eng_old_cycle_q;
-  wire [63:0] change_lead = lq_sg_sub64(eng_change_q, eng_time_q);
-  wire [63:0] base_lead = lq_sg_sub64(eng_time_q, eng_base_q);
-  wire [32:0] rem_shift = {rem_q[31:0], rem_dividend_q[63]};
-  wire [33:0] rem_diff = {1'b0, rem_shift} - {2'b00, eng_cycle_q};
-  wire eng_done = (eng_state_q == E_WRITE) && eng_wr_ack && !time_step;
-  wire        eng_refuse = (eng_state_q == E_CHECK) && !time_step &&
-      (eng_bad_list_q || (base_lead[63] != base_lead[62]));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_state_q     <= E_IDLE;
-      eng_gate_q      <= {GW{1'b0}};
-      eng_restart_q   <= 1'b0;
-      eng_sum_step_q  <= 2'd0;
-      eng_old_cycle_q <= 32'd0;
-      eng_time_q      <= 64'd0;
-      eng_base_q      <= 64'd0;
-      eng_cycle_q     <= 32'd0;
-      eng_change_q    <= 64'd0;
-      eng_next_q      <= {LQ_SGN_W{1'b0}};
-      eng_bad_list_q  <= 1'b0;
-      eng_error_q     <= 1'b0;
-      rem_dividend_q  <= 64'd0;
-      rem_q           <= 33'd0;
-      rem_step_q      <= 6'd0;
-    end else begin
-      eng_error_q <= 1'b0;
-      if (time_step) begin
-        eng_state_q <= E_IDLE;
-      end else begin
-        case (eng_state_q)
-          E_IDLE: begin
-            if (init_done_q && (pick_restart[GW] || pick_change[GW])) begin
-              eng_restart_q <= pick_restart[GW];
-              eng_gate_q    <= pick_restart[GW] ? pick_restart[GW-1:0] : pick_change[GW-1:0];
-              eng_state_q   <= E_WALK;
-            end
-          end
-
-          E_WALK: begin
-            if (eng_rd_ack) begin
-              eng_state_q <= E_WALK_DATA;
-            end
-          end
-
-          E_WALK_DATA: begin
-            eng_old_cycle_q <= list_q[eng_gate_q] ? eng_rd_row[LQ_SGL_CYCLE_LSB+:32] : 32'd0;
-            if (eng_restart_q) begin
-              eng_time_q  <= lq_sg_add64(step_time_q, LQ_SG_SETTLE[31:0]);
-              eng_base_q  <= eng_rd_row[LQ_SGL_BASE_LSB+:64];
-              eng_cycle_q <= eng_rd_row[LQ_SGL_CYCLE_LSB+:32];
-              eng_next_q  <= {64'd0, eng_rd_row[LQ_SGL_W-1:0]};
-              eng_state_q <= E_REM;
-            end else begin
-              eng_state_q <= E_CFG;
-            end
-          end
-
-          E_CFG: begin
-            if (eng_cfg_rd) begin
-              eng_state_q <= E_CFG_DATA;
-            end
-          end
-
-          // T = max(change time, request + 2 x old cycle + settle)
-          E_CFG_DATA: begin
-            eng_base_q <= cfg_rdata[LQ_SGL_BASE_LSB+:64];
-            eng_cycle_q <= cfg_rdata[LQ_SGL_CYCLE_LSB+:32];
-            eng_change_q <= cfg_rdata[LQ_SGA_CHANGE_LSB+:64];
-            eng_next_q <= {64'd0, cfg_rdata[LQ_SGL_W-1:0]};
-            eng_bad_list_q <= (cfg_rdata[LQ_SGL_CYCLE_LSB+:32] == 32'd0) ||
-                (cfg_rdata[LQ_SGL_COUNT_LSB+:LQ_SGP_CNT_W] == {LQ_SGP_CNT_W{1'b0}}) ||
-                (list_end > LQ_SGLIST[LQ_SGP_CNT_W:0]);
-            eng_time_q <= lq_sg_add64(sum_in, sum_add);
-            eng_sum_step_q <= 2'd1;
-            eng_state_q <= E_SUM;
-          end
-
-          E_SUM: begin
-            eng_time_q     <= lq_sg_add64(sum_in, sum_add);
-            eng_sum_step_q <= eng_sum_step_q + 2'd1;
-            if (eng_sum_step_q == 2'd2) begin
-              eng_sum_step_q <= 2'd0;
-              eng_state_q    <= E_MAX;
-            end
-          end
-
-          E_MAX: begin
-            if (!change_lead[63]) begin
-              eng_time_q <= eng_change_q;
-            end
-            eng_state_q <= E_CHECK;
-          end
-
-          // refused: bad list, or base and T 2^62 ns or more apart
-          E_CHECK: begin
-            if (eng_refuse) begin
-              eng_error_q <= 1'b1;
-              eng_state_q <= E_IDLE;
-            end else begin
-              eng_state_q <= E_REM;
-            end
-          end
-
-          // first base + n x cycle at or after T, one quotient bit per cycle
-          E_REM: begin
-            rem_dividend_q <= base_lead;
-            rem_q          <= 33'd0;
-            rem_step_q     <= 6'd0;
-            if (base_lead[63] || (eng_time_q == eng_base_q)) begin
-              eng_next_q[LQ_SGN_TIME_LSB+:64] <= eng_base_q;
-              eng_state_q <= E_WRITE;
-            end else begin
-              eng_state_q <= E_REM_STEP;
-            end
-          end
-
-          E_REM_STEP: begin
-            rem_q          <= rem_diff[33] ? rem_shift : rem_diff[32:0];
-            rem_dividend_q <= {rem_dividend_q[62:0], 1'b0};
-            rem_step_q     <= rem_step_q + 6'd1;
-            if (rem_step_q == 6'd63) begin
-              eng_state_q <= E_REM_FIX;
-            end
-          end
-
-          E_REM_FIX: begin
-            eng_change_q <= {32'd0, (rem_q == 33'd0) ? 32'd0 : (eng_cycle_q - rem_q[31:0])};
-            eng_state_q  <= E_REM_ADD;
-          end
-
-          E_REM_ADD: begin
-            eng_next_q[LQ_SGN_TIME_LSB+:64] <= lq_sg_add64(eng_time_q, eng_change_q[31:0]);
-            eng_state_q <= E_WRITE;
-          end
-
-          E_WRITE: begin
-            if (eng_wr_ack) begin
-              eng_state_q <= E_IDLE;
-            end
-          end
-
-          default: eng_state_q <= E_IDLE;
-        endcase
-      end
-    end
-  end
-
-  assign irq_error  = eng_error_q;
+  assign irq_error  = eng_error;
   assign irq_switch = evt_valid && evt_started;
 
   // ==========================================================================
@@ -664,16 +494,16 @@ module lq_psfp_sgate (
     end
 
     // engine results
-    if (eng_done && eng_restart_q) begin
-      restart_n[eng_gate_q]       = 1'b0;
-      restart_ready_n[eng_gate_q] = 1'b1;
+    if (eng_done && eng_restart) begin
+      restart_n[eng_gate]       = 1'b0;
+      restart_ready_n[eng_gate] = 1'b1;
     end
-    if (eng_done && !eng_restart_q) begin
-      pend_n[eng_gate_q]  = 1'b0;
-      armed_n[eng_gate_q] = 1'b1;
+    if (eng_done && !eng_restart) begin
+      pend_n[eng_gate]  = 1'b0;
+      armed_n[eng_gate] = 1'b1;
     end
     if (eng_refuse) begin
-      pend_n[eng_gate_q] = 1'b0;
+      pend_n[eng_gate] = 1'b0;
     end
 
     // sweep events
@@ -730,7 +560,7 @@ module lq_psfp_sgate (
       latch_q         <= latch_n;
       pend_q          <= pend_n;
       from_step_q     <= from_step_n;
-      eng_from_step_q <= from_step_n[eng_gate_q];
+      eng_from_step_q <= from_step_n[eng_gate];
       armed_q         <= armed_n;
       switch_wait_q   <= switch_wait_n;
       restart_q       <= restart_n;
@@ -745,13 +575,7 @@ module lq_psfp_sgate (
 
   // Unused fields of rows read for one purpose
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_sgate = ^{
-    since_start[62:0],
-    since_end[62:0],
-    change_lead[62:0],
-    base_lead[61:0],
-    eng_rd_row[LQ_SGW_W-1:LQ_SGL_W]
-  };
+  wire unused_sgate = ^{since_start[62:0], since_end[62:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
