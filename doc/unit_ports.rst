@@ -366,3 +366,51 @@ Its ports are listed below. Gate vectors hold one bit per gate.
      - out
      - 1
      - Registered refusal, the GATE_ERROR cause.
+
+18 MAC table row rule (lq_fwd_mact_rule inside lq_fwd_mact)
+===========================================================
+
+The rule gives the new row and the outcome of one engine operation on the
+row it read. It is combinational. Its ports are listed below.
+
+.. list-table:: lq_fwd_mact_rule ports
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``kind``
+     - in
+     - 3
+     - Operation (``LQ_MTBL_*``: learn, insert, delete, lookup, read, flush,
+       age, bad).
+   * - ``row``
+     - in
+     - 304
+     - The set's four ways as read, after the write bypass.
+   * - ``key``, ``data``
+     - in
+     - 60, 16
+     - Key {VID, MAC} and data word of the operation (the port for a learn).
+   * - ``index_way``
+     - in
+     - 2
+     - Way named by a read by index.
+   * - ``match``, ``free``
+     - in
+     - 4, 4
+     - Ways whose valid key equals ``key``, and invalid ways.
+   * - ``new_row``, ``new_write``
+     - out
+     - 304, 1
+     - Row to write back and whether it must be written.
+   * - ``outcome_ok``, ``outcome_fail``, ``outcome_way``
+     - out
+     - 1, 1, 2
+     - Result of a register operation and its way.
+   * - ``removed``, ``added``, ``learned``
+     - out
+     - 3, 1, 1
+     - Entries removed and added, and a new learned entry, for the counters.

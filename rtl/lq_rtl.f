@@ -2,6 +2,7 @@
 // lq_rtl.f : every RTL source, common wrappers first
 // ============================================================================
 +incdir+rtl/include
++incdir+rtl/fwd
 +incdir+rtl/buf
 
 // ----------------------------------------------------------------------------
@@ -41,6 +42,7 @@ rtl/parse/lq_parse.v
 // ----------------------------------------------------------------------------
 // lq_fwd
 // ----------------------------------------------------------------------------
+rtl/fwd/lq_fwd_mact_rule.v
 rtl/fwd/lq_fwd_mact.v
 rtl/fwd/lq_fwd.v
 

@@ -189,7 +189,10 @@ The table has 2,048 sets of four ways, one 304-bit RAM row per set. A way
 holds the key {VID, MAC} and the 16-bit data word of ``LQ_MACT_DATA``
 ([3:0] port, [11:4] group, [12] group flag, [13] static, [14] age, [15]
 valid). The set is ``lq_mac_hash(MAC, VID)``. A lookup matches a valid way
-with an equal key.
+with an equal key. ``lq_fwd_mact`` holds the learn queue, the aging timer,
+the slot issue, the RAM and the header lookups. ``lq_fwd_mact_rule`` gives
+each engine operation's new row and outcome from the row it read. The row
+layout and the operation codes are in ``rtl/fwd/lq_fwd_mact.vh``.
 
 3.3 Destination set
 -------------------

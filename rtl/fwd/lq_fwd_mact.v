@@ -52,30 +52,12 @@ module lq_fwd_mact (
   `include "lq_defs.vh"
   `include "lq_hash.vh"
   `include "lq_regs.vh"
-
-  // Way layout: key {VID, MAC}, then the data word of LQ_MACT_DATA
-  localparam integer KEY_W = 60;
-  localparam integer WAY_DATA_LSB = 60;
-  localparam integer WAY_W = 76;
-  localparam integer ROW_W = WAY_W * LQ_MAC_WAYS;
-  localparam integer DATA_STATIC_BIT = 13;
-  localparam integer DATA_AGE_BIT = 14;
-  localparam integer DATA_VALID_BIT = 15;
+  `include "lq_fwd_mact.vh"
 
   localparam [1:0] PHASE_DA = 2'd0;
   localparam [1:0] PHASE_SA = 2'd1;
   localparam [1:0] PHASE_READ = 2'd2;
   localparam [1:0] PHASE_WRITE = 2'd3;
-
-  // engine operations
-  localparam [2:0] KIND_LEARN = 3'd0;
-  localparam [2:0] KIND_INSERT = 3'd1;
-  localparam [2:0] KIND_DELETE = 3'd2;
-  localparam [2:0] KIND_LOOKUP = 3'd3;
-  localparam [2:0] KIND_READ = 3'd4;
-  localparam [2:0] KIND_FLUSH = 3'd5;
-  localparam [2:0] KIND_AGE = 3'd6;
-  localparam [2:0] KIND_BAD = 3'd7;
 
   localparam integer LEARN_DEPTH = 16;
   localparam integer LEARN_PTR_W = 4;
@@ -153,34 +135,34 @@ module lq_fwd_mact (
   // ==========================================================================
   // Register operation requests
   // ==========================================================================
-  reg                     req_pending_q;
-  reg  [             2:0] req_kind_q;
-  reg  [            12:0] req_index_q;
-  reg  [       KEY_W-1:0] req_key_q;
-  reg  [            15:0] req_data_q;
-  reg  [LQ_MAC_SET_W-1:0] flush_set_q;
-  reg                     flush_issued_q;
-  wire                    req_take;
-  wire                    flush_take;
+  reg                      req_pending_q;
+  reg  [              2:0] req_kind_q;
+  reg  [             12:0] req_index_q;
+  reg  [LQ_MTBL_KEY_W-1:0] req_key_q;
+  reg  [             15:0] req_data_q;
+  reg  [ LQ_MAC_SET_W-1:0] flush_set_q;
+  reg                      flush_issued_q;
+  wire                     req_take;
+  wire                     flush_take;
 
   // ==========================================================================
   // Issue, phase 2
   // ==========================================================================
-  reg                     issue;
-  reg  [             2:0] issue_kind;
-  reg  [LQ_MAC_SET_W-1:0] issue_set;
-  reg  [       KEY_W-1:0] issue_key;
-  reg  [            15:0] issue_data;
-  reg  [             1:0] issue_way;
+  reg                      issue;
+  reg  [              2:0] issue_kind;
+  reg  [ LQ_MAC_SET_W-1:0] issue_set;
+  reg  [LQ_MTBL_KEY_W-1:0] issue_key;
+  reg  [             15:0] issue_data;
+  reg  [              1:0] issue_way;
 
-  wire [       KEY_W-1:0] learn_key = learn_head[KEY_W-1:0];
-  reg                     age_turn_q;
-  reg  [             1:0] flush_run_q;
-  wire                    flush_wait = flush_active_q && !flush_issued_q;
+  wire [LQ_MTBL_KEY_W-1:0] learn_key = learn_head[LQ_MTBL_KEY_W-1:0];
+  reg                      age_turn_q;
+  reg  [              1:0] flush_run_q;
+  wire                     flush_wait = flush_active_q && !flush_issued_q;
 
   always @(*) begin
     issue      = 1'b0;
-    issue_kind = KIND_LEARN;
+    issue_kind = LQ_MTBL_LEARN;
     issue_set  = lq_mac_hash(learn_key[47:0], learn_key[59:48]);
     issue_key  = learn_key;
     issue_data = {12'd0, learn_head[63:60]};
@@ -189,18 +171,18 @@ module lq_fwd_mact (
       if (req_pending_q) begin
         issue = 1'b1;
         issue_kind = req_kind_q;
-        issue_set = (req_kind_q == KIND_READ) ? req_index_q[12:2] :
+        issue_set = (req_kind_q == LQ_MTBL_READ) ? req_index_q[12:2] :
             lq_mac_hash(req_key_q[47:0], req_key_q[59:48]);
         issue_key = req_key_q;
         issue_data = req_data_q;
         issue_way = req_index_q[1:0];
       end else if (flush_wait && (learn_empty || flush_run_q != 2'd2)) begin
         issue      = 1'b1;
-        issue_kind = KIND_FLUSH;
+        issue_kind = LQ_MTBL_FLUSH;
         issue_set  = flush_set_q;
       end else if (age_owed_q != 2'd0 && !flush_wait && (age_turn_q || learn_empty)) begin
         issue      = 1'b1;
-        issue_kind = KIND_AGE;
+        issue_kind = LQ_MTBL_AGE;
         issue_set  = age_set_q;
       end else if (!learn_empty) begin
         issue = 1'b1;
@@ -209,9 +191,9 @@ module lq_fwd_mact (
   end
 
   assign req_take   = issue && req_pending_q;
-  assign age_take   = issue && issue_kind == KIND_AGE;
-  assign learn_pop  = issue && issue_kind == KIND_LEARN;
-  assign flush_take = issue && issue_kind == KIND_FLUSH;
+  assign age_take   = issue && issue_kind == LQ_MTBL_AGE;
+  assign learn_pop  = issue && issue_kind == LQ_MTBL_LEARN;
+  assign flush_take = issue && issue_kind == LQ_MTBL_FLUSH;
 
   // Aging and learning alternate while both wait, so neither starves.
   always @(posedge clk or negedge rst_n) begin
@@ -239,17 +221,17 @@ module lq_fwd_mact (
   // ==========================================================================
   // RAM
   // ==========================================================================
-  reg  [LQ_MAC_SET_W-1:0] sweep_q;
-  reg                     write_valid_q;
-  reg                     write_needed_q;
-  reg  [LQ_MAC_SET_W-1:0] write_set_q;
-  reg  [       ROW_W-1:0] write_new_row_q;
+  reg  [ LQ_MAC_SET_W-1:0] sweep_q;
+  reg                      write_valid_q;
+  reg                      write_needed_q;
+  reg  [ LQ_MAC_SET_W-1:0] write_set_q;
+  reg  [LQ_MTBL_ROW_W-1:0] write_new_row_q;
 
-  reg                     ram_en;
-  reg                     ram_we;
-  reg  [LQ_MAC_SET_W-1:0] ram_addr;
-  reg  [       ROW_W-1:0] ram_wdata;
-  wire [       ROW_W-1:0] ram_rdata;
+  reg                      ram_en;
+  reg                      ram_we;
+  reg  [ LQ_MAC_SET_W-1:0] ram_addr;
+  reg  [LQ_MTBL_ROW_W-1:0] ram_wdata;
+  wire [LQ_MTBL_ROW_W-1:0] ram_rdata;
 
   always @(*) begin
     ram_en    = 1'b0;
@@ -260,7 +242,7 @@ module lq_fwd_mact (
       ram_en    = 1'b1;
       ram_we    = 1'b1;
       ram_addr  = sweep_q;
-      ram_wdata = {ROW_W{1'b0}};
+      ram_wdata = {LQ_MTBL_ROW_W{1'b0}};
     end else begin
       case (phase)
         PHASE_DA: begin
@@ -285,7 +267,7 @@ module lq_fwd_mact (
 
   lq_ram_1p #(
       .DEPTH(LQ_MAC_SETS),
-      .WIDTH(ROW_W)
+      .WIDTH(LQ_MTBL_ROW_W)
   ) u_ram (
       .clk  (clk),
       .rst_n(rst_n),
@@ -312,43 +294,31 @@ module lq_fwd_mact (
   // Row matching
   // ==========================================================================
   function [LQ_MAC_WAYS-1:0] row_match;
-    input [ROW_W-1:0] row;
-    input [KEY_W-1:0] key;
+    input [LQ_MTBL_ROW_W-1:0] row;
+    input [LQ_MTBL_KEY_W-1:0] key;
     integer way;
     begin
       for (way = 0; way < LQ_MAC_WAYS; way = way + 1) begin
-        row_match[way] = row[way*WAY_W+WAY_DATA_LSB+DATA_VALID_BIT] && (row[way*WAY_W+:KEY_W] == key);
+        row_match[way] = row[way*LQ_MTBL_WAY_W+LQ_MTBL_DATA_LSB+LQ_MTBL_VALID_BIT] && (row[way*LQ_MTBL_WAY_W+:LQ_MTBL_KEY_W] == key);
       end
     end
   endfunction
 
-  function [1:0] lowest;
-    input [LQ_MAC_WAYS-1:0] bits;
-    integer way;
-    begin
-      lowest = 2'd0;
-      for (way = LQ_MAC_WAYS - 1; way >= 0; way = way - 1) begin
-        if (bits[way]) begin
-          lowest = way[1:0];
-        end
-      end
-    end
-  endfunction
 
   // ==========================================================================
   // Header lookups
   // ==========================================================================
-  reg [ROW_W-1:0] da_row_q;
-  reg [ROW_W-1:0] sa_row_q;
-  reg [KEY_W-1:0] da_key_q;
-  reg [KEY_W-1:0] da_compare_key_q;
-  reg [KEY_W-1:0] sa_key_q;
-  reg [KEY_W-1:0] sa_compare_key_q;
+  reg [LQ_MTBL_ROW_W-1:0] da_row_q;
+  reg [LQ_MTBL_ROW_W-1:0] sa_row_q;
+  reg [LQ_MTBL_KEY_W-1:0] da_key_q;
+  reg [LQ_MTBL_KEY_W-1:0] da_compare_key_q;
+  reg [LQ_MTBL_KEY_W-1:0] sa_key_q;
+  reg [LQ_MTBL_KEY_W-1:0] sa_compare_key_q;
 
   wire [LQ_MAC_WAYS-1:0] da_match = row_match(da_row_q, da_compare_key_q);
   wire [LQ_MAC_WAYS-1:0] sa_match = row_match(sa_row_q, sa_compare_key_q);
-  wire [1:0] da_way = lowest(da_match);
-  wire [1:0] sa_way = lowest(sa_match);
+  wire [1:0] da_way = lq_mtbl_lowest(da_match);
+  wire [1:0] sa_way = lq_mtbl_lowest(sa_match);
 
   always @(posedge clk) begin
     if (phase == PHASE_DA) begin
@@ -374,11 +344,11 @@ module lq_fwd_mact (
     end else begin
       if (phase == PHASE_READ) begin
         da_hit  <= |da_match;
-        da_data <= da_row_q[da_way*WAY_W+WAY_DATA_LSB+:16];
+        da_data <= da_row_q[da_way*LQ_MTBL_WAY_W+LQ_MTBL_DATA_LSB+:16];
       end
       if (phase == PHASE_WRITE) begin
         sa_hit  <= |sa_match;
-        sa_data <= sa_row_q[sa_way*WAY_W+WAY_DATA_LSB+:16];
+        sa_data <= sa_row_q[sa_way*LQ_MTBL_WAY_W+LQ_MTBL_DATA_LSB+:16];
       end
     end
   end
@@ -386,19 +356,19 @@ module lq_fwd_mact (
   // ==========================================================================
   // Engine: read stage (phase 2 to 3)
   // ==========================================================================
-  reg                    read_valid_q;
-  reg [             2:0] read_kind_q;
-  reg [LQ_MAC_SET_W-1:0] read_set_q;
-  reg [       KEY_W-1:0] read_key_q;
-  reg [            15:0] read_data_q;
-  reg [             1:0] read_way_q;
+  reg                     read_valid_q;
+  reg [              2:0] read_kind_q;
+  reg [ LQ_MAC_SET_W-1:0] read_set_q;
+  reg [LQ_MTBL_KEY_W-1:0] read_key_q;
+  reg [             15:0] read_data_q;
+  reg [              1:0] read_way_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
-      read_kind_q  <= KIND_LEARN;
+      read_kind_q  <= LQ_MTBL_LEARN;
       read_set_q   <= {LQ_MAC_SET_W{1'b0}};
-      read_key_q   <= {KEY_W{1'b0}};
+      read_key_q   <= {LQ_MTBL_KEY_W{1'b0}};
       read_data_q  <= 16'd0;
       read_way_q   <= 2'd0;
     end else if (phase == PHASE_READ) begin
@@ -413,26 +383,26 @@ module lq_fwd_mact (
 
   // A write of the previous operation lands in the same phase 3 in which
   // this operation's row arrives, so the written row is forwarded.
-  wire                   bypass = write_valid_q && write_needed_q && (write_set_q == read_set_q);
-  wire [      ROW_W-1:0] read_row = bypass ? write_new_row_q : ram_rdata;
+  wire                     bypass = write_valid_q && write_needed_q && (write_set_q == read_set_q);
+  wire [LQ_MTBL_ROW_W-1:0] read_row = bypass ? write_new_row_q : ram_rdata;
 
   // ==========================================================================
   // Engine: decide and write stage (phase 3 to the next phase 3)
   // ==========================================================================
-  reg  [            2:0] write_kind_q;
-  reg  [      KEY_W-1:0] write_key_q;
-  reg  [           15:0] write_data_q;
-  reg  [            1:0] write_way_q;
-  reg  [      ROW_W-1:0] write_row_q;
-  reg  [LQ_MAC_WAYS-1:0] write_match_q;
-  reg  [LQ_MAC_WAYS-1:0] write_free_q;
+  reg  [              2:0] write_kind_q;
+  reg  [LQ_MTBL_KEY_W-1:0] write_key_q;
+  reg  [             15:0] write_data_q;
+  reg  [              1:0] write_way_q;
+  reg  [LQ_MTBL_ROW_W-1:0] write_row_q;
+  reg  [  LQ_MAC_WAYS-1:0] write_match_q;
+  reg  [  LQ_MAC_WAYS-1:0] write_free_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_q <= 1'b0;
-      write_kind_q  <= KIND_LEARN;
+      write_kind_q  <= LQ_MTBL_LEARN;
       write_set_q   <= {LQ_MAC_SET_W{1'b0}};
-      write_key_q   <= {KEY_W{1'b0}};
+      write_key_q   <= {LQ_MTBL_KEY_W{1'b0}};
       write_data_q  <= 16'd0;
       write_way_q   <= 2'd0;
     end else if (phase == PHASE_WRITE) begin
@@ -449,7 +419,7 @@ module lq_fwd_mact (
   integer free_index;
   always @(*) begin
     for (free_index = 0; free_index < LQ_MAC_WAYS; free_index = free_index + 1) begin
-      row_free[free_index] = !write_row_q[free_index*WAY_W+WAY_DATA_LSB+DATA_VALID_BIT];
+      row_free[free_index] = !write_row_q[free_index*LQ_MTBL_WAY_W+LQ_MTBL_DATA_LSB+LQ_MTBL_VALID_BIT];
     end
   end
 
@@ -464,104 +434,32 @@ module lq_fwd_mact (
   end
 
   // outcome, computed in phase 1 from the registered match
-  wire    [      1:0] match_way = lowest(write_match_q);
-  wire    [      1:0] free_way = lowest(write_free_q);
-  wire                hit = |write_match_q;
-  wire                has_free = |write_free_q;
-  wire    [     15:0] hit_data = write_row_q[match_way*WAY_W+WAY_DATA_LSB+:16];
-  wire    [WAY_W-1:0] indexed_way = write_row_q[write_way_q*WAY_W+:WAY_W];
-  wire    [     15:0] learned_data = {1'b1, 1'b1, 1'b0, 1'b0, 8'd0, write_data_q[3:0]};
-  wire    [     15:0] set_data = write_data_q | 16'h8000;
+  wire [LQ_MTBL_ROW_W-1:0] new_row;
+  wire                     new_write;
+  wire                     outcome_ok;
+  wire                     outcome_fail;
+  wire [              1:0] outcome_way;
+  wire [              2:0] removed;
+  wire                     added;
+  wire                     learned;
 
-  reg     [ROW_W-1:0] new_row;
-  reg                 new_write;
-  reg                 outcome_ok;
-  reg                 outcome_fail;
-  reg     [      1:0] outcome_way;
-  reg     [      2:0] removed;
-  reg                 added;
-  reg                 learned;
-  reg     [     15:0] way_data;
-  integer             way;
-
-  always @(*) begin
-    new_row      = write_row_q;
-    new_write    = 1'b0;
-    outcome_ok   = 1'b0;
-    outcome_fail = 1'b0;
-    outcome_way  = match_way;
-    removed      = 3'd0;
-    added        = 1'b0;
-    way_data     = 16'd0;
-    learned      = 1'b0;
-    case (write_kind_q)
-      KIND_LEARN: begin
-        if (hit) begin
-          if (!hit_data[DATA_STATIC_BIT] && hit_data != learned_data) begin
-            new_row[match_way*WAY_W+WAY_DATA_LSB+:16] = learned_data;
-            new_write = 1'b1;
-          end
-          outcome_ok = 1'b1;
-        end else if (has_free) begin
-          new_row[free_way*WAY_W+:WAY_W] = {learned_data, write_key_q};
-          new_write                      = 1'b1;
-          added                          = 1'b1;
-          learned                        = 1'b1;
-          outcome_ok                     = 1'b1;
-        end else begin
-          outcome_fail = 1'b1;
-        end
-      end
-      KIND_INSERT: begin
-        if (hit) begin
-          new_row[match_way*WAY_W+WAY_DATA_LSB+:16] = set_data;
-          new_write = 1'b1;
-          outcome_ok    = 1'b1;
-        end else if (has_free) begin
-          new_row[free_way*WAY_W+:WAY_W] = {set_data, write_key_q};
-          new_write                      = 1'b1;
-          added                          = 1'b1;
-          outcome_ok                     = 1'b1;
-          outcome_way                    = free_way;
-        end else begin
-          outcome_fail = 1'b1;
-        end
-      end
-      KIND_DELETE: begin
-        if (hit) begin
-          new_row[match_way*WAY_W+WAY_DATA_LSB+DATA_VALID_BIT] = 1'b0;
-          new_write = 1'b1;
-          removed   = 3'd1;
-          outcome_ok    = 1'b1;
-        end
-      end
-      KIND_LOOKUP: begin
-        outcome_ok = hit;
-      end
-      KIND_READ: begin
-        outcome_ok  = indexed_way[WAY_DATA_LSB+DATA_VALID_BIT];
-        outcome_way = write_way_q;
-      end
-      KIND_FLUSH, KIND_AGE: begin
-        for (way = 0; way < LQ_MAC_WAYS; way = way + 1) begin
-          way_data = write_row_q[way*WAY_W+WAY_DATA_LSB+:16];
-          if (way_data[DATA_VALID_BIT] && !way_data[DATA_STATIC_BIT]) begin
-            new_write = 1'b1;
-            if (write_kind_q == KIND_AGE && way_data[DATA_AGE_BIT]) begin
-              new_row[way*WAY_W+WAY_DATA_LSB+DATA_AGE_BIT] = 1'b0;
-            end else begin
-              new_row[way*WAY_W+WAY_DATA_LSB+DATA_VALID_BIT] = 1'b0;
-              removed = removed + 3'd1;
-            end
-          end
-        end
-        outcome_ok = 1'b1;
-      end
-      default: begin
-        outcome_fail = 1'b1;
-      end
-    endcase
-  end
+  lq_fwd_mact_rule u_rule (
+      .kind        (write_kind_q),
+      .row         (write_row_q),
+      .key         (write_key_q),
+      .data        (write_data_q),
+      .index_way   (write_way_q),
+      .match       (write_match_q),
+      .free        (write_free_q),
+      .new_row     (new_row),
+      .new_write   (new_write),
+      .outcome_ok  (outcome_ok),
+      .outcome_fail(outcome_fail),
+      .outcome_way (outcome_way),
+      .removed     (removed),
+      .added       (added),
+      .learned     (learned)
+  );
 
   reg [2:0] decided_removed_q;
   reg       decided_added_q;
@@ -600,16 +498,16 @@ module lq_fwd_mact (
   // Completion, phase 3
   // ==========================================================================
   wire complete = (phase == PHASE_WRITE) && write_valid_q;
-  wire is_register_op = (write_kind_q != KIND_LEARN) && (write_kind_q != KIND_AGE) && (write_kind_q != KIND_FLUSH);
-  wire [WAY_W-1:0] result_way = write_row_q[decided_way_q*WAY_W+:WAY_W];
+  wire is_register_op = (write_kind_q != LQ_MTBL_LEARN) && (write_kind_q != LQ_MTBL_AGE) && (write_kind_q != LQ_MTBL_FLUSH);
+  wire [LQ_MTBL_WAY_W-1:0] result_way = write_row_q[decided_way_q*LQ_MTBL_WAY_W+:LQ_MTBL_WAY_W];
   wire flush_last = (flush_set_q == {LQ_MAC_SET_W{1'b1}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_pending_q    <= 1'b0;
-      req_kind_q       <= KIND_LEARN;
+      req_kind_q       <= LQ_MTBL_LEARN;
       req_index_q      <= 13'd0;
-      req_key_q        <= {KEY_W{1'b0}};
+      req_key_q        <= {LQ_MTBL_KEY_W{1'b0}};
       req_data_q       <= 16'd0;
       flush_active_q   <= 1'b0;
       flush_set_q      <= {LQ_MAC_SET_W{1'b0}};
@@ -642,10 +540,10 @@ module lq_fwd_mact (
           flush_issued_q <= 1'b0;
         end else begin
           req_pending_q <= 1'b1;
-          req_kind_q    <= (op_code >= KIND_INSERT && op_code <= KIND_READ) ? op_code : KIND_BAD;
-          req_index_q   <= op_index;
-          req_key_q     <= {op_vid, op_mac};
-          req_data_q    <= op_data;
+          req_kind_q    <= (op_code >= LQ_MTBL_INSERT && op_code <= LQ_MTBL_READ) ? op_code : LQ_MTBL_BAD;
+          req_index_q <= op_index;
+          req_key_q <= {op_vid, op_mac};
+          req_data_q <= op_data;
         end
       end
       if (req_take) begin
@@ -665,7 +563,7 @@ module lq_fwd_mact (
         if (decided_learned_q) begin
           count_learned <= count_learned + 32'd1;
         end
-        if (write_kind_q == KIND_AGE) begin
+        if (write_kind_q == LQ_MTBL_AGE) begin
           count_aged <= count_aged + {29'd0, decided_removed_q};
         end
         if (is_register_op) begin
@@ -674,15 +572,15 @@ module lq_fwd_mact (
           op_ok           <= decided_ok_q;
           op_fail         <= decided_fail_q;
           op_result_index <= {write_set_q, decided_way_q};
-          if (write_kind_q == KIND_LOOKUP || write_kind_q == KIND_READ) begin
-            op_result_data <= result_way[WAY_DATA_LSB+:16];
+          if (write_kind_q == LQ_MTBL_LOOKUP || write_kind_q == LQ_MTBL_READ) begin
+            op_result_data <= result_way[LQ_MTBL_DATA_LSB+:16];
           end
-          if (write_kind_q == KIND_READ) begin
+          if (write_kind_q == LQ_MTBL_READ) begin
             op_result_mac <= result_way[47:0];
             op_result_vid <= result_way[59:48];
           end
         end
-        if (write_kind_q == KIND_FLUSH && flush_issued_q && write_set_q == {LQ_MAC_SET_W{1'b1}}) begin
+        if (write_kind_q == LQ_MTBL_FLUSH && flush_issued_q && write_set_q == {LQ_MAC_SET_W{1'b1}}) begin
           flush_active_q <= 1'b0;
           flush_issued_q <= 1'b0;
           op_busy        <= 1'b0;
@@ -692,9 +590,9 @@ module lq_fwd_mact (
       end
 
       // refusals: set full at the engine, queue full at the input
-      if ((complete && write_kind_q == KIND_LEARN && decided_fail_q) || learn_refuse) begin
+      if ((complete && write_kind_q == LQ_MTBL_LEARN && decided_fail_q) || learn_refuse) begin
         count_learn_fail <= count_learn_fail + 32'd1 +
-                          {31'd0, complete && write_kind_q == KIND_LEARN && decided_fail_q && learn_refuse};
+                          {31'd0, complete && write_kind_q == LQ_MTBL_LEARN && decided_fail_q && learn_refuse};
         learn_fail_event <= 1'b1;
       end
     end
