@@ -61,9 +61,53 @@ specified in ``doc/unit_ports.rst`` and the records in
 
 Common wrappers sit beside the units: ``lq_ram_1p``, ``lq_ram_1r1w``,
 ``lq_sync_bit``, ``lq_sync_toggle``, ``lq_async_fifo``, ``lq_cdc_guard`` and
-``lq_rst_sync``.
-No other module holds a memory array, a synchronizer or a reset
+``lq_rst_sync``. No other module holds a RAM, a synchronizer or a reset
 synchronizer.
+
+Both RAM wrappers keep an array of up to 4,096 bits in flops. A larger array,
+in synthesis (``LQ_ASAP7_MACROS``), is tiled from the platform's macros, the
+kind picked by the least estimated area. ``lq_ram_1p`` has one access per
+cycle and uses the single-port fakeram7 macros. ``lq_ram_1r1w`` has one read
+and one write per cycle and uses the fakeregfile register files, several side
+by side for width and in rows for depth. Its read of the word written in the
+same cycle returns an undefined word, as the macro models do, so a user must
+bypass it.
+
+Arrays that stay in flops outside the wrappers are listed below from 2,048
+bits up, with the meter flags. The list was taken from the elaborated
+default build (every unpacked array and every register wider than 1,024
+bits, counted in bits), on the tree with the flow meter state in RAM. No
+array outside the wrappers exceeds 4,096 bits.
+
+.. list-table:: Flop arrays outside the RAM wrappers
+   :header-rows: 1
+   :widths: 26 10 14 50
+
+   * - Array
+     - Bits
+     - Unit
+     - Why flops
+   * - ``sh_avg_q``, ``sh_peak_q``, ``sh_burst_q``
+     - 2,816 each
+     - lq_tsel
+     - Shaper settings of the 88 queues, wired to every port's shaper at
+       once.
+   * - ``drops_q``
+     - 2,816
+     - lq_oq
+     - Residence drop counters of the 88 queues, up to eleven increments in
+       one cycle.
+   * - ``bound_q``
+     - 2,112
+     - lq_oq
+     - Residence bounds, compared with the eight heads of every port in
+       every cycle.
+   * - ``expc_q``, ``expe_q``, ``marked_q``
+     - 256 each
+     - lq_psfp_meter
+     - Meter flags, set and cleared by the sweep and the commands as well as
+       by commits, beside the state RAM (header pipeline unit document,
+       section 4.5).
 
 2 Clocks, resets and crossings
 ==============================
