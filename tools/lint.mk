@@ -9,7 +9,8 @@ LINT_DIR       := $(BUILD)/lint
 # Build name and top-level parameters of each shipped build
 LINT_BUILDS    := default:LQ_HAS_PSFP=1,LQ_HAS_CBS=1 reduced:LQ_HAS_PSFP=0,LQ_HAS_CBS=0
 # Common wrappers linted on their own, with the macro branch of the RAM too
-LINT_UNITS     := lq_sync_bit lq_rst_sync lq_cdc_guard lq_sync_toggle lq_async_fifo lq_ram_1p
+LINT_UNITS     := lq_sync_bit lq_rst_sync lq_cdc_guard lq_sync_toggle lq_async_fifo lq_ram_1p \
+                  lq_ram_1r1w
 
 .PHONY: lint lint-top lint-units
 

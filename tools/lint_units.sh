@@ -36,4 +36,12 @@ for shape in 16384x256 16384x14 600x30; do
     rtl/common/lq_ram_macro_tile.v rtl/common/lq_ram_1p.v --top-module lq_ram_1p \
     -GDEPTH=${shape%x*} -GWIDTH=${shape#*x}
 done
+
+# 1R1W RAM macro branch at the meter state shape, depth rows and one row
+for shape in 256x192 300x40 40x120; do
+  run "verilator_lq_ram_1r1w_macros_$shape" verilator --lint-only -Wall "$waivers" \
+    +define+LQ_ASAP7_MACROS -f rtl/common/macro_models/macro_models.f \
+    rtl/common/lq_ram_regfile_tile.v rtl/common/lq_ram_1r1w.v --top-module lq_ram_1r1w \
+    -GDEPTH=${shape%x*} -GWIDTH=${shape#*x}
+done
 exit $status

@@ -42,11 +42,6 @@ proc read_file_list {path} {
 }
 
 lassign [read_file_list $filelist] sources folders
-# The flow meters keep their state and counters in flop arrays of up to
-# 12,288 bits, because each metered commit reads and writes them in the same
-# cycle, which no single-port macro can serve.
-set_memory_limit 16384
-
 set options [list -top lq_top -define LQ_ASAP7_MACROS=1]
 foreach folder $folders {
   lappend options -include $folder

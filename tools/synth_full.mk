@@ -6,9 +6,11 @@ SYNTH_DIR      := $(BUILD)/synth
 SYNTH_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELLS    := AO INVBUF OA SIMPLE
 SYNTH_MACROS   := 256x256 2048x39 256x32 256x34 128x64 64x256 64x21 64x25 64x28
+SYNTH_REGFILES := 128x64 64x64 32x46
 SYNTH_LIBS     := $(foreach kind,$(SYNTH_CELLS),$(wildcard $(SYNTH_LIB_DIR)/asap7sc7p5t_$(kind)_RVT_SS_nldm_2*.lib.gz)) \
                   $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-                  $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/fakeram7_$(macro).lib)
+                  $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/fakeram7_$(macro).lib) \
+                  $(foreach macro,$(SYNTH_REGFILES),$(SYNTH_LIB_DIR)/fakeregfile_$(macro).lib)
 SYNTH_THREADS  ?= 4
 SHELL          := /bin/bash
 
