@@ -309,9 +309,10 @@ on an idle 1G port left the egress 42 cycles after word 0, and the SFD
 followed word 0 by 29.5 to 32 cycles. The budget's
 commit row of 26 includes waiting behind the 10G and host ports, which the
 idle test does not see, so the worst case under load is larger than
-measured. Commit latency for 10G and host ingress is 10 cycles from the last
-word to enqueue in the unit's bring-up test, as the budget allows. The probe
-figures above were taken while it was still 11 cycles.
+measured. Commit latency for 10G and host ingress was 10 cycles from the
+last word to enqueue in the unit's bring-up test, as the budget allows, and
+is 11 since the flow meter answers in four cycles (``buf_smoke_vlt``). The
+probe figures above were taken while it was 11 cycles before.
 
 The receive paths were shortened as well. The XGMII receiver no longer
 registers the aligned word and writes the end word in the cycle of the last
@@ -355,7 +356,9 @@ The latencies measured by ``top_latency_short_sim`` (``make test``) and by
 ``top_latency_pairs_sim`` and ``top_latency_pairs_b_sim`` (``make
 test-long``) are given in the table below as the worst over each run, in
 core cycles, on the design with the shortened receive paths, the GMII start
-on the first word and the 10-cycle commit.
+on the first word and the 10-cycle commit. ``top_latency_short_sim`` run
+again with the 11-cycle commit gives the same worst case (115.3, 10G to 1G),
+host to 1G 95.9 and host to 10G 105.5.
 
 .. list-table:: Measured latency, limit 120
    :header-rows: 1

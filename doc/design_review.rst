@@ -116,17 +116,24 @@ The findings of both reviews are listed in the table below.
      - A metered commit reads and writes two arrival times in a single-port
        RAM, and a same-meter bypass closes a loop of 2.9 ns against 3.0 ns.
      - medium
-     - Two frames on one meter commit two cycles apart. The meter state is
-       in flops, read in one cycle and written in the next, so the second
-       frame reads what the first wrote. Only the coupling credit needs the
-       committed arrival time a cycle earlier, and it is rebuilt from the
-       first frame's registers.
-     - ``psfp_meter_pipe_vlt`` and ``_sim`` (two meters in alternate cycles,
-       one meter every second cycle, against the testbench model),
-       ``top_psfp_meter_b2b_sim`` (back-to-back 64-byte frames of one stream
-       on both uplinks on one meter, against the reference model, with two
-       bursts on drained buckets whose colour counts must be exact) passes.
-       Synthesis timing of the meter stages not run.
+     - Two frames on one meter commit at least two cycles apart. The meter
+       state is in a one-read one-write RAM, read in the request cycle and
+       written back four cycles later. A frame takes the state of the frame
+       two, three or four cycles ahead on its meter from that frame's write
+       stage registers, and the coupling credit's full time is rebuilt from
+       the registers of the frame two ahead. Commit takes one cycle more
+       than the plan's budget for it.
+     - ``psfp_meter_pipe_vlt``, ``_sim`` and ``_macros_sim`` (one meter every
+       second, third and fourth cycle and mixed spacings, each bypass taken
+       more than 200 times, counter reads within bursts, against the
+       testbench model; each bypass left out on a copy of the RTL fails),
+       ``psfp_meter_model_sim`` (against the reference model) and
+       ``top_psfp_meter_b2b_sim`` (``make test-long``, back-to-back 64-byte
+       frames of one stream on both uplinks on one meter, against the
+       reference model, with two bursts on drained buckets whose colour
+       counts must be exact) pass. The commit budget of ten cycles is missed
+       by one (``buf_smoke_vlt``). Synthesis timing of the meter stages not
+       run.
    * - DR-11
      - A 32-bit schedule count wraps every 4.29 s and a modular difference is
        valid to 2.147 s. A list change requested 10 s ahead happens after

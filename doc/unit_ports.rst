@@ -80,7 +80,7 @@ filter or a meter and has no drop reason so far other than SDU or stream
 gate. ``pcm_drop`` is that reason (SDU, stream gate or none), ``pcm_dei``
 the DEI of the frame's outer tag and ``pcm_late`` is set when admission will
 drop the frame (THRESH, DESC or PPD), which lq_psfp needs for the PASS
-counter. Exactly ``LQ_PSFP_CM_LAT`` (3) cycles later
+counter. Exactly ``LQ_PSFP_CM_LAT`` (4) cycles later
 lq_psfp answers with ``pcm_rsp_valid``, ``pcm_rsp_drop`` (meter says drop) and
 ``pcm_rsp_de`` (yellow and not dropped, so the copies leave drop eligible).
 Two requests for the same meter are at least two cycles apart: the arbiter
@@ -253,7 +253,7 @@ unit's answer. The unit's ports are listed below. A request with
    * - ``rsp_valid``
      - out
      - 1
-     - Answer, exactly 3 cycles after ``req_valid``.
+     - Answer, exactly ``LQ_PSFP_CM_LAT`` (4) cycles after ``req_valid``.
    * - ``rsp_drop``
      - out
      - 1
@@ -291,7 +291,7 @@ unit's answer. The unit's ports are listed below. A request with
    * - ``init_done``
      - out
      - 1
-     - The configuration sweep after reset has finished.
+     - The sweep after reset has cleared the configuration and state rows.
 
 Two requests with ``req_metered`` set and the same ``req_meter`` are at least
 two cycles apart. No request arrives before ``init_done``. The colour, the
@@ -414,3 +414,4 @@ row it read. It is combinational. Its ports are listed below.
      - out
      - 3, 1, 1
      - Entries removed and added, and a new learned entry, for the counters.
+

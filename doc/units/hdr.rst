@@ -643,7 +643,10 @@ Test                   Content
                        one meter every second cycle (the full-time rebuild),
                        one meter every third and fourth cycle and mixed
                        spacings (each bypass of section 4.5 taken more than
-                       200 times), random traffic with meter writes in between, counters
+                       200 times), 24 counter reads in the middle of bursts
+                       on their own meter (the count lies between the model's
+                       counts at the write and when busy clears), random
+                       traffic with meter writes in between, counters
                        after traffic, idle time across the count's wrap and
                        past half its range, coupling credit near the cap,
                        mark all red and its clearing; checked against the
@@ -686,3 +689,9 @@ branches not measured, random start state not tried). It catches a sweep
 without the cycle extension, a sweep without the cut at the change time and
 an engine that times a change after a step from its request instead of the
 step (each tried on a copy of the RTL).
+
+``tb_lq_meter_pipe`` (seed 312, on the simulator) fails on each of four
+faults tried on a copy of the meter RTL: the row of the frame two ahead left
+out of M2, the rows of the frames three and four ahead left out of M1, and
+the rebuilt full time left out. Each fault breaks the testbench's own colour
+and counter checks as well as the bound checker's row comparison.

@@ -226,8 +226,9 @@ module lq_psfp_meter (
   // ==========================================================================
   // Stage M1: state of the frame's meter, committed bucket's full time
   // ==========================================================================
-  // The RAM misses the rows of the frames two to four cycles ahead. Three
-  // and four ahead have written and are taken from M4 and M5 here. Two ahead
+  // The RAM read misses the rows of the frames two to four cycles ahead on
+  // the same meter. Three ahead writes in this cycle and four ahead wrote in
+  // the cycle of the read, so their rows come from M4 and M5 here. Two ahead
   // is still deciding, so its row is taken from M4 in stage M2.
   wire write_ok_m3;
   wire write_c_m3;

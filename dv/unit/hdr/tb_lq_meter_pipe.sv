@@ -319,7 +319,11 @@ module tb_lq_meter_pipe;
       int len = $urandom_range(60, 1514);
       bit dei = 1'($urandom);
       @(posedge clk);
-      while (hold) @(posedge clk);
+      // a command may pause the burst, which then stops requesting
+      if (hold) begin
+        req_valid <= 1'b0;
+        while (hold) @(posedge clk);
+      end
       req_valid   <= 1'b1;
       req_metered <= 1'b1;
       req_meter   <= 8'(m);
@@ -336,6 +340,31 @@ module tb_lq_meter_pipe;
     end
     @(posedge clk);
     req_valid <= 1'b0;
+  endtask
+
+  // A counter read in the middle of a burst on its own meter. The count
+  // holds every frame requested before the write and none requested after
+  // busy has cleared.
+  int mid_reads = 0;
+  task automatic counter_mid_burst(int m, int other, int colour, int delay);
+    longint at_write;
+    longint at_clear;
+    bit [31:0] value;
+    fork
+      rotate('{m, other}, 200, 0);
+      begin
+        repeat (delay) @(posedge clk);
+        at_write = mdl[m].count[colour];
+        reg_write(LQ_MTR_CNT_ADDR, {22'd0, 2'(colour), 8'(m)});
+        wait_idle();
+        at_clear = mdl[m].count[colour];
+        reg_read(LQ_MTR_CNT_DATA, value);
+        check(longint'(value) >= at_write && longint'(value) <= at_clear,
+              $sformatf("meter %0d counter %0d read in a burst: %0d, not in %0d to %0d", m,
+                        colour, value, at_write, at_clear));
+        mid_reads++;
+      end
+    join
   endtask
 
   always @(posedge clk) begin
@@ -429,6 +458,13 @@ module tb_lq_meter_pipe;
     burst(7, 3, 600, 0);
     burst(5, 6, 300, 0);
 
+    // counter reads that meet the increments of a burst on their meter
+    for (int n = 0; n < 24; n++) begin
+      counter_mid_burst((n % 2 == 0) ? 3 : 1, (n % 2 == 0) ? 7 : 2, n % 3, 10 + 7 * n);
+    end
+    repeat (10) @(posedge clk);
+    for (int m = 1; m <= 7; m++) counter_check(m);
+
     // the same meter three and four cycles apart, and mixed spacings
     step_lo = 2;
     step_hi = 5;
@@ -501,6 +537,7 @@ module tb_lq_meter_pipe;
     check(seen_colour[0] > 100 && seen_colour[1] > 100 && seen_colour[2] > 100,
           $sformatf("colour mix %0d/%0d/%0d", seen_colour[0], seen_colour[1], seen_colour[2]));
     check(bypass_cases > 200, $sformatf("two-ahead rebuild used %0d times", bypass_cases));
+    check(mid_reads == 24, $sformatf("%0d counter reads within bursts", mid_reads));
     for (int d = 2; d <= 4; d++) begin
       check(ahead_cases[d] > 200, $sformatf("state of the frame %0d ahead taken %0d times", d,
                                             ahead_cases[d]));
