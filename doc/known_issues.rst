@@ -88,7 +88,7 @@ in ``dv/known_fail.list``.
        ``buf_smoke_pool``, ``buf_smoke_starve``, ``buf_smoke_reset``,
        ``buf_tb_random``, ``buf_tb_multicast``, ``buf_tb_phase``,
        ``buf_tb_admission``, ``buf_tb_reserve`` and ``buf_tb_reset`` on
-       Verilator, four of them also on the simulator. So does
+       Verilator, three of them also on the simulator. So does
        ``top_latency_short_sim``.
    * - Chunks after the long load corner
      - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
