@@ -366,9 +366,10 @@ parallel with the arbitration.
    * - 1
      - ``pcm_valid`` for a frame with a filter or a meter that has no reason
        so far other than SDU or SGATE, with that reason in ``pcm_drop``
-   * - 4
-     - ``pcm_rsp_valid``, final reason
    * - 5
+     - ``pcm_rsp_valid`` (``LQ_PSFP_CM_LAT`` after ``pcm_valid``), final
+       reason
+   * - 6
      - ``enq_valid``, ``learn_valid``, drop counting, commit-drop queue entry
 
 In the cycle after the pick every port's maximum SDU for the frame's class
