@@ -132,8 +132,8 @@ The findings of both reviews are listed in the table below.
        frames of one stream on both uplinks on one meter, against the
        reference model, with two bursts on drained buckets whose colour
        counts must be exact) pass. The commit budget of ten cycles is missed
-       by one (``buf_smoke_vlt``). Synthesis timing of the meter stages not
-       run.
+       by one (``buf_smoke_vlt``). ``make synth`` times the rebuilt full
+       time at -175.6 ps before buffering: missed.
    * - DR-11
      - A 32-bit schedule count wraps every 4.29 s and a modular difference is
        valid to 2.147 s. A list change requested 10 s ahead happens after

@@ -253,10 +253,14 @@ verifiers or by reasoning.
        latency figures of section 3 and of the design document were
        measured before the change and not run again.
    * - Flow meter timing
-     - The meter stages have not been synthesized since the state moved
-       into RAM. The rebuild of the committed full time in M1 waits for the
-       colour of the frame two cycles ahead, the same loop that review case
-       DR-10 describes.
+     - ``make synth`` (default build only, netlist timing before buffering)
+       on the meter state in RAM misses the core clock in the meter by up
+       to 175.6 ps: the full time rebuilt in M1 from the colour of the frame
+       two cycles ahead (-175.6 ps, the loop of review case DR-10), the
+       coupling credit's 30 x 32 product in M2 (-156.8 ps), the headroom
+       after the 11 x 32 length product (-114.3 ps) and the new row in M3
+       (-87.3 ps). The whole design's worst path there is -230.5 ps, in
+       lq_tsel. The state RAM maps onto six fakeregfile_128x64 macros.
    * - Reference model, meters and stream gates
      - Where frames of one meter from two ports end within 300 ns of each
        other, the model leaves most single colours free, so the back-to-back
