@@ -63,8 +63,12 @@ module lq_buf_commit (
 
   localparam integer NP = LQ_NPORT;
   localparam integer NQ = LQ_NQUEUE;
-  localparam integer STAGES = 5;
+  localparam integer FIN = LQ_PSFP_CM_LAT - 1;
   localparam integer CDQ_W = 5;
+
+  // The stage count includes the output registers, so that a frame on its
+  // way into the commit-drop queue still holds a place there.
+  localparam integer STAGES = FIN + 2;
 
   input wire clk;
   input wire rst_n;
@@ -90,15 +94,15 @@ module lq_buf_commit (
   output reg [LQ_VID_W-1:0] learn_vid;
   output reg [LQ_PORT_W-1:0] learn_port;
 
-  output reg pcm_valid;
-  output reg pcm_filtv;
-  output reg [LQ_FILTER_W-1:0] pcm_filter;
-  output reg pcm_metv;
-  output reg [LQ_METER_W-1:0] pcm_meter;
-  output reg [LQ_LEN_W-1:0] pcm_len;
-  output reg [LQ_DROP_W-1:0] pcm_drop;
-  output reg pcm_dei;
-  output reg pcm_late;
+  output wire pcm_valid;
+  output wire pcm_filtv;
+  output wire [LQ_FILTER_W-1:0] pcm_filter;
+  output wire pcm_metv;
+  output wire [LQ_METER_W-1:0] pcm_meter;
+  output wire [LQ_LEN_W-1:0] pcm_len;
+  output wire [LQ_DROP_W-1:0] pcm_drop;
+  output wire pcm_dei;
+  output wire pcm_late;
   input wire pcm_rsp_valid;
   input wire pcm_rsp_drop;
   input wire pcm_rsp_de;
@@ -329,7 +333,6 @@ module lq_buf_commit (
   // The limit is compared with the egress length of each copy, which is the
   // stored length after the tag edit its egress port will make.
   localparam integer ELEN_W = LQ_LEN_W + 1;
-  localparam integer FIN = LQ_PSFP_CM_LAT;
 
   wire [ELEN_W-1:0] len_kept_s0 = {1'b0, st_len[0]};
   wire [ELEN_W-1:0] len_inserted_s0 = len_kept_s0 + LQ_TAG_BYTES[ELEN_W-1:0];
@@ -370,27 +373,21 @@ module lq_buf_commit (
   // ==========================================================================
   // Policing request
   // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pcm_valid <= 1'b0;
-    end else begin
-      pcm_valid <= pick_any && sel_pcm;
-    end
-  end
-
-  always @(posedge clk) begin
-    pcm_filtv  <= sel_info[LQ_BINFO_FILTV_BIT];
-    pcm_filter <= sel_info[LQ_BINFO_FILTER_LSB+:LQ_FILTER_W];
-    pcm_metv   <= sel_info[LQ_BINFO_METV_BIT];
-    pcm_meter  <= sel_info[LQ_BINFO_METER_LSB+:LQ_METER_W];
-    pcm_len    <= sel_len;
-    pcm_drop   <= sel_pre;
-    pcm_dei    <= sel_info[LQ_BINFO_DEI_BIT];
-    pcm_late   <= (sel_drop == LQ_DROP_THRESH) || (sel_drop == LQ_DROP_DESC) || sel_ppd;
-  end
+  // The request leaves in the pick cycle, unregistered, because the meter
+  // reads its state RAM in the request cycle and needs four cycles. A
+  // registered request would make commit a cycle longer than its budget.
+  assign pcm_valid  = pick_any && sel_pcm;
+  assign pcm_filtv  = sel_info[LQ_BINFO_FILTV_BIT];
+  assign pcm_filter = sel_info[LQ_BINFO_FILTER_LSB+:LQ_FILTER_W];
+  assign pcm_metv   = sel_info[LQ_BINFO_METV_BIT];
+  assign pcm_meter  = sel_info[LQ_BINFO_METER_LSB+:LQ_METER_W];
+  assign pcm_len    = sel_len;
+  assign pcm_drop   = sel_pre;
+  assign pcm_dei    = sel_info[LQ_BINFO_DEI_BIT];
+  assign pcm_late   = (sel_drop == LQ_DROP_THRESH) || (sel_drop == LQ_DROP_DESC) || sel_ppd;
 
   // ==========================================================================
-  // Final decision, LQ_PSFP_CM_LAT cycles after the request
+  // Final decision, LQ_PSFP_CM_LAT cycles after the pick
   // ==========================================================================
   wire fin_valid = stage_valid[FIN];
   wire fin_meter = st_pcm[FIN] && pcm_rsp_valid && pcm_rsp_drop;
