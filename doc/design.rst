@@ -309,10 +309,11 @@ on an idle 1G port left the egress 42 cycles after word 0, and the SFD
 followed word 0 by 29.5 to 32 cycles. The budget's
 commit row of 26 includes waiting behind the 10G and host ports, which the
 idle test does not see, so the worst case under load is larger than
-measured. Commit latency for 10G and host ingress was 10 cycles from the
-last word to enqueue in the unit's bring-up test, as the budget allows, and
-is 11 since the flow meter answers in four cycles (``buf_smoke_vlt``). The
-probe figures above were taken while it was 11 cycles before.
+measured. Commit latency for 10G and host ingress is 10 cycles from the
+last word to enqueue in the unit's bring-up test (``buf_smoke_vlt``), as the
+budget allows. The flow meter answers in four cycles, and commit sends its
+request in the pick cycle to make up for the extra one. The probe figures
+above were taken on an earlier design whose commit took 11 cycles.
 
 The receive paths were shortened as well. The XGMII receiver no longer
 registers the aligned word and writes the end word in the cycle of the last
@@ -357,8 +358,8 @@ The latencies measured by ``top_latency_short_sim`` (``make test``) and by
 test-long``) are given in the table below as the worst over each run, in
 core cycles, on the design with the shortened receive paths, the GMII start
 on the first word and the 10-cycle commit. ``top_latency_short_sim`` run
-again with the 11-cycle commit gives the same worst case (115.3, 10G to 1G),
-host to 1G 95.9 and host to 10G 105.5.
+again with the meter state in RAM and the policing request sent from the
+commit pick gives the same figures.
 
 .. list-table:: Measured latency, limit 120
    :header-rows: 1
@@ -582,13 +583,14 @@ says otherwise.
      - Selection does not see the write engines' marks. The arrival time
        in the descriptor bounds the write, and the longer plan can only
        refuse or delay a frame.
-   * - The flow meters answer a commit in four cycles, and commit takes one
-       cycle more
+   * - The flow meters answer a commit in four cycles, and commit sends
+       the request in the cycle of its pick
      - The meter state sits in a one-read one-write RAM, read in the
        request cycle, so the coupling credit's product follows the state
-       read by a stage. Same-meter commits two cycles apart take the state
-       of the frames ahead from the write stages, and the plan's
-       read-then-write spacing is kept.
+       read by a stage. An unregistered request keeps commit at 10 cycles.
+       Same-meter commits two cycles apart take the state of the frames
+       ahead from the write stages, and the plan's read-then-write spacing
+       is kept.
    * - The discard walker, done-count bypass and commit-drop queue differ in
        detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
      - ``doc/units/buf.rst`` section 13 gives each difference and why it

@@ -121,8 +121,8 @@ The findings of both reviews are listed in the table below.
        written back four cycles later. A frame takes the state of the frame
        two, three or four cycles ahead on its meter from that frame's write
        stage registers, and the coupling credit's full time is rebuilt from
-       the registers of the frame two ahead. Commit takes one cycle more
-       than the plan's budget for it.
+       the registers of the frame two ahead. Commit sends the request in
+       the cycle of its pick, so it keeps the plan's budget.
      - ``psfp_meter_pipe_vlt``, ``_sim`` and ``_macros_sim`` (one meter every
        second, third and fourth cycle and mixed spacings, each bypass taken
        more than 200 times, counter reads within bursts, against the
@@ -131,9 +131,10 @@ The findings of both reviews are listed in the table below.
        ``top_psfp_meter_b2b_sim`` (``make test-long``, back-to-back 64-byte
        frames of one stream on both uplinks on one meter, against the
        reference model, with two bursts on drained buckets whose colour
-       counts must be exact) pass. The commit budget of ten cycles is missed
-       by one (``buf_smoke_vlt``). ``make synth`` times the rebuilt full
-       time at -175.6 ps before buffering: missed.
+       counts must be exact) pass. ``buf_smoke_vlt`` and ``buf_smoke_sim``
+       enqueue a unicast frame 10 cycles after its last word, within the
+       commit budget. ``make synth`` times the rebuilt full time at -175.6 ps
+       before buffering: missed.
    * - DR-11
      - A 32-bit schedule count wraps every 4.29 s and a modular difference is
        valid to 2.147 s. A list change requested 10 s ahead happens after

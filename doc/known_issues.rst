@@ -79,17 +79,6 @@ in ``dv/known_fail.list``.
        ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
        up to 46 cycles for the 1G port's read slot, and the XGMII receive
        path takes 10.5 to 13.4 cycles against 10 in the budget.
-   * - Commit budget, ``buf_smoke_vlt`` and ``buf_smoke_sim``
-     - A unicast frame is enqueued 11 cycles after its last word against the
-       plan's commit budget of 10. The flow meter answers in four cycles
-       since its state moved into a one-read one-write RAM, and the
-       coupling credit's product needs a stage after the state read. The
-       other buffer tests run on the change pass: ``buf_smoke_load``,
-       ``buf_smoke_pool``, ``buf_smoke_starve``, ``buf_smoke_reset``,
-       ``buf_tb_random``, ``buf_tb_multicast``, ``buf_tb_phase``,
-       ``buf_tb_admission``, ``buf_tb_reserve`` and ``buf_tb_reset`` on
-       Verilator, three of them also on the simulator. So does
-       ``top_latency_short_sim``.
    * - Chunks after the long load corner
      - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
        line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us) ends with
@@ -245,13 +234,15 @@ verifiers or by reasoning.
      - No count is lost while at most 32 + n/2 filtered commits arrive in any
        n cycles, which is asserted. Every commit pattern of the switch meets
        it, but a sustained one filtered commit per cycle would not.
-   * - Commit latency
-     - The meter state in RAM added one cycle to every commit
-       (``LQ_PSFP_CM_LAT`` is 4). ``top_latency_short_sim`` was run again
-       on the change and gives the same worst case, 115.3 core cycles (10G
-       to 1G), with host to 1G at 95.9 and host to 10G at 105.5. The other
-       latency figures of section 3 and of the design document were
-       measured before the change and not run again.
+   * - Commit request timing
+     - Commit drives the policing request from its pick without a register,
+       so the charge answer, the commit arbiter, the head multiplexer and the
+       meter's state RAM address share one cycle. This keeps commit at 10
+       cycles with the meter answering in four. Synthesis has not timed the
+       path since the change. ``top_latency_short_sim`` gives the figures of
+       the design document again. The other latency figures of section 3
+       were measured before the meter state moved into RAM and not run
+       again.
    * - Flow meter timing
      - ``make synth`` (default build only, netlist timing before buffering)
        on the meter state in RAM misses the core clock in the meter by up

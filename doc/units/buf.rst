@@ -358,18 +358,24 @@ status, truncated write, header reason, maximum SDU, that is a stored length
 above a non-zero maximum SDU) is computed for every engine's head in
 parallel with the arbitration.
 
+The policing request is driven from the pick itself, not from a register,
+because the flow meter reads its state RAM in the request cycle and answers
+``LQ_PSFP_CM_LAT`` (4) cycles later. Two frames on one meter are therefore
+requested at least two cycles apart, which the meter's write bypasses
+cover. The table below gives the work done in each cycle of the pipeline.
+
 .. list-table:: Commit pipeline
    :header-rows: 1
 
    * - Cycle after the pick
      - Work
-   * - 1
+   * - 0
      - ``pcm_valid`` for a frame with a filter or a meter that has no reason
        so far other than SDU or SGATE, with that reason in ``pcm_drop``
-   * - 5
+   * - 4
      - ``pcm_rsp_valid`` (``LQ_PSFP_CM_LAT`` after ``pcm_valid``), final
        reason
-   * - 6
+   * - 5
      - ``enq_valid``, ``learn_valid``, drop counting, commit-drop queue entry
 
 In the cycle after the pick every port's maximum SDU for the frame's class

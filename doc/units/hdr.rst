@@ -452,7 +452,9 @@ waits for a cycle without a sweep read. ``LQ_SG_STATUS[0]`` and
 ---------------
 
 Every ``cm_valid`` is answered ``LQ_PSFP_CM_LAT`` cycles later with
-``cm_rsp_valid`` and the meter's verdict (section 4.5). A request with
+``cm_rsp_valid`` and the meter's verdict (section 4.5). The request comes
+from the commit arbiter without a register, so its fields arrive late in the
+cycle. A request with
 ``cm_filtv`` is counted when that verdict arrives, in MATCH and in one more
 counter: PASS for ``cm_drop`` NONE when neither the meter nor admission
 (``cm_late``) drops the frame, METER when the meter drops it, SDU for SDU,
