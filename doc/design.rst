@@ -59,10 +59,55 @@ specified in ``doc/unit_ports.rst`` and the records in
      - 1
      - AXI4-Lite slave, register bus, interrupts, host stream port
 
-Common wrappers sit beside the units: ``lq_ram_1p``, ``lq_sync_bit``,
-``lq_sync_toggle``, ``lq_async_fifo``, ``lq_cdc_guard`` and ``lq_rst_sync``.
-No other module holds a memory array, a synchronizer or a reset
+Common wrappers sit beside the units: ``lq_ram_1p``, ``lq_ram_1r1w``,
+``lq_sync_bit``, ``lq_sync_toggle``, ``lq_async_fifo``, ``lq_cdc_guard`` and
+``lq_rst_sync``. No other module holds a RAM, a synchronizer or a reset
 synchronizer.
+
+Both RAM wrappers keep an array of up to 4,096 bits in flops. A larger array,
+in synthesis (``LQ_ASAP7_MACROS``), is tiled from the platform's macros, the
+kind picked by the least estimated area. ``lq_ram_1p`` has one access per
+cycle and uses the single-port fakeram7 macros. ``lq_ram_1r1w`` has one read
+and one write per cycle and uses the fakeregfile register files, several side
+by side for width and in rows for depth. Its read of the word written in the
+same cycle returns an undefined word, as the macro models do, so a user must
+bypass it.
+
+Arrays that stay in flops outside the wrappers are listed below from 2,048
+bits up, with the meter flags. The list was taken from the elaborated
+default build (every unpacked array and every register wider than 1,024
+bits, counted in bits), on the tree with the flow meter state in RAM. No
+array outside the wrappers exceeds 4,096 bits.
+
+.. list-table:: Flop arrays outside the RAM wrappers
+   :header-rows: 1
+   :widths: 26 10 14 50
+
+   * - Array
+     - Bits
+     - Unit
+     - Why flops
+   * - ``sh_avg_q``, ``sh_peak_q``, ``sh_burst_q``
+     - 2,816 each
+     - lq_tsel
+     - Shaper settings of the 88 queues, wired to every port's shaper at
+       once.
+   * - ``drops_q``
+     - 2,816
+     - lq_oq
+     - Residence drop counters of the 88 queues, up to eleven increments in
+       one cycle.
+   * - ``bound_q``
+     - 2,112
+     - lq_oq
+     - Residence bounds, compared with the eight heads of every port in
+       every cycle.
+   * - ``expc_q``, ``expe_q``, ``marked_q``
+     - 256 each
+     - lq_psfp_meter
+     - Meter flags, set and cleared by the sweep and the commands as well as
+       by commits, beside the state RAM (header pipeline unit document,
+       section 4.5).
 
 2 Clocks, resets and crossings
 ==============================
@@ -264,9 +309,11 @@ on an idle 1G port left the egress 42 cycles after word 0, and the SFD
 followed word 0 by 29.5 to 32 cycles. The budget's
 commit row of 26 includes waiting behind the 10G and host ports, which the
 idle test does not see, so the worst case under load is larger than
-measured. Commit latency for 10G and host ingress is 10 cycles from the last
-word to enqueue in the unit's bring-up test, as the budget allows. The probe
-figures above were taken while it was still 11 cycles.
+measured. Commit latency for 10G and host ingress is 10 cycles from the
+last word to enqueue in the unit's bring-up test (``buf_smoke_vlt``), as the
+budget allows. The flow meter answers in four cycles, and commit sends its
+request in the pick cycle to make up for the extra one. The probe figures
+above were taken on an earlier design whose commit took 11 cycles.
 
 The receive paths were shortened as well. The XGMII receiver no longer
 registers the aligned word and writes the end word in the cycle of the last
@@ -366,7 +413,9 @@ The latencies measured by ``top_latency_short_sim`` (``make test``) and by
 ``top_latency_pairs_sim`` and ``top_latency_pairs_b_sim`` (``make
 test-long``) are given in the table below as the worst over each run, in
 core cycles, on the design with the shortened receive paths, the GMII start
-on the first word and the 10-cycle commit.
+on the first word and the 10-cycle commit. ``top_latency_short_sim`` run
+again with the meter state in RAM and the policing request sent from the
+commit pick gives the same figures.
 
 .. list-table:: Measured latency, limit 120
    :header-rows: 1
@@ -607,10 +656,14 @@ says otherwise.
      - Selection does not see the write engines' marks. The arrival time
        in the descriptor bounds the write, and the longer plan can only
        refuse or delay a frame.
-   * - The flow meters keep their arrival times, flags and counters in flops
-     - Every metered commit reads and writes its meter in one cycle, which a
-       single-port RAM cannot serve. Same-meter commits two cycles apart
-       make a bypass unnecessary. The state takes about 50,000 flops.
+   * - The flow meters answer a commit in four cycles, and commit sends
+       the request in the cycle of its pick
+     - The meter state sits in a one-read one-write RAM, read in the
+       request cycle, so the coupling credit's product follows the state
+       read by a stage. An unregistered request keeps commit at 10 cycles.
+       Same-meter commits two cycles apart take the state of the frames
+       ahead from the write stages, and the plan's read-then-write spacing
+       is kept.
    * - The discard walker, done-count bypass and commit-drop queue differ in
        detail from the protocol model's rules 3, 4, 5, 7, 8 and 9
      - ``doc/units/buf.rst`` section 13 gives each difference and why it

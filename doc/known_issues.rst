@@ -326,11 +326,24 @@ verifiers or by reasoning.
      - No count is lost while at most 32 + n/2 filtered commits arrive in any
        n cycles, which is asserted. Every commit pattern of the switch meets
        it, but a sustained one filtered commit per cycle would not.
-   * - Flow meter state
-     - The arrival times, flags and counters of the 256 meters are about
-       50,000 flops in flop arrays outside the RAM wrapper, because each
-       metered commit reads and writes them in one cycle and the wrapper has
-       no one-read-one-write variant.
+   * - Commit request timing
+     - Commit drives the policing request from its pick without a register,
+       so the charge answer, the commit arbiter, the head multiplexer and the
+       meter's state RAM address share one cycle. This keeps commit at 10
+       cycles with the meter answering in four. Synthesis has not timed the
+       path since the change. ``top_latency_short_sim`` gives the figures of
+       the design document again. The other latency figures of section 3
+       were measured before the meter state moved into RAM and not run
+       again.
+   * - Flow meter timing
+     - ``make synth`` (default build only, netlist timing before buffering)
+       on the meter state in RAM misses the core clock in the meter by up
+       to 175.6 ps: the full time rebuilt in M1 from the colour of the frame
+       two cycles ahead (-175.6 ps, the loop of review case DR-10), the
+       coupling credit's 30 x 32 product in M2 (-156.8 ps), the headroom
+       after the 11 x 32 length product (-114.3 ps) and the new row in M3
+       (-87.3 ps). The whole design's worst path there is -230.5 ps, in
+       lq_tsel. The state RAM maps onto six fakeregfile_128x64 macros.
    * - Reference model, meters and stream gates
      - Where frames of one meter from two ports end within 300 ns of each
        other, the model leaves most single colours free, so the back-to-back

@@ -80,7 +80,7 @@ filter or a meter and has no drop reason so far other than SDU or stream
 gate. ``pcm_drop`` is that reason (SDU, stream gate or none), ``pcm_dei``
 the DEI of the frame's outer tag and ``pcm_late`` is set when admission will
 drop the frame (THRESH, DESC or PPD), which lq_psfp needs for the PASS
-counter. Exactly ``LQ_PSFP_CM_LAT`` (3) cycles later
+counter. Exactly ``LQ_PSFP_CM_LAT`` (4) cycles later
 lq_psfp answers with ``pcm_rsp_valid``, ``pcm_rsp_drop`` (meter says drop) and
 ``pcm_rsp_de`` (yellow and not dropped, so the copies leave drop eligible).
 Two requests for the same meter are at least two cycles apart: the arbiter
@@ -262,7 +262,7 @@ unit's answer. The unit's ports are listed below. A request with
    * - ``rsp_valid``
      - out
      - 1
-     - Answer, exactly 3 cycles after ``req_valid``.
+     - Answer, exactly ``LQ_PSFP_CM_LAT`` (4) cycles after ``req_valid``.
    * - ``rsp_drop``
      - out
      - 1
@@ -300,7 +300,7 @@ unit's answer. The unit's ports are listed below. A request with
    * - ``init_done``
      - out
      - 1
-     - The configuration sweep after reset has finished.
+     - The sweep after reset has cleared the configuration and state rows.
 
 Two requests with ``req_metered`` set and the same ``req_meter`` are at least
 two cycles apart. No request arrives before ``init_done``. The colour, the
@@ -509,3 +509,120 @@ listed below. The list bank ports pass the register side's bank access to
 A time step clears the walker's segment stages and sends a running walker to
 wait for its restart. Every segment that the walker emits is at most
 ``PIECE`` (512 ns) long, asserted by ``lq_gate_chk``.
+
+19 Stream gate start time engine (lq_psfp_sgate_engine inside lq_psfp_sgate)
+=============================================================================
+
+The engine takes one gate at a time, restarts before changes, and computes
+the start time of the gate's next list as in the design of the stream gates.
+Its ports are listed below. Gate vectors hold one bit per gate.
+
+.. list-table:: lq_psfp_sgate_engine ports
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Core clock and reset.
+   * - ``time_step``
+     - in
+     - 1
+     - A time step in this cycle. The engine drops its gate and goes idle.
+   * - ``init_done``, ``init_cfg``
+     - in
+     - 1, 1
+     - The initial sweep has ended, and it holds the admin RAM in this cycle.
+   * - ``restart``, ``restart_ready``, ``requested``
+     - in
+     - 128 each
+     - Gates that must restart, that have a restart row waiting for the
+       sweep, and that have a change request.
+   * - ``list``
+     - in
+     - 128
+     - Gates with an operational list, whose old cycle time counts in a change.
+   * - ``step_time``, ``from_step``
+     - in
+     - 64, 1
+     - Schedule count at the last step, and whether the chosen gate's change
+       is timed from it.
+   * - ``gate``, ``restart_run``
+     - out
+     - 7, 1
+     - Gate in work and whether its job is a restart.
+   * - ``walk_req``, ``walk_ack``, ``walk_row``
+     - out, in, in
+     - 1, 1, 399
+     - Read of the gate's walk row from the sweep, held until acknowledged.
+   * - ``cfg_read``, ``cfg_rdata``
+     - out, in
+     - 1, 277
+     - Read of the gate's admin row, data in the next cycle.
+   * - ``next_req``, ``next_ack``, ``next_row``
+     - out, in, out
+     - 1, 1, 213
+     - Write of the next-list row (list fields and start time), held until
+       acknowledged.
+   * - ``done``, ``refuse``
+     - out
+     - 1, 1
+     - Pulse when the row is written, and when a change is refused for a bad
+       list or a base too far from its start.
+   * - ``error``
+     - out
+     - 1
+     - Registered refusal, the GATE_ERROR cause.
+
+20 MAC table row rule (lq_fwd_mact_rule inside lq_fwd_mact)
+===========================================================
+
+The rule gives the new row and the outcome of one engine operation on the
+row it read. It is combinational. Its ports are listed below.
+
+.. list-table:: lq_fwd_mact_rule ports
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``kind``
+     - in
+     - 3
+     - Operation (``LQ_MTBL_*``: learn, insert, delete, lookup, read, flush,
+       age, bad).
+   * - ``row``
+     - in
+     - 304
+     - The set's four ways as read, after the write bypass.
+   * - ``key``, ``data``
+     - in
+     - 60, 16
+     - Key {VID, MAC} and data word of the operation (the port for a learn).
+   * - ``index_way``
+     - in
+     - 2
+     - Way named by a read by index.
+   * - ``match``, ``free``
+     - in
+     - 4, 4
+     - Ways whose valid key equals ``key``, and invalid ways.
+   * - ``new_row``, ``new_write``
+     - out
+     - 304, 1
+     - Row to write back and whether it must be written.
+   * - ``outcome_ok``, ``outcome_fail``, ``outcome_way``
+     - out
+     - 1, 1, 2
+     - Result of a register operation and its way.
+   * - ``removed``, ``added``, ``learned``
+     - out
+     - 3, 1, 1
+     - Entries removed and added, and a new learned entry, for the counters.
+

@@ -2,6 +2,7 @@
 // lq_rtl.f : every RTL source, common wrappers first
 // ============================================================================
 +incdir+rtl/include
++incdir+rtl/fwd
 +incdir+rtl/buf
 
 // ----------------------------------------------------------------------------
@@ -14,6 +15,8 @@ rtl/common/lq_sync_toggle.v
 rtl/common/lq_async_fifo.v
 rtl/common/lq_ram_macro_tile.v
 rtl/common/lq_ram_1p.v
+rtl/common/lq_ram_regfile_tile.v
+rtl/common/lq_ram_1r1w.v
 
 // ----------------------------------------------------------------------------
 // lq_mac
@@ -39,6 +42,7 @@ rtl/parse/lq_parse.v
 // ----------------------------------------------------------------------------
 // lq_fwd
 // ----------------------------------------------------------------------------
+rtl/fwd/lq_fwd_mact_rule.v
 rtl/fwd/lq_fwd_mact.v
 rtl/fwd/lq_fwd.v
 
@@ -49,6 +53,7 @@ rtl/psfp/lq_psfp_count.v
 rtl/psfp/lq_psfp_meter_calc.v
 rtl/psfp/lq_psfp_meter.v
 rtl/psfp/lq_psfp_sgate_walk.v
+rtl/psfp/lq_psfp_sgate_engine.v
 rtl/psfp/lq_psfp_sgate.v
 rtl/psfp/lq_psfp.v
 
