@@ -445,7 +445,10 @@
     // its knowledge while no frame is queued to port 6.
     raw_write(address_of("LQ_UNIT_GATE + LQ_GATE_PORT(6) + LQ_GATE_CTRL"), 32'hFF01);
     reg_write("LQ_UNIT_GATE + LQ_GATE_PORT(6) + LQ_GATE_CMD", 1);
-    irq_expect("GATE_SWITCH");
+    // A change time in the past is taken as the request plus 36,864 ns, and
+    // the list starts at its next cycle start, so the switch comes within
+    // 37.9 us of the request.
+    irq_expect("GATE_SWITCH", 40us);
     irq_quiet();
 
     // GATE_ERROR: the same change with a cycle time of 0
