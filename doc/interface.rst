@@ -1098,6 +1098,15 @@ and 10 us after its restart, can take a later change time, up to the end of
 the range the gates had scanned when the request was computed, and its list
 then starts at the first cycle start at or after that point.
 
+The gates take a pending list into the operational bank when their scan
+reaches its start, less than 36,864 ns before that start. A request made
+after this and before the start cannot withdraw the pending change, because
+the gates already hold its windows. The administrative list then starts at
+the pending start and starts again at the new request's start, found by the
+rules above. In either case the list that runs is the administrative list
+written before the first request. ``LQ_GATE_STATUS[0]`` stays set until the
+later start, and GATE_SWITCH is raised once, at that start.
+
 While ``LQ_GATE_STATUS[0]`` of a port is set, a write to that port's
 administrative list entries, length, base time, cycle time or cycle
 extension is refused with SLVERR and changes nothing, so the pending list is

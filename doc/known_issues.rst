@@ -273,9 +273,10 @@ verifiers or by reasoning.
        replaces a pending one after the walker has finished the cycle it cut
        for the old one, or has emitted its extension, leaves that cycle cut or
        extended. A request made while ``LQ_GATE_STATUS[0]`` is still set after
-       the walker has installed the pending list installs the other bank,
-       which holds the previous operational list (found by reading the RTL,
-       not tested).
+       the walker has installed the pending list cannot withdraw it. The list
+       starts at the replaced change time and again at the new one, and
+       GATE_SWITCH is raised only at the new one. ``gate_lists_sim`` and
+       ``gate_lists_vlt`` run that case.
    * - Presentation time
      - A head received less than 8 ns per byte plus 384 ns ago is planned with
        the longest chunk-write wait, and a window that opens between the

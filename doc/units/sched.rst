@@ -187,6 +187,15 @@ still inside the cycle that it cut for the replaced request, that cycle gets
 its full length back when the new ``S`` lies beyond it, or is cut again at
 the new ``S``.
 
+A request made after the walker has reached ``S`` but before the time does
+finds the pending list already in the operational bank. The request then
+clears ``pend_swap_q``, and the walker installs the same list again at the
+new ``S`` without swapping the banks. The first ``S`` stands, because its
+windows are already built. Both ``S`` are cycle starts of the same list, so
+the only trace of the second is a window break at the new ``S``. The switch
+report waits while a request is pending, so ``GATE_IRQ_SWITCH`` pulses once,
+at the new ``S``.
+
 5 Time step
 ===========
 
@@ -510,10 +519,8 @@ held by it.
 * The remainder engine is shared, so eleven simultaneous restarts take up to
   about 4.6 us, within ``SETTLE``.
 * A new request while ``GATE_STATUS[0]`` is still set, after the walker has
-  already installed the pending list (it waits only for the time to reach
-  ``S``), installs the other bank, which then holds the previous operational
-  list, with the parameters of the pending one. This follows from the bank
-  swap and was found by reading the RTL. No test covers it.
+  already installed the pending list, cannot withdraw that change. The list
+  starts at the first ``S`` and again at the new one (section 4).
 
 15 Verification
 ===============
@@ -525,16 +532,18 @@ the testbench. The gate testbench runs a behavioral gate-list model
 eleven switchovers per port with the extension and cut cases, change times
 in the past and inside ``LEAD``, also while the list runs entries of 40 to
 250 us that the walker emits in pieces, a change that cuts the walker's
-current cycle replaced by one beyond that cycle, backward and forward steps
-and a step with a change pending. It
+current cycle replaced by one beyond that cycle, backward and forward steps,
+a step with a change pending, and a new request of the pending list made
+after the walker has installed it but before its start. It
 checks every new or grown window against the model (open throughout, opens
 on an opening edge, no window skipped, closes on a closing edge or a
 switchover), ``gate_state`` against the model every cycle, every computed
 start against the rule of section 4 (exactly, except for a replacing request,
 which may start later), static states, read-back of both banks and the error
-cases. The request time is taken from the register bus as the time of the
-cycle before the ``GATE_CMD`` write, and a pending request's from the step
-cycle. The selection testbench checks strict priority, line
+cases. In the installed-list case it reads the operational bank back after
+the second start and requires one GATE_SWITCH, at that start. The request
+time is taken from the register bus as the time of the cycle before the
+``GATE_CMD`` write, and a pending request's from the step cycle. The selection testbench checks strict priority, line
 rate at 10G without holds, exact fill (a held frame whose window is exactly
 its occupancy long is sent, one ns shorter is refused) on a 1G, a 10G and the
 host port, a frame that misses the rest of its window and is launched exactly

@@ -106,6 +106,7 @@ module lq_gate_port #(
   reg [63:0] pend_time_q;
   reg [63:0] pend_floor_q;
   reg refloor_q;
+  reg pend_swap_q;
   reg chg_pending_q;
   reg need_change_q;
   reg s_valid_q;
@@ -217,6 +218,7 @@ module lq_gate_port #(
       .pend_base    (pend_base_q),
       .pend_cycle   (pend_cycle_q),
       .pend_ext     (pend_ext_q),
+      .pend_swap    (pend_swap_q),
       .change_ready (change_ready),
       .change_start (s_time_q),
       .restart_ready(restart_ready),
@@ -259,7 +261,8 @@ module lq_gate_port #(
   wire change_before_floor = sched_before(pend_time_q, pend_floor_q);
   wire t1_before_walk = sched_before(t1_q, walk_pos);
   wire t1_before_settle = sched_before(t1_q, now_m_q);
-  wire switch_due = sw_wait_q && !sched_before(now_q, sw_time_q);
+  // A request made while the switchover waits replaces it, so it holds the report
+  wire switch_due = sw_wait_q && !chg_pending_q && !sched_before(now_q, sw_time_q);
   wire abort_wait = (p_state_q == P_WAIT) || (p_state_q == P_REQ && rem_gnt);
   wire bad_config = (adm_len == 8'd0) || (adm_len > 8'd128) || (adm_cycle == 32'd0);
 
@@ -275,6 +278,7 @@ module lq_gate_port #(
       pend_time_q    <= 64'd0;
       pend_floor_q   <= 64'd0;
       refloor_q      <= 1'b0;
+      pend_swap_q    <= 1'b1;
       chg_pending_q  <= 1'b0;
       need_change_q  <= 1'b0;
       s_valid_q      <= 1'b0;
@@ -422,6 +426,9 @@ module lq_gate_port #(
           pend_ext_q    <= adm_ext;
           pend_time_q   <= chg_time;
           pend_floor_q  <= now_l_q;
+          // After the walker has installed the pending list, that list is
+          // already in the operational bank, so its next install keeps the bank.
+          pend_swap_q   <= !(sw_wait_q || installed);
           chg_pending_q <= 1'b1;
           need_change_q <= 1'b1;
           s_valid_q     <= 1'b0;

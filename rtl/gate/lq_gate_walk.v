@@ -15,6 +15,7 @@ module lq_gate_walk #(
     input  wire [63:0] pend_base,
     input  wire [31:0] pend_cycle,
     input  wire [31:0] pend_ext,
+    input  wire        pend_swap,
     input  wire        change_ready,
     input  wire [63:0] change_start,
     input  wire        restart_ready,
@@ -293,7 +294,7 @@ module lq_gate_walk #(
             oper_base_q  <= pend_base;
             oper_cycle_q <= pend_cycle;
             oper_ext_q   <= pend_ext;
-            oper_sel_q   <= !oper_sel_q;
+            oper_sel_q   <= oper_sel_q ^ pend_swap;
             gen_q        <= gen_q + 3'd1;
             st_cyc_q     <= change_start;
             st_off_q     <= 32'd0;
@@ -395,7 +396,7 @@ module lq_gate_walk #(
             oper_base_q  <= pend_base;
             oper_cycle_q <= pend_cycle;
             oper_ext_q   <= pend_ext;
-            oper_sel_q   <= !oper_sel_q;
+            oper_sel_q   <= oper_sel_q ^ pend_swap;
             gen_q        <= gen_q + 3'd1;
             st_cyc_q     <= change_start;
             st_off_q     <= 32'd0;

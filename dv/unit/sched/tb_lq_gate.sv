@@ -558,6 +558,17 @@ module tb_lq_gate;
     ));
   endtask
 
+  task automatic wait_status_clear(int p);
+    logic [31:0] data;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      rd(p, LQ_GATE_STATUS, data);
+      polls++;
+    end while (data[0] && polls < 100000);
+    void'(lq_tb_log::check(data[0] == 0, "status", $sformatf("port %0d change still pending", p)));
+  endtask
+
   task automatic run_ns(longint ns);
     automatic longint stop_at = sched_now() + ns;
     while (sched_now() < stop_at) @(posedge clk);
@@ -624,6 +635,114 @@ module tb_lq_gate;
     while (switches[TP0] == switch_count && sched_now() < change + 50000) @(posedge clk);
     void'(lq_tb_log::check(switches[TP0] == switch_count + 1, "replace", "no switchover to the second list"));
     run_ns(20000);
+  endtask
+
+
+  // A new request made after the walker has installed the pending list but
+  // before its change time. The banks have swapped, so the request must
+  // start the administrative list again from the operational bank, not the
+  // previous list from the other one.
+  task automatic gate_replace_installed();
+    lq_gate_list previous;
+    lq_gate_list admin;
+    longint      planned_start;
+    longint      second_change;
+    longint      second_start;
+    logic [31:0] data;
+    int unsigned switch_count;
+    int unsigned cycles;
+    bit          installed;
+    longint      early_switch;
+
+    // the previous list in the other bank
+    previous           = new();
+    previous.len       = 3;
+    previous.mask[0:2] = '{8'h0F, 8'hF0, 8'h00};
+    previous.ivl[0:2]  = '{3000, 3000, 1000};
+    previous.cycle     = 7000;
+    previous.ext       = 0;
+    previous.base      = sched_now() - 4321;
+    switch_count = switches[TP0];
+    request_change(TP0, previous, sched_now() + LEAD + 1000, 0);
+    while (switches[TP0] == switch_count && sched_now() < req_now[TP0] + LEAD + 20000) @(posedge clk);
+    void'(lq_tb_log::check(switches[TP0] == switch_count + 1, "replace", "previous list not installed"));
+    run_ns(10000);
+
+    admin           = new();
+    admin.len       = 3;
+    admin.mask[0:2] = '{8'h81, 8'h42, 8'h3C};
+    admin.ivl[0:2]  = '{2000, 2500, 3500};
+    admin.cycle     = 8000;
+    admin.ext       = 0;
+    admin.base      = sched_now() + 777;
+    request_change(TP0, admin, sched_now() + LEAD + 20000, 0);
+    planned_start = lq_gate_model::first_start(admin.base, admin.cycle, pend_change[TP0]);
+
+    // walker has swapped the banks, the change time lies ahead
+    cycles = 0;
+    while (!(dut.g_port[TP0].u_port.sw_wait_q && !dut.g_port[TP0].u_port.chg_pending_q) &&
+           cycles < 100000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    installed = dut.g_port[TP0].u_port.sw_wait_q && !dut.g_port[TP0].u_port.chg_pending_q;
+    void'(lq_tb_log::check(installed, "replace", "pending list never installed"));
+    void'(lq_tb_log::check(
+        sched_now() + 10000 < planned_start,
+        "replace",
+        $sformatf("installed at %0d, too close to the change at %0d", sched_now(), planned_start)
+    ));
+    rd(TP0, LQ_GATE_STATUS, data);
+    void'(lq_tb_log::check(data[0], "replace", "STATUS[0] clear before the change time"));
+
+    switch_count = switches[TP0];
+    second_change = planned_start + 5 * admin.cycle + 1234;
+    second_start  = lq_gate_model::first_start(admin.base, admin.cycle, second_change);
+    early_switch  = 0;
+    rerequest_change(TP0, second_change);
+    void'(lq_tb_log::check(
+        sched_now() < planned_start, "replace", "second request made after the first change time"
+    ));
+
+    // one switchover, at the second start
+    while (sched_now() < second_start + 2000) begin
+      @(posedge clk);
+      if (switches[TP0] != switch_count && early_switch == 0 && sched_now() < second_start)
+        early_switch = sched_now();
+    end
+    void'(lq_tb_log::check(
+        early_switch == 0, "replace", $sformatf("switchover at %0d, second start %0d", early_switch,
+                                                second_start)
+    ));
+    void'(lq_tb_log::check(
+        switches[TP0] == switch_count + 1,
+        "replace",
+        $sformatf("%0d switchovers for the second request", switches[TP0] - switch_count)
+    ));
+    rd(TP0, LQ_GATE_STATUS, data);
+    void'(lq_tb_log::check(data[0] == 0, "replace", "STATUS[0] set after the second start"));
+
+    // the operational bank holds the administrative list
+    rd(TP0, LQ_GATE_OPER_LEN, data);
+    void'(lq_tb_log::check(data == admin.len, "replace", $sformatf("OPER_LEN %0d", data)));
+    for (int i = 0; i < admin.len; i++) begin
+      wr(TP0, LQ_GATE_LIST_ADDR, 32'h100 + i);
+      wr(TP0, LQ_GATE_LIST_CMD, 0);
+      wait_list_idle(TP0);
+      rd(TP0, LQ_GATE_LIST_MASK, data);
+      void'(lq_tb_log::check(
+          data[7:0] == admin.mask[i],
+          "replace",
+          $sformatf("operational entry %0d mask 0x%0h, 0x%0h expected", i, data[7:0], admin.mask[i])
+      ));
+      rd(TP0, LQ_GATE_LIST_IVL, data);
+      void'(lq_tb_log::check(
+          data == admin.ivl[i],
+          "replace",
+          $sformatf("operational entry %0d interval %0d, %0d expected", i, data, admin.ivl[i])
+      ));
+    end
+    run_ns(40000);
   endtask
 
   initial begin
@@ -812,6 +931,10 @@ module tb_lq_gate;
     run_ns(5000);
     do_step(-20000);
     run_ns(200000);
+
+    // a request after the pending list is installed
+    wait_status_clear(TP0);
+    gate_replace_installed();
 
     $display("switches %0d/%0d restarts %0d/%0d extensions %0d truncations %0d", switches[TP0],
              switches[TP1], restarts[TP0], restarts[TP1],
