@@ -573,12 +573,12 @@ test if any frame starts outside its window or ends after its close.
      - Result
    * - ``gate_lists_vlt``
      - Verilator, seed 111
-     - pass, 12.7 million checks, 13 extensions and 18 cuts, 32 starts
+     - pass, 13.8 million checks, 14 extensions and 19 cuts, 35 starts
        checked exactly, 6 of them at the request plus ``LEAD``
    * - ``gate_lists_sim``
      - the simulator, seed 112
-     - pass, 15.0 million checks, 14 extensions and 17 cuts, one replaced
-       change, 32 starts checked exactly
+     - pass, 16.1 million checks, 14 extensions and 19 cuts, one replaced
+       change, 35 starts checked exactly
    * - ``gate_replace_busy_sim``
      - the simulator, seed 113
      - pass, 1.3 million checks
@@ -589,7 +589,11 @@ test if any frame starts outside its window or ends after its close.
      - the simulator, seed 114
      - pass, 6,868 checks, 2 refused dequeues, 888 holds
 
-The gate test simulates 2.9 ms. The gate results above are those of the
+The gate test simulates 3.2 ms. On the RTL before the fix of the request
+made after the walker has installed the pending list, ``gate_lists_sim``
+fails with 55,829 errors: the previous list's windows and gate states after
+the second start, a GATE_SWITCH at the first start, and the previous list
+read back from the operational bank. The gate results above are those of the
 RTL after the split into ``lq_gate_regs``, ``lq_gate_walk`` and the
 sequencer. On the RTL before the change time rule of section 4 (walker
 without pieces, change time taken no earlier than the scanned end), the same
