@@ -75,6 +75,7 @@
 
 enum { ADM_NO, ADM_YES, ADM_MAYBE };
 enum { FATE_QUEUED, FATE_SENT, FATE_RESDROP, FATE_ABORTED, FATE_GONE, FATE_STEPDROP, FATE_TXLOST, FATE_REFUSED };
+enum { TX_KEPT, TX_RESET, TX_DISABLE };
 enum { TRI_NO = 0, TRI_YES = 1, TRI_MAYBE = 2 };
 enum { KIND_NONE, KIND_RW, KIND_CONST, KIND_COUNTER, KIND_STATE, KIND_WO };
 
@@ -95,7 +96,7 @@ typedef struct copy {
   int           fate;
   int           res_optional;
   int           step_drop; /* SCHED_MAYBE or SCHED_SURE: discarded by a time step */
-  int           tx_lost;   /* may have been lost whole at a transmit reset */
+  int           tx_lost;   /* may have been lost whole: TX_RESET or TX_DISABLE */
   int           charge_only; /* of a frame dropped at commit: charged while written, never queued */
   int           sent_known;
   int64_t       sent_sfd;
@@ -208,7 +209,6 @@ static int          live_count;
 static int          live_capacity;
 static int64_t      tx_last_end[PORTS];
 static int64_t      tx_hold_changed[PORTS];
-static int          select_rule;
 static char         error_text[1024];
 static char         status_text[1024];
 static int          status_count;
@@ -626,10 +626,11 @@ static void frame_account(frame_t *frame) {
 
     /* A copy lost at a transmit reset was whole in the transmit FIFO
      * (TX_ABORT), still being handed over by egress (LQ_EGR_ABORTS), or
-     * both. The testbench checks that each is counted at least once. */
+     * both. The testbench checks that each is counted at least once. One
+     * discarded at a transmit disable counts in LQ_EGR_ABORTS only. */
     if (copy->fate == FATE_TXLOST || (copy->tx_lost && copy->fate == FATE_QUEUED)) {
-      contrib_add(frame, egr_reg(copy->port, LQ_EGR_ABORTS), 0, 1);
-      if (copy->port < ETH_PORTS)
+      contrib_add(frame, egr_reg(copy->port, LQ_EGR_ABORTS), copy->fate == FATE_TXLOST && copy->tx_lost == TX_DISABLE, 1);
+      if (copy->port < ETH_PORTS && copy->tx_lost == TX_RESET)
         contrib_add(frame, mac_port_reg(copy->port, LQ_MAC_RMON + 4u * LQ_RMON_TX_ABORT), 0, 1);
     }
   }
@@ -1364,6 +1365,24 @@ static void time_step_drops(int kind) {
   sched_step_done(now_ps);
 }
 
+/* Clearing the transmit enable discards up to two frames that selection
+ * had handed to the egress and that had not reached the MAC. Which ones is
+ * not known, so the first two of every queue that could send may be lost. */
+static void tx_disable_losses(int port) {
+  if (port < 0 || port >= ETH_PORTS || tx_hold[port]) return;
+  for (int klass = 0; klass < CLASSES; klass++) {
+    int queue = port * CLASSES + klass;
+    int marked = 0;
+    if (queues[queue].held) continue;
+    for (copy_t *copy = queues[queue].head; copy != NULL && marked < 2; copy = copy->next) {
+      if (!copy_in_queue(copy) || copy->frame->commit_lo > now_ps + TX_SEEN_PS) continue;
+      if (copy->tx_lost == TX_KEPT) copy->tx_lost = TX_DISABLE;
+      marked++;
+      frame_account(copy->frame);
+    }
+  }
+}
+
 void lq_ref_reg_write(int address_in, int data_in) {
   uint32_t   address = (uint32_t)address_in & 0xFFFFu;
   uint32_t   data = (uint32_t)data_in;
@@ -1375,6 +1394,8 @@ void lq_ref_reg_write(int address_in, int data_in) {
     lead_max_ps[(address >> 8) & 0xFu] = max64(lead_max_ps[(address >> 8) & 0xFu], (int64_t)data * 1000);
   if (entry.kind == KIND_RW) {
     uint32_t old = regs[address >> 2];
+    if ((address & 0xF000u) == LQ_UNIT_MAC && (address & 0xFFu) == LQ_MAC_CTRL && (old & 2u) && !(data & 2u))
+      tx_disable_losses((int)((address & 0xFFFu) >> 8));
     regs[address >> 2] = data & entry.mask;
     unknown_now[address >> 2] = 0;
     dont_care[address >> 2] = 0;
@@ -2270,24 +2291,12 @@ static void take(copy_t *copy, int sent, int64_t end) {
 /* ============================================================================
  * Selection between the heads of a port
  * ============================================================================
- * Interface specification, section 11.1. Under rule 0, the rule as written,
- * a higher head that cannot yet be presented may keep lower heads off the
- * wire. Under rule 1 only heads that can start compete, so the wire never
- * idles while a head could go. The idle check runs under rule 1 only, and
- * rule 0 stays the default until the specification changes.
+ * Interface specification, section 11.1. Only heads that can start compete,
+ * so the wire never idles while a head could go.
  */
 #define SELECT_PRESENT_PS 1000000 /* commit to surely presentable, the model's own bound */
 #define SELECT_HOLD_PS    4000000 /* a held frame is chosen at most this long before its start */
 #define SELECT_MARGIN_PS  100000
-
-void lq_ref_select_rule(int rule) { select_rule = rule; }
-
-/* Whether a queued head of a higher class may keep the wire idle at at_ps
- * while a lower head could start. This is the one place of the rule. */
-static int head_holds_wire(const copy_t *higher, int64_t at_ps) {
-  if (select_rule == 0) return higher->frame->commit_lo <= at_ps;
-  return 0;
-}
 
 static copy_t *first_queued(int queue) {
   for (copy_t *copy = queues[queue].head; copy != NULL; copy = copy->next)
@@ -2300,7 +2309,7 @@ static copy_t *first_queued(int queue) {
  * occupancy, from a point that leaves the longest choice-to-SFD time of
  * sections 13.4 and 13.6 before next's start, should have gone first,
  * unless a frame may have been held for its window, the transmitter was
- * off, a shaper runs on the port, or a higher head holds the wire. */
+ * off or a shaper runs on the port. */
 static int select_idle_error(int port, const copy_t *next, int64_t sfd_ps) {
   int64_t byte_ps = port_byte_ps(port);
   int64_t clock_ps = port < 8 ? 8000 : 6400;
@@ -2309,7 +2318,7 @@ static int select_idle_error(int port, const copy_t *next, int64_t sfd_ps) {
   int64_t idle_from = tx_last_end[port] + 15 * byte_ps + 2 * clock_ps;
   int64_t hold_from = idle_from - SELECT_HOLD_PS;
 
-  if (select_rule == 0 || port >= ETH_PORTS || tx_last_end[port] <= 0) return 0;
+  if (port >= ETH_PORTS || tx_last_end[port] <= 0) return 0;
   if (start_ps <= idle_from + SELECT_MARGIN_PS) return 0;
   if (has_cbs && shaper_enable[port] != 0) return 0;
   if (tx_hold[port] || tx_hold_changed[port] >= hold_from) return 0;
@@ -2323,21 +2332,15 @@ static int select_idle_error(int port, const copy_t *next, int64_t sfd_ps) {
     int      queue = port * CLASSES + klass;
     copy_t  *head = first_queued(queue);
     int64_t  begin;
-    int      held_off = 0;
     if (head == NULL || head == next || copy_optional(head) || queues[queue].held) continue;
     begin = max64(head->frame->commit_hi + SELECT_PRESENT_PS + latency_ps, idle_from);
     if (begin + SELECT_MARGIN_PS > start_ps) continue;
-    for (int higher = klass + 1; higher < CLASSES && !held_off; higher++)
-      for (copy_t *copy = queues[port * CLASSES + higher].head; copy != NULL && !held_off; copy = copy->next)
-        if (copy_in_queue(copy) && head_holds_wire(copy, begin)) held_off = 1;
-    if (held_off) continue;
     if (!sched_surely_open(port, klass, begin - 2 * SELECT_MARGIN_PS,
                            start_ps + lq_ref_sched_occupancy(port, head->egress_len) + 2 * SELECT_MARGIN_PS))
       continue;
-    set_error("port %d: the wire was idle %lld ps before frame %d of class %d while frame %d of class %d could "
-              "start (selection rule %d)",
+    set_error("port %d: the wire was idle %lld ps before frame %d of class %d while frame %d of class %d could start",
               port, (long long)(start_ps - idle_from), next->frame->id, next->queue % CLASSES, head->frame->id,
-              klass, select_rule);
+              klass);
     return 1;
   }
   return 0;
@@ -2436,7 +2439,7 @@ int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes_handle, int nbytes) 
 }
 
 /* A frame cut off by clearing the transmit enable (section 11.5). It counts
- * in TX_ABORT, and not in LQ_EGR_ABORTS, which counts transmit resets only. */
+ * in TX_ABORT and in LQ_EGR_ABORTS. */
 int lq_ref_tx_cut(int port, const svOpenArrayHandle bytes_handle, int nbytes) {
   static uint8_t scratch[MAX_BYTES];
   char           heads[512];
@@ -2448,7 +2451,9 @@ int lq_ref_tx_cut(int port, const svOpenArrayHandle bytes_handle, int nbytes) {
               nbytes, heads[0] ? heads : " nothing");
     return 1;
   }
+  count(egr_reg(port, LQ_EGR_ABORTS), 1, 1);
   rmon(port, LQ_RMON_TX_ABORT, 1);
+  tx_cut[port]++;
   tx_last_end[port] = now_ps;
   shaper_lost(port, copy->queue % CLASSES);
   take(copy, 0, now_ps);
@@ -2466,7 +2471,7 @@ void lq_ref_tx_hold(int port, int hold) {
       if (queues[queue].held) continue;
       for (copy_t *copy = queues[queue].head; copy != NULL; copy = copy->next) {
         if (!copy_in_queue(copy) || copy->frame->commit_lo > now_ps + TX_SEEN_PS) continue;
-        copy->tx_lost = 1;
+        copy->tx_lost = TX_RESET;
         frame_account(copy->frame);
       }
     }

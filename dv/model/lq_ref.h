@@ -73,7 +73,6 @@ int lq_ref_tx_abort(int port, const svOpenArrayHandle bytes, int nbytes);
 
 /* selection rule between the heads of a port: 0 as section 11.1 of the
  * interface specification reads, 1 only heads that can start compete */
-void lq_ref_select_rule(int rule);
 
 /* a frame cut off because LQ_MAC_CTRL[1] was cleared, with the bytes sent
  * before the error; counted in TX_ABORT only */

@@ -31,6 +31,10 @@
 #define LEAD_MARGIN_PS 300000    /* around the look-ahead and the launch interval */
 #define LAUNCHED_PS    96000     /* a held frame counts as launched this long before its start */
 #define RESTART_NS     8192
+#define CHANGE_LEAD_NS 36864     /* section 10.2 */
+#define RECOMPUTE_PS   5000000   /* a pending change is computed again this long after a step */
+#define SETTLE_PS      10000000  /* after a restart, a request may take a later change time */
+#define BUS_CYCLES     10        /* bvalid rise to the mirrored write, bready delay included */
 #define PRIOR_HI_PS    2000000   /* search range before the SFD */
 
 /* Launch latency from a held frame's start time to its SFD, interface
@@ -75,7 +79,10 @@ typedef struct {
   uint32_t    control;
   int64_t     change_ns;
   int         pending;          /* list index of a change not yet in effect */
-  int64_t     pending_ns;       /* its change time, schedule count */
+  int64_t     pending_ns;       /* latest change time used, schedule count */
+  int64_t     pending_lo_ns;    /* earliest change time used */
+  int64_t     written_ns;       /* change time as written */
+  int64_t     restart_ps;       /* latest restart after the last step or set */
   int64_t     last_start_ps;
   int64_t     last_end_ps;
   int         last_step_free;   /* the last frame waited only for the wire after a step */
@@ -346,26 +353,17 @@ static int store_list(port_sched_t *port, const gate_list_t *list) {
   return port->list_count++;
 }
 
-/* A change time in the past is taken as now (interface specification,
- * section 10.2), and now is the instant the request reaches the gates, up to
- * the command window after its write. Between the first cycle start at or
- * after the write and the one after the latest such instant the gates are
- * free. This returns that latest instant. */
-static double change_taken_late(int64_t change_ns, double now_ns) {
-  double late = now_ns + (double)COMMAND_PS / 1000.0;
-  return (double)change_ns > late ? (double)change_ns : late;
-}
-
-/* Enters a change at the schedule count change_ns into the timeline. The
- * old cycle is cut at the change time, or extended when it would end within
- * the extension after it or has begun less than the extension before it.
- * Those two readings differ, so the whole stretch they cover is free. */
-static void enter_change(port_sched_t *port, int list_index, int64_t change_ns, int64_t now_ps) {
+/* Enters a change into the timeline. The change time used lies between
+ * change_lo and change_hi, and the new list starts at the first cycle start
+ * at or after change_hi. The old cycle is cut at the change time, or
+ * extended when it would end within the extension after it or has begun
+ * less than the extension before it. Those two readings differ, so the
+ * whole stretch they cover is free, as is the stretch up to the new start. */
+static void enter_change(port_sched_t *port, int list_index, int64_t change_lo, int64_t change_hi, int64_t now_ps) {
   const gate_list_t *list = &port->lists[list_index];
   double             now_ns = sched_of(now_ps);
-  double             change = (double)change_ns < now_ns ? now_ns : (double)change_ns;
-  double             change_late = change_taken_late(change_ns, now_ns);
-  int64_t            start = cycle_start_from(list, change_late);
+  double             change = (double)change_lo < now_ns ? now_ns : (double)change_lo;
+  int64_t            start = cycle_start_from(list, (double)change_hi);
   int64_t            change_ps = ps_of(change, now_ps);
   int64_t            start_ps = ps_of((double)start, now_ps);
   int64_t            until;
@@ -390,6 +388,24 @@ static void enter_change(port_sched_t *port, int list_index, int64_t change_ns, 
   }
   if (running_at(port, change_ps) || old == NULL) append(port, change_ps, SEG_FREE, -1);
   append(port, start_ps, SEG_LIST, list_index);
+}
+
+/* Change time of a request (section 10.2). The request time R is the count
+ * four core cycles before bvalid rose, which lies up to BUS_CYCLES before
+ * the mirrored write. A request that replaces a pending one, or comes
+ * within 10 us of a restart, may take a later time up to the range the
+ * gates had scanned, at most one lead beyond. */
+static void change_request(port_sched_t *port, int64_t now_ps) {
+  int64_t request_lo = floor_ns(sched_of(now_ps - (int64_t)((4 + BUS_CYCLES) * CORE_PS)));
+  int64_t request_hi = floor_ns(sched_of(now_ps - (int64_t)(4 * CORE_PS))) + 1;
+  int     replaces = port->pending >= 0 &&
+                 (double)cycle_start_from(&port->lists[port->pending], (double)port->pending_ns) > sched_of(now_ps);
+  int     settling = port->restart_ps > 0 && now_ps < port->restart_ps + SETTLE_PS;
+
+  port->pending_lo_ns = port->written_ns > request_lo + CHANGE_LEAD_NS ? port->written_ns : request_lo + CHANGE_LEAD_NS;
+  port->pending_ns    = port->written_ns > request_hi + CHANGE_LEAD_NS ? port->written_ns : request_hi + CHANGE_LEAD_NS;
+  if (replaces || settling) port->pending_ns = request_hi + 2 * CHANGE_LEAD_NS > port->pending_ns
+                                                   ? request_hi + 2 * CHANGE_LEAD_NS : port->pending_ns;
 }
 
 static int change_refused(const gate_list_t *list, int64_t change_ns) {
@@ -437,7 +453,8 @@ static void gate_write(int p, uint32_t offset, uint32_t data, int64_t now_ps) {
       append(port, now_ps, SEG_FREE, -1);
       if (!(port->control & 1u)) append(port, now_ps + COMMAND_PS, SEG_FIXED, -1);
       else if (port->oper >= 0) append(port, now_ps + COMMAND_PS, SEG_LIST, port->oper);
-      if ((port->control & 1u) && port->pending >= 0) enter_change(port, port->pending, port->pending_ns, now_ps);
+      if ((port->control & 1u) && port->pending >= 0)
+        enter_change(port, port->pending, port->pending_lo_ns, port->pending_ns, now_ps);
       return;
     }
     case LQ_GATE_ADMIN_LEN:     admin->length = (int)(data & 0xFFu); return;
@@ -460,10 +477,10 @@ static void gate_write(int p, uint32_t offset, uint32_t data, int64_t now_ps) {
       if (!(data & 1u)) return;
       if (admin->length > ENTRIES) admin->length = ENTRIES;
       if (change_refused(admin, port->change_ns)) return;
-      port->pending    = store_list(port, admin);
-      port->pending_ns = port->change_ns;
-      if ((double)port->pending_ns < sched_of(now_ps)) port->pending_ns = floor_ns(sched_of(now_ps));
-      if (port->control & 1u) enter_change(port, port->pending, port->pending_ns, now_ps);
+      port->written_ns = port->change_ns;
+      change_request(port, now_ps);
+      port->pending = store_list(port, admin);
+      if (port->control & 1u) enter_change(port, port->pending, port->pending_lo_ns, port->pending_ns, now_ps);
       return;
     default:
       return;
@@ -503,8 +520,16 @@ static void step_apply(int64_t now_ps) {
       port->oper    = port->pending;
       port->pending = -1;
     }
+    /* a pending request keeps its written time, computed again after the restart */
+    if (port->pending >= 0) {
+      int64_t computed_lo = floor_ns(sched_of(land_lo)) + RESTART_NS;
+      int64_t computed_hi = floor_ns(sched_of(land_hi + RECOMPUTE_PS)) + 1 + RESTART_NS + CHANGE_LEAD_NS;
+      port->pending_lo_ns = port->written_ns > computed_lo ? port->written_ns : computed_lo;
+      port->pending_ns    = port->written_ns > computed_hi ? port->written_ns : computed_hi;
+    }
     if (port->oper < 0 || !list_valid(&port->lists[port->oper])) {
-      if (port->pending >= 0) enter_change(port, port->pending, port->pending_ns, now_ps);
+      port->restart_ps = land_hi;
+      if (port->pending >= 0) enter_change(port, port->pending, port->pending_lo_ns, port->pending_ns, now_ps);
       continue;
     }
     {
@@ -514,9 +539,9 @@ static void step_apply(int64_t now_ps) {
       append(port, land_hi, SEG_CLOSED, -1);
       if (restart_hi > restart_lo) append(port, ps_of((double)restart_lo, now_ps), SEG_FREE, -1);
       append(port, ps_of((double)restart_hi, now_ps), SEG_LIST, port->oper);
+      port->restart_ps = ps_of((double)restart_hi, now_ps);
     }
-    if (port->pending >= 0 && (double)port->pending_ns > sched_of(land_hi))
-      enter_change(port, port->pending, port->pending_ns, now_ps);
+    if (port->pending >= 0) enter_change(port, port->pending, port->pending_lo_ns, port->pending_ns, now_ps);
   }
 }
 

@@ -45,7 +45,8 @@ static void check_near(long long got, long long want, long long tolerance, const
   check(got >= want - tolerance && got <= want + tolerance, text);
 }
 
-#define BASE_NS 1000000000LL
+#define BASE_NS   1000000000LL
+#define ORIGIN_NS (BASE_NS - 40000)
 
 static int64_t now;
 static int64_t anchor_ps;
@@ -53,7 +54,7 @@ static int64_t anchor_ns;
 
 static void reg_write(uint32_t address, uint32_t data) { lq_ref_reg_write((int)address, (int)data); }
 
-/* The count runs at one ns per 1,000 ps from BASE_NS at time 0, reported to
+/* The count runs at one ns per 1,000 ps from ORIGIN_NS at time 0, reported to
  * the model every microsecond as the testbench does. */
 static void advance_to(int64_t ps) {
   while (anchor_ps + 1000000 <= ps) {
@@ -74,7 +75,7 @@ static void step(int64_t offset) {
   reg_write(LQ_UNIT_TIME + LQ_TIME_CMD, 2);
 }
 
-static int64_t ps_at(int64_t count) { return (count - BASE_NS) * 1000; }
+static int64_t ps_at(int64_t count) { return (count - ORIGIN_NS) * 1000; }
 
 static uint32_t gate(int port, uint32_t offset) { return LQ_UNIT_GATE + LQ_GATE_PORT(port) + offset; }
 
@@ -144,7 +145,7 @@ static void start(void) {
   lq_ref_init(1, 1);
   now       = 0;
   anchor_ps = 0;
-  anchor_ns = BASE_NS;
+  anchor_ns = ORIGIN_NS;
   lq_ref_sched_anchor(0, anchor_ns, 0, 1);
   lq_ref_time(0);
   reg_write(LQ_UNIT_FWD + LQ_VLAN_ADDR, 1);
@@ -175,6 +176,7 @@ static void case_gate_states(void) {
   check_value(lq_ref_sched_gate(0, 7, ps_at(BASE_NS + 21500)), 1, "port 0 fixed open");
   /* ahead of the last anchor the model runs at the nominal addend, 1 ppm
    * slower than this count */
+  advance_to(ps_at(BASE_NS + 21500));
   open_ps = lq_ref_sched_window(1, 7, ps_at(BASE_NS + 21500), &close_ps);
   check_near(open_ps, ps_at(BASE_NS + 25000), 50, "next class 7 window opens");
   check_near(close_ps, ps_at(BASE_NS + 26000), 50, "and closes 1 us later");
@@ -183,37 +185,38 @@ static void case_gate_states(void) {
   check_value(lq_ref_sched_occupancy(1, 40), 672067, "1G occupancy of a short frame");
 }
 
-/* A change at BASE_NS + 52,500 to (0x40 2,000, 0x01 1,000) cut in mid-cycle
- * with no extension, and a change 500 ns after a cycle start with a 1 us
- * extension, whose cycle is free. */
+/* A change at BASE_NS + 62,500 to (0x40 2,000, 0x01 1,000) cut in mid-cycle
+ * with no extension, and a change 500 ns before the end of a cycle with a
+ * 1 us extension, whose cycle is free. Both are requested more than
+ * 36,864 ns ahead, so their written change times are used. */
 static void case_change(void) {
   static const uint8_t  masks[2] = {0x40, 0x01};
   static const uint32_t intervals[2] = {2000, 1000};
   int64_t               close_ps;
   start();
   advance_to(ps_at(BASE_NS + 21000));
-  gate_list(1, masks, intervals, 2, BASE_NS + 52500, 3000, 1000, BASE_NS + 52500);
-  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 50500)), 1, "old list before the change");
-  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 52000)), 1, "old list up to the change");
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 53000)), 1, "new list from the change");
-  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 53000)), 0, "class 7 closed in the new list");
-  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 55000)), 1, "new list entry 1");
-  check_near(lq_ref_sched_window(1, 6, ps_at(BASE_NS + 55000), &close_ps), ps_at(BASE_NS + 55500), 50,
+  gate_list(1, masks, intervals, 2, BASE_NS + 62500, 3000, 1000, BASE_NS + 62500);
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 60500)), 1, "old list before the change");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 62000)), 1, "old list up to the change");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 63000)), 1, "new list from the change");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 63000)), 0, "class 7 closed in the new list");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 65000)), 1, "new list entry 1");
+  check_near(lq_ref_sched_window(1, 6, ps_at(BASE_NS + 65000), &close_ps), ps_at(BASE_NS + 65500), 50,
              "next class 6 window in the new list");
 
-  advance_to(ps_at(BASE_NS + 56000));
-  gate_list(1, masks, intervals, 2, BASE_NS + 1000, 3000, 1000, BASE_NS + 100000);
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 99800)), 2, "cycle that holds the change is free");
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 100500)), 2, "up to the new list's cycle start");
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 101500)), 1, "new list from its first cycle start");
+  advance_to(ps_at(BASE_NS + 66000));
+  gate_list(1, masks, intervals, 2, BASE_NS + 11000, 3000, 1000, BASE_NS + 110000);
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 109800)), 2, "cycle that holds the change is free");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 110500)), 2, "up to the new list's cycle start");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 111500)), 1, "new list from its first cycle start");
 }
 
 /* Changes to (0x40 2,000, 0x01 1,000) with a 3 us cycle from BASE_NS + 1,000
- * requested with change times in the past, which are taken as now. At
- * BASE_NS + 56,000 the first cycle start at or after now is 58,000, and the
- * old list's class 7 window at 60,000 never opens. At 57,500 the cycle start
- * at 58,000 lies within the command window, so the gates are free up to the
- * one after it. */
+ * requested with change times in the past. A request at BASE_NS + 56,000
+ * has R between 42 and 11 ns earlier, so the change time used lies between
+ * 92,822 and 92,853, and the new list starts at 94,000. The old list runs up
+ * to the change time. A request at 57,160 puts 94,000 between the earliest
+ * and latest change time, so the gates are free up to 97,000. */
 static void case_past_change(void) {
   static const uint8_t  masks[2] = {0x40, 0x01};
   static const uint32_t intervals[2] = {2000, 1000};
@@ -221,20 +224,23 @@ static void case_past_change(void) {
   advance_to(ps_at(BASE_NS + 56000));
   gate_list(1, masks, intervals, 2, BASE_NS + 1000, 3000, 0, BASE_NS + 30000);
   check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 55500)), 1, "old list just before the request");
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 57200)), 2, "free up to the first new cycle start");
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 58500)), 1, "new list from its first cycle start");
-  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 60500)), 0, "old class 7 window gone");
-  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 63500)), 1, "new list entry 1");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 90500)), 1, "old list up to the change time");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 93500)), 2, "free up to the first new cycle start");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 94500)), 1, "new list from its first cycle start");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 95500)), 0, "old class 7 window gone");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 96500)), 1, "new list entry 1");
 
   start();
-  advance_to(ps_at(BASE_NS + 57500));
+  advance_to(ps_at(BASE_NS + 57160));
   gate_list(1, masks, intervals, 2, BASE_NS + 1000, 3000, 0, BASE_NS + 57000);
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 58500)), 2, "cycle start inside the command window free");
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 61500)), 1, "new list from the next cycle start");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 94500)), 2, "cycle start inside the request range free");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 97500)), 1, "new list from the next cycle start");
 }
 
-/* A frame cut by clearing the transmit enable counts in TX_ABORT only, and a
- * disabled transmitter holds its queues. */
+/* A frame cut by clearing the transmit enable counts in TX_ABORT and
+ * LQ_EGR_ABORTS, and a disabled transmitter holds its queues. A frame queued
+ * while the enable is cleared may be discarded, counting in LQ_EGR_ABORTS
+ * only, and a later one must still leave. */
 static void case_tx_cut(void) {
   frame_t  frame;
   frame_t  egress;
@@ -257,8 +263,8 @@ static void case_tx_cut(void) {
   check_value(lq_ref_pending(1), 0, "cut frame taken");
   check(lq_ref_reg_check((int)tx_abort, 1) && !lq_ref_reg_check((int)tx_abort, 0), "TX_ABORT counts the cut");
   check(lq_ref_reg_check((int)tx_frames, 0) && !lq_ref_reg_check((int)tx_frames, 1), "TX_FRAMES does not");
-  check(lq_ref_reg_check((int)egr_aborts, 0) && !lq_ref_reg_check((int)egr_aborts, 1),
-        "LQ_EGR_ABORTS counts transmit resets only");
+  check(lq_ref_reg_check((int)egr_aborts, 1) && !lq_ref_reg_check((int)egr_aborts, 0),
+        "LQ_EGR_ABORTS counts the cut");
 
   frame = class_frame(0, 200, 13, &egress);
   rx(&frame);
@@ -277,6 +283,27 @@ static void case_tx_cut(void) {
   advance_to(ps_at(BASE_NS + 32000));
   check_value(lq_ref_tx_bytes(1, egress.bytes, egress.length, ps_at(BASE_NS + 30300), 0), 0,
               "frame of a released queue in its open window");
+
+  /* frame A queued before the clear may be discarded, B queued while the
+   * transmitter is off is held for the class 0 window at 31,000, and once B
+   * has left, A surely counts in LQ_EGR_ABORTS */
+  start();
+  advance_to(ps_at(BASE_NS + 26000));
+  frame = class_frame(0, 200, 15, &egress);
+  rx(&frame);
+  reg_write(mac_ctrl, 1);
+  check_value(lq_ref_pending(1), 0, "frame queued before the clear may be discarded");
+  check(lq_ref_reg_check((int)egr_aborts, 0) && lq_ref_reg_check((int)egr_aborts, 1), "LQ_EGR_ABORTS 0 or 1");
+  frame = class_frame(0, 200, 16, &egress);
+  rx(&frame);
+  reg_write(mac_ctrl, 3);
+  check_value(lq_ref_pending(1), 1, "frame queued while off is owed");
+  advance_to(ps_at(BASE_NS + 33000));
+  check_value(lq_ref_tx_bytes(1, egress.bytes, egress.length, ps_at(BASE_NS + 31000) + 93500, 0), 0,
+              "frame after the discarded one at its window");
+  check(lq_ref_reg_check((int)egr_aborts, 1) && !lq_ref_reg_check((int)egr_aborts, 0),
+        "LQ_EGR_ABORTS counts the discarded frame");
+  check(lq_ref_reg_check((int)tx_abort, 0) && !lq_ref_reg_check((int)tx_abort, 1), "TX_ABORT does not");
 }
 
 /* One class 7 frame launched at window open plus the 1G launch latency, one
@@ -375,39 +402,34 @@ static void case_step_wire(void) {
 
 /* Selection between heads on port 1 with its gates fixed open. Class 0
  * frames A and B wait, A leaves, and class 1 frame C, whose last byte came
- * while A was on the wire, leaves 3 us after A with B still waiting. Rule 0
- * lets C hold the wire, rule 1 refuses the idle wire. Under rule 1, B right
- * behind A is accepted. */
-static void case_select_rule(void) {
-  for (int rule = 0; rule < 3; rule++) {
+ * while A was on the wire, leaves 3 us after A with B still waiting. The
+ * idle wire is refused, and B right behind A is accepted. */
+static void case_select(void) {
+  for (int pass = 0; pass < 2; pass++) {
     frame_t a, a_out, b, b_out, c, c_out;
-    int64_t a_sfd, a_end, result;
+    int64_t a_sfd, a_end;
     start();
-    lq_ref_select_rule(rule == 0 ? 0 : 1);
     advance_to(ps_at(BASE_NS + 21000));
     reg_write(gate(1, LQ_GATE_CTRL), 0xFF00u);
     advance_to(ps_at(BASE_NS + 24000));
-    a = class_frame(0, 200, 20 + 3 * rule, &a_out);
+    a = class_frame(0, 200, 23 + 3 * pass, &a_out);
     rx(&a);
-    b = class_frame(0, 200, 21 + 3 * rule, &b_out);
+    b = class_frame(0, 200, 24 + 3 * pass, &b_out);
     rx(&b);
     a_sfd = now + 1500000;
     a_end = a_sfd + (int64_t)a_out.length * 8000;
     advance_to(a_sfd + 500000);
-    c = class_frame(1, 100, 22 + 3 * rule, &c_out);
+    c = class_frame(1, 100, 25 + 3 * pass, &c_out);
     rx(&c);
     advance_to(a_end + 4000000);
     check_value(lq_ref_tx_bytes(1, a_out.bytes, a_out.length, a_sfd, 0), 0, "first frame of the port");
-    if (rule == 2) {
+    if (pass == 1)
       check_value(lq_ref_tx_bytes(1, b_out.bytes, b_out.length, a_end + 20 * 8000, 0), 0,
-                  "rule 1: a head right behind the last frame");
-      continue;
-    }
-    result = lq_ref_tx_bytes(1, c_out.bytes, c_out.length, a_end + 3000000, 0);
-    if (rule == 0) check_value(result, 0, "rule 0: a class 1 head not yet presentable holds the wire");
-    else check(result != 0, "rule 1: the wire idle while a class 0 head could start refused");
+                  "a class 0 head right behind the last frame");
+    else
+      check(lq_ref_tx_bytes(1, c_out.bytes, c_out.length, a_end + 3000000, 0) != 0,
+            "the wire idle while a class 0 head could start refused");
   }
-  lq_ref_select_rule(0);
 }
 
 int main(void) {
@@ -418,7 +440,7 @@ int main(void) {
   case_step_wire();
   case_past_change();
   case_tx_cut();
-  case_select_rule();
+  case_select();
   printf("summary: %d checks, %d failures\n", checks, failures);
   printf(failures == 0 && checks > 0 ? "TEST PASSED\n" : "TEST FAILED\n");
   return failures == 0 ? 0 : 1;

@@ -7,7 +7,6 @@ import "DPI-C" function int lq_ref_tx_cut(
   input byte unsigned bytes[],
   input int nbytes
 );
-import "DPI-C" function void lq_ref_select_rule(input int rule);
 import "DPI-C" function longint lq_ref_sched_ps_of(
   input longint count_ns,
   input longint near_ps
@@ -343,11 +342,8 @@ class lq_top_latency extends lq_top_tests;
 
   `include "lq_top_tests_held.svh"
 
-  // +lq_select_rule=1 checks selection with the rule that only heads that
-  // can start compete (reference model description, section 5).
   task run_test(string name);
     int value;
-    if ($value$plusargs("lq_select_rule=%d", value)) lq_ref_select_rule(value);
     case (name)
       "latency_pairs":      test_latency_pairs('{64, 65, 1518, 1522}, 1);
       "latency_pairs_long": test_latency_pairs('{64, 65, 1518, 1522}, 12);
