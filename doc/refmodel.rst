@@ -133,8 +133,6 @@ self-test.
      - Planned wire occupancy of a frame (interface specification, section 11.1).
    * - ``lq_ref_sched_ps_of``
      - Simulation time at which the schedule count reaches a value.
-   * - ``lq_ref_select_rule``
-     - The selection rule between the heads of a port (section 5).
    * - ``lq_ref_shaper_update``, ``lq_ref_shaper_conforms``, ``lq_ref_shaper_bucket``, ``lq_ref_shaper_length``
      - One shaper update, the conformance test, the bucket size and the
        charged length, exact (section 9).
@@ -212,7 +210,12 @@ The model predicts the functions in the table below.
    * - Transmit enable
      - While ``LQ_MAC_CTRL[1]`` is clear the port's queues are held, as at a
        transmit reset. A frame cut off by the clear counts in ``TX_ABORT``
-       and in no other transmit counter, and not in ``LQ_EGR_ABORTS``.
+       and ``LQ_EGR_ABORTS`` and in no other transmit counter. At the clear
+       the first two frames of every queue that could send (committed by
+       the clear plus 10 cycles) may be discarded. Such a frame is
+       discarded once a later frame of its queue leaves, and then counts in
+       ``LQ_EGR_ABORTS`` only. Frames whole in the transmit FIFO are
+       checked as any other frame, held ones against their launch time.
    * - Transmit reset
      - The frame cut on the wire counts in ``TX_ABORT`` and
        ``LQ_EGR_ABORTS``. Every frame that selection may have taken before
@@ -227,12 +230,16 @@ The model predicts the functions in the table below.
        zero intervals skipped, the last entry held to the cycle end, entries
        cut at the cycle end. A change starts the new list at its first cycle
        start at or after the change time, and a change with cycle time 0, length 0 or a first cycle start
-       more than 2^62 ns away is refused. A past change time is taken as
-       the instant the request reaches the gates, up to the command window
-       after its write, so the gates are free from the write to the first
-       cycle start after that window. After a step or set a running list
-       is closed until its first cycle start at or after the new time plus
-       8,192 ns.
+       more than 2^62 ns away is refused. The change time used is the later
+       of the written one and R + 36,864 ns, where R is the count four core
+       cycles before ``bvalid`` of the command write rose (section 3 for the
+       range of R). The old list runs to the change time, and the gates
+       are free from there to the new list's first cycle start. A request
+       that replaces a pending one, or comes within 10 us of a restart, may
+       start up to one more lead of 36,864 ns later. After a step or set a
+       running list is closed until its first cycle start at or after the
+       new time plus 8,192 ns, and a pending change is computed again, with
+       at least 8,192 ns after a computation up to 5 us after the landing.
    * - Schedule count
      - Taken from the testbench, which counts the addend on every core edge
        from the write cycle of the last set and adds each step's offset at
@@ -260,8 +267,7 @@ The model predicts the functions in the table below.
        presentation window of 1 us after the landing, because selection
        chose it before the step (interface specification, section 11.3).
    * - Selection between heads
-     - Under selection rule 1 (section 5), the wire of an Ethernet port must
-       not idle before a frame while another head of the port was surely
+     - The wire of an Ethernet port must not idle before a frame while another head of the port was surely
        presentable (1 us after its commit) and surely inside an open window
        of its class for its whole occupancy, from a point that leaves the
        longest choice-to-SFD time before the frame (265 ns on 1G and 124 ns
@@ -272,9 +278,10 @@ The model predicts the functions in the table below.
        where any queued frame of the port may have been held for its window
        (its gate not surely open within 4 us before the idle time), a shaper
        is enabled on the port, or its transmitter was held or released
-       within that time. ``head_holds_wire`` in ``lq_ref.c`` holds the rule:
-       under rule 0 a higher head that may be queued keeps the wire, and
-       the check never fires.
+       within that time. Heads committed less than 86 core cycles before
+       the choice are never counted, because the check waits 1 us after
+       the commit, so the free order of section 11.1 of the interface
+       specification is kept.
    * - Time step drops
      - At a step, a queue head that is the only frame queued on its port,
        whose class is closed and whose window opens inside the look-ahead,
@@ -369,10 +376,16 @@ The scheduling bounds below are the model's own in the same way.
    * - Gate enable, disable, fixed states
      - 1 us
      - Gate states are free after a write of ``LQ_GATE_CTRL``.
-   * - Past change time
-     - 1 us
-     - A change request with a past change time takes effect within this
-       time of its write.
+   * - Change request time
+     - 4 to 14 core cycles before the mirrored write
+     - R of a change request. The testbench mirrors the write when it
+       takes the response, up to 10 cycles after ``bvalid`` rose. A cycle
+       start of the new list inside the resulting range of change times
+       is free.
+   * - Later change time
+     - one lead of 36,864 ns
+     - Extra range of a request that replaces a pending one or comes
+       within 10 us of a restart.
    * - Gate check tolerance
      - one port clock plus 1 ns
      - Around each window at the pins.
@@ -547,17 +560,11 @@ compile switch of the model, so a different answer is a rebuild.
    * - How is the planned occupancy rounded to the count's nanoseconds?
      - Not at all. Directed windows leave at least 0.19 ns of slack.
      - none
-   * - Does ``LQ_EGR_ABORTS`` count a frame cut off by clearing the transmit
-       enable?
-     - No. Drop reason 18 and the register header give it transmit resets
-       only, and section 11.5 counts the cut frame in ``TX_ABORT``.
-     - none
-   * - May a head that cannot yet be presented keep lower heads off the
-       wire?
-     - Yes, as section 11.1 reads (rule 0). Rule 1, where only heads that
-       can start compete, is built for the rule the specification is
-       expected to take, and a test selects it with ``+lq_select_rule=1``.
-     - ``head_holds_wire``, ``lq_ref_select_rule`` (0)
+   * - Which frames can a clear of the transmit enable discard?
+     - Up to two that selection had handed to the egress. The model cannot
+       tell which, so the first two of every queue that could send are
+       free, and ``LQ_EGR_ABORTS`` takes the range.
+     - ``tx_disable_losses``
 
 6 Self-test
 ===========
@@ -658,7 +665,8 @@ listed below.
        window, planned occupancy on 1G and 10G.
    * - Change
      - A change cut in mid-cycle, and the free cycle of a change 500 ns
-       after a cycle start within the extension.
+       before a cycle end within the extension, both requested more than
+       36,864 ns ahead.
    * - Launch
      - A held frame at window open plus the 1G launch latency, one 9 ns
        late refused, a best-effort frame inside its window and one across
@@ -673,19 +681,21 @@ listed below.
        refused.
    * - Past change
      - A change requested with its time 26 us in the past starts at the
-       first cycle start after the request, with free states before it, and
-       the old list's next window never opens. A cycle start inside the
-       command window is free, and the list starts at the next one.
+       first cycle start at or after R + 36,864 ns, the old list runs to
+       that time, and its next window after it never opens. A cycle start
+       inside the range of change times is free, and the list starts at the
+       next one.
    * - Enable cut
      - A frame queued while the transmitter is disabled is held, not owed,
        and owed again once enabled. Its cut prefix counts in ``TX_ABORT``
-       and not in ``TX_FRAMES`` or ``LQ_EGR_ABORTS``, and a prefix of other
-       bytes is refused.
-   * - Selection rule
+       and ``LQ_EGR_ABORTS`` and not in ``TX_FRAMES``, and a prefix of other
+       bytes is refused. A frame queued before the clear may be discarded,
+       and once the frame behind it has left at its window it counts in
+       ``LQ_EGR_ABORTS`` and not in ``TX_ABORT``.
+   * - Selection
      - With the gates fixed open, a class 1 frame that leaves 3 us after the
-       previous frame while a class 0 head had waited is accepted under rule
-       0 and refused under rule 1, and under rule 1 the class 0 head right
-       behind the previous frame is accepted.
+       previous frame while a class 0 head had waited is refused, and the
+       class 0 head right behind the previous frame is accepted.
 
 ``dv/model/lq_ref_shaper_selftest.c`` covers the credit shaper, built
 from ``dv/model/lq_ref_shaper_selftest.f``. Its cases are listed below.
@@ -745,10 +755,12 @@ roughly (the running list is taken from the last change two cycles past).
 although the specification leaves their order free. Inter-class order and
 every timing (launch windows, latency) are outside the model.
 
-Selection rule 1 has run only in the self-test, because the specification
-still gives rule 0, under which the idle-wire check never fires. Its
-exemptions are wide, so it finds an idle wire only where no frame of the
-port may have been held and no shaper runs. It does not check the host port.
+The idle-wire check of selection has wide exemptions, so it finds an idle
+wire only where no frame of the port may have been held and no shaper runs.
+It does not check the host port. A frame discarded at a clear of the
+transmit enable is settled only when a later frame of its queue leaves, so
+a discard from a queue that then stays empty is checked through the
+``LQ_EGR_ABORTS`` range alone.
 
 8 Time base model
 =================

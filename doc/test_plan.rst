@@ -391,24 +391,32 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        cleared 80 ns before a class 7 window opens, when its held frame is
        staged at the MAC, and set again a cycle later. The frame cut in
        mid-frame must end with one ``gmii_tx_er`` byte, or seven error
-       characters and a terminate, its bytes must start a queued frame, and
-       it must count in ``TX_ABORT`` only. The staged frame must leave whole
-       on time in its own window or the next one, or be cut. Each of the
-       three class 7 frames posted after each backlog must launch within one
-       port clock of its own window plus the launch latency, and
-       ``TX_ABORT``, ``TX_FRAMES`` and ``LQ_EGR_ABORTS`` must equal what was
-       seen at the pins.
+       characters and a terminate, and its bytes must start a queued frame.
+       The staged frame must leave whole on time in its own window, or be
+       cut with its SFD on time there, or be discarded, or leave on time in
+       the window after the enable is set again. Each of the three class 7
+       frames posted after each backlog must launch within one port clock of
+       its own window plus the launch latency. ``TX_ABORT`` and
+       ``TX_FRAMES`` must equal the cut and whole frames seen at the pins,
+       and ``LQ_EGR_ABORTS`` must lie between the number cut and that number
+       plus four, two discards for each clear. The frames are not PTP
+       frames, so the rule that a cut frame gives no timestamp entry is not
+       checked.
      - section 11.5, launch target
    * - ``gate_past``
      - On port 6 (1G), then port 9 (10G), list A runs with best-effort and
        class 7 traffic. List B is requested with its change time 50 us in
-       the past, then A again with its change time 1 ns in the past, each
-       with its base placed so that the first cycle start after the request
-       lies half a cycle ahead. The new list must run from that cycle start:
-       the pending flag clear 500 ns after it, the gate states of
-       ``LQ_GATE_STATUS`` as the model has them for three cycles, one held
-       frame of the new list's gated class on time in each of its first
-       three windows, and the operational cycle and GATE_SWITCH afterwards.
+       the past, then A again with its change time 1 ns in the past. The
+       command write answers without ``bready`` delay, and the change time
+       used is the request time plus 36,864 ns. Each base is placed so that
+       the first cycle start at or after that time lies 2 to 3 us beyond it,
+       with no earlier candidate within the 1 us allowed for the last five
+       writes, which is checked. The new list must run from that cycle
+       start: the pending flag clear 500 ns after it, the gate states of
+       ``LQ_GATE_STATUS`` as the model has them from the request to three
+       cycles after the start, one held frame of the new list's gated class,
+       posted after the change time, on time in each of its first three
+       windows, and the operational cycle and GATE_SWITCH afterwards.
      - section 10.2
    * - ``sched_fit_1g``, ``sched_fit_10g``
      - A class 6 window sized to the planned occupancy of a 100-byte (10G:
@@ -610,7 +618,7 @@ switch never causes it.
      - ``latency_aligned``
      - ``calendar_phases_aligned``
    * - Frame cut by clearing the transmit enable, GMII and XGMII
-     - cut seen at the pins and counted in ``TX_ABORT``
+     - cut seen at the pins and counted in ``TX_ABORT`` and ``LQ_EGR_ABORTS``
      - ``tx_enable``
      - ``gmii_tx_enable_cut``, ``xgmii_tx_enable_cut``
    * - Each drop reason of section 9.2 that exists in the build

@@ -602,9 +602,10 @@ class lq_top_env;
     else read_sum($sformatf("LQ_UNIT_BUF + LQ_BUF_DROP(%%0d, %0d)", reason), PORTS, total);
   endtask
 
-  // A frame cut on the wire counts in both TX_ABORT and LQ_EGR_ABORTS. Each
-  // frame lost whole behind it counts in at least one of the two, which the
-  // model's separate counter ranges cannot express.
+  // A frame cut on the wire, by a transmit reset or a cleared transmit
+  // enable, counts in both TX_ABORT and LQ_EGR_ABORTS. Each frame lost whole
+  // counts in at least one of the two, which the model's separate counter
+  // ranges cannot express.
   task check_tx_losses(int port);
     int        cut;
     int        lost_sure;
@@ -616,12 +617,12 @@ class lq_top_env;
     reg_read($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_RMON + 4 * LQ_RMON_TX_ABORT", port), mac);
     reg_read($sformatf("LQ_UNIT_EGR + LQ_EGR_PORT(%0d) + LQ_EGR_ABORTS", port), egress);
     lq_tb_log::note("tb", $sformatf(
-                    "port %0d transmit resets: %0d cut, %0d lost behind them, %0d never seen; TX_ABORT %0d, LQ_EGR_ABORTS %0d",
+                    "port %0d transmit resets and disables: %0d cut, %0d lost, %0d never seen; TX_ABORT %0d, LQ_EGR_ABORTS %0d",
                     port, cut, lost_sure, lost_free, mac, egress));
     void'(lq_tb_log::check(int'(mac) >= cut && int'(egress) >= cut, "tb", $sformatf(
                            "port %0d: %0d frames cut, TX_ABORT %0d, LQ_EGR_ABORTS %0d", port, cut, mac, egress)));
     void'(lq_tb_log::check(int'(mac) + int'(egress) - 2 * cut >= lost_sure + lost_free, "tb", $sformatf(
-                           "port %0d: %0d frames lost at transmit resets but only %0d counted", port,
+                           "port %0d: %0d frames lost at transmit resets or disables but only %0d counted", port,
                            lost_sure + lost_free, int'(mac) + int'(egress) - 2 * cut)));
   endtask
 

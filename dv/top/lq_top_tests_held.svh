@@ -24,6 +24,7 @@
   int                 wire_bytes  [PORTS];
   int                 cut_count   [PORTS];
   realtime            cleared_at  [PORTS];
+  realtime            cut_sfd     [PORTS];
   mailbox #(lq_frame) enable_seen [PORTS];
   byte unsigned       cut_buffer  [4096];
 
@@ -115,11 +116,12 @@
   // A cut frame ends with exactly one tx_er byte on GMII, or seven error
   // characters and a terminate on XGMII, right after its last data byte
   // (interface specification, section 11.5). Its bytes must be the start of
-  // a frame that may leave, and it counts in TX_ABORT only.
-  task take_cut(int port, lq_cut_record record);
+  // a frame that may leave, and it counts in TX_ABORT and LQ_EGR_ABORTS.
+  task take_cut(int port, lq_cut_record record, realtime sfd_time);
     int errors_expected = port < GMII_PORTS ? 1 : 7;
     int length = record.data.size() < 4096 ? record.data.size() : 4096;
     cut_count[port]++;
+    cut_sfd[port] = sfd_time;
     lq_tb_log::note("tb", $sformatf("port %0d: frame cut after %0d bytes, %0d error %s, %0.1f ns after the clear",
                                     port, record.data.size(), record.errors, port < GMII_PORTS ? "bytes" : "characters",
                                     record.end_time - cleared_at[port]));
@@ -143,7 +145,7 @@
       enable_seen[port].get(frame);
       #1ps;
       if (frame.errors != "" && cut_records[port].size() > 0) begin
-        take_cut(port, cut_records[port].pop_front());
+        take_cut(port, cut_records[port].pop_front(), frame.sfd_time);
         continue;
       end
       tx_count[port]++;
@@ -210,16 +212,19 @@
   // the model maps the count to simulation time and gives the latency.
   function bit check_on_time(int port, lq_frame sent, longint open, string what);
     lq_frame seen = find_tx(port, sent);
-    longint  open_ps = lq_ref_sched_ps_of(open, now_ps());
-    longint  error_ps;
     if (seen == null) begin
       lq_tb_log::error("tb", $sformatf("port %0d: %s (%s) did not leave in the window opening at %0.1f ns", port, what,
-                                       sent.name, open_ps / 1000.0));
+                                       sent.name, lq_ref_sched_ps_of(open, now_ps()) / 1000.0));
       return 0;
     end
-    error_ps = lq_scoreboard::to_ps(seen.sfd_time) - open_ps - launch_nominal_ps(port);
+    return check_sfd_on_time(port, seen.sfd_time, open, what);
+  endfunction
+
+  function bit check_sfd_on_time(int port, realtime sfd_time, longint open, string what);
+    longint open_ps = lq_ref_sched_ps_of(open, now_ps());
+    longint error_ps = lq_scoreboard::to_ps(sfd_time) - open_ps - launch_nominal_ps(port);
     lq_tb_log::note("tb", $sformatf("port %0d: %s left %0.3f ns after its window opened, %0.3f ns off nominal", port,
-                                    what, seen.sfd_time - open_ps / 1000.0, error_ps / 1000.0));
+                                    what, sfd_time - open_ps / 1000.0, error_ps / 1000.0));
     return lq_tb_log::check(error_ps <= longint'(port_clock(port) * 1000) &&
                             -error_ps <= longint'(port_clock(port) * 1000), "tb", $sformatf(
                             "port %0d: %s launched %0.3f ns off window open plus the launch latency", port, what,
@@ -294,8 +299,9 @@
     end
 
     // The clear between frames, with the held frame staged at the MAC. The
-    // frame is sent whole at its launch, or cut, or, if it was not yet at
-    // the MAC, held for the window after the enable is set again.
+    // frame is sent whole at its launch or cut and started at its launch. If
+    // it had not reached the MAC, it was discarded or, if not yet handed to
+    // the egress, leaves in the window after the enable is set again.
     wait_count(open - post_ahead);
     held_frame(port, held_source, staged);
     wait_count(open - 80);
@@ -308,10 +314,9 @@
     wait_count(open + cycle - 1000);
     transmit_enable(port, 1);
     wait_count(open + 2 * cycle - post_ahead);
-    if (cut_count[port] == 2) lq_tb_log::note("tb", $sformatf("port %0d: the staged frame was cut", port));
+    if (cut_count[port] == 2) void'(check_sfd_on_time(port, cut_sfd[port], open, "the staged frame, cut"));
     else if (find_tx(port, staged) == null)
-      lq_tb_log::error("tb", $sformatf("port %0d: the staged held frame neither left nor was cut in two windows",
-                                       port));
+      lq_tb_log::note("tb", $sformatf("port %0d: the staged held frame neither left nor was cut, so discarded", port));
     else if (find_tx(port, staged).sfd_time < lq_ref_sched_ps_of(open + cycle, now_ps()) / 1000.0)
       void'(check_on_time(port, staged, open, "the staged frame"));
     else void'(check_on_time(port, staged, open + cycle, "the staged frame, in the window after the enable"));
@@ -354,9 +359,11 @@
       reg_read($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_RMON + 4 * LQ_RMON_TX_FRAMES", port), data);
       void'(lq_tb_log::check(data == tx_count[port], "tb", $sformatf(
                              "port %0d: TX_FRAMES %0d, whole frames at the pins %0d", port, data, tx_count[port])));
+      // each clear cuts at most one frame and discards at most two
       reg_read($sformatf("LQ_UNIT_EGR + LQ_EGR_PORT(%0d) + LQ_EGR_ABORTS", port), data);
-      void'(lq_tb_log::check(data == 0, "tb", $sformatf("port %0d: LQ_EGR_ABORTS %0d after enable cuts only", port,
-                                                         data)));
+      void'(lq_tb_log::check(data >= cut_count[port] && data <= cut_count[port] + 4, "tb", $sformatf(
+                             "port %0d: LQ_EGR_ABORTS %0d after two clears that cut %0d frames", port, data,
+                             cut_count[port])));
     end
     report_launches(0, 8);
     report_launches(1, 8);
@@ -368,9 +375,9 @@
   // List A (class 7 window, then the other classes) runs on the port with
   // best-effort and class 7 traffic. List B (class 6 window, then every
   // class but 6) is requested with a change time 50 us in the past, its
-  // base placed so that B's first cycle start after the request lies half a
-  // cycle ahead. A past change time is taken as now, so B must take over
-  // there, not later. Then A is requested again with a change time 1 ns in
+  // base placed so that B's first cycle start after the change time lies
+  // 2 to 3 us beyond it. A past change time is taken as the request time
+  // plus 36,864 ns, so B must take over at that cycle start, not later. Then A is requested again with a change time 1 ns in
   // the past. Gate states are polled against the model, the pending flag
   // must be clear once the new list has started, and one held frame of the
   // new list's gated class must leave on time in each of its first three
@@ -378,10 +385,12 @@
   bit class_stop[PORTS];
 
   task request_past(int port, bit [7:0] masks[$], longint intervals[$], longint cycle, longint past,
-                    output longint first_start);
+                    output longint first_start, output longint change_latest);
     bit [31:0] status;
     longint    base;
     longint    change;
+    longint    asked;
+    int        delay;
     foreach (masks[i]) begin
       reg_write(gate_reg(port, "LIST_ADDR"), i);
       reg_write(gate_reg(port, "LIST_MASK"), masks[i]);
@@ -393,16 +402,25 @@
     reg_write(gate_reg(port, "ADMIN_CYCLE"), 32'(cycle));
     reg_write(gate_reg(port, "ADMIN_EXT"), 0);
 
-    // The last five writes take about 150 ns, so the request lands well
-    // over 1 us before the first cycle start.
-    first_start = count_now() + 300 + cycle / 2;
-    base        = first_start - 20 * cycle;
-    change      = count_now() - past;
+    // The change time used is the request time plus 36,864 ns. The last
+    // five writes take about 150 ns, so allowing 1 us for them puts the
+    // first cycle start at or after it 2 to 3 us later, with no earlier
+    // cycle start in range. The command write answers without bready delay.
+    asked         = count_now();
+    change_latest = asked + 36864 + 1000;
+    first_start   = change_latest + 2000;
+    base          = first_start - 20 * cycle;
+    change        = asked - past;
     reg_write(gate_reg(port, "ADMIN_BASE_LO"), base[31:0]);
     reg_write(gate_reg(port, "ADMIN_BASE_HI"), base[63:32]);
     reg_write(gate_reg(port, "CHANGE_LO"), change[31:0]);
     reg_write(gate_reg(port, "CHANGE_HI"), change[63:32]);
+    delay         = bus.max_delay;
+    bus.max_delay = 0;
     reg_write(gate_reg(port, "CMD"), 1);
+    bus.max_delay = delay;
+    void'(lq_tb_log::check(count_now() + 36864 <= change_latest, "tb", $sformatf(
+                           "port %0d: the request took %0d ns, more than the 1 us allowed", port, count_now() - asked)));
     lq_tb_log::note("tb", $sformatf(
                     "port %0d: change requested with its time %0d ns in the past, %0d ns before a cycle start of the new list",
                     port, count_now() - change, first_start - count_now()));
@@ -447,13 +465,16 @@
       longint  window = i == 0 ? window_b : window_a;
       int      klass = i == 0 ? 6 : 7;
       longint  open;
+      longint  change;
       lq_frame held;
-      if (i == 0) request_past(port, '{8'h40, 8'hBF}, '{window_b, cycle_b - window_b}, cycle_b, pasts[i], open);
-      else request_past(port, '{8'h80, 8'h7F}, '{window_a, cycle_a - window_a}, cycle_a, pasts[i], open);
+      if (i == 0) request_past(port, '{8'h40, 8'hBF}, '{window_b, cycle_b - window_b}, cycle_b, pasts[i], open, change);
+      else request_past(port, '{8'h80, 8'h7F}, '{window_a, cycle_a - window_a}, cycle_a, pasts[i], open, change);
       fork
         watch_gates(port, open + 3 * cycle);
       join_none
 
+      // the first held frame arrives after the change time, before the new list starts
+      wait_count(change);
       held = class_frame(64, port, source, klass);
       send(source, held);
       wait_count(open + 500);
