@@ -402,11 +402,12 @@ verifiers or by reasoning.
        fourth arrives with chunk 1, about 40 cycles before it is due
        (``a_tx_chunk0_by_sfd``, ``a_tx_word_ahead``).
    * - Reference model, selection
-     - The idle-wire check of selection rule 1 (only heads that can start
-       compete) has run only in the model's self-test. The model keeps rule
-       0, the rule of section 11.1 of the interface specification as it
-       reads, under which the check never fires, so no top-level test checks
-       that the wire does not idle while a head could go.
+     - The model follows section 11.1 of the interface specification, where
+       only heads that can start compete, and checks in every top-level
+       test that an Ethernet port's wire does not idle while a head could
+       go. Its exemptions are wide (a port where a frame may have been held
+       for its window, or a shaper runs, is skipped), and the host port is
+       not checked.
    * - Frames longer than every window
      - A frame longer than every window of its class still blocks its queue
        when software leaves the class's ``LQ_BUF_MAX_SDU`` at 0 or sets it

@@ -7,6 +7,7 @@ class lq_phy_base;
   int                 port;
   bit                 quiet;
   int unsigned        error_count;
+  int unsigned        quiet_count;
   int                 frame_count;
   lq_frame            frames      [$];
   mailbox #(lq_frame) observer;
@@ -20,6 +21,7 @@ class lq_phy_base;
   // A quiet model only records the fault, for tests that plant faults on purpose.
   function void flag(lq_frame frame, string text);
     error_count++;
+    if (quiet) quiet_count++;
     if (frame != null) frame.add_error(text);
     if (quiet) lq_tb_log::note(name, {"flagged: ", text});
     else lq_tb_log::error(name, text);

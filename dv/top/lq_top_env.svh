@@ -661,9 +661,11 @@ class lq_top_env;
       void'(lq_tb_log::check(total == 0, "tb", $sformatf("%0d receive overflow drops", total)));
     end
 
+    // Faults flagged while a model was quiet were planted by the test, which checks them itself.
     for (int port = 0; port < GMII_PORTS; port++)
-      void'(lq_tb_log::check(gmii_tx[port].error_count == 0 || gmii_tx[port].quiet, "tb", $sformatf(
-                             "port %0d transmit faults: %0d", port, gmii_tx[port].error_count)));
+      void'(lq_tb_log::check(gmii_tx[port].error_count == gmii_tx[port].quiet_count || gmii_tx[port].quiet, "tb",
+                             $sformatf("port %0d transmit faults: %0d, %0d of them planted", port,
+                                       gmii_tx[port].error_count, gmii_tx[port].quiet_count)));
     for (int port = 0; port < ETH_PORTS; port++) check_tx_losses(port);
     check_free_idle("at the end");
     if (!settled_early && buffer_settled) check_drops_settled(reasons);

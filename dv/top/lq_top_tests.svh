@@ -534,6 +534,7 @@ class lq_top_tests extends lq_top_shaper;
     foreach (gmii_tx[p]) begin
       gmii_tx[p].quiet       = 0;
       gmii_tx[p].error_count = 0;
+      gmii_tx[p].quiet_count = 0;
     end
     host_sink.ready_percent = 50;
     lq_tb_log::note("tb", $sformatf("after the core reset: %0d frames in and %0d out left out", ignored_rx, ignored_tx));

@@ -223,10 +223,12 @@
     foreach (gmii_tx[p]) begin
       gmii_tx[p].quiet       = 0;
       gmii_tx[p].error_count = 0;
+      gmii_tx[p].quiet_count = 0;
     end
     foreach (xgmii_tx[p]) begin
       xgmii_tx[p].quiet       = 0;
       xgmii_tx[p].error_count = 0;
+      xgmii_tx[p].quiet_count = 0;
     end
     host_sink.ready_percent = 60;
     lq_tb_log::note("reset", $sformatf("around the core reset: %0d frames in and %0d out left out", ignored_rx,
