@@ -117,14 +117,22 @@ in ``dv/known_fail.list``.
        which the model took for a late held launch (fixed in the model after
        the run).
    * - ``top_sched_gate_past_sim``
-     - Fails. In its run (seed 802) a change requested on port 6 with its
-       change time 50 us in the past, 3.2 us before a cycle start of the new
-       list, is still pending 500 ns after that cycle start and 22 us after
-       the request, GATE_SWITCH is not raised by then, 2,410 of 6,296 polled
-       gate states differ from the model, and the held class 6 frames leave
-       outside the new list's windows. The second request, 1 ns in the past,
-       then meets the pending change, so its list writes are refused as
-       section 10.2 gives. The run was stopped at 182 us, before the 10G part.
+     - Fails. In its run (seed 802) on the change rule of section 10.2 of
+       the interface specification, each request with a past change time
+       takes R + 36,864 ns. The pending flag is clear 500 ns after the new
+       list's first cycle start, 0 of 77,784 compared gate states differ
+       from the model on ports 6 and 9, and the class 6 frames of list B
+       leave on time in its first three windows. After the second request
+       (1 ns in the past, back to list A), the class 7 frame posted after
+       the latest change time leaves before A starts, 1,180 ns before A's
+       first class 7 window opens on port 6 (1G) and 297 ns before on port
+       9 (10G). The frames of A's next two windows leave on time. The
+       specification does not say what runs between the change time and
+       the new list's first cycle start, and the model leaves those gate
+       states free, so the test's expectation that the frame waits for the
+       new list has no basis there. Either the specification defines that
+       stretch or the first-window check is changed, which is for the lead
+       to decide.
    * - ``top_latency_aligned_sim``
      - Fails. With a frame on every other port ending in the same core
        cycles, 10G to 1G reaches 123.4 core cycles (65 bytes, port 8 to 4,

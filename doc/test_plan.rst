@@ -1589,11 +1589,14 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
        three held frames of each port leave in none of their windows
        (known issues)
    * - ``top_sched_gate_past_sim``
-     - fails on port 6 (run stopped at 182 us, before the 10G part): the
-       change requested 50 us in the past is still pending 500 ns after the
-       new list's first cycle start and 22 us after the request, 2,410 of
-       6,296 polled gate states differ from the model, and the class 6
-       frames leave outside the new list's windows (known issues)
+     - fails with 2 errors in 14,282 checks: both requests take R + 36,864
+       ns, the pending flag is clear 500 ns after each new list starts, 0 of
+       77,784 compared gate states differ from the model, and the held frames
+       leave 89.5 to 96.0 ns (1G) and 40.6 to 45.4 ns (10G) after their
+       windows open, except the class 7 frame of the second request's first
+       window, which leaves before the new list starts (1,180 ns early on
+       port 6, 297 ns on port 9), in a stretch the specification leaves open
+       (known issues)
 
 ``top_sched_far_sim`` (``make test-long``, seed 246) requests a change 3 s
 ahead and closes class 7 for 2.2 s. The time base is set close to each
