@@ -135,16 +135,16 @@ in ``dv/known_fail.list``.
        to decide.
    * - ``top_latency_aligned_sim``
      - Fails. With a frame on every other port ending in the same core
-       cycles, 10G to 1G reaches 123.4 core cycles (65 bytes, port 8 to 4,
-       calendar phase 40) and 121.2 (64 bytes, port 9 to 3, phase 40)
-       against the limit of 120. The worst figures of the short run (seed
-       804, 132 rounds, all 42 phases) per pair kind are 1G to 1G 106.3, 1G
-       to 10G 107.1, 10G to 1G 123.4, 10G to 10G 89.3, host to 1G 112.4, 1G
-       to host 86.0, host to 10G 118.4 and 10G to host 90.1. The run took
-       about 14 minutes of processor time on a machine loaded three times
-       over, more than the few minutes a test of ``make test`` should take,
-       because 68 rounds beyond the 64 planned were needed to reach every
-       phase. The long runs have not been made.
+       cycles, 10G to 1G reaches 121.3 core cycles (65 bytes, port 8 to 0,
+       calendar phase 31) and 121.2 (64 bytes, port 9 to 3, phase 40)
+       against the limit of 120. The worst figures of the run on the
+       integrated tree (seed 804, 148 rounds) per pair kind are 1G to 1G
+       119.7, 1G to 10G 107.1, 10G to 1G 121.3, 10G to 10G 86.2, host to 1G
+       112.4, 1G to host 86.0, host to 10G 118.4 and 10G to host 90.1. The
+       run also fails its stimulus check, because 2 of the 42 calendar
+       phases were never reached in 148 rounds. An earlier run reached all
+       42 in 132 rounds and measured 123.4 for 10G to 1G. The run took about
+       14 minutes of processor time. The long runs have not been made.
    * - Uplink rate under full load
      - ``top_load_sweep_full_sim`` now passes (section 5.1 of the test
        plan) on the selection rule of section 11.1 of the interface

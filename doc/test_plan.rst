@@ -39,7 +39,8 @@ Every test ends with the same check, in this order.
    prediction.
 3. Each drop reason that the test sets out to cause has been counted both by
    the model and by the switch.
-4. No receive overflow was counted, and no transmit model saw a fault.
+4. No receive overflow was counted, and no transmit model saw a fault other
+   than those a test planted while the model was quiet.
 5. ``LQ_BUF_FREE`` reads 16,362 once the switch is idle (every write engine
    holds two chunk numbers), so no chunk leaked.
 6. ``LQ_BUF_SHARED_USED``, every ``LQ_BUF_Q_CHUNKS`` and every
@@ -739,9 +740,9 @@ README.
      - 104.6 core cycles over 166 frames
      - ``top_latency_sim``
    * - Worst latency with a frame on every other port ending in the same
-       core cycles, 64 to 1,522 bytes, 132 rounds over all 42 phases
-     - 1G to 1G 106.3, 1G to 10G 107.1, 10G to 1G 123.4 (fails), 10G to
-       10G 89.3, host to 1G 112.4, 1G to host 86.0, host to 10G 118.4, 10G
+       core cycles, 64 to 1,522 bytes, 148 rounds over 40 of the 42 phases
+     - 1G to 1G 119.7, 1G to 10G 107.1, 10G to 1G 121.3 (fails), 10G to
+       10G 86.2, host to 1G 112.4, 1G to host 86.0, host to 10G 118.4, 10G
        to host 90.1 core cycles; Ethernet last bytes within 2.9 core cycles
        of each other
      - ``top_latency_aligned_sim``
