@@ -100,22 +100,6 @@ in ``dv/known_fail.list``.
        port 7 admitted, which is starved by class 7, so no later frame
        settles them, and the buffer did not read idle within the end
        check's wait for the model to settle them there.
-   * - ``top_sched_tx_enable_sim``
-     - Fails. The run (seed 801) was stopped at 307 us, after every launch
-       check and before the end-of-test check. Both frames cut in mid-frame
-       end as section 11.5 of the interface specification gives (port 3 after
-       432 bytes with one ``gmii_tx_er`` byte, port 8 after 304 bytes with
-       seven error characters and a terminate), and the three held frames
-       posted after that backlog leave on time (errors -3.0 to +4.5 ns).
-       On port 8 the class 7 frame that waited for its window at that clear
-       never left. After the clear 65 ns before a class 7 window, the staged
-       held frame is cut only after the enable is set again (2.1 us later on
-       port 8, 3.5 us on port 3), and the next three held frames of each port
-       leave in none of their windows. The reference model then also
-       rejected the later class 7 frames of port 8, which it expects behind
-       the lost one, and a best-effort frame sent right after the enable,
-       which the model took for a late held launch (fixed in the model after
-       the run).
    * - ``top_sched_gate_past_sim``
      - Fails. In its run (seed 802) on the change rule of section 10.2 of
        the interface specification, each request with a past change time
@@ -432,8 +416,7 @@ verifiers or by reasoning.
        keep a cut and a whole held frame for their launches while the enable
        is clear. ``top_sched_tx_enable_sim`` clears the enable on port 3
        and port 8 in the middle of a frame and before a held frame's window.
-       Its only run was made before this change and showed the weakness on
-       both ports (section 3).
+       It passes on the integrated tree (test plan, section 10.2).
    * - 1G presentation
      - A held 1G frame chosen just past the latest presentation time can
        leave up to about a port clock late.

@@ -1579,16 +1579,16 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
        because no frame of 1,500 bytes or more had left port 1, so the test
        now posts one 1,522-byte frame into each scheduled port and uplink.
    * - ``top_sched_tx_enable_sim``
-     - fails (run stopped at 307 us before the end check): the mid-frame
-       clears cut frames as specified (port 3 after 432 bytes and one
-       ``gmii_tx_er`` byte, 1.27 us after the clear; port 8 after 304 bytes,
-       seven error characters and a terminate, 166 ns after it), and the held
-       frames after that backlog leave 39.8 to 43.8 ns (10G) and 90.5 to
-       98.0 ns (1G) after their windows open. On port 8 one class 7 frame
-       waiting at the clear never leaves. After each clear 65 ns before a
-       window the staged frame is cut after the enable returns, and the next
-       three held frames of each port leave in none of their windows
-       (known issues)
+     - passes (3,597 checks). The mid-frame clears cut port 3 after 432
+       bytes and one ``gmii_tx_er`` byte, 1.27 us after the clear, and port
+       8 after 304 bytes, seven error characters and a terminate, 166 ns
+       after it. The clears 64 and 65 ns before a window cut the staged
+       frame after 56 bytes, with its SFD 3.9 ns (port 3) and 3.2 ns (port
+       8) off its launch. 40 held 1G launches leave 90.1 to 98.0 ns after
+       their windows open (worst error 4.5 ns) and 82 10G launches 39.8 to
+       46.1 ns (worst error 3.8 ns). ``TX_ABORT`` reads 2 on both ports and
+       ``LQ_EGR_ABORTS`` 2 on port 3 and 4 on port 8, two frames discarded
+       at a clear
    * - ``top_sched_gate_past_sim``
      - fails with 2 errors in 14,282 checks: both requests take R + 36,864
        ns, the pending flag is clear 500 ns after each new list starts, 0 of
