@@ -1551,7 +1551,9 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
    * - ``top_sched_step_sim``
      - both steps discard the held frame, port 5 counts 2 time step drops
        as the model predicts, held launches 93.3 to 97.4 ns (1G), schedule
-       count captured within 1 ns of the testbench's count
+       count captured within 1 ns of the testbench's count. It passes again
+       (3,524 checks) with the model's check that the wire does not idle
+       while a head could start.
    * - ``top_sched_change_sim``
      - 70 held 1G launches at 89.6 to 98.2 ns, worst error 4.7 ns
    * - ``top_sched_line_10g_sim``
