@@ -267,8 +267,8 @@ The model predicts the functions in the table below.
        presentation window of 1 us after the landing, because selection
        chose it before the step (interface specification, section 11.3).
    * - Selection between heads
-     - The wire of an Ethernet port must not idle before a frame while another head of the port was surely
-       presentable (1 us after its commit) and surely inside an open window
+     - The wire of an Ethernet port must not idle before a frame while
+       another head of the port was surely presentable (1 us after its commit) and surely inside an open window
        of its class for its whole occupancy, from a point that leaves the
        longest choice-to-SFD time before the frame (265 ns on 1G and 124 ns
        on 10G after the dequeue, which comes two core cycles after the
