@@ -1602,9 +1602,9 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
        (known issues)
 
 With the model checking that an Ethernet wire does not idle while a head
-could start, ``top_sched_step_sim`` (3,524 checks), ``top_load_sweep_sim``
-(3,673) and ``top_load_mix_sim`` (3,642) pass on the integrated tree. The
-run of ``top_sched_launch_sim`` on that model was not finished.
+could start, ``top_sched_step_sim`` (3,524 checks), ``top_sched_launch_sim``
+(3,871, held launches as above), ``top_load_sweep_sim`` (3,673) and
+``top_load_mix_sim`` (3,642) pass on the integrated tree.
 
 ``top_sched_far_sim`` (``make test-long``, seed 246) requests a change 3 s
 ahead and closes class 7 for 2.2 s. The time base is set close to each
