@@ -100,43 +100,35 @@ in ``dv/known_fail.list``.
        port 7 admitted, which is starved by class 7, so no later frame
        settles them, and the buffer did not read idle within the end
        check's wait for the model to settle them there.
-   * - ``top_sched_tx_enable_sim``
-     - Fails. The run (seed 801) was stopped at 307 us, after every launch
-       check and before the end-of-test check. Both frames cut in mid-frame
-       end as section 11.5 of the interface specification gives (port 3 after
-       432 bytes with one ``gmii_tx_er`` byte, port 8 after 304 bytes with
-       seven error characters and a terminate), and the three held frames
-       posted after that backlog leave on time (errors -3.0 to +4.5 ns).
-       On port 8 the class 7 frame that waited for its window at that clear
-       never left. After the clear 65 ns before a class 7 window, the staged
-       held frame is cut only after the enable is set again (2.1 us later on
-       port 8, 3.5 us on port 3), and the next three held frames of each port
-       leave in none of their windows. The reference model then also
-       rejected the later class 7 frames of port 8, which it expects behind
-       the lost one, and a best-effort frame sent right after the enable,
-       which the model took for a late held launch (fixed in the model after
-       the run).
    * - ``top_sched_gate_past_sim``
-     - Fails. In its run (seed 802) a change requested on port 6 with its
-       change time 50 us in the past, 3.2 us before a cycle start of the new
-       list, is still pending 500 ns after that cycle start and 22 us after
-       the request, GATE_SWITCH is not raised by then, 2,410 of 6,296 polled
-       gate states differ from the model, and the held class 6 frames leave
-       outside the new list's windows. The second request, 1 ns in the past,
-       then meets the pending change, so its list writes are refused as
-       section 10.2 gives. The run was stopped at 182 us, before the 10G part.
+     - Fails. In its run (seed 802) on the change rule of section 10.2 of
+       the interface specification, each request with a past change time
+       takes R + 36,864 ns. The pending flag is clear 500 ns after the new
+       list's first cycle start, 0 of 77,784 compared gate states differ
+       from the model on ports 6 and 9, and the class 6 frames of list B
+       leave on time in its first three windows. After the second request
+       (1 ns in the past, back to list A), the class 7 frame posted after
+       the latest change time leaves before A starts, 1,180 ns before A's
+       first class 7 window opens on port 6 (1G) and 297 ns before on port
+       9 (10G). The frames of A's next two windows leave on time. The
+       specification does not say what runs between the change time and
+       the new list's first cycle start, and the model leaves those gate
+       states free, so the test's expectation that the frame waits for the
+       new list has no basis there. Either the specification defines that
+       stretch or the first-window check is changed, which is for the lead
+       to decide.
    * - ``top_latency_aligned_sim``
      - Fails. With a frame on every other port ending in the same core
-       cycles, 10G to 1G reaches 123.4 core cycles (65 bytes, port 8 to 4,
-       calendar phase 40) and 121.2 (64 bytes, port 9 to 3, phase 40)
-       against the limit of 120. The worst figures of the short run (seed
-       804, 132 rounds, all 42 phases) per pair kind are 1G to 1G 106.3, 1G
-       to 10G 107.1, 10G to 1G 123.4, 10G to 10G 89.3, host to 1G 112.4, 1G
-       to host 86.0, host to 10G 118.4 and 10G to host 90.1. The run took
-       about 14 minutes of processor time on a machine loaded three times
-       over, more than the few minutes a test of ``make test`` should take,
-       because 68 rounds beyond the 64 planned were needed to reach every
-       phase. The long runs have not been made.
+       cycles, 10G to 1G reaches 121.3 core cycles (65 bytes, port 8 to 0,
+       calendar phase 31) and 121.2 (64 bytes, port 9 to 3, phase 40)
+       against the limit of 120. The worst figures of the run on the
+       integrated tree (seed 804, 148 rounds) per pair kind are 1G to 1G
+       119.7, 1G to 10G 107.1, 10G to 1G 121.3, 10G to 10G 86.2, host to 1G
+       112.4, 1G to host 86.0, host to 10G 118.4 and 10G to host 90.1. The
+       run also fails its stimulus check, because 2 of the 42 calendar
+       phases were never reached in 148 rounds. An earlier run reached all
+       42 in 132 rounds and measured 123.4 for 10G to 1G. The run took about
+       14 minutes of processor time. The long runs have not been made.
    * - Uplink rate under full load
      - ``top_load_sweep_full_sim`` now passes (section 5.1 of the test
        plan) on the selection rule of section 11.1 of the interface
@@ -416,11 +408,12 @@ verifiers or by reasoning.
        fourth arrives with chunk 1, about 40 cycles before it is due
        (``a_tx_chunk0_by_sfd``, ``a_tx_word_ahead``).
    * - Reference model, selection
-     - The idle-wire check of selection rule 1 (only heads that can start
-       compete) has run only in the model's self-test. The model keeps rule
-       0, the rule of section 11.1 of the interface specification as it
-       reads, under which the check never fires, so no top-level test checks
-       that the wire does not idle while a head could go.
+     - The model follows section 11.1 of the interface specification, where
+       only heads that can start compete, and checks in every top-level
+       test that an Ethernet port's wire does not idle while a head could
+       go. Its exemptions are wide (a port where a frame may have been held
+       for its window, or a shaper runs, is skipped), and the host port is
+       not checked.
    * - Frames longer than every window
      - A frame longer than every window of its class still blocks its queue
        when software leaves the class's ``LQ_BUF_MAX_SDU`` at 0 or sets it
@@ -437,8 +430,7 @@ verifiers or by reasoning.
        keep a cut and a whole held frame for their launches while the enable
        is clear. ``top_sched_tx_enable_sim`` clears the enable on port 3
        and port 8 in the middle of a frame and before a held frame's window.
-       Its only run was made before this change and showed the weakness on
-       both ports (section 3).
+       It passes on the integrated tree (test plan, section 10.2).
    * - 1G presentation
      - A held 1G frame chosen just past the latest presentation time can
        leave up to about a port clock late.
