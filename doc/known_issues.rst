@@ -70,7 +70,7 @@ in ``dv/known_fail.list``.
    * - Test or target
      - State
    * - Latency, 10G to 1G
-     - Missed after two attempts. The limit is 120 core cycles from last
+     - Missed after three attempts, with the best figures below. The limit is 120 core cycles from last
        ingress byte to egress SFD. ``top_latency_pairs_b_sim`` (``make
        test-long``, twelve frames per pair and size) measures 121.9 for 10G
        to 1G (four of 48 such frames over the limit) and at most 118.6 for
@@ -84,7 +84,10 @@ in ``dv/known_fail.list``.
        measured at most 121.2 before that change (two frames over) and 114.1
        after it (none over). The whole test after that change measures 122.0
        for 10G to 1G (one of 48 frames over, 65 bytes, port 9 to 0, phase
-       32), so the target stays missed.
+       32), so the target stays missed. Two further changes are proposed and
+       not made: a read request for chunk 0 in the enqueue cycle while a 1G
+       port is idle with its queues empty (about 4 core cycles), and a
+       shorter path from the XGMII receive FIFO into the buffer (about 2).
    * - Chunks after the long load corner
      - ``top_load_corner_long_sim`` (seven GMII ports sending multicast at
        line rate to port 7, ``LQ_BUF_DT_SHIFT`` = -4, 400 us, ``make
@@ -187,7 +190,13 @@ in ``dv/known_fail.list``.
        stream gates of ``lq_psfp``. The design description, section 9,
        gives the ten worst paths of each build and the change each path left
        needs. Every port clock has at least 2,064 ps of slack in both
-       builds.
+       builds. These figures were taken before the flow meter state moved
+       into a one-read one-write RAM and before the commit stage sent its
+       policing request from the pick. A synthesis of the meter change
+       alone gave -230.5 ps overall with meter paths down to -175.6 ps, and
+       the unregistered request path from the pick into the meter's read
+       address has not been timed. The integrated tree has not been
+       synthesized.
    * - Continuous integration time
      - Missed after two attempts. The aim is ten minutes for ``make lint test
        elab`` and half an hour for the whole of ``.ci/run``. A run of
@@ -365,6 +374,18 @@ verifiers or by reasoning.
        threshold or lost to partial packet discard leaves THRESH and PPD each
        free between 0 and 1, so the check does not require exactly one of
        them.
+   * - Specification gaps
+     - The interface specification does not yet state the following, so the
+       reference model leaves them free or assumes a bound of its own: the
+       time from a drop to its chunks being free again, how long before its
+       first byte a copy may leave its queue and when a sent copy's chunks
+       are released, whether the chunks of a frame dropped at commit count
+       in the 288 chunks held back or in the shared use of section 8.1 (the
+       long load corner showed 12 unfreed chunks while the shared use read
+       0), whether ``LQ_BUF_COPY_DROP`` counts the refused copies of a frame
+       dropped at commit, whether a frame dropped by its stream gate is
+       charged at all, and which gate states hold between a change time and
+       the new list's first cycle start (section 10.2).
    * - Reference model, shaper
      - A frame within about 0.9 us of its arrival is bounded only by that
        arrival. Frames after a wait for the wire or a gate get windows wider
