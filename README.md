@@ -64,6 +64,12 @@ Some of these fail tests or miss targets. `doc/known_issues.rst` lists every
 failing test, missed target and open point, among them the core clock timing
 of synthesis, the proofs, coverage and layout.
 
+This tree is not a release. A release needs the layout of every unit
+(`make pnr`, not yet written), the core clock met in both builds, the
+latency limit met on every port pair, and the proofs of the three invariants
+and of calendar ownership at two ports and 64 chunks, none of which is done
+yet.
+
 ## Measured results
 
 Each figure names the make target that measured it. Figures from
