@@ -48,7 +48,7 @@ coverage: $(filter test,$(MAKECMDGOALS))
 	@timeout $(COVERAGE_TIMEOUT) python3 dv/coverage/report.py --results $(BUILD)/results.tsv \
 	  --tests $(BUILD)/tests --exclusions dv/coverage/exclusions.list \
 	  --sources rtl/lq_rtl.f --out $(COVERAGE_DIR)/report \
-	  --target $(COVERAGE_TARGET) --plan doc/test_plan.rst; code=$$?; \
+	  --target $(COVERAGE_TARGET) --plan doc/test_plan.rst --list $(TEST_LIST); code=$$?; \
 	if [ $$code -eq 124 ]; then echo "FAIL   coverage  report not done in $(COVERAGE_TIMEOUT) s"; fi; \
 	exit $$code
 

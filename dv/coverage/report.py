@@ -15,7 +15,9 @@ from the "COVER name" lines in the logs of passing tests on either
 simulator. The exit code is 1 when lines or branches in total are below the
 target, when a Verilator test failed or passed without a coverage file,
 when a source file with always blocks has no points, or when a cover point
-was not reached. A known failure is left out of the merge and listed.
+was not reached. A known failure is left out of the merge and listed. A
+cover point whose tests (the plan's Test column, matched to the +test= words
+of the test list) ran only as known failures is listed as known, not failed.
 """
 
 import argparse
@@ -109,8 +111,21 @@ def read_plan(path):
         names = re.findall(r"``(\w+)``", row[-1])
         if len(row) != len(header) or not names:
             sys.exit(f"{path}: cover point row '{row[0]}' has no names")
-        points.append((row[0], names))
+        owners = re.findall(r"``(\w+)``", row[2]) if len(row) > 2 else []
+        points.append((row[0], names, owners))
     return points
+
+
+def read_list_tests(path):
+    """{testbench test name: [list test names]} from the +test= words of a test list."""
+    owners = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            for word in words[5:]:
+                if word.startswith("+test="):
+                    owners.setdefault(word[6:], []).append(words[0])
+    return owners
 
 
 def read_cover(results):
@@ -197,6 +212,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--plan", required=True, help="test plan with the cover point table")
+    parser.add_argument("--list", required=True, help="test list whose +test= words name the plan's tests")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     problems = []
@@ -277,16 +293,31 @@ def main():
     reached, absent = read_cover([args.results])
     for path in absent:
         problems.append(f"results file {path} is missing, so its cover points are not counted")
-    names = [name for _, group in points for name in group]
+    names = [name for _, group, _ in points for name in group]
     unmet = [name for name in names if name not in reached]
+
+    # A point missed only because every run of its tests is a known failure
+    # is listed as known, so it fails the step again once a test is fixed.
+    verdicts = {row[0]: row[1] for row in read_results(args.results)}
+    list_tests = read_list_tests(args.list)
+    known_unmet = []
+    for _, group, owners in points:
+        runs = [test for owner in owners for test in list_tests.get(owner, [])]
+        if runs and all(verdicts.get(test) == "KNOWN" for test in runs):
+            known_unmet += [name for name in group if name in unmet]
+    unmet = [name for name in unmet if name not in known_unmet]
     cover_lines = [f"{name:<26} {', '.join(reached[name]) if name in reached else 'MISSED'}" for name in names]
-    lines.append(f"cover points: {len(names) - len(unmet)} of {len(names)} reached")
+    lines.append(f"cover points: {len(reached.keys() & set(names))} of {len(names)} reached")
     for name in sorted(set(reached) - set(names)):
         lines.append(f"not in the plan {name}, printed by {', '.join(reached[name])}")
-    for event, group in points:
+    for event, group, owners in points:
         missed = [name for name in group if name in unmet]
         if missed:
             lines.append(f"missed {' '.join(missed)} ({event})")
+        known = [name for name in group if name in known_unmet]
+        if known:
+            lines.append(f"missed {' '.join(known)} ({event}), known: every run of "
+                         f"{', '.join(owners)} is a known failure")
 
     with open(os.path.join(args.out, "cover_points.txt"), "w") as handle:
         handle.write("\n".join(cover_lines) + "\n")
@@ -312,7 +343,8 @@ def main():
         print(f"FAIL   cover_points  {len(unmet)} of {len(names)} missed")
         code = 1
     else:
-        print(f"PASS   cover_points  {len(names)} of {len(names)} reached")
+        print(f"PASS   cover_points  {len(names) - len(known_unmet)} of {len(names)} reached, "
+              f"{len(known_unmet)} missed by known failures")
     return code
 
 
