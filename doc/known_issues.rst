@@ -43,16 +43,13 @@ complete.
        The proofs treat each synchronizer as an exact delay.
    * - Line and branch coverage
      - ``make coverage`` is a step of ``.ci/run`` and merges the Verilator
-       runs of ``make test``. Its one measured run so far (the Verilator rows
-       and ``top_time_step_sim``, not the simulator rows) gave 97.1 % of
-       lines and 96.6 % of branches, with ``rtl/tsel`` at 89.1 % of
-       branches. A whole ``make test`` with the step after it has not been
-       run, so the cover point count of the step is not yet shown. The cover
-       point ``shared_threshold_class7`` is printed only by ``load_corner``,
-       whose runs are in ``dv/tests_long.list``, so the step will fail its
-       cover point check in continuous integration until a test of
-       ``dv/tests.list`` reaches it. Code that only the reduced build
-       elaborates is not counted.
+       runs of ``make test``. On the merged tree it gave 97.1 % of lines and
+       96.7 % of branches, with ``rtl/tsel`` the lowest unit. 47 of the 48
+       cover points were reached. ``calendar_phases_aligned`` is printed only
+       by ``top_latency_aligned_sim``, a known failure whose run reached 40
+       of the 42 calendar phases, and the report lists such a point as known
+       while every run of its tests is a known failure. Code that only the
+       reduced build elaborates is not counted.
    * - Layout
      - ``make pnr`` does not exist, so no routed netlist, hold timing,
        equivalence proof of a netlist or gate-level simulation exists.
@@ -198,27 +195,17 @@ in ``dv/known_fail.list``.
        address has not been timed. The integrated tree has not been
        synthesized.
    * - Continuous integration time
-     - Missed after two attempts. The aim is ten minutes for ``make lint test
-       elab`` and half an hour for the whole of ``.ci/run``. A run of
-       ``.ci/run`` on a fresh clone of the landed tree, before its last test-
-       side changes (a reference model fix and a new unit test, which settle
-       its two failures), took 2,290 s for ``make lint test elab`` (the models
-       built in 839 s beside the simulator tests), 274 s for ``make mutants``
-       and 105 s for ``make formal``, with few other jobs on the machine. The
-       suite holds 183 tests, 74 of them whole-switch runs on the simulator of
-       1 to 7 processor-minutes each, so eight cores cannot meet the aim
-       without removing work. The six whole-switch runs of more than a
-       thousand frames were moved to ``make test-long``. The simulator's
-       compiled mode was tried and rejected, because it runs in two states, so
-       the testbench's unknown-value checks could never fire, and it ran
-       slower. ``make coverage`` is now a step, and the whole of ``.ci/run``
-       must stay within 150 processor-minutes. It has not been measured
-       whole since. On a machine under a load of 20 to 30 the Verilator part
-       of ``make test`` took 4,985 s of processor time (24 coverage models
-       2,034 s, 57 unit runs 2,536 s, ``top_shaper_mix_vlt`` 415 s), and the
-       coverage report 2.5 s. The unit runs at ``-O0`` with coverage
-       cost more than they did at ``-Os`` without it, by an amount not
-       measured.
+     - Missed. The budget is 150 processor-minutes for the whole of
+       ``.ci/run``. On the merged tree the test runner's own figures add up
+       to 16,114 s (269 minutes) for the model builds and tests of
+       ``make test`` alone, 14,009 s of it in tests, most in the 76
+       whole-switch runs on the simulator of 1 to 8 minutes each. The run
+       took 2,325 s of wall time for ``make lint test elab`` on eight cores.
+       The script's own processor figures read 0 in that run because its
+       ``times`` ran in a subshell, which is fixed and not yet rerun. A
+       two-core rehearsal was stopped before its test step ended. Meeting
+       the budget needs about half the whole-switch runs moved to
+       ``make test-long`` or shortened, which is not yet done.
    * - Long runs
      - Of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` (2.44 ms at
        -100 ppm, review case DR-5), ``top_time_accuracy_long_sim`` (10,010

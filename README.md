@@ -95,7 +95,7 @@ development machine and are not part of continuous integration.
 | Whole design at 333 MHz, ASAP7 slow corner | core clock -300.7 ps (default build) and -213.8 ps (reduced build) by netlist timing before buffering, before the flow meter RAM and the commit request change were merged: missed; port clocks at least 2,064 ps of slack | `make synth` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8), chunk free list (8 chunks) and the gate walker's segment pieces (16 ns pieces, any entry sequence) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
-| Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.6 % of branches over the Verilator runs of `make test` (`rtl/tsel` 89.1 % of branches); cover points not yet counted over a whole `make test` | `make coverage` |
+| Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.7 % of branches over the Verilator runs of `make test`; 47 of 48 cover points reached, `calendar_phases_aligned` missed by the known failing `top_latency_aligned_sim` | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
 
 ## Continuous integration
@@ -105,24 +105,29 @@ development machine and are not part of continuous integration.
 and the processor time (user and system, child processes included) of each
 step and in all, and ends with the line `N passed, N failed`. The whole run
 must stay within 150 processor-minutes, so that it ends in about 80 minutes
-on two cores and within half an hour on eight. The following table gives
-the processor time of each step as far as it has been measured since
-`make coverage` joined, on the development machine under a load of 20 to 30
-from other work.
+on two cores and within half an hour on eight. That budget is not met.
 
-| Step | Processor time | Measured |
+One run of `.ci/run` on a fresh clone of the merged tree, on the
+eight-core development machine with a mutant and proof run of the same tree
+beside it for about ten minutes, gave the wall times in the following
+table. Its processor figures read 0 because of a fault in the script's
+measurement, fixed afterwards and not yet rerun, so the processor time of
+`make lint test elab` is the sum of the figures the test runner prints for
+every model build and test. That run failed only its cover point check, on
+a point that only a known failing test prints, which the coverage report now
+lists as known.
+
+| Step | Wall time | Processor time |
 |---|---|---|
-| Packages | not measured | |
-| `make lint test elab` | not measured whole; its Verilator part 4,985 s (24 coverage models 2,034 s, 57 unit runs 2,536 s, `top_shaper_mix_vlt` 415 s) | `make test` |
-| `make coverage` | 2.5 s | `make coverage` |
-| `make mutants` | not measured | |
-| `make formal` | not measured | |
+| Packages | 5 s | not measured |
+| `make lint test elab` | 2,325 s | 16,114 s in model builds (2,105 s) and tests (14,009 s), lint and elaboration not counted |
+| `make coverage` | 2 s | not measured |
+| `make mutants` | 192 s | 164 s in mutant runs, builds not counted |
+| `make formal` | 111 s | not measured |
 
-A run of `.ci/run` on a fresh clone of the tree before `make coverage`
-joined took 2,290 s of wall time for `make lint test elab` (the models built
-in 839 s beside the tests), 274 s for `make mutants` and 105 s for
-`make formal`. The aim of ten minutes for `make lint test elab` is not met
-(`doc/known_issues.rst`).
+A rehearsal on two cores was started on the same tree and stopped after 30
+minutes, before its test step ended, so the two-core wall time is not known.
+At the processor time above it would take well over two hours.
 
 ## Documents
 
