@@ -26,7 +26,9 @@ make call it waits for the tests. It fails when any of the following holds:
 - lines or branches in total are below 90 %,
 - a Verilator test failed or timed out, or passed without a coverage file,
 - a source file of ``rtl/lq_rtl.f`` with always blocks has no point,
-- a cover point of the test plan was not reached,
+- a cover point of the test plan was not reached, unless every run of the
+  tests that the plan names for it is a known failure, in which case the
+  point is listed as missed by known failures,
 - there is no results file, or the report did not end within 1,200 s.
 
 A known failure of ``dv/known_fail.list`` is left out of the merge and

@@ -198,7 +198,7 @@ in ``dv/known_fail.list``.
      - Missed. The budget is 150 processor-minutes for the whole of
        ``.ci/run``. On the merged tree the test runner's own figures add up
        to 16,114 s (269 minutes) for the model builds and tests of
-       ``make test`` alone, 14,009 s of it in tests, most in the 76
+       ``make test`` alone, 14,009 s of it in tests, most in the 79
        whole-switch runs on the simulator of 1 to 8 minutes each. The run
        took 2,325 s of wall time for ``make lint test elab`` on eight cores.
        The script's own processor figures read 0 in that run because its
