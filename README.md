@@ -98,6 +98,10 @@ development machine and are not part of continuous integration.
 | Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.7 % of branches over the Verilator runs of `make test`; 47 of 48 cover points reached, `calendar_phases_aligned` missed by the known failing `top_latency_aligned_sim` | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
 
+The worst setup slack of every clock and the ten worst core paths of each
+build, from the same `make synth` runs, are in section 9 of the design
+description.
+
 ## Continuous integration
 
 `.ci/run` installs its packages and runs the test command below, then
