@@ -199,13 +199,15 @@ case "$simulator" in
     # the working folder and leaves them when it is killed. It therefore
     # runs in a folder of the build whose links stand for the tree's
     # entries, so that every relative path of the lists and plusargs holds.
+    # Parallel runs race to make the links: -T makes the loser fail instead
+    # of putting a second link inside the linked folder of the tree.
     cache=$(realpath -m "$build/poppy")
     tree=$(realpath -m "$build/sim_tree")
     mkdir -p "$tree"
     for entry in "$root"/* "$root"/.[!.]*; do
       name=${entry##*/}
       if [ "$name" != .git ] && [ -e "$entry" ] && [ ! -L "$tree/$name" ]; then
-        ln -s "$entry" "$tree/$name" 2>/dev/null || true
+        ln -snT "$entry" "$tree/$name" 2>/dev/null || true
       fi
     done
     cd "$tree"
