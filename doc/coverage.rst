@@ -63,8 +63,21 @@ following table.
 2 Tests
 =======
 
-Every unit testbench has rows on Verilator in ``dv/tests.list``, and their
-coverage is merged. Of the whole-switch tests, the one of the following table runs on
+A test runs on Verilator only while its run there adds points that no other
+Verilator row reaches, as ``dv/coverage/choose_tests.py`` finds over the
+coverage files of a whole ``make test``. The coverage of those rows is
+merged. Every other row runs on the simulator alone, which checks unknown
+values and takes a fraction of the processor time of a coverage model (for
+example 17 s against 252 s for the gate list unit test). The 28 unit rows
+that added no point in the last choice were taken off Verilator, and each
+of them has a row on the simulator with the same testbench and test
+(``mac_traffic_a_sim`` and ``buf_smoke_pool_sim`` keep the seeds of the
+rows they replace). Four more rows were taken off because they added few
+points for their cost: ``tsel_select_vlt`` (19 points, 171 s and a model
+of 102 s), ``buf_smoke_starve_vlt`` (10 points, 220 s, now
+``buf_smoke_starve_sim``), ``buf_smoke_reset_vlt`` (6 points, with the
+model of 57 s they kept) and ``buf_tb_queue_sdu_vlt`` (6 points, 78 s).
+Their 41 points are exercised on the simulator but no longer counted. Of the whole-switch tests, the one of the following table runs on
 Verilator, and the others run on the simulator, which checks unknown
 values. It was moved there from the simulator and runs nowhere else. ``top_random_init_sim`` and
 ``top_host_held_2s_sim`` stay on the simulator because they start from a

@@ -310,7 +310,7 @@ followed word 0 by 29.5 to 32 cycles. The budget's
 commit row of 26 includes waiting behind the 10G and host ports, which the
 idle test does not see, so the worst case under load is larger than
 measured. Commit latency for 10G and host ingress is 10 cycles from the
-last word to enqueue in the unit's bring-up test (``buf_smoke_vlt``), as the
+last word to enqueue in the unit's bring-up test (``buf_smoke_sim``), as the
 budget allows. The flow meter answers in four cycles, and commit sends its
 request in the pick cycle to make up for the extra one. The probe figures
 above were taken on an earlier design whose commit took 11 cycles.
@@ -470,7 +470,7 @@ The fixed launch latency of the specification's section 12.3 follows from
 the structure. lq_egr raises the launch pulse in the cycle before the start
 time, so the launch crossing takes it at the first core clock edge at or
 after the start time, 0 to 3 ns late (mean 1.5 ns). From that edge the MAC
-unit testbench (``mac_traffic_vlt``, ``make test``, ``doc/units/mac.rst``
+unit testbench (``mac_traffic_a_sim``, ``make test``, ``doc/units/mac.rst``
 section 5) measured 80.13 to 87.92 ns to the GMII SFD and 25.69 to 31.92 ns
 to the XGMII word holding the SFD in lane 7, whose structural means are
 84.0 ns and 28.8 ns. The fixed latencies are therefore 85.5 ns and 30.3 ns.

@@ -35,7 +35,7 @@ The findings of both reviews are listed in the table below.
      - high
      - A chunk's link is written in its own write slot, to the next chunk
        number the write engine already holds (each engine holds two).
-     - ``top_dr1_short_sim``, ``buf_tb_phase_vlt`` and ``buf_tb_phase_sim`` (every chunk's content checked), ``make model`` (link written before it is followed), the bound checker of lq_buf in every run (no chunk out of the free list once the buffer is empty)
+     - ``top_dr1_short_sim``, ``buf_tb_phase_sim`` (every chunk's content checked), ``make model`` (link written before it is followed), the bound checker of lq_buf in every run (no chunk out of the free list once the buffer is empty)
    * - DR-2
      - A 69-byte 1G frame leaves two chunks unwritten at its end, so its tail
        can wait 83 cycles. A short host frame can even have chunk 0 unwritten
@@ -133,7 +133,7 @@ The findings of both reviews are listed in the table below.
        stage registers, and the coupling credit's full time is rebuilt from
        the registers of the frame two ahead. Commit sends the request in
        the cycle of its pick, so it keeps the plan's budget.
-     - ``psfp_meter_pipe_vlt``, ``_sim`` and ``_macros_sim`` (one meter every
+     - ``psfp_meter_pipe_b_vlt``, ``psfp_meter_pipe_sim`` and ``_macros_sim`` (one meter every
        second, third and fourth cycle and mixed spacings, each bypass taken
        more than 200 times, counter reads within bursts, against the
        testbench model; each bypass left out on a copy of the RTL fails),
@@ -141,8 +141,8 @@ The findings of both reviews are listed in the table below.
        ``top_psfp_meter_b2b_sim`` (``make test-long``, back-to-back 64-byte
        frames of one stream on both uplinks on one meter, against the
        reference model, with two bursts on drained buckets whose colour
-       counts must be exact) pass. ``buf_smoke_vlt`` and ``buf_smoke_sim``
-       enqueue a unicast frame 10 cycles after its last word, within the
+       counts must be exact) pass. ``buf_smoke_sim``
+       enqueues a unicast frame 10 cycles after its last word, within the
        commit budget. ``make synth`` times the rebuilt full time at -175.6 ps
        before buffering: missed.
    * - DR-11

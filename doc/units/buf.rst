@@ -598,11 +598,11 @@ queue charge at 0.
    * - Test
      - Arguments
      - Result
-   * - ``buf_smoke_vlt``, ``buf_smoke_sim``
+   * - ``buf_smoke_sim``
      - default
      - pass on both simulators
-   * - ``buf_smoke_load_vlt``
-     - ``+load``, seeds 63 to 66 and 101 to 108
+   * - none
+     - ``+load``, seeds 63 to 66 and 101 to 108, on Verilator
      - pass
    * - ``buf_smoke_load_sim``
      - ``+load``
@@ -610,13 +610,14 @@ queue charge at 0.
    * - none
      - ``+load +frames=30 +maxlen=1518 +gap=0``
      - pass, 583 copies
-   * - ``buf_smoke_pool_vlt``
+   * - ``buf_smoke_pool_sim``
      - ``+load +pool +frames=20 +maxlen=1000 +gap=0 +sinkdelay=300``
-     - pass, seeds 65 and 111 to 113, about 100 partial discards each
-   * - ``buf_smoke_starve_vlt``
+     - pass on Verilator with seeds 65 and 111 to 113, about 100 partial
+       discards each
+   * - ``buf_smoke_starve_sim``
      - ``+load +starve +frames=100 +maxlen=1500 +gap=0 +sinkhold=600000``
-     - pass, free count reached 0, 282 partial discards
-   * - ``buf_smoke_reset_vlt``, ``buf_smoke_reset_sim``
+     - pass on Verilator, free count reached 0, 282 partial discards
+   * - ``buf_smoke_reset_sim``
      - ``+load +reset +frames=20``
      - pass on both simulators
    * - none, the simulator from a random start state of ``lq_buf``
@@ -692,7 +693,7 @@ copy, which leaves the done counts and their write-back queue out of it. The
 end check waits only for the frames that the reference model expects for
 sure, not for an empty buffer.
 
-``buf_tb_flood_vlt`` and ``buf_tb_flood_sim`` (``make test``) run the case on
+``buf_tb_flood_sim`` (``make test``) run the case on
 the unit for 120,000 cycles, with a copy of one frame in four also sent to the
 host port, and hold ports 7 and 10 for the second half while the uplinks send
 long frames to both, so that refused 10G frames leave several chunks to the

@@ -369,7 +369,7 @@ lane 4, took one more rx clock (up to 13.4 core cycles).
 The means of the structure column are 18.5, 16.9, 84.0, 28.8 and 10.5 ns;
 the XGMII launch row has only 28 samples in all. The unheld GMII row counts
 frames whose first word reached an idle wire, 12 over seeds 41 and 42
-(``mac_traffic_vlt``, ``mac_traffic_b_vlt``) and 48 (``mac_traffic_sim``).
+(``mac_traffic_a_sim``, ``mac_traffic_b_vlt``) and 48 (``mac_traffic_sim``).
 The stamps themselves are taken by lq_time from ``rx_sfd`` and ``tx_sfd``.
 The values lq_time subtracts must be the means of this table, plus 0.8 ns per
 lane for the SFD's position within an XGMII word.
@@ -587,8 +587,8 @@ left, and the scenario hung on port 9. With counted launches it passes on
 both simulators (``mac_launch_pair_vlt``, ``mac_launch_pair_sim``), and the
 held frame after the pairs leaves 25.7 to 27.4 ns (XGMII) and 84.6 to
 85.1 ns (GMII) after its launch.
-``tx_disable_held`` passes on both simulators (``mac_tx_disable_held_sim``,
-``mac_tx_disable_held_vlt``):
+``tx_disable_held`` passed on both simulators (``mac_tx_disable_held_sim``,
+and on Verilator with seed 63):
 on both ports the cut held frame left only after its launch and ended with
 an error (on port 8 after 120 bytes), and the whole held frame and the four after it left
 within the launch bounds. The MAC itself did not change for it, so it also

@@ -582,7 +582,7 @@ test if any frame starts outside its window or ends after its close.
    * - ``gate_replace_busy_sim``
      - the simulator, seed 113
      - pass, 1.3 million checks
-   * - ``tsel_select_vlt``
+   * - none, outside ``make test``
      - Verilator, seed 113
      - pass
    * - ``tsel_select_sim``
