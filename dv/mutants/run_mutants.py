@@ -94,7 +94,7 @@ def prepare(row, build, test_name):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for folder in FOLDERS:
-        shutil.copytree(folder, os.path.join(work, folder))
+        shutil.copytree(folder, os.path.join(work, folder), symlinks=True)
     target = os.path.join(work, name)
     lines = open(target).read().split("\n")
     index = int(number) - 1
