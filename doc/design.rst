@@ -634,9 +634,12 @@ says otherwise.
      - 48 chunks can belong to no queue and up to 234 chunks of dropped
        frames wait unchecked for the walker. Both must stay outside the
        reserves (DR-16).
-   * - Initialization takes about 16,400 core cycles
-     - The done-count RAM is cleared by a sweep of 16,384 cycles. The plan
-       named 4,096.
+   * - Initialization takes about 4,100 core cycles, and the done counts
+       are cleared after it
+     - The done-count RAM needs 16,384 cycles to clear. Its sweep runs in
+       the background, and the chunk counter stays below it (buffer unit
+       document, section 5.1). The VLAN table's sweep of 4,096 cycles,
+       which the plan named, is then the longest.
    * - lq_oq keeps queue links in a second RAM instead of pre-allocated tails
      - Eight spare tails per port would need 2,056 descriptors on a 10G
        port, which an 11-bit descriptor number cannot name. An enqueue

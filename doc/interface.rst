@@ -182,15 +182,21 @@ The effect of each reset alone is given in the table below.
      - Effect
    * - core ``rst_n``
      - All core state is cleared. The MAC table, VLAN table, group masks,
-       stream table, filters, counters and buffer bookkeeping are swept clear
-       after release, then ``LQ_STATUS[0]`` (init done) is set and the
-       INIT_DONE interrupt cause is raised. Until then receive MACs discard
-       whole frames, transmit MACs take no frame and send idle, and
-       ``s_axis_tready`` is low. The
-       AXI4-Lite slave accepts no transfer during reset or in the first two
-       cycles after its release, and accepts transfers after that, so
-       software can poll ``LQ_STATUS``. Software must wait for init done before it starts a
-       table operation or sends frames.
+       stream table, filters and counters are swept clear after release, then
+       ``LQ_STATUS[0]`` (init done) is set and the INIT_DONE interrupt cause
+       is raised, about 4,100 core cycles after release. The VLAN table's
+       sweep of 4,096 cycles is the longest. The buffer's multicast done
+       counts are cleared in the background while frames pass, and this
+       sweep ends 16,384 core cycles after release when no multicast copy is
+       read. A chunk not yet swept is not handed out, so while multicast
+       reads hold the sweep back and the swept chunks are in use, a frame is
+       dropped with reason PPD although ``LQ_BUF_FREE`` counts free chunks.
+       Until init done receive MACs discard whole frames, transmit MACs take
+       no frame and send idle, and ``s_axis_tready`` is low. The AXI4-Lite
+       slave accepts no transfer during reset or in the first two cycles
+       after its release, and accepts transfers after that, so software can
+       poll ``LQ_STATUS``. Software must wait for init done before it starts
+       a table operation or sends frames.
    * - port receive reset
      - The frame being received is lost. The core sees it end with status
        ABORT, drops it with reason RX_ABORT and frees its chunks. A frame is
@@ -1702,7 +1708,7 @@ cause of ``LQ_IRQ_STATUS`` is set whose bit of ``LQ_IRQ_MASK`` is set.
      - Raised when
    * - 0
      - INIT_DONE
-     - the sweep after core reset has finished
+     - init done is set after a core reset (section 3)
    * - 1
      - LEARN_FAIL
      - a learn request was refused

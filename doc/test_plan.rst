@@ -753,7 +753,7 @@ README.
      - 71 counted, 71 predicted
      - ``top_dr4_race_sim``
    * - Init done after the core reset
-     - 16,410 core cycles
+     - 4,103 core cycles
      - every test
    * - METER drops of 1,200 back-to-back uplink frames on one meter
      - 865 counted, at least 635 predicted, 1,148 colours free; on drained

@@ -10,7 +10,7 @@ cover
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 11
 cover: mode cover
 cover: depth 40
 
@@ -73,4 +73,6 @@ lq_buf_free_formal.v
 ../rtl/include/lq_defs.vh
 
 # The proof uses 8 chunks and copy counts up to 3. The bounded check uses 16
-# chunks, which lets the push queue fill, and the full 4-bit copy counts.
+# chunks and the full 4-bit copy counts to a depth of 11 cycles. Pops and
+# releases start in the second cycle after reset, while the done-count sweep
+# goes on, so it covers 10 cycles of traffic.

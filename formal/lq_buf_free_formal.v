@@ -187,7 +187,7 @@ module lq_buf_free_formal (
   wire    [      WB_QUEUE_W-1:0] wb_head;
   wire    [      WB_QUEUE_W-1:0] wb_tail;
   wire    [        WB_QUEUE_W:0] wb_count;
-  wire    [         CHUNK_W-1:0] sweep_count;
+  wire    [           CNT_W-1:0] sweep_count;
   wire    [          DONE_W-1:0] done_rdata;
   wire                           unit_rel_d;
   wire                           unit_multi_d;
@@ -261,6 +261,12 @@ module lq_buf_free_formal (
 
       // Nothing lost
       assert (free_count + held_count == CHUNKS);
+
+      // No chunk handed out before the sweep cleared its done count
+      if (popped) begin
+        assert (pop_chunk < sweep_count);
+        assert (done_seen[pop_chunk] == {DONE_W{1'b0}});
+      end
     end
   end
 
@@ -270,6 +276,8 @@ module lq_buf_free_formal (
     check = 0;
     if (rst_n && started_q) begin
       assert (bump_count <= CHUNKS);
+      assert (sweep_count <= CHUNKS);
+      assert (bump_count <= sweep_count);
       assert (fifo_count <= CHUNKS);
       assert (fifo_wr_ptr == fifo_rd_ptr + fifo_count[CHUNK_W-1:0]);
       assert (push_count <= QUEUE);
@@ -312,18 +320,19 @@ module lq_buf_free_formal (
         assert (wb_count == {(WB_QUEUE_W + 1) {1'b0}});
       end
       for (check = 0; check < CHUNKS; check = check + 1) begin
-        if (init_done) begin
-          assert (places[check] == 6'd1);
+        assert (places[check] == 6'd1);
+        if (released_q[check] != {DONE_W{1'b0}}) begin
+          assert (held_q[check]);
+          assert (released_q[check] < copies_q[check]);
+        end
+
+        // Above the sweep a chunk is still with the counter
+        if (check < sweep_count) begin
           assert (done_seen[check] == released_q[check]);
-          if (released_q[check] != {DONE_W{1'b0}}) begin
-            assert (held_q[check]);
-            assert (released_q[check] < copies_q[check]);
-          end
         end else begin
+          assert (!held_q[check]);
           assert (released_q[check] == {DONE_W{1'b0}});
-          if (check < sweep_count) begin
-            assert (done_words[check*DONE_W+:DONE_W] == {DONE_W{1'b0}});
-          end
+          assert (!done_queued[check]);
         end
       end
     end
@@ -338,6 +347,8 @@ module lq_buf_free_formal (
     cover (push_valid && rel_copies_d_q > 1);
     cover (push_count == QUEUE - 1);
     cover (wb_count == WB_QUEUE - 1);
+    cover (pop_valid && !pop_ok && sweep_count < CHUNKS);
+    cover (popped && fifo_count != 0 && bump_count < CHUNKS);
   end
 
 endmodule

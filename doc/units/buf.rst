@@ -195,30 +195,66 @@ and its queue (port, class of the request) is uncharged by one chunk.
 =======================
 
 The free FIFO hands out the bump counter's numbers 0 to 16,383 first, then
-numbers from its RAM. A pop answers in the cycle after the access. A release
-with a copy count of one pushes the chunk. A release carries the number of
-copies it lets go, one for a reader and one or more for the walker (section
-6). A release of every copy at once pushes the chunk without touching its
-done count. Any other release of a multicast chunk reads the done count,
-adds the number of copies, and either writes the result back or, when it
-reaches the copy count, pushes the chunk and writes zero. Write-backs wait in
-a 16-entry queue and every done-count read is answered from the newest
-queued write-back of the same chunk when there is one. A queued write-back
-is drained only in a cycle without a done-count read, so no read can miss
-one. Pushes wait in an eight-entry queue. A reader or the walker is granted
-only while the push queue has three free places, which covers the two
-releases already in flight. A reader of a multicast chunk also needs three
-free places in the write-back queue. The walker releasing part of a
-multicast chunk's copies needs the write-back queue to hold at most one
-entry. Otherwise a walk in every idle slot would take each cycle in which the
-queue drains, and 1G readers of multicast frames would lose their slots and
-underrun. The queue is sized for the calendar: when every reader takes a
-multicast chunk, its runs of five read slots leave up to eleven write-backs
-waiting, and with eight places a 1G reader at the start of a run lost its
-slot. A tag-removed frame then missed chunk 1 for its fourth word.
+numbers from its RAM, with the exception of section 5.1. A pop answers in the
+cycle after the access. A release with a copy count of one pushes the chunk. A
+release carries the number of copies it lets go, one for a reader and one or
+more for the walker (section 6). A release of every copy at once pushes the
+chunk without touching its done count. Any other release of a multicast chunk
+reads the done count, adds the number of copies, and either writes the result
+back or, when it reaches the copy count, pushes the chunk and writes zero.
+Write-backs wait in a 16-entry queue and every done-count read is answered
+from the newest queued write-back of the same chunk when there is one. A
+queued write-back is drained only in a cycle without a done-count read, so no
+read can miss one. Pushes wait in an eight-entry queue. A reader or the walker
+is granted only while the push queue has three free places, which covers the
+two releases already in flight. A reader of a multicast chunk also needs three
+free places in the write-back queue. The walker releasing part of a multicast
+chunk's copies needs the write-back queue to hold at most one entry. Otherwise
+a walk in every idle slot would take each cycle in which the queue drains, and
+1G readers of multicast frames would lose their slots and underrun. The queue
+is sized for the calendar: when every reader takes a multicast chunk, its runs
+of five read slots leave up to eleven write-backs waiting, and with eight
+places a 1G reader at the start of a run lost its slot. A tag-removed frame
+then missed chunk 1 for its fourth word.
 
-The done-count RAM is cleared after reset by a sweep of 16,384 cycles, and
-``init_done`` rises when it ends. No other RAM content is assumed.
+5.1 Done-count sweep
+--------------------
+
+The done-count RAM is cleared in the background after reset, while frames
+already pass. A sweep pointer starts at chunk 0 when reset is released and
+writes zero to one done count in every cycle without a done-count read or
+write-back, so the sweep has the lowest priority at the RAM's port. The
+sweep ends when the pointer reaches 16,384. No other RAM content of the free
+list is assumed, and the free list itself raises ``init_done`` in the first
+cycle after reset.
+
+The bump counter hands out a number only while the number is below the
+sweep pointer. A pop that the counter cannot serve for this reason is served
+from the FIFO's RAM when it holds a number, and otherwise is answered not ok,
+as on an empty list. The write engine then drops the frame with reason PPD
+(section 3.1). The pop is refused rather than held, because its answer comes
+in a fixed cycle of the engine's write slot and the engine already handles a
+refusal there.
+
+Every done count that is read has been swept. A done count is read only at a
+release, and a released chunk was popped. A popped chunk came either from the
+counter, below the sweep pointer at the time of the pop, or from the FIFO,
+which holds only released chunks. The sweep pointer only grows, so it never
+writes a chunk that has been handed out, and a write-back is never
+overwritten by the sweep. The checker (section 16) and the proof of the free
+list assert this.
+
+With unicast traffic the releases never touch the done counts, so the sweep
+ends 16,384 cycles after reset release. The buffer's ``init_done`` follows
+the drop counter sweep of section 10 and rises 352 cycles after release. The
+counter then trails the sweep by more than 300 numbers and gains at most 21
+per 42-cycle calendar turn, one per write slot, while the sweep gains one in
+every cycle, so no pop is refused. A release that reads a done count takes
+two cycles of the port, its read and its write-back. With such a
+release in every read slot the sweep can stall. The counter then stops at the
+sweep pointer, and until the sweep moves on only the swept numbers can be
+handed out. ``LQ_BUF_FREE`` and the admission tests count the numbers not yet
+swept as free.
 
 6 Discard walker
 ================
@@ -460,6 +496,9 @@ pipeline.
      - Cycles
    * - reset release
      - ``init_done``
+     - 352
+   * - reset release
+     - end of the done-count sweep, unicast traffic
      - 16,384
    * - ``hdr_valid``
      - decision at the engine
@@ -567,6 +606,12 @@ built.
   section 8.1 of the specification counts them.
 * CSR access to the packet RAM in idle slots is not built (the map has no
   register for it).
+* The done-count sweep has no share of the port of its own. Multicast
+  releases in every read slot for about 16,000 cycles after reset could keep
+  the usable free list at the swept numbers, and frames that find it empty
+  are dropped with reason PPD although ``LQ_BUF_FREE`` shows room. No
+  simulation test reaches this case. The proof of the free list includes
+  the refused pop.
 
 15 Bring-up tests
 =================
@@ -643,6 +688,9 @@ these invariants:
 * no read or walker access to a chunk still held by a write engine;
 * no 10G frame start while an open mark names the frame;
 * no push of a chunk that is already free, and no pop of one that is not;
+* no pop of a chunk at or above the done-count sweep pointer, the counter
+  never ahead of the pointer, and no sweep write to a handed-out chunk
+  (``a_pop_swept``, ``a_bump_behind_sweep``, ``a_sweep_not_held``);
 * every enqueued copy has a reserved descriptor, and no port has more
   descriptors out than lq_oq holds;
 * no drop counter increment is lost and the commit-drop queue never

@@ -435,7 +435,10 @@ module lq_buf_free_chk (
     input logic        wb_room,
     input logic        push_valid,
     input logic [13:0] push_chunk,
-    input logic [14:0] free_count
+    input logic [14:0] free_count,
+    input logic        sweep,
+    input logic [14:0] sweep_q,
+    input logic [14:0] bump_q
 );
 
   localparam int CHUNKS = 16384;
@@ -509,7 +512,7 @@ module lq_buf_free_chk (
   // Use by the buffer
   a_ops_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) pop_c || rel_c |-> init_done)
-  else $error("buf: assertion a_ops_after_init failed, free list used before its sweep ended");
+  else $error("buf: assertion a_ops_after_init failed, free list used before init done");
 
   a_rel_held :
   assert property (@(posedge clk) disable iff (!rst_n) rel_c |-> held_c)
@@ -553,6 +556,19 @@ module lq_buf_free_chk (
         last_e,
         last_chunk_e
     );
+
+  // Done count sweep
+  a_pop_swept :
+  assert property (@(posedge clk) disable iff (!rst_n) popped |-> 15'(pop_chunk) < sweep_q)
+  else $error("buf: assertion a_pop_swept failed, chunk %0d handed out at sweep %0d", pop_chunk, sweep_q);
+
+  a_bump_behind_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) bump_q <= sweep_q && sweep_q <= 15'(CHUNKS))
+  else $error("buf: assertion a_bump_behind_sweep failed, counter %0d and sweep %0d", bump_q, sweep_q);
+
+  a_sweep_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep |-> !held[sweep_q[13:0]])
+  else $error("buf: assertion a_sweep_not_held failed, sweep cleared held chunk %0d", sweep_q);
 
   a_free_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -24,8 +24,7 @@ module lq_buf_free (
 
   `include "lq_defs.vh"
 
-  // CHUNKS must be a power of two, because the FIFO pointers and the sweep
-  // wrap at it
+  // CHUNKS must be a power of two, because the FIFO pointers wrap at it
   parameter integer CHUNKS = LQ_NCHUNK;
   parameter integer COPIES_W = LQ_COPIES_W;
 
@@ -41,7 +40,6 @@ module lq_buf_free (
   localparam integer WBQ_DEPTH = 16;
   localparam integer WBQ_W = 4;
   localparam [CNT_W-1:0] ALL_CHUNKS = CHUNKS[CNT_W-1:0];
-  localparam [CHUNK_W-1:0] LAST_CHUNK = {CHUNK_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -79,10 +77,14 @@ module lq_buf_free (
   reg [PUSHQ_W-1:0] pushq_tail_q;
   reg pop_from_ram_q;
   reg [CHUNK_W-1:0] pop_bump_q;
+  reg [CNT_W-1:0] sweep_q;
 
-  wire bump_left = (bump_q != ALL_CHUNKS);
-  wire pop_bump = pop_c && bump_left;
-  wire pop_ram = pop_c && !bump_left && (fifo_count_q != {CNT_W{1'b0}});
+  // The counter hands out only chunks whose done count the sweep has
+  // cleared. Below the sweep the FIFO answers, and a pop that neither can
+  // serve is refused as on an empty list.
+  wire bump_swept = (bump_q < sweep_q);
+  wire pop_bump = pop_c && bump_swept;
+  wire pop_ram = pop_c && !bump_swept && (fifo_count_q != {CNT_W{1'b0}});
   wire drain = !pop_c && (pushq_count_q != {(PUSHQ_W + 1) {1'b0}});
   wire [CHUNK_W-1:0] fifo_rdata;
 
@@ -140,12 +142,13 @@ module lq_buf_free (
   reg [WBQ_W-1:0] wbq_head_q;
   reg [WBQ_W-1:0] wbq_tail_q;
   reg [WBQ_W:0] wbq_count_q;
-  reg [CHUNK_W-1:0] sweep_q;
 
   // a release of every copy at once frees the chunk without its done count
   wire rel_multi_c = rel_c && (rel_copies_c > rel_count_c);
-  wire wb_drain = init_done && !rel_multi_c && (wbq_count_q != {(WBQ_W + 1) {1'b0}});
-  wire sweep = !init_done;
+  wire wb_drain = !rel_multi_c && (wbq_count_q != {(WBQ_W + 1) {1'b0}});
+
+  // Background sweep, in cycles the releases leave idle
+  wire sweep = (sweep_q != ALL_CHUNKS) && !rel_multi_c && !wb_drain;
   wire [DONE_W-1:0] done_rdata;
 
   lq_ram_1p #(
@@ -156,7 +159,7 @@ module lq_buf_free (
       .rst_n(rst_n),
       .en   (rel_multi_c || wb_drain || sweep),
       .we   (wb_drain || sweep),
-      .addr (sweep ? sweep_q : (wb_drain ? wbq_chunk_q[wbq_head_q] : rel_chunk_c)),
+      .addr (sweep ? sweep_q[CHUNK_W-1:0] : (wb_drain ? wbq_chunk_q[wbq_head_q] : rel_chunk_c)),
       .wdata(sweep ? {DONE_W{1'b0}} : wbq_value_q[wbq_head_q]),
       .rdata(done_rdata)
   );
@@ -193,18 +196,16 @@ module lq_buf_free (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done     <= 1'b0;
-      sweep_q       <= {CHUNK_W{1'b0}};
+      sweep_q       <= {CNT_W{1'b0}};
       rel_d_q       <= 1'b0;
       rel_multi_d_q <= 1'b0;
       wbq_head_q    <= {WBQ_W{1'b0}};
       wbq_tail_q    <= {WBQ_W{1'b0}};
       wbq_count_q   <= {(WBQ_W + 1) {1'b0}};
     end else begin
+      init_done <= 1'b1;
       if (sweep) begin
         sweep_q <= sweep_q + 1'b1;
-        if (sweep_q == LAST_CHUNK) begin
-          init_done <= 1'b1;
-        end
       end
       rel_d_q        <= rel_c;
       rel_multi_d_q  <= rel_multi_c;

@@ -1349,6 +1349,7 @@ module tb_buf;
       n++;
     end
     if (!init_done) fail("init_done never rose");
+    note($sformatf("init done %0d cycles after reset", n));
     cycles(100);
   endtask
 
