@@ -867,16 +867,18 @@ several times those of an idle machine. The whole of ``make formal`` took
    * - ``lq_buf_free``
      - 8 chunks, copy counts up to 3
      - smtbmc bitwuzla, k-induction, depth 2
-     - proven, unbounded (137 s)
+     - proven, unbounded (293 s)
    * - ``lq_buf_free``
      - 16 chunks, copy counts up to 15
      - abc bmc3
-     - no failure in 16 cycles from reset (114 s)
+     - no failure in 11 cycles from reset, 10 of them with pops and
+       releases (211 s)
    * - ``lq_buf_free``
      - 16 chunks, copy counts up to 3
      - smtbmc bitwuzla, k-induction, depth 2
      - proven, unbounded (17 min 37 s, of which 2 min of processor
-       time), not in ``make formal``
+       time), not in ``make formal``, before the done counts were swept in
+       the background and not run since
    * - ``lq_oq_port``
      - DEPTH 4, classes 0 and 1
      - abc bmc3
