@@ -752,8 +752,9 @@ README.
    * - Residence drops in the selection race, 81 gate openings
      - 71 counted, 71 predicted
      - ``top_dr4_race_sim``
-   * - Init done after the core reset
-     - 4,103 core cycles
+   * - Init done after the core reset, seen by polling ``LQ_STATUS`` about
+       every 55 cycles
+     - 4,103 to 4,154 core cycles
      - every test
    * - METER drops of 1,200 back-to-back uplink frames on one meter
      - 865 counted, at least 635 predicted, 1,148 colours free; on drained
