@@ -275,11 +275,17 @@ class lq_scoreboard;
   // read back as predicted.
   task final_check(realtime timeout = 200us);
     bit [31:0] value;
+    int        delay;
     drain(timeout);
     for (int port = 0; port < PORTS; port++)
       void'(lq_tb_log::check(
           pending(port) == 0, name, $sformatf("port %0d: %0d frames expected but never seen", port, pending(port))
       ));
+
+    // The comparison reads over a thousand registers, so it runs without
+    // the random bus delays, which every other access keeps.
+    delay         = bus.max_delay;
+    bus.max_delay = 0;
     for (int address = 0; address < 'h10000; address += 4) begin
       if (lq_ref_reg_known(address) == 0) continue;
       bus.read32(16'(address), value);
@@ -287,6 +293,7 @@ class lq_scoreboard;
       registers_checked++;
       void'(lq_tb_log::check(lq_ref_reg_check(address, int'(value)) != 0, name, lq_ref_error()));
     end
+    bus.max_delay = delay;
     void'(lq_tb_log::check(registers_checked > 0, name, "no register was compared"));
     void'(lq_tb_log::check(lq_ref_status() == 0, name, {"model cannot predict: ", lq_ref_status_text()}));
     lq_tb_log::note(name, $sformatf(

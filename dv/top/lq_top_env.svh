@@ -12,6 +12,8 @@ class lq_top_env;
   // idle free count: every write engine holds two chunk numbers (spec 8.1)
   localparam int IDLE_FREE = CHUNKS - 22;
   localparam int IDLE_ATTEMPTS = 5;
+  localparam int FREE_POLLS = 80;
+  localparam int FREE_POLL_CYCLES = 50;
   localparam int CALENDAR_SLOTS = 42;
   localparam real CORE_PERIOD_NS = 1000.0 / 333.0;
   localparam int LATENCY_LIMIT = 120;
@@ -381,7 +383,7 @@ class lq_top_env;
   // specification gives no time for that.
   task wait_free_idle(output bit [31:0] data, input bit traffic = 1);
     bit quiet = 1;
-    for (int attempt = 0; attempt < 20; attempt++) begin
+    for (int attempt = 0; attempt < FREE_POLLS; attempt++) begin
       bus.read_reg("LQ_UNIT_BUF + LQ_BUF_FREE", data);
       if (data == IDLE_FREE) begin
         if (traffic) wait_tx_pins_idle(quiet);
@@ -392,7 +394,7 @@ class lq_top_env;
         end
         return;
       end
-      repeat (200) @(posedge ctl.clk);
+      repeat (FREE_POLL_CYCLES) @(posedge ctl.clk);
     end
   endtask
 
@@ -437,6 +439,10 @@ class lq_top_env;
   // to five times 1,000 core cycles apart, and fails each one still not 0.
   task wait_charges_idle(string when, output int held);
     bit [31:0] data;
+    int        delay = bus.max_delay;
+
+    // no random bus delays over the 177 reads of each attempt
+    bus.max_delay = 0;
     for (int attempt = 0; attempt < IDLE_ATTEMPTS; attempt++) begin
       bit last = attempt == IDLE_ATTEMPTS - 1;
       held = 0;
@@ -461,9 +467,10 @@ class lq_top_env;
                                              queue / 8, queue % 8, data));
         end
       end
-      if (held == 0) return;
+      if (held == 0) break;
       if (!last) repeat (1000) @(posedge ctl.clk);
     end
+    bus.max_delay = delay;
   endtask
 
   // A test that returns without having run the idle check since its last
