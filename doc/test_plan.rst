@@ -100,9 +100,9 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - Covers
    * - ``unicast_flood``
      - Unknown unicast, broadcast and unknown multicast flood to the VLAN
-       members including the host, then 300 random unicast frames of 64 to
+       members including the host, then 100 random unicast frames of 64 to
        1,522 bytes between all 1G ports and the host, with host
-       backpressure.
+       backpressure (300 with ``+frames=300`` in the long list).
      - forwarding, learning
    * - ``unicast_flood_10g``
      - The same with both XGMII ports in the VLAN.
@@ -110,8 +110,8 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``learn_age``
      - Learning, a station moving between ports, a static entry that
        learning never moves, aging with ``LQ_FWD_AGE_STEP`` = 16 (a sweep
-       every 32,768 cycles) over three sweep periods, and flush keeping the
-       static entry.
+       every 32,768 cycles) over two sweep periods and 200 cycles, the
+       longest an entry can live, and flush keeping the static entry.
      - learning, aging
    * - ``vlan_tags``
      - Untagged, priority-tagged, 802.1Q and double-tagged frames through
@@ -167,8 +167,8 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - host port, RUNT, OVERSIZE
    * - ``reset_core``
      - Core reset in mid-traffic, a register access and a frame in the
-       first cycle after release, init done, reconfiguration, and 150
-       random frames afterwards.
+       first cycle after release, init done, reconfiguration, and 50
+       random frames afterwards (150 in the long list).
      - core reset
    * - ``reset_rx``
      - Receive reset of port 2 inside its fourth frame, after three whole
@@ -183,7 +183,8 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``latency``
      - One frame at a time with the gate open and the queue empty, over all
        56 ordered 1G pairs and with the last byte at every one of the 42
-       calendar phases. Prints the worst latency in core cycles and fails
+       calendar phases. Each start is aimed at a phase not yet reached
+       (random starts with ``+latency_random`` in the long list). Prints the worst latency in core cycles and fails
        above 120.
      - latency target
    * - ``latency_aligned``
@@ -216,9 +217,10 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - The same with two of the pairs ending on the XGMII ports.
      - DR-2
    * - ``dr3_shared``
-     - A shared pool shrunk to 1,796 chunks by a reserve on an unused queue
-       is exhausted by best-effort 1518-byte frames held behind a closed
-       gate, while six frames of a class with a reserve of 300 chunks arrive
+     - A shared pool shrunk to 1,024 chunks, the least the reserve limit
+       allows, by a reserve on an unused queue is exhausted by best-effort
+       1518-byte frames from four 1G ports held behind a closed gate of an
+       uplink, while six frames of a class with a reserve of 300 chunks arrive
        behind their own closed gate. All six are delivered, and threshold or
        partial packet discard refusals are counted.
      - DR-3, DR-16, PPD
@@ -452,7 +454,7 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        after the change, and the held launches of port 6 are reported.
      - DR-11
    * - ``verify_gate_write``
-     - Port 2 runs list A, and list B is requested 60 us ahead. While the
+     - Port 2 runs list A, and list B is requested 25 us ahead. While the
        change is pending, writes of ``LQ_GATE_ADMIN_LEN``, the base time,
        cycle time, cycle extension and a list entry (``LQ_GATE_LIST_CMD``)
        must answer SLVERR and read back unchanged, as must a write 3 us

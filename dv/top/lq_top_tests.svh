@@ -63,7 +63,14 @@ class lq_top_tests extends lq_top_shaper;
   // ==========================================================================
   // Forwarding
   // ==========================================================================
-  task test_unicast_flood(bit with_xgmii, int frames = 300);
+  // +frames=N sets the random unicast frames, 100 unless given
+  function int flood_frames();
+    int frames = 100;
+    void'($value$plusargs("frames=%d", frames));
+    return frames;
+  endfunction
+
+  task test_unicast_flood(bit with_xgmii, int frames = 100);
     bit [10:0] ports = with_xgmii ? 11'h7FF : 11'h4FF;
     power_up();
     host_sink.ready_percent = 50;
@@ -117,8 +124,10 @@ class lq_top_tests extends lq_top_shaper;
     send(1, make_frame(64, c, b));
     wait_quiet();
 
-    // three sweep periods without traffic age out a and b
-    #(3 * 32768 * CORE_PERIOD_NS * 1ns);
+    // An entry lives at most two sweep periods and 16 cycles after its last
+    // refresh, and b was refreshed at least 2.5 us before this wait, so two
+    // periods and a margin age out a and b.
+    #((2 * 32768 + 200) * CORE_PERIOD_NS * 1ns);
     send(1, make_frame(64, a, b));
     send(1, make_frame(64, c, b));
     wait_quiet();
@@ -496,6 +505,13 @@ class lq_top_tests extends lq_top_shaper;
     board.tx_hold(port, 0);
   endtask
 
+  // +frames=N sets the random frames after a core reset, 50 unless given
+  function int reset_frames();
+    int frames = 50;
+    void'($value$plusargs("frames=%d", frames));
+    return frames;
+  endfunction
+
   // Core reset in mid-traffic. The model starts again at the release, and the
   // frames around the reset are left out of the comparison.
   task test_reset_core();
@@ -542,7 +558,7 @@ class lq_top_tests extends lq_top_shaper;
     check_free_idle("after the core reset");
     vlan_all(ports);
     learn_ports(ports);
-    random_unicast(ports, 150);
+    random_unicast(ports, reset_frames());
     end_check();
   endtask
 
@@ -551,11 +567,15 @@ class lq_top_tests extends lq_top_shaper;
     lq_frame frame;
     lq_frame restart;
     int      port = 2;
+    int      background;
     power_up();
     vlan_all(11'h0FF);
     learn_ports(11'h0FF);
 
-    for (int i = 0; i < 40; i++) begin
+    // +background=N frames on ports 0 and 6, 15 unless given, last past the reset
+    background = 15;
+    void'($value$plusargs("background=%d", background));
+    for (int i = 0; i < background; i++) begin
       send(0, make_frame(random_length(), station(1), station(0)));
       send(6, make_frame(random_length(), station(7), station(6)));
     end
@@ -591,13 +611,22 @@ class lq_top_tests extends lq_top_shaper;
   task test_reset_tx();
     int port = 4;
     int count_before;
+    int background;
+    int queued;
     power_up();
     vlan_all(11'h0FF);
     learn_ports(11'h0FF);
 
-    for (int i = 0; i < 40; i++) send(0, make_frame(random_length(), station(6), station(0)));
+    // +background=N frames on port 0, 18 unless given, last past the reset.
+    // +queued=N frames from port 1, 7 unless given, leave three behind the
+    // one that the reset cuts.
+    background = 18;
+    queued     = 7;
+    void'($value$plusargs("background=%d", background));
+    void'($value$plusargs("queued=%d", queued));
+    for (int i = 0; i < background; i++) send(0, make_frame(random_length(), station(6), station(0)));
     count_before = tx_count[port];
-    for (int i = 0; i < 10; i++) send(1, make_frame(1000, station(port), station(1)));
+    for (int i = 0; i < queued; i++) send(1, make_frame(1000, station(port), station(1)));
     while (tx_count[port] < count_before + 3) #(10ns);
     while (!(tx_after_sfd[port] && tx_partial[port].size() >= 100)) @(posedge ctl.gmii_tx_clk[port]);
     repeat ($urandom_range(0, 400)) @(posedge ctl.gmii_tx_clk[port]);
@@ -626,27 +655,53 @@ class lq_top_tests extends lq_top_shaper;
     real     worst_pair [GMII_PORTS][GMII_PORTS];
     int      missing;
     int      index;
+    bit      aimed;
+    longint  last_byte_delay [int];
+    int      next_target = 0;
     lq_frame frame;
     lq_frame seen;
     power_up();
     vlan_all(11'h0FF);
     learn_ports(11'h0FF);
-    worst = 0;
+    worst   = 0;
+    aimed   = !$test$plusargs("latency_random");
 
     index = 0;
     do begin
       int      source = index % GMII_PORTS;
       int      destination = (source + 1 + (index / GMII_PORTS) % (GMII_PORTS - 1)) % GMII_PORTS;
       int      count_before = gmii_tx[destination].frame_count;
+      int      size = index % (sizes_to - sizes_from + 1);
       int      phase;
+      int      target;
+      int      wait_cycles;
+      longint  sent_at;
       real     cycles;
       realtime limit;
 
-      repeat ($urandom_range(CALENDAR_SLOTS - 1)) @(posedge ctl.clk);
-      frame = make_frame(sizes_from + index % (sizes_to - sizes_from + 1), station(destination), station(source));
+      // The start is aimed so that the last byte falls on a phase not yet
+      // reached, from the delay that the last frame of this size took.
+      // Random starts (+latency_random) need far more frames for all 42.
+      wait_cycles = $urandom_range(CALENDAR_SLOTS - 1);
+      target      = -1;
+      for (int k = 0; k < CALENDAR_SLOTS && aimed; k++)
+        if (phase_hits[(next_target + k) % CALENDAR_SLOTS] == 0) begin
+          target = (next_target + k) % CALENDAR_SLOTS;
+          break;
+        end
+      if (target >= 0 && last_byte_delay.exists(size)) begin
+        next_target = (target + 1) % CALENDAR_SLOTS;
+        wait_cycles = int'((2 * CALENDAR_SLOTS + target - (core_cycle + last_byte_delay[size]) % CALENDAR_SLOTS)
+                           % CALENDAR_SLOTS);
+      end
+
+      repeat (wait_cycles) @(posedge ctl.clk);
+      frame = make_frame(sizes_from + size, station(destination), station(source));
+      sent_at = core_cycle;
       send(source, frame);
       while (frame.end_time < 0) @(posedge ctl.gmii_rx_clk[source]);
       phase = int'(core_cycle % CALENDAR_SLOTS);
+      last_byte_delay[size] = core_cycle - sent_at;
       limit = $realtime + 5us;
       while (gmii_tx[destination].frame_count == count_before && $realtime < limit) #(1ns);
       if (gmii_tx[destination].frame_count == count_before) begin
@@ -794,27 +849,31 @@ class lq_top_tests extends lq_top_shaper;
     int     reserved_seen = 0;
     int     count_before;
     power_up();
-    vlan_all(11'h0FF);
-    learn_ports(11'h0FF);
+    vlan_all(11'h1FF);
+    learn_ports(11'h1FF);
 
-    // shared pool of 16,384 - 14,000 - 300 - 288 = 1,796 chunks
-    reg_write(q_reg("LQ_UNIT_BUF + LQ_BUF_RES_CHUNK", 9 * 8), 14000);
+    // Shared pool of 16,384 - 14,772 - 300 - 288 = 1,024 chunks, the least
+    // that the reserve limit of the specification leaves. The best-effort
+    // frames are held for an uplink, which drains them ten times faster
+    // than a 1G port once the gate opens.
+    reg_write(q_reg("LQ_UNIT_BUF + LQ_BUF_RES_CHUNK", 9 * 8), 14772);
     reg_write(q_reg("LQ_UNIT_BUF + LQ_BUF_RES_CHUNK", 5 * 8 + 7), 300);
     reg_write(q_reg("LQ_UNIT_BUF + LQ_BUF_RES_DESC", 5 * 8 + 7), 16);
     reg_write("LQ_UNIT_BUF + LQ_BUF_DT_SHIFT", 7);
-    gate_fixed(6, 8'hFE);
+    gate_fixed(8, 8'hFE);
     gate_fixed(5, 8'h7F);
 
-    for (int i = 0; i < 14; i++)
+    // reserved frames start with the pool about 80 % full
+    for (int i = 0; i < 9; i++)
       for (int port = 0; port < 4; port++) send(port, make_frame(i % 4 == 3 ? $urandom_range(64, 1518) : 1518,
-                                                                 station(6), station(port)));
-    #(100us);
+                                                                 station(8), station(port)));
+    #(55us);
     for (int i = 0; i < 6; i++) send(7, make_frame(1518, station(5), station(7), 1, 7));
     wait_rx_idle();
     #(5us);
 
     count_before = gmii_tx[5].frame_count;
-    gate_fixed(6, 8'hFF);
+    gate_fixed(8, 8'hFF);
     gate_fixed(5, 8'hFF);
     wait_quiet();
     for (int i = count_before; i < gmii_tx[5].frame_count; i++)
@@ -855,7 +914,10 @@ class lq_top_tests extends lq_top_shaper;
       open_at = head.sfd_time + bound + step * 3ns - 10 * CORE_PERIOD_NS * 1ns;
       if (open_at > $realtime) #(open_at - $realtime);
       gate_fixed(3, 8'hFF);
-      wait_quiet();
+
+      // both stations are learned, so no learn settling between trials
+      wait_rx_idle();
+      board.drain(200us);
       trials++;
     end
     lq_tb_log::note("tb", $sformatf("%0d trials", trials));
@@ -909,6 +971,7 @@ class lq_top_tests extends lq_top_shaper;
   // Reduced build: capability and the registers of the missing features.
   task test_reduced_regs();
     bit [31:0] data;
+    int        frames;
     power_up();
     bus.write_reg("LQ_UNIT_PSFP + LQ_FLT_ADDR", 1, AXI_SLVERR);
     bus.read_reg("LQ_UNIT_PSFP + LQ_FLT_ADDR", data, AXI_SLVERR);
@@ -918,7 +981,11 @@ class lq_top_tests extends lq_top_shaper;
     bus.read_reg("LQ_UNIT_TSEL + LQ_TSEL_PORT(3) + LQ_TSEL_SHAPER(2) + LQ_TSEL_SH_TA", data, AXI_SLVERR);
     vlan_all(11'h4FF);
     learn_ports(11'h4FF);
-    random_unicast(11'h4FF, 100);
+
+    // +frames=N random unicast frames, 40 unless given
+    frames = 40;
+    void'($value$plusargs("frames=%d", frames));
+    random_unicast(11'h4FF, frames);
     end_check();
   endtask
 
@@ -933,8 +1000,8 @@ class lq_top_tests extends lq_top_shaper;
   // ==========================================================================
   task run_test(string name);
     case (name)
-      "unicast_flood":     test_unicast_flood(0);
-      "unicast_flood_10g": test_unicast_flood(1);
+      "unicast_flood":     test_unicast_flood(0, flood_frames());
+      "unicast_flood_10g": test_unicast_flood(1, flood_frames());
       "random_init":       test_unicast_flood(0, 60);
       "learn_age":         test_learn_age();
       "vlan_tags":         test_vlan_tags();

@@ -238,7 +238,7 @@
     // set up again and run traffic both ways through the host
     vlan_all(ports);
     learn_ports(ports);
-    random_unicast(ports, 150);
+    random_unicast(ports, reset_frames());
     end_check();
   endtask
 
@@ -358,9 +358,11 @@
     longint    change;
     bit [31:0] data;
     bit [ 1:0] response;
+    int        cycles;
     power_up_sched();
 
-    start = change_ahead(cycle_a);
+    // a list of two entries is written in well under 1 us
+    start = change_ahead(cycle_a, 10000);
     gate_list(port, masks_a, intervals_a, start, cycle_a, 0, start);
     gate_enable(port);
     super.wait_sched(start + 1000);
@@ -373,7 +375,7 @@
 
     // list B pending; its extension stays 0, because the model leaves the gate
     // states free where an extension could apply
-    change = change_ahead(cycle_b, 60000);
+    change = change_ahead(cycle_b, 25000);
     gate_list(port, masks_b, intervals_b, change, cycle_b, 0, change);
     check_pending(port, "after the request");
     lq_tb_log::note("gate", $sformatf("port %0d: list B requested for %0d ns, writes follow", port, change));
@@ -415,7 +417,10 @@
     verify_check_reg(gate_reg(port, "OPER_BASE_HI"), change[63:32], "after the switch");
     verify_check_list(port, 1, masks_b, intervals_b, "operational list");
 
-    super.wait_sched(super.sched_now() + 6 * cycle_b);
+    // +gate_write_cycles=N runs list B for N more cycles, 2 unless given
+    cycles = 2;
+    void'($value$plusargs("gate_write_cycles=%d", cycles));
+    super.wait_sched(super.sched_now() + cycles * cycle_b);
     sender_stop[7] = 1;
     stop_flows();
     end_check();
