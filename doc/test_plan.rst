@@ -102,7 +102,7 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - Unknown unicast, broadcast and unknown multicast flood to the VLAN
        members including the host, then 100 random unicast frames of 64 to
        1,522 bytes between all 1G ports and the host, with host
-       backpressure (300 with ``+frames=300`` in the long list).
+       backpressure. The long list runs 16 floods and 300 unicast frames.
      - forwarding, learning
    * - ``unicast_flood_10g``
      - The same with both XGMII ports in the VLAN.

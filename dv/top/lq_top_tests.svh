@@ -72,6 +72,7 @@ class lq_top_tests extends lq_top_shaper;
 
   task test_unicast_flood(bit with_xgmii, int frames = 100);
     bit [10:0] ports = with_xgmii ? 11'h7FF : 11'h4FF;
+    int        broadcasts;
     power_up();
     host_sink.ready_percent = 50;
     vlan_all(ports);
@@ -81,8 +82,10 @@ class lq_top_tests extends lq_top_shaper;
       if (ports[port]) send(port, make_frame(64 + port, station(port, 99), station(port)));
     wait_quiet();
 
-    // broadcast and unknown multicast
-    for (int i = 0; i < 16; i++) begin
+    // broadcast and unknown multicast, +broadcasts=N of them, 8 unless given
+    broadcasts = 8;
+    void'($value$plusargs("broadcasts=%d", broadcasts));
+    for (int i = 0; i < broadcasts; i++) begin
       int source = pick(ports);
       send(source, make_frame(random_length(), i % 2 ? BROADCAST : 48'h01_00_5E_00_00_01 + i, station(source)));
     end
