@@ -205,8 +205,9 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        message type and sequence id).
      - egress capture
    * - ``dr1_short``
-     - 480 frames of 60 to 70 bytes between all 1G ports at full load, runts
-       among them, payload compared by the model, free count at the end.
+     - 240 frames of 60 to 70 bytes between all 1G ports at full load, runts
+       among them, payload compared by the model, free count at the end
+       (480 in the long list).
      - DR-1
    * - ``dr2_phases``
      - 65 to 70-byte frames 1G to 1G with the last byte at every calendar

@@ -343,18 +343,21 @@ class lq_top_tests extends lq_top_shaper;
     vlan_all(11'h0FF);
     learn_ports(11'h0FF);
 
+    // a threshold of (16,096 - U) / 256, about 62 chunks, takes some 20 to 30
+    // of the 45 frames
     reg_write("LQ_UNIT_BUF + LQ_BUF_DT_SHIFT", 4'b1000);
     gate_fixed(1, 8'hFE);
-    for (int i = 0; i < 60; i++) send(0, make_frame(64, station(1), station(0)));
+    for (int i = 0; i < 45; i++) send(0, make_frame(64, station(1), station(0)));
     wait_rx_idle();
     #(5us);
     gate_fixed(1, 8'hFF);
     wait_quiet();
 
     reg_write("LQ_UNIT_BUF + LQ_BUF_DT_SHIFT", 7);
+    // 1,024 - 7 x 140 = 44 descriptors left for class 0, so 8 of 52 are refused
     for (int c = 1; c < 8; c++) reg_write(q_reg("LQ_UNIT_BUF + LQ_BUF_RES_DESC", 2 * 8 + c), 140);
     tx_reset_assert(2);
-    for (int i = 0; i < 60; i++) send(0, make_frame(64, station(2), station(0)));
+    for (int i = 0; i < 52; i++) send(0, make_frame(64, station(2), station(0)));
     wait_rx_idle();
     #(5us);
     tx_reset_release(2);
@@ -785,12 +788,15 @@ class lq_top_tests extends lq_top_shaper;
   // ==========================================================================
   // Review cases
   // ==========================================================================
-  // DR-1: 60 to 70-byte frames between 1G ports at full load.
+  // DR-1: 60 to 70-byte frames between 1G ports at full load, +rounds=N
+  // frames a port, 30 unless given.
   task test_dr1_short();
+    int rounds = 30;
+    void'($value$plusargs("rounds=%d", rounds));
     power_up();
     vlan_all(11'h0FF);
     learn_ports(11'h0FF);
-    for (int i = 0; i < 60; i++)
+    for (int i = 0; i < rounds; i++)
       for (int port = 0; port < GMII_PORTS; port++)
         send(port, make_frame($urandom_range(60, 70), station(pick_other(11'h0FF, port)), station(port)));
     wait_quiet();
