@@ -872,10 +872,11 @@ class lq_top_tests extends lq_top_shaper;
     gate_fixed(8, 8'hFE);
     gate_fixed(5, 8'h7F);
 
-    // reserved frames start with the pool about 80 % full
     for (int i = 0; i < 9; i++)
       for (int port = 0; port < 4; port++) send(port, make_frame(i % 4 == 3 ? $urandom_range(64, 1518) : 1518,
                                                                  station(8), station(port)));
+
+    // reserved frames start with the pool about 80 % full
     #(55us);
     for (int i = 0; i < 6; i++) send(7, make_frame(1518, station(5), station(7), 1, 7));
     wait_rx_idle();
