@@ -753,7 +753,7 @@ README.
      - 2,056 in, 2,104 out
      - ``top_line_rate_sim``
    * - Residence drops in the selection race, 81 gate openings
-     - 71 counted, 71 predicted
+     - 70 counted, 70 predicted
      - ``top_dr4_race_sim``
    * - Init done after the core reset
      - 16,410 core cycles
