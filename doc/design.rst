@@ -458,7 +458,7 @@ commit pick gives the same figures.
      - 88.1
 
 ``top_latency_sim`` (``make test``, 1G to 1G, 64 and 65 bytes over all 42
-calendar phases) measures 104.6, against 112.6 before the GMII start on the
+calendar phases) measures 105.7, against 112.6 before the GMII start on the
 first word and 120.2 before the path was first shortened. The short and
 one-frame runs do not cover every calendar phase of every pair. With twelve
 frames, four of 48 10G-to-1G frames of 64 and 65 bytes exceed the limit by

@@ -740,7 +740,7 @@ README.
      - Value
      - Test
    * - Worst latency, last ingress byte to egress SFD, 1G to 1G
-     - 104.6 core cycles over 166 frames
+     - 105.7 core cycles over 112 frames
      - ``top_latency_sim``
    * - Worst latency with a frame on every other port ending in the same
        core cycles, 64 to 1,522 bytes, 148 rounds over 40 of the 42 phases
@@ -959,7 +959,7 @@ in the known issues document.
    * - MAC core frame when its port goes down
      - a design fix, the MAC core ends the frame as the egress does
    * - Latency 120.2 core cycles, 1G to 1G
-     - a shorter receive, commit and launch path (104.6 now). The 10G to
+     - a shorter receive, commit and launch path (105.7 now). The 10G to
        1G figure of the twelve-frame pair run is still over the limit
    * - Shared pool boundary (``dr3_shared``)
      - three reference model faults, each checked against section 8 of the
