@@ -455,7 +455,7 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        after the change, and the held launches of port 6 are reported.
      - DR-11
    * - ``verify_gate_write``
-     - Port 2 runs list A, and list B is requested 25 us ahead. While the
+     - Port 2 runs list A, and list B is requested 45 us ahead. While the
        change is pending, writes of ``LQ_GATE_ADMIN_LEN``, the base time,
        cycle time, cycle extension and a list entry (``LQ_GATE_LIST_CMD``)
        must answer SLVERR and read back unchanged, as must a write 3 us

@@ -361,8 +361,7 @@
     int        cycles;
     power_up_sched();
 
-    // a list of two entries is written in well under 1 us
-    start = change_ahead(cycle_a, 10000);
+    start = change_ahead(cycle_a);
     gate_list(port, masks_a, intervals_a, start, cycle_a, 0, start);
     gate_enable(port);
     super.wait_sched(start + 1000);
@@ -375,7 +374,8 @@
 
     // list B pending; its extension stays 0, because the model leaves the gate
     // states free where an extension could apply
-    change = change_ahead(cycle_b, 25000);
+    // the lead of 36,864 ns that a change needs, and time for the writes
+    change = change_ahead(cycle_b, 45000);
     gate_list(port, masks_b, intervals_b, change, cycle_b, 0, change);
     check_pending(port, "after the request");
     lq_tb_log::note("gate", $sformatf("port %0d: list B requested for %0d ns, writes follow", port, change));
