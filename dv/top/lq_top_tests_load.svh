@@ -338,8 +338,10 @@
   // Ports 0 to 6 send multicast of a group whose mask is port 7, port 7 sends
   // to port 0, the uplinks send 65-byte frames to each other, all at line
   // rate. Every eighth 1G frame is class 7 with a reserve on port 7. A small
-  // threshold (k = -4) makes class 0 of port 7 lose frames within the run.
-  task test_load_corner(realtime duration);
+  // threshold makes class 0 of port 7 lose frames within the run. The short
+  // run takes k = -6 (+dt_shift=N), because port 7 drains its queue at 1G
+  // after the run and k = -4 holds about four times as much.
+  task test_load_corner(realtime duration, int dt_shift);
     bit [31:0] status;
     longint    total;
     int        group_sent = 0;
@@ -347,7 +349,9 @@
     power_up();
     vlan_all(11'h7FF);
     load_reserve(192, 64);
-    reg_write("LQ_UNIT_BUF + LQ_BUF_DT_SHIFT", 32'hC);
+    void'($value$plusargs("dt_shift=%d", dt_shift));
+    lq_tb_log::note("tb", $sformatf("LQ_BUF_DT_SHIFT %0d", dt_shift));
+    reg_write("LQ_UNIT_BUF + LQ_BUF_DT_SHIFT", 32'(4'(dt_shift)));
     reg_write("LQ_UNIT_FWD + LQ_GRP_ADDR", 5);
     reg_write("LQ_UNIT_FWD + LQ_GRP_DATA", 32'h080);
     reg_write("LQ_UNIT_FWD + LQ_GRP_CMD", 1);
@@ -403,12 +407,16 @@
   // Both uplinks send 65-byte multicast frames at line rate to a group of
   // ports 0 to 5, whose gates are fixed closed with a bound of 1.024 us, so
   // every copy expires. Ports 6 and 7 exchange unicast at line rate, and the
-  // host sends to port 6 and 7 in turn at a low rate.
-  task test_dr13_expiry(realtime duration);
+  // host sends to port 6 and 7 in turn at a low rate. The plusargs
+  // +duration_us and +host_frames set the run and the host frames.
+  task test_dr13_expiry(realtime duration, int host_frames);
     bit [31:0] status;
     longint    total;
     int        group_sent = 0;
     int        sent_before[6];
+    int        duration_us;
+    if ($value$plusargs("duration_us=%d", duration_us)) duration = duration_us * 1us;
+    void'($value$plusargs("host_frames=%d", host_frames));
     power_up();
     vlan_all(11'h7FF);
     learn_ports(11'h7FF);
@@ -438,7 +446,7 @@
         used += wire_ns(port, length);
       end
     end
-    for (int i = 0; i < 20; i++) send(HOST, load_frame(HOST, random_length(), 6 + i % 2));
+    for (int i = 0; i < host_frames; i++) send(HOST, load_frame(HOST, random_length(), 6 + i % 2));
     wait_quiet();
 
     drop_total(reason("RESIDENCE"), total);
@@ -590,8 +598,11 @@
 
   // Receive reset of each uplink in turn, inside a long frame, with the other
   // uplink and two 1G ports at line rate. A frame and a register access
-  // follow in the first cycle after the release.
-  task test_reset_xgmii_rx();
+  // follow in the first cycle after the release. The background is sized to
+  // last past the reset, and +background=N sets its uplink frames (the 1G
+  // ports send a tenth as many each).
+  task test_reset_xgmii_rx(int background = 60);
+    void'($value$plusargs("background=%d", background));
     power_up();
     vlan_all(11'h7FF);
     learn_ports(11'h7FF);
@@ -600,8 +611,8 @@
       int      other = uplink_other(port);
       lq_frame frame;
       lq_frame restart;
-      for (int i = 0; i < 300; i++) send(other, make_frame(random_length(), station(port), station(other)));
-      for (int i = 0; i < 30; i++) begin
+      for (int i = 0; i < background; i++) send(other, make_frame(random_length(), station(port), station(other)));
+      for (int i = 0; i < background / 10; i++) begin
         send(0, make_frame(random_length(), station(1), station(0)));
         send(1, make_frame(random_length(), station(port), station(1)));
       end
@@ -635,8 +646,17 @@
 
   // Transmit reset of each uplink in turn inside a frame, with both uplinks
   // loaded by 1,518-byte frames. A frame to the port and a register access
-  // follow in the first cycle after the release.
+  // follow in the first cycle after the release. The load ends soon after the
+  // reset, and the 30 frames after it come from five 1G ports at once. The
+  // plusargs +long_frames, +port_frames and +after_sources set the 1,518-byte
+  // frames to the port, its own frames and the 1G sources after the release.
   task test_reset_xgmii_tx();
+    int long_frames   = 28;
+    int port_frames   = 60;
+    int after_sources = 5;
+    void'($value$plusargs("long_frames=%d", long_frames));
+    void'($value$plusargs("port_frames=%d", port_frames));
+    void'($value$plusargs("after_sources=%d", after_sources));
     power_up();
     vlan_all(11'h7FF);
     learn_ports(11'h7FF);
@@ -650,8 +670,8 @@
       int port = GMII_PORTS + uplink;
       int other = uplink_other(port);
       int count_before = xgmii_tx[uplink].frame_count;
-      for (int i = 0; i < 40; i++) send(other, make_frame(1518, station(port), station(other)));
-      for (int i = 0; i < 100; i++) send(port, make_frame(random_length(), station(other), station(port)));
+      for (int i = 0; i < long_frames; i++) send(other, make_frame(1518, station(port), station(other)));
+      for (int i = 0; i < port_frames; i++) send(port, make_frame(random_length(), station(other), station(port)));
       for (int i = 0; i < 10; i++) send(2, make_frame(random_length(), station(other), station(2)));
       while (xgmii_tx[uplink].frame_count < count_before + 20) #(10ns);
       while (!(xgmii_after_sfd[uplink] && xgmii_partial[uplink].size() >= 40)) @(posedge ctl.xgmii_tx_clk[uplink]);
@@ -665,7 +685,10 @@
       first_cycle_access($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_STATUS", port));
       lq_tb_log::reached("first_cycle_xgmii_tx");
       #(2us);
-      for (int i = 0; i < 30; i++) send(3, make_frame(random_length(), station(port), station(3)));
+      for (int i = 0; i < 30; i++) begin
+        int source = 3 + i % after_sources;
+        send(source, make_frame(random_length(), station(port), station(source)));
+      end
       wait_quiet();
     end
     end_check(reasons('{"TX_ABORT"}));
@@ -737,10 +760,10 @@
       "load_sweep_full":   test_load_sweep(64, 1522, 1, 8, no_sizes);
       "load_mix":          test_load_mix(25us, 1);
       "load_mix_long":     test_load_mix(150us, 4, 4);
-      "load_corner":       test_load_corner(60us);
-      "load_corner_long":  test_load_corner(400us);
-      "dr13_expiry":       test_dr13_expiry(30us);
-      "dr13_expiry_long":  test_dr13_expiry(300us);
+      "load_corner":       test_load_corner(60us, -6);
+      "load_corner_long":  test_load_corner(400us, -4);
+      "dr13_expiry":       test_dr13_expiry(20us, 8);
+      "dr13_expiry_long":  test_dr13_expiry(300us, 20);
       "overflow_xgmii":    test_overflow_xgmii(1500, 1, 1);
       "short_gap_xgmii":   test_overflow_xgmii(1500, 8, 0);
       "reset_xgmii_rx":    test_reset_xgmii_rx();
