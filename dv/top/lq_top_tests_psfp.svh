@@ -225,11 +225,14 @@
   endtask
 
   // Four meters at committed and excess rates from 50 to 400 Mbit/s, blind,
-  // coupled, dropping yellow, and both, each fed by one 1G port.
+  // coupled, dropping yellow, and both, each fed by one 1G port. The round of
+  // long frames and gaps sends 25 frames a port (+long_round_frames=N).
   task test_psfp_meter_rates();
     int rates[4][4] = '{'{100000, 3000, 50000, 2000}, '{200000, 1600, 200000, 4000}, '{300000, 2000, 100000, 1500},
                         '{50000, 1000, 400000, 3000}};
     int modes[4] = '{1, 1 | 4, 1 | 8, 1 | 4 | 8};
+    int long_round_frames = 25;
+    void'($value$plusargs("long_round_frames=%d", long_round_frames));
     psfp_setup(11'h0FF);
     for (int m = 0; m < 4; m++) begin
       meter_set(m, rates[m][0], rates[m][1], rates[m][2], rates[m][3], modes[m]);
@@ -237,7 +240,8 @@
     end
     #(1us);
     for (int round = 0; round < 2; round++) begin
-      for (int m = 0; m < 4; m++) metered_traffic(m, 4 + m, 50, round == 0 ? 300 : 1522, round == 0 ? 40 : 400);
+      for (int m = 0; m < 4; m++)
+        metered_traffic(m, 4 + m, round == 0 ? 50 : long_round_frames, round == 0 ? 300 : 1522, round == 0 ? 40 : 400);
       wait_quiet();
     end
     check_filter_counters('{10, 11, 12, 13});
@@ -246,9 +250,13 @@
   endtask
 
   // Colour-aware meters with DEI set and clear, mark all red, a disabled
-  // meter, and a meter written again after it was marked.
+  // meter, and a meter written again after it was marked. The colour-aware
+  // meters get 30 frames each and the marking meter 20 (+modes_frames=N
+  // sets the first, the second is two thirds of it).
   task test_psfp_meter_modes();
     bit [31:0] data;
+    int        frames = 30;
+    void'($value$plusargs("modes_frames=%d", frames));
     psfp_setup(11'h0FF);
     meter_set(4, 150000, 2000, 150000, 2000, 1 | 2);
     meter_set(5, 150000, 2000, 150000, 2000, 1 | 2 | 4);
@@ -256,9 +264,9 @@
     meter_set(7, 1000, 100, 1000, 100, 0);
     for (int m = 4; m < 8; m++) stream_filter(station(m), 100, 0, 20 + m, meter_data0(m), 0);
     #(1us);
-    metered_traffic(0, 4, 60, 400, 200, 50);
-    metered_traffic(1, 5, 60, 400, 200, 50);
-    metered_traffic(2, 6, 40, 300, 100);
+    metered_traffic(0, 4, frames, 400, 200, 50);
+    metered_traffic(1, 5, frames, 400, 200, 50);
+    metered_traffic(2, 6, frames * 2 / 3, 300, 100);
     metered_traffic(3, 7, 20, 300, 100, 50);
     wait_quiet();
 
@@ -410,39 +418,51 @@
   // A list with open, closed and IPV intervals, then an administrative list
   // that takes over mid-cycle with the old cycle extended, whose entries
   // are 1 us long. A second gate latches closed on a frame in its closed
-  // interval until software clears it.
+  // interval until software clears it. The time is set to T0 + 55 us just
+  // before the change requests. List B starts at T0 + 182 us, two cycles of
+  // it are hit entry by entry, and the frames end at T0 + 232 us (plusargs
+  // +switch_us, +list_b_cycles and +list_end_us).
   task test_psfp_sgate_list();
     longint    times[$];
     longint    latch_times[$];
     bit [31:0] pcp_map;
+    int        switch_us = 182;
+    int        list_b_cycles = 2;
+    int        list_end_us = 232;
+    longint    switch_at;
+    void'($value$plusargs("switch_us=%d", switch_us));
+    void'($value$plusargs("list_b_cycles=%d", list_b_cycles));
+    void'($value$plusargs("list_end_us=%d", list_end_us));
+    switch_at = T0 + longint'(switch_us) * 1000;
     psfp_setup(11'h0FF);
     for (int c = 0; c < 8; c++) pcp_map[3*c+:3] = 3'(7 - c);
     reg_write("LQ_UNIT_EGR + LQ_EGR_PORT(4) + LQ_EGR_PCP_MAP", pcp_map);
     reg_write("LQ_UNIT_EGR + LQ_EGR_PORT(4) + LQ_EGR_CFG", 1);
-    psfp_time_set(T0);
 
     pool_list(0, '{1, 0, 1, 0}, '{-1, -1, 5, -1}, '{5000, 5000, 4000, 1000});
     pool_list(8, '{1, 0, 1, 0, 1}, '{-1, -1, -1, -1, 3}, '{1000, 1000, 1000, 1000, 16000});
     pool_list(16, '{1, 0}, '{2, -1}, '{5000, 5000});
     stream_filter(station(4), 100, 0, 50, 0, gate_data1(0));
     stream_filter(station(6), 100, 0, 51, 0, gate_data1(3));
+    psfp_time_set(T0 + 55000);
     sgate_write(0, 1, T0, 15000, 6000, 0, 4, T0 + 100000, 2);
     check_sgate_status(0);
     sgate_write(3, 1 | 64, T0, 10000, 0, 16, 2, T0 + 100000, 2);
 
-    // list A from T0 + 105 us, list B from T0 + 227 us after an extended cycle
-    // the class is free at the cycle start of list B, where two open entries
-    // with different IPVs meet, so no spread frame lands there
+    // list A from T0 + 105 us, list B from the switch after an extended
+    // cycle of A that starts 2 us before it. The class is free at the cycle
+    // start of list B, where two open entries with different IPVs meet, so
+    // no spread frame lands there.
     begin
-      times_t candidates = spread(T0 + 98000, T0 + 320000, 1700, 300);
+      times_t candidates = spread(T0 + 98000, T0 + longint'(list_end_us) * 1000, 1700, 300);
       foreach (candidates[i]) begin
-        longint offset = (candidates[i] - (T0 + 227000)) % 20000;
-        if (candidates[i] < T0 + 226000 || (offset > 600 && offset < 19400)) times.push_back(candidates[i]);
+        longint offset = (candidates[i] - switch_at) % 20000;
+        if (candidates[i] < switch_at - 1000 || (offset > 600 && offset < 19400)) times.push_back(candidates[i]);
       end
     end
-    for (int cycle = 0; cycle < 4; cycle++)
-      for (int k = 0; k < 4; k++) times.push_back(T0 + 227000 + 20000 * cycle + 1000 * k + 500);
-    for (longint t = T0 + 222000; t < T0 + 228000; t += 1000) times.push_back(t + 500);
+    for (int cycle = 0; cycle < list_b_cycles; cycle++)
+      for (int k = 0; k < 4; k++) times.push_back(switch_at + 20000 * cycle + 1000 * k + 500);
+    for (longint t = switch_at - 5000; t < switch_at + 1000; t += 1000) times.push_back(t + 500);
 
     // gate 3: open, then a frame in a closed interval latches it
     for (int i = 0; i < 5; i++) latch_times.push_back(T0 + 102500 + 10000 * i);
@@ -453,7 +473,7 @@
       gated_frames(2, 6, latch_times, 3);
       begin
         wait_sched(T0 + 115000);
-        sgate_write(0, 1, T0 + 227000, 20000, 0, 8, 5, T0 + 225000, 2);
+        sgate_write(0, 1, switch_at, 20000, 0, 8, 5, switch_at - 2000, 2);
         check_sgate_status(0);
         wait_sched(T0 + 165000);
         check_sgate_status(3);
@@ -474,15 +494,20 @@
 
   // A backward time step of 50 us while a list runs: the gate stays closed
   // until the first cycle start 65,536 ns after the new time, then runs its
-  // list again. A disabled open gate passes throughout.
+  // list again. A disabled open gate passes throughout. The time is set to
+  // T0 + 40 us just before the change request, which leaves the change at
+  // T0 + 80 us far enough ahead. The frames after the step end at T0 + 200
+  // us, three cycles after the gate opens again (+step_end_us=N).
   task test_psfp_sgate_step();
     longint times[$];
     longint open_times[$];
+    int     step_end_us = 200;
+    void'($value$plusargs("step_end_us=%d", step_end_us));
     psfp_setup(11'h0FF);
-    psfp_time_set(T0);
     pool_list(0, '{1, 0}, '{-1, -1}, '{6000, 4000});
     stream_filter(station(4), 100, 0, 52, 0, gate_data1(1));
     stream_filter(station(5), 100, 0, 53, 0, gate_data1(2));
+    psfp_time_set(T0 + 40000);
     sgate_write(1, 1, T0, 10000, 0, 0, 2, T0 + 80000, 2);
     sgate_write(2, 2 | (6 << 2) | 32, 0, 0, 0, 0, 0, 0, 1);
     times = {times, spread(T0 + 75000, T0 + 148000, 1300, 200)};
@@ -495,8 +520,8 @@
     psfp_time_step(-50000);
     times.delete();
     open_times.delete();
-    times = {times, spread(T0 + 101000, T0 + 260000, 1300, 200)};
-    open_times = {open_times, spread(T0 + 101000, T0 + 260000, 3100, 200)};
+    times = {times, spread(T0 + 101000, T0 + longint'(step_end_us) * 1000, 1300, 200)};
+    open_times = {open_times, spread(T0 + 101000, T0 + longint'(step_end_us) * 1000, 3100, 200)};
     fork
       gated_frames(0, 4, times);
       gated_frames(1, 5, open_times, 0);
