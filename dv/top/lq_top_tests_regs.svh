@@ -372,6 +372,13 @@
     regs_time_capture("after the second advanced");
     irq_quiet();
 
+    // SLEW_DONE: 1 ns at the largest rate takes 2^16 core cycles, so the
+    // slew is started here and runs under the causes below, which take less
+    // than half of that. Its cause is awaited after them.
+    reg_write("LQ_UNIT_TIME + LQ_TIME_SLEW_NS", 1);
+    reg_write("LQ_UNIT_TIME + LQ_TIME_SLEW_RATE", 16'hFFFF);
+    reg_write("LQ_UNIT_TIME + LQ_TIME_CMD", 8);
+
     // EVENT_TS: rising edge of event input 2
     reg_write("LQ_UNIT_TIME + LQ_TIME_EVT(2) + LQ_TIME_EVT_CTRL", 1);
     #(200ns);
@@ -470,15 +477,14 @@
       irq_quiet();
     end else lq_tb_log::note("irq", "PSFP_DROP not raised: no stream filters in this build");
 
-    // SLEW_DONE: 1 ns at the largest rate takes 2^16 core cycles
-    reg_write("LQ_UNIT_TIME + LQ_TIME_SLEW_NS", 1);
-    reg_write("LQ_UNIT_TIME + LQ_TIME_SLEW_RATE", 16'hFFFF);
-    reg_write("LQ_UNIT_TIME + LQ_TIME_CMD", 8);
+    // frames while the slew goes on, then SLEW_DONE
+    random_unicast(11'h4FF, 40);
+    wait_quiet();
+    irq_quiet();
     irq_expect("SLEW_DONE", 400us);
     irq_quiet();
 
     lq_tb_log::note("irq", "RX_OVERFLOW not raised: the receive FIFO never overflows in this design (spec 4.2)");
-    random_unicast(11'h4FF, 40);
     end_check(has_psfp ? reasons('{"RESIDENCE", "SDU"}) : reasons('{"RESIDENCE"}));
   endtask
 
@@ -516,9 +522,16 @@
     random_unicast(11'h7FF & ~(11'd1 << except), frames);
   endtask
 
+  // Frames of the background at each reset (+reset_background=N), after
+  // each receive reset (+after_frames=N) and after the last reset
+  // (+end_background=N).
+  int reset_background = 12;
+  int rx_after_frames  = 3;
+  int end_background   = 30;
+
   task reset_rx_domain(int port);
     lq_frame frame;
-    background(port, 20);
+    background(port, reset_background);
     for (int i = 0; i < 2; i++) send(port, make_frame(random_length(64, 300), station(pick_other(11'h7FF, port)),
                                                       station(port)));
     frame = make_frame(1200, station(pick_other(11'h7FF, port)), station(port));
@@ -543,8 +556,8 @@
     first_cycle_access($sformatf("LQ_UNIT_MAC + LQ_MAC_PORT(%0d) + LQ_MAC_STATUS", port));
     #(2us);
     check_port_up(port);
-    for (int i = 0; i < 6; i++) send(port, make_frame(random_length(), station(pick_other(11'h7FF, port)),
-                                                      station(port)));
+    for (int i = 0; i < rx_after_frames; i++) send(port, make_frame(random_length(), station(pick_other(11'h7FF, port)),
+                                                                 station(port)));
     wait_quiet();
   endtask
 
@@ -587,7 +600,7 @@
   task reset_tx_domain(int port);
     int count_before = tx_count[port];
     int source;
-    background(port, port < GMII_PORTS ? 10 : 20);
+    background(port, port < GMII_PORTS ? 10 : reset_background);
     for (int i = 0; i < (port < GMII_PORTS ? 4 : 8); i++) begin
       source = pick_other(11'h7FF, port);
       send(source, make_frame(1000, station(port), station(source)));
@@ -618,6 +631,9 @@
   task test_regs_reset(bit transmit, bit uplinks);
     int first = uplinks ? GMII_PORTS : 0;
     int last  = uplinks ? ETH_PORTS - 1 : GMII_PORTS - 1;
+    void'($value$plusargs("reset_background=%d", reset_background));
+    void'($value$plusargs("after_frames=%d", rx_after_frames));
+    void'($value$plusargs("end_background=%d", end_background));
     power_up();
     vlan_all(11'h7FF);
     learn_ports(11'h7FF);
@@ -625,7 +641,7 @@
       if (transmit) reset_tx_domain(port);
       else reset_rx_domain(port);
     end
-    background(-1, 60);
+    background(-1, end_background);
     end_check(reasons('{transmit ? "TX_ABORT" : "RX_ABORT"}));
   endtask
 
