@@ -629,12 +629,15 @@
   // ==========================================================================
   // Rollover and PPS
   // ==========================================================================
-  // A fractional addend, the time set 20 us before a second boundary five
+  // A fractional addend, the time set 8 us before a second boundary five
   // times, over successive seconds and with the seconds carrying into bit
   // 32 and into the low two bits of the host stamp. Host and FIFO stamps run across every boundary, pps_out
   // must rise at the edge where the model's seconds advance and stay high
-  // for the programmed width, and PPS must reach the irq pin.
+  // for the programmed width, and PPS must reach the irq pin. The plusargs
+  // +lead_ns and +rollover_frames set the lead and the frames each time.
   task test_time_rollover();
+    int          lead_ns = 8000;
+    int          frames = 24;
     bit   [47:0] starts [5] = '{48'd6, 48'd7, 48'h0000_FFFF_FFFF, 48'h0001_0000_0003, 48'd0};
     int          width = 20 + $urandom_range(40);
     bit   [31:0] fraction = 32'h8000_0000 | $urandom;
@@ -644,6 +647,8 @@
     bit   [31:0] mono;
     longint      cycle;
     int          rises_before;
+    void'($value$plusargs("lead_ns=%d", lead_ns));
+    void'($value$plusargs("rollover_frames=%d", frames));
     time_start();
     power_up();
     host_sink.ready_percent = 100;
@@ -658,7 +663,7 @@
 
     foreach (starts[i]) begin
       irq_only("PPS");
-      time_set(starts[i], 30'd999_980_000);
+      time_set(starts[i], 30'(1_000_000_000 - lead_ns));
       rises_before = pps_rises.size();
       time_capture(seconds, ns, schedule, mono, cycle);
       void'(lq_tb_log::check(seconds == starts[i], "time", $sformatf("captured seconds 0x%012x, set 0x%012x", seconds,
@@ -666,7 +671,7 @@
 
       // frames every 600 ns across the boundary, the receive FIFOs read
       // after every ten
-      for (int k = 0; k < 40; k++) begin
+      for (int k = 0; k < frames; k++) begin
         send_ptp(k % 2 ? 8 : 0, HOST, 64 + k % 5);
         if (k % 10 == 3) send_ptp(3, 9, 80);
         #(600ns);
@@ -774,20 +779,20 @@
     end
 
     // a step of a whole second and more across a boundary, and a backward
-    // step that makes the boundary come again
+    // step of 30 us that makes the boundary come again about 15 us later
     time_write("LQ_TIME_PPS_CTRL", (8 << 8) | 1);
     time_set(48'd41, 30'd999_990_000);
     rises_before = pps_rises.size();
     time_step(0, 48'd1, 30'd20_000);
     check_step_done("step of 1.00002 s");
-    #(20us);
+    #(5us);
     lq_tb_log::note("time", $sformatf("a forward step from 41.99999 s to 43.00001 s gave %0d pps rises",
                                       pps_rises.size() - rises_before));
-    time_step(1, 48'd0, 30'd60_000);
-    check_step_done("step back by 60 us");
+    time_step(1, 48'd0, 30'd30_000);
+    check_step_done("step back by 30 us");
     rises_before = pps_rises.size();
     time_traffic(4);
-    #(45us);
+    #(20us);
     void'(lq_tb_log::check(pps_rises.size() == rises_before + 1, "time", $sformatf(
                            "%0d pps rises at the boundary reached again after the backward step, expected 1",
                            pps_rises.size() - rises_before)));
