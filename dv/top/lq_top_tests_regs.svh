@@ -351,6 +351,14 @@
     irq_expect("INIT_DONE");
     irq_quiet();
 
+    // SLEW_DONE: 1 ns at the largest rate takes 2^16 core cycles, so the
+    // slew is started here and runs under the causes below, which take about
+    // half of that. A slew changes only the rate, so the sets and steps
+    // below leave it going. Its cause is awaited after them.
+    reg_write("LQ_UNIT_TIME + LQ_TIME_SLEW_NS", 1);
+    reg_write("LQ_UNIT_TIME + LQ_TIME_SLEW_RATE", 16'hFFFF);
+    reg_write("LQ_UNIT_TIME + LQ_TIME_CMD", 8);
+
     vlan_all(11'h4FF);
     learn_ports(11'h4FF);
     irq_quiet();
@@ -371,13 +379,6 @@
     irq_expect("PPS");
     regs_time_capture("after the second advanced");
     irq_quiet();
-
-    // SLEW_DONE: 1 ns at the largest rate takes 2^16 core cycles, so the
-    // slew is started here and runs under the causes below, which take less
-    // than half of that. Its cause is awaited after them.
-    reg_write("LQ_UNIT_TIME + LQ_TIME_SLEW_NS", 1);
-    reg_write("LQ_UNIT_TIME + LQ_TIME_SLEW_RATE", 16'hFFFF);
-    reg_write("LQ_UNIT_TIME + LQ_TIME_CMD", 8);
 
     // EVENT_TS: rising edge of event input 2
     reg_write("LQ_UNIT_TIME + LQ_TIME_EVT(2) + LQ_TIME_EVT_CTRL", 1);
