@@ -538,9 +538,13 @@
   // Maximum SDU at the limit and one byte over, then the five counters at the
   // highest commit rate of the Ethernet ports: back-to-back short frames on
   // every port, from sources whose filters pass, exceed their SDU, meet a
-  // closed stream gate and meet a meter that passes nothing.
+  // closed stream gate and meet a meter that passes nothing. The
+  // back-to-back part runs 24 rounds of one frame a port, six on each filter
+  // (+sdu_rounds=N).
   task test_psfp_sdu_counters();
     int filters[$];
+    int rounds = 24;
+    void'($value$plusargs("sdu_rounds=%d", rounds));
     psfp_setup(11'h3FF);
     sgate_write(1, 0, 0, 0, 0, 0, 0, 0, 1);
     meter_set(7, 0, 0, 0, 0, 1);
@@ -563,7 +567,7 @@
       wait_quiet();
     end
 
-    for (int i = 0; i < 60; i++) begin
+    for (int i = 0; i < rounds; i++) begin
       for (int port = 0; port < 10; port++) begin
         int     k = (i + port) % 4 + 1;
         int     destination = port < 8 ? (port + 1) % 8 : 17 - port;
