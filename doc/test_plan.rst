@@ -249,14 +249,17 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``psfp_meter_rates``
      - Four meters with committed and excess rates from 50 to 400 Mbit/s,
        colour blind, coupled, dropping yellow, and both, each fed by a 1G
-       port with random lengths and gaps up to line rate in tagged VLAN 100.
-       Colour, drop and DEI of every frame, and the filter and colour
-       counters.
+       port with random lengths and gaps up to line rate in tagged VLAN 100,
+       50 short frames a port, then 25 long ones (50 in
+       ``top_psfp_meter_rates_long_sim``). Colour, drop and DEI of every
+       frame, and the filter and colour counters.
      - flow meters, METER
    * - ``psfp_meter_modes``
      - Colour-aware meters with DEI set and clear, coupled and not, a meter
        marking all frames red, its marked flag read back and cleared by a
-       write, and a disabled meter that passes and counts nothing.
+       write, and a disabled meter that passes and counts nothing. The
+       colour-aware meters get 30 frames each (60 in
+       ``top_psfp_meter_modes_long_sim``).
      - flow meters
    * - ``psfp_meter_b2b``
      - Bursts of 150 back-to-back 64-byte frames of one stream on both
@@ -277,18 +280,24 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        cycle extended, a list of 1 us intervals hit in each, the class
        replaced by IPV and shown by a PCP rewrite, and a second gate that
        latches closed on a frame in its closed interval until software
-       clears it. ``LQ_SG_STATUS`` while pending and after.
+       clears it. ``LQ_SG_STATUS`` while pending and after. The time is set
+       to 55 us after the base just before the change requests, and the
+       second list runs two cycles (four in
+       ``top_psfp_sgate_list_long_sim``).
      - stream gates, SGATE
    * - ``psfp_sgate_step``
      - A backward time step of 50 us while a list runs: the gate stays closed
        until the first cycle start 65,536 ns after the new time, then runs its
        list again, while a disabled open gate with an IPV passes throughout.
+       The frames end three cycles after the gate opens again (nine in
+       ``top_psfp_sgate_step_long_sim``).
      - stream gates after a time step
    * - ``psfp_sdu_counters``
      - Maximum SDU at the limit and one byte over, then back-to-back short
        frames on all ten Ethernet ports from sources whose filters pass,
        exceed their SDU, meet a closed gate and meet a meter that passes
-       nothing. All five counters of 40 filters.
+       nothing, 24 frames a port (60 in
+       ``top_psfp_sdu_counters_long_sim``). All five counters of 40 filters.
      - SDU, SGATE, METER, filter counters
    * - ``psfp_reduced``
      - Reduced build: every meter, stream gate and pool register answers
@@ -328,15 +337,19 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - 65-byte frames on both uplinks to each other at line rate while ports
        0 to 6 send multicast at line rate to a group whose mask is port 7,
        and port 7 sends to port 0. Every eighth 1G frame is class 7 with a
-       reserve of 192 chunks on every port, and ``LQ_BUF_DT_SHIFT`` is -4,
-       so class 0 of port 7 loses frames to THRESH within the 60 us run.
-       Every class 7 frame is delivered, and no receive FIFO overflows.
+       reserve of 192 chunks on every port, and ``LQ_BUF_DT_SHIFT`` is -6
+       (-4 in ``top_load_corner_k4_sim`` and ``load_corner_long``), so
+       class 0 of port 7 loses frames to THRESH within the 60 us run. The
+       smaller threshold keeps the queue that port 7 drains at 1G after the
+       run to about a quarter. Every class 7 frame is delivered, and no
+       receive FIFO overflows.
      - the requirements' 65-byte corner case
    * - ``dr13_expiry``
-     - Both uplinks send 65-byte multicast at line rate for 30 us to a group
-       of ports 0 to 5, whose class 0 gates are fixed closed with a bound of
-       1.024 us, so that every copy expires. Ports 6 and 7 exchange frames at
-       line rate and the host sends to them. Every copy is counted as
+     - Both uplinks send 65-byte multicast at line rate for 20 us (30 us in
+       ``top_dr13_expiry_30us_sim``) to a group of ports 0 to 5, whose
+       class 0 gates are fixed closed with a bound of 1.024 us, so that every
+       copy expires. Ports 6 and 7 exchange frames at line rate and the host
+       sends 8 frames to them (20 in the 30 us run). Every copy is counted as
        RESIDENCE, no frame leaves a closed gate, nothing else is dropped, no
        receive FIFO overflows, and ``LQ_BUF_FREE`` and every charge register
        return to idle.
@@ -357,14 +370,18 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - shortest receive gap
    * - ``reset_xgmii_rx``
      - Receive reset of each uplink in turn inside a 1,518-byte frame, with
-       the other uplink sending to it and two 1G ports loaded. A frame and a
-       register access follow in the first cycle after the release.
+       the other uplink sending 60 frames to it and two 1G ports 6 frames
+       each, which lasts past the reset (300 and 30 in
+       ``top_reset_xgmii_rx_long_sim``). A frame and a register access follow
+       in the first cycle after the release.
      - receive reset of a 10G port, RX_ABORT
    * - ``reset_xgmii_tx``
      - Transmit reset of each uplink in turn inside a frame, with both
-       uplinks loaded. The bytes seen before the cut go to the model as an
-       aborted frame. A frame and a register access follow in the first
-       cycle after the release.
+       uplinks loaded (28 frames of 1,518 bytes to the port and 60 from it,
+       40 and 100 in ``top_reset_xgmii_tx_long_sim``). The bytes seen before
+       the cut go to the model as an aborted frame. A frame and a register
+       access follow in the first cycle after the release, then 30 frames
+       from five 1G ports.
      - transmit reset of a 10G port, TX_ABORT
    * - ``host_held``
      - The core reset is asserted 10 ps after time zero and held for 3,000
@@ -494,9 +511,11 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``time_accuracy``
      - PTP frames of 64 to 1,522 bytes, some tagged, between all ten
        Ethernet ports and to the host, in rounds that fill no timestamp
-       FIFO, 300 frames (``top_time_accuracy_sim``) or 10,000
-       (``top_time_accuracy_long_sim`` in ``dv/tests_long.list``). The port
-       clocks follow three offset plans in turn (section 2.1), and one XGMII
+       FIFO, 210 frames in three rounds, one a plan
+       (``top_time_accuracy_sim``), or 300 and 10,000 in
+       ``top_time_accuracy_300_sim`` and ``top_time_accuracy_long_sim`` in
+       ``dv/tests_long.list``. The port clocks follow three offset plans in
+       turn (section 2.1), and one XGMII
        port starts frames in lane 0 or 4 at random. Every receive stamp is
        checked in its port's FIFO and on ``m_axis``, every transmit stamp in
        its port's FIFO, against the time model at the true SFD instant.
@@ -512,14 +531,16 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - DR-7, stamp pairing
    * - ``time_rollover``
      - Addend 3 ns plus a random fraction above one half, the time set
-       20 us before five second boundaries (into seconds 7, 8, 2^32,
+       8 us before five second boundaries (20 us in
+       ``top_time_rollover_long_sim``) (into seconds 7, 8, 2^32,
        2^32 + 4 and 1). Stamps on ``m_axis`` and in the FIFOs across each
        boundary, captures before and after it, one ``pps_out`` pulse of the
        programmed width at the model's boundary, and PPS on the irq pin.
      - 10^9 rollover, PPS
    * - ``time_step``
      - Steps of +123,457, -77,001, +5,000,003 and -999,999 ns, a step of
-       1.00002 s across a second boundary and one back over it, and a set,
+       1.00002 s across a second boundary and one of 30 us back over it,
+       and a set,
        each under traffic. The command of each of the first four steps is
        written with no bus delay right after an SFD on the receive pins of
        port 0, so that the stamp of that frame falls inside the command
@@ -1374,7 +1395,9 @@ The tests are listed below.
        bound of 1.024 us behind a closed gate, GATE_SWITCH by a one-entry
        list, GATE_ERROR by a change with a cycle time of 0, PSFP_DROP by a
        frame over its filter's maximum SDU (default build) and SLEW_DONE by a
-       slew of 1 ns. For each, ``irq`` low with the mask clear, high with only
+       slew of 1 ns. The slew is started after INIT_DONE and lasts 2^16 core
+       cycles, so every other cause is raised and cleared while it runs, and
+       SLEW_DONE is awaited last. For each, ``irq`` low with the mask clear, high with only
        that bit set, low with every other bit set, then the cause cleared by
        writing one and ``irq`` low again. Frames are checked against the model.
    * - ``regs_reset_gmii_rx``, ``regs_reset_xgmii_rx``
