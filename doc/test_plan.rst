@@ -780,11 +780,11 @@ README.
      - 865 counted, at least 635 predicted, 1,148 colours free; on drained
        buckets 40 green, 30 yellow and 230 red a burst, as predicted
      - ``top_psfp_meter_b2b_sim``
-   * - METER drops of 400 frames on four meters
-     - 122 counted, at least 96 predicted, 280 colours free
+   * - METER drops of 300 frames on four meters
+     - 89 counted, 89 predicted, 180 colours free
      - ``top_psfp_meter_rates_sim``
    * - SGATE drops over two lists, an extended cycle and a latch
-     - 54 counted, 54 predicted, 12 of 160 gated frames free
+     - 57 counted, 57 predicted, 2 of 102 gated frames free
      - ``top_psfp_sgate_list_sim``
    * - SDU, SGATE and METER drops at the highest commit rate of the Ethernet
        ports, 40 filters
