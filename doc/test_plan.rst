@@ -794,7 +794,7 @@ README.
      - 48 counted, 48 predicted, 3 of 180 colours free
      - ``top_psfp_meter_modes_sim``
    * - SGATE drops around a backward time step of 50 us
-     - 106 counted, 106 predicted, 2 of 256 gated frames free
+     - 102 counted, 102 predicted, 1 of 190 gated frames free
      - ``top_psfp_sgate_step_sim``
    * - Uplink egress rate under full load (72 frames each, 25.5 us)
      - port 8 10.0008 Gb/s, mean gap 12.000 bytes; port 9 9.9998 Gb/s,
@@ -802,9 +802,10 @@ README.
      - ``top_load_sweep_sim``
    * - THRESH drops on port 7 with 65-byte uplinks and seven 1G ports
        flooding it
-     - 27 of 103 group frames, 8 predicted as sure at the register
-       comparison and all 27 once the buffer read idle; 15 of 15 class 7
-       frames delivered, no overflow (``make test-long``)
+     - With ``LQ_BUF_DT_SHIFT`` at -6, 93 of 125 group frames, 79
+       predicted as sure at the register comparison and all 93 once the
+       buffer read idle, every one of the 20 class 7 frames delivered, no
+       overflow
      - ``top_load_corner_sim``
    * - Uplink egress rate with random lengths (47 and 50 frames)
      - port 8 9.9994 Gb/s, port 9 9.9996 Gb/s, mean gaps 12.064 and 11.980
