@@ -539,8 +539,7 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - 10^9 rollover, PPS
    * - ``time_step``
      - Steps of +123,457, -77,001, +5,000,003 and -999,999 ns, a step of
-       1.00002 s across a second boundary and one of 30 us back over it,
-       and a set,
+       1.00002 s across a second boundary and one back over it, and a set,
        each under traffic. The command of each of the first four steps is
        written with no bus delay right after an SFD on the receive pins of
        port 0, so that the stamp of that frame falls inside the command

@@ -779,20 +779,20 @@
     end
 
     // a step of a whole second and more across a boundary, and a backward
-    // step of 30 us that makes the boundary come again about 15 us later
+    // step that makes the boundary come again
     time_write("LQ_TIME_PPS_CTRL", (8 << 8) | 1);
     time_set(48'd41, 30'd999_990_000);
     rises_before = pps_rises.size();
     time_step(0, 48'd1, 30'd20_000);
     check_step_done("step of 1.00002 s");
-    #(5us);
+    #(20us);
     lq_tb_log::note("time", $sformatf("a forward step from 41.99999 s to 43.00001 s gave %0d pps rises",
                                       pps_rises.size() - rises_before));
-    time_step(1, 48'd0, 30'd30_000);
-    check_step_done("step back by 30 us");
+    time_step(1, 48'd0, 30'd60_000);
+    check_step_done("step back by 60 us");
     rises_before = pps_rises.size();
     time_traffic(4);
-    #(20us);
+    #(45us);
     void'(lq_tb_log::check(pps_rises.size() == rises_before + 1, "time", $sformatf(
                            "%0d pps rises at the boundary reached again after the backward step, expected 1",
                            pps_rises.size() - rises_before)));
