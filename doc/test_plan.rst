@@ -296,8 +296,7 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - Maximum SDU at the limit and one byte over, then back-to-back short
        frames on all ten Ethernet ports from sources whose filters pass,
        exceed their SDU, meet a closed gate and meet a meter that passes
-       nothing, 24 frames a port (60 in
-       ``top_psfp_sdu_counters_long_sim``). All five counters of 40 filters.
+       nothing. All five counters of 40 filters.
      - SDU, SGATE, METER, filter counters
    * - ``psfp_reduced``
      - Reduced build: every meter, stream gate and pool register answers
@@ -345,11 +344,10 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        receive FIFO overflows.
      - the requirements' 65-byte corner case
    * - ``dr13_expiry``
-     - Both uplinks send 65-byte multicast at line rate for 20 us (30 us in
-       ``top_dr13_expiry_30us_sim``) to a group of ports 0 to 5, whose
-       class 0 gates are fixed closed with a bound of 1.024 us, so that every
-       copy expires. Ports 6 and 7 exchange frames at line rate and the host
-       sends 8 frames to them (20 in the 30 us run). Every copy is counted as
+     - Both uplinks send 65-byte multicast at line rate for 30 us to a group
+       of ports 0 to 5, whose class 0 gates are fixed closed with a bound of
+       1.024 us, so that every copy expires. Ports 6 and 7 exchange frames at
+       line rate and the host sends to them. Every copy is counted as
        RESIDENCE, no frame leaves a closed gate, nothing else is dropped, no
        receive FIFO overflows, and ``LQ_BUF_FREE`` and every charge register
        return to idle.

@@ -762,7 +762,7 @@
       "load_mix_long":     test_load_mix(150us, 4, 4);
       "load_corner":       test_load_corner(60us, -6);
       "load_corner_long":  test_load_corner(400us, -4);
-      "dr13_expiry":       test_dr13_expiry(20us, 8);
+      "dr13_expiry":       test_dr13_expiry(30us, 20);
       "dr13_expiry_long":  test_dr13_expiry(300us, 20);
       "overflow_xgmii":    test_overflow_xgmii(1500, 1, 1);
       "short_gap_xgmii":   test_overflow_xgmii(1500, 8, 0);

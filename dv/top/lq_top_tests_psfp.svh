@@ -539,11 +539,10 @@
   // highest commit rate of the Ethernet ports: back-to-back short frames on
   // every port, from sources whose filters pass, exceed their SDU, meet a
   // closed stream gate and meet a meter that passes nothing. The
-  // back-to-back part runs 24 rounds of one frame a port, six on each filter
-  // (+sdu_rounds=N).
+  // back-to-back part runs 60 rounds of one frame a port (+sdu_rounds=N).
   task test_psfp_sdu_counters();
     int filters[$];
-    int rounds = 24;
+    int rounds = 60;
     void'($value$plusargs("sdu_rounds=%d", rounds));
     psfp_setup(11'h3FF);
     sgate_write(1, 0, 0, 0, 0, 0, 0, 0, 1);
