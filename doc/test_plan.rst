@@ -815,17 +815,17 @@ README.
      - 5,304 of 884 frames to six ports, as predicted
      - ``top_dr13_expiry_sim``
    * - Stamp error against the true SFD instant, receive, 1G, FIFO and
-       ``m_axis``, 320 stamps
-     - -2.47 to +1.37 ns, means -0.49 and -0.59
+       ``m_axis``, 192 stamps
+     - -2.41 to +1.37 ns, means -0.45 and -0.26
      - ``top_time_accuracy_sim``
-   * - The same, receive, 10G, 80 stamps
-     - -1.18 to +1.96 ns, means +0.45 and +0.32
+   * - The same, receive, 10G, 48 stamps
+     - -1.57 to +1.94 ns, means +0.42 and +0.49
      - ``top_time_accuracy_sim``
-   * - The same, transmit, 1G, 240 stamps
-     - -2.17 to +1.42 ns, mean -0.51
+   * - The same, transmit, 1G, 144 stamps
+     - -2.13 to +1.27 ns, mean -0.48
      - ``top_time_accuracy_sim``
-   * - The same, transmit, 10G, 60 stamps
-     - -2.16 to +1.20 ns, mean -0.78
+   * - The same, transmit, 10G, 36 stamps
+     - -2.05 to +1.43 ns, mean -0.52
      - ``top_time_accuracy_sim``
    * - Event stamp error, 52 events
      - -1.75 to +1.90 ns, mean +0.05, spread 3.65
