@@ -788,7 +788,7 @@ README.
      - 81, 160 and 160 counted, as predicted
      - ``top_psfp_sdu_counters_sim``
    * - METER drops with colour-aware, coupled and mark-all-red meters
-     - 48 counted, 48 predicted, 3 of 180 colours free
+     - 15 counted, 15 predicted, none of 100 colours free
      - ``top_psfp_meter_modes_sim``
    * - SGATE drops around a backward time step of 50 us
      - 102 counted, 102 predicted, 1 of 190 gated frames free
