@@ -252,14 +252,17 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``psfp_meter_rates``
      - Four meters with committed and excess rates from 50 to 400 Mbit/s,
        colour blind, coupled, dropping yellow, and both, each fed by a 1G
-       port with random lengths and gaps up to line rate in tagged VLAN 100.
-       Colour, drop and DEI of every frame, and the filter and colour
-       counters.
+       port with random lengths and gaps up to line rate in tagged VLAN 100,
+       50 short frames a port, then 25 long ones (50 in
+       ``top_psfp_meter_rates_long_sim``). Colour, drop and DEI of every
+       frame, and the filter and colour counters.
      - flow meters, METER
    * - ``psfp_meter_modes``
      - Colour-aware meters with DEI set and clear, coupled and not, a meter
        marking all frames red, its marked flag read back and cleared by a
-       write, and a disabled meter that passes and counts nothing.
+       write, and a disabled meter that passes and counts nothing. The
+       colour-aware meters get 30 frames each (60 in
+       ``top_psfp_meter_modes_long_sim``).
      - flow meters
    * - ``psfp_meter_b2b``
      - Bursts of 150 back-to-back 64-byte frames of one stream on both
@@ -280,12 +283,17 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        cycle extended, a list of 1 us intervals hit in each, the class
        replaced by IPV and shown by a PCP rewrite, and a second gate that
        latches closed on a frame in its closed interval until software
-       clears it. ``LQ_SG_STATUS`` while pending and after.
+       clears it. ``LQ_SG_STATUS`` while pending and after. The time is set
+       to 55 us after the base just before the change requests, and the
+       second list runs two cycles (four in
+       ``top_psfp_sgate_list_long_sim``).
      - stream gates, SGATE
    * - ``psfp_sgate_step``
      - A backward time step of 50 us while a list runs: the gate stays closed
        until the first cycle start 65,536 ns after the new time, then runs its
        list again, while a disabled open gate with an IPV passes throughout.
+       The frames end three cycles after the gate opens again (nine in
+       ``top_psfp_sgate_step_long_sim``).
      - stream gates after a time step
    * - ``psfp_sdu_counters``
      - Maximum SDU at the limit and one byte over, then back-to-back short
@@ -331,9 +339,12 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - 65-byte frames on both uplinks to each other at line rate while ports
        0 to 6 send multicast at line rate to a group whose mask is port 7,
        and port 7 sends to port 0. Every eighth 1G frame is class 7 with a
-       reserve of 192 chunks on every port, and ``LQ_BUF_DT_SHIFT`` is -4,
-       so class 0 of port 7 loses frames to THRESH within the 60 us run.
-       Every class 7 frame is delivered, and no receive FIFO overflows.
+       reserve of 192 chunks on every port, and ``LQ_BUF_DT_SHIFT`` is -6
+       (-4 in ``top_load_corner_k4_sim`` and ``load_corner_long``), so
+       class 0 of port 7 loses frames to THRESH within the 60 us run. The
+       smaller threshold keeps the queue that port 7 drains at 1G after the
+       run to about a quarter. Every class 7 frame is delivered, and no
+       receive FIFO overflows.
      - the requirements' 65-byte corner case
    * - ``dr13_expiry``
      - Both uplinks send 65-byte multicast at line rate for 30 us to a group
@@ -360,14 +371,18 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - shortest receive gap
    * - ``reset_xgmii_rx``
      - Receive reset of each uplink in turn inside a 1,518-byte frame, with
-       the other uplink sending to it and two 1G ports loaded. A frame and a
-       register access follow in the first cycle after the release.
+       the other uplink sending 60 frames to it and two 1G ports 6 frames
+       each, which lasts past the reset (300 and 30 in
+       ``top_reset_xgmii_rx_long_sim``). A frame and a register access follow
+       in the first cycle after the release.
      - receive reset of a 10G port, RX_ABORT
    * - ``reset_xgmii_tx``
      - Transmit reset of each uplink in turn inside a frame, with both
-       uplinks loaded. The bytes seen before the cut go to the model as an
-       aborted frame. A frame and a register access follow in the first
-       cycle after the release.
+       uplinks loaded (28 frames of 1,518 bytes to the port and 60 from it,
+       40 and 100 in ``top_reset_xgmii_tx_long_sim``). The bytes seen before
+       the cut go to the model as an aborted frame. A frame and a register
+       access follow in the first cycle after the release, then 30 frames
+       from five 1G ports.
      - transmit reset of a 10G port, TX_ABORT
    * - ``host_held``
      - The core reset is asserted 10 ps after time zero and held for 3,000
@@ -497,9 +512,11 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``time_accuracy``
      - PTP frames of 64 to 1,522 bytes, some tagged, between all ten
        Ethernet ports and to the host, in rounds that fill no timestamp
-       FIFO, 300 frames (``top_time_accuracy_sim``) or 10,000
-       (``top_time_accuracy_long_sim`` in ``dv/tests_long.list``). The port
-       clocks follow three offset plans in turn (section 2.1), and one XGMII
+       FIFO, 210 frames in three rounds, one a plan
+       (``top_time_accuracy_sim``), or 300 and 10,000 in
+       ``top_time_accuracy_300_sim`` and ``top_time_accuracy_long_sim`` in
+       ``dv/tests_long.list``. The port clocks follow three offset plans in
+       turn (section 2.1), and one XGMII
        port starts frames in lane 0 or 4 at random. Every receive stamp is
        checked in its port's FIFO and on ``m_axis``, every transmit stamp in
        its port's FIFO, against the time model at the true SFD instant.
@@ -515,7 +532,8 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - DR-7, stamp pairing
    * - ``time_rollover``
      - Addend 3 ns plus a random fraction above one half, the time set
-       20 us before five second boundaries (into seconds 7, 8, 2^32,
+       8 us before five second boundaries (20 us in
+       ``top_time_rollover_long_sim``) (into seconds 7, 8, 2^32,
        2^32 + 4 and 1). Stamps on ``m_axis`` and in the FIFOs across each
        boundary, captures before and after it, one ``pps_out`` pulse of the
        programmed width at the model's boundary, and PPS on the irq pin.
@@ -763,21 +781,21 @@ README.
      - 865 counted, at least 635 predicted, 1,148 colours free; on drained
        buckets 40 green, 30 yellow and 230 red a burst, as predicted
      - ``top_psfp_meter_b2b_sim``
-   * - METER drops of 400 frames on four meters
-     - 122 counted, at least 96 predicted, 280 colours free
+   * - METER drops of 300 frames on four meters
+     - 89 counted, 89 predicted, 180 colours free
      - ``top_psfp_meter_rates_sim``
    * - SGATE drops over two lists, an extended cycle and a latch
-     - 54 counted, 54 predicted, 12 of 160 gated frames free
+     - 57 counted, 57 predicted, 2 of 102 gated frames free
      - ``top_psfp_sgate_list_sim``
    * - SDU, SGATE and METER drops at the highest commit rate of the Ethernet
        ports, 40 filters
      - 81, 160 and 160 counted, as predicted
      - ``top_psfp_sdu_counters_sim``
    * - METER drops with colour-aware, coupled and mark-all-red meters
-     - 48 counted, 48 predicted, 3 of 180 colours free
+     - 15 counted, 15 predicted, none of 100 colours free
      - ``top_psfp_meter_modes_sim``
    * - SGATE drops around a backward time step of 50 us
-     - 106 counted, 106 predicted, 2 of 256 gated frames free
+     - 102 counted, 102 predicted, 1 of 190 gated frames free
      - ``top_psfp_sgate_step_sim``
    * - Uplink egress rate under full load (72 frames each, 25.5 us)
      - port 8 10.0008 Gb/s, mean gap 12.000 bytes; port 9 9.9998 Gb/s,
@@ -785,9 +803,10 @@ README.
      - ``top_load_sweep_sim``
    * - THRESH drops on port 7 with 65-byte uplinks and seven 1G ports
        flooding it
-     - 27 of 103 group frames, 8 predicted as sure at the register
-       comparison and all 27 once the buffer read idle; 15 of 15 class 7
-       frames delivered, no overflow (``make test-long``)
+     - With ``LQ_BUF_DT_SHIFT`` at -6, 93 of 125 group frames, 79
+       predicted as sure at the register comparison and all 93 once the
+       buffer read idle, every one of the 20 class 7 frames delivered, no
+       overflow
      - ``top_load_corner_sim``
    * - Uplink egress rate with random lengths (47 and 50 frames)
      - port 8 9.9994 Gb/s, port 9 9.9996 Gb/s, mean gaps 12.064 and 11.980
@@ -800,17 +819,17 @@ README.
      - 5,304 of 884 frames to six ports, as predicted
      - ``top_dr13_expiry_sim``
    * - Stamp error against the true SFD instant, receive, 1G, FIFO and
-       ``m_axis``, 320 stamps
-     - -2.47 to +1.37 ns, means -0.49 and -0.59
+       ``m_axis``, 192 stamps
+     - -2.41 to +1.37 ns, means -0.45 and -0.26
      - ``top_time_accuracy_sim``
-   * - The same, receive, 10G, 80 stamps
-     - -1.18 to +1.96 ns, means +0.45 and +0.32
+   * - The same, receive, 10G, 48 stamps
+     - -1.57 to +1.94 ns, means +0.42 and +0.49
      - ``top_time_accuracy_sim``
-   * - The same, transmit, 1G, 240 stamps
-     - -2.17 to +1.42 ns, mean -0.51
+   * - The same, transmit, 1G, 144 stamps
+     - -2.13 to +1.27 ns, mean -0.48
      - ``top_time_accuracy_sim``
-   * - The same, transmit, 10G, 60 stamps
-     - -2.16 to +1.20 ns, mean -0.78
+   * - The same, transmit, 10G, 36 stamps
+     - -2.05 to +1.43 ns, mean -0.52
      - ``top_time_accuracy_sim``
    * - Event stamp error, 52 events
      - -1.75 to +1.90 ns, mean +0.05, spread 3.65
@@ -1378,7 +1397,9 @@ The tests are listed below.
        bound of 1.024 us behind a closed gate, GATE_SWITCH by a one-entry
        list, GATE_ERROR by a change with a cycle time of 0, PSFP_DROP by a
        frame over its filter's maximum SDU (default build) and SLEW_DONE by a
-       slew of 1 ns. For each, ``irq`` low with the mask clear, high with only
+       slew of 1 ns. The slew is started after INIT_DONE and lasts 2^16 core
+       cycles, so every other cause is raised and cleared while it runs, and
+       SLEW_DONE is awaited last. For each, ``irq`` low with the mask clear, high with only
        that bit set, low with every other bit set, then the cause cleared by
        writing one and ``irq`` low again. Frames are checked against the model.
    * - ``regs_reset_gmii_rx``, ``regs_reset_xgmii_rx``

@@ -629,12 +629,15 @@
   // ==========================================================================
   // Rollover and PPS
   // ==========================================================================
-  // A fractional addend, the time set 20 us before a second boundary five
+  // A fractional addend, the time set 8 us before a second boundary five
   // times, over successive seconds and with the seconds carrying into bit
   // 32 and into the low two bits of the host stamp. Host and FIFO stamps run across every boundary, pps_out
   // must rise at the edge where the model's seconds advance and stay high
-  // for the programmed width, and PPS must reach the irq pin.
+  // for the programmed width, and PPS must reach the irq pin. The plusargs
+  // +lead_ns and +rollover_frames set the lead and the frames each time.
   task test_time_rollover();
+    int          lead_ns = 8000;
+    int          frames = 24;
     bit   [47:0] starts [5] = '{48'd6, 48'd7, 48'h0000_FFFF_FFFF, 48'h0001_0000_0003, 48'd0};
     int          width = 20 + $urandom_range(40);
     bit   [31:0] fraction = 32'h8000_0000 | $urandom;
@@ -644,6 +647,8 @@
     bit   [31:0] mono;
     longint      cycle;
     int          rises_before;
+    void'($value$plusargs("lead_ns=%d", lead_ns));
+    void'($value$plusargs("rollover_frames=%d", frames));
     time_start();
     power_up();
     host_sink.ready_percent = 100;
@@ -658,7 +663,7 @@
 
     foreach (starts[i]) begin
       irq_only("PPS");
-      time_set(starts[i], 30'd999_980_000);
+      time_set(starts[i], 30'(1_000_000_000 - lead_ns));
       rises_before = pps_rises.size();
       time_capture(seconds, ns, schedule, mono, cycle);
       void'(lq_tb_log::check(seconds == starts[i], "time", $sformatf("captured seconds 0x%012x, set 0x%012x", seconds,
@@ -666,7 +671,7 @@
 
       // frames every 600 ns across the boundary, the receive FIFOs read
       // after every ten
-      for (int k = 0; k < 40; k++) begin
+      for (int k = 0; k < frames; k++) begin
         send_ptp(k % 2 ? 8 : 0, HOST, 64 + k % 5);
         if (k % 10 == 3) send_ptp(3, 9, 80);
         #(600ns);
