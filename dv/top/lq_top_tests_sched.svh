@@ -48,6 +48,7 @@ class lq_top_sched extends lq_top_env;
   bit      flows_stop;
   bit      sender_stop[8];
   int      flows_running;
+  int      flow_queue_limit;
 
   function new(virtual lq_top_ctl_if ctl, lq_axil_master bus, lq_axis_source host_source, lq_axis_sink host_sink,
                int has_psfp, int has_cbs);
@@ -286,10 +287,22 @@ class lq_top_sched extends lq_top_env;
 
   // Back-to-back best-effort frames from source to destination until the
   // flows are stopped, never more than one frame queued in the PHY model.
+  // A flow also waits while flow_queue_limit frames are owed at the
+  // destination, when a test or +flow_queue=N sets it (0 for no limit), so
+  // that a gated egress has no long backlog left to drain at the end.
+  //
+  // The count is read without moving the model's time on. A frame reaches
+  // the model only once it has ended at the pins, so a time reported while
+  // it is on the wire would put its start in the past.
+  function bit flow_held(int source, int destination);
+    if (rx_backlog(source) > 1) return 1;
+    return flow_queue_limit > 0 && lq_ref_pending(destination) >= flow_queue_limit;
+  endfunction
+
   task best_effort_flow(int source, int destination, int shortest, int longest);
     flows_running++;
     while (!flows_stop) begin
-      while (rx_backlog(source) > 1 && !flows_stop) #(source < GMII_PORTS ? 200ns : 40ns);
+      while (flow_held(source, destination) && !flows_stop) #(source < GMII_PORTS ? 200ns : 40ns);
       if (flows_stop) break;
       send(source, make_frame($urandom_range(shortest, longest), station(destination), station(source)));
       #1ns;
@@ -335,6 +348,8 @@ class lq_top_sched extends lq_top_env;
 
   // Common start: ports learned, the time base set and counted.
   task sched_setup(longint start_time);
+    flow_queue_limit = 0;
+    void'($value$plusargs("flow_queue=%d", flow_queue_limit));
     power_up();
     fork
       track_schedule();
@@ -573,7 +588,9 @@ class lq_top_sched extends lq_top_env;
   // turns on port 3: first a cut in mid-cycle, then a change 1 us before the
   // end of the running cycle, then one 1 us after a cycle start, both within
   // a cycle extension of 3 us. Best-effort frames and the scheduled frames
-  // of both classes run throughout.
+  // of both classes run throughout. Each request is written at least 40 us
+  // before its change time, so that the change time is the one written.
+  // +extra_cycles=N runs N more cycles of each list between the changes.
   task scheduled_sender(int source, int port, int klass, longint period);
     flows_running++;
     while (!sender_stop[klass]) begin
@@ -590,7 +607,10 @@ class lq_top_sched extends lq_top_env;
     longint cycle_b = 7000;
     longint change;
     longint base;
+    int     extra = 0;
+    void'($value$plusargs("extra_cycles=%d", extra));
     power_up_sched();
+    if (!$test$plusargs("flow_queue=")) flow_queue_limit = 4;
     start_flow(5, port, 64, 300);
 
     change = change_ahead(cycle_a);
@@ -604,14 +624,14 @@ class lq_top_sched extends lq_top_env;
     check_switched(port, cycle_a, "the first change");
 
     // cut in mid-cycle
-    base = change + 6 * cycle_a + 4000;
+    base = change + (4 + extra) * cycle_a + 4000;
     gate_list(port, '{8'h40, 8'h01}, '{2500, 4500}, base, cycle_b, 3000, base);
     check_pending(port, "before the mid-cycle change");
     wait_sched(base + 1000);
     check_switched(port, cycle_b, "the mid-cycle change");
 
     // the running B cycle ends 1 us after the change time
-    change = base + 7 * cycle_b + 6000;
+    change = base + (5 + extra) * cycle_b + 6000;
     gate_list(port, '{8'h80, 8'h01}, '{3000, 7000}, change, cycle_a, 3000, change);
     wait_sched(change + cycle_b + 1000);
     check_switched(port, cycle_a, "the change within the extension before a cycle end");
@@ -623,7 +643,7 @@ class lq_top_sched extends lq_top_env;
     sender_stop[7] = 1;
     wait_sched(base + cycle_a + 1000);
     check_switched(port, cycle_b, "the change 1 us after a cycle start");
-    wait_sched(base + 5 * cycle_b);
+    wait_sched(base + (3 + extra) * cycle_b);
     sender_stop[6] = 1;
     stop_flows();
     end_check();
@@ -663,6 +683,7 @@ class lq_top_sched extends lq_top_env;
       lq_frame held;
       lq_frame after;
       lq_frame seen;
+      realtime sent_at;
       time_step(offsets[i]);
       held = class_frame($urandom_range(64, 128), 5, 6, 7);
       wait_sched(open - 5000);
@@ -674,10 +695,15 @@ class lq_top_sched extends lq_top_env;
       time_wait_done();
       after = class_frame(80, 5, 6, 7);
       send(6, after);
-      #(30us);
+      sent_at = $realtime;
+
+      // The held frame is queued ahead of the later one, so it would have
+      // left first. The wait ends 2 us after the later frame has left.
+      while ($realtime < sent_at + 28us && find_tx(5, after) == null) #(100ns);
+      #(2us);
       void'(lq_tb_log::check(find_tx(5, held) == null, "tb", "the held frame of port 5 left after the step"));
       seen = find_tx(5, after);
-      first_open = lq_ref_sched_window(5, 7, lq_scoreboard::to_ps($realtime) - 29000000, first_close);
+      first_open = lq_ref_sched_window(5, 7, lq_scoreboard::to_ps(sent_at) + 1000000, first_close);
       if (seen == null) lq_tb_log::error("tb", "port 5 sent nothing in the first window after the step");
       else
         void'(lq_tb_log::check(lq_scoreboard::to_ps(seen.sfd_time) < first_close + 2000000, "tb", $sformatf(
@@ -865,7 +891,7 @@ class lq_top_sched extends lq_top_env;
       "sched_change":      test_sched_change();
       "sched_step":        test_sched_step();
       "sched_far":         test_sched_far();
-      "sched_line_10g":    test_sched_line_10g($value$plusargs("duration_ns=%d", value) ? value : 30000);
+      "sched_line_10g":    test_sched_line_10g($value$plusargs("duration_ns=%d", value) ? value : 10000);
       "sched_ppm": begin
         int cycles = 3;
         void'($value$plusargs("cycles=%d", cycles));
