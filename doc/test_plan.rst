@@ -480,16 +480,16 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - section 9.5, fit rule
    * - ``sched_line_10g``
      - Both XGMII ports send 64- and 65-byte frames to each other at line
-       rate with the deficit idle count for 30 us (1 ms in
+       rate with the deficit idle count for 10 us (1 ms in
        ``dv/tests_long.list``) while a list with every gate open runs on
        both. No drop, and the last frame leaves within 3 us of its arrival.
      - DR-12, line rate
    * - ``sched_ppm`` (``+lq_tx_ppm=-100`` and ``+100``)
      - Every transmit clock held at the ppm limit. Ports 1 and 9 carry
        back-to-back best-effort frames for 60 us (520 us in
-       ``dv/tests_long.list``) before a class 7 window, three cycles. No
-       best-effort byte overruns its gate and the class 7 frames launch at
-       one latency.
+       ``dv/tests_long.list``) before a class 7 window, two cycles (three in
+       ``dv/tests_long.list``). No best-effort byte overruns its gate and
+       the class 7 frames launch at one latency.
      - DR-5
    * - ``time_accuracy``
      - PTP frames of 64 to 1,522 bytes, some tagged, between all ten
@@ -1524,6 +1524,14 @@ runs a gate list. A held frame must in addition have its SFD within one port
 clock of window open plus the launch latency. ``sched_fit_*`` also polls
 ``LQ_GATE_STATUS`` through a cycle and compares the gate states with the
 model wherever the model's state is the same over the whole read.
+
+In ``sched_change`` the best-effort flow sends its next frame only while
+fewer than four frames are owed at its egress port, so the gated egress
+stays busy in every open window but has no long backlog to drain at the
+end. ``+flow_queue=N`` sets this bound in any of these tests (0 for none).
+With the bound on the 10G ports of ``tx_enable`` and ``gate_past``, the
+model reports best-effort frames held for their window that launch one
+frame late (known issues), so these tests keep their flows unbounded.
 
 10.2 Results
 ------------
