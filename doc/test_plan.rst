@@ -1565,8 +1565,8 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
    * - ``top_sched_change_sim``
      - 70 held 1G launches at 89.6 to 98.2 ns, worst error 4.7 ns
    * - ``top_sched_line_10g_sim``
-     - 432 frames of 64 and 65 bytes each way, no drop, last frames left
-       268.0 and 284.3 ns after their arrival
+     - 137 frames of 64 and 65 bytes each way in 10 us, no drop, last
+       frames left 265.0 and 266.8 ns after their arrival
    * - ``top_sched_ppm_slow_sim``
      - held launches at -100 ppm: 1G 88.6 to 96.0 ns (worst error 5.0 ns),
        10G 40.8 to 45.9 ns (worst error 3.6 ns)
