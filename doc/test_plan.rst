@@ -1563,7 +1563,8 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
        (3,524 checks) with the model's check that the wire does not idle
        while a head could start.
    * - ``top_sched_change_sim``
-     - 70 held 1G launches at 89.6 to 98.2 ns, worst error 4.7 ns
+     - 18 held 1G launches at 88.9 to 97.7 ns, worst error 4.6 ns (70 at
+       89.6 to 98.2 ns, worst error 4.7 ns, before the run was shortened)
    * - ``top_sched_line_10g_sim``
      - 137 frames of 64 and 65 bytes each way in 10 us, no drop, last
        frames left 265.0 and 266.8 ns after their arrival
