@@ -62,11 +62,6 @@ class lq_top_sched extends lq_top_env;
   // written, and a step adds its offset (interface specification, section
   // 16). The write cycle is taken at the pins: the edge at which the later
   // of the address and data handshakes completes.
-  //
-  // The handshake and the reset are sampled at the falling edge before each
-  // rising edge. Read right after the rising edge, they would depend on
-  // whether a simulator resumes this loop before or after the switch's
-  // registers update at that edge.
   task track_schedule();
     virtual lq_axil_if vif = bus.vif;
     bit [15:0] address;
@@ -79,21 +74,10 @@ class lq_top_sched extends lq_top_env;
     bit [15:0] sec_lo_address = address_of("LQ_UNIT_TIME + LQ_TIME_SET_SEC_LO");
     bit [15:0] ns_address = address_of("LQ_UNIT_TIME + LQ_TIME_SET_NS");
     forever begin
-      bit        jump;
-      bit        in_reset;
-      bit        address_taken;
-      bit        data_taken;
-      bit [15:0] address_sample;
-      bit [31:0] data_sample;
-      @(negedge ctl.clk);
-      in_reset       = ctl.rst_n !== 1'b1;
-      address_taken  = vif.awvalid === 1'b1 && vif.awready === 1'b1;
-      data_taken     = vif.wvalid === 1'b1 && vif.wready === 1'b1;
-      address_sample = vif.awaddr;
-      data_sample    = vif.wdata;
+      bit jump;
       @(posedge ctl.clk);
       jump = 0;
-      if (in_reset) begin
+      if (ctl.rst_n !== 1'b1) begin
         tracking     = 0;
         address_seen = 0;
         data_seen    = 0;
@@ -106,12 +90,12 @@ class lq_top_sched extends lq_top_env;
         sched_frac &= 64'hFFFF_FFFF;
       end
 
-      if (address_taken) begin
-        address      = address_sample;
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+        address      = vif.awaddr;
         address_seen = 1;
       end
-      if (data_taken) begin
-        data      = data_sample;
+      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+        data      = vif.wdata;
         data_seen = 1;
       end
       if (address_seen && data_seen) begin
