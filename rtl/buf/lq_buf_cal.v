@@ -18,6 +18,11 @@ module lq_buf_cal (
   `include "lq_defs.vh"
   `include "lq_calendar.vh"
 
+  // Each entry is {write, port}, slot 0 in the lowest bits
+  parameter integer SLOTS = LQ_CAL_SLOTS;
+  parameter integer SLOT_W = LQ_CAL_SLOT_W;
+  parameter [SLOTS*LQ_CAL_W-1:0] TABLE = LQ_CAL_TABLE;
+
   input wire clk;
   input wire rst_n;
   input wire run;
@@ -35,26 +40,27 @@ module lq_buf_cal (
   output reg cal_c_write;
   output reg cal_c_run;
 
-  localparam [LQ_CAL_SLOT_W-1:0] LAST_SLOT = LQ_CAL_SLOTS[LQ_CAL_SLOT_W-1:0] - 1'b1;
+  localparam [SLOT_W-1:0] LAST_SLOT = SLOTS[SLOT_W-1:0] - 1'b1;
 
-  reg [LQ_CAL_SLOT_W-1:0] ahead_slot_q;
-  reg                     run_a_q;
-  reg                     run_b_q;
+  reg [SLOT_W-1:0] ahead_slot_q;
+  reg              run_a_q;
+  reg              run_b_q;
 
-  // The table is padded to 64 entries so that no counter value reads past it
-  localparam integer PAD_SLOTS = 64;
+  // The table is padded to a power of two so that no counter value reads
+  // past it
+  localparam integer PAD_SLOTS = 1 << SLOT_W;
   localparam [PAD_SLOTS*LQ_CAL_W-1:0] CAL_PADDED = {
-    {((PAD_SLOTS - LQ_CAL_SLOTS) * LQ_CAL_W) {1'b0}}, LQ_CAL_TABLE
+    {((PAD_SLOTS - SLOTS) * LQ_CAL_W) {1'b0}}, TABLE
   };
   wire [LQ_CAL_W-1:0] ahead_entry = CAL_PADDED[ahead_slot_q*LQ_CAL_W+:LQ_CAL_W];
 
   // Slot counter, running two slots ahead of the bus
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ahead_slot_q <= {LQ_CAL_SLOT_W{1'b0}};
+      ahead_slot_q <= {SLOT_W{1'b0}};
     end else if (run) begin
       if (ahead_slot_q == LAST_SLOT) begin
-        ahead_slot_q <= {LQ_CAL_SLOT_W{1'b0}};
+        ahead_slot_q <= {SLOT_W{1'b0}};
       end else begin
         ahead_slot_q <= ahead_slot_q + 1'b1;
       end
