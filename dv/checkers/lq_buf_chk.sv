@@ -40,6 +40,23 @@ module lq_buf_chk (
     // slot pipeline
     input logic [  3:0] cal_b_port,
     input logic         cal_b_write,
+    input logic [  3:0] cal_c_port,
+    input logic         cal_c_write,
+    input logic [ 10:0] wr_req,
+    input logic [153:0] wr_chunk,
+    input logic         wk_grant,
+    input logic [ 13:0] wk_cand_chunk,
+    input logic         c_pkt_en_q,
+    input logic         c_link_en_q,
+    input logic [ 10:0] pop_grant,
+    input logic [ 10:0] pop_owner,
+    input logic [ 43:0] rd_cand_copies,
+    input logic [  3:0] wk_cand_copies,
+    input logic [  3:0] wk_cand_count,
+    input logic         rel_c,
+    input logic [ 13:0] rel_chunk_c,
+    input logic [  3:0] rel_copies_c,
+    input logic [  3:0] rel_count_c,
     input logic         b_write,
     input logic         b_read,
     input logic         b_walk,
@@ -135,6 +152,18 @@ module lq_buf_chk (
   // ==========================================================================
   // Exclusive bus ownership per slot
   // ==========================================================================
+  // run rises only once the calendar pipeline holds real slots, and stays
+  logic [1:0] since_reset;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != 2'd3) since_reset <= since_reset + 2'd1;
+  end
+
+  a_run_after_fill :
+  assert property (run |-> since_reset == 2'd3);
+  a_run_stays :
+  assert property (run |=> run);
+
   a_one_owner :
   assert property ($onehot0({b_write, b_read, b_walk}));
   a_write_slot :
@@ -143,6 +172,78 @@ module lq_buf_chk (
   assert property (b_read |-> !cal_b_write && rd_grant == (11'd1 << cal_b_port));
   a_grant_owner :
   assert property ($onehot0(wr_grant) && $onehot0(rd_grant));
+  a_owner_served :
+  assert property (run && cal_b_write && wr_req[cal_b_port] |-> wr_grant[cal_b_port]);
+
+  // the RAM command of each slot is the granted engine's own
+  logic [ 10:0] wr_grant_q;
+  logic [ 10:0] rd_grant_q;
+  logic         wk_grant_q;
+  logic [153:0] wr_chunk_q;
+  logic [153:0] rd_chunk_q;
+  logic [ 13:0] wk_chunk_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_grant_q <= '0;
+      rd_grant_q <= '0;
+      wk_grant_q <= 1'b0;
+    end else begin
+      wr_grant_q <= wr_grant;
+      rd_grant_q <= rd_grant;
+      wk_grant_q <= wk_grant;
+    end
+  end
+  logic [43:0] rd_copies_q;
+  logic [ 3:0] wk_copies_q;
+  logic [ 3:0] wk_count_q;
+  always_ff @(posedge clk) begin
+    wr_chunk_q  <= wr_chunk;
+    rd_chunk_q  <= rd_cand_chunk;
+    wk_chunk_q  <= wk_cand_chunk;
+    rd_copies_q <= rd_cand_copies;
+    wk_copies_q <= wk_cand_copies;
+    wk_count_q  <= wk_cand_count;
+  end
+
+  a_access_write :
+  assert property (c_pkt_en_q && c_pkt_we_q |-> cal_c_write && !wk_grant_q &&
+      wr_grant_q == (11'd1 << cal_c_port) && c_pkt_addr_q == wr_chunk_q[cal_c_port*CW+:CW]);
+  a_access_read :
+  assert property (c_pkt_en_q && !c_pkt_we_q |-> !cal_c_write && !wk_grant_q &&
+      rd_grant_q == (11'd1 << cal_c_port) && c_pkt_addr_q == rd_chunk_q[cal_c_port*CW+:CW]);
+  a_access_walker :
+  assert property (c_link_en_q && !c_pkt_en_q |-> wk_grant_q && wr_grant_q == 11'd0 &&
+      rd_grant_q == 11'd0 && c_pkt_addr_q == wk_chunk_q);
+  // a popped number goes to the engine granted the pop two cycles earlier
+  logic [10:0] pop_grant_c_q;
+  logic [10:0] pop_grant_d_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_grant_c_q <= '0;
+      pop_grant_d_q <= '0;
+    end else begin
+      pop_grant_c_q <= pop_grant;
+      pop_grant_d_q <= pop_grant_c_q;
+    end
+  end
+
+  a_pop_owner :
+  assert property (pop_valid |-> pop_owner == pop_grant_d_q && $onehot(pop_owner));
+
+  // a release carries the granted reader's or walker's chunk and counts
+  a_access_release :
+  assert property (rel_c == (rd_grant_q != 11'd0 || wk_grant_q) &&
+      (rel_c -> rel_chunk_c == c_pkt_addr_q));
+  a_release_read :
+  assert property (rel_c && !wk_grant_q |-> rel_count_c == 4'd1 &&
+      rel_copies_c == rd_copies_q[cal_c_port*4+:4]);
+  a_release_walk :
+  assert property (rel_c && wk_grant_q |-> rel_count_c == wk_count_q &&
+      rel_copies_c == wk_copies_q);
+
+  a_access_granted :
+  assert property (c_pkt_en_q == (wr_grant_q != 11'd0 || rd_grant_q != 11'd0) &&
+      c_link_en_q == (c_pkt_en_q || wk_grant_q));
 
   // ==========================================================================
   // Written-up-to marks
@@ -385,6 +486,23 @@ bind lq_buf lq_buf_chk u_lq_buf_chk (
     .desc_rel_class(desc_rel_class),
     .cal_b_port    (cal_b_port),
     .cal_b_write   (cal_b_write),
+    .cal_c_port    (cal_c_port),
+    .cal_c_write   (cal_c_write),
+    .wr_req        (wr_req),
+    .wr_chunk      (wr_chunk),
+    .wk_grant      (wk_grant),
+    .wk_cand_chunk (wk_cand_chunk),
+    .c_pkt_en_q    (u_slot.c_pkt_en_q),
+    .c_link_en_q   (u_slot.c_link_en_q),
+    .pop_grant     (pop_grant),
+    .pop_owner     (pop_owner),
+    .rd_cand_copies(rd_cand_copies),
+    .wk_cand_copies(wk_cand_copies),
+    .wk_cand_count (wk_cand_count),
+    .rel_c         (rel_c),
+    .rel_chunk_c   (rel_chunk_c),
+    .rel_copies_c  (rel_copies_c),
+    .rel_count_c   (rel_count_c),
     .b_write       (u_slot.b_write),
     .b_read        (u_slot.b_read),
     .b_walk        (u_slot.b_walk),
