@@ -41,3 +41,5 @@ lq_buf_cal_formal.v
 ../rtl/common/lq_ram_1p.v
 ../rtl/include/lq_defs.vh
 ../rtl/include/lq_calendar.vh
+
+# Two ports, 64 chunks and the six-slot calendar of the harness.

@@ -258,24 +258,27 @@ module lq_buf_cal_formal (
     end
   end
 
-  wire [  LQ_CAL_W-1:0] entry_a = TABLE[slot_a_q*LQ_CAL_W+:LQ_CAL_W];
-  wire [  LQ_CAL_W-1:0] entry_b = TABLE[slot_b_q*LQ_CAL_W+:LQ_CAL_W];
-  wire [  LQ_CAL_W-1:0] entry_c = TABLE[slot_c_q*LQ_CAL_W+:LQ_CAL_W];
+  wire [   LQ_CAL_W-1:0] entry_a = TABLE[slot_a_q*LQ_CAL_W+:LQ_CAL_W];
+  wire [   LQ_CAL_W-1:0] entry_b = TABLE[slot_b_q*LQ_CAL_W+:LQ_CAL_W];
+  wire [   LQ_CAL_W-1:0] entry_c = TABLE[slot_c_q*LQ_CAL_W+:LQ_CAL_W];
 
   // ==========================================================================
   // Grant stage, registered for the access stage
   // ==========================================================================
-  reg                   run_b_q;
-  reg  [        NP-1:0] wr_req_q;
-  reg  [        NP-1:0] wr_grant_q;
-  reg  [        NP-1:0] rd_grant_q;
-  reg                   wk_grant_q;
-  reg  [NP*CHUNK_W-1:0] wr_chunk_q;
-  reg  [NP*CHUNK_W-1:0] wr_link_q;
-  reg  [ NP*DATA_W-1:0] wr_data_q;
-  reg  [NP*CHUNK_W-1:0] rd_chunk_q;
-  reg  [   CHUNK_W-1:0] wk_chunk_q;
-  reg  [        NP-1:0] pop_grant_q;
+  reg                    run_b_q;
+  reg  [         NP-1:0] wr_req_q;
+  reg  [         NP-1:0] wr_grant_q;
+  reg  [         NP-1:0] rd_grant_q;
+  reg                    wk_grant_q;
+  reg  [ NP*CHUNK_W-1:0] wr_chunk_q;
+  reg  [ NP*CHUNK_W-1:0] wr_link_q;
+  reg  [  NP*DATA_W-1:0] wr_data_q;
+  reg  [ NP*CHUNK_W-1:0] rd_chunk_q;
+  reg  [    CHUNK_W-1:0] wk_chunk_q;
+  reg  [         NP-1:0] pop_grant_q;
+  reg  [NP*COPIES_W-1:0] rd_copies_q;
+  reg  [   COPIES_W-1:0] wk_copies_q;
+  reg  [   COPIES_W-1:0] wk_count_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_b_q     <= 1'b0;
@@ -295,11 +298,14 @@ module lq_buf_cal_formal (
   end
 
   always @(posedge clk) begin
-    wr_chunk_q <= wr_chunk;
-    wr_link_q  <= wr_link;
-    wr_data_q  <= wr_data;
-    rd_chunk_q <= rd_cand_chunk;
-    wk_chunk_q <= wk_cand_chunk;
+    wr_chunk_q  <= wr_chunk;
+    wr_link_q   <= wr_link;
+    wr_data_q   <= wr_data;
+    rd_chunk_q  <= rd_cand_chunk;
+    wk_chunk_q  <= wk_cand_chunk;
+    rd_copies_q <= rd_cand_copies;
+    wk_copies_q <= wk_cand_copies;
+    wk_count_q  <= wk_cand_count;
   end
 
   // ==========================================================================
@@ -388,6 +394,21 @@ module lq_buf_cal_formal (
       end
       if (wk_grant_q) begin
         assert (ram_addr == wk_chunk_q);
+      end
+
+      // Releases to the free list carry the granted reader's or walker's
+      // chunk and counts, one copy for a reader
+      assert (rel_c == (rd_grant_q != 0 || wk_grant_q));
+      assert (rel_chunk_c == ram_addr);
+      for (port = 0; port < NP; port = port + 1) begin
+        if (rd_grant_q[port]) begin
+          assert (rel_copies_c == rd_copies_q[port*COPIES_W+:COPIES_W]);
+          assert (rel_count_c == {{(COPIES_W - 1) {1'b0}}, 1'b1});
+        end
+      end
+      if (wk_grant_q) begin
+        assert (rel_copies_c == wk_copies_q);
+        assert (rel_count_c == wk_count_q);
       end
     end
   end
