@@ -683,9 +683,10 @@ either reset may be asserted or released at any step. A synchronizer is an
 exact delay in these models, so the proofs do not cover a bit that settles
 one cycle late.
 
-The two free list harnesses read the unit's own registers and RAM words
-through ``formal/lq_formal_words.tcl``, which ties each word of a flattened
-array to a harness bus. They state where every descriptor or chunk is, and
+The two free list harnesses and the chunk harness read the unit's own
+registers and RAM words through ``formal/lq_formal_words.tcl``, which ties
+each word of a flattened array to a harness bus. They state where every
+descriptor or chunk is (the chunk harness, where one watched chunk is), and
 these helper assertions make the properties provable by k-induction. A
 helper assertion is checked like any other property. The queue harness
 reads only the unit's counts and valid flags.
@@ -766,6 +767,29 @@ in every simulation of the unit, except the one marked as proof only.
      - Free descriptors, queued frames, entries of the discard list and
        frees in flight add up to DEPTH.
      - ``a_total``
+   * - ``lq_buf_cal``, ``lq_buf_slot``
+     - Every slot names one port and one direction, in the order of the
+       calendar table.
+     - none, proof only
+   * - ``lq_buf_cal``, ``lq_buf_slot``
+     - In every slot at most one of the write owner, the read owner and
+       the discard walker is granted. Write grants, read grants and pops go
+       only to the slot's owner, in the slot's direction, and a write engine
+       that asks in its own write slot is always granted.
+     - ``a_one_owner``, ``a_write_slot``, ``a_read_slot``,
+       ``a_grant_owner``, ``a_owner_served``
+   * - ``lq_buf_cal``, ``lq_buf_slot``
+     - In the access stage the packet and link RAMs carry exactly the
+       command of the engine granted one cycle earlier (address, write data
+       and link). The walker reaches the link RAM only in a slot that its
+       owner left unused, and no RAM is enabled without a grant.
+     - ``a_access_write``, ``a_access_read``, ``a_access_walker``,
+       ``a_access_granted``
+   * - ``lq_buf_cal``, ``lq_buf_slot``
+     - A release to the free list comes exactly with a read or walker
+       grant and carries that engine's chunk, copy count and released
+       copies (one for a reader), and a pop comes exactly with a pop grant.
+     - ``a_access_release``, ``a_release_read``, ``a_release_walk``
 
 The harness inputs are free except for the rules below. The simulator
 checks each rule as an assertion of the same checker, so that the units
@@ -800,6 +824,17 @@ around the proved one are held to it.
    * - ``lq_oq_port``
      - An enqueue comes only with a free descriptor.
      - ``a_enq_room``
+   * - ``lq_buf_cal``, ``lq_buf_slot``, ``lq_buf_free``
+     - A read or walker release names a chunk out of the free list, with
+       at least one copy. Its copies released so far plus this release never
+       pass the copy count, the copy count stays the same until the last
+       copy is released, and releasing every copy at once is allowed only as
+       the chunk's first release.
+     - ``a_rel_held``, ``a_rel_counts``, ``a_rel_same_copies``
+   * - ``lq_buf_cal``, ``lq_buf_slot``
+     - ``run`` stays low for the three cycles after reset that fill the
+       calendar pipeline, and once high stays high until the next reset.
+     - ``a_run_after_fill``, ``a_run_stays``
 
 The FIFO harness writes each word's own sequence number (DEPTH 4, WIDTH 4),
 which is enough because the FIFO never looks at its data. The queue harness
@@ -813,6 +848,107 @@ pulse ignores the clear, and the proof then fails on ``a_pulse_has_credit``.
 its copy counts (``COPIES_W``) as parameters, whose defaults are the shipped
 sizes. Its harness passes both on, and the SymbiYosys file sets them for each
 task. The sizes are given in the results table.
+
+The buffer proofs build ``lq_buf_cal`` and ``lq_buf_slot`` at two ports and
+64 chunks. ``lq_buf_cal`` takes its calendar table, slot count and slot
+counter width as parameters (``TABLE``, ``SLOTS``, ``SLOT_W``).
+``lq_buf_slot`` takes its port count (``NP``), chunk count (``CHUNKS``),
+chunk data width (``DATA_W``), copy count width (``COPIES_W``), port mask
+width (``PMASK_W``) and the mask of ports that start a frame only once it is
+completely written (``FAST_MASK``). The defaults are the shipped sizes. The
+proof calendar has the six slots given below. Port 1 takes the part of a 10G
+port, with two write and two read slots and a complete frame before a start,
+and port 0 the part of a 1G port.
+
+.. list-table:: Proof calendar
+   :header-rows: 1
+
+   * - Slot
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - Owner
+     - write 1
+     - write 0
+     - read 1
+     - write 1
+     - read 0
+     - read 1
+
+The bus ownership harness (``formal/lq_buf_cal_formal.v``) leaves every
+engine input of the slot pipeline free (requests, chunk numbers, write data,
+written-up-to marks, copy counts, the walker's candidate and the free list's
+room flags). Only ``run`` follows its rule. Chunk data is 4 bits wide there,
+because the pipeline only carries it from the grant to the RAM.
+
+The chunk harness (``formal/lq_buf_chunk_formal.v``) joins the calendar,
+the slot pipeline and the free list, with ``run`` taken from the free list's
+``init_done`` as in ``lq_buf``. The engines' inputs are free except for the
+release rules above, which the harness applies to the release as it
+reaches the free list. The bus ownership proof shows that this release is
+the granted engine's own, so the rules stand for rules on the readers and the
+walker. A chunk out of the free list is one state of the
+harness, whether a write engine holds its number or a frame, a queue or the
+walker owns it. The watched chunk is a number that the solver picks freely
+and keeps for the whole trace, so a property of the watched chunk holds for
+every chunk. Summed over all chunks, its one place per chunk gives the same
+total as the count property. Tracking one chunk keeps the helper
+assertions linear in the chunk count, while the done count of every chunk is
+still tied to the write-back queue and the done-count RAM. The harness
+gives every chunk a one-bit data word.
+
+The chunk harness states the properties below. They have no proof result
+yet (section 8.2), and each is a checker assertion at full size.
+
+.. list-table:: Chunk harness properties
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Units
+     - Property
+     - Checker assertion
+   * - ``lq_buf_cal``, ``lq_buf_slot``, ``lq_buf_free``
+     - The free list is used only after its sweep. Every release that the
+       bus grants finds room in the push queue, and a partial release also
+       in the write-back queue.
+     - ``a_ops_after_init``, ``a_rel_room``
+   * - ``lq_buf_cal``, ``lq_buf_slot``, ``lq_buf_free``
+     - A popped chunk number goes to the engine that was granted the pop
+       two cycles earlier, and to no other.
+     - ``a_pop_owner``
+   * - ``lq_buf_cal``, ``lq_buf_slot``, ``lq_buf_free``
+     - A chunk is freed (``push_valid``) exactly when the release of its
+       last copy reaches the answer stage, so once per reference count and
+       never early.
+     - ``a_free_on_last_copy``
+   * - ``lq_buf_cal``, ``lq_buf_slot``, ``lq_buf_free``
+     - ``free_count`` plus the chunks out of the free list equals 64.
+     - ``a_free_conserved``, ``a_free_plus_taken``
+   * - ``lq_buf_cal``, ``lq_buf_slot``, ``lq_buf_free``
+     - The watched chunk is never popped while it is out of the free list,
+       and it is in exactly one place (above the bump counter, in the free
+       FIFO, in the push queue, in the pop answer or out of the list).
+     - ``a_pop_not_held``, ``a_pop_free``, ``a_no_double_release``
+
+The buffer proofs leave these parts out:
+
+- The write engines, read engines, discard walker, commit pipeline and
+  output queues are in no harness, and their outputs are free. The split of
+  the chunks out of the free list between held numbers, frames and the
+  walker is therefore not proved. The checker assertions ``a_conservation``
+  and ``a_idle_none_taken`` check it in simulation at full size.
+- No proof shows that a reader or the walker follows a frame's links to
+  exactly its own chunks. The release rules take that as given.
+- The shipped 42-slot calendar at eleven ports is not proved. The ownership
+  assertions of the checker run on it in every simulation that contains
+  ``lq_buf``.
+- Frame order within a queue has no proof at two ports. ``lq_oq_port`` is
+  checked to 8 cycles at 4 descriptors, as given in the results.
+- ``lq_buf`` and ``lq_oq`` themselves take no port or chunk count
+  parameters. Only ``lq_buf_cal``, ``lq_buf_slot`` and ``lq_buf_free`` do.
 
 8.2 Results
 -----------
@@ -879,6 +1015,51 @@ several times those of an idle machine. The whole of ``make formal`` took
      - abc bmc3
      - no failure in 8 cycles from reset (81 s), and in 10 cycles in a
        separate run (7 min)
+
+The buffer proofs below ran on the same shared machine at a load of about
+20 on 8 cores.
+
+.. list-table:: Buffer proof results
+   :header-rows: 1
+   :widths: 22 30 18 30
+
+   * - Harness
+     - Settings
+     - Engine
+     - Result
+   * - ``lq_buf_cal`` prove
+     - 2 ports, 64 chunks, 6 slots, copy counts up to 3
+     - smtbmc bitwuzla, k-induction, depth 4
+     - proven, unbounded (2 s in ``make formal``, 1 s of processor time)
+   * - ``lq_buf_cal`` cover
+     - as above
+     - smtbmc yices
+     - all 5 cover points reached within 9 cycles of reset (2 s)
+   * - ``lq_buf_chunk`` prove
+     - 2 ports, 64 chunks, 6 slots, copy counts up to 3
+     - smtbmc yices, k-induction, depth 1
+     - stopped undecided at its 25 min limit, not in ``make formal``. The
+       solver had used 4 min of processor time when last read, at 11 min
+   * - ``lq_buf_chunk`` prove
+     - as above, with an earlier set of helper assertions
+     - smtbmc bitwuzla, k-induction, depth 2
+     - stopped undecided after 20 min, not in ``make formal``
+   * - ``lq_buf_chunk`` prove16
+     - 2 ports, 16 chunks, 6 slots, copy counts up to 3
+     - smtbmc yices, k-induction, depth 1
+     - stopped undecided after 10 min (6 min 20 s of processor time), not
+       in ``make formal``
+
+The chunk harness has no proof result. Its basecase passes, and its
+induction step found no counterexample in the runs above, which is no
+result. The invariant of chunk conservation at 64 chunks therefore rests on
+the simulation checkers, and the chunk harness stays outside
+``formal/proofs.list``. Its cover task was not run.
+
+A planted fault was tried on a copy of ``lq_buf_slot`` in which the walker
+could take a slot that its owner writes in. The bus ownership proof then
+fails on the rule that the walker is never granted with an owner. This was a
+deliberate test fault, applied to a copy outside the design.
 
 The bounded FIFO result covers the release of both guards and about nine
 clock edges of traffic, so it is a weak check. The FIFO order and the
