@@ -2,7 +2,10 @@
 // lq_gate_win.v : per-class current and next open window
 // ============================================================================
 
-module lq_gate_win (
+module lq_gate_win #(
+    // Proofs build only the lowest classes, the rest never open
+    parameter integer CLASSES = 8
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         clear,
@@ -44,7 +47,7 @@ module lq_gate_win (
 
   genvar c;
   generate
-    for (c = 0; c < LQ_NCLASS; c = c + 1) begin : g_class
+    for (c = 0; c < CLASSES; c = c + 1) begin : g_class
       reg         cur_v_q;
       reg  [63:0] cur_o_q;
       reg  [63:0] cur_c_q;
@@ -166,6 +169,18 @@ module lq_gate_win (
       assign nxt_valid[c]        = nxt_v_q;
       assign nxt_open[c*64+:64]  = nxt_o_q;
       assign nxt_close[c*64+:64] = nxt_c_q;
+    end
+
+    for (c = CLASSES; c < LQ_NCLASS; c = c + 1) begin : g_no_class
+      assign need_new[c]         = 1'b0;
+      assign full[c]             = 1'b0;
+      assign cur_valid[c]        = 1'b0;
+      assign cur_open[c*64+:64]  = 64'd0;
+      assign cur_close[c*64+:64] = 64'd0;
+      assign cur_state[c]        = 1'b0;
+      assign nxt_valid[c]        = 1'b0;
+      assign nxt_open[c*64+:64]  = 64'd0;
+      assign nxt_close[c*64+:64] = 64'd0;
     end
   endgenerate
 
