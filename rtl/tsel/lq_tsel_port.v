@@ -4,7 +4,9 @@
 
 module lq_tsel_port #(
     parameter integer PORT    = 0,
-    parameter integer HAS_CBS = 1
+    parameter integer HAS_CBS = 1,
+    // Proofs build only the lowest classes, the rest are never eligible
+    parameter integer CLASSES = 8
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -176,7 +178,7 @@ module lq_tsel_port #(
 
   genvar c;
   generate
-    for (c = 0; c < LQ_NCLASS; c = c + 1) begin : g_queue
+    for (c = 0; c < CLASSES; c = c + 1) begin : g_queue
       lq_tsel_queue #(
           .KIND      (KIND),
           .WRITE_WAIT(WRITE_WAIT[15:0])
@@ -208,6 +210,15 @@ module lq_tsel_port #(
           .occ            (q_occ[c*16+:16]),
           .unwritten      (q_unwritten[c])
       );
+    end
+
+    for (c = CLASSES; c < LQ_NCLASS; c = c + 1) begin : g_no_queue
+      assign q_elig[c]        = 1'b0;
+      assign q_desc[c*11+:11] = 11'd0;
+      assign q_hold[c]        = 1'b0;
+      assign q_fit[c*32+:32]  = 32'd0;
+      assign q_occ[c*16+:16]  = 16'd0;
+      assign q_unwritten[c]   = 1'b0;
     end
   endgenerate
 
