@@ -32,7 +32,15 @@ module lq_gate_chk (
     input logic         cut,
     input logic         seg_valid,
     input logic [ 63:0] seg_start,
-    input logic [ 63:0] seg_end
+    input logic [ 63:0] seg_end,
+    input logic [  7:0] seg_mask,
+    input logic         seg_take,
+    input logic [  7:0] list_valid,
+    input logic [511:0] list_open,
+    input logic [511:0] list_close,
+    input logic [  7:0] list_next_valid,
+    input logic [511:0] list_next_open,
+    input logic [511:0] list_next_close
 );
 
   localparam logic [63:0] PIECE = 64'd512;
@@ -91,6 +99,65 @@ module lq_gate_chk (
   ));
   a_cut_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) cut |-> freeze);
+  // ==========================================================================
+  // Windows built from open segments only
+  // ==========================================================================
+  // The window proof takes the segments as one unbroken run between time
+  // steps, which is asserted here. Each list window is then the window of
+  // the cycle before, the next window moved up, either of them grown by the
+  // segment taken in the cycle before, or that segment alone, and only a
+  // segment with the class's bit set opens or grows a window. The
+  // assertions read the ports themselves, because Verilator sampled a wire
+  // assigned from them one cycle late.
+  logic        scan_have_q;
+  logic [63:0] scan_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_have_q <= 1'b0;
+      scan_end_q  <= 64'd0;
+    end else if (time_step) begin
+      scan_have_q <= 1'b0;
+    end else if (seg_valid && seg_take) begin
+      scan_have_q <= 1'b1;
+      scan_end_q  <= seg_end;
+    end
+  end
+
+  a_segments_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid && seg_take && !time_step && scan_have_q |-> seg_start == scan_end_q);
+
+  for (genvar c = 0; c < 8; c++) begin : g_build
+    a_current_from_segments :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        list_valid[c] && $past(rst_n && !time_step) |->
+        ($past(list_valid[c]) && list_open[c*64+:64] == $past(list_open[c*64+:64]) &&
+         (list_close[c*64+:64] == $past(list_close[c*64+:64]) ||
+          ($past(seg_valid && seg_take && !time_step && seg_mask[c] &&
+                 seg_start == list_close[c*64+:64]) &&
+           list_close[c*64+:64] == $past(seg_end)))) ||
+        ($past(list_next_valid[c]) && list_open[c*64+:64] == $past(list_next_open[c*64+:64]) &&
+         (list_close[c*64+:64] == $past(list_next_close[c*64+:64]) ||
+          ($past(seg_valid && seg_take && !time_step && seg_mask[c] &&
+                 seg_start == list_next_close[c*64+:64]) &&
+           list_close[c*64+:64] == $past(seg_end)))) ||
+        ($past(seg_valid && seg_take && !time_step && seg_mask[c]) &&
+         list_open[c*64+:64] == $past(seg_start) && list_close[c*64+:64] == $past(seg_end)));
+    a_next_from_segments :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        list_next_valid[c] && $past(rst_n && !time_step) |->
+        ($past(list_next_valid[c]) &&
+         list_next_open[c*64+:64] == $past(list_next_open[c*64+:64]) &&
+         (list_next_close[c*64+:64] == $past(list_next_close[c*64+:64]) ||
+          ($past(seg_valid && seg_take && !time_step && seg_mask[c] &&
+                 seg_start == list_next_close[c*64+:64]) &&
+           list_next_close[c*64+:64] == $past(seg_end)))) ||
+        ($past(seg_valid && seg_take && !time_step && seg_mask[c]) &&
+         list_next_open[c*64+:64] == $past(seg_start) &&
+         list_next_close[c*64+:64] == $past(seg_end)));
+  end
+
   a_freeze_holds_walker :
   assert property (@(posedge clk) disable iff (!rst_n) freeze && c_state == C_RUN && !d_valid |=> !d_valid);
 
@@ -126,5 +193,13 @@ bind lq_gate_port lq_gate_chk u_chk (
     .cut        (u_walk.cut),
     .seg_valid  (seg_valid),
     .seg_start  (seg_start),
-    .seg_end    (seg_end)
+    .seg_end    (seg_end),
+    .seg_mask   (seg_mask),
+    .seg_take   (seg_take),
+    .list_valid     (list_valid),
+    .list_open      (list_open),
+    .list_close     (list_close),
+    .list_next_valid(list_next_valid),
+    .list_next_open (list_next_open),
+    .list_next_close(list_next_close)
 );

@@ -18,7 +18,24 @@ module lq_tsel_chk (
     input logic [141:0] sel_rec,
     input logic [ 63:0] sel_start,
     input logic         sel_hold,
-    input logic [  3:0] fifo_cnt
+    input logic [  3:0] fifo_cnt,
+    input logic [ 63:0] time_sched,
+    input logic [  7:0] win_valid,
+    input logic [511:0] win_open,
+    input logic [511:0] win_close,
+    input logic [  7:0] win_next_valid,
+    input logic [511:0] win_next_open,
+    input logic [511:0] win_next_close,
+    input logic [  9:0] slot_ept_min,
+    input logic [  9:0] slot_ept_max,
+    input logic [  1:0] t_state,
+    input logic [  2:0] ch_class,
+    input logic [ 31:0] ch_start_rel,
+    input logic [ 31:0] ch_fit_rel,
+    input logic [ 15:0] ch_occ,
+    input logic [ 15:0] ch_late,
+    input logic         ch_hold,
+    input logic [ 63:0] ch_now
 );
 
   localparam int DESC_LSB = 129;
@@ -70,6 +87,92 @@ module lq_tsel_chk (
   a_departure_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) deq_ack |=> !deq_ack [* 7]);
 
+  // ==========================================================================
+  // Gate rule at the choice
+  // ==========================================================================
+  // In the cycle after a choice, the chosen frame is checked against its
+  // class's windows as the queue sampled them, four cycles earlier. Every
+  // start from the earliest presentation (a held frame: its fit start) to
+  // the fit start plus the write wait lies in one window and ends by its
+  // close, and a held frame's window opens after the latest presentation.
+  localparam logic [1:0] T_DEQ = 2'd1;
+
+  function automatic logic at_or_before(logic [63:0] a, logic [63:0] b);
+    return $signed(b - a) >= 0;
+  endfunction
+
+  function automatic logic fits(logic valid, logic [63:0] open, logic [63:0] close,
+                                logic [63:0] earliest, logic [63:0] end_time,
+                                logic [63:0] ready_by, logic hold);
+    return valid && at_or_before(open, earliest) && at_or_before(end_time, close) &&
+           (!hold || !at_or_before(open, ready_by));
+  endfunction
+
+  // inputs of four cycles back
+  logic [63:0] now_d[4];
+  logic [7:0] valid_d[4];
+  logic [511:0] open_d[4];
+  logic [511:0] close_d[4];
+  logic [7:0] next_valid_d[4];
+  logic [511:0] next_open_d[4];
+  logic [511:0] next_close_d[4];
+  logic [9:0] ept_min_d[4];
+  logic [9:0] ept_max_d[4];
+  logic [3:0] run_d;
+
+  always_ff @(posedge clk) begin
+    now_d[0]        <= time_sched;
+    valid_d[0]      <= win_valid;
+    open_d[0]       <= win_open;
+    close_d[0]      <= win_close;
+    next_valid_d[0] <= win_next_valid;
+    next_open_d[0]  <= win_next_open;
+    next_close_d[0] <= win_next_close;
+    ept_min_d[0]    <= slot_ept_min;
+    ept_max_d[0]    <= slot_ept_max;
+    run_d           <= {run_d[2:0], rst_n};
+    for (int k = 1; k < 4; k++) begin
+      now_d[k]        <= now_d[k-1];
+      valid_d[k]      <= valid_d[k-1];
+      open_d[k]       <= open_d[k-1];
+      close_d[k]      <= close_d[k-1];
+      next_valid_d[k] <= next_valid_d[k-1];
+      next_open_d[k]  <= next_open_d[k-1];
+      next_close_d[k] <= next_close_d[k-1];
+      ept_min_d[k]    <= ept_min_d[k-1];
+      ept_max_d[k]    <= ept_max_d[k-1];
+    end
+  end
+
+  // The assertions call these functions on the ports and registers,
+  // because Verilator sampled a wire assigned from them one cycle late.
+  function automatic logic chosen_fits(logic [2:0] cls, logic hold, logic [31:0] start_rel,
+                                       logic [31:0] fit_rel, logic [15:0] occ,
+                                       logic [15:0] late);
+    logic [63:0] now;
+    logic [63:0] start;
+    logic [63:0] end_time;
+    logic [63:0] earliest;
+    logic [63:0] ready_by;
+    now      = now_d[3];
+    start    = now + {32'd0, start_rel};
+    end_time = now + {32'd0, fit_rel} + {48'd0, occ} + {48'd0, late};
+    earliest = hold ? start : now + {54'd0, ept_min_d[3]};
+    ready_by = now + {54'd0, ept_max_d[3]} + {48'd0, late};
+    return fits(valid_d[3][cls], open_d[3][cls*64+:64], close_d[3][cls*64+:64], earliest,
+                end_time, ready_by, hold) ||
+           fits(next_valid_d[3][cls], next_open_d[3][cls*64+:64], next_close_d[3][cls*64+:64],
+                earliest, end_time, ready_by, hold);
+  endfunction
+
+  a_choice_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_state == T_DEQ && run_d == 4'hF |-> ch_now == now_d[3] && ch_start_rel == ch_fit_rel);
+  a_choice_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_state == T_DEQ && run_d == 4'hF |->
+      chosen_fits(ch_class, ch_hold, ch_start_rel, ch_fit_rel, ch_occ, ch_late));
+
 endmodule
 
 bind lq_tsel_port lq_tsel_chk u_chk (
@@ -88,5 +191,22 @@ bind lq_tsel_port lq_tsel_chk u_chk (
     .sel_rec  (sel_rec),
     .sel_start(sel_start),
     .sel_hold (sel_hold),
-    .fifo_cnt (fifo_cnt_q)
+    .fifo_cnt (fifo_cnt_q),
+    .time_sched    (time_sched),
+    .win_valid     (win_valid),
+    .win_open      (win_open),
+    .win_close     (win_close),
+    .win_next_valid(win_next_valid),
+    .win_next_open (win_next_open),
+    .win_next_close(win_next_close),
+    .slot_ept_min  (slot_ept_min),
+    .slot_ept_max  (slot_ept_max),
+    .t_state       (t_state_q),
+    .ch_class      (ch_class_q),
+    .ch_start_rel  (ch_start_rel_q),
+    .ch_fit_rel    (ch_fit_rel_q),
+    .ch_occ        (ch_occ_q),
+    .ch_late       (ch_late_q),
+    .ch_hold       (ch_hold_q),
+    .ch_now        (ch_now_q)
 );
