@@ -13,7 +13,7 @@ cover: depth 12
 
 [engines]
 prove: smtbmc boolector
-cover: smtbmc bitwuzla
+cover: smtbmc boolector
 
 [script]
 read_verilog -formal lq_gate_win_formal.v

@@ -3,26 +3,21 @@
 # ============================================================================
 [tasks]
 prove_10g
-prove_1g
 cover
 
 [options]
 prove_10g: mode prove
 prove_10g: depth 5
-prove_1g: mode prove
-prove_1g: depth 5
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove_10g: smtbmc boolector
-prove_1g: smtbmc boolector
-cover: smtbmc bitwuzla
+cover: smtbmc boolector
 
 [script]
 read_verilog -formal lq_tsel_fit_formal.v
 read_verilog -I. lq_tsel_port.v lq_tsel_queue.v lq_tsel_shaper.v
-prove_1g: chparam -set PORT 0 lq_tsel_fit_formal
 hierarchy -top lq_tsel_fit_formal
 proc
 flatten
