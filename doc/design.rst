@@ -972,6 +972,150 @@ eqy's partitioned check was tried first for M20. It needs the pick left
 unmatched, and its partitions then lose the register correspondence, so
 the Yosys equivalence commands that eqy is built on are used directly.
 
+8.4 Gate rule and start rule
+----------------------------
+
+The second invariant of the requirements (no byte of a class on the wire
+while its gate is closed, and no frame started that cannot end before the
+gate closes) is proven in three parts, one for each unit that the frame's
+start passes through. The window builder is proven to publish only time in
+which the segments from the walker open the class's gate. The selection is
+proven to choose a frame only when every start that the egress can give it
+lies in a window it sampled and ends by that window's close. The egress is
+proven to launch a held frame exactly at its start, moved only by time
+steps, and never to start a held frame that a time step met first.
+
+The properties are given in the table below. Each is also a concurrent
+assertion of the unit's bound checker.
+
+.. list-table:: Gate and start rule properties
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Unit
+     - Property
+     - Checker assertion
+   * - ``lq_gate_win``
+     - For any point of time, a current or next window of a class that
+       contains the point was built from a taken segment that contains the
+       point and has the class's bit set. Windows are not empty, the next
+       window starts at or after the current one's close, and a window
+       still growing ends at the scanned end.
+     - ``a_current_from_segments``, ``a_next_from_segments``
+   * - ``lq_tsel_port``
+     - In the cycle after a choice, the chosen class has a window (current
+       or next, as sampled with the time of the choice's pipeline) that is
+       valid and open at the earliest start (the earliest presentation
+       ``EPT_MIN``, or the fit start for a held frame), and whose close is
+       at or after the fit start plus the occupancy and the write wait. A
+       held frame's window opens after ``EPT_MAX`` plus the write wait. The
+       offer then carries that fit start and hold unless a time step came
+       between.
+     - ``a_choice_time``, ``a_choice_in_window``
+   * - ``lq_egr_port``
+     - A launch pulse is never earlier than the start of the held frame it
+       belongs to less 3 ns, moved by every later time step, and comes in
+       the first cycle with the start reached, no time step and the MAC's
+       seven-cycle spacing kept. The contexts carry the offered start. A
+       held frame that a time step meets after its offer and before its
+       first word never sends that word.
+     - ``a_launch_not_early``, ``a_launch_on_time``,
+       ``a_step_discards_held``
+
+The harness inputs are free except for the rules below.
+
+.. list-table:: Gate and start rule environment
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Unit
+     - Rule
+     - Checker assertion
+   * - ``lq_gate_win``
+     - A segment is held until taken, is 1 to 512 ns long (the walker's
+       piece, proven by ``lq_gate_walk.sby`` at its own size) and starts
+       where the last taken one ended, until a time step. Times stay below
+       2^63 ns, so that they compare as plain numbers.
+     - ``a_piece_length``, ``a_segments_unbroken``
+   * - ``lq_tsel_port``
+     - Every dequeue is answered in the next cycle by one of ``deq_ack`` and
+       ``deq_nak``, and the calendar position is below 42 (its copy is
+       compared with the buffer's by ``lq_cal_mirror_chk``). Write marks
+       are left out, because they only choose among eligible heads.
+     - ``a_answer_next``, ``a_answer_asked``
+   * - ``lq_egr_port``
+     - The schedule count advances 2 to 4 ns a cycle plus the step, an offer
+       waits unchanged with its start moved by a step, at most two chunks
+       are held, ``tx_up`` implies ``tx_path_up``, and no third launch is
+       owed. Selection keeps held starts at least a minimum frame apart,
+       which keeps the launch queue from filling, but this is not proven.
+     - ``a_credit_bound``, ``a_launch_room``, ``a_held_spacing``
+
+Sizes, engines and times are given in the table below. Each proof is
+unbounded by k-induction, and a cover task of each harness reaches the
+cases named in the table. The times, wall clock and processor time as
+SymbiYosys reports them, were taken on the shared development machine at a
+load of about 25 on 8 cores.
+
+.. list-table:: Gate and start rule results
+   :header-rows: 1
+   :widths: 22 30 18 30
+
+   * - Proof
+     - Settings
+     - Engine
+     - Result
+   * - ``lq_gate_win.sby``
+     - classes 0 and 1, segments up to 512 ns
+     - smtbmc boolector, k-induction, depth 1
+     - proven, unbounded (144 s, 27 s of processor time)
+   * - ``lq_tsel_fit.sby``, ``prove_10g``
+     - port 8 (10G), classes 0 and 1, no shaper
+     - smtbmc boolector, k-induction, depth 5
+     - proven, unbounded (171 s, 49 s of processor time)
+   * - ``lq_egr_launch.sby``
+     - one Ethernet port (``HOST`` = 0)
+     - smtbmc boolector, k-induction, depth 2
+     - proven, unbounded (19 s, 8 s of processor time)
+   * - ``lq_gate_win.sby``, cover
+     - as the proof
+     - smtbmc boolector, 12 steps
+     - a point inside a next window, and a window over 1,024 ns long,
+       reached in 4 and 5 steps (4 s)
+   * - ``lq_tsel_fit.sby``, cover
+     - as the proof
+     - smtbmc boolector, 16 steps
+     - a held frame fitting only the next window, an unwritten unheld
+       frame, and a held frame ending exactly at its window's close,
+       reached in 13 steps (28 s)
+   * - ``lq_egr_launch.sby``, cover
+     - as the proof
+     - smtbmc boolector, 20 steps
+     - a launch exactly at its time, a launch with two owed, and a held
+       first word with one owed, reached in 5 to 7 steps (5 s)
+
+The proofs leave out the following, which rest on the unit tests and the
+top-level tests only:
+
+- that the walker turns the list entries into segments with the right
+  masks and times, and the bound on the scanned range (section 3 of the
+  scheduling unit document),
+- that the presentation times ``EPT_MIN`` and ``EPT_MAX`` and the wire plan
+  bound the real start of an unheld frame, and that the egress receives a
+  held frame's first word before its start,
+- that a window sampled by the selection does not shrink before the frame
+  has left, which holds because windows only grow until a time step clears
+  them, and a step discards every held frame not yet started,
+- the shaper (the proof builds the port without it, and it can only take
+  eligibility away), the host port's queues, and the 1G port,
+- the MAC's fixed latency from the launch pulse to the SFD.
+
+With the bitwuzla engine of the other proofs, the selection proof was
+stopped undecided after more than 5 minutes in one induction step and the
+window proof after about 2 minutes, on the loaded machine. Boolector
+finished both in the times above. Both harnesses build two classes through the ``CLASSES`` parameter of
+``lq_tsel_port`` and ``lq_gate_win``, whose default is the shipped eight.
+
 9 Timing
 ========
 

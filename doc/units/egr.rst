@@ -158,3 +158,11 @@ queue when ``tx_up`` falls, as the design did before ``tx_path_up``, fails
 ``egr_port_edits_sim`` with 46 errors: the launch of the held frame waiting
 at the enable cut never comes and every later launch belongs to the held
 frame before it. Time-step discards are not covered by a unit test.
+
+``formal/lq_egr_launch.sby`` proves, unbounded, that a held frame's launch
+pulse comes in the first cycle at or after its offered start less 3 ns
+(moved by every later time step) that no time step and the MAC's spacing
+hold back, and that a held frame met by a time step before its first word
+never sends it. It takes as given that no third launch is owed. The design
+description, section 8.4, gives the rules and results, and
+``lq_egr_port_chk`` carries the same properties for simulation.

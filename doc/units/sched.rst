@@ -623,6 +623,15 @@ after a cut at the pieces already emitted. On a copy with the first fault put
 back, the induction fails. The bound on the scanned range (section 3) is not
 proven.
 
+``formal/lq_gate_win.sby`` proves that a window of a class covers only
+time that a taken segment with the class's bit set covers, and
+``formal/lq_tsel_fit.sby`` proves the eligibility rule of section 8 at the
+choice of a 10G port, for every start from the earliest presentation to
+the fit start plus the write wait. Both are unbounded, at two classes.
+The design description, section 8.4, gives their rules, results and what
+they leave out. ``lq_gate_chk`` and ``lq_tsel_chk`` carry the same
+properties for simulation.
+
 Mutants of the fit compare, priority, hold, look-ahead, re-anchor,
 extension, window growth, shaper burst and shaper drain were each caught by
 these tests. Both units lint clean with Verilator ``-Wall`` and slang, the
