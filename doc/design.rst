@@ -1055,7 +1055,10 @@ Sizes, engines and times are given in the table below. Each proof is
 unbounded by k-induction, and a cover task of each harness reaches the
 cases named in the table. The times, wall clock and processor time as
 SymbiYosys reports them, were taken on the shared development machine at a
-load of about 25 on 8 cores.
+load of about 25 on 8 cores. A later run of the six rows through
+``formal/run_formal.py``, the runner of ``make formal``, with two jobs
+passed all of them in 36 s, 4 s, 54 s, 29 s, 9 s and 3 s (proof and cover
+of the window, selection and launch harnesses in turn).
 
 .. list-table:: Gate and start rule results
    :header-rows: 1
