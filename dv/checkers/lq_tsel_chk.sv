@@ -144,25 +144,29 @@ module lq_tsel_chk (
     end
   end
 
-  // The assertions call these functions on the ports and registers,
-  // because Verilator sampled a wire assigned from them one cycle late.
+  // The assertion passes every value to the function as an argument, so
+  // that all of them are sampled. Verilator sampled a wire assigned from
+  // them one cycle late, and a variable read inside the function body is
+  // not sampled.
   function automatic logic chosen_fits(logic [2:0] cls, logic hold, logic [31:0] start_rel,
                                        logic [31:0] fit_rel, logic [15:0] occ,
-                                       logic [15:0] late);
-    logic [63:0] now;
+                                       logic [15:0] late, logic [63:0] now,
+                                       logic [9:0] ept_min, logic [9:0] ept_max,
+                                       logic [7:0] valid, logic [511:0] open,
+                                       logic [511:0] close, logic [7:0] next_valid,
+                                       logic [511:0] next_open, logic [511:0] next_close);
     logic [63:0] start;
     logic [63:0] end_time;
     logic [63:0] earliest;
     logic [63:0] ready_by;
-    now      = now_d[3];
     start    = now + {32'd0, start_rel};
     end_time = now + {32'd0, fit_rel} + {48'd0, occ} + {48'd0, late};
-    earliest = hold ? start : now + {54'd0, ept_min_d[3]};
-    ready_by = now + {54'd0, ept_max_d[3]} + {48'd0, late};
-    return fits(valid_d[3][cls], open_d[3][cls*64+:64], close_d[3][cls*64+:64], earliest,
-                end_time, ready_by, hold) ||
-           fits(next_valid_d[3][cls], next_open_d[3][cls*64+:64], next_close_d[3][cls*64+:64],
-                earliest, end_time, ready_by, hold);
+    earliest = hold ? start : now + {54'd0, ept_min};
+    ready_by = now + {54'd0, ept_max} + {48'd0, late};
+    return fits(valid[cls], open[cls*64+:64], close[cls*64+:64], earliest, end_time, ready_by,
+                hold) ||
+           fits(next_valid[cls], next_open[cls*64+:64], next_close[cls*64+:64], earliest,
+                end_time, ready_by, hold);
   endfunction
 
   a_choice_time :
@@ -171,7 +175,9 @@ module lq_tsel_chk (
   a_choice_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       t_state == T_DEQ && run_d == 4'hF |->
-      chosen_fits(ch_class, ch_hold, ch_start_rel, ch_fit_rel, ch_occ, ch_late));
+      chosen_fits(ch_class, ch_hold, ch_start_rel, ch_fit_rel, ch_occ, ch_late, now_d[3],
+                  ept_min_d[3], ept_max_d[3], valid_d[3], open_d[3], close_d[3],
+                  next_valid_d[3], next_open_d[3], next_close_d[3]));
 
 endmodule
 
