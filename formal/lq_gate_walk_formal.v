@@ -12,6 +12,7 @@ module lq_gate_walk_formal (
     input wire [63:0] pend_base,
     input wire [31:0] pend_cycle,
     input wire [31:0] pend_ext,
+    input wire        ext_ok,
     input wire        change_ready,
     input wire [63:0] change_start,
     input wire        restart_ready,
@@ -34,6 +35,7 @@ module lq_gate_walk_formal (
   wire        drained;
   wire        adjustable;
   wire [63:0] cycle_start;
+  wire [63:0] boundary;
   wire        walk_ok;
   wire [63:0] walk_pos;
   wire        underrun;
@@ -61,6 +63,7 @@ module lq_gate_walk_formal (
       .pend_base    (pend_base),
       .pend_cycle   (pend_cycle),
       .pend_ext     (pend_ext),
+      .ext_ok       (ext_ok),
       .change_ready (change_ready),
       .change_start (change_start),
       .restart_ready(restart_ready),
@@ -74,6 +77,7 @@ module lq_gate_walk_formal (
       .drained      (drained),
       .adjustable   (adjustable),
       .cycle_start  (cycle_start),
+      .boundary     (boundary),
       .walk_ok      (walk_ok),
       .walk_pos     (walk_pos),
       .underrun     (underrun),

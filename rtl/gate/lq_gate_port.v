@@ -49,6 +49,9 @@ module lq_gate_port #(
   localparam [63:0] HORIZON = {32'd0, HORIZON_NS[31:0]};
   localparam [63:0] SETTLE = {32'd0, SETTLE_NS[31:0]};
   localparam [63:0] LEAD = {32'd0, LEAD_NS[31:0]};
+  // An old cycle start this far below the change time floor may already be
+  // scanned at the request, so it is never extended.
+  localparam [63:0] SCAN_GAP = 64'd2048;
   localparam integer ENTRY_W = LQ_NCLASS + LQ_GCL_IVL_W;
 
   localparam [3:0] P_IDLE = 4'd0;
@@ -116,6 +119,9 @@ module lq_gate_port #(
   reg [63:0] r_time_q;
   reg sw_wait_q;
   reg [63:0] sw_time_q;
+  reg [63:0] ext_floor_q;
+  reg ext_allow_q;
+  reg ext_ok_q;
 
   // control sequencer
   reg [3:0] p_state_q;
@@ -196,6 +202,7 @@ module lq_gate_port #(
   wire drained;
   wire adjustable;
   wire [63:0] cycle_start;
+  wire [63:0] boundary;
   wire walk_ok;
   wire [63:0] walk_pos;
   wire underrun;
@@ -219,6 +226,7 @@ module lq_gate_port #(
       .pend_cycle   (pend_cycle_q),
       .pend_ext     (pend_ext_q),
       .pend_swap    (pend_swap_q),
+      .ext_ok       (ext_ok_q),
       .change_ready (change_ready),
       .change_start (s_time_q),
       .restart_ready(restart_ready),
@@ -232,6 +240,7 @@ module lq_gate_port #(
       .drained      (drained),
       .adjustable   (adjustable),
       .cycle_start  (cycle_start),
+      .boundary     (boundary),
       .walk_ok      (walk_ok),
       .walk_pos     (walk_pos),
       .underrun     (underrun),
@@ -288,6 +297,9 @@ module lq_gate_port #(
       r_time_q       <= 64'd0;
       sw_wait_q      <= 1'b0;
       sw_time_q      <= 64'd0;
+      ext_floor_q    <= 64'd0;
+      ext_allow_q    <= 1'b0;
+      ext_ok_q       <= 1'b0;
       p_state_q      <= P_IDLE;
       job_q          <= JOB_CHANGE;
       stale_q        <= 1'b0;
@@ -300,6 +312,10 @@ module lq_gate_port #(
     end else begin
       evt_switch <= 1'b0;
       evt_error  <= underrun;
+
+      // The walker holds a boundary from one cycle before it decides on the
+      // extension, so this flag is ready when it is needed.
+      ext_ok_q <= ext_allow_q && !sched_before(boundary, ext_floor_q);
 
       // Switchover reported when the time reaches it
       if (switch_due) begin
@@ -426,6 +442,8 @@ module lq_gate_port #(
           pend_ext_q    <= adm_ext;
           pend_time_q   <= chg_time;
           pend_floor_q  <= now_l_q;
+          ext_floor_q   <= now_l_q - SCAN_GAP;
+          ext_allow_q   <= 1'b1;
           // After the walker has installed the pending list, that list is
           // already in the operational bank, so its next install keeps the bank.
           pend_swap_q   <= !(sw_wait_q || installed);
@@ -455,9 +473,12 @@ module lq_gate_port #(
         pend_floor_q <= now_m_q;
       end
 
+      // A change computed again after a step never extends the old cycle,
+      // because the restarted walker may already lie beyond its boundary.
       if (time_step) begin
-        r_valid_q <= 1'b0;
-        freeze_q  <= 1'b0;
+        r_valid_q   <= 1'b0;
+        freeze_q    <= 1'b0;
+        ext_allow_q <= 1'b0;
         if (sw_wait_q) begin
           sw_wait_q  <= 1'b0;
           evt_switch <= 1'b1;

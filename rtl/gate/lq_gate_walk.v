@@ -16,6 +16,7 @@ module lq_gate_walk #(
     input  wire [31:0] pend_cycle,
     input  wire [31:0] pend_ext,
     input  wire        pend_swap,
+    input  wire        ext_ok,
     input  wire        change_ready,
     input  wire [63:0] change_start,
     input  wire        restart_ready,
@@ -29,6 +30,7 @@ module lq_gate_walk #(
     output wire        drained,
     output wire        adjustable,
     output wire [63:0] cycle_start,
+    output wire [63:0] boundary,
     output wire        walk_ok,
     output wire [63:0] walk_pos,
     output wire        underrun,
@@ -211,6 +213,7 @@ module lq_gate_walk #(
       ((c_state_q == C_RUN) || (c_state_q == C_BND2) || (c_state_q == C_EXT) || !walker_on);
   assign adjustable = (c_state_q == C_RUN) || (c_state_q == C_EXT);
   assign cycle_start = st_cyc_q;
+  assign boundary = st_b_q;
   assign walk_ok = walk_ok_q;
   assign walk_pos = walk_pos_q;
   assign underrun = walk_behind && !behind_q;
@@ -423,7 +426,7 @@ module lq_gate_walk #(
               st_len_q <= oper_cycle_q;
               room_q   <= oper_cycle_q;
             end
-            if (dlt_lt_cycle && have_prev_q && dlt_lt_ext) begin
+            if (dlt_lt_cycle && have_prev_q && dlt_lt_ext && ext_ok) begin
               c_state_q <= C_EXT;
             end else begin
               c_state_q <= C_RUN;
