@@ -1072,14 +1072,22 @@ While ``LQ_GATE_CTRL[0]`` is clear the port's gates take the fixed states of
 Software writes the administrative list through ``LQ_GATE_LIST_*``, its
 length, base time, cycle time and cycle extension, and the change time, then
 sets ``LQ_GATE_CMD[0]``. ``LQ_GATE_STATUS[0]`` is set until the change is
-made. At the change time the administrative list becomes operational and
-starts from its first cycle start at or after the change time. Until then
-the old list runs. If the old list's cycle that contains the change time
-would end within the cycle extension after the change time, that cycle is
-extended to the change time, as in IEEE 802.1Qbv. Otherwise the old cycle is
-cut at the change time. The banks swap at the change, so the administrative
-list then holds the previous operational list. GATE_SWITCH is raised when the
-new list starts.
+made. The administrative list becomes operational at S, its first cycle start
+at or after the change time used, which is given below. The old list runs until S, also between the
+change time and S, in the way the operational list of IEEE 802.1Qbv runs
+until the configuration change time.
+
+Let B be the last cycle start of the old list before S. If S - B is less than
+the old list's cycle extension, the old cycle that ends at B is extended to S
+and its last gate states hold from B to S. Otherwise the old cycle that starts
+at B is cut at S. The extension of the old list is the one written with the
+request that installed it. The old cycle is cut, and never extended, when B
+is the first cycle start of the old list since it took over or restarted, or
+when B lies less than 34,816 ns after the request time, because the gates may
+already have scanned past such a B.
+
+The banks swap at S, so the administrative list then holds the previous
+operational list. GATE_SWITCH is raised when the new list starts.
 
 The change time used is the later of the written change time and the request
 time plus 36,864 ns. The request time is the schedule count in the fourth
@@ -1091,14 +1099,18 @@ range that the gates have already scanned ahead (section 10.4). A request
 still pending at a time step or set keeps its change time. It is computed
 again after the restart of section 10.3, within 5 us of the step, and a
 change time less than 8,192 ns after that computation is taken as the time
-of the computation plus 8,192 ns.
+of the computation plus 8,192 ns. Such a change always cuts the old cycle
+at S.
 
 The rule above is exact for a request made while ``LQ_GATE_STATUS[0]`` is
 clear, at least 10 us after the lists restarted from the last time step or
 set. A request that replaces a pending one, or that is made between a step
 and 10 us after its restart, can take a later change time, up to the end of
 the range the gates had scanned when the request was computed, and its list
-then starts at the first cycle start at or after that point.
+then starts at the first cycle start at or after that point. Up to that start,
+from the earliest instant at which the request or the one it replaces could
+change the gates, each gate follows the old list, the old list's extended
+last states or the new list, and which of these is not specified.
 
 The gates take a pending list into the operational bank when their scan
 reaches its start, less than 36,864 ns before that start. A request made

@@ -164,20 +164,30 @@ restart.
 request and serves the eleven ports round robin, so a request waits at most
 about 2.3 us. The walker then resumes and treats ``S`` as the switchover.
 
-When the walker reaches the last cycle start ``B`` of the old list at or
-before ``S``, and ``0 < S - B < extension`` of the old list (the
-operational extension, taken from the request that installed it) and the
-old list has already run a full cycle, the previous cycle is extended: its
-final gate state holds from ``B`` to ``S``. Otherwise the cycle starting at
-``B`` is cut at ``S``. At ``S`` the banks swap and the new list starts its
-first cycle, and a window never spans ``S``: a class open on both sides gets
-one window ending at ``S`` and a new one starting there.
+Until ``S`` the old list runs, also past the change time. When the walker
+reaches the last cycle start ``B`` of the old list at or before ``S``, and
+``0 < S - B < extension`` of the old list (the operational extension, taken
+from the request that installed it), the old list has already run a full
+cycle and ``B >= F - 2,048 ns``, the previous cycle is extended: its final
+gate state holds from ``B`` to ``S``. Otherwise the cycle starting at ``B``
+is cut at ``S``. At ``S`` the banks swap and the new list starts its first
+cycle, and a window never spans ``S``: a class open on both sides gets one
+window ending at ``S`` and a new one starting there.
+
+The floor ``F - 2,048 ns`` (``ext_floor_q``, taken with the request) lies
+above the largest ``P0``, so the walker meets every ``B`` that may be
+extended at a boundary, after ``S`` is known. Without it a ``B`` that the
+walker had passed before the freeze would be cut and a later one extended,
+and which happened would depend on the scan position. A change computed
+again after a time step (``ext_allow_q`` clear until the next request) is
+never extended, because the restarted walker can lie anywhere up to the
+restart point plus three pieces.
 
 A change time in the past, or any change time nearer than ``LEAD``,
 therefore takes effect at the first new-list cycle start at or after ``F``.
 If the walker was already inside the last old cycle when ``S`` became known,
-that cycle is cut at ``S`` and not extended. If it was inside an extension,
-the extension ends at the new ``S`` when that lies within it.
+that cycle is cut at ``S``. If it was inside an extension, the extension
+ends at the new ``S`` when that lies within it.
 
 ``GATE_IRQ_SWITCH`` (``LQ_IRQB_GATE_SWITCH``) pulses when the time reaches
 ``S``. The operational registers and banks change earlier, when the walker
@@ -534,7 +544,14 @@ in the past and inside ``LEAD``, also while the list runs entries of 40 to
 250 us that the walker emits in pieces, a change that cuts the walker's
 current cycle replaced by one beyond that cycle, backward and forward steps,
 a step with a change pending, and a new request of the pending list made
-after the walker has installed it but before its start. It
+after the walker has installed it but before its start. A separate case
+(``+gate_change_gap``) requests two changes with past change times, timed
+against a cycle start ``B`` of an old list with a 4 us extension: one
+starts 600 ns after ``B``, with ``B`` beyond the extension floor, and must
+extend the cycle before ``B``, the other starts 3,000 ns after ``B``, with
+``B`` below the floor, and must cut the cycle from ``B``. Besides the model
+comparison it samples the gate states between the change time and the new
+start, where the old list must hold. It
 checks every new or grown window against the model (open throughout, opens
 on an opening edge, no window skipped, closes on a closing edge or a
 switchover), ``gate_state`` against the model every cycle, every computed
