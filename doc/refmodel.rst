@@ -233,10 +233,17 @@ The model predicts the functions in the table below.
        more than 2^62 ns away is refused. The change time used is the later
        of the written one and R + 36,864 ns, where R is the count four core
        cycles before ``bvalid`` of the command write rose (section 3 for the
-       range of R). The old list runs to the change time, and the gates
-       are free from there to the new list's first cycle start. A request
-       that replaces a pending one, or comes within 10 us of a restart, may
-       start up to one more lead of 36,864 ns later. After a step or set a
+       range of R). The old list runs to the new list's first cycle start
+       S, with its cycle from the last start B before S cut at S, or the
+       cycle before B extended with its last states from B to S when S - B
+       is below the old extension, B is not the first start of the old
+       list's run and B lies at least 34,816 ns after R. Where R leaves S or
+       the extension open, the gates are free from the earliest instant the
+       outcomes differ up to the latest S. A request that replaces a pending
+       one, or comes within 10 us of a restart, may start up to one more
+       lead of 36,864 ns later, and the gates are free from the earliest
+       instant either request could act. A change computed again after a
+       step is never extended. After a step or set a
        running list is closed until its first cycle start at or after the
        new time plus 8,192 ns, and a pending change is computed again, with
        at least 8,192 ns after a computation up to 5 us after the landing.
@@ -425,9 +432,9 @@ the order of classes, only that it lies inside an open window of its class.
 The fit rule of the interface specification, section 11.1, is checked by
 directed tests that size windows with ``lq_ref_sched_occupancy``. The
 host port has no gate check. Gate states are free where the specification
-leaves them open (section 5): while a cycle is extended or cut at a change,
-between a change time and the new list's first cycle start, before the
-first change after the gates are enabled, and while a step lands.
+leaves them open (section 5): where the request time leaves the start of a
+change or its extension open, before the first change after the gates are
+enabled, and while a step lands.
 
 Of the per-stream functions, these are reported through ``lq_ref_status``
 rather than predicted: a meter written while one of its frames may be on the
@@ -540,16 +547,10 @@ compile switch of the model, so a different answer is a rebuild.
        for the sampling edge the transmit models record, and seven lanes on
        10G.
      - ``LAUNCH_1G_PS``, ``LAUNCH_10G_PS``
-   * - Which cycle extension applies at a change, the running list's or the
-       new one's, and how is a cycle that contains the change time but ends
-       within the extension after it "extended to the change time"?
-     - Either extension, and either reading. The old cycle that contains the
-       change time, up to the later of its end and the new list's first
-       cycle start, has free gate states.
-     - none
-   * - What runs between a change time and the new list's first cycle start
-       when they differ?
-     - Free.
+   * - Which cycle extension applies at a change, and what runs between a
+       change time and the new list's first cycle start?
+     - Answered by section 10.2 of the interface specification: the old
+       list runs up to the new start, and the old list's extension applies.
      - none
    * - What runs when the gates are enabled before any change?
      - Free until the first change takes effect.
@@ -664,9 +665,10 @@ listed below.
        the cycle end, fixed states of a port without a list, the next
        window, planned occupancy on 1G and 10G.
    * - Change
-     - A change cut in mid-cycle, and the free cycle of a change 500 ns
-       before a cycle end within the extension, both requested more than
-       36,864 ns ahead.
+     - A change cut in mid-cycle, a change 2,500 ns after an old cycle
+       start that cuts that cycle, and one 600 ns after it that extends the
+       cycle before with its last states, all requested more than 36,864
+       ns ahead.
    * - Launch
      - A held frame at window open plus the 1G launch latency, one 9 ns
        late refused, a best-effort frame inside its window and one across
@@ -681,10 +683,10 @@ listed below.
        refused.
    * - Past change
      - A change requested with its time 26 us in the past starts at the
-       first cycle start at or after R + 36,864 ns, the old list runs to
-       that time, and its next window after it never opens. A cycle start
-       inside the range of change times is free, and the list starts at the
-       next one.
+       first cycle start at or after R + 36,864 ns, the old list runs up to
+       that start, also after the change time, and its next window after it
+       never opens. A cycle start inside the range of change times is free
+       from there, and the list starts at the next one.
    * - Enable cut
      - A frame queued while the transmitter is disabled is held, not owed,
        and owed again once enabled. Its cut prefix counts in ``TX_ABORT``

@@ -32,6 +32,7 @@
 #define LAUNCHED_PS    96000     /* a held frame counts as launched this long before its start */
 #define RESTART_NS     8192
 #define CHANGE_LEAD_NS 36864     /* section 10.2 */
+#define EXTEND_NS      34816     /* section 10.2, earliest old cycle start that can be extended */
 #define RECOMPUTE_PS   5000000   /* a pending change is computed again this long after a step */
 #define SETTLE_PS      10000000  /* after a restart, a request may take a later change time */
 #define BUS_CYCLES     10        /* bvalid rise to the mirrored write, bready delay included */
@@ -45,7 +46,7 @@
 #define LAUNCH_1G_PS   (85500 + 8000)
 #define LAUNCH_10G_PS  (30300 + 6400 + 7 * 800)
 
-enum { SEG_FIXED, SEG_LIST, SEG_CLOSED, SEG_FREE };
+enum { SEG_FIXED, SEG_LIST, SEG_CLOSED, SEG_FREE, SEG_HOLD };
 enum { GATE_CLOSED, GATE_OPEN, GATE_FREE };
 
 typedef struct {
@@ -61,6 +62,7 @@ typedef struct {
   int64_t from_ps;
   int     kind;
   int     list;
+  int     mask;                 /* gate states held by an extension */
 } segment_t;
 
 typedef struct {
@@ -82,6 +84,10 @@ typedef struct {
   int64_t     pending_ns;       /* latest change time used, schedule count */
   int64_t     pending_lo_ns;    /* earliest change time used */
   int64_t     written_ns;       /* change time as written */
+  int64_t     extend_lo_ns;     /* an old cycle start before this is never extended */
+  int64_t     extend_hi_ns;     /* one at or after this surely is, where the rule says so */
+  int64_t     replaced_ps;      /* earliest instant a replaced change may have altered */
+  int64_t     entered_ps;       /* earliest instant the last change entered alters */
   int64_t     restart_ps;       /* latest restart after the last step or set */
   int64_t     last_start_ps;
   int64_t     last_end_ps;
@@ -250,6 +256,7 @@ static void append(port_sched_t *port, int64_t from_ps, int kind, int list) {
   port->segments[port->segment_count].from_ps = from_ps;
   port->segments[port->segment_count].kind    = kind;
   port->segments[port->segment_count].list    = list;
+  port->segments[port->segment_count].mask    = 0;
   port->segment_count++;
 }
 
@@ -283,6 +290,8 @@ static int gate_state(const port_sched_t *port, int klass, int64_t ps, int64_t *
       return GATE_CLOSED;
     case SEG_FREE:
       return GATE_FREE;
+    case SEG_HOLD:
+      return (segment->mask >> klass) & 1 ? GATE_OPEN : GATE_CLOSED;
     default:
       break;
   }
@@ -353,41 +362,76 @@ static int store_list(port_sched_t *port, const gate_list_t *list) {
   return port->list_count++;
 }
 
-/* Enters a change into the timeline. The change time used lies between
- * change_lo and change_hi, and the new list starts at the first cycle start
- * at or after change_hi. The old cycle is cut at the change time, or
- * extended when it would end within the extension after it or has begun
- * less than the extension before it. Those two readings differ, so the
- * whole stretch they cover is free, as is the stretch up to the new start. */
+/* Enters a change into the timeline (section 10.2). The change time used
+ * lies between change_lo and change_hi, and the new list starts at its first
+ * cycle start S at or after it. The old list runs until S. Its cycle that
+ * would start at B, the last old cycle start before S, is cut at S, or the
+ * cycle before it is extended with its last gate states from B to S when
+ * S - B is below the old extension and B is not the first start of the old
+ * list's run. Where S, the extension or a replaced change is uncertain, the
+ * states from the earliest instant they can differ up to the latest S are
+ * free. */
 static void enter_change(port_sched_t *port, int list_index, int64_t change_lo, int64_t change_hi, int64_t now_ps) {
   const gate_list_t *list = &port->lists[list_index];
   double             now_ns = sched_of(now_ps);
   double             change = (double)change_lo < now_ns ? now_ns : (double)change_lo;
+  int64_t            start_lo = cycle_start_from(list, change);
   int64_t            start = cycle_start_from(list, (double)change_hi);
-  int64_t            change_ps = ps_of(change, now_ps);
+  int64_t            start_lo_ps = ps_of((double)start_lo, now_ps);
   int64_t            start_ps = ps_of((double)start, now_ps);
+  int64_t            change_ps = ps_of(change, now_ps);
+  int64_t            free_ps = start_lo < start ? start_lo_ps : T_END;
+  int64_t            hold_ps = T_END;
+  int                hold_mask = 0;
+  int64_t            look_ps = start_lo_ps;
   int64_t            until;
-  const segment_t   *old = segment_at(port, change_ps, &until);
+  const segment_t   *old;
 
-  if (old != NULL && old->kind == SEG_LIST) {
-    const gate_list_t *previous = &port->lists[old->list];
-    int64_t            cycle_from = cycle_start_at(previous, change);
-    int64_t            cycle_to = cycle_from + previous->cycle;
-    int                extended = (double)cycle_to - change <= (double)previous->extension ||
-                                  (change - (double)cycle_from <= (double)previous->extension && (double)cycle_from != change);
-    if (extended) {
-      int64_t free_from = ps_of((double)cycle_from, now_ps);
-      int64_t free_to = start_ps > ps_of((double)cycle_to, now_ps) ? start_ps : ps_of((double)cycle_to, now_ps);
-      append(port, free_from, SEG_FREE, -1);
-      append(port, free_to, SEG_LIST, list_index);
-      return;
-    }
-    if (start_ps > change_ps) append(port, change_ps, SEG_FREE, -1);
+  if (port->replaced_ps < T_END) {
+    int64_t replaced = port->replaced_ps > now_ps ? port->replaced_ps : now_ps;
+    if (replaced < look_ps) look_ps = replaced;
+    if (replaced < free_ps) free_ps = replaced;
+  }
+  old = segment_at(port, look_ps - 1, &until);
+
+  /* no list ran before: the gates are free up to the new list */
+  if (old == NULL || old->kind != SEG_LIST) {
+    int64_t from_ps = look_ps < change_ps ? look_ps : change_ps;
+    if (running_at(port, change_ps) || old == NULL || port->replaced_ps < T_END) append(port, from_ps, SEG_FREE, -1);
     append(port, start_ps, SEG_LIST, list_index);
+    port->entered_ps = from_ps;
     return;
   }
-  if (running_at(port, change_ps) || old == NULL) append(port, change_ps, SEG_FREE, -1);
+
+  {
+    const gate_list_t *previous = &port->lists[old->list];
+    int64_t            boundary = cycle_start_at(previous, (double)start_lo);
+    double             run_from = sched_of(old->from_ps);
+    int                full_sure, full_maybe;
+    if (boundary >= start_lo) boundary -= previous->cycle;
+    full_sure  = (double)(boundary - previous->cycle) >= run_from - 0.5;
+    full_maybe = full_sure || (old > port->segments && (old - 1)->kind == SEG_FREE);
+    if (start_lo - boundary < previous->extension && start_lo - boundary < previous->cycle && full_maybe &&
+        boundary >= port->extend_lo_ns) {
+      int64_t boundary_ps = ps_of((double)boundary, now_ps);
+      if (full_sure && boundary >= port->extend_hi_ns && free_ps == T_END) {
+        double entry_end;
+        hold_ps   = boundary_ps;
+        hold_mask = list_mask(previous, (double)boundary - 0.5, &entry_end);
+      } else if (boundary_ps < free_ps) {
+        free_ps = boundary_ps > now_ps ? boundary_ps : now_ps;
+      }
+    }
+  }
+
+  if (hold_ps < T_END) {
+    append(port, hold_ps, SEG_HOLD, -1);
+    port->segments[port->segment_count - 1].mask = hold_mask;
+  }
+  if (free_ps < start_ps) append(port, free_ps, SEG_FREE, -1);
   append(port, start_ps, SEG_LIST, list_index);
+  port->entered_ps = hold_ps < free_ps ? hold_ps : free_ps;
+  if (start_lo_ps < port->entered_ps) port->entered_ps = start_lo_ps;
 }
 
 /* Change time of a request (section 10.2). The request time R is the count
@@ -406,6 +450,16 @@ static void change_request(port_sched_t *port, int64_t now_ps) {
   port->pending_ns    = port->written_ns > request_hi + CHANGE_LEAD_NS ? port->written_ns : request_hi + CHANGE_LEAD_NS;
   if (replaces || settling) port->pending_ns = request_hi + 2 * CHANGE_LEAD_NS > port->pending_ns
                                                    ? request_hi + 2 * CHANGE_LEAD_NS : port->pending_ns;
+
+  /* Old cycle starts the gates may have scanned at the request are never
+   * extended. After a restart the scan can begin beyond the request's reach. */
+  port->extend_lo_ns = request_lo + EXTEND_NS;
+  port->extend_hi_ns = request_hi + EXTEND_NS;
+  if (settling) {
+    int64_t restart_reach = floor_ns(sched_of(port->restart_ps)) + 4 * 512;
+    if (restart_reach > port->extend_hi_ns) port->extend_hi_ns = restart_reach;
+  }
+  port->replaced_ps = replaces ? port->entered_ps : T_END;
 }
 
 static int change_refused(const gate_list_t *list, int64_t change_ns) {
@@ -427,9 +481,13 @@ void sched_init(void) {
   anchor_count = anchor_first = 0;
   step_ps = -1;
   for (int p = 0; p < PORTS; p++) {
-    ports[p].control = 0xFF00u;
-    ports[p].oper    = -1;
-    ports[p].pending = -1;
+    ports[p].control      = 0xFF00u;
+    ports[p].oper         = -1;
+    ports[p].pending      = -1;
+    ports[p].extend_lo_ns = T_END;
+    ports[p].extend_hi_ns = T_END;
+    ports[p].replaced_ps  = T_END;
+    ports[p].entered_ps   = T_END;
     append(&ports[p], -T_END, SEG_FIXED, -1);
   }
 }
@@ -512,6 +570,9 @@ static void step_apply(int64_t now_ps) {
     if (!(port->control & 1u)) continue;
     port->step_land_lo_ps = land_lo;
     port->step_land_ps    = land_hi;
+    port->extend_lo_ns    = T_END;
+    port->extend_hi_ns    = T_END;
+    port->replaced_ps     = T_END;
     append(port, land_lo, SEG_FREE, -1);
 
     /* a change whose new list had surely started is the running list now */

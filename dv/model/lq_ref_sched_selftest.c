@@ -185,10 +185,13 @@ static void case_gate_states(void) {
   check_value(lq_ref_sched_occupancy(1, 40), 672067, "1G occupancy of a short frame");
 }
 
-/* A change at BASE_NS + 62,500 to (0x40 2,000, 0x01 1,000) cut in mid-cycle
- * with no extension, and a change 500 ns before the end of a cycle with a
- * 1 us extension, whose cycle is free. Both are requested more than
- * 36,864 ns ahead, so their written change times are used. */
+/* A change at BASE_NS + 62,500 to (0x40 2,000, 0x01 1,000) with a 1 us
+ * extension, cut in mid-cycle because the old list has none. Both later
+ * changes meet that list. One starts at 110,000, 2,500 ns after its last
+ * cycle start at 107,500, so that cycle is cut. The other starts at 108,100,
+ * 600 ns after it, so the cycle before is extended from 107,500 with its
+ * last states (0x01). Every request lies more than 36,864 ns ahead, so the
+ * written change times are used. */
 static void case_change(void) {
   static const uint8_t  masks[2] = {0x40, 0x01};
   static const uint32_t intervals[2] = {2000, 1000};
@@ -206,17 +209,28 @@ static void case_change(void) {
 
   advance_to(ps_at(BASE_NS + 66000));
   gate_list(1, masks, intervals, 2, BASE_NS + 11000, 3000, 1000, BASE_NS + 110000);
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 109800)), 2, "cycle that holds the change is free");
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 110500)), 2, "up to the new list's cycle start");
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 111500)), 1, "new list from its first cycle start");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 109000)), 1, "old list in the cycle it cuts");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 109800)), 0, "old list up to the new start");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 109800)), 1, "old entry 1 up to the new start");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 110500)), 1, "new list from its first cycle start");
+
+  start();
+  advance_to(ps_at(BASE_NS + 21000));
+  gate_list(1, masks, intervals, 2, BASE_NS + 62500, 3000, 1000, BASE_NS + 62500);
+  advance_to(ps_at(BASE_NS + 66000));
+  gate_list(1, masks, intervals, 2, BASE_NS + 108100, 3000, 1000, BASE_NS + 108100);
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 107400)), 0, "old entry 1 before the boundary");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 107800)), 0, "extension holds the last states");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 108000)), 1, "extension to the new start");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 108500)), 1, "new list from its first cycle start");
 }
 
 /* Changes to (0x40 2,000, 0x01 1,000) with a 3 us cycle from BASE_NS + 1,000
  * requested with change times in the past. A request at BASE_NS + 56,000
  * has R between 42 and 11 ns earlier, so the change time used lies between
  * 92,822 and 92,853, and the new list starts at 94,000. The old list runs up
- * to the change time. A request at 57,160 puts 94,000 between the earliest
- * and latest change time, so the gates are free up to 97,000. */
+ * to that start. A request at 57,160 puts 94,000 between the earliest and
+ * latest change time, so the gates are free from 94,000 up to 97,000. */
 static void case_past_change(void) {
   static const uint8_t  masks[2] = {0x40, 0x01};
   static const uint32_t intervals[2] = {2000, 1000};
@@ -224,8 +238,10 @@ static void case_past_change(void) {
   advance_to(ps_at(BASE_NS + 56000));
   gate_list(1, masks, intervals, 2, BASE_NS + 1000, 3000, 0, BASE_NS + 30000);
   check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 55500)), 1, "old list just before the request");
-  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 90500)), 1, "old list up to the change time");
-  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 93500)), 2, "free up to the first new cycle start");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 90500)), 1, "old list before the change time");
+  check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 93200)), 0, "old list after the change time");
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 93500)), 1, "old list up to the new start");
+  check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 93500)), 0, "new list not before its start");
   check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 94500)), 1, "new list from its first cycle start");
   check_value(lq_ref_sched_gate(1, 7, ps_at(BASE_NS + 95500)), 0, "old class 7 window gone");
   check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 96500)), 1, "new list entry 1");
@@ -233,6 +249,7 @@ static void case_past_change(void) {
   start();
   advance_to(ps_at(BASE_NS + 57160));
   gate_list(1, masks, intervals, 2, BASE_NS + 1000, 3000, 0, BASE_NS + 57000);
+  check_value(lq_ref_sched_gate(1, 0, ps_at(BASE_NS + 93500)), 1, "old list before the range");
   check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 94500)), 2, "cycle start inside the request range free");
   check_value(lq_ref_sched_gate(1, 6, ps_at(BASE_NS + 97500)), 1, "new list from the next cycle start");
 }
