@@ -51,8 +51,9 @@ class lq_gate_model;
   endfunction
 
   // New list from time s; the running epoch ends there, with the IEEE
-  // 802.1Qbv extension of its last cycle where that cycle would be short
-  function void add(lq_gate_list l, longint s);
+  // 802.1Qbv extension of its last cycle where that cycle would be short.
+  // An old cycle start before ext_floor, or any after a step, is cut instead.
+  function void add(lq_gate_list l, longint s, longint ext_floor = 0, bit ext_allowed = 1);
     lq_gate_epoch e = new();
     e.list  = l;
     e.start = s;
@@ -63,7 +64,7 @@ class lq_gate_model;
       p.has_stop = 1;
       if (s > p.start) begin
         b = p.start + ((s - p.start) / p.list.cycle) * p.list.cycle;
-        if (s > b && (s - b) < p.list.ext && b > p.start) begin
+        if (s > b && (s - b) < p.list.ext && b > p.start && ext_allowed && b >= ext_floor) begin
           p.has_ext  = 1;
           p.ext_from = b;
           extensions++;

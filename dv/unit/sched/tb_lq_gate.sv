@@ -15,6 +15,7 @@ module tb_lq_gate;
   localparam int HORIZON = 32768;
   localparam int SETTLE = 8192;
   localparam int LEAD = 36864;
+  localparam int EXTEND_GAP = 2048;
   localparam int TP0 = 0;
   localparam int TP1 = 10;
 
@@ -229,7 +230,8 @@ module tb_lq_gate;
       replacing[p] = 0;
       replacements++;
     end
-    model[p].add(l, s);
+    if (restart) model[p].add(l, s, 0, 0);
+    else model[p].add(l, s, req_time[p] + LEAD - EXTEND_GAP, !req_stepped[p]);
   endfunction
 
   bit dumped;
@@ -745,6 +747,123 @@ module tb_lq_gate;
     run_ns(40000);
   endtask
 
+  // ==========================================================================
+  // Gates between a past change time and the new list's start
+  // ==========================================================================
+  // The old list (class 7 window, then every other class) runs with a 4 us
+  // extension. Two changes to a list of 1 us cycles are requested with
+  // change times in the past, each placed against an old cycle start B. In
+  // the first the new list starts 600 ns after B, which lies beyond what the
+  // gates can have scanned at the request, so the old cycle before B is
+  // extended to the start. In the second it starts 3,000 ns after B, which
+  // lies within that range, so the cycle from B runs and is cut. In both the
+  // old list holds from the change time to the start.
+  function automatic lq_gate_list gap_old_list(longint now);
+    lq_gate_list l = new();
+    l.len       = 2;
+    l.mask[0:1] = '{8'h80, 8'h7F};
+    l.ivl[0:1]  = '{1500, 6500};
+    l.cycle     = 8000;
+    l.ext       = 4000;
+    l.base      = now - 40000 + 123;
+    return l;
+  endfunction
+
+  function automatic lq_gate_list gap_new_list(longint start);
+    lq_gate_list l = new();
+    l.len       = 2;
+    l.mask[0:1] = '{8'h01, 8'h02};
+    l.ivl[0:1]  = '{500, 500};
+    l.cycle     = 1000;
+    l.ext       = 0;
+    l.base      = start - 40000;
+    return l;
+  endfunction
+
+  task automatic gap_install_old(int p);
+    automatic int unsigned switch_count = switches[p];
+    request_change(p, gap_old_list(sched_now()), sched_now() + LEAD + 5000, 0);
+    while (switches[p] == switch_count) @(posedge clk);
+    run_ns(3 * 8000);
+  endtask
+
+  // Requests l with its change time 1 us before the request, made when the
+  // count reaches at
+  task automatic gap_request(int p, lq_gate_list l, longint at);
+    longint change = at - 1000;
+    load_admin(p, l);
+    wr(p, LQ_GATE_CHANGE_LO, change[31:0]);
+    wr(p, LQ_GATE_CHANGE_HI, change[63:32]);
+    void'(lq_tb_log::check(sched_now() < at - 20, "gap", "request placed too late"));
+    while (sched_now() < at - 6) @(posedge clk);
+    replacing[p]   = 0;
+    pend_list[p]   = l.copy();
+    pend_change[p] = change;
+    past_change[p] = 1;
+    req_now[p]     = sched_now();
+    wr(p, LQ_GATE_CMD, 1);
+  endtask
+
+  task automatic gap_expect(int p, longint at, int klass, bit open, string what);
+    while (sched_now() < at + 20) @(posedge clk);
+    void'(lq_tb_log::check(
+        gate_state[p*8+klass] == open, "gap", $sformatf(
+        "port %0d class %0d gate %0b at %0d, expected %0b: %s", p, klass, gate_state[p*8+klass], at, open, what)
+    ));
+  endtask
+
+  function automatic longint gap_boundary(lq_gate_list l, longint after);
+    return lq_gate_model::first_start(l.base, l.cycle, after);
+  endfunction
+
+  task automatic gate_change_gap();
+    lq_gate_list old;
+    lq_gate_list next;
+    longint      boundary;
+    longint      start;
+    int unsigned extensions;
+    int unsigned truncations;
+
+    // extended: start 600 ns after B, change time used B + 100
+    gap_install_old(TP0);
+    old        = oper_list[TP0];
+    boundary   = gap_boundary(old, sched_now() + LEAD + 4000);
+    start      = boundary + 600;
+    next       = gap_new_list(start);
+    extensions = model[TP0].extensions;
+    gap_request(TP0, next, boundary - LEAD + 100);
+    gap_expect(TP0, boundary - 200, 7, 0, "old last entry before B");
+    gap_expect(TP0, boundary + 300, 7, 0, "extension after the change time");
+    gap_expect(TP0, boundary + 300, 0, 1, "extension after the change time");
+    gap_expect(TP0, start + 200, 0, 1, "new list entry 0");
+    gap_expect(TP0, start + 700, 1, 1, "new list entry 1");
+    void'(lq_tb_log::check(
+        model[TP0].extensions == extensions + 1, "gap", "first change not taken as an extension"));
+    run_ns(5000);
+
+    // cut: start 3,000 ns after B, change time used B + 2,500
+    gap_install_old(TP0);
+    old         = oper_list[TP0];
+    boundary    = gap_boundary(old, sched_now() + LEAD + 4000);
+    start       = boundary + 3000;
+    next        = gap_new_list(start);
+    extensions  = model[TP0].extensions;
+    truncations = model[TP0].truncations;
+    gap_request(TP0, next, boundary - LEAD + 2500);
+    gap_expect(TP0, boundary + 700, 7, 1, "old cycle from B runs");
+    gap_expect(TP0, boundary + 2750, 7, 0, "old list after the change time");
+    gap_expect(TP0, boundary + 2750, 0, 1, "old list after the change time");
+    gap_expect(TP0, boundary + 2750, 1, 1, "old list after the change time");
+    gap_expect(TP0, start + 200, 0, 1, "new list entry 0");
+    gap_expect(TP0, start + 200, 1, 0, "new list entry 0");
+    gap_expect(TP0, start + 700, 1, 1, "new list entry 1");
+    void'(lq_tb_log::check(
+        model[TP0].extensions == extensions && model[TP0].truncations == truncations + 1, "gap",
+        "second change not taken as a cut"));
+    run_ns(5000);
+    $display("change gap: state checks %0d, tolerated at edges %0d", state_checks, state_tolerated);
+  endtask
+
   initial begin
     longint t_cut;
     logic [31:0] data;
@@ -823,6 +942,10 @@ module tb_lq_gate;
     ));
     if ($test$plusargs("gate_replace_busy")) begin
       gate_replace_busy();
+      lq_tb_log::finish();
+    end
+    if ($test$plusargs("gate_change_gap")) begin
+      gate_change_gap();
       lq_tb_log::finish();
     end
     wr(TP0, LQ_GATE_LIST_ADDR, 32'h100);
