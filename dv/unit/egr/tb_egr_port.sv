@@ -95,6 +95,7 @@ module tb_egr_port;
   int           cycles = 0;
   bit           frame_held[FRAMES];
   longint       frame_start[FRAMES];
+  int           de_double_tagged = 0;
 
   function automatic void build(int n);
     int len = 60 + $urandom_range(0, 200);
@@ -103,6 +104,8 @@ module tb_egr_port;
     bit [11:0] vid = 12'($urandom);
     bit [2:0] pcp = 3'($urandom);
     int elen;
+    int out_tags;
+    bit drop_eligible;
     if (len < 18 + 4 * ntags) len = 18 + 4 * ntags;
     src_bytes[n] = {};
     for (int i = 0; i < len; i++) src_bytes[n].push_back(8'($urandom));
@@ -123,6 +126,12 @@ module tb_egr_port;
     end else begin
       for (int i = 0; i < len; i++) exp_bytes[n].push_back(src_bytes[n][i]);
     end
+    // a drop-eligible copy leaves with DEI set in every tag it carries
+    drop_eligible = ($urandom_range(0, 1) == 1);
+    out_tags = (edit == 1) ? 1 : (edit == 2) ? ntags - 1 : ntags;
+    if (drop_eligible && out_tags >= 1) exp_bytes[n][14] = exp_bytes[n][14] | 8'h10;
+    if (drop_eligible && out_tags >= 2) exp_bytes[n][18] = exp_bytes[n][18] | 8'h10;
+    if (drop_eligible && out_tags == 2) de_double_tagged++;
     elen = exp_bytes[n].size();
     frame_len[n] = len;
     sel_rec = '0;
@@ -133,6 +142,7 @@ module tb_egr_port;
     sel_rec[LQ_DREC_NTAGS_LSB+:2] = 2'(ntags);
     sel_rec[LQ_DREC_VID_LSB+:LQ_VID_W] = vid;
     sel_rec[LQ_DREC_PCP_LSB+:3] = pcp;
+    sel_rec[LQ_DREC_DE_BIT] = drop_eligible;
     sel_rec[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W] = LQ_CHUNK_W'(n);
     // a third of the frames are held, to a start up to 600 ns ahead
     // Start times rise from frame to frame, as selection plans them.
@@ -377,8 +387,13 @@ module tb_egr_port;
                ts_ptp_cut);
       errors++;
     end
+    if (de_double_tagged < 5) begin
+      $display("ERROR only %0d drop-eligible frames leave with two tags", de_double_tagged);
+      errors++;
+    end
     $display("%0d frames checked, %0d lost in %0d cut-offs, %0d launches (%0d with the enable clear), %0d errors",
              checked, lost, cut_index, launches, enable_launches, errors);
+    $display("%0d drop-eligible frames with two tags", de_double_tagged);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
