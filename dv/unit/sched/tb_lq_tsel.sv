@@ -1328,4 +1328,10 @@ module tb_lq_tsel;
     lq_tb_log::finish();
   end
 
+  // A design that stops sending fails each later case only after its own
+  // wait, so the run ends at the 25th error to stay short.
+  always @(posedge clk) begin
+    if (lq_tb_log::errors >= 25) lq_tb_log::finish();
+  end
+
 endmodule
