@@ -599,6 +599,10 @@ test if any frame starts outside its window or ends after its close.
    * - ``gate_replace_busy_sim``
      - the simulator, seed 113
      - pass, 1.3 million checks
+   * - ``gate_change_gap_sim``
+     - the simulator, seed 115
+     - pass, 1.9 million checks, one extension and one cut after past
+       change times
    * - ``tsel_select_vlt``
      - Verilator, seed 113
      - pass
@@ -610,7 +614,9 @@ The gate test simulates 3.2 ms. On the RTL before the fix of the request
 made after the walker has installed the pending list, ``gate_lists_sim``
 fails with 55,829 errors: the previous list's windows and gate states after
 the second start, a GATE_SWITCH at the first start, and the previous list
-read back from the operational bank. The gate results above are those of the
+read back from the operational bank. On the RTL before the extension floor
+of section 4, ``gate_change_gap_sim`` fails with 4,413 errors, because the
+second change extends the cycle before ``B``. The gate results above are those of the
 RTL after the split into ``lq_gate_regs``, ``lq_gate_walk`` and the
 sequencer. On the RTL before the change time rule of section 4 (walker
 without pieces, change time taken no earlier than the scanned end), the same
