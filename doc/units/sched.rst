@@ -590,8 +590,9 @@ test if any frame starts outside its window or ends after its close.
      - Result
    * - ``gate_lists_vlt``
      - Verilator, seed 111
-     - pass, 13.8 million checks, 14 extensions and 19 cuts, 35 starts
-       checked exactly, 6 of them at the request plus ``LEAD``
+     - pass, 13.8 million checks, 13 extensions and 20 cuts, 35 starts
+       checked exactly, 6 of them at the request plus ``LEAD``. One
+       boundary below the extension floor is now cut
    * - ``gate_lists_sim``
      - the simulator, seed 112
      - pass, 16.1 million checks, 14 extensions and 19 cuts, one replaced
