@@ -13,6 +13,7 @@ include tools/lint.mk
 include tools/sim.mk
 include tools/synth.mk
 include tools/synth_full.mk
+include tools/pnr.mk
 
 # Protocol models, defined in model/model.mk
 ifneq ($(wildcard model/model.mk),)

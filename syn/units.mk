@@ -1,0 +1,34 @@
+# ============================================================================
+# units.mk : the units that are laid out, one run each
+# ============================================================================
+# Each run names its module, its parameters, the PHY clock period of an
+# lq_mac_port run, the core utilisation and the last flow stage. The
+# parameters are those of the default build. Runs without a stage go to the
+# finished layout.
+
+LQ_PNR_UNITS = lq_csr lq_mac_1g lq_mac_10g lq_fwd lq_psfp lq_egr lq_parse \
+               lq_time lq_buf lq_oq lq_gate lq_tsel
+
+# ----------------------------------------------------------------------------
+# Modules and parameters
+# ----------------------------------------------------------------------------
+LQ_TOP_lq_mac_1g     = lq_mac_port
+LQ_TOP_lq_mac_10g    = lq_mac_port
+LQ_PARAMS_lq_mac_1g  = KIND=0
+LQ_PARAMS_lq_mac_10g = KIND=1
+LQ_PARAMS_lq_parse   = LQ_HAS_PSFP=1
+LQ_PARAMS_lq_psfp    = LQ_HAS_PSFP=1
+LQ_PARAMS_lq_tsel    = LQ_HAS_CBS=1
+LQ_PARAMS_lq_csr     = LQ_HAS_PSFP=1 LQ_HAS_CBS=1
+
+# ----------------------------------------------------------------------------
+# PHY clocks
+# ----------------------------------------------------------------------------
+LQ_PHY_lq_mac_1g     = 8000
+LQ_PHY_lq_mac_10g    = 6400
+
+lq_unit_top    = $(or $(LQ_TOP_$(1)),$(1))
+lq_unit_params = $(LQ_PARAMS_$(1))
+lq_unit_phy    = $(LQ_PHY_$(1))
+lq_unit_util   = $(or $(LQ_UTIL_$(1)),50)
+lq_unit_stage  = $(LQ_STAGE_$(1))
