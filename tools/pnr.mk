@@ -67,7 +67,9 @@ $(addprefix pnr-flow-,$(LQ_PNR_UNITS)): pnr-flow-%:
 # ----------------------------------------------------------------------------
 # eqcheck refuses links and inputs in its own folder, so the files are
 # copied one folder below the job. Only exit 0 counts as proved.
-PNR_EQ_CLOCKS = $(if $(call lq_unit_phy,$(1)),['clk', 'phy_rx_clk', 'phy_tx_clk'],['clk'])
+PNR_EQ_MAC     = ['clk', 'phy_rx_clk', 'phy_tx_clk']
+PNR_EQ_CORE    = ['clk']
+PNR_EQ_CLOCKS  = $(if $(call lq_unit_phy,$(1)),$(PNR_EQ_MAC),$(PNR_EQ_CORE))
 
 $(addprefix pnr-eq-,$(LQ_PNR_UNITS)): pnr-eq-%:
 	@final=$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v; \
