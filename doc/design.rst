@@ -1047,9 +1047,11 @@ shaper update of the specification, and a step or set still applies in the
 9.3 Results
 -----------
 
-The worst setup slack of every clock is given in the table below, in ps, on
-this tree (after) and on the tree before the changes of section 9.2
-(before), both by ``make synth`` at the slow corner. The changes of section
+The worst setup slack of every clock is given in the table below, in ps,
+after the changes of section 9.2 (after) and before them (before), both by
+``make synth`` at the slow corner. Both were taken before the flow meter
+state moved into a RAM and before the commit stage sent its policing request
+from the pick. Section 9.5 gives the figures of the merged tree. The changes of section
 9.2 were measured together, in one run of each build. The per-clock reports
 of the default build before the changes were stopped unfinished, and the
 last XGMII clock of the reduced build had not been reported then.
@@ -1258,3 +1260,260 @@ section 9.1 and are not yet made.
      - The removal decision reaches the 32-bit counters in the cycle it is
        made, behind the selection lock. Register the drop pulses before the
        counters and the interrupt cause.
+
+9.5 Results of the merged tree
+------------------------------
+
+``make synth`` was run on the tree of commit 003eb09, which holds the flow
+meter RAM and the commit request change, with two threads. The worst setup
+slack of every clock is given in the table below, in ps, at the slow corner,
+by static timing of the netlist before buffering. The reduced build of this
+tree was started later and had not ended when these figures were written.
+
+.. list-table:: Worst setup slack, merged tree
+   :header-rows: 1
+
+   * - Clock
+     - Period
+     - Default
+   * - ``clk`` (core)
+     - 3,000
+     - -457.8
+   * - ``gmii_rx_clk_0`` to ``_7``
+     - 8,000
+     - 3,970.0
+   * - ``gmii_tx_clk_0`` to ``_7``
+     - 8,000
+     - 3,884.1
+   * - ``xgmii_rx_clk_0``
+     - 6,400
+     - 1,093.4
+   * - ``xgmii_tx_clk_0``
+     - 6,400
+     - 2,203.3
+   * - ``xgmii_rx_clk_1``
+     - 6,400
+     - 1,106.0
+   * - ``xgmii_tx_clk_1``
+     - 6,400
+     - 2,157.2
+
+The default build has 1,552,411 cells, of which 348,506 are registers, in
+667,837 um2. The core clock's total negative slack is -39,469 ps over 428
+endpoints in 73 registers, against -25,693 ps over 389 endpoints before the
+merge. The layout estimate of synthesis (note FLOW-040 in ``synth.log``)
+misses the core clock by 100 ps. The worst paths are now the wire plan of
+``lq_tsel_port`` (``wire_free_q`` from the transmit state, down to
+-457.8 ps, and ``end_abs_q``), followed by the credit sum of the flow meter
+RAM pipeline (``credit_m3``, -243.7 ps), which is new. The XGMII receive
+clocks lost about 1,000 ps of slack, which still leaves them far from
+failing. The ten worst core paths of the default build are given in the
+table below, one line for each endpoint register.
+
+.. list-table:: Ten worst core paths, default build, merged tree (``make synth``)
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -457.8
+     - ``u_tsel.g_port[3].u_port.t_state_q``
+     - ``u_tsel.g_port[3].u_port.wire_free_q``
+   * - -441.2
+     - ``u_tsel.g_port[8].u_port.t_state_q``
+     - ``u_tsel.g_port[8].u_port.wire_free_q``
+   * - -376.5
+     - ``u_tsel.g_port[0].u_port.t_state_q``
+     - ``u_tsel.g_port[0].u_port.wire_free_q``
+   * - -329.3
+     - ``u_tsel.g_port[2].u_port.ch_now_q``
+     - ``u_tsel.g_port[2].u_port.end_abs_q``
+   * - -322.3
+     - ``u_tsel.g_port[6].u_port.t_state_q``
+     - ``u_tsel.g_port[6].u_port.wire_free_q``
+   * - -243.7
+     - ``u_psfp.g_psfp.u_meter.full_ns_m2``
+     - ``u_psfp.g_psfp.u_meter.credit_m3``
+   * - -223.0
+     - ``u_tsel.g_port[5].u_port.w_state_q``
+     - ``u_tsel.g_port[5].u_port.w_end_q``
+   * - -212.0
+     - ``u_tsel.g_port[3].u_port.w_state_q``
+     - ``u_tsel.g_port[3].u_port.w_end_q``
+   * - -210.5
+     - ``u_gate.g_port[1].u_port.u_walk.u_fetch.fb_rd_q``
+     - ``u_gate.g_port[1].u_port.u_walk.room_q``
+   * - -208.1
+     - ``u_tsel.g_port[1].u_port.w_state_q``
+     - ``u_tsel.g_port[1].u_port.w_end_q``
+
+10 Layout
+=========
+
+The switch synthesizes to about 1.5 million cells (``make synth``), far
+above the 40,000 cells up to which a block is laid out whole, so it is laid
+out unit by unit. Every run uses one flow configuration (``syn/config.mk``)
+and one constraint file (``syn/lq_unit.sdc``), and ``syn/units.mk`` lists
+the runs. ``lq_mac`` is ten copies of ``lq_mac_port``, so that module is laid
+out once for each port kind (``lq_mac_1g`` and ``lq_mac_10g``). Every unit
+takes the parameters of the default build.
+
+10.1 Flow
+---------
+
+``make pnr`` synthesizes each unit alone from ``rtl/lq_rtl.f`` with the
+macro branch of the RAM wrappers, so that every array over 4,096 bits is a
+macro of the ASAP7 platform (``fakeram7_*`` or ``fakeregfile_*``). The stock
+flow of the platform then places and routes the netlist, with the macros'
+views added and a halo of 2 um around each macro, and the routed netlist is
+proved equal to the unit's RTL. The tools of each step are given in the
+tools README. The corners below are timed for setup and hold in every step
+after synthesis. The macros have one Liberty view, which serves at both
+corners.
+
+.. list-table:: Corners
+   :header-rows: 1
+
+   * - Corner
+     - Cells
+     - Voltage
+     - Temperature
+   * - WC
+     - SS, RVT
+     - 0.63 V
+     - 100 C
+   * - BC
+     - FF, RVT
+     - 0.77 V
+     - 25 C
+
+10.2 Unit constraints
+---------------------
+
+The unit constraints keep the clocks of section 9 and give every port a
+separate minimum and maximum delay, as in the table below. A unit port faces
+another unit's logic and the wire between them, so 40 % of the core cycle is
+left to the outside, as at the switch's own core ports. Every output drives
+2 fF.
+
+.. list-table:: Unit clocks and port delays
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Ports
+     - Clock
+     - Maximum (ps)
+     - Minimum (ps)
+   * - ``clk``
+     - 3,000 ps
+     - 
+     - 
+   * - ``phy_rx_clk``, ``phy_tx_clk`` (``lq_mac_port``)
+     - 8,000 ps (1G) or 6,400 ps (10G), asynchronous to ``clk``
+     - 
+     - 
+   * - every core input and output, ``rst_n`` included
+     - ``clk``
+     - 1,200
+     - 60
+   * - ``phy_rxd``, ``phy_rxc``, ``phy_txd``, ``phy_txc``
+     - ``phy_rx_clk`` or ``phy_tx_clk``
+     - half the period
+     - 200
+   * - ``phy_rx_rst_n``, ``phy_tx_rst_n``, ``evt_in``
+     - untimed (synchronizers)
+     - 
+     - 
+
+The core reset reaches every register of a unit on one net until placement
+buffers it. The floorplan's repair therefore leaves it untimed
+(``syn/floorplan_pre.tcl``), and it is timed again from placement on
+(``syn/floorplan_post.tcl``).
+
+10.3 Results
+------------
+
+The results of each unit are given in the table below, as printed by
+``make pnr-table`` from the reports of ``make pnr``. Slacks are in ps at the
+end of the flow, after extraction of the routed wires, and a unit passes
+with no negative slack at either corner, no router DRC violation and the
+routed netlist proved equal to its RTL. The cell count holds the taps and
+the buffers of the flow, but not the fill cells. These runs were made on the
+tree of commit 003eb09 with two threads on a shared machine.
+
+.. list-table:: Unit layouts (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Utilisation
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Wire (um)
+     - Equivalence
+   * - ``lq_csr``
+     - 5,718
+     - 715
+     - 64.3 %
+     - 376.5
+     - 18.3
+     - 492.1
+     - 25.3
+     - 0
+     - 18,457
+     - proved
+
+``lq_csr`` meets every check. The other units were not finished, as the
+table below gives. Their synthesized sizes come from the unit synthesis
+(``lq_time``) or from the registers of each unit in the whole-switch netlist
+of ``make synth``, at about 3.4 cells per register.
+
+.. list-table:: Units not finished
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Size (cells)
+     - State
+   * - ``lq_time``
+     - 102,313 after synthesis
+     - Placed, with a worst setup slack of 197.5 ps at placement, and
+       stopped during clock tree synthesis when the time ran out. Not routed
+       and not proved.
+   * - ``lq_mac_1g``, ``lq_mac_10g``, ``lq_fwd``, ``lq_psfp``, ``lq_egr``,
+       ``lq_parse``
+     - about 20,000 to 50,000 each
+     - Not run.
+   * - ``lq_buf``, ``lq_oq``, ``lq_gate``, ``lq_tsel``
+     - about 100,000 to 350,000 each
+     - Not run. On two threads these are expected to need a stop at global
+       route (``LQ_STAGE_<run>`` in ``syn/units.mk``).
+
+The synthesized netlist of the whole switch has not been run in the
+simulator. ``make gls`` runs the bring-up test and the reset test from
+unknown values (``dv/gls/tb_gls_reset.sv``) on it, but neither was run, for
+lack of time.
+
+10.4 Limits of the checks
+-------------------------
+
+The points below limit what the layout results show.
+
+- Every macro has one Liberty view, read at both corners. The router warns
+  that the view was read before when it reads it for the second corner, and
+  whether it then times the macros at the fast corner was not checked. No
+  unit in the results table holds a macro.
+- The table counts the router's DRC violations. Open nets are not counted
+  by a separate check.
+- The equivalence proof pairs no registers one to one, and assumes that the
+  RTL powers up in whatever state serves (mode ``replace``). A planted gate
+  change in a copy of the routed ``lq_csr`` netlist was reported as not
+  equivalent.
+- The unit port delays are shares of the core cycle, not the delays of the
+  neighbouring units' layouts, so a path between two units is not timed as
+  a whole.
