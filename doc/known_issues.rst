@@ -71,7 +71,7 @@ in ``dv/known_fail.list``.
        ingress byte to egress SFD. ``top_latency_pairs_b_sim`` (``make
        test-long``, twelve frames per pair and size) measures 121.9 for 10G
        to 1G (four of 48 such frames over the limit) and at most 118.6 for
-       every other pair kind. ``top_latency_sim`` (104.6, 1G to 1G over all
+       every other pair kind. ``top_latency_sim`` (105.7, 1G to 1G over all
        42 calendar phases), ``top_latency_short_sim`` (at most 115.3) and
        ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
        up to 46 cycles for the 1G port's read slot. The XGMII receive path
@@ -476,6 +476,14 @@ verifiers or by reasoning.
        the rule never fires, and only the free count read at the end of a
        test shows the loss. Runs that end with traffic in flight check the
        rule only before their traffic starts.
+   * - Done-count sweep after reset
+     - The buffer clears its multicast done counts in the background for
+       16,384 core cycles after reset, one chunk in each read slot that no
+       multicast release uses. Multicast copies read in every slot during
+       that time hold the sweep back, and once the swept chunks are all in
+       use the free list refuses pops, so frames are dropped by partial
+       packet discard while ``LQ_BUF_FREE`` still shows room (interface
+       specification, section 3). No test loads multicast that early.
    * - Residence removal
      - One removal per port per cycle and at most one per queue every third
        cycle. The discard list of a port is a stack, so removed copies of one
