@@ -1384,10 +1384,11 @@ The worst setup slack of every clock is given in the table below, in ps,
 after the changes of section 9.2 (after) and before them (before), both by
 ``make synth`` at the slow corner. Both were taken before the flow meter
 state moved into a RAM and before the commit stage sent its policing request
-from the pick. Section 9.5 gives the figures of the merged tree. The changes of section
-9.2 were measured together, in one run of each build. The per-clock reports
-of the default build before the changes were stopped unfinished, and the
-last XGMII clock of the reduced build had not been reported then.
+from the pick. Section 9.5 gives the figures of the current tree. The
+changes of section 9.2 were measured together, in one run of each build.
+The per-clock reports of the default build before the changes were stopped
+unfinished, and the last XGMII clock of the reduced build had not been
+reported then.
 
 .. list-table:: Worst setup slack
    :header-rows: 1
@@ -1538,7 +1539,9 @@ line for each endpoint register, with the register that starts the path.
 
 The core clock still misses in both builds. The paths left and the change
 each needs are given in the table below. The changes follow the rules of
-section 9.1 and are not yet made.
+section 9.1 and are not yet made. The bucket size of the shaper and the drop
+counters of ``lq_oq`` met the clock in the runs of section 9.5 but failed in
+earlier runs, so they stay in the table.
 
 .. list-table:: Core paths left
    :header-rows: 1
@@ -1554,13 +1557,18 @@ section 9.1 and are not yet made.
        sum the fit start, occupancy and write wait in their own cycle, and
        add a time step's delta in a cycle of its own instead of through
        ``acc_now``, so that no state decode or step select feeds a 64-bit
-       adder. The replay compare of ``w_start_q`` can then use the sign of a
-       registered difference.
+       adder. The replay's two adds into ``w_end_q`` (from ``stamp_end_q``
+       and from ``w_start_q``, picked by ``w_state_q``) become one by loading
+       ``stamp_end_q`` into ``w_start_q`` first. The replay compare of
+       ``w_start_q`` can then use the sign of a registered difference.
    * - walker arithmetic of ``lq_gate_port`` (``room_q``, ``dm_q``,
        ``st_b_q``, ``st_dlt_q``) and the dividend of ``lq_gate_rem``
      - Split each 64-bit add and subtract of the restart and segment
        arithmetic into registered 32-bit halves, and take the room's
-       operand from a register rather than through the state decode.
+       operand from a register rather than through the state decode. The
+       head entry of ``lq_gate_fetch`` (``head_ivl``, ``head_last``) must
+       come from a register instead of the ``fb_rd_q`` select, so that the
+       end and piece compares on ``room_q`` start at a flop.
    * - slew remainder of ``lq_time_base`` (``slew_rem_q``)
      - The select between the remainder less and plus the rate was merged
        into one 64-bit adder behind the limit compare. The direction of a
@@ -1583,103 +1591,241 @@ section 9.1 and are not yet made.
        again. The limits must be formed so that they cannot be merged with
        the increments, or the wrap decided a cycle ahead from the next
        count.
-   * - flow meters and stream gates of ``lq_psfp`` (``credit_m2``,
-       ``tol_c``, ``tol_e``, ``head_c_m2``, ``head_e_m2``, ``eng_time_q``,
-       ``eng_from_step_q``), default build only
-     - Split the credit and tolerance sums and the stream gate's time sums
-       into registered 32-bit halves, and register the commit length before
-       the meter's head products.
+   * - coupling credit of ``lq_psfp_meter`` (``credit_m3`` from
+       ``full_ns_m2``), default build only
+     - The 30 x 32 product of ``full_ns_m2`` and the ratio from the
+       configuration RAM, its cap test on bits 61 to 46 and the select all
+       sit in stage M2. Register the product as two 30 x 16 halves of the
+       ratio and add them and test the cap in a stage of their own before
+       M3, which lengthens the meter pipeline and its bypass of the frames
+       ahead by one stage.
+   * - full-time flags of ``lq_psfp_meter`` (``full_pos_m2``,
+       ``full_sat_m2``), default build only
+     - Compare the meter index of each frame ahead (``meter_m3``,
+       ``meter_m4``, ``meter_m5`` against ``meter_m1``) a cycle earlier
+       against ``req_meter`` and register the matches, so that only the
+       arrival time select and the 48-bit subtract of ``full_kept_m1`` come
+       before the sign and zero tests.
+   * - stream gates of ``lq_psfp_sgate`` (``eng_from_step_q``,
+       ``latch_q``), default build only
+     - The from-step flag is picked by the engine's gate index out of
+       ``next_row``, and the invalid-receive latch is set in the cycle that
+       ``s2_bypass_q`` picks and evaluates the row. Register the index and
+       the latch request first. Both paths miss by less than 32 ps.
    * - residence drop counters of ``lq_oq`` (``drops_q``)
      - The removal decision reaches the 32-bit counters in the cycle it is
        made, behind the selection lock. Register the drop pulses before the
        counters and the interrupt cause.
 
-9.5 Results of the merged tree
-------------------------------
+9.5 Results of the current tree
+-------------------------------
 
-``make synth`` was run on the tree of commit 003eb09, which holds the flow
-meter RAM and the commit request change, with two threads. The worst setup
+``make synth`` was run on the tree of commit 68e7d12, once for each build,
+with the libraries and constraints given at the start of this section. That
+tree holds the flow meter state in a one-read one-write RAM, the policing
+request of the commit stage driven from the pick, the background sweep of
+the chunk free list's done counts, the size parameters that the proofs give
+the buffer slot pipeline and the selection port, and the gate walker's rule
+that a cycle start that may already be scanned is never extended. The setup
 slack of every clock is given in the table below, in ps, at the slow corner,
-by static timing of the netlist before buffering. The reduced build of this
-tree was started later and had not ended when these figures were written.
+by static timing of the netlist before buffering. The total negative slack
+and the count of failing endpoints are summed over every endpoint of
+negative slack in ``failing_endpoints.txt``. No port clock has a failing
+endpoint.
 
-.. list-table:: Worst setup slack, merged tree
+.. list-table:: Setup slack, commit 68e7d12 (``make synth``)
    :header-rows: 1
 
    * - Clock
      - Period
-     - Default
+     - Default, worst
+     - Default, total
+     - Default, failing
+     - Reduced, worst
+     - Reduced, total
+     - Reduced, failing
    * - ``clk`` (core)
      - 3,000
-     - -457.8
+     - -280.2
+     - -23,100.4
+     - 340
+     - -280.9
+     - -30,544.2
+     - 417
    * - ``gmii_rx_clk_0`` to ``_7``
      - 8,000
      - 3,970.0
+     - 0
+     - 0
+     - 3,970.0
+     - 0
+     - 0
    * - ``gmii_tx_clk_0`` to ``_7``
      - 8,000
      - 3,884.1
+     - 0
+     - 0
+     - 3,884.1
+     - 0
+     - 0
    * - ``xgmii_rx_clk_0``
      - 6,400
-     - 1,093.4
+     - 926.9
+     - 0
+     - 0
+     - 1,052.2
+     - 0
+     - 0
    * - ``xgmii_tx_clk_0``
      - 6,400
-     - 2,203.3
+     - 2,332.0
+     - 0
+     - 0
+     - 2,087.8
+     - 0
+     - 0
    * - ``xgmii_rx_clk_1``
      - 6,400
-     - 1,106.0
+     - 1,167.9
+     - 0
+     - 0
+     - 1,271.6
+     - 0
+     - 0
    * - ``xgmii_tx_clk_1``
      - 6,400
-     - 2,157.2
+     - 2,355.9
+     - 0
+     - 0
+     - 2,220.3
+     - 0
+     - 0
 
-The default build has 1,552,411 cells, of which 348,506 are registers, in
-667,837 um2. The core clock's total negative slack is -39,469 ps over 428
-endpoints in 73 registers, against -25,693 ps over 389 endpoints before the
-merge. The layout estimate of synthesis (note FLOW-040 in ``synth.log``)
-misses the core clock by 100 ps. The worst paths are now the wire plan of
-``lq_tsel_port`` (``wire_free_q`` from the transmit state, down to
--457.8 ps, and ``end_abs_q``), followed by the credit sum of the flow meter
-RAM pipeline (``credit_m3``, -243.7 ps), which is new. The XGMII receive
-clocks lost about 1,000 ps of slack, which still leaves them far from
-failing. The ten worst core paths of the default build are given in the
-table below, one line for each endpoint register.
+The default build has 1,555,200 cells, of which 349,232 are registers, in
+668,446 um2, and the reduced build 1,329,518 cells, of which 299,495 are
+registers, in 611,839 um2. The failing endpoints lie in 71 registers of the
+default build and 81 of the reduced build. Each run took about 26 to 27
+minutes of wall time and 671 to 782 s of processor time on one core shared
+with other work.
 
-.. list-table:: Ten worst core paths, default build, merged tree (``make synth``)
+Against the default build of commit 003eb09, the worst core slack rose from
+-457.8 ps to -280.2 ps, the total from -39,469 ps to -23,100 ps and the
+failing endpoints fell from 428 to 340. The wire plan of ``lq_tsel_port``
+gained about 200 ps (``wire_free_q`` at -249.6 ps), although its logic is
+unchanged, which is the movement between runs described in section 9.3. The
+worst path is now the coupling credit of the flow meter (``credit_m3``),
+whose 30 x 32 product of ``full_ns_m2`` and the ratio read from the
+configuration RAM is saturated and selected in the same cycle (-243.7 ps on
+commit 003eb09). The full-time flags of the meter's first stage fail too
+(``full_pos_m2`` at -199.8 ps, ``full_sat_m2`` at -82.3 ps). Their path
+starts at a register of the commit stage because synthesis merged the meter
+index of stage M1 with the equal bits of ``st_info`` in ``lq_buf_commit``
+(bit 140 of ``st_info[0]`` is bit 4 of the meter index). The reduced build
+has no meter, and its worst path is the replay of the wire plan
+(``w_end_q``, -280.9 ps), against -213.8 ps on the tree of section 9.3. Its
+total negative slack grew from -19,715 ps to -30,544 ps. Of that total,
+-14,866 ps lie in the gate ports and -12,437 ps in the wire plans and launch
+times of the selection and egress ports. In the default build the same
+groups hold -8,504 ps and -6,850 ps, and the flow meter and stream gate
+-6,800 ps.
+
+The layout estimate of synthesis (Tools of the flow, section 4) misses the
+core clock by 102 ps in the default build and 164 ps in the reduced build.
+Its latest path in both runs goes from the schedule time of ``lq_time_base``
+(``sched_q``) to the window registers of ``lq_tsel_queue`` (``w1_dopen``,
+``w1_dclose``), whose static slack is positive (40.7 ps at the worst bit of
+the reduced build). The estimate counts wires, a clock tree and the buffers
+of the schedule time's fan-out to the 88 queues, which static timing leaves
+out.
+
+The ten worst core paths of each build are given in the tables below, one
+line for each endpoint register, with the register that starts the path of
+its worst bit. In the default build the ten worst endpoints are nine bits of
+``credit_m3`` and bit 63 of ``wire_free_q``.
+
+.. list-table:: Ten worst core paths, default build, commit 68e7d12 (``make synth``)
    :header-rows: 1
    :widths: 12 44 44
 
    * - Slack (ps)
      - From
      - To
-   * - -457.8
-     - ``u_tsel.g_port[3].u_port.t_state_q``
-     - ``u_tsel.g_port[3].u_port.wire_free_q``
-   * - -441.2
-     - ``u_tsel.g_port[8].u_port.t_state_q``
-     - ``u_tsel.g_port[8].u_port.wire_free_q``
-   * - -376.5
-     - ``u_tsel.g_port[0].u_port.t_state_q``
-     - ``u_tsel.g_port[0].u_port.wire_free_q``
-   * - -329.3
-     - ``u_tsel.g_port[2].u_port.ch_now_q``
-     - ``u_tsel.g_port[2].u_port.end_abs_q``
-   * - -322.3
-     - ``u_tsel.g_port[6].u_port.t_state_q``
-     - ``u_tsel.g_port[6].u_port.wire_free_q``
-   * - -243.7
+   * - -280.2
      - ``u_psfp.g_psfp.u_meter.full_ns_m2``
      - ``u_psfp.g_psfp.u_meter.credit_m3``
-   * - -223.0
-     - ``u_tsel.g_port[5].u_port.w_state_q``
-     - ``u_tsel.g_port[5].u_port.w_end_q``
-   * - -212.0
-     - ``u_tsel.g_port[3].u_port.w_state_q``
-     - ``u_tsel.g_port[3].u_port.w_end_q``
-   * - -210.5
-     - ``u_gate.g_port[1].u_port.u_walk.u_fetch.fb_rd_q``
-     - ``u_gate.g_port[1].u_port.u_walk.room_q``
-   * - -208.1
-     - ``u_tsel.g_port[1].u_port.w_state_q``
-     - ``u_tsel.g_port[1].u_port.w_end_q``
+   * - -249.6
+     - ``u_tsel.g_port[4].u_port.t_state_q``
+     - ``u_tsel.g_port[4].u_port.wire_free_q``
+   * - -199.8
+     - ``u_buf.u_commit.st_info[0]`` (meter index)
+     - ``u_psfp.g_psfp.u_meter.full_pos_m2``
+   * - -195.4
+     - ``u_tsel.g_port[8].u_port.ch_now_q``
+     - ``u_tsel.g_port[8].u_port.end_abs_q``
+   * - -195.4
+     - ``u_gate.g_port[10].u_port.u_walk.u_fetch.fb_rd_q``
+     - ``u_gate.g_port[10].u_port.u_walk.room_q``
+   * - -175.4
+     - ``u_time.u_base.slew_rem_q``
+     - ``u_time.u_base.slew_rem_q``
+   * - -166.0
+     - ``u_gate.g_port[10].u_port.u_walk.st_b_q``
+     - ``u_gate.g_port[10].u_port.u_walk.st_dlt_q``
+   * - -161.8
+     - ``u_gate.g_port[3].u_port.u_walk.u_fetch.fb_rd_q``
+     - ``u_gate.g_port[3].u_port.u_walk.room_q``
+   * - -137.9
+     - ``u_gate.g_port[6].u_port.u_walk.st_cyc_q``
+     - ``u_gate.g_port[6].u_port.dm_q``
+   * - -137.2
+     - ``u_tsel.g_port[3].u_port.ch_now_q``
+     - ``u_tsel.g_port[3].u_port.end_abs_q``
+
+.. list-table:: Ten worst core paths, reduced build, commit 68e7d12 (``make synth``)
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -280.9
+     - ``u_tsel.g_port[8].u_port.w_state_q``
+     - ``u_tsel.g_port[8].u_port.w_end_q``
+   * - -205.6
+     - ``u_time.u_base.slew_rem_q``
+     - ``u_time.u_base.slew_rem_q``
+   * - -186.5
+     - ``u_gate.g_port[7].u_port.u_walk.st_len_q``
+     - ``u_gate.g_port[7].u_port.u_walk.st_b_q``
+   * - -181.8
+     - ``u_tsel.g_port[3].u_port.ch_late_q``
+     - ``u_tsel.g_port[3].u_port.end_abs_q``
+   * - -180.9
+     - ``u_gate.g_port[9].u_port.u_walk.st_cyc_q``
+     - ``u_gate.g_port[9].u_port.u_walk.st_b_q``
+   * - -174.7
+     - ``u_tsel.g_port[2].u_port.ch_late_q``
+     - ``u_tsel.g_port[2].u_port.end_abs_q``
+   * - -161.7
+     - ``u_tsel.g_port[7].u_port.ch_late_q``
+     - ``u_tsel.g_port[7].u_port.end_abs_q``
+   * - -152.9
+     - ``u_gate.g_port[2].u_port.u_walk.st_cyc_q``
+     - ``u_gate.g_port[2].u_port.dm_q``
+   * - -150.6
+     - ``u_tsel.g_port[3].u_port.t_state_q``
+     - ``u_tsel.g_port[3].u_port.wire_free_q``
+   * - -149.7
+     - ``u_tsel.g_port[7].u_port.t_state_q``
+     - ``u_tsel.g_port[7].u_port.start_q``
+
+The netlist paths show two causes that recur. A state decode drives 76 to
+137 select pins without buffers, so about 900 to 1,000 ps pass before the
+first full adder (``t_state_q``, ``w_state_q``), and the 64-bit add behind
+it is built as a ripple of full adders. Layout will buffer such nets, which
+this timing does not count, and the changes of section 9.4 remove both
+causes.
+
 
 10 Layout
 =========
