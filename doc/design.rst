@@ -1605,7 +1605,10 @@ earlier runs, so they stay in the table.
        ``meter_m4``, ``meter_m5`` against ``meter_m1``) a cycle earlier
        against ``req_meter`` and register the matches, so that only the
        arrival time select and the 48-bit subtract of ``full_kept_m1`` come
-       before the sign and zero tests.
+       before the sign and zero tests. The full time rebuilt from the frame
+       two ahead reaches the same tests through two 48-bit subtracts in
+       series (``deficit_c_m3``, then ``prod_c_m3``), which should become
+       one carry-save subtract.
    * - stream gates of ``lq_psfp_sgate`` (``eng_from_step_q``,
        ``latch_q``), default build only
      - The from-step flag is picked by the engine's gate index out of
