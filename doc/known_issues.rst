@@ -166,34 +166,42 @@ in ``dv/known_fail.list``.
        expiry sweep, as section 13.5 of the interface specification allows,
        and only the unit testbench covers expiry and the wrap.
    * - Synthesis timing of the core clock
-     - Missed after a third pipelining pass. ``make synth`` gives a worst
-       setup slack on the core clock of -300.7 ps (total -25,693 ps,
-       389 failing endpoints) for the default build and -213.8 ps
-       (total -19,715 ps, 309 endpoints) for the reduced build, by static
-       timing of the netlist before buffering, against -262.8 ps and
-       -406.1 ps before the pass. The paths left are the wire plan of
-       ``lq_tsel_port`` (``w_end_q``, ``end_abs_q``, ``wire_free_q``,
-       ``start_q``, ``floor_abs_q``, ``fifo_floor_q``) with the start time
-       it offers to ``lq_egr_port`` (``next_start_q``), the walker arithmetic
-       of ``lq_gate_port`` (``room_q``, ``dm_q``, ``st_b_q``, ``st_dlt_q``)
-       and the dividend of ``lq_gate_rem``, the slew remainder of
-       ``lq_time_base`` (``slew_rem_q``) and the residence drop counters of
-       ``lq_oq`` (``drops_q``), and in the default build also the launch
-       time of ``lq_egr_port`` (``head_launch_q``, the worst at -300.7 ps,
-       -71.9 ps before although unchanged), the shaper's bucket-size
-       products (``b_prod_lo_q``, ``b_prod_hi_q``, unchanged and passing
-       before), the seconds of ``lq_time_base`` (``sec_q``, whose wrap
-       limits synthesis merged with the increments) and the flow meters and
-       stream gates of ``lq_psfp``. The design description, section 9,
-       gives the ten worst paths of each build and the change each path left
-       needs. Every port clock has at least 2,064 ps of slack in both
-       builds. These figures were taken before the flow meter state moved
-       into a one-read one-write RAM and before the commit stage sent its
-       policing request from the pick. A synthesis of the meter change
-       alone gave -230.5 ps overall with meter paths down to -175.6 ps, and
-       the unregistered request path from the pick into the meter's read
-       address has not been timed. The integrated tree has not been
-       synthesized.
+     - Missed after a third pipelining pass. ``make synth`` on the tree of
+       commit 68e7d12 gives a worst setup slack on the core clock of
+       -280.2 ps (total -23,100 ps, 340 failing endpoints in 71 registers)
+       for the default build and -280.9 ps (total -30,544 ps, 417 endpoints
+       in 81 registers) for the reduced build, by static timing of the
+       netlist before buffering. The layout estimate of synthesis misses the
+       clock by 102 ps and 164 ps. Every port clock has at least 926.9 ps of
+       slack in both builds. The design description gives the ten worst
+       paths of each build in section 9.5 and the change each path group
+       needs in section 9.4. The coupling credit of ``lq_psfp_meter``
+       (``credit_m3`` from ``full_ns_m2``, -280.2 ps, default build only)
+       needs its 30 x 32 product with the ratio from the configuration RAM
+       registered as two 30 x 16 halves in M2, with their add and the cap
+       test on bits 61 to 46 in a stage of their own, which lengthens the
+       meter pipeline and its bypass by one stage. The wire plan of
+       ``lq_tsel_port`` (``w_end_q`` at -280.9 ps, ``wire_free_q`` at
+       -249.6 ps, ``end_abs_q``, ``start_q``, ``floor_abs_q`` and the
+       ``next_start_q`` it offers to ``lq_egr_port``) needs each 64-bit sum
+       split into a registered 32-bit low half and carry, with ``acc_now``
+       and the replay's first end (``stamp_end_q``) loaded into a register
+       first, so that neither the ``t_state_q`` nor the ``w_state_q`` decode
+       selects an adder operand. The gate walker of ``lq_gate_walk`` and
+       ``lq_gate_port`` (``room_q`` at -195.4 ps, ``st_b_q`` at -186.5 ps,
+       ``st_dlt_q`` and ``dm_q``, together -14,866 ps of the reduced
+       build's total) needs ``st_b_q``, ``st_dlt_q`` and ``dm_q`` each
+       formed as a registered 32-bit low half and carry, and the head entry
+       of ``lq_gate_fetch`` (``head_ivl``, ``head_last``) taken from a
+       register instead of the ``fb_rd_q`` select before the ``room_q``
+       compares. The other paths left are the slew remainder of
+       ``lq_time_base`` (``slew_rem_q``, -205.6 ps), the meter's full-time
+       flags (``full_pos_m2``, -199.8 ps, and ``full_sat_m2``), the launch
+       time of ``lq_egr_port`` (``head_launch_q``), the dividend of
+       ``lq_gate_rem``, the seconds of ``lq_time_base`` (``sec_q``, reduced
+       build only) and two stream gate flags that miss by less than 32 ps.
+       State decodes drive 76 to 137 pins unbuffered in these netlists, so
+       layout would move the figures.
    * - Continuous integration time
      - Missed. The budget is 150 processor-minutes for the whole of
        ``.ci/run``. On the merged tree the test runner's own figures add up
@@ -319,20 +327,23 @@ verifiers or by reasoning.
      - Commit drives the policing request from its pick without a register,
        so the charge answer, the commit arbiter, the head multiplexer and the
        meter's state RAM address share one cycle. This keeps commit at 10
-       cycles with the meter answering in four. Synthesis has not timed the
-       path since the change. ``top_latency_short_sim`` gives the figures of
+       cycles with the meter answering in four. The meter's state RAM address pins are not among
+       the 1,000 worst endpoints of ``make synth`` on commit 68e7d12
+       (default build), whose last has 100.2 ps of slack. ``top_latency_short_sim`` gives the figures of
        the design document again. The other latency figures of section 3
        were measured before the meter state moved into RAM and not run
        again.
    * - Flow meter timing
-     - ``make synth`` (default build only, netlist timing before buffering)
-       on the meter state in RAM misses the core clock in the meter by up
-       to 175.6 ps: the full time rebuilt in M1 from the colour of the frame
-       two cycles ahead (-175.6 ps, the loop of review case DR-10), the
-       coupling credit's 30 x 32 product in M2 (-156.8 ps), the headroom
-       after the 11 x 32 length product (-114.3 ps) and the new row in M3
-       (-87.3 ps). The whole design's worst path there is -230.5 ps, in
-       lq_tsel. The state RAM maps onto six fakeregfile_128x64 macros.
+     - ``make synth`` on commit 68e7d12 (default build, netlist timing before
+       buffering) misses the core clock in the meter by up to 280.2 ps, at
+       the coupling credit's 30 x 32 product and cap in M2 (``credit_m3``),
+       which is the worst path of the build. The full-time flags of M1
+       (``full_pos_m2`` at -199.8 ps, ``full_sat_m2`` at -82.3 ps) fail too.
+       The state RAM maps onto six fakeregfile_128x64 macros.
+   * - Receive start toggle reset
+     - ``rx_start_toggle_q`` of ``lq_mac_port`` is reset by the OR of two
+       reset synchronizers of the receive clock, which synthesis flags as a
+       possible reset pulse when one asserts while the other releases.
    * - Reference model, meters and stream gates
      - Where frames of one meter from two ports end within 300 ns of each
        other, the model leaves most single colours free, so the back-to-back

@@ -92,7 +92,7 @@ development machine and are not part of continuous integration.
 | Move of the mean ingress stamp error across a slew of +3 and -2 ns at the largest rate, 200 stamps per mean, limit 0.5 ns | at most 0.222 ns (standard error 0.094 ns); stamps -2.42 to +2.21 ns | `make test-long` (`top_time_slew_long_sim`) |
 | Held-frame SFD after window open, limit one port clock around the fixed latency | worst error 5.0 ns (1G, limit 8) and 4.6 ns (10G, limit 6.4) in the change, launch, step, ppm and transmit enable runs, the launch runs of both builds with best-effort frames to 1,522 bytes on every port; before the last time base change, 5.3 ns and 3.4 ns over 2.44 ms at -100 ppm and 5.6 ns after a change 3 s ahead | `make test` (`top_sched_*`), `make test-long` (`top_sched_ppm_slow_long_sim`, `top_sched_far_sim`) |
 | Credit shaper rate against the average rate | 199.3 and 999.5 Mbit/s after the burst allowance against 200 and 1,000, 500.0 and 500.2 Mbit/s steady against 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_vlt`) |
-| Whole design at 333 MHz, ASAP7 slow corner | core clock -300.7 ps (default build) and -213.8 ps (reduced build) by netlist timing before buffering, before the flow meter RAM and the commit request change were merged: missed; port clocks at least 2,064 ps of slack | `make synth` |
+| Whole design at 333 MHz, ASAP7 slow corner | core clock -280.2 ps (default build) and -280.9 ps (reduced build) by netlist timing before buffering, on commit 68e7d12: missed; port clocks at least 926.9 ps of slack | `make synth` |
 | Init done after the core reset (`LQ_STATUS[0]`) | 4,103 to 4,154 core cycles in every test, against 16,418 before the buffer's done-count sweep moved to the background | `make test` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8), chunk free list (8 chunks) and the gate walker's segment pieces (16 ns pieces, any entry sequence) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
@@ -100,7 +100,7 @@ development machine and are not part of continuous integration.
 | Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
 
 The worst setup slack of every clock and the ten worst core paths of each
-build, from the same `make synth` runs, are in section 9 of the design
+build, from the same `make synth` runs, are in section 9.5 of the design
 description.
 
 ## Continuous integration
