@@ -117,6 +117,29 @@ in ``dv/known_fail.list``.
        new list has no basis there. Either the specification defines that
        stretch or the first-window check is changed, which is for the lead
        to decide.
+   * - ``top_load_host_order_sim``
+     - Fails. A 64-byte frame from a 10G port waits for its header decision
+       about 34.5 core cycles from its last byte at the pins to commit, while
+       a host frame whose header was decided before its last beat commits
+       within 6, so a host frame that ends 25 to about 29 cycles after such
+       a frame can be queued ahead of it, against the order window of 24
+       cycles (interface specification, section 9.3). In the run (seed 321)
+       host frame 20 ended 26.5 cycles after port 8 frame 17 and was
+       committed 2 cycles before it, both to port 9 class 0. The test passed
+       on an earlier tree only because its load started 350 ns later, and it
+       fails the same way with the chunk free list of that tree. After one
+       frame out of order the scoreboard keeps waiting for the frame it
+       expected, so that single misorder is reported as 88 errors. Either
+       commit must hold a frame behind earlier-ended frames of other ports
+       that still wait for their decision, or the order window must cover
+       the skew.
+   * - ``top_sched_step_sim``
+     - Fails with seed 245 since init done moved 37 us earlier. The step of
+       -5,000 ns written at 105.7 us discards four held frames of port 8
+       (``LQ_EGR_STEP_DROPS``) where the model expects two, so class 0 frame
+       52 (970 bytes) and one more never leave. This is the disagreement of
+       ``top_sched_step_early_sim`` (section 3, ``top_sched_step_sim`` with
+       other draws). No chunk pop was refused in the run.
    * - ``top_latency_aligned_sim``
      - Fails. With a frame on every other port ending in the same core
        cycles, 10G to 1G reaches 121.3 core cycles (65 bytes, port 8 to 0,
