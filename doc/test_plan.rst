@@ -423,19 +423,24 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        checked.
      - section 11.5, launch target
    * - ``gate_past``
-     - On port 6 (1G), then port 9 (10G), list A runs with best-effort and
-       class 7 traffic. List B is requested with its change time 50 us in
-       the past, then A again with its change time 1 ns in the past. The
-       command write answers without ``bready`` delay, and the change time
-       used is the request time plus 36,864 ns. Each base is placed so that
-       the first cycle start at or after that time lies 2 to 3 us beyond it,
-       with no earlier candidate within the 1 us allowed for the last five
-       writes, which is checked. The new list must run from that cycle
-       start: the pending flag clear 500 ns after it, the gate states of
-       ``LQ_GATE_STATUS`` as the model has them from the request to three
-       cycles after the start, one held frame of the new list's gated class,
-       posted after the change time, on time in each of its first three
-       windows, and the operational cycle and GATE_SWITCH afterwards.
+     - On port 6 (1G), then port 9 (10G), list A (class 7 window, then
+       classes 0 to 5) runs with best-effort and class 7 traffic. List B
+       (class 6 window, then classes 0 to 4) is requested with its change
+       time 50 us in the past, then A again with its change time 1 ns in the
+       past. The command write answers without ``bready`` delay, and the
+       change time used is the request time plus 36,864 ns. Each base is
+       placed so that the first cycle start at or after that time lies 2 to
+       3 us beyond it, with no earlier candidate within the 1 us allowed for
+       the last five writes, which is checked. The old list must run until
+       that cycle start and the new list from it. The pending flag must be
+       clear 500 ns after the start. The gate states of ``LQ_GATE_STATUS``
+       must match the model from the request to three cycles after the
+       start, and some must be compared between the change time and the
+       start, where the two lists differ at every instant. The old list
+       keeps the new list's gated class closed, so one held frame of that
+       class, posted after the change time, must leave on time in each of
+       the new list's first three windows. The operational cycle and
+       GATE_SWITCH are checked afterwards.
      - section 10.2
    * - ``sched_fit_1g``, ``sched_fit_10g``
      - A class 6 window sized to the planned occupancy of a 100-byte (10G:
@@ -1626,14 +1631,12 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
        ``LQ_EGR_ABORTS`` 2 on port 3 and 4 on port 8, two frames discarded
        at a clear
    * - ``top_sched_gate_past_sim``
-     - fails with 2 errors in 14,282 checks: both requests take R + 36,864
-       ns, the pending flag is clear 500 ns after each new list starts, 0 of
-       77,784 compared gate states differ from the model, and the held frames
-       leave 89.5 to 96.0 ns (1G) and 40.6 to 45.4 ns (10G) after their
-       windows open, except the class 7 frame of the second request's first
-       window, which leaves before the new list starts (1,180 ns early on
-       port 6, 297 ns on port 9), in a stretch the specification leaves open
-       (known issues)
+     - passes with 14,067 checks: both requests take R + 36,864 ns, the
+       pending flag is clear 500 ns after each new list starts, 0 of 82,292
+       compared gate states differ from the model, 2,806 of them between
+       the latest change time and the new list's start, and the held frames
+       of the new lists' first three windows leave 89.9 to 93.2 ns (1G) and
+       39.3 to 44.9 ns (10G) after their windows open
 
 With the model checking that an Ethernet wire does not idle while a head
 could start, ``top_sched_step_sim`` (3,524 checks), ``top_sched_launch_sim``

@@ -372,16 +372,23 @@
   // ==========================================================================
   // Change time in the past
   // ==========================================================================
-  // List A (class 7 window, then the other classes) runs on the port with
-  // best-effort and class 7 traffic. List B (class 6 window, then every
-  // class but 6) is requested with a change time 50 us in the past, its
-  // base placed so that B's first cycle start after the change time lies
-  // 2 to 3 us beyond it. A past change time is taken as the request time
-  // plus 36,864 ns, so B must take over at that cycle start, not later. Then A is requested again with a change time 1 ns in
-  // the past. Gate states are polled against the model, the pending flag
-  // must be clear once the new list has started, and one held frame of the
-  // new list's gated class must leave on time in each of its first three
-  // windows.
+  // List A (class 7 window, then classes 0 to 5) runs on the port with
+  // best-effort and class 7 traffic. List B (class 6 window, then classes 0
+  // to 4) is requested with a change time 50 us in the past, its base placed
+  // so that B's first cycle start after the change time lies 2 to 3 us
+  // beyond it. A past change time is taken as the request time plus 36,864
+  // ns, so B must take over at that cycle start, neither earlier nor later.
+  // Then A is requested again with a change time 1 ns in the past. Gate
+  // states are polled against the model, the pending flag must be clear once
+  // the new list has started, and one held frame of the new list's gated
+  // class must leave on time in each of its first three windows.
+  //
+  // The old list runs until the new list's first cycle start, so each list
+  // keeps the other's gated class closed throughout. Otherwise the held frame
+  // posted after the change time could leave in the old list, depending on
+  // the best-effort frame on the wire. Class 5 is open in A only, so the two
+  // lists differ at every instant of that stretch, and gate states must be
+  // compared there.
   bit class_stop[PORTS];
 
   task request_past(int port, bit [7:0] masks[$], longint intervals[$], longint cycle, longint past,
@@ -447,7 +454,7 @@
     bit [31:0] status;
 
     start = change_ahead(cycle_a);
-    gate_list(port, '{8'h80, 8'h7F}, '{window_a, cycle_a - window_a}, start, cycle_a, 0, start);
+    gate_list(port, '{8'h80, 8'h3F}, '{window_a, cycle_a - window_a}, start, cycle_a, 0, start);
     gate_enable(port);
     start_flow(gmii ? 0 : 8, port, 64, gmii ? 500 : 1000);
     class_stop[port] = 0;
@@ -467,10 +474,10 @@
       longint  open;
       longint  change;
       lq_frame held;
-      if (i == 0) request_past(port, '{8'h40, 8'hBF}, '{window_b, cycle_b - window_b}, cycle_b, pasts[i], open, change);
-      else request_past(port, '{8'h80, 8'h7F}, '{window_a, cycle_a - window_a}, cycle_a, pasts[i], open, change);
+      if (i == 0) request_past(port, '{8'h40, 8'h1F}, '{window_b, cycle_b - window_b}, cycle_b, pasts[i], open, change);
+      else request_past(port, '{8'h80, 8'h3F}, '{window_a, cycle_a - window_a}, cycle_a, pasts[i], open, change);
       fork
-        watch_gates(port, open + 3 * cycle);
+        watch_gates(port, open + 3 * cycle, change, open);
       join_none
 
       // the first held frame arrives after the change time, before the new list starts

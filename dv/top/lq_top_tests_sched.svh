@@ -232,13 +232,17 @@ class lq_top_sched extends lq_top_env;
 
   // Polls the current gate states of LQ_GATE_STATUS until the count reaches
   // limit and compares each class with the model wherever the model's state
-  // is the same from the read's address handshake to its data.
-  task watch_gates(int port, longint limit);
+  // is the same from the read's address handshake to its data. With a
+  // stretch given (counts from and to), some of the compared states must lie
+  // wholly inside it.
+  task watch_gates(int port, longint limit, longint stretch_from = 0, longint stretch_to = 0);
     bit [31:0] data;
     int        compared;
     int        wrong;
+    int        stretch_count;
     while (sched_now() < limit) begin
       longint from_ps = now_ps() - 10000;
+      longint from_count = sched_now() - 10;
       longint to_ps;
       gate_status(port, data);
       to_ps = now_ps() + 10000;
@@ -247,6 +251,7 @@ class lq_top_sched extends lq_top_env;
         if (state == 2 || state != lq_ref_sched_gate(port, klass, to_ps)) continue;
         if (state != lq_ref_sched_gate(port, klass, (from_ps + to_ps) / 2)) continue;
         compared++;
+        if (from_count >= stretch_from && sched_now() + 10 < stretch_to) stretch_count++;
         if (data[8+klass] != state[0]) begin
           wrong++;
           if (wrong <= 5)
@@ -258,6 +263,13 @@ class lq_top_sched extends lq_top_env;
     lq_tb_log::note("tb", $sformatf("port %0d: %0d gate states compared with the model, %0d differ", port, compared,
                                     wrong));
     void'(lq_tb_log::check(compared > 0, "tb", "no gate state was compared"));
+    if (stretch_to > stretch_from) begin
+      lq_tb_log::note("tb", $sformatf("port %0d: %0d of them between the counts %0d and %0d", port, stretch_count,
+                                      stretch_from, stretch_to));
+      void'(lq_tb_log::check(stretch_count > 0, "tb", $sformatf(
+                             "port %0d: no gate state compared between the counts %0d and %0d", port, stretch_from,
+                             stretch_to)));
+    end
   endtask
 
   task check_pending(int port, string what);
