@@ -100,23 +100,6 @@ in ``dv/known_fail.list``.
        port 7 admitted, which is starved by class 7, so no later frame
        settles them, and the buffer did not read idle within the end
        check's wait for the model to settle them there.
-   * - ``top_sched_gate_past_sim``
-     - Fails. In its run (seed 802) on the change rule of section 10.2 of
-       the interface specification, each request with a past change time
-       takes R + 36,864 ns. The pending flag is clear 500 ns after the new
-       list's first cycle start, 0 of 77,784 compared gate states differ
-       from the model on ports 6 and 9, and the class 6 frames of list B
-       leave on time in its first three windows. After the second request
-       (1 ns in the past, back to list A), the class 7 frame posted after
-       the latest change time leaves before A starts, 1,180 ns before A's
-       first class 7 window opens on port 6 (1G) and 297 ns before on port
-       9 (10G). The frames of A's next two windows leave on time. The
-       specification does not say what runs between the change time and
-       the new list's first cycle start, and the model leaves those gate
-       states free, so the test's expectation that the frame waits for the
-       new list has no basis there. Either the specification defines that
-       stretch or the first-window check is changed, which is for the lead
-       to decide.
    * - ``top_load_host_order_sim``
      - Fails. A 64-byte frame from a 10G port waits for its header decision
        about 34.5 core cycles from its last byte at the pins to commit, while
@@ -296,6 +279,11 @@ verifiers or by reasoning.
        starts at the replaced change time and again at the new one, and
        GATE_SWITCH is raised only at the new one. ``gate_lists_sim`` and
        ``gate_lists_vlt`` run that case.
+       The old list runs until the new list's first cycle start
+       (interface specification, section 10.2). ``top_sched_gate_past_sim``
+       keeps each list's gated class closed in the other, so no gated class
+       is open on both sides of that start at the top level, and only the
+       gate unit testbench checks that case.
    * - Presentation time
      - A head received less than 8 ns per byte plus 384 ns ago is planned with
        the longest chunk-write wait, and a window that opens between the
@@ -404,9 +392,8 @@ verifiers or by reasoning.
        in the 288 chunks held back or in the shared use of section 8.1 (the
        long load corner showed 12 unfreed chunks while the shared use read
        0), whether ``LQ_BUF_COPY_DROP`` counts the refused copies of a frame
-       dropped at commit, whether a frame dropped by its stream gate is
-       charged at all, and which gate states hold between a change time and
-       the new list's first cycle start (section 10.2).
+       dropped at commit, and whether a frame dropped by its stream gate is
+       charged at all.
    * - Reference model, shaper
      - A frame within about 0.9 us of its arrival is bounded only by that
        arrival. Frames after a wait for the wire or a gate get windows wider
