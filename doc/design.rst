@@ -1772,13 +1772,16 @@ The results of each unit are given in the table below, as printed by
 end of the flow, after extraction of the routed wires, and a unit passes
 with no negative slack at either corner, no router DRC violation and the
 routed netlist proved equal to its RTL. The cell count holds the taps and
-the buffers of the flow, but not the fill cells. These runs were made on the
-tree of commit 003eb09 with two threads on a shared machine.
+the buffers of the flow, but not the fill cells. The area and utilisation
+include the macros (nine ``fakeram7_256x32`` of 3,160 um2 in all in
+``lq_parse``). The commit column gives the tree of each run. None of the
+RTL of the units laid out on commit 68e7d12 differs from commit 003eb09.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells
      - Area (um2)
      - Utilisation
@@ -1790,6 +1793,7 @@ tree of commit 003eb09 with two threads on a shared machine.
      - Wire (um)
      - Equivalence
    * - ``lq_csr``
+     - 003eb09
      - 5,718
      - 715
      - 64.3 %
@@ -1800,11 +1804,107 @@ tree of commit 003eb09 with two threads on a shared machine.
      - 0
      - 18,457
      - proved
+   * - ``lq_mac_1g``
+     - 68e7d12
+     - 24,155
+     - 3,478
+     - 54.0 %
+     - 470.5
+     - 41.8
+     - 536.3
+     - 26.2
+     - 0
+     - 80,723
+     - proved
+   * - ``lq_mac_10g``
+     - 68e7d12
+     - 28,101
+     - 4,051
+     - 54.1 %
+     - 456.0
+     - 38.1
+     - 524.9
+     - 26.7
+     - 0
+     - 100,494
+     - proved
+   * - ``lq_parse``
+     - 68e7d12
+     - 90,523
+     - 14,473
+     - 61.9 %
+     - 387.5
+     - 29.0
+     - 1138.0
+     - 17.6
+     - 0
+     - 490,845
+     - proved
+   * - ``lq_egr``
+     - 68e7d12
+     - 91,644
+     - 11,846
+     - 63.1 %
+     - 37.9
+     - 38.8
+     - 329.7
+     - 27.5
+     - 0
+     - 386,602
+     - proved
 
-``lq_csr`` meets every check. The other units were not finished, as the
-table below gives. Their synthesized sizes come from the unit synthesis
-(``lq_time``) or from the registers of each unit in the whole-switch netlist
-of ``make synth``, at about 3.4 cells per register.
+Every unit in the table meets every check. ``lq_csr`` was run with two
+threads on a shared machine. The other units were run one at a time with
+two router threads on one core of a shared machine, and the table below
+gives their times from the start of synthesis to the end of the
+equivalence proof.
+
+.. list-table:: Run times on one core
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis (cells)
+     - Layout (min)
+     - Whole run (min)
+   * - ``lq_mac_1g``
+     - 20,721
+     - 3.3
+     - 4.0
+   * - ``lq_mac_10g``
+     - 24,251
+     - 4.7
+     - 18.0
+   * - ``lq_parse``
+     - 56,060
+     - 12.0
+     - 14.3
+   * - ``lq_egr``
+     - 61,592
+     - 13.8
+     - 17.9
+
+The equivalence proof of ``lq_mac_10g`` took 13 minutes of its 30 minute
+budget, against half a minute for ``lq_mac_1g``.
+
+The setup slack of ``lq_egr`` at WC is the narrowest of the table. Its worst
+path runs from the input ``time_step_delta`` through the 64-bit addition to
+the launch times (``launch_time_q``) of ``lq_egr_port``. The input arrives
+at 40 % of the cycle by the unit constraints, so the adder has the rest.
+Before repair, synthesis gave this path -226 ps.
+
+Hold repair adds many buffers to the units that register wide inputs
+directly. It inserted 25,023 hold buffers in ``lq_parse`` and 19,057 in
+``lq_egr``, about a quarter of their cells, against fewer than 800 in each
+``lq_mac_port`` run. The unit constraints give an input a minimum delay of
+60 ps from the clock edge at the port, while the capturing registers see the
+clock after the clock tree (about 150 ps at BC in ``lq_parse``). In the
+switch the driving register sees a similar tree, so most of these buffers
+are likely not needed there.
+
+The other units were not finished, as the table below gives. Their
+synthesized sizes come from the unit synthesis (``lq_time``) or from the
+registers of each unit in the whole-switch netlist of ``make synth``, at
+about 3.4 cells per register.
 
 .. list-table:: Units not finished
    :header-rows: 1
@@ -1818,8 +1918,7 @@ of ``make synth``, at about 3.4 cells per register.
      - Placed, with a worst setup slack of 197.5 ps at placement, and
        stopped during clock tree synthesis when the time ran out. Not routed
        and not proved.
-   * - ``lq_mac_1g``, ``lq_mac_10g``, ``lq_fwd``, ``lq_psfp``, ``lq_egr``,
-       ``lq_parse``
+   * - ``lq_fwd``, ``lq_psfp``
      - about 20,000 to 50,000 each
      - Not run.
    * - ``lq_buf``, ``lq_oq``, ``lq_gate``, ``lq_tsel``
@@ -1838,9 +1937,10 @@ lack of time.
 The points below limit what the layout results show.
 
 - Every macro has one Liberty view, read at both corners. The router warns
-  that the view was read before when it reads it for the second corner, and
-  whether it then times the macros at the fast corner was not checked. No
-  unit in the results table holds a macro.
+  that the view was read before when it reads it for the second corner. The
+  worst hold path of ``lq_parse`` at BC ends at the write data pin of a
+  ``fakeram7_256x32`` and takes its hold time of 50 ps, so the macros are
+  timed at the fast corner, but with the figures of their one view.
 - The table counts the router's DRC violations. Open nets are not counted
   by a separate check.
 - The equivalence proof pairs no registers one to one, and assumes that the
