@@ -1774,7 +1774,7 @@ with no negative slack at either corner, no router DRC violation and the
 routed netlist proved equal to its RTL. The cell count holds the taps and
 the buffers of the flow, but not the fill cells. The area and utilisation
 include the macros (nine ``fakeram7_256x32`` of 3,160 um2 in all in
-``lq_parse``). The commit column gives the tree of each run. None of the
+``lq_parse``, ten ``fakeram7_2048x39`` of 33,870 um2 in ``lq_fwd``). The commit column gives the tree of each run. None of the
 RTL of the units laid out on commit 68e7d12 differs from commit 003eb09.
 
 .. list-table:: Unit layouts (``make pnr``)
@@ -1852,6 +1852,18 @@ RTL of the units laid out on commit 68e7d12 differs from commit 003eb09.
      - 0
      - 386,602
      - proved
+   * - ``lq_fwd``
+     - 68e7d12
+     - 43,663
+     - 38,968
+     - 51.5 %
+     - 260.3
+     - 79.6
+     - 1097.0
+     - 21.5
+     - 0
+     - 229,095
+     - proved
 
 Every unit in the table meets every check. ``lq_csr`` was run with two
 threads on a shared machine. The other units were run one at a time with
@@ -1882,6 +1894,10 @@ equivalence proof.
      - 61,592
      - 13.8
      - 17.9
+   * - ``lq_fwd``
+     - 27,193
+     - 7.6
+     - 8.7
 
 The equivalence proof of ``lq_mac_10g`` took 13 minutes of its 30 minute
 budget, against half a minute for ``lq_mac_1g``.
@@ -1918,9 +1934,18 @@ about 3.4 cells per register.
      - Placed, with a worst setup slack of 197.5 ps at placement, and
        stopped during clock tree synthesis when the time ran out. Not routed
        and not proved.
-   * - ``lq_fwd``, ``lq_psfp``
-     - about 20,000 to 50,000 each
-     - Not run.
+   * - ``lq_psfp``
+     - 46,985 after synthesis
+     - Routed with 490 DRC violations, 482 of them on M4, M5 and V5 along the
+       pin edge (x = 91.4 um, y = 20 to 52 um) of one ``fakeregfile_128x64``
+       of the meter state RAM (``g_psfp.u_meter.u_state_ram``, row 0,
+       column 1). The flow stopped at its final report, whose extraction
+       refused the layout because 16 nets touch another net's metal. Not
+       timed after routing and not proved. The likely cause is the macro
+       placement. The lower half of that pin edge faces another
+       ``fakeregfile_128x64`` 2.7 um away, which the halo of 2 um allows,
+       but the violations run along the upper half too, so the cause is
+       not settled.
    * - ``lq_buf``, ``lq_oq``, ``lq_gate``, ``lq_tsel``
      - about 100,000 to 350,000 each
      - Not run. On two threads these are expected to need a stop at global
