@@ -51,8 +51,19 @@ complete.
        while every run of its tests is a known failure. Code that only the
        reduced build elaborates is not counted.
    * - Layout
-     - ``make pnr`` does not exist, so no routed netlist, hold timing,
-       equivalence proof of a netlist or gate-level simulation exists.
+     - ``make pnr`` lays out each unit on its own. ``lq_csr``,
+       ``lq_mac_1g``, ``lq_mac_10g``, ``lq_parse``, ``lq_egr`` and ``lq_fwd``
+       meet setup and hold at both corners after routing, with no router DRC
+       violation and the routed netlist proved equal to the RTL (design
+       description, section 10.3). ``lq_psfp`` ends detailed route with 490
+       DRC violations along the pin edge of one meter state RAM macro, and
+       its flow stops at the final report. ``lq_time`` stopped during clock
+       tree synthesis and ``lq_buf``, ``lq_oq``, ``lq_gate`` and ``lq_tsel``
+       were not run, so the switch has no complete layout. ``lq_egr`` keeps
+       only 37.9 ps of setup slack at WC. Hold repair adds about a quarter of
+       the cells of ``lq_parse`` and ``lq_egr``, because the unit constraints
+       time input hold against the clock edge at the port. The whole-switch
+       netlist has not been run in the simulator (``make gls``).
 
 3 Failing tests and missed targets
 ==================================
