@@ -336,8 +336,12 @@ in its descriptor) lies more than 8 ns per byte of its stored length plus
 for a chunk, for one more read slot (127 ns) on a 1G or host port, whose
 egress needs only chunk 0, or for the write of the whole frame (270 ns) on a
 10G port. Such a head is planned that much later: it fits only with its
-occupancy plus the wait, its hold and waiting thresholds are ``EPT_MAX``
-plus the wait, and its floor and planned end move by the wait.
+occupancy plus the wait, and its hold and waiting thresholds are
+``EPT_MAX`` plus the wait. If it is not held, its floor and planned end
+also move by the wait. A held head is surely written by its fit start and
+launches exactly then, so its planned end is that start plus its occupancy.
+Padding that end too would hold the next frame held for the same window
+back by the wait, with the wire idle.
 
 Both times assume that the port's read engine is idle, although a frame is
 often chosen while the egress still reads the frame before it. The owed

@@ -487,7 +487,10 @@ module lq_tsel_port #(
         T_DEQ: begin
           start_q     <= ch_now_q + {32'd0, ch_start_rel_q};
           floor_abs_q <= ch_now_q + {32'd0, ch_floor_rel_q};
-          end_abs_q   <= ch_now_q + {32'd0, ch_fit_rel_q} + {48'd0, ch_occ_q} + {48'd0, ch_late_q};
+          // A held frame starts at its fit start whether or not it was
+          // written at the choice, so its planned end takes no write wait
+          end_abs_q   <= ch_now_q + {32'd0, ch_fit_rel_q} + {48'd0, ch_occ_q} +
+                         {48'd0, ch_hold_q ? 16'd0 : ch_late_q};
           t_state_q   <= T_ANS;
         end
 
