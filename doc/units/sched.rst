@@ -569,9 +569,12 @@ rate at 10G without holds, exact fill (a held frame whose window is exactly
 its occupancy long is sent, one ns shorter is refused) on a 1G, a 10G and the
 host port, a frame that misses the rest of its window and is launched exactly
 at the next window after closed gaps of 1, 10, 100 and 300 ns on the same
-three ports, the hold rule, re-anchoring with a late and an early wire, no
-choice while ``tx_up`` is low, the shaper against a dual-bucket model, and
-random traffic on three ports with residence removals racing the dequeues.
+three ports, the hold rule, two frames held for one 10G window with the
+first just received (the second must be planned from the first's end, not
+from that end plus the write wait), re-anchoring with a late and an early
+wire, no choice while ``tx_up`` is low, the shaper against a dual-bucket
+model, and random traffic on three ports with residence removals racing the
+dequeues.
 A last case gives a class 5 head the write mark of its port kind, on a 10G
 and a 1G port with class 0 frames waiting: class 0 must leave while the
 mark stands, class 5 next once it clears (one class 0 frame already chosen
@@ -613,7 +616,7 @@ test if any frame starts outside its window or ends after its close.
      - pass
    * - ``tsel_select_sim``
      - the simulator, seed 114
-     - pass, 6,868 checks, 2 refused dequeues, 888 holds
+     - pass, 6,895 checks, 2 refused dequeues, 884 holds
 
 The gate test simulates 3.2 ms. On the RTL before the fix of the request
 made after the walker has installed the pending list, ``gate_lists_sim``
@@ -632,8 +635,10 @@ errors on the earlier cut rule, and the hold-boundary case of the selection
 test fails
 when a frame is held only if its window opens after the latest presentation
 time and is otherwise sent at once, as the first build did (frames start
-before their window opens). The selection results are those of the
-final RTL.
+before their window opens). With the write wait still added to a held
+frame's planned end, the case of two frames held behind a frame just
+received fails with the second planned 270 ns after the first has ended.
+The selection results are those of the final RTL.
 
 ``formal/lq_gate_walk.sby`` proves ``lq_gate_walk`` with ``PIECE`` = 16 ns
 and, in place of ``lq_gate_fetch``, an entry queue whose head holds until it

@@ -845,6 +845,44 @@ module tb_lq_tsel;
     clear_all();
 
     // ------------------------------------------------------------------------
+    // Held behind a held frame just received
+    // ------------------------------------------------------------------------
+    // Two 1500-byte class 7 frames on the 10G port are held for one window,
+    // the first received just now, so it may still wait for a chunk at the
+    // choice. It launches at the open all the same, and the second must be
+    // planned from its end, not from its end plus the write wait.
+    run_ns(3000);
+    sent.delete();
+    t0 = now() + 1500;
+    occ = occ_plan(P10G, 1500);
+    windows[P10G][7].push_back('{t0, t0 + 2 * occ + 2000});
+    fresh_frames = 1;
+    push_frame(P10G, 7, 1500);
+    fresh_frames = 0;
+    push_frame(P10G, 7, 1500);
+    run_ns(t0 - now() + 2 * occ + 1000);
+    if (lq_tb_log::check(
+            sent.size() == 2, "fresh hold", $sformatf("%0d of 2 frames sent", sent.size())
+        )) begin
+      void'(lq_tb_log::check(
+          sent[0].hold && sent[0].planned == t0,
+          "fresh hold",
+          $sformatf("first frame: hold %0d, start %0d planned, open %0d", sent[0].hold, sent[0].planned, t0)
+      ));
+      void'(lq_tb_log::check(
+          sent[1].hold && sent[1].planned >= sent[0].stop && sent[1].planned <= sent[0].stop + 40,
+          "fresh hold",
+          $sformatf(
+              "second frame: hold %0d, start %0d planned, first frame ends at %0d",
+              sent[1].hold,
+              sent[1].planned,
+              sent[0].stop
+          )
+      ));
+    end
+    clear_all();
+
+    // ------------------------------------------------------------------------
     // Wire-free re-anchor, late wire: the first frame starts 4 us after its
     // plan, and a class 7 window opening 1 us into it must be refused once
     // the stamp is in (the look-ahead is cut to 400 ns so that the choice
