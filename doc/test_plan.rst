@@ -420,7 +420,8 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        and ``LQ_EGR_ABORTS`` must lie between the number cut and that number
        plus four, two discards for each clear. The frames are not PTP
        frames, so the rule that a cut frame gives no timestamp entry is not
-       checked.
+       checked. A second run bounds the best-effort flows at four owed
+       frames (section 10.1).
      - section 11.5, launch target
    * - ``gate_past``
      - On port 6 (1G), then port 9 (10G), list A runs with best-effort and
@@ -1545,8 +1546,10 @@ section 12.3 of the interface specification), must lie inside one open
 window of its class within one port clock. This is the invariant "no byte
 of a class is on the wire while its gate is closed, and no frame starts
 that cannot end before the gate closes", and it runs in every test that
-runs a gate list. A held frame must in addition have its SFD within one port
-clock of window open plus the launch latency. ``sched_fit_*`` also polls
+runs a gate list. A held frame whose window opened at least 1 us after its
+commit, and before which the wire was idle for more than 15 byte times and
+two port clocks, must in addition have its SFD within one port clock of
+window open plus the launch latency. ``sched_fit_*`` also polls
 ``LQ_GATE_STATUS`` through a cycle and compares the gate states with the
 model wherever the model's state is the same over the whole read.
 
@@ -1554,9 +1557,16 @@ In ``sched_change`` the best-effort flow sends its next frame only while
 fewer than four frames are owed at its egress port, so the gated egress
 stays busy in every open window but has no long backlog to drain at the
 end. ``+flow_queue=N`` sets this bound in any of these tests (0 for none).
-With the bound on the 10G ports of ``tx_enable`` and ``gate_past``, the
-model reports best-effort frames held for their window that launch one
-frame late (known issues), so these tests keep their flows unbounded.
+``top_sched_tx_enable_bounded_sim`` runs ``tx_enable`` with the bound. Its
+best-effort frames on port 8 come from a 10G port and are chosen within a
+few microseconds of their arrival, so selection counts them as possibly
+unwritten (unit document of lq_tsel, section 8), and the first two of each
+best-effort window are held for it. While the planned end of such a held
+frame still carried the 270 ns write wait, the second frame launched that
+much after the first had ended, with the wire idle. The model then reported
+33 of them as held frames launched late, the worst 1,491.5 ns off its
+window open plus the launch latency. ``gate_past`` keeps its flows
+unbounded.
 
 10.2 Results
 ------------
@@ -1625,6 +1635,15 @@ to the sampling edge: 93.5 ns on 1G and 42.3 ns on 10G.
        46.1 ns (worst error 3.8 ns). ``TX_ABORT`` reads 2 on both ports and
        ``LQ_EGR_ABORTS`` 2 on port 3 and 4 on port 8, two frames discarded
        at a clear
+   * - ``top_sched_tx_enable_bounded_sim``
+     - passes (3,233 checks). The mid-frame clears cut port 3 after 432
+       bytes and port 8 after 496, the clears before a window cut the staged
+       frame after 56 bytes on both ports. 26 held 1G launches leave 90.7 to
+       97.5 ns after their windows open (worst error 4.0 ns) and 49 10G
+       launches 38.3 to 44.4 ns (worst error 4.0 ns). ``TX_ABORT`` reads 2 on
+       both ports and ``LQ_EGR_ABORTS`` 2 on port 3 and 4 on port 8. With
+       the write wait still in a held frame's planned end it failed with 34
+       errors in 3,218 checks (section 10.1)
    * - ``top_sched_gate_past_sim``
      - fails with 2 errors in 14,282 checks: both requests take R + 36,864
        ns, the pending flag is clear 500 ns after each new list starts, 0 of
