@@ -471,6 +471,34 @@ verifiers or by reasoning.
        is clear. ``top_sched_tx_enable_sim`` clears the enable on port 3
        and port 8 in the middle of a frame and before a held frame's window.
        It passes on the integrated tree (test plan, section 10.2).
+       ``top_sched_tx_enable_bounded_sim`` (best-effort flows bounded at
+       four owed frames) is in ``make test``. It failed with 33 late held
+       frames on port 8 while a held frame's planned end carried the write
+       wait, which section 11.1 of the interface specification does not
+       allow, and passes since the planned end of a held frame leaves it out.
+   * - Wire plan after a stamp
+     - ``lq_tsel_port`` re-anchors its wire-free time at the egress SFD
+       stamp less the preamble, which is a time at the pins, while its starts
+       are launch times, the fixed latency of section 12.3 of the interface
+       specification earlier. After a stamp the plan lies about that latency
+       late (31 ns on port 8 in a trace of
+       ``top_sched_tx_enable_bounded_sim``), so a frame held and planned from
+       a replayed end would launch that much late with the wire idle. This
+       was read from a trace and not tested. The unit testbench's MAC model
+       stamps in launch time, so it cannot see this.
+   * - Write-wait padding
+     - A head counts as possibly unwritten for 8 ns per byte plus 384 ns
+       after arrival, whatever its ingress port, so frames from a 10G port
+       carry the write wait for up to about 10 us. An unheld one is planned
+       to end 270 ns (10G) later, and a held one must fit its occupancy plus
+       the wait, so a just-received held frame that exactly fills its window
+       is refused. ``tsel_select_sim`` expects that refusal, while section
+       11.1 of the interface specification makes such a frame eligible.
+   * - Reference model, held launches
+     - The model's idle-wire check skips ports with held frames, and its
+       held-launch check covers only frames after more than a gap of idle
+       wire, so a held frame behind a busy wire is checked against its gate
+       only.
    * - 1G presentation
      - A held 1G frame chosen just past the latest presentation time can
        leave up to about a port clock late.
