@@ -25,22 +25,30 @@ complete.
    * - Feature
      - State
    * - Formal proofs
-     - ``make formal`` proves unbounded the pulse crossing
+     - The three invariants of the switch are not proven at two ports and 64
+       chunks. ``make formal`` proves unbounded the pulse crossing
        (``lq_sync_toggle``), the descriptor free list (``lq_oq_free``, 8
-       descriptors) and the chunk free list (``lq_buf_free``, 8 chunks, copy
-       counts up to 3). It checks the chunk free list at 16 chunks to 16
-       cycles, the queue lists (``lq_oq_port``, 4 descriptors, two classes) to
-       8 cycles and the dual-clock FIFO (``lq_async_fifo``) to 40 steps at a
-       hold of 7 cycles and a clock ratio of 1. The unbounded FIFO proof is
-       undecided with pdr and with k-induction at depth 24, and the FIFO's
-       receive drain (``KEEP`` set) has no proof, because the harness builds
-       it with ``KEEP`` clear. The gate walker (``lq_gate_walk``, with any
-       entry sequence in place of its list banks) is proven unbounded, by
-       k-induction at depth 3, to hand the window builder only segments of 1
-       to ``PIECE`` ns, with a piece of 16 ns. No proof covers the bound on
-       the scanned range on which the change time rule of the specification
-       rests, only the gate unit test checks that rule.
-       The proofs treat each synchronizer as an exact delay.
+       descriptors), the chunk free list (``lq_buf_free``, 8 chunks, copy
+       counts up to 3), the exclusive bus ownership of each calendar slot
+       (``lq_buf_cal``, two ports and 64 chunks), the gate walker's segments
+       (``lq_gate_walk``, pieces of 16 ns, any entry sequence), the gate
+       windows (``lq_gate_win``, classes 0 and 1), the selection fit
+       (``lq_tsel_fit``, one 10G port, classes 0 and 1, no shaper) and the
+       held-frame launch (``lq_egr_launch``, one Ethernet port), each unit on
+       its own (design description, section 8). It checks the chunk free
+       list at 16 chunks to 11 cycles, 10 of them with pops and releases,
+       the queue lists (``lq_oq_port``, 4 descriptors, two classes) to 8
+       cycles and the dual-clock FIFO (``lq_async_fifo``) to 40 steps at a
+       hold of 7 cycles and a clock ratio of 1. Chunk conservation through
+       the calendar, slot pipeline and free list at two ports and 64 chunks
+       (``formal/lq_buf_chunk.sby``) is undecided after 25 minutes and is not
+       in ``make formal``. The unbounded FIFO proof is undecided with pdr and
+       with k-induction at depth 24, and the FIFO's receive drain (``KEEP``
+       set) has no proof, because the harness builds it with ``KEEP`` clear.
+       No proof covers the bound on the scanned range on which the change
+       time rule of the specification rests, the 1G port, the shaper or the
+       host port's queues, and queue order is checked to 8 cycles only. The
+       proofs treat each synchronizer as an exact delay.
    * - Line and branch coverage
      - ``make coverage`` is a step of ``.ci/run`` and merges the Verilator
        runs of ``make test``. On the merged tree it gave 97.1 % of lines and
@@ -252,9 +260,11 @@ in ``dv/known_fail.list``.
        whole-switch tests on Verilator. The estimates are in section 5.1 of
        the test plan.
    * - Mutants
-     - Of the 30 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 26
-       are killed by their tests and M18, M20, M24 and M34 are proven equal to
-       the design (``dv/mutants/equiv/``), so none is waived or open. M35 (the
+     - Of the 42 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 37
+       are killed by their tests and M18, M20, M24, M34 and M36 are proven
+       equal to the design (``dv/mutants/equiv/``), so none is waived or
+       open. The 12 rows from M36 on were drawn later in the selection,
+       egress and register units, which had no share of the first 30. M35 (the
        aging turn) is killed by ``fwd_age_turn_sim``, written after the aging
        change left ``fwd_table_sim`` unable to see it. The proof of M24 covers
        the packet RAM as flops at full size and as macros at two rows of tiles

@@ -96,9 +96,9 @@ development machine and are not part of continuous integration.
 | Init done after the core reset (`LQ_STATUS[0]`) | 4,103 to 4,154 core cycles in every test, against 16,418 before the buffer's done-count sweep moved to the background | `make test` |
 | Unit layouts: setup and hold at WC and BC after routing, router DRC, routed netlist equal to the RTL | lq_csr, lq_mac_1g, lq_mac_10g, lq_parse, lq_egr and lq_fwd pass; lq_psfp 490 DRC violations; lq_time, lq_buf, lq_oq, lq_gate and lq_tsel not finished | `make pnr` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
-| Proofs | pulse crossing, descriptor free list (8), chunk free list (8 chunks) and the gate walker's segment pieces (16 ns pieces, any entry sequence) proven unbounded; chunk free list at 16 chunks to 16 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only | `make formal` |
+| Proofs | pulse crossing, descriptor free list (8), chunk free list (8 chunks), calendar slot bus ownership (two ports, 64 chunks), gate walker segments, gate windows (two classes), selection fit (one 10G port) and held-frame launch (one port) proven unbounded, each unit alone; chunk free list at 16 chunks to 11 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only; chunk conservation at two ports and 64 chunks undecided, not in the list | `make formal` |
 | Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.7 % of branches over the Verilator runs of `make test`; 47 of 48 cover points reached, `calendar_phases_aligned` missed by the known failing `top_latency_aligned_sim` | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | 26 killed, M18, M20, M24 and M34 proven equal, none waived | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | 42 rows: 37 killed, M18, M20, M24, M34 and M36 proven equal, none waived | `make mutants` |
 
 The worst setup slack of every clock and the ten worst core paths of each
 build, from the same `make synth` runs, are in section 9.5 of the design
