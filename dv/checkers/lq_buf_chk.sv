@@ -386,6 +386,76 @@ module lq_buf_chk (
   final $display("buf: %0d cycles checked with the buffer empty, %0d chunks taken", idle_checks, taken);
 
   // ==========================================================================
+  // Release bound of dropped frames
+  // ==========================================================================
+  // Once no frame is received or committed and no copy is queued, only the
+  // commit-drop queue and the walker own chunks: 17 frames of at most 64
+  // chunks, walked at two cycles a chunk (2,176 cycles), after the last
+  // staged chunk is written in its port's next two write slots (84).
+  localparam int DROP_FREE_BOUND = 2400;
+
+  logic quiet;
+  logic drop_path_empty;
+  int   quiet_cycles;
+  int   quiet_drained;
+  int   quiet_periods;
+  int   quiet_longest;
+  int   quiet_most_frames;
+  int   drop_frames;
+
+  always_comb begin
+    quiet = run && committing == 0;
+    for (int p = 0; p < NP; p++) begin
+      if (frames_rx[p] != 0 || copies_out[p] != 0) quiet = 1'b0;
+    end
+    drop_path_empty = taken == held && cd_free == 5'd16 && !wk_active;
+    drop_frames = 16 - int'(cd_free) + int'(wk_active);
+  end
+
+  // Quiet periods that began with frames on the drop path are counted with
+  // the most frames and the longest time the path took to empty, because
+  // only they test the bound.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_cycles      <= 0;
+      quiet_drained     <= -1;
+      quiet_periods     <= 0;
+      quiet_longest     <= 0;
+      quiet_most_frames <= 0;
+    end else if (!quiet) begin
+      quiet_cycles  <= 0;
+      quiet_drained <= -1;
+    end else begin
+      if (quiet_cycles <= DROP_FREE_BOUND) quiet_cycles <= quiet_cycles + 1;
+      if (quiet_cycles == 0 && drop_frames != 0) begin
+        quiet_periods <= quiet_periods + 1;
+        if (drop_frames > quiet_most_frames) quiet_most_frames <= drop_frames;
+      end
+      if (quiet_cycles == 0 && drop_path_empty) quiet_drained <= 0;
+      if (quiet_drained < 0 && drop_path_empty) begin
+        quiet_drained <= quiet_cycles;
+        if (quiet_cycles > quiet_longest) quiet_longest <= quiet_cycles;
+      end
+    end
+  end
+
+  // Nothing joins the drop path while the buffer is quiet, so the rule is
+  // checked once a period.
+  a_drop_free_bound :
+  assert property (quiet_cycles == DROP_FREE_BOUND |-> drop_path_empty)
+  else
+    $error(
+        "buf: assertion a_drop_free_bound failed, %0d chunks out of the free list, %0d commit drops queued, walker %0d, %0d cycles after the buffer went quiet",
+        taken - held, 16 - cd_free, wk_active, DROP_FREE_BOUND
+    );
+
+  final
+    $display(
+        "buf: %0d quiet periods began with frames on the drop path, at most %0d, the longest emptied it in %0d cycles against %0d",
+        quiet_periods, quiet_most_frames, quiet_longest, DROP_FREE_BOUND
+    );
+
+  // ==========================================================================
   // Descriptors
   // ==========================================================================
   int reserved[NP][8];
