@@ -647,6 +647,36 @@
     if (lost != 0) fail($sformatf("%0d reserved class 7 frames lost (interface 8.3)", lost));
   endtask
 
+  // ==========================================================================
+  // Burst of commit drops
+  // ==========================================================================
+  // Every port sends 64-chunk frames with a bad FCS, the 1G ports one each
+  // from the same cycle, so that their last bytes arrive together and eight
+  // frames of the largest size wait for the walker when the buffer goes
+  // quiet. The bound checker's a_drop_free_bound checks the time they take.
+  task automatic test_drop_burst();
+    int most;
+    hdr_lat = 12;
+    meter_pct = 0;
+    for (int round = 0; round < 2; round++) begin
+      for (int p = 0; p < NP; p++) begin
+        int count = p < 8 ? 1 : (p < 10 ? 10 : 2);
+        for (int i = 0; i < count; i++) begin
+          int id = new_frame(p, 2040, 11'h001 << ((p + 1) % NP), 0);
+          fr[id].status = 1;
+          finish_frame(id);
+          rxq[p].push_back(id);
+        end
+      end
+      drain(400000);
+      final_checks();
+    end
+    most = dut.u_lq_buf_chk.quiet_most_frames;
+    note($sformatf("drop burst: at most %0d frames on the drop path as the buffer went quiet, emptied in %0d cycles",
+                   most, dut.u_lq_buf_chk.quiet_longest));
+    if (most < 8) fail($sformatf("only %0d frames waited for the walker, the burst did not reach it", most));
+  endtask
+
   task automatic run_test();
     case (test_name)
       "random": test_random(0);
@@ -659,6 +689,7 @@
       "expiry": test_expiry();
       "queue_sdu": test_queue_sdu();
       "flood": test_flood();
+      "drop_burst": test_drop_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
