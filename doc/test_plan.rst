@@ -1237,6 +1237,14 @@ on Verilator and on the simulator, with their own seeds.
        10. At least 100 THRESH drops and no lost class 7 frame are required,
        and the idle state must return after the drain.
      - threshold at k < 0, early packet discard, walker, first invariant
+   * - ``drop_burst``
+     - Twice, every port sends frames of 2,040 bytes (64 chunks) with a bad
+       FCS, one on each 1G port from the same cycle, ten on each uplink and
+       two on the host port, so that their last bytes arrive close together.
+       At least eight frames must wait on the drop path when the buffer goes
+       quiet, and the bound checker's ``a_drop_free_bound`` must see them
+       walked within 2,400 cycles.
+     - release bound of dropped frames
 
 7.4 Results
 -----------
@@ -1248,7 +1256,13 @@ added, every line was run again on the simulator, and ``multicast``,
 ``expiry`` and ``queue_sdu`` on Verilator. After the chunk counts of the
 bound checker (the empty-buffer rule of lq_buf as built, section 16) and
 ``flood`` were added, every line and every ``buf_smoke_*`` line was run
-again on both simulators. The results are given in the following table.
+again on both simulators. After the release bound of the bound checker
+and ``drop_burst`` were added, every ``buf_*`` line of ``dv/tests.list``
+was run again (``make test``), ``admission`` and ``errors`` on both
+simulators and the others on the simulator only. In these runs only
+``drop_burst`` began a quiet period with more than two frames on the drop
+path (11, emptied in 1,287 cycles). The results are given in the following
+table.
 
 .. list-table:: lq_buf unit test results
    :header-rows: 1
@@ -1296,6 +1310,10 @@ again on both simulators. The results are given in the following table.
      - none
    * - ``flood``
      - pass
+     - pass
+     - none
+   * - ``drop_burst``
+     - not run
      - pass
      - none
 
