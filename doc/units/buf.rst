@@ -715,6 +715,20 @@ the end of a run the checker prints how many cycles it checked with the
 buffer empty, because a run that never empties the buffer does not exercise
 the rule.
 
+The empty-buffer rule waits for the walker, so it cannot see chunks that
+the walker returns late. A second rule bounds that time
+(``a_drop_free_bound``). The buffer is quiet while no frame is between its
+first word and its commit, none is in the commit pipeline and no enqueued
+copy is still unread or untaken by the walker. Only the commit-drop queue
+and the walker can then own chunks, at most 17 frames of 64 chunks. These
+are walked at two cycles a chunk, 2,176 cycles in all, and the first chunk
+of the last frame is written within its port's next two write slots (84
+cycles). After 2,400 quiet cycles every chunk out of the free list must be
+a held number again, with the commit-drop queue empty and the walker idle.
+The checker prints how many quiet periods began with chunks on the drop
+path and the longest time such a path took to empty, because only those
+periods exercise the rule.
+
 17 Synthesis
 ============
 
@@ -740,6 +754,26 @@ buffer empty and found every chunk back. Every frame of that test has one
 copy, which leaves the done counts and their write-back queue out of it. The
 end check waits only for the frames that the reference model expects for
 sure, not for an empty buffer.
+
+On the tree with the done-count sweep the same test passes. A run with a
+probe bound into ``lq_buf``, outside the committed file lists, printed the
+free count, U, the commit-drop queue, the walker and the checker's owner
+counts every 1,000 cycles and at every change of the free count after
+140,000 cycles. The last sample with a commit drop queued or walked was at
+422.8 us, and the last frame was received at 432.6 us. In every later
+sample the chunks out of the free list were U, the 22 held numbers and at
+most one chunk being read. When the quiet wait of the test ended at 635.4
+us, port 7 had sent 180 frames and still had 172 chunks charged. It sent
+them at the 1G line rate, about four chunks a microsecond, until the free
+count reached 16,362 at 681.7 us, and the end check read it idle at 701.0
+us. No chunk of a dropped frame was held. The failed end checks above
+are explained in the same way, although they were not run again. The
+quiet wait ends when the frames that the model expects for sure have left,
+while port 7 still sends the class 0 frames it leaves free, and the free
+count is polled for 4,000 cycles before and after the register comparison.
+The charges are then read up to five times, 1,000 cycles apart, and only
+the last attempt is reported, so a charge of the frames still on port 7 at
+the last poll of the free count can read 0 there.
 
 ``buf_tb_flood_sim`` (``make test``) run the case on
 the unit for 120,000 cycles, with a copy of one frame in four also sent to the
