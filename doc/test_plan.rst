@@ -855,13 +855,14 @@ results are given in the following table.
      - Result
      - Wall and processor time
    * - ``top_load_corner_long_sim``
-     - fails: 824 group frames (112 of class 7) in 400 us, 206 frames sent
-       on port 7, 611 THRESH drops counted against 323 sure in the model,
-       every class 7 frame delivered, no overflow, but ``LQ_BUF_FREE``
-       reads 16,350 instead of 16,362 at the end check, with no charge
-       left, and 16,362 100 us later. The run before, on an older tree,
-       read 16,313 for good
-     - 24 min 45 s, 718 s
+     - passes on the tree with the done-count sweep: 770 group frames (102
+       of class 7) in 400 us, 180 frames sent on port 7 when the quiet wait
+       ended, 587 THRESH drops counted against 321 sure in the model and
+       587 after the idle buffer, the buffer read idle at 701.0 us. Port 7
+       still sent class 0 frames that the model left free until 681.7 us
+       (lq_buf as built, section 18). Earlier trees failed the end check
+       with ``LQ_BUF_FREE`` at 16,350 and 16,313
+     - 20 min 3 s, 466 s, alone on one shared processor
    * - ``top_load_mix_long_sim``
      - fails: with each uplink offered 10.64 to 11.57 Gb/s, in every round
        one uplink sends below 9.9983 Gb/s (by round, port 8 9.9958, 9.9935,
