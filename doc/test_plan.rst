@@ -862,7 +862,7 @@ results are given in the following table.
        still sent class 0 frames that the model left free until 681.7 us
        (lq_buf as built, section 18). Earlier trees failed the end check
        with ``LQ_BUF_FREE`` at 16,350 and 16,313
-     - 20 min 3 s, 466 s, alone on one shared processor
+     - 20 min 3 s, 466 s, on one processor shared with other runs
    * - ``top_load_mix_long_sim``
      - fails: with each uplink offered 10.64 to 11.57 Gb/s, in every round
        one uplink sends below 9.9983 Gb/s (by round, port 8 9.9958, 9.9935,
