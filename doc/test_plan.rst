@@ -861,13 +861,14 @@ results are given in the following table.
      - Result
      - Wall and processor time
    * - ``top_load_corner_long_sim``
-     - fails: 824 group frames (112 of class 7) in 400 us, 206 frames sent
-       on port 7, 611 THRESH drops counted against 323 sure in the model,
-       every class 7 frame delivered, no overflow, but ``LQ_BUF_FREE``
-       reads 16,350 instead of 16,362 at the end check, with no charge
-       left, and 16,362 100 us later. The run before, on an older tree,
-       read 16,313 for good
-     - 24 min 45 s, 718 s
+     - passes on the tree with the done-count sweep: 770 group frames (102
+       of class 7) in 400 us, 180 frames sent on port 7 when the quiet wait
+       ended, 587 THRESH drops counted against 321 sure in the model and
+       587 after the idle buffer, the buffer read idle at 701.0 us. Port 7
+       still sent class 0 frames that the model left free until 681.7 us
+       (lq_buf as built, section 18). Earlier trees failed the end check
+       with ``LQ_BUF_FREE`` at 16,350 and 16,313
+     - 20 min 3 s, 466 s, on one processor shared with other runs
    * - ``top_load_mix_long_sim``
      - fails: with each uplink offered 10.64 to 11.57 Gb/s, in every round
        one uplink sends below 9.9983 Gb/s (by round, port 8 9.9958, 9.9935,
@@ -1243,6 +1244,14 @@ on Verilator and on the simulator, with their own seeds.
        10. At least 100 THRESH drops and no lost class 7 frame are required,
        and the idle state must return after the drain.
      - threshold at k < 0, early packet discard, walker, first invariant
+   * - ``drop_burst``
+     - Twice, every port sends frames of 2,040 bytes (64 chunks) with a bad
+       FCS, one on each 1G port from the same cycle, ten on each uplink and
+       two on the host port, so that their last bytes arrive close together.
+       At least eight frames must wait on the drop path when the buffer goes
+       quiet, and the bound checker's ``a_drop_free_bound`` must see them
+       walked within 2,400 cycles.
+     - release bound of dropped frames
 
 7.4 Results
 -----------
@@ -1254,7 +1263,13 @@ added, every line was run again on the simulator, and ``multicast``,
 ``expiry`` and ``queue_sdu`` on Verilator. After the chunk counts of the
 bound checker (the empty-buffer rule of lq_buf as built, section 16) and
 ``flood`` were added, every line and every ``buf_smoke_*`` line was run
-again on both simulators. The results are given in the following table.
+again on both simulators. After the release bound of the bound checker
+and ``drop_burst`` were added, every ``buf_*`` line of ``dv/tests.list``
+was run again (``make test``), ``admission`` and ``errors`` on both
+simulators and the others on the simulator only. In these runs only
+``drop_burst`` began a quiet period with more than two frames on the drop
+path (11, emptied in 1,287 cycles). The results are given in the following
+table.
 
 .. list-table:: lq_buf unit test results
    :header-rows: 1
@@ -1302,6 +1317,10 @@ again on both simulators. The results are given in the following table.
      - none
    * - ``flood``
      - pass
+     - pass
+     - none
+   * - ``drop_burst``
+     - not run
      - pass
      - none
 
