@@ -882,7 +882,9 @@ dropped at that point with reason PPD and counted in
 ``LQ_BUF_COPY_DROP(p, 2)`` for each admitted copy. A frame is never dropped
 after commit. A queue within its reserve never loses a frame to other
 traffic. Chunks of a dropped frame stay charged until they are back in the
-free list.
+free list. Once no frame is being received or committed and no copy is held
+in a queue or waiting for removal, the chunks of every dropped frame are back
+in the free list within 2,400 core cycles.
 
 9 Commit, drops and queues
 ==========================
