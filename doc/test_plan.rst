@@ -13,6 +13,14 @@ master programs the switch, and the AXI4-Stream source and sink carry host
 frames with random stalls on both sides. The bound assertion checkers of
 ``dv/checkers`` are compiled into every run.
 
+Every input of the switch is driven by nonblocking assignment, and every
+output is read right after the rising edge, before the nonblocking updates
+of that edge. Counts that the testbench keeps on core edges change by
+nonblocking assignment in ``lq_top_ctl_if``, and a wait for a frame's start
+or end, or for a watcher's record, waits on that value itself, so that no
+result depends on the order in which the simulator runs the processes of
+one time step.
+
 The C reference model runs over DPI behind the scoreboard class. Every
 register write is mirrored into the model once the bus has answered it.
 Every frame driven into a port is reported when its last byte has entered

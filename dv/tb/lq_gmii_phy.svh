@@ -26,7 +26,7 @@ class lq_gmii_rx_phy extends lq_phy_base;
 
   task send(lq_frame frame);
     post(frame);
-    while (frame.end_time < 0) @(posedge vif.clk);
+    wait (frame.end_time >= 0);
   endtask
 
   task wait_idle();

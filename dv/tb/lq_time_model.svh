@@ -137,6 +137,7 @@ class lq_time_model;
   virtual lq_axil_if vif;
   realtime           edge_time      [RING];
   longint            edges;
+  event              edge_counted;
   lq_time_span       spans          [$];
 
   // shadow of the time registers
@@ -214,6 +215,7 @@ class lq_time_model;
       @(posedge vif.clk);
       edges++;
       edge_time[edges%RING] = $realtime;
+      -> edge_counted;
       if (vif.rst_n !== 1'b1) begin
         if (anchored()) lq_tb_log::note(name, "core reset, the time is unknown until the next set");
         reset();

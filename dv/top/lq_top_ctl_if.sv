@@ -23,6 +23,13 @@ interface lq_top_ctl_if (
   logic       irq;
   int         clock_plan;
 
+  // Core edges since the core reset, and the schedule count the tests
+  // expect. The environment changes both by nonblocking assignment, so a
+  // process woken by a core edge reads the value from before that edge, as
+  // the design does.
+  longint     core_cycles;
+  longint     schedule_ns;
+
   // High at time zero and low shortly after, so that the asynchronous
   // resets see a falling edge before the first clock edge, also when the
   // design starts from a random two-state value drawn at time zero.
@@ -34,6 +41,7 @@ interface lq_top_ctl_if (
     xgmii_tx_rst_n = '1;
     evt_in         = '0;
     clock_plan     = -1;
+    schedule_ns    = 0;
     #10ps;
     rst_n          = 1'b0;
     gmii_rx_rst_n  = '0;

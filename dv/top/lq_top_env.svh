@@ -40,7 +40,6 @@ class lq_top_env;
   int unsigned          tx_count         [PORTS];
   int unsigned          ignored_rx;
   int unsigned          ignored_tx;
-  longint               core_cycle;
   bit                   init_seen;
   int unsigned          frame_serial;
   bit                   idle_checked;
@@ -170,8 +169,8 @@ class lq_top_env;
   task count_cycles();
     forever begin
       @(posedge ctl.clk or negedge ctl.rst_n);
-      if (ctl.rst_n !== 1'b1) core_cycle = 0;
-      else core_cycle++;
+      if (ctl.rst_n !== 1'b1) ctl.core_cycles <= 0;
+      else ctl.core_cycles <= ctl.core_cycles + 1;
     end
   endtask
 
@@ -318,11 +317,11 @@ class lq_top_env;
   // then the core.
   task power_up();
     bit [31:0] data;
-    ctl.rst_n          = 1'b0;
-    ctl.gmii_rx_rst_n  = '0;
-    ctl.gmii_tx_rst_n  = '0;
-    ctl.xgmii_rx_rst_n = '0;
-    ctl.xgmii_tx_rst_n = '0;
+    ctl.rst_n          <= 1'b0;
+    ctl.gmii_rx_rst_n  <= '0;
+    ctl.gmii_tx_rst_n  <= '0;
+    ctl.xgmii_rx_rst_n <= '0;
+    ctl.xgmii_tx_rst_n <= '0;
     #(100ns + $urandom_range(1000) * 1ps);
     fork
       for (int port = 0; port < GMII_PORTS; port++) begin
@@ -369,7 +368,7 @@ class lq_top_env;
       bus.read_reg("LQ_UNIT_CSR + LQ_STATUS", data);
       if (data[0]) begin
         init_seen = 1;
-        lq_tb_log::note("tb", $sformatf("init done %0d cycles after the core reset", core_cycle));
+        lq_tb_log::note("tb", $sformatf("init done %0d cycles after the core reset", ctl.core_cycles));
         return;
       end
       repeat (50) @(posedge ctl.clk);

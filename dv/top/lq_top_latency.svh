@@ -111,8 +111,8 @@ class lq_top_latency extends lq_top_tests;
           repeat ($urandom_range(CALENDAR_SLOTS - 1)) @(posedge ctl.clk);
           frame = make_frame(sizes[s], station(destination), station(source));
           send(source, frame);
-          while (frame.end_time < 0) @(posedge ctl.clk);
-          phase = int'(core_cycle % CALENDAR_SLOTS);
+          wait (frame.end_time >= 0);
+          phase = int'(ctl.core_cycles % CALENDAR_SLOTS);
           limit = $realtime + 30us;
           while (egress_count(destination) == count_before && $realtime < limit) #(1ns);
           if (!lq_tb_log::check(egress_count(destination) != count_before, "tb", $sformatf(
@@ -192,7 +192,7 @@ class lq_top_latency extends lq_top_tests;
     send(port, frame);
     if (port == HOST) begin
       int length = frame.data.size();
-      while (frame.end_time < 0) @(posedge ctl.clk);
+      wait (frame.end_time >= 0);
       host_lead[length] = host_lead.exists(length) ? (host_lead[length] + frame.end_time - posted) / 2.0 :
           frame.end_time - posted;
     end
@@ -264,7 +264,7 @@ class lq_top_latency extends lq_top_tests;
 
       // the core edge at which the measured last byte should enter
       @(posedge ctl.clk);
-      start_cycle = int'(core_cycle % CALENDAR_SLOTS);
+      start_cycle = int'(ctl.core_cycles % CALENDAR_SLOTS);
       ahead       = int'((longest + 200.0) / CORE_PERIOD_NS);
       ahead += ((round % CALENDAR_SLOTS) - (start_cycle + ahead) % CALENDAR_SLOTS + CALENDAR_SLOTS) % CALENDAR_SLOTS;
       target = $realtime + ahead * CORE_PERIOD_NS + CORE_PERIOD_NS / 2;
@@ -276,8 +276,8 @@ class lq_top_latency extends lq_top_tests;
       end
       #0;
 
-      while (frames[source].end_time < 0) @(posedge ctl.clk);
-      phase = int'(core_cycle % CALENDAR_SLOTS);
+      wait (frames[source].end_time >= 0);
+      phase = int'(ctl.core_cycles % CALENDAR_SLOTS);
       limit = $realtime + 30us;
       while (egress_count(destination) == count_before && $realtime < limit) #(1ns);
       if (lq_tb_log::check(egress_count(destination) == count_before + 1, "tb", $sformatf(

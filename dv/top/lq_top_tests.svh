@@ -484,7 +484,7 @@ class lq_top_tests extends lq_top_shaper;
     lq_frame cut;
     #($urandom_range(7999) * 1ps);
     if (port < GMII_PORTS) begin
-      ctl.gmii_tx_rst_n[port] = 1'b0;
+      ctl.gmii_tx_rst_n[port] <= 1'b0;
       if (tx_after_sfd[port]) begin
         cut      = new($sformatf("cut%0d", port));
         cut.data = tx_partial[port];
@@ -495,7 +495,7 @@ class lq_top_tests extends lq_top_shaper;
         board.tx_abort(cut);
       end
     end else begin
-      ctl.xgmii_tx_rst_n[port-GMII_PORTS] = 1'b0;
+      ctl.xgmii_tx_rst_n[port-GMII_PORTS] <= 1'b0;
     end
     board.tx_hold(port, 1);
   endtask
@@ -533,7 +533,7 @@ class lq_top_tests extends lq_top_shaper;
     foreach (gmii_tx[p]) gmii_tx[p].quiet = 1;
     host_sink.ready_percent = 100;
     #($urandom_range(2999) * 1ps);
-    ctl.rst_n = 1'b0;
+    ctl.rst_n <= 1'b0;
 
     // frames not yet started are withdrawn, so that none arrives between
     // init done and the new configuration
@@ -588,12 +588,12 @@ class lq_top_tests extends lq_top_shaper;
     for (int i = 0; i < 3; i++) send(port, make_frame(random_length(64, 300), station(5), station(port)));
     frame = make_frame(1518, station(5), station(port));
     send(port, frame);
-    while (frame.start_time < 0) @(posedge ctl.gmii_rx_clk[port]);
+    wait (frame.start_time >= 0);
     repeat ($urandom_range(20, 800)) @(posedge ctl.gmii_rx_clk[port]);
     #($urandom_range(7999) * 1ps);
     rx_reset_at[port]   = $realtime;
-    ctl.gmii_rx_rst_n[port] = 1'b0;
-    while (frame.end_time < 0) @(posedge ctl.gmii_rx_clk[port]);
+    ctl.gmii_rx_rst_n[port] <= 1'b0;
+    wait (frame.end_time >= 0);
     if (rx_reset_at[port] < frame.end_time) lq_tb_log::reached("gmii_rx_reset_cut");
     repeat (16) @(posedge ctl.gmii_rx_clk[port]);
 
@@ -634,7 +634,7 @@ class lq_top_tests extends lq_top_shaper;
     count_before = tx_count[port];
     for (int i = 0; i < queued; i++) send(1, make_frame(1000, station(port), station(1)));
     while (tx_count[port] < count_before + 3) #(10ns);
-    while (!(tx_after_sfd[port] && tx_partial[port].size() >= 100)) @(posedge ctl.gmii_tx_clk[port]);
+    wait (tx_after_sfd[port] && tx_partial[port].size() >= 100);
     repeat ($urandom_range(0, 400)) @(posedge ctl.gmii_tx_clk[port]);
     tx_reset_assert(port);
     #(3us);
@@ -697,17 +697,17 @@ class lq_top_tests extends lq_top_shaper;
         end
       if (target >= 0 && last_byte_delay.exists(size)) begin
         next_target = (target + 1) % CALENDAR_SLOTS;
-        wait_cycles = int'((2 * CALENDAR_SLOTS + target - (core_cycle + last_byte_delay[size]) % CALENDAR_SLOTS)
+        wait_cycles = int'((2 * CALENDAR_SLOTS + target - (ctl.core_cycles + last_byte_delay[size]) % CALENDAR_SLOTS)
                            % CALENDAR_SLOTS);
       end
 
       repeat (wait_cycles) @(posedge ctl.clk);
       frame = make_frame(sizes_from + size, station(destination), station(source));
-      sent_at = core_cycle;
+      sent_at = ctl.core_cycles;
       send(source, frame);
-      while (frame.end_time < 0) @(posedge ctl.gmii_rx_clk[source]);
-      phase = int'(core_cycle % CALENDAR_SLOTS);
-      last_byte_delay[size] = core_cycle - sent_at;
+      wait (frame.end_time >= 0);
+      phase = int'(ctl.core_cycles % CALENDAR_SLOTS);
+      last_byte_delay[size] = ctl.core_cycles - sent_at;
       limit = $realtime + 5us;
       while (gmii_tx[destination].frame_count == count_before && $realtime < limit) #(1ns);
       if (gmii_tx[destination].frame_count == count_before) begin
@@ -825,8 +825,8 @@ class lq_top_tests extends lq_top_shaper;
                 lq_frame frame = make_frame(length, station(destination), station(source));
                 repeat (offset) @(posedge ctl.clk);
                 send(source, frame);
-                while (frame.end_time < 0) @(posedge ctl.gmii_rx_clk[source]);
-                phase_hits[int'(core_cycle % CALENDAR_SLOTS)]++;
+                wait (frame.end_time >= 0);
+                phase_hits[int'(ctl.core_cycles % CALENDAR_SLOTS)]++;
               end
             end
           join_none
@@ -837,7 +837,7 @@ class lq_top_tests extends lq_top_shaper;
                                       10'(1 << (1 + offset % 7)), offset % 8);
           repeat (offset) @(posedge ctl.clk);
           send(HOST, frame);
-          while (frame.end_time < 0) @(posedge ctl.clk);
+          wait (frame.end_time >= 0);
         end
         wait fork;
       end

@@ -9,12 +9,12 @@
   // The scheduling versions of sched_now and wait_sched, which the stream
   // gate tests replace for every test below lq_top_tests.
   function longint count_now();
-    return sched_ns;
+    return ctl.schedule_ns;
   endfunction
 
   task wait_count(longint target);
-    while (target - sched_ns > 200) #((target - sched_ns - 100) * 1ns);
-    while (sched_ns < target) @(posedge ctl.clk);
+    while (target - ctl.schedule_ns > 200) #((target - ctl.schedule_ns - 100) * 1ns);
+    while (ctl.schedule_ns < target) @(posedge ctl.clk);
   endtask
 
   // ==========================================================================

@@ -583,7 +583,7 @@
   task xgmii_tx_reset_assert(int uplink);
     lq_frame cut;
     #($urandom_range(6399) * 1ps);
-    ctl.xgmii_tx_rst_n[uplink] = 1'b0;
+    ctl.xgmii_tx_rst_n[uplink] <= 1'b0;
     if (xgmii_after_sfd[uplink]) begin
       cut      = new($sformatf("cut%0d", GMII_PORTS + uplink));
       cut.data = xgmii_partial[uplink];
@@ -619,13 +619,13 @@
       for (int i = 0; i < 20; i++) send(port, make_frame(random_length(), station(other), station(port)));
       frame = make_frame(1518, station(other), station(port));
       send(port, frame);
-      while (frame.start_time < 0) @(posedge ctl.xgmii_rx_clk[uplink]);
+      wait (frame.start_time >= 0);
       repeat ($urandom_range(4, 180)) @(posedge ctl.xgmii_rx_clk[uplink]);
       #($urandom_range(6399) * 1ps);
       rx_reset_at[port]                = $realtime;
       rx_release_at[port]              = -1;
-      ctl.xgmii_rx_rst_n[uplink]       = 1'b0;
-      while (frame.end_time < 0) @(posedge ctl.xgmii_rx_clk[uplink]);
+      ctl.xgmii_rx_rst_n[uplink]      <= 1'b0;
+      wait (frame.end_time >= 0);
       if (rx_reset_at[port] < frame.end_time) lq_tb_log::reached("xgmii_rx_reset_cut");
       repeat (16) @(posedge ctl.xgmii_rx_clk[uplink]);
 
@@ -674,7 +674,7 @@
       for (int i = 0; i < port_frames; i++) send(port, make_frame(random_length(), station(other), station(port)));
       for (int i = 0; i < 10; i++) send(2, make_frame(random_length(), station(other), station(2)));
       while (xgmii_tx[uplink].frame_count < count_before + 20) #(10ns);
-      while (!(xgmii_after_sfd[uplink] && xgmii_partial[uplink].size() >= 40)) @(posedge ctl.xgmii_tx_clk[uplink]);
+      wait (xgmii_after_sfd[uplink] && xgmii_partial[uplink].size() >= 40);
       repeat ($urandom_range(0, 5)) @(posedge ctl.xgmii_tx_clk[uplink]);
       xgmii_tx_reset_assert(uplink);
       #(3us);

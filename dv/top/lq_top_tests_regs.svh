@@ -383,9 +383,9 @@
     // EVENT_TS: rising edge of event input 2
     reg_write("LQ_UNIT_TIME + LQ_TIME_EVT(2) + LQ_TIME_EVT_CTRL", 1);
     #(200ns);
-    ctl.evt_in[2] = 1'b1;
+    ctl.evt_in[2] <= 1'b1;
     #(300ns);
-    ctl.evt_in[2] = 1'b0;
+    ctl.evt_in[2] <= 1'b0;
     irq_expect("EVENT_TS");
     reg_read("LQ_UNIT_TIME + LQ_TIME_EVT(2) + LQ_TIME_EVT_NS", data);
     void'(lq_tb_log::check(data[31], "irq", $sformatf("event 2 entry not valid: 0x%08x", data)));
@@ -537,15 +537,15 @@
                                                       station(port)));
     frame = make_frame(1200, station(pick_other(11'h7FF, port)), station(port));
     send(port, frame);
-    while (frame.start_time < 0) wait_rx_clock(port);
+    wait (frame.start_time >= 0);
     wait_rx_clock(port, $urandom_range(20, 120));
     #($urandom_range(5999) * 1ps);
     rx_reset_at[port] = $realtime;
-    if (port < GMII_PORTS) ctl.gmii_rx_rst_n[port] = 1'b0;
-    else ctl.xgmii_rx_rst_n[port-GMII_PORTS] = 1'b0;
+    if (port < GMII_PORTS) ctl.gmii_rx_rst_n[port] <= 1'b0;
+    else ctl.xgmii_rx_rst_n[port-GMII_PORTS] <= 1'b0;
     lq_tb_log::note("reset", $sformatf("port %0d receive reset in frame %s of %0d bytes, %.1f ns after its first preamble byte",
                                        port, frame.name, frame.data.size() + 4, $realtime - frame.start_time));
-    while (frame.end_time < 0) wait_rx_clock(port);
+    wait (frame.end_time >= 0);
     wait_rx_clock(port, 16);
 
     wait_rx_clock(port);
@@ -568,7 +568,7 @@
     lq_frame cut;
     int      index = port - GMII_PORTS;
     #($urandom_range(6399) * 1ps);
-    ctl.xgmii_tx_rst_n[index] = 1'b0;
+    ctl.xgmii_tx_rst_n[index] <= 1'b0;
     if (xgmii_tx[index].state == lq_xgmii_tx_phy::STATE_DATA) begin
       cut      = new($sformatf("cut%0d", port));
       cut.data = xgmii_tx[index].bytes;
@@ -579,12 +579,6 @@
     end
     board.tx_hold(port, 1);
   endtask
-
-  function bit tx_in_frame(int port, int bytes);
-    if (port < GMII_PORTS) return tx_after_sfd[port] && tx_partial[port].size() >= bytes;
-    return xgmii_tx[port-GMII_PORTS].state == lq_xgmii_tx_phy::STATE_DATA &&
-        xgmii_tx[port-GMII_PORTS].bytes.size() >= bytes;
-  endfunction
 
   // Frames cut on the wire and frames lost behind them, as the switch counts them
   task log_tx_aborts(int port);
@@ -607,7 +601,9 @@
       send(source, make_frame(1000, station(port), station(source)));
     end
     while (tx_count[port] < count_before + 2) #(10ns);
-    while (!tx_in_frame(port, 100)) wait_tx_clock(port);
+    if (port < GMII_PORTS) wait (tx_after_sfd[port] && tx_partial[port].size() >= 100);
+    else wait (xgmii_tx[port-GMII_PORTS].state == lq_xgmii_tx_phy::STATE_DATA
+               && xgmii_tx[port-GMII_PORTS].bytes.size() >= 100);
     wait_tx_clock(port, $urandom_range(0, 60));
     if (port < GMII_PORTS) tx_reset_assert(port);
     else regs_xgmii_tx_reset_assert(port);
@@ -697,7 +693,7 @@
       raw_write(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), 32'h8006);
       frame = make_frame(64, BROADCAST, crowd[0]);
       send(0, frame);
-      while (frame.end_time < 0) @(posedge ctl.gmii_rx_clk[0]);
+      wait (frame.end_time >= 0);
       #(round * 90ns + $urandom_range(0, 89) * 1ns);
       raw_write(address_of("LQ_UNIT_FWD + LQ_MACT_CMD"), insert);
       wait_not_busy("LQ_UNIT_FWD + LQ_MACT_STATUS", status);

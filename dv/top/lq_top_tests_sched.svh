@@ -37,7 +37,8 @@ class lq_top_sched extends lq_top_env;
   localparam int ANCHOR_CYCLES = 256;
   localparam int PCP_VID = 1;
 
-  // schedule count the testbench expects, counted on core edges
+  // schedule count the testbench expects, counted on core edges by
+  // track_schedule alone
   longint  sched_ns;
   longint  sched_frac;
   bit      tracking;
@@ -61,7 +62,8 @@ class lq_top_sched extends lq_top_env;
   // A set makes the count equal to its operand in the cycle the command is
   // written, and a step adds its offset (interface specification, section
   // 16). The write cycle is taken at the pins: the edge at which the later
-  // of the address and data handshakes completes.
+  // of the address and data handshakes completes. The count is kept here and
+  // published to the other processes through ctl.schedule_ns.
   task track_schedule();
     virtual lq_axil_if vif = bus.vif;
     bit [15:0] address;
@@ -75,9 +77,9 @@ class lq_top_sched extends lq_top_env;
     bit [15:0] ns_address = address_of("LQ_UNIT_TIME + LQ_TIME_SET_NS");
     forever begin
       bit jump;
-      @(posedge ctl.clk);
+      @(posedge vif.clk);
       jump = 0;
-      if (ctl.rst_n !== 1'b1) begin
+      if (vif.rst_n !== 1'b1) begin
         tracking     = 0;
         address_seen = 0;
         data_seen    = 0;
@@ -123,16 +125,17 @@ class lq_top_sched extends lq_top_env;
         cycles = 0;
         lq_ref_sched_anchor(lq_scoreboard::to_ps($realtime), sched_ns, int'(sched_frac), int'(jump));
       end
+      ctl.schedule_ns <= sched_ns;
     end
   endtask
 
   function longint sched_now();
-    return sched_ns;
+    return ctl.schedule_ns;
   endfunction
 
   task wait_sched(longint target);
-    while (target - sched_ns > 200) #((target - sched_ns - 100) * 1ns);
-    while (sched_ns < target) @(posedge ctl.clk);
+    while (target - ctl.schedule_ns > 200) #((target - ctl.schedule_ns - 100) * 1ns);
+    while (ctl.schedule_ns < target) @(posedge ctl.clk);
   endtask
 
   function longint now_ps();

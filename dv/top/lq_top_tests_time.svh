@@ -118,7 +118,7 @@
     bit [31:0] status;
     longint    written = time_model.command_edge[1] > time_model.command_edge[2] ? time_model.command_edge[1]
                                                                                   : time_model.command_edge[2];
-    while (time_model.edges < written + 41) @(posedge ctl.clk);
+    while (time_model.edges < written + 41) @(time_model.edge_counted);
     time_read("LQ_TIME_STATUS", status);
     void'(lq_tb_log::check(!status[0], "time", $sformatf("%s: step busy still set 41 cycles after the command", what)));
   endtask
@@ -406,7 +406,7 @@
     lq_time_t        value;
     time_write("LQ_TIME_CMD", 32'h1);
     cycle = time_model.command_edge[0];
-    while (time_model.edges < cycle + 41) @(posedge ctl.clk);
+    while (time_model.edges < cycle + 41) @(time_model.edge_counted);
     time_read("LQ_TIME_CAP_SEC_HI", data);
     seconds[47:32] = data[15:0];
     time_read("LQ_TIME_CAP_SEC_LO", data);
@@ -567,8 +567,8 @@
       rx_reset_at[port] = $realtime;
       lq_tb_log::note("time", $sformatf("port %0d: receive reset %0.1f ns after the SFD of a PTP frame", port,
                                         $realtime - cut.sfd_time));
-      if (port < GMII_PORTS) ctl.gmii_rx_rst_n[port] = 1'b0;
-      else ctl.xgmii_rx_rst_n[port-GMII_PORTS] = 1'b0;
+      if (port < GMII_PORTS) ctl.gmii_rx_rst_n[port] <= 1'b0;
+      else ctl.xgmii_rx_rst_n[port-GMII_PORTS] <= 1'b0;
       while (cut.end_time < 0) #(10ns);
       #(100ns);
       if (port < GMII_PORTS) begin
@@ -595,6 +595,7 @@
       int      cut_sequence;
       realtime cut_sfd = -1;
       byte     previous;
+      int      after_sfd = -1;
       send_ptp(1, port, 64);
       wait_quiet();
       tsf_drain(port, 1);
@@ -602,10 +603,16 @@
       cut_sequence = ptp_sequence[15:0];
       send_ptp(1, port, 1500);
       optional.push_back(cut_sequence);
-      while (!(tx_after_sfd[port] && tx_partial[port].size() >= 200)) begin
-        @(posedge ctl.gmii_tx_clk[port]);
-        if (gmii_tx[port].vif.valid === 1'b1 && gmii_tx[port].vif.data == SFD_BYTE && previous == PREAMBLE_BYTE)
-          cut_sfd = $realtime;
+
+      // bytes after the SFD counted here, not read from watch_tx_partial,
+      // which runs at the same edge
+      while (after_sfd < 200) begin
+        @(posedge gmii_tx[port].vif.clk);
+        if (gmii_tx[port].vif.valid !== 1'b1) after_sfd = -1;
+        else if (gmii_tx[port].vif.data == SFD_BYTE && previous == PREAMBLE_BYTE) begin
+          cut_sfd   = $realtime;
+          after_sfd = 0;
+        end else if (after_sfd >= 0) after_sfd++;
         previous = gmii_tx[port].vif.data;
       end
       tx_reset_assert(port);
@@ -1013,10 +1020,10 @@
                 automatic int index = input_index;
                 begin
                   #($urandom_range(3000, 40000) * 1ps);
-                  ctl.evt_in[index] = 1'b1;
+                  ctl.evt_in[index] <= 1'b1;
                   if (!falling[index]) instants[index].push_back($realtime);
                   #($urandom_range(15, 60) * 1ns + $urandom_range(999) * 1ps);
-                  ctl.evt_in[index] = 1'b0;
+                  ctl.evt_in[index] <= 1'b0;
                   if (falling[index]) instants[index].push_back($realtime);
                 end
               join_none
@@ -1038,9 +1045,9 @@
     // a disabled input is not stamped
     reg_write("LQ_UNIT_TIME + LQ_TIME_EVT(2) + LQ_TIME_EVT_CTRL", 0);
     #(100ns);
-    ctl.evt_in[2] = 1'b1;
+    ctl.evt_in[2] <= 1'b1;
     #(50ns);
-    ctl.evt_in[2] = 1'b0;
+    ctl.evt_in[2] <= 1'b0;
     #(200ns);
     reg_read("LQ_UNIT_TIME + LQ_TIME_EVT(2) + LQ_TIME_EVT_NS", data);
     void'(lq_tb_log::check(!data[31], "time", "a disabled event input was stamped"));
@@ -1048,10 +1055,10 @@
     // six events into a FIFO of four
     for (int pulse = 0; pulse < 6; pulse++) begin
       #($urandom_range(100, 300) * 1ns + $urandom_range(999) * 1ps);
-      ctl.evt_in[0] = 1'b1;
+      ctl.evt_in[0] <= 1'b1;
       instants[0].push_back($realtime);
       #(30ns);
-      ctl.evt_in[0] = 1'b0;
+      ctl.evt_in[0] <= 1'b0;
     end
     #(200ns);
     read_events(0, instants[0], event_stats, 1);

@@ -354,13 +354,13 @@
     visit = -1;
     v3_mact(insert, mac, 16'h8005, status);
     bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), aged_start);
-    previous = core_cycle;
+    previous = ctl.core_cycles;
     repeat (20000) begin
-      asked = core_cycle;
+      asked = ctl.core_cycles;
       bus.read32(address_of("LQ_UNIT_FWD + LQ_FWD_AGED"), value);
       if (value != aged_start) begin
-        visit = (previous + core_cycle) / 2;
-        lq_tb_log::note("aging", $sformatf("set visited between core cycles %0d and %0d", previous, core_cycle));
+        visit = (previous + ctl.core_cycles) / 2;
+        lq_tb_log::note("aging", $sformatf("set visited between core cycles %0d and %0d", previous, ctl.core_cycles));
         return;
       end
       previous = asked;
@@ -378,9 +378,9 @@
     int        lookup = int'(lq_regs::get("LQ_TBL_OP_LOOKUP"));
     visit = -1;
     v3_mact(insert, mac, 16'h8005, status);
-    previous = core_cycle;
+    previous = ctl.core_cycles;
     repeat (4000) begin
-      asked = core_cycle;
+      asked = ctl.core_cycles;
       bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_CMD"), lookup);
       do bus.read32(address_of("LQ_UNIT_FWD + LQ_MACT_STATUS"), status); while (status[0]);
       if (!status[1]) begin
@@ -394,7 +394,7 @@
   endtask
 
   task v3_wait_cycle(longint cycle);
-    while (core_cycle < cycle) @(posedge ctl.clk);
+    while (ctl.core_cycles < cycle) @(posedge ctl.clk);
   endtask
 
   // Eight probes with the age flag clear sit in sets 256 apart, so the sweep
@@ -550,7 +550,7 @@
         bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_KEY1"), {4'd0, 12'd1, keys[age][47:32]});
         bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_DATA"), age ? 32'hC005 : 32'h8005);
         if (turn == 0) v3_wait_cycle(target + offset);
-        issued[age] = core_cycle - target;
+        issued[age] = ctl.core_cycles - target;
         bus.write32(address_of("LQ_UNIT_FWD + LQ_MACT_CMD"), insert);
         wait_not_busy("LQ_UNIT_FWD + LQ_MACT_STATUS", status);
         void'(lq_tb_log::check(status[1] && !status[2], "aging", $sformatf(
@@ -685,7 +685,7 @@
   // flag. On XGMII the flag is set once the SFD word is on the pins, so the
   // wire stays clean and the frame is lost to its short gap alone.
   task v3_mark_lost(lq_frame frame);
-    while (frame.sfd_time < 0) @(posedge ctl.xgmii_rx_clk[0]);
+    wait (frame.sfd_time >= 0);
     frame.bad_preamble = 1;
     frame.preamble_len = 7;
   endtask

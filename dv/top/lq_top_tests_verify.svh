@@ -138,7 +138,15 @@
     random_unicast(ports, 160, 64, 1522, 11'h3FF);
     for (int i = 0; i < 12; i++) send(pick(11'h3FF), make_frame(1518, station(HOST), station(pick(11'h3FF))));
     limit = $realtime + 150us;
-    while (!(verify_stream_busy[0] && verify_stream_busy[1]) && $realtime < limit) @(posedge ctl.clk);
+    fork
+      begin
+        fork
+          wait (verify_stream_busy[0] && verify_stream_busy[1]);
+          #(limit - $realtime);
+        join_any
+        disable fork;
+      end
+    join
     void'(lq_tb_log::check(verify_stream_busy[0] && verify_stream_busy[1], "reset", $sformatf(
                            "host stream not busy both ways at the reset (s_axis %0d, m_axis %0d)",
                            verify_stream_busy[0], verify_stream_busy[1])));
@@ -147,7 +155,7 @@
     foreach (gmii_tx[p]) gmii_tx[p].quiet = 1;
     foreach (xgmii_tx[p]) xgmii_tx[p].quiet = 1;
     #($urandom_range(2999) * 1ps);
-    ctl.rst_n        = 1'b0;
+    ctl.rst_n <= 1'b0;
     verify_host_stop = 1;
     lq_tb_log::note("reset", "core reset with host frames in progress on s_axis and m_axis");
     foreach (gmii_rx[p]) while (gmii_rx[p].pending.try_get(early));
