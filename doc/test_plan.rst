@@ -31,7 +31,10 @@ interface specification, never from the design.
 
 A test is chosen with ``+test=NAME``. The seed of ``+seed=N`` fixes every
 random choice of the testbench. The clock phases and offsets are fixed by
-the generators' own seeds. A watchdog ends a hung run as a failure after
+the generators' own seeds. The simulator's generator gives other draws for
+the same seed on each simulator, so a test that calls ``own_draws()``
+(``sched_step``) draws its frames, bus delays and reset releases from
+``lq_random`` streams instead, which are the same on every simulator. A watchdog ends a hung run as a failure after
 four million core cycles (``+lq_watchdog=N`` overrides). The last line of
 every run is ``TEST PASSED`` or ``TEST FAILED``.
 

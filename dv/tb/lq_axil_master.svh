@@ -13,6 +13,11 @@ class lq_axil_master;
   int unsigned       writes;
   int unsigned       reads;
 
+  // Own streams, one for the writes and one for the reads, which can run in
+  // parallel. The two write channels take their draws before they fork.
+  lq_random          write_draw;
+  lq_random          read_draw;
+
   function new(string name, virtual lq_axil_if vif);
     this.name = name;
     this.vif  = vif;
@@ -32,34 +37,47 @@ class lq_axil_master;
     vif.rready  <= 1'b0;
   endtask
 
-  task delay();
-    repeat ($urandom_range(max_delay)) @(posedge vif.clk);
+  // A wait of cycles, or of a simulator draw in the calling process when
+  // cycles is negative.
+  task delay(int cycles = -1);
+    if (cycles < 0) cycles = $urandom_range(max_delay);
+    repeat (cycles) @(posedge vif.clk);
   endtask
 
   task write_raw(input bit [15:0] address, input bit [31:0] data, input bit [3:0] strobe,
                  output bit [1:0] response);
+    int          address_wait = -1;
+    int          data_wait = -1;
+    int unsigned address_noise;
+    int unsigned data_noise;
     write_lock.get();
+    if (write_draw != null) begin
+      address_wait  = write_draw.range(0, max_delay);
+      data_wait     = write_draw.range(0, max_delay);
+      address_noise = write_draw.next();
+      data_noise    = write_draw.next();
+    end
     fork
       begin
-        delay();
+        delay(address_wait);
         vif.awaddr  <= address;
         vif.awprot  <= 3'b000;
         vif.awvalid <= 1'b1;
         do @(posedge vif.clk); while (vif.awready !== 1'b1);
         vif.awvalid <= 1'b0;
-        vif.awaddr  <= 16'($urandom);
+        vif.awaddr  <= 16'(write_draw != null ? address_noise : $urandom);
       end
       begin
-        delay();
+        delay(data_wait);
         vif.wdata  <= data;
         vif.wstrb  <= strobe;
         vif.wvalid <= 1'b1;
         do @(posedge vif.clk); while (vif.wready !== 1'b1);
         vif.wvalid <= 1'b0;
-        vif.wdata  <= $urandom;
+        vif.wdata  <= write_draw != null ? data_noise : $urandom;
       end
     join
-    delay();
+    delay(write_draw != null ? int'(write_draw.range(0, max_delay)) : -1);
     vif.bready <= 1'b1;
     do @(posedge vif.clk); while (vif.bvalid !== 1'b1);
     response = vif.bresp;
@@ -70,14 +88,14 @@ class lq_axil_master;
 
   task read_raw(input bit [15:0] address, output bit [31:0] data, output bit [1:0] response);
     read_lock.get();
-    delay();
+    delay(read_draw != null ? int'(read_draw.range(0, max_delay)) : -1);
     vif.araddr  <= address;
     vif.arprot  <= 3'b000;
     vif.arvalid <= 1'b1;
     do @(posedge vif.clk); while (vif.arready !== 1'b1);
     vif.arvalid <= 1'b0;
-    vif.araddr  <= 16'($urandom);
-    delay();
+    vif.araddr  <= 16'(lq_random::word(read_draw));
+    delay(read_draw != null ? int'(read_draw.range(0, max_delay)) : -1);
     vif.rready <= 1'b1;
     do @(posedge vif.clk); while (vif.rvalid !== 1'b1);
     data     = vif.rdata;

@@ -15,6 +15,7 @@ class lq_axis_source;
   bit                user_noise       = 1;
   int                frame_count;
   lq_frame           frames      [$];
+  lq_random          draw;
 
   function new(string name, virtual lq_axis_if vif);
     this.name = name;
@@ -32,11 +33,11 @@ class lq_axis_source;
   task send(lq_frame frame);
     int beats = (frame.data.size() + 7) / 8;
     for (int beat = 0; beat < beats; beat++) begin
-      bit [63:0] data = 64'($urandom) << 32 | 64'($urandom);
+      bit [63:0] data = 64'(lq_random::word(draw)) << 32 | 64'(lq_random::word(draw));
       bit [ 7:0] keep = 8'h00;
-      if ($urandom_range(99) < gap_percent) begin
+      if (lq_random::pick(draw, 0, 99) < gap_percent) begin
         vif.tvalid <= 1'b0;
-        repeat ($urandom_range(1, max_gap)) @(posedge vif.clk);
+        repeat (lq_random::pick(draw, 1, max_gap)) @(posedge vif.clk);
       end
       for (int lane = 0; lane < 8; lane++) begin
         if (beat * 8 + lane < frame.data.size()) begin
@@ -47,7 +48,7 @@ class lq_axis_source;
       vif.tdata  <= data;
       vif.tkeep  <= keep;
       vif.tlast  <= beat == beats - 1;
-      vif.tuser  <= beat == 0 ? frame.tuser : (user_noise ? {32'($urandom), 32'($urandom)} : 64'h0);
+      vif.tuser  <= beat == 0 ? frame.tuser : (user_noise ? {lq_random::word(draw), lq_random::word(draw)} : 64'h0);
       vif.tvalid <= 1'b1;
       do @(posedge vif.clk); while (vif.tready !== 1'b1);
       if (beat == 0) frame.start_time = $realtime;
@@ -71,6 +72,7 @@ class lq_axis_sink;
   int                 frame_count;
   lq_frame            frames       [$];
   mailbox #(lq_frame) observer;
+  lq_random           draw;
 
   function new(string name, virtual lq_axis_if vif);
     this.name = name;
@@ -131,7 +133,7 @@ class lq_axis_sink;
         end
       end
 
-      vif.tready <= $urandom_range(99) < ready_percent;
+      vif.tready <= lq_random::pick(draw, 0, 99) < ready_percent;
     end
   endtask
 endclass

@@ -57,7 +57,7 @@ class lq_gmii_rx_phy extends lq_phy_base;
     tick();
     vif.valid <= 1'b0;
     vif.error <= 1'b0;
-    vif.data  <= idle_noise ? 8'($urandom) : 8'h00;
+    vif.data  <= idle_noise ? 8'(lq_random::word(draw)) : 8'h00;
     if (idle_count < (1 << 20)) idle_count++;
   endtask
 

@@ -12,6 +12,7 @@ class lq_phy_base;
   lq_frame            frames      [$];
   mailbox #(lq_frame) observer;
   lq_pcap_writer      pcap;
+  lq_random           draw;
 
   function new(string name, int port);
     this.name = name;

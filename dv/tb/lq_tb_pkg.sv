@@ -50,6 +50,7 @@ package lq_tb_pkg;
   localparam bit [1:0] AXI_SLVERR = 2'b10;
 
   `include "lq_tb_log.svh"
+  `include "lq_random.svh"
   `include "lq_frame.svh"
   `include "lq_case_file.svh"
   `include "lq_regs.svh"

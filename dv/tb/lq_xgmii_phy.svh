@@ -94,7 +94,7 @@ class lq_xgmii_rx_phy extends lq_phy_base;
     case (start_mode)
       START_LANE0:  return (position + 7) / 8 * 8;
       START_LANE4:  return (position + 3) / 8 * 8 + 4;
-      START_RANDOM: return late + ($urandom_range(1) ? 4 : 0);
+      START_RANDOM: return late + (lq_random::pick(draw, 0, 1) ? 4 : 0);
       default: begin
         shortened = deficit + wanted - (idle_run + early - lane_count);
         if (early != position && early >= lane_count && shortened <= 3) return early;

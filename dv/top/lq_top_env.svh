@@ -46,6 +46,11 @@ class lq_top_env;
   bit                   buffer_settled;
   string                idle_exempt;
 
+  // Own draws of the frames, the resets and every model, when a test asks
+  // for them with own_draws(). Without them the simulator's generator draws.
+  lq_random             draw;
+  int                   draw_seed;
+
   // Frames that overlap a core reset, from its assertion to the end of the
   // reconfiguration, are left out because the model starts again from reset.
   realtime              core_blind_from  = -1;
@@ -162,6 +167,29 @@ class lq_top_env;
       host_busy = 0;
     end
   endtask
+
+  function void own_draws();
+    draw_seed = 1;
+    void'($value$plusargs("seed=%d", draw_seed));
+    draw             = new("env", draw_seed);
+    bus.write_draw   = new("axil_write", draw_seed);
+    bus.read_draw    = new("axil_read", draw_seed);
+    host_source.draw = new("s_axis", draw_seed);
+    host_sink.draw   = new("m_axis", draw_seed);
+    foreach (gmii_rx[port]) gmii_rx[port].draw = new(gmii_rx[port].name, draw_seed);
+    foreach (xgmii_rx[port]) xgmii_rx[port].draw = new(xgmii_rx[port].name, draw_seed);
+  endfunction
+
+  function int unsigned draw_range(int unsigned low, int unsigned high);
+    return lq_random::pick(draw, low, high);
+  endfunction
+
+  // A stream for one process, none without own draws
+  function lq_random stream(string name);
+    lq_random result;
+    if (draw != null) result = new(name, draw_seed);
+    return result;
+  endfunction
 
   // ==========================================================================
   // Monitors
@@ -322,30 +350,34 @@ class lq_top_env;
     ctl.gmii_tx_rst_n  <= '0;
     ctl.xgmii_rx_rst_n <= '0;
     ctl.xgmii_tx_rst_n <= '0;
-    #(100ns + $urandom_range(1000) * 1ps);
+    #(100ns + draw_range(0, 1000) * 1ps);
     fork
       for (int port = 0; port < GMII_PORTS; port++) begin
-        automatic int index = port;
+        automatic int       index = port;
+        automatic lq_random rx_draw = stream($sformatf("gmii_rx_reset%0d", port));
+        automatic lq_random tx_draw = stream($sformatf("gmii_tx_reset%0d", port));
         fork
           begin
-            repeat ($urandom_range(1, 6)) @(posedge ctl.gmii_rx_clk[index]);
+            repeat (lq_random::pick(rx_draw, 1, 6)) @(posedge ctl.gmii_rx_clk[index]);
             ctl.gmii_rx_rst_n[index] <= 1'b1;
           end
           begin
-            repeat ($urandom_range(1, 6)) @(posedge ctl.gmii_tx_clk[index]);
+            repeat (lq_random::pick(tx_draw, 1, 6)) @(posedge ctl.gmii_tx_clk[index]);
             ctl.gmii_tx_rst_n[index] <= 1'b1;
           end
         join_none
       end
       for (int port = 0; port < XGMII_PORTS; port++) begin
-        automatic int index = port;
+        automatic int       index = port;
+        automatic lq_random rx_draw = stream($sformatf("xgmii_rx_reset%0d", port));
+        automatic lq_random tx_draw = stream($sformatf("xgmii_tx_reset%0d", port));
         fork
           begin
-            repeat ($urandom_range(1, 6)) @(posedge ctl.xgmii_rx_clk[index]);
+            repeat (lq_random::pick(rx_draw, 1, 6)) @(posedge ctl.xgmii_rx_clk[index]);
             ctl.xgmii_rx_rst_n[index] <= 1'b1;
           end
           begin
-            repeat ($urandom_range(1, 6)) @(posedge ctl.xgmii_tx_clk[index]);
+            repeat (lq_random::pick(tx_draw, 1, 6)) @(posedge ctl.xgmii_tx_clk[index]);
             ctl.xgmii_tx_rst_n[index] <= 1'b1;
           end
         join_none
@@ -515,7 +547,7 @@ class lq_top_env;
   // C-tag (vid). The payload starts with a serial number.
   function lq_frame make_frame(int length, bit [47:0] destination, bit [47:0] source, int vid = -1,
                                          int pcp = 0, int outer_vid = -1, int outer_pcp = 0,
-                                         bit [15:0] ethertype = 16'h88B5);
+                                         bit [15:0] ethertype = 16'h88B5, lq_random payload_draw = null);
     lq_frame frame = new($sformatf("f%0d", frame_serial));
     bit [15:0] stag = 16'h88A8;
     for (int i = 5; i >= 0; i--) frame.data.push_back(destination[8*i+:8]);
@@ -535,7 +567,8 @@ class lq_top_env;
     frame.data.push_back(ethertype[15:8]);
     frame.data.push_back(ethertype[7:0]);
     for (int i = 3; i >= 0; i--) frame.data.push_back(8'(frame_serial >> (8 * i)));
-    while (frame.data.size() < length - 4) frame.data.push_back(8'($urandom));
+    if (payload_draw == null) payload_draw = draw;
+    while (frame.data.size() < length - 4) frame.data.push_back(8'(lq_random::word(payload_draw)));
     while (frame.data.size() > length - 4 && length >= 4) void'(frame.data.pop_back());
     frame_serial++;
     return frame;

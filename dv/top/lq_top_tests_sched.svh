@@ -303,11 +303,13 @@ class lq_top_sched extends lq_top_env;
   endfunction
 
   task best_effort_flow(int source, int destination, int shortest, int longest);
+    lq_random flow_draw = stream($sformatf("flow%0d_%0d", source, destination));
     flows_running++;
     while (!flows_stop) begin
       while (flow_held(source, destination) && !flows_stop) #(source < GMII_PORTS ? 200ns : 40ns);
       if (flows_stop) break;
-      send(source, make_frame($urandom_range(shortest, longest), station(destination), station(source)));
+      send(source, make_frame(lq_random::pick(flow_draw, shortest, longest), station(destination), station(source),
+                              .payload_draw(flow_draw)));
       #1ns;
     end
     flows_running--;
@@ -366,7 +368,7 @@ class lq_top_sched extends lq_top_env;
 
   // A change time at least 40 us ahead, past the range the gates scan ahead.
   function longint change_ahead(longint cycle, longint ahead = 40000);
-    return sched_now() + ahead + $urandom_range(0, int'(cycle - 1));
+    return sched_now() + ahead + draw_range(0, int'(cycle - 1));
   endfunction
 
   // ==========================================================================
@@ -488,7 +490,7 @@ class lq_top_sched extends lq_top_env;
   endfunction
 
   task power_up_sched();
-    sched_setup(64'd1_000_000_000 + 64'($urandom_range(0, 999_999)));
+    sched_setup(64'd1_000_000_000 + 64'(draw_range(0, 999_999)));
   endtask
 
   // ==========================================================================
@@ -660,7 +662,8 @@ class lq_top_sched extends lq_top_env;
   // and nothing else, so the step surely discards it. Port 8 (10G) has
   // best-effort traffic and scheduled frames at once, so its discards are a
   // range. After each step a class 7 frame for port 5 must leave in the first
-  // window of the restarted list.
+  // window of the restarted list. The test draws from the testbench's own
+  // streams, so every simulator runs the same frames for one seed.
   task test_sched_step();
     longint    cycle_1g = 10000;
     longint    cycle_10g = 5000;
@@ -669,6 +672,7 @@ class lq_top_sched extends lq_top_env;
     longint    offsets[2] = '{-5000, 5000};
     bit [31:0] drops;
     bit [31:0] data;
+    own_draws();
     power_up_sched();
     start_1g  = change_ahead(cycle_1g);
     start_10g = change_ahead(cycle_10g);
@@ -688,7 +692,7 @@ class lq_top_sched extends lq_top_env;
       lq_frame seen;
       realtime sent_at;
       time_step(offsets[i]);
-      held = class_frame($urandom_range(64, 128), 5, 6, 7);
+      held = class_frame(draw_range(64, 128), 5, 6, 7);
       wait_sched(open - 5000);
       send(6, held);
       send(9, class_frame(100, 8, 9, 7));
