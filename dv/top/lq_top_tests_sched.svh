@@ -663,7 +663,8 @@ class lq_top_sched extends lq_top_env;
   // best-effort traffic and scheduled frames at once, so its discards are a
   // range. After each step a class 7 frame for port 5 must leave in the first
   // window of the restarted list. The test draws from the testbench's own
-  // streams, so every simulator runs the same frames for one seed.
+  // streams, so every simulator runs the same frames for one seed, or from
+  // the simulator's generator with +simulator_draws.
   task test_sched_step();
     longint    cycle_1g = 10000;
     longint    cycle_10g = 5000;
@@ -672,7 +673,7 @@ class lq_top_sched extends lq_top_env;
     longint    offsets[2] = '{-5000, 5000};
     bit [31:0] drops;
     bit [31:0] data;
-    own_draws();
+    if (!$test$plusargs("simulator_draws")) own_draws();
     power_up_sched();
     start_1g  = change_ahead(cycle_1g);
     start_10g = change_ahead(cycle_10g);
