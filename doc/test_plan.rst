@@ -13,6 +13,14 @@ master programs the switch, and the AXI4-Stream source and sink carry host
 frames with random stalls on both sides. The bound assertion checkers of
 ``dv/checkers`` are compiled into every run.
 
+Every input of the switch is driven by nonblocking assignment, and every
+output is read right after the rising edge, before the nonblocking updates
+of that edge. Counts that the testbench keeps on core edges change by
+nonblocking assignment in ``lq_top_ctl_if``, and a wait for a frame's start
+or end, or for a watcher's record, waits on that value itself, so that no
+result depends on the order in which the simulator runs the processes of
+one time step.
+
 The C reference model runs over DPI behind the scoreboard class. Every
 register write is mirrored into the model once the bus has answered it.
 Every frame driven into a port is reported when its last byte has entered
@@ -23,7 +31,10 @@ interface specification, never from the design.
 
 A test is chosen with ``+test=NAME``. The seed of ``+seed=N`` fixes every
 random choice of the testbench. The clock phases and offsets are fixed by
-the generators' own seeds. A watchdog ends a hung run as a failure after
+the generators' own seeds. The simulator's generator gives other draws for
+the same seed on each simulator, so a test that calls ``own_draws()``
+(``sched_step``) draws its frames, bus delays and reset releases from
+``lq_random`` streams instead, which are the same on every simulator. A watchdog ends a hung run as a failure after
 four million core cycles (``+lq_watchdog=N`` overrides). The last line of
 every run is ``TEST PASSED`` or ``TEST FAILED``.
 

@@ -37,7 +37,8 @@ class lq_top_sched extends lq_top_env;
   localparam int ANCHOR_CYCLES = 256;
   localparam int PCP_VID = 1;
 
-  // schedule count the testbench expects, counted on core edges
+  // schedule count the testbench expects, counted on core edges by
+  // track_schedule alone
   longint  sched_ns;
   longint  sched_frac;
   bit      tracking;
@@ -61,7 +62,8 @@ class lq_top_sched extends lq_top_env;
   // A set makes the count equal to its operand in the cycle the command is
   // written, and a step adds its offset (interface specification, section
   // 16). The write cycle is taken at the pins: the edge at which the later
-  // of the address and data handshakes completes.
+  // of the address and data handshakes completes. The count is kept here and
+  // published to the other processes through ctl.schedule_ns.
   task track_schedule();
     virtual lq_axil_if vif = bus.vif;
     bit [15:0] address;
@@ -75,9 +77,9 @@ class lq_top_sched extends lq_top_env;
     bit [15:0] ns_address = address_of("LQ_UNIT_TIME + LQ_TIME_SET_NS");
     forever begin
       bit jump;
-      @(posedge ctl.clk);
+      @(posedge vif.clk);
       jump = 0;
-      if (ctl.rst_n !== 1'b1) begin
+      if (vif.rst_n !== 1'b1) begin
         tracking     = 0;
         address_seen = 0;
         data_seen    = 0;
@@ -123,16 +125,17 @@ class lq_top_sched extends lq_top_env;
         cycles = 0;
         lq_ref_sched_anchor(lq_scoreboard::to_ps($realtime), sched_ns, int'(sched_frac), int'(jump));
       end
+      ctl.schedule_ns <= sched_ns;
     end
   endtask
 
   function longint sched_now();
-    return sched_ns;
+    return ctl.schedule_ns;
   endfunction
 
   task wait_sched(longint target);
-    while (target - sched_ns > 200) #((target - sched_ns - 100) * 1ns);
-    while (sched_ns < target) @(posedge ctl.clk);
+    while (target - ctl.schedule_ns > 200) #((target - ctl.schedule_ns - 100) * 1ns);
+    while (ctl.schedule_ns < target) @(posedge ctl.clk);
   endtask
 
   function longint now_ps();
@@ -312,11 +315,13 @@ class lq_top_sched extends lq_top_env;
   endfunction
 
   task best_effort_flow(int source, int destination, int shortest, int longest);
+    lq_random flow_draw = stream($sformatf("flow%0d_%0d", source, destination));
     flows_running++;
     while (!flows_stop) begin
       while (flow_held(source, destination) && !flows_stop) #(source < GMII_PORTS ? 200ns : 40ns);
       if (flows_stop) break;
-      send(source, make_frame($urandom_range(shortest, longest), station(destination), station(source)));
+      send(source, make_frame(lq_random::pick(flow_draw, shortest, longest), station(destination), station(source),
+                              .payload_draw(flow_draw)));
       #1ns;
     end
     flows_running--;
@@ -375,7 +380,7 @@ class lq_top_sched extends lq_top_env;
 
   // A change time at least 40 us ahead, past the range the gates scan ahead.
   function longint change_ahead(longint cycle, longint ahead = 40000);
-    return sched_now() + ahead + $urandom_range(0, int'(cycle - 1));
+    return sched_now() + ahead + draw_range(0, int'(cycle - 1));
   endfunction
 
   // ==========================================================================
@@ -497,7 +502,7 @@ class lq_top_sched extends lq_top_env;
   endfunction
 
   task power_up_sched();
-    sched_setup(64'd1_000_000_000 + 64'($urandom_range(0, 999_999)));
+    sched_setup(64'd1_000_000_000 + 64'(draw_range(0, 999_999)));
   endtask
 
   // ==========================================================================
@@ -669,7 +674,9 @@ class lq_top_sched extends lq_top_env;
   // and nothing else, so the step surely discards it. Port 8 (10G) has
   // best-effort traffic and scheduled frames at once, so its discards are a
   // range. After each step a class 7 frame for port 5 must leave in the first
-  // window of the restarted list.
+  // window of the restarted list. The test draws from the testbench's own
+  // streams, so every simulator runs the same frames for one seed, or from
+  // the simulator's generator with +simulator_draws.
   task test_sched_step();
     longint    cycle_1g = 10000;
     longint    cycle_10g = 5000;
@@ -678,6 +685,7 @@ class lq_top_sched extends lq_top_env;
     longint    offsets[2] = '{-5000, 5000};
     bit [31:0] drops;
     bit [31:0] data;
+    if (!$test$plusargs("simulator_draws")) own_draws();
     power_up_sched();
     start_1g  = change_ahead(cycle_1g);
     start_10g = change_ahead(cycle_10g);
@@ -697,7 +705,7 @@ class lq_top_sched extends lq_top_env;
       lq_frame seen;
       realtime sent_at;
       time_step(offsets[i]);
-      held = class_frame($urandom_range(64, 128), 5, 6, 7);
+      held = class_frame(draw_range(64, 128), 5, 6, 7);
       wait_sched(open - 5000);
       send(6, held);
       send(9, class_frame(100, 8, 9, 7));
