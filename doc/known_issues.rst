@@ -120,13 +120,19 @@ in ``dv/known_fail.list``.
        commit must hold a frame behind earlier-ended frames of other ports
        that still wait for their decision, or the order window must cover
        the skew.
-   * - ``top_sched_step_sim``
-     - Fails with seed 245 since init done moved 37 us earlier. The step of
-       -5,000 ns written at 105.7 us discards four held frames of port 8
-       (``LQ_EGR_STEP_DROPS``) where the model expects two, so class 0 frame
-       52 (970 bytes) and one more never leave. This is the disagreement of
-       ``top_sched_step_early_sim`` (section 3, ``top_sched_step_sim`` with
-       other draws). No chunk pop was refused in the run.
+   * - ``top_sched_step_simdraws_sim``
+     - Fails. It is ``top_sched_step_sim`` (seed 245) on the simulator's own
+       random generator, which gives the frames of the earlier version of
+       the test, while ``top_sched_step_sim`` now draws its frames from the
+       testbench's own generator, so that both simulators see the same
+       frames, and passes. The step of -5,000 ns written at 105.7 us
+       discards four held frames of port 8 (``LQ_EGR_STEP_DROPS``) where the
+       model expects two, so class 0 frame 52 (970 bytes) and one more never
+       leave and every later port 8 frame is reported unexpected. It failed
+       the same way before the testbench races were removed. This is the
+       disagreement of ``top_sched_step_early_sim`` (section 3,
+       ``top_sched_step_sim`` with other draws). No chunk pop was refused in
+       the run.
    * - ``top_latency_aligned_sim``
      - Fails. With a frame on every other port ending in the same core
        cycles, 10G to 1G reaches 121.3 core cycles (65 bytes, port 8 to 0,
@@ -152,24 +158,27 @@ in ``dv/known_fail.list``.
        us, which is the hold that the new rule removes. It has not been run
        on the new rule.
    * - ``top_sched_step_sim`` with other draws
-     - The test passes on the simulator with its seed (245). The same seed
-       gives other frame lengths and send instants on Verilator, because
-       the two simulators' random generators differ: after ``srandom(245)``
-       the first six draws of ``$urandom_range(64, 1518)`` are 1433, 1427,
-       291, 630, 829 and 1115 on the simulator and 1171, 1271, 1322, 323,
-       1445 and 242 on Verilator. On Verilator three held class 7 frames of
-       port 8 launched 48.9 ns after their window opened, against 42.3 ns
-       within one port clock, which is the symptom of the presentation time
-       weakness (section 4) and of ``top_qsdu_reduced_sim``. That run was
-       made before this revision and was not repeated, so the frames ahead
-       of the late launches were not examined. On the simulator with seed
-       1002 the switch and the model part 12 us after the backward step:
-       port 8 sends class 0 frames of 1,117 bytes and more while the model
-       expects its class 0 frame 55 (255 bytes) next, as if the switch had
-       discarded that frame at the step where the model does not allow it.
-       That case was not analysed. The failures follow the draws, which
-       differ between the simulators, so the difference between them is not
-       by itself a race. Whether a race adds to it was not checked.
+     - The simulator and Verilator gave different frames for one seed,
+       because their random generators differ, and on Verilator three held
+       class 7 frames of port 8 launched 48.9 ns after their window opened,
+       against 42.3 ns within one port clock. That Verilator run was not
+       repeated. The testbench raced the switch at clock edges (the schedule
+       and core cycle counts were read at the edge that changed them, some
+       resets and event inputs were driven by blocking assignment after a
+       random delay that could be 0, and some loops tested values on the
+       edge another process wrote them). These races are removed by the
+       rule of section 1 of the test plan, and with that change alone every
+       held launch of the old seed-245 run moved by exactly -1.000 ns, for
+       a reason not found. ``top_sched_step_sim`` now draws its frames from
+       the testbench's own generator, so both simulators see the same
+       frames, but it has not been run on Verilator. It gives only two 1G
+       held launches. With the simulator's draws
+       (``top_sched_step_simdraws_sim``) and with seed 1002 the switch
+       discards more held frames at the step than the model allows, which
+       was not analysed further. ``top_sched_step_early_sim`` (``make
+       test-long``) fails the same way. The host feed of the load tests
+       still reads its queue's size on the edge where another process takes
+       from it.
    * - Credit shaper expiry
      - The expiry of an idle shaper (2^30 ns) and the 2^32 ns count wrap
        cannot be reached at the top level. The reference model ignores the
