@@ -86,24 +86,24 @@ in ``dv/known_fail.list``.
    * - Test or target
      - State
    * - Latency, 10G to 1G
-     - Missed after three attempts, with the best figures below. The limit is 120 core cycles from last
-       ingress byte to egress SFD. ``top_latency_pairs_b_sim`` (``make
-       test-long``, twelve frames per pair and size) measures 121.9 for 10G
-       to 1G (four of 48 such frames over the limit) and at most 118.6 for
-       every other pair kind. ``top_latency_sim`` (105.7, 1G to 1G over all
-       42 calendar phases), ``top_latency_short_sim`` (at most 115.3) and
-       ``top_latency_pairs_sim`` (at most 117.7) pass. The worst frames wait
-       up to 46 cycles for the 1G port's read slot. The XGMII receive path
-       took 10.5 to 13.4 cycles against 10 in the budget and takes 10.4 to
-       11.4 since its end word no longer waits a receive clock. The
-       10G-to-1G part of the test alone (``+pair=2``, seed 302, 48 frames)
-       measured at most 121.2 before that change (two frames over) and 114.1
-       after it (none over). The whole test after that change measures 122.0
-       for 10G to 1G (one of 48 frames over, 65 bytes, port 9 to 0, phase
-       32), so the target stays missed. Two further changes are proposed and
-       not made: a read request for chunk 0 in the enqueue cycle while a 1G
-       port is idle with its queues empty (about 4 core cycles), and a
-       shorter path from the XGMII receive FIFO into the buffer (about 2).
+     - Missed after three attempts, with the best figures below. The limit is
+       120 core cycles from last ingress byte to egress SFD, whatever the
+       other ports carry. With a frame on every other port ending in the same
+       core cycles, ``top_latency_aligned_sim`` measures 121.3 for 10G to 1G
+       (next row). Without them, on commit 68e7d12,
+       ``top_latency_pairs_b_sim`` (``make test-long``, twelve frames per
+       pair and size, seed 302) measures at most 116.5 for 10G to 1G and
+       118.5 for host to 10G, every pair kind within the limit, where an
+       earlier tree gave 121.9 and 122.0. That run saw only 17 to 32 of the
+       42 calendar phases per pair kind. ``top_latency_sim`` (105.7, 1G to
+       1G over all 42 calendar phases), ``top_latency_short_sim`` (at most
+       115.3) and ``top_latency_pairs_sim`` (at most 117.7) pass. The worst
+       frames wait up to 46 cycles for the 1G port's read slot, and the
+       XGMII receive path takes 10.4 to 11.4 cycles against 10 in the
+       budget. Two further changes are proposed and not made: a read request
+       for chunk 0 in the enqueue cycle while a 1G port is idle with its
+       queues empty (about 4 core cycles), and a shorter path from the XGMII
+       receive FIFO into the buffer (about 2).
    * - ``top_load_host_order_sim``
      - Fails. A 64-byte frame from a 10G port waits for its header decision
        about 34.5 core cycles from its last byte at the pins to commit, while
@@ -146,17 +146,12 @@ in ``dv/known_fail.list``.
        42 in 132 rounds and measured 123.4 for 10G to 1G. The run took about
        14 minutes of processor time. The long runs have not been made.
    * - Uplink rate under full load
-     - ``top_load_sweep_full_sim`` now passes (section 5.1 of the test
-       plan) on the selection rule of section 11.1 of the interface
-       specification. ``top_load_mix_long_sim`` (``make test-long``) now
-       offers each uplink 10.64 to 11.57 Gb/s, so its class 0 queue never
-       drains. Its only run, made before the selection rule changed, failed
-       in every 150 us round on one uplink, lowest 9.9935 Gb/s on port 8
-       against 9.9983 Gb/s, and each of its 11 gaps over 15 bytes (widest
-       84) came before a class 1 host frame whose last beat was taken 273 to
-       333 ns before the gap, while a class 0 frame had waited 3.9 to 23.8
-       us, which is the hold that the new rule removes. It has not been run
-       on the new rule.
+     - ``top_load_sweep_full_sim`` passes (section 5.1 of the test plan) on
+       the selection rule of section 11.1 of the interface specification,
+       and on commit 68e7d12 ``top_load_mix_long_sim`` (``make test-long``,
+       seed 332, each uplink offered 10.78 to 11.59 Gb/s in four 150 us
+       rounds) passes with every uplink at 9.9992 to 10.0010 Gb/s, no gap
+       over 15 bytes, and 831 of 831 class 7 frames delivered.
    * - ``top_sched_step_sim`` with other draws
      - The simulator and Verilator gave different frames for one seed,
        because their random generators differ, and on Verilator three held
@@ -234,25 +229,37 @@ in ``dv/known_fail.list``.
        the budget needs about half the whole-switch runs moved to
        ``make test-long`` or shortened, which is not yet done.
    * - Long runs
-     - Of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` (2.44 ms at
-       -100 ppm, review case DR-5), ``top_time_accuracy_long_sim`` (10,010
-       frames, every stamp within -2.463 and +2.268 ns),
-       ``top_time_slew_long_sim``, ``top_sched_far_sim``,
-       ``top_latency_pairs_sim``, ``top_load_corner_sim``,
-       ``top_dr13_expiry_long_sim``,
-       ``top_reset_gmii_tx_sim`` and ``top_v3_aging_race_sim`` (before the
-       smallest aging step became 16) and ``top_load_sweep_full_sim`` pass.
-       ``top_load_mix_long_sim``, ``top_load_corner_long_sim``,
-       and ``top_latency_pairs_b_sim`` fail as listed below. ``top_sched_line_10g_long_sim`` (the 1 ms run of DR-12) was
-       stopped unfinished after 2,364 s of processor time. Not run:
-       ``top_sched_ppm_fast_long_sim``, ``top_sched_launch_long_sim``,
-       ``top_psfp_meter_idle_sim`` (at least 20,000 s of processor time),
-       ``top_sched_launch_reduced_long_sim``, the three
+     - Of ``dv/tests_long.list``, these passed on commit 68e7d12:
+       ``top_load_mix_long_sim``, ``top_latency_pairs_b_sim``,
+       ``top_sched_ppm_fast_long_sim`` (2.51 ms at +100 ppm, worst launch
+       errors 3.702 ns on 1G and 4.435 ns on 10G), ``top_sched_change_full_sim``
+       and both ``top_sched_ppm_*_full_sim``. ``top_load_corner_long_sim``
+       passed on the same tree with the chunk bound check added. These
+       failed there: ``top_sched_launch_long_sim`` (a backlog of unbounded
+       best-effort flows outlasts the end check's waits, with worst launch
+       errors of 4.749 ns on 1G and 4.601 ns on 10G against 8.0 and 6.4),
+       ``top_sched_step_early_sim`` (the time step discard of
+       ``top_sched_step_simdraws_sim``) and ``top_vlan_tags_vlt`` (a
+       destination lookup the model cannot predict), each in
+       ``dv/known_fail.list``, and ``top_sched_tx_enable_bounded_sim``,
+       which then moved into ``make test`` with the fix of the wire plan.
+       Earlier trees passed ``top_sched_ppm_slow_long_sim`` (2.44 ms at -100
+       ppm, review case DR-5), ``top_time_accuracy_long_sim`` (10,010 frames,
+       every stamp within -2.463 and +2.268 ns), ``top_time_slew_long_sim``,
+       ``top_sched_far_sim``, ``top_latency_pairs_sim``,
+       ``top_load_corner_sim``, ``top_dr13_expiry_long_sim``,
+       ``top_reset_gmii_tx_sim``, ``top_v3_aging_race_sim`` (before the
+       smallest aging step became 16), ``top_load_sweep_full_sim`` and
+       ``top_host_stream_vlt``. ``top_sched_line_10g_long_sim`` (the 1 ms
+       run of DR-12) was stopped unfinished after 2,364 s of processor time
+       on an earlier tree and not started again. Not run:
+       ``top_sched_launch_reduced_long_sim``, ``top_psfp_meter_idle_sim`` (at
+       least 20,000 s of processor time), the three
        ``top_latency_aligned_long_*_sim``, the other runs of more than a
-       thousand frames since their move out of ``make test``,
-       ``top_v3_aging_race_sim`` since the aging change, and the
-       whole-switch tests on Verilator. The estimates are in section 5.1 of
-       the test plan.
+       thousand frames since their move out of ``make test``, the rows that
+       hold the former lengths of shortened tests, ``top_v3_aging_race_sim``
+       since the aging change, and the other whole-switch tests on
+       Verilator. The estimates are in section 5.1 of the test plan.
    * - Mutants
      - Of the 42 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 37
        are killed by their tests and M18, M20, M24, M34 and M36 are proven
@@ -591,7 +598,9 @@ verifiers or by reasoning.
        ``rd`` and ``wr``, ``seq``, ``len``, ``bcast`` and ``mcast``, ``src``,
        ``LQ_PREC_*``). The other units were not scanned again.
    * - Test runner
-     - ``dv/run_tests.py`` ends the compiles and tests it started, which run
+     - Two runs of the test runner started in the same second on one build
+       folder can both try to remove a model's status file, and the second
+       then stops with ``FileNotFoundError`` before it runs anything. ``dv/run_tests.py`` ends the compiles and tests it started, which run
        in sessions of their own, when it receives SIGTERM, SIGINT or SIGHUP.
        A SIGKILL cannot be caught, so they then run on to their end. The
        mutant runner ``dv/mutants/run_mutants.py`` has no such handling.
