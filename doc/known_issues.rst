@@ -233,7 +233,8 @@ in ``dv/known_fail.list``.
        ``top_load_mix_long_sim``, ``top_latency_pairs_b_sim``,
        ``top_sched_ppm_fast_long_sim`` (2.51 ms at +100 ppm, worst launch
        errors 3.702 ns on 1G and 4.435 ns on 10G), ``top_sched_change_full_sim``
-       and both ``top_sched_ppm_*_full_sim``. ``top_load_corner_long_sim``
+       both ``top_sched_ppm_*_full_sim`` and ``top_host_stream_vlt``.
+       ``top_load_corner_long_sim``
        passed on the same tree with the chunk bound check added. These
        failed there: ``top_sched_launch_long_sim`` (a backlog of unbounded
        best-effort flows outlasts the end check's waits, with worst launch
@@ -249,8 +250,8 @@ in ``dv/known_fail.list``.
        ``top_sched_far_sim``, ``top_latency_pairs_sim``,
        ``top_load_corner_sim``, ``top_dr13_expiry_long_sim``,
        ``top_reset_gmii_tx_sim``, ``top_v3_aging_race_sim`` (before the
-       smallest aging step became 16), ``top_load_sweep_full_sim`` and
-       ``top_host_stream_vlt``. ``top_sched_line_10g_long_sim`` (the 1 ms
+       smallest aging step became 16), and ``top_load_sweep_full_sim``.
+       ``top_sched_line_10g_long_sim`` (the 1 ms
        run of DR-12) was stopped unfinished after 2,364 s of processor time
        on an earlier tree and not started again. Not run:
        ``top_sched_launch_reduced_long_sim``, ``top_psfp_meter_idle_sim`` (at

@@ -82,11 +82,11 @@ development machine and are not part of continuous integration.
 | Synthesis lint: latches, loops, undriven or multiply driven nets, both builds | clean | `make elab` |
 | Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped (last run before its move to the long list) | `make test-long` (`top_line_rate_sim`) |
 | All eleven ports loaded at once, both directions, 25 us rounds | no drop or overflow, class 7 delivered, 10G egress 9.9994 to 10.0008 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
-| The same with random lengths in four 150 us rounds, each uplink offered 10.6 to 11.6 Gb/s | no drop or overflow, 824 class 7 frames delivered; lowest uplink egress 9.9935 Gb/s against 9.9983 before the selection rule changed: missed, not rerun since | `make test-long` (`top_load_mix_long_sim`) |
+| The same with random lengths in four 150 us rounds, each uplink offered 10.8 to 11.6 Gb/s | no drop or overflow, 831 class 7 frames delivered, uplink egress 9.9992 to 10.0010 Gb/s, no gap over 15 bytes, on commit 68e7d12 | `make test-long` (`top_load_mix_long_sim`) |
 | The same over 1.9 ms, every length from 64 to 1,522 bytes | no drop or overflow, 1,455 class 7 frames delivered, 10G egress 10.0009 and 9.9992 Gb/s against at least 9.9985, widest gap 15 bytes | `make test-long` (`top_load_sweep_full_sim`) |
 | Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 105.7 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 115.3 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
 | The same with a frame on every other port ending in the same core cycles, every pair kind, 64 to 1,522 bytes | 10G to 1G 121.3: missed; other pair kinds at most 119.7 (1G to 1G); 40 of 42 calendar phases reached in 148 rounds | `make test` (`top_latency_aligned_sim`) |
-| Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7 (before the XGMII receive change); twelve: 10G to 1G 122.0, one of 48 frames over: missed | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
+| Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7 (before the XGMII receive change); twelve, on commit 68e7d12: at most 116.5 (10G to 1G) and 118.5 (host to 10G), 17 to 32 of the 42 calendar phases per pair kind | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.41 to +1.94 ns over 210 frames, means -0.52 to +0.49 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
 | The same over 10,010 frames, random clock phase, port clocks at ±100 ppm and swept | -2.46 to +2.27 ns over 20,020 stamps, means -0.55 to +0.32 ns | `make test-long` (`top_time_accuracy_long_sim`) |
 | Move of the mean ingress stamp error across a slew of +3 and -2 ns at the largest rate, 200 stamps per mean, limit 0.5 ns | at most 0.222 ns (standard error 0.094 ns); stamps -2.42 to +2.21 ns | `make test-long` (`top_time_slew_long_sim`) |
