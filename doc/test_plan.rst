@@ -1688,8 +1688,10 @@ The tests are listed in the following table.
        0 of port 7 carry unshaped frames throughout.
      - Every shaped frame within its window. No unshaped frame on ports 2,
        7 and 9 held back. The first burst of each class leaves its last
-       frame sum(L) x Ta - B after its first, within the spread of the
-       departure estimate, and the rate is printed against Ta.
+       frame at the largest of t_j + sum(L) x Ta - B over the frames j
+       before it, within the spread of the departure estimate, and the rate
+       is printed against Ta. A frame j after the first raises that time
+       when the average level emptied before its charge.
    * - ``top_shaper_reduced_sim``
      - The stimulus of ``top_shaper_mix_vlt`` in the reduced build.
      - Every shaper register access answers SLVERR and no frame of any

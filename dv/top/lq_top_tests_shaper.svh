@@ -160,19 +160,33 @@ class lq_top_shaper extends lq_top_sched;
   endfunction
 
   // A burst that starts from empty levels and stays queued leaves its last
-  // frame sum(L) x Ta - B after its first, where the sum runs over the frames
-  // before the last. The departure of each lies 6 to 85 ns after its due
-  // time and 120 to 265 ns (1G) or 84 to 124 ns (10G) before its SFD.
+  // frame at the largest of t_j + sum(L) x Ta - B, where t_j is the
+  // departure of frame j and the sum runs from frame j to the frame before
+  // the last. Frame 0 gives the spacing sum(L) x Ta - B after the first. A
+  // later frame j gives more when the average level emptied before its
+  // charge, because the drain stops at zero and the idle time is lost
+  // (interface specification, section 13.3). The departure of each frame
+  // lies 6 to 85 ns after its due time and 120 to 265 ns (1G) or 84 to
+  // 124 ns (10G) before its SFD. That holds at the lower end only for a
+  // frame that found the wire free and was completely written, which a
+  // later frame is once it has sat 600 ns in the queue. Any other frame
+  // raises only the upper bound. The first frame is taken as written.
   task shaper_rate(lq_shaper_burst burst);
     lq_frame first = find_tx(burst.port, burst.frames[0]);
     int      last_index = burst.frames.size() - 1;
     lq_frame last;
     longint  charged = 0;
     longint  before_last = 0;
+    longint  remaining;
     real     allowance;
     real     expected;
+    real     lowest;
+    real     highest;
+    int      restart = 0;
     real     elapsed;
     real     spread = burst.port < GMII_PORTS ? 145.0 : 40.0;
+    real     latest = burst.port < GMII_PORTS ? 265.0 : 124.0;
+    bit      listed = $test$plusargs("shaper_frames");
     string   what = $sformatf("port %0d class %0d burst of %0d", burst.port, burst.klass, burst.frames.size());
 
     // the last frame that did not wait for the wire
@@ -203,9 +217,41 @@ class lq_top_shaper extends lq_top_sched;
                     "%s: %0d bytes in %0.1f ns, %0.1f Mbit/s after the burst allowance, Ta %0.1f Mbit/s, expected %0.1f ns",
                     what, charged, elapsed, 8.0 * charged / (elapsed + allowance) * 1000.0, 8000.0 * UNITS_PER_NS /
                     burst.average, expected));
-    void'(lq_tb_log::check(elapsed >= expected - spread - 15.0 - 2e-4 * expected && elapsed <= expected + spread +
-                           85.0 + 2e-4 * expected, "tb", $sformatf(
-                           "%s: last frame %0.1f ns after the first, expected %0.1f ns", what, elapsed, expected)));
+
+    // due time of the last frame from each earlier departure, after the first
+    lowest    = expected;
+    highest   = expected;
+    remaining = charged;
+    for (int i = 0; i < last_index; i++) begin
+      lq_frame seen = find_tx(burst.port, burst.frames[i]);
+      real     due;
+      bit      waited;
+      if (seen == null) begin
+        remaining -= charged_length(burst.frames[i]);
+        continue;
+      end
+      due    = seen.sfd_time - first.sfd_time + real'(remaining) * burst.average / UNITS_PER_NS - allowance;
+      waited = wire_waited(burst.port, seen);
+      if (listed)
+        lq_tb_log::note("tb", $sformatf(
+                        "%s: frame %0d of %0d bytes charged, in at %0.1f ns, SFD at %0.1f ns%s, last due %0.1f ns on",
+                        what, i, charged_length(burst.frames[i]), burst.frames[i].end_time, seen.sfd_time,
+                        waited ? " after the wire" : "", due));
+      remaining -= charged_length(burst.frames[i]);
+      if (due > highest) begin
+        highest = due;
+        restart = i;
+      end
+      if (!waited && (i == 0 || seen.sfd_time - burst.frames[i].end_time > 600.0 + latest) && due > lowest)
+        lowest = due;
+    end
+    if (highest > expected)
+      lq_tb_log::note("tb", $sformatf("%s: the average level may have emptied before frame %0d, due %0.1f to %0.1f ns",
+                                      what, restart, lowest, highest));
+    void'(lq_tb_log::check(elapsed >= lowest - spread - 15.0 - 2e-4 * lowest && elapsed <= highest + spread +
+                           85.0 + 2e-4 * highest, "tb", $sformatf(
+                           "%s: last frame %0.1f ns after the first, expected %0.1f to %0.1f ns", what, elapsed,
+                           lowest, highest)));
   endtask
 
   // Once a frame of a queued burst waits for the average bucket, it and
