@@ -168,9 +168,9 @@ class lq_top_shaper extends lq_top_sched;
   // (interface specification, section 13.3). The departure of each frame
   // lies 6 to 85 ns after its due time and 120 to 265 ns (1G) or 84 to
   // 124 ns (10G) before its SFD. That holds at the lower end only for a
-  // frame that found the wire free and was completely written, which a
-  // later frame is once it has sat 600 ns in the queue. Any other frame
-  // raises only the upper bound. The first frame is taken as written.
+  // frame that found the wire free and was completely written, which it is
+  // once it has sat 600 ns in the queue. Any other frame is known only to
+  // leave after its last byte came in, the switch being store-and-forward.
   task shaper_rate(lq_shaper_burst burst);
     lq_frame first = find_tx(burst.port, burst.frames[0]);
     int      last_index = burst.frames.size() - 1;
@@ -219,31 +219,35 @@ class lq_top_shaper extends lq_top_sched;
                     burst.average, expected));
 
     // due time of the last frame from each earlier departure, after the first
-    lowest    = expected;
+    lowest    = 0.0;
     highest   = expected;
     remaining = charged;
     for (int i = 0; i < last_index; i++) begin
       lq_frame seen = find_tx(burst.port, burst.frames[i]);
       real     due;
+      real     slack;
       bit      waited;
+      string   after = "";
       if (seen == null) begin
         remaining -= charged_length(burst.frames[i]);
         continue;
       end
       due    = seen.sfd_time - first.sfd_time + real'(remaining) * burst.average / UNITS_PER_NS - allowance;
       waited = wire_waited(burst.port, seen);
+      slack  = seen.sfd_time - burst.frames[i].end_time - latest;
+      if (waited) after = " after the wire";
       if (listed)
         lq_tb_log::note("tb", $sformatf(
                         "%s: frame %0d of %0d bytes charged, in at %0.1f ns, SFD at %0.1f ns%s, last due %0.1f ns on",
-                        what, i, charged_length(burst.frames[i]), burst.frames[i].end_time, seen.sfd_time,
-                        waited ? " after the wire" : "", due));
+                        what, i, charged_length(burst.frames[i]), burst.frames[i].end_time, seen.sfd_time, after,
+                        due));
       remaining -= charged_length(burst.frames[i]);
       if (due > highest) begin
         highest = due;
         restart = i;
       end
-      if (!waited && (i == 0 || seen.sfd_time - burst.frames[i].end_time > 600.0 + latest) && due > lowest)
-        lowest = due;
+      if (waited || slack <= 600.0) due -= slack > 0.0 ? slack : 0.0;
+      if (due > lowest) lowest = due;
     end
     if (highest > expected)
       lq_tb_log::note("tb", $sformatf("%s: the average level may have emptied before frame %0d, due %0.1f to %0.1f ns",
