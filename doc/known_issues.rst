@@ -424,6 +424,14 @@ verifiers or by reasoning.
        enable change is not checked, a departure cut off at transmit turns
        off the latest-SFD check of its queue, time-step discards are not
        given to the shaper model, and the host port is not checked.
+   * - Shaped-burst rate check
+     - The burst rate check of ``top_shaper_mix_vlt`` bounds the last frame
+       of a burst by the due times of section 13.3 of the interface
+       specification. It catches a shaper running 1 % fast on the uplink
+       bursts (planted in a copy, a deliberate test fault), but its window
+       on a 1G burst of about 15 us (port 2 class 5) is about 400 ns wide,
+       so there only the reference model's per-frame checks guard against a
+       1 % rate error. A 1 % slow shaper was reasoned about, not run.
    * - Credit shaper departure instant
      - The shaper charges a frame at its dequeue, not at its start on the
        wire (section 13.9 of the interface specification), so a frame held
