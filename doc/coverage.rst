@@ -238,18 +238,10 @@ their builds grow. That estimate has to be confirmed by a whole
 7 Results
 =========
 
-The figures below were taken by ``make coverage`` after a ``make test``
-run of every Verilator row of ``dv/tests.list`` and of
-``top_time_step_sim``, on the tree of this revision, with three jobs on the
-shared development machine. The simulator rows of ``dv/tests.list`` were
-not run in it, so its cover point count (7 of 45) says nothing, and the
-step failed for that and for one failed run. ``tbinfra_phy_clean_vlt``
-failed because tshark was not installed on that machine, which ``.ci/run``
-installs. That testbench checks the testbench components, which carry no
-RTL point. The 58 runs that passed (56 unit runs, ``top_shaper_mix_vlt``
-and ``unicast_flood`` on Verilator with seed 201, then in the list) were
-merged, with the results given in the
-following table.
+The figures below were taken by the ``make coverage`` step of ``.ci/run``
+on a fresh clone of commit 8b9b314, after a whole ``make test`` with six
+jobs. The 29 Verilator runs that passed were merged, and the known failures
+were left out. The results are given in the following table.
 
 .. list-table:: Coverage of the Verilator runs of ``make test``
    :header-rows: 1
@@ -261,45 +253,45 @@ following table.
      - Branches hit
      - %
    * - ``rtl/buf``
-     - 1,083 of 1,090
-     - 99.4
-     - 1,292 of 1,303
-     - 99.2
+     - 1,068 of 1,085
+     - 98.4
+     - 1,267 of 1,299
+     - 97.5
    * - ``rtl/common``
-     - 93 of 93
+     - 108 of 108
      - 100.0
-     - 111 of 112
-     - 99.1
+     - 130 of 132
+     - 98.5
    * - ``rtl/csr``
      - 218 of 218
      - 100.0
      - 269 of 269
      - 100.0
    * - ``rtl/egr``
-     - 185 of 195
-     - 94.9
-     - 204 of 218
-     - 93.6
+     - 192 of 200
+     - 96.0
+     - 215 of 225
+     - 95.6
    * - ``rtl/fwd``
      - 552 of 552
      - 100.0
      - 646 of 646
      - 100.0
    * - ``rtl/gate``
-     - 573 of 594
-     - 96.5
-     - 656 of 689
-     - 95.2
+     - 645 of 673
+     - 95.8
+     - 744 of 783
+     - 95.0
    * - ``rtl/include``
      - 26 of 26
      - 100.0
      - 26 of 26
      - 100.0
    * - ``rtl/mac``
-     - 1,122 of 1,224
+     - 1,110 of 1,210
      - 91.7
-     - 1,309 of 1,436
-     - 91.2
+     - 1,298 of 1,422
+     - 91.3
    * - ``rtl/oq``
      - 295 of 298
      - 99.0
@@ -311,41 +303,40 @@ following table.
      - 515 of 516
      - 99.8
    * - ``rtl/psfp``
-     - 1,023 of 1,026
+     - 1,070 of 1,073
      - 99.7
-     - 1,189 of 1,197
-     - 99.3
+     - 1,242 of 1,250
+     - 99.4
    * - ``rtl/time``
-     - 412 of 420
-     - 98.1
-     - 492 of 503
-     - 97.8
+     - 457 of 465
+     - 98.3
+     - 543 of 554
+     - 98.0
    * - ``rtl/tsel``
-     - 337 of 373
-     - 90.3
-     - 417 of 468
-     - 89.1
+     - 374 of 416
+     - 89.9
+     - 341 of 406
+     - 84.0
    * - Total
-     - 6,345 of 6,536
-     - 97.1
-     - 7,481 of 7,741
-     - 96.6
+     - 6,541 of 6,751
+     - 96.9
+     - 7,591 of 7,886
+     - 96.3
 
-Both totals meet the 90 % target. ``dv/coverage/choose_tests.py`` over the
-same runs counted 9,325 points for the 56 unit runs, 157 more for
-``top_shaper_mix_vlt`` and none more for ``unicast_flood`` after it
-(131 on its own). ``unicast_flood`` was therefore moved back to the
-simulator after this run, and the merge without it reaches the same points,
-so the figures above hold for the list of this revision. ``rtl/tsel`` is the one unit below it in
-branches, with 84 of its 87 holes in ``lq_tsel_port.v``, and ``rtl/egr``
-keeps 19 holes in ``lq_egr_port.v``. ``rtl/common/lq_ram_macro_tile.v``,
-``rtl/time/lq_time_tsf.v`` and ``rtl/top/lq_top.v`` carry no points. No
-exclusion was added. ``top_time_step_sim`` reached ``stamp_in_step_window``
-in the same run, with 18 stamps inside a step or set window accepted.
+Both totals meet the 90 % target. ``rtl/tsel`` is the one unit below it, in
+lines (89.9 %) and branches (84.0 %), because its only Verilator run is
+``top_shaper_mix_vlt`` since ``tsel_select_vlt`` left the list (section 2).
+``rtl/common/lq_ram_macro_tile.v``, ``rtl/common/lq_ram_regfile_tile.v``,
+``rtl/buf/lq_buf.v``, ``rtl/time/lq_time_tsf.v`` and ``rtl/top/lq_top.v``
+carry no points. No exclusion was added. 47 of the 48 cover points were
+reached. ``calendar_phases_aligned`` is printed only by
+``top_latency_aligned_sim``, a known failure, so the report lists it as
+known.
 
-The processor times of the run are given in the following table. The
-machine carried a load of 20 to 30 on eight cores from other work, which
-inflates processor times too.
+An earlier run, on a tree before the shortened tests, gave the processor
+times of the Verilator part in the following table. The machine carried a
+load of 20 to 30 on eight cores from other work, which inflates processor
+times too.
 
 .. list-table:: Processor time of the Verilator part of ``make test``
    :header-rows: 1

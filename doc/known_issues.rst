@@ -51,8 +51,9 @@ complete.
        proofs treat each synchronizer as an exact delay.
    * - Line and branch coverage
      - ``make coverage`` is a step of ``.ci/run`` and merges the Verilator
-       runs of ``make test``. On the merged tree it gave 97.1 % of lines and
-       96.7 % of branches, with ``rtl/tsel`` the lowest unit. 47 of the 48
+       runs of ``make test``. On commit 8b9b314 it gave 96.9 % of lines and
+       96.3 % of branches, with ``rtl/tsel`` the lowest unit (89.9 % and
+       84.0 %, below the target on its own). 47 of the 48
        cover points were reached. ``calendar_phases_aligned`` is printed only
        by ``top_latency_aligned_sim``, a known failure whose run reached 40
        of the 42 calendar phases, and the report lists such a point as known
@@ -216,18 +217,6 @@ in ``dv/known_fail.list``.
        build only) and two stream gate flags that miss by less than 32 ps.
        State decodes drive 76 to 137 pins unbuffered in these netlists, so
        layout would move the figures.
-   * - Continuous integration time
-     - Missed. The budget is 150 processor-minutes for the whole of
-       ``.ci/run``. On the merged tree the test runner's own figures add up
-       to 16,114 s (269 minutes) for the model builds and tests of
-       ``make test`` alone, 14,009 s of it in tests, most in the 79
-       whole-switch runs on the simulator of 1 to 8 minutes each. The run
-       took 2,325 s of wall time for ``make lint test elab`` on eight cores.
-       The script's own processor figures read 0 in that run because its
-       ``times`` ran in a subshell, which is fixed and not yet rerun. A
-       two-core rehearsal was stopped before its test step ended. Meeting
-       the budget needs about half the whole-switch runs moved to
-       ``make test-long`` or shortened, which is not yet done.
    * - Long runs
      - Of ``dv/tests_long.list``, these passed on commit 68e7d12:
        ``top_load_mix_long_sim``, ``top_latency_pairs_b_sim``,
@@ -606,6 +595,21 @@ verifiers or by reasoning.
        are standard or mirror register and include names (``cfg``, ``op``,
        ``rd`` and ``wr``, ``seq``, ``len``, ``bcast`` and ``mcast``, ``src``,
        ``LQ_PREC_*``). The other units were not scanned again.
+   * - Continuous integration time
+     - ``.ci/run`` on commit 8b9b314 used 8,728 s (145.5 minutes) of
+       processor time on six cores against the budget of 150 minutes, so
+       the margin is 4.5 minutes and a test added to ``make test`` needs a
+       cut elsewhere. The two-core run of the same commit used 8,392 s
+       (139.9 minutes) and ended in 72.4 minutes. Processor time grows with the machine's
+       load: on commit 68e7d12 the run took 13,418 s on a machine loaded to
+       about 20 on eight cores. Each whole-switch test on the simulator still spends
+       about 30 us of simulated time on the register comparison of its end
+       check, because the AXI4-Lite slave takes one read at a time, and a
+       gate change waits 36.9 us whatever its list.
+   * - Two runs of ``.ci/run`` at once
+     - The package step of ``.ci/run`` does not wait for the lock of the
+       package lists, so a second run started while another installs fails
+       that step at once, as the two-core run of commit 8b9b314 did.
    * - Test runner
      - Two runs of the test runner started in the same second on one build
        folder can both try to remove a model's status file, and the second

@@ -97,7 +97,7 @@ development machine and are not part of continuous integration.
 | Unit layouts: setup and hold at WC and BC after routing, router DRC, routed netlist equal to the RTL | lq_csr, lq_mac_1g, lq_mac_10g, lq_parse, lq_egr and lq_fwd pass; lq_psfp 490 DRC violations; lq_time, lq_buf, lq_oq, lq_gate and lq_tsel not finished | `make pnr` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8), chunk free list (8 chunks), calendar slot bus ownership (two ports, 64 chunks), gate walker segments, gate windows (two classes), selection fit (one 10G port) and held-frame launch (one port) proven unbounded, each unit alone; chunk free list at 16 chunks to 11 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only; chunk conservation at two ports and 64 chunks undecided, not in the list | `make formal` |
-| Line and branch coverage of `rtl/`, target 90 % | 97.1 % of lines and 96.7 % of branches over the Verilator runs of `make test`; 47 of 48 cover points reached, `calendar_phases_aligned` missed by the known failing `top_latency_aligned_sim` | `make coverage` |
+| Line and branch coverage of `rtl/`, target 90 % | 96.9 % of lines and 96.3 % of branches over the Verilator runs of `make test` on commit 8b9b314 (`rtl/tsel` 89.9 % and 84.0 %); 47 of 48 cover points reached, `calendar_phases_aligned` missed by the known failing `top_latency_aligned_sim` | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | 42 rows: 37 killed, M18, M20, M24, M34 and M36 proven equal, none waived | `make mutants` |
 
 The worst setup slack of every clock and the ten worst core paths of each
@@ -111,29 +111,29 @@ description.
 and the processor time (user and system, child processes included) of each
 step and in all, and ends with the line `N passed, N failed`. The whole run
 must stay within 150 processor-minutes, so that it ends in about 80 minutes
-on two cores and within half an hour on eight. That budget is not met.
+on two cores and within half an hour on eight.
 
-One run of `.ci/run` on a fresh clone of the merged tree, on the
-eight-core development machine with a mutant and proof run of the same tree
-beside it for about ten minutes, gave the wall times in the following
-table. Its processor figures read 0 because of a fault in the script's
-measurement, fixed afterwards and not yet rerun, so the processor time of
-`make lint test elab` is the sum of the figures the test runner prints for
-every model build and test. That run failed only its cover point check, on
-a point that only a known failing test prints, which the coverage report now
-lists as known.
+Two runs of `.ci/run` on fresh clones of commit 8b9b314, with an empty HOME,
+were made at the same time on the eight-core development machine: one on
+six cores (`taskset -c 2-7`) and one on the other two (`taskset -c 0,1`).
+Their figures are given in the following table.
 
-| Step | Wall time | Processor time |
-|---|---|---|
-| Packages | 5 s | not measured |
-| `make lint test elab` | 2,325 s | 16,114 s in model builds (2,105 s) and tests (14,009 s), lint and elaboration not counted |
-| `make coverage` | 2 s | not measured |
-| `make mutants` | 192 s | 164 s in mutant runs, builds not counted |
-| `make formal` | 111 s | not measured |
+| Step | Six cores, wall | Six cores, processor | Two cores, wall | Two cores, processor |
+|---|---|---|---|---|
+| Packages | 4 s | 4 s | 1 s | 1 s |
+| `make lint test elab` | 1,517 s | 7,872 s | 3,950 s | 7,690 s |
+| `make coverage` | 2 s | 2 s | 1 s | 2 s |
+| `make mutants` | 174 s | 600 s | 274 s | 467 s |
+| `make formal` | 121 s | 250 s | 117 s | 232 s |
+| Whole run | 1,818 s (30.3 minutes) | 8,728 s (145.5 minutes) | 4,343 s (72.4 minutes) | 8,392 s (139.9 minutes) |
+| Result | 257 passed, 0 failed | | 256 passed, 1 failed (packages) | |
 
-A rehearsal on two cores was started on the same tree and stopped after 30
-minutes, before its test step ended, so the two-core wall time is not known.
-At the processor time above it would take well over two hours.
+The six-core run meets the processor budget with 4.5 minutes to spare, so
+a test added to `make test` must be paid for by a cut elsewhere.
+The two-core run ended in 72.4 minutes. Its one failure is its package
+step: the six-core run, started in the same second, held the lock of the
+package lists, so the two-core install stopped at once. That run installed
+the same packages, so every later step of the two-core run had them.
 
 ## Documents
 
