@@ -294,14 +294,16 @@ multicast destinations other than broadcast. A GMII frame starts after zero or
 more 0x55 bytes and the SFD. A frame with any other byte before the SFD, or
 whose carrier ends before an SFD, is not received and is counted in
 ``RX_PREAMBLE``. Every such frame is counted, also when several arrive
-close together. An XGMII frame whose start character lies in the word of
+close together with ``gmii_rx_dv`` low for at least two cycles between
+them. An XGMII frame whose start character lies in the word of
 the previous frame's terminate, a gap below the 5 bytes that IEEE 802.3
 allows at a receiver, is not received and is counted in ``RX_PREAMBLE``.
 Every frame after a gap of 5 bytes or more is received. A start in a later
 word than the terminate is received, whatever the gap.
 
 ``LQ_MAC_MAXLEN`` holds 11 bits, so the maximum length is at most 2,047
-bytes and a stored frame at most 2,043 bytes. A tag inserted at egress
+bytes and a stored frame at most 2,043 bytes. ``LQ_MAC_MAXLEN`` must be 64
+or more. A tag inserted at egress
 (section 11.2) thus gives at most 2,047 bytes, which the egress length
 holds. ``LQ_MAC_MAXLEN`` is read by the receive clock domain without a
 handshake. It must be changed only while the port's receive is disabled
@@ -479,7 +481,8 @@ The stream handle selects one of 256 filters. Each filter has a maximum SDU
 stream gate enable and index, and a block-on-oversize flag. A frame over the
 maximum SDU is dropped with reason SDU. With block-on-oversize set, it also
 sets the filter's blocked flag, after which every frame of the filter is
-dropped with reason SDU until software clears the flag.
+dropped with reason SDU until software clears the flag. A frame whose SFD
+arrived before the flag was set may pass.
 
 Each filter has the five 32-bit counters of IEEE 802.1Qci, which wrap and
 clear only on reset. They count at commit. Every committed frame of the

@@ -56,7 +56,7 @@
  * ------------------------------------------------------------------------- */
 #define LQ_MAC_PORT(p)             (0x100u * (p))
 #define LQ_MAC_CTRL                0x000u   /* RW [0] rx enable [1] tx enable, reset 0x3 */
-#define LQ_MAC_MAXLEN              0x004u   /* RW [10:0] longest frame with FCS, at most 2047, reset 1522 */
+#define LQ_MAC_MAXLEN              0x004u   /* RW [10:0] longest frame with FCS, 64 to 2047, reset 1522 */
 #define LQ_MAC_STATUS              0x008u   /* RO [0] rx domain up [1] tx domain up */
 #define LQ_MAC_RMON                0x080u   /* RO 32 counters, 4 bytes apart */
 
