@@ -500,6 +500,26 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        The gate states of ``LQ_GATE_STATUS`` are compared with the model
        throughout a cycle.
      - fit rule, held frame, back to back
+   * - ``sched_fill``, both builds
+     - Port 1 (1G, fed from port 8) runs a list of 4,797 ns closed, a class
+       0 window of 3,841 ns that a 460-byte frame exactly fills (its
+       occupancy of section 11.1 of the interface specification rounded up
+       to the nanosecond), a class 7 window of 1,709 ns and 2,748 ns closed.
+       Port 8 (10G, fed from port 9) runs 3,880 ns closed, a class 6 window
+       of 1,126 ns filled by a 1,384-byte frame, a class 7 window of 405 ns
+       and 2,785 ns closed. Every other Ethernet port runs a list of the
+       same form at the same time, with its class, frame length, class 7
+       window and closed parts drawn, fed from a 1G port or the host. In
+       every round the filling frame ends at least 1.5 us before its window
+       and a class 7 frame of up to 296 bytes at least 1 us before its own,
+       so both are held. The class 7 frame arrives after the other frame's
+       SFD in odd rounds and before that frame's start time in even ones,
+       which is checked. Both SFDs of every round must lie within the launch
+       band of window open plus the launch latency, and the worst class 7
+       error of each port kind is reported for either arrival. Each port
+       runs at least two rounds and as many as fit in 60 us
+       (``+span_ns=N``).
+     - fit rule, launch target
    * - ``sched_change``
      - Lists A (10 us) and B (7 us) alternate on port 3: a change cut in
        mid-cycle, a change 1 us before the end of a running cycle and one
@@ -1661,7 +1681,9 @@ commit, and before which the wire was idle for more than 15 byte times and
 two port clocks, must in addition have its SFD within that band of
 window open plus the launch latency. ``sched_late_window`` runs a short
 class 7 window 1 ns below an 809-byte frame's occupancy followed by a late
-one on ports 8, 9 and 1, and checks each SFD against the second window. ``sched_fit_*`` also polls
+one on ports 8, 9 and 1, and checks each SFD against the second window. The
+model leaves out a held frame that follows another after no more than a
+gap, so ``sched_fill`` checks its class 7 frames itself. ``sched_fit_*`` also polls
 ``LQ_GATE_STATUS`` through a cycle and compares the gate states with the
 model wherever the model's state is the same over the whole read.
 
@@ -1783,6 +1805,21 @@ on 10G, as the reference model document gives it in section 3.1.
        the latest change time and the new list's start, and the held frames
        of the new lists' first three windows leave 89.9 to 93.2 ns (1G) and
        39.3 to 44.9 ns (10G) after their windows open
+   * - ``top_sched_fill_sim``
+     - fails with 23 errors in 3,578 checks, every one a class 7 launch
+       behind a filling frame. 1G: 18 class 7 frames sent after the stamp,
+       worst 10.2 ns late (port 1, the given list), and 15 sent before the
+       launch, worst 10.2 ns late. 10G: 6 sent after the stamp, worst
+       9.8 ns late (port 8, the given list), and 5 sent before the launch,
+       within 2.4 ns. The filling frames leave within the band (1G 88.7 to
+       97.2 ns, 10G 38.4 to 46.3 ns after their windows open), 85 s of
+       processor time
+   * - ``top_sched_fill_reduced_sim``
+     - fails with 25 errors in 3,491 checks, all class 7 launches. 1G: 17
+       sent after the stamp, worst 11.6 ns late, and 14 sent before the
+       launch, worst 12.3 ns late. 10G: 6 sent after the stamp, worst
+       12.7 ns late (port 8), and 4 before the launch, within 3.9 ns. The
+       filling frames leave within the band, 75 s of processor time
 
 Two more runs of ``sched_phase`` outside the list gave the results in the
 table below. Pooled over the three runs, the mean held launch lies

@@ -496,6 +496,7 @@ class lq_top_latency extends lq_top_tests;
   endtask
 
   `include "lq_top_tests_held.svh"
+  `include "lq_top_tests_fill.svh"
 
   task run_test(string name);
     int value;
@@ -508,6 +509,7 @@ class lq_top_latency extends lq_top_tests;
       "tx_enable":          test_tx_enable();
       "gate_past":          test_gate_past();
       "sched_late_window":  test_sched_late_window();
+      "sched_fill":         test_sched_fill();
       default:              super.run_test(name);
     endcase
   endtask

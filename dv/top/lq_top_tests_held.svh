@@ -220,9 +220,13 @@
     return check_sfd_on_time(port, seen.sfd_time, open, what);
   endfunction
 
+  function longint launch_error_ps(int port, realtime sfd_time, longint open);
+    return lq_scoreboard::to_ps(sfd_time) - lq_ref_sched_ps_of(open, now_ps()) - launch_nominal_ps(port);
+  endfunction
+
   function bit check_sfd_on_time(int port, realtime sfd_time, longint open, string what);
     longint open_ps = lq_ref_sched_ps_of(open, now_ps());
-    longint error_ps = lq_scoreboard::to_ps(sfd_time) - open_ps - launch_nominal_ps(port);
+    longint error_ps = launch_error_ps(port, sfd_time, open);
     longint spread_ps = lq_ref_sched_launch_spread(port < GMII_PORTS ? 0 : 1);
     lq_tb_log::note("tb", $sformatf("port %0d: %s left %0.3f ns after its window opened, %0.3f ns off nominal", port,
                                     what, sfd_time - open_ps / 1000.0, error_ps / 1000.0));
