@@ -125,8 +125,9 @@ module lq_tsel_port #(
   localparam [EPT_ENTRIES*EPT_W-1:0] EPT_MIN_TABLE = ept_table(0);
   localparam [EPT_ENTRIES*EPT_W-1:0] EPT_MAX_TABLE = ept_table(1);
 
-  // A stamp less the least launch-to-stamp delay is never before its frame's start time
+  // A frame starts STAMP_LAG to STAMP_LATEST ns before its stamp
   localparam [15:0] STAMP_LAG = (KIND == LQ_KIND_1G) ? 16'd77 : (KIND == LQ_KIND_10G) ? 16'd28 : 16'd0;
+  localparam [15:0] STAMP_LATEST = (KIND == LQ_KIND_1G) ? 16'd94 : (KIND == LQ_KIND_10G) ? 16'd44 : 16'd0;
   localparam HAS_STAMP = (KIND != LQ_KIND_HOST);
 
   localparam [31:0] REL_MAX = 32'h7FFF_FFFF;
@@ -377,15 +378,28 @@ module lq_tsel_port #(
   reg [2:0] w_idx_q;
   reg [63:0] w_end_q;
   reg [63:0] w_start_q;
+  reg [63:0] last_end_q;
+  reg [63:0] head_start_q;
+  reg [63:0] anchor_q;
+  reg [1:0] head_moved_q;
+  reg w_keep_q;
 
   reg stamp_r1_q;
+  reg stamp_r2_q;
   reg [31:0] stamp_age_q;
   reg [63:0] stamp_now_q;
   reg [63:0] stamp_end_q;
+  reg [63:0] stamp_low_q;
 
   wire quiet = !sched_before(time_sched, wire_free_q + QUIET);
   wire ack_push = (t_state_q == T_ANS) && deq_ack && !resync_q && !time_step;
   wire fifo_full = (fifo_cnt_q == FIFO_DEPTH[3:0]);
+
+  // The anchor follows the plan queue's head two cycles late
+  wire w_go = (w_state_q == W_IDLE) && stamp_pend_q && (t_state_q == T_IDLE || t_state_q == T_HAND) &&
+              !resync_q && (head_moved_q == 2'b00) && (fifo_cnt_q != 4'd0);
+  wire head_moved = w_go || ((w_state_q == W_CMP) && w_keep_q) || (ack_push && fifo_cnt_q == 4'd0) ||
+                    resync_q || !tx_up || time_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -424,10 +438,17 @@ module lq_tsel_port #(
       w_idx_q        <= 3'd0;
       w_end_q        <= 64'd0;
       w_start_q      <= 64'd0;
+      last_end_q     <= 64'd0;
+      head_start_q   <= 64'd0;
+      anchor_q       <= 64'd0;
+      head_moved_q   <= 2'b11;
+      w_keep_q       <= 1'b0;
       stamp_r1_q     <= 1'b0;
+      stamp_r2_q     <= 1'b0;
       stamp_age_q    <= 32'd0;
       stamp_now_q    <= 64'd0;
       stamp_end_q    <= 64'd0;
+      stamp_low_q    <= 64'd0;
       stamp_pend_q   <= 1'b0;
       resync_q       <= 1'b1;
     end else begin
@@ -512,10 +533,15 @@ module lq_tsel_port #(
       // Stamp in the schedule count, time_sched - (time_mono - stamp_mono)
       // ----------------------------------------------------------------------
       stamp_r1_q  <= HAS_STAMP && stamp_valid;
+      stamp_r2_q  <= stamp_r1_q;
       stamp_age_q <= time_mono - stamp_mono;
       stamp_now_q <= time_sched;
       if (stamp_r1_q) begin
         stamp_end_q <= stamp_now_q - {32'd0, stamp_age_q} - {48'd0, STAMP_LAG};
+        stamp_low_q <= stamp_now_q - {32'd0, stamp_age_q} - {48'd0, STAMP_LATEST};
+      end
+      // The anchor takes a cycle more than the stamp
+      if (stamp_r2_q) begin
         if (stamp_pend_q) begin
           // A second stamp before the first is used loses the pairing
           resync_q <= 1'b1;
@@ -526,23 +552,44 @@ module lq_tsel_port #(
       // ----------------------------------------------------------------------
       // Re-anchor by replaying the unstamped frames from the stamped one's end
       // ----------------------------------------------------------------------
+      // The stamped frame is replayed from the earlier of its planned start
+      // and the stamp less STAMP_LAG. Neither lies before its real start, and
+      // a held frame starts exactly at its plan. A planned start before the
+      // stamp less STAMP_LATEST shows a late wire, and the stamp alone is
+      // used then.
+      head_start_q <= sched_before(
+          last_end_q, fifo_floor_q[fifo_rd_q]
+      ) ? fifo_floor_q[fifo_rd_q] : last_end_q;
+      anchor_q <= (sched_before(
+          head_start_q, stamp_end_q
+      ) && !sched_before(
+          head_start_q, stamp_low_q
+      )) ? head_start_q : stamp_end_q;
+      head_moved_q <= {head_moved_q[0], head_moved};
+
       case (w_state_q)
         W_IDLE: begin
           // Plan writes happen only on a dequeue answer, so the replay may
           // run while idle or while the hand-off waits
-          if (stamp_pend_q && (t_state_q == T_IDLE || t_state_q == T_HAND)) begin
+          if (stamp_pend_q && (t_state_q == T_IDLE || t_state_q == T_HAND) &&
+              (resync_q || head_moved_q == 2'b00)) begin
             stamp_pend_q <= 1'b0;
-            if (!resync_q && fifo_cnt_q != 4'd0) begin
-              w_end_q    <= stamp_end_q + {48'd0, fifo_occ_q[fifo_rd_q]};
-              w_idx_q    <= fifo_rd_q + 3'd1;
-              fifo_rd_q  <= fifo_rd_q + 3'd1;
-              fifo_cnt_q <= fifo_cnt_q - 4'd1;
-              w_state_q  <= W_CMP;
-            end
+          end
+          if (w_go) begin
+            w_end_q    <= anchor_q + {48'd0, fifo_occ_q[fifo_rd_q]};
+            w_idx_q    <= fifo_rd_q + 3'd1;
+            w_keep_q   <= 1'b1;
+            fifo_rd_q  <= fifo_rd_q + 3'd1;
+            fifo_cnt_q <= fifo_cnt_q - 4'd1;
+            w_state_q  <= W_CMP;
           end
         end
 
         W_CMP: begin
+          if (w_keep_q) begin
+            last_end_q <= w_end_q;
+            w_keep_q   <= 1'b0;
+          end
           if (w_idx_q == fifo_wr_q) begin
             wire_free_q <= w_end_q;
             settle_q    <= SETTLE_PLAN;
@@ -589,6 +636,12 @@ module lq_tsel_port #(
         fifo_wr_q  <= 3'd0;
         fifo_cnt_q <= 4'd0;
         w_state_q  <= W_IDLE;
+        w_keep_q   <= 1'b0;
+      end
+
+      // The first frame planned after pairing resumes starts from the plan's end
+      if (resync_q) begin
+        last_end_q <= wire_free_q;
       end
       if (!tx_up || time_step) begin
         resync_q     <= 1'b1;
