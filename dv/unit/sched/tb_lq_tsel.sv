@@ -352,7 +352,7 @@ module tb_lq_tsel;
   // Egress model: a frame handed off in cycle h is read in the port's first
   // read slot from cycle h+3 on (slot_ahead names the slot three cycles on),
   // its first word is in the transmit FIFO two cycles after the slot, and
-  // the MAC reaches the launch-equivalent point 25 to 35 ns (1G), 44 to 56
+  // the MAC reaches the launch-equivalent point 2 to 11 ns (1G), 44 to 56
   // ns (10G) or 0 to 6 ns (host) later.
   function automatic int read_dist(int p, int from);
     for (int k = 0; k < 42; k++) begin
@@ -368,7 +368,7 @@ module tb_lq_tsel;
     case (kind_of(
         p
     ))
-      0: return first + $urandom_range(25, 35);
+      0: return first + $urandom_range(2, 11);
       1: return first + $urandom_range(44, 56);
       default: return first + $urandom_range(0, 6);
     endcase
@@ -376,8 +376,12 @@ module tb_lq_tsel;
 
   // The stamp lies 77 to 94 ns (1G) or 28 to 43 ns (10G) after the start:
   // the launch to SFD latency with the port clock phase, and the stamp's own
-  // 3 ns either way.
+  // 3 ns either way. A nonzero stamp_fixed gives every stamp of the port
+  // that delay.
+  longint stamp_fixed[NP];
+
   function automatic longint stamp_ns(int p);
+    if (stamp_fixed[p] != 0) return stamp_fixed[p];
     return (kind_of(p) == 0) ? $urandom_range(77, 94) : $urandom_range(28, 43);
   endfunction
 
@@ -403,7 +407,16 @@ module tb_lq_tsel;
               !handed.exists(w.id), "handoff", $sformatf("frame %0d handed twice", w.id)
           ));
           handed[w.id] = 1;
-          present = present_ns(p) + extra_delay[p];
+          present = present_ns(p);
+          // the plan never starts a frame before the egress can present it,
+          // give or take the 1 ns resolution of the count
+          void'(lq_tb_log::check(
+              present <= w.planned + 1,
+              "presentation",
+              $sformatf(
+                  "port %0d frame presented %0d ns after its planned start", p, present - w.planned)
+          ));
+          present += extra_delay[p];
           w.ready = present;
           if (w.hold) begin
             holds++;
@@ -1492,6 +1505,59 @@ module tb_lq_tsel;
                              $sformatf("second frame: hold %0d, start %0d planned, open %0d, stamp %0d ns after the first start",
                                        sent[1].hold, sent[1].planned, t0 + occ + 16, sent[0].stamp - sent[0].start)));
     clear_all();
+    run_ns(3000);
+
+    // Plan after a stamp at the longest delay: a class 7 window opens
+    // exactly at the planned end of the stamped frame and its frame is
+    // queued once that stamp is in. It must be held, planned at the open,
+    // and find the wire free there. The stamped frame is held for a class 1
+    // window that it fills (k = 0) or sent unheld right behind such a frame
+    // (k = 1), on the slowest transmit clock. The class 7 frame may start
+    // after the real end only by the occupancy's margin over the wire, up to
+    // 3 ns per frame.
+    for (int pi = 0; pi < 2; pi++) begin
+      for (int k = 0; k < 2; k++) begin
+        automatic int p = (pi == 0) ? P1G : P10G;
+        automatic int elen = $urandom_range(300, 1500);
+        automatic int last_elen = elen;
+        automatic longint open7;
+        run_ns(3000);
+        sent.delete();
+        ppm[p] = 100;
+        stamp_fixed[p] = (kind_of(p) == 0) ? 94 : 43;
+        t0 = now() + 1500;
+        occ = occ_plan(p, elen);
+        windows[p][1].push_back('{t0, t0 + occ});
+        push_frame(p, 1, elen);
+        if (k == 1) begin
+          while (sent.size() == 0) @(posedge clk);
+          last_elen = $urandom_range(1000, 1500);
+          always_open[p][0] = 1;
+          push_frame(p, 0, last_elen);
+        end
+        while (sent.size() <= k || on_wire[p].size() != 0) @(posedge clk);
+        always_open[p][0] = 0;
+        run_ns(30);
+        open7 = sent[k].planned + occ_plan(p, last_elen);
+        windows[p][7].push_back('{open7, open7 + 2000});
+        push_frame(p, 7, 100);
+        run_ns(open7 + 3000 - now());
+        if (lq_tb_log::check(sent.size() == k + 2, "stamp anchor",
+                             $sformatf("port %0d %s: %0d of %0d frames sent", p,
+                                       (k == 0) ? "held" : "unheld", sent.size(), k + 2))) begin
+          automatic wire_t w = sent[k+1];
+          void'(lq_tb_log::check(
+              sent[k].hold == (k == 0) && w.hold && w.planned == open7 && w.start == w.planned &&
+              w.start - sent[k].stop <= 3 * (k + 1), "stamp anchor",
+              $sformatf("port %0d %s: class 7 hold %0d, planned %0d, started %0d, open %0d, real end %0d, stamp %0d ns after the start",
+                        p, (k == 0) ? "held" : "unheld", w.hold, w.planned, w.start, open7, sent[k].stop,
+                        sent[k].stamp - sent[k].start)));
+        end
+        stamp_fixed[p] = 0;
+        ppm[p] = 0;
+        clear_all();
+      end
+    end
     run_ns(3000);
 
     lq_tb_log::finish();
