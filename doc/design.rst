@@ -1580,9 +1580,9 @@ earlier runs, so they stay in the table.
        sum the fit start, occupancy and write wait in their own cycle, and
        add a time step's delta in a cycle of its own instead of through
        ``acc_now``, so that no state decode or step select feeds a 64-bit
-       adder. The replay's two adds into ``w_end_q`` (from ``stamp_end_q``
+       adder. The replay's two adds into ``w_end_q`` (from ``anchor_q``
        and from ``w_start_q``, picked by ``w_state_q``) become one by loading
-       ``stamp_end_q`` into ``w_start_q`` first. The replay compare of
+       ``anchor_q`` into ``w_start_q`` first. The replay compare of
        ``w_start_q`` can then use the sign of a registered difference.
    * - walker arithmetic of ``lq_gate_port`` (``room_q``, ``dm_q``,
        ``st_b_q``, ``st_dlt_q``) and the dividend of ``lq_gate_rem``

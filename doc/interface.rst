@@ -1229,9 +1229,17 @@ core cycles before that point, it may leave before or after a lower eligible
 class, and a testbench treats that order as free.
 
 The wire-free time is advanced by each selected frame's planned occupancy
-and set again from every egress SFD stamp, taken less the least launch
-latency to the stamp, so that it stays in the schedule count. So a transmit clock slower than
-nominal can never carry a frame past its gate's close.
+and set again from every egress SFD stamp. The stamped frame is then taken
+to have started at the earlier of its planned start and the stamp less the
+least launch-to-stamp delay, 77 ns on a 1G port and 28 ns on a 10G port
+(sections 12.1 and 12.3). Neither lies before its real start.
+A held frame starts exactly at its planned start, so after its stamp the
+wire-free time is its planned end. After an unheld frame it lies at most
+17 ns (1G) or 16 ns (10G) after the real end, and never later than the plan
+without the stamp. When the planned start lies before the stamp less the
+longest delay (94 ns and 44 ns), the wire ran later than planned and the
+stamp alone is used, so a transmit clock slower than nominal can never
+carry a frame past its gate's close.
 
 IEEE 802.1Q counts transmission overruns, frames still on the wire when
 their gate closes. The switch has no such counter, because the fit check

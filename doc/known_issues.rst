@@ -207,7 +207,7 @@ in ``dv/known_fail.list``.
        -249.6 ps, ``end_abs_q``, ``start_q``, ``floor_abs_q`` and the
        ``next_start_q`` it offers to ``lq_egr_port``) needs each 64-bit sum
        split into a registered 32-bit low half and carry, with ``acc_now``
-       and the replay's first end (``stamp_end_q``) loaded into a register
+       and the replay's first start (``anchor_q``) loaded into ``w_start_q``
        first, so that neither the ``t_state_q`` nor the ``w_state_q`` decode
        selects an adder operand. The gate walker of ``lq_gate_walk`` and
        ``lq_gate_port`` (``room_q`` at -195.4 ps, ``st_b_q`` at -186.5 ps,
@@ -492,16 +492,19 @@ verifiers or by reasoning.
        wait, which section 11.1 of the interface specification does not
        allow, and passes since the planned end of a held frame leaves it out.
    * - Wire plan after a stamp
-     - ``lq_tsel_port`` re-anchors its wire plan at the egress SFD stamp
-       less the least launch-to-stamp delay (77 ns at 1G, 28 ns at 10G), so
-       the replayed start is never earlier than the true one but can be up to
-       17 ns (1G) or 16 ns (10G) later. A held frame whose window opens less
-       than that after the planned end of a stamped frame can start after its
-       open, which would miss the launch target with the wire idle. No run
-       has shown it since the change (``top_sched_launch_long_sim`` and its
-       reduced twin failed on it before). ``tsel_select_sim`` checks a window
-       16 ns after such an end. An exact plan needs the egress or the MAC to
-       report each held frame's real launch.
+     - ``lq_tsel_port`` restarts its wire plan at each egress SFD stamp from
+       the earlier of the stamped frame's planned start and the stamp less
+       the least launch-to-stamp delay (77 ns at 1G, 28 ns at 10G). After a
+       held frame this is exact. After an unheld frame that started before
+       its planned start, the restart can lie up to 17 ns (1G) or 16 ns
+       (10G) after the real start, though never later than the plan without
+       the stamp. A held frame whose window opens at such a frame's real end,
+       before its planned end, can then start after its open. The rule
+       relies on the planned start bounding the real one, which
+       ``tsel_select_sim`` checks at every hand-off against its egress
+       model. A wire that runs later than its plan by less than the stamp's
+       spread (17 ns and 16 ns) is not seen by a stamp. An exact plan after
+       an unheld frame needs the egress or the MAC to report its real start.
    * - Reference model, held launches
      - The model's idle-wire check skips ports with held frames, and its
        held-launch check covers only frames after more than a gap of idle

@@ -425,19 +425,35 @@ if it is held and ``EPT_MAX`` otherwise.
 
 On every transmit SFD stamp the stamp's monotonic count is turned into the
 schedule count as ``time_sched - (time_mono - stamp_mono)``. The oldest
-planned frame is taken as the stamped one, and its start becomes the stamp
-less the least launch-to-stamp delay (section 12). Its end is that start
-plus its planned occupancy, and the frames planned after it are replayed
-from that end, each starting at the later of its floor and the previous
-end. This takes two cycles per frame and blocks new choices meanwhile.
+planned frame is taken as the stamped one. Its planned start is the later
+of its floor and the end of the frame stamped before it, which the port
+keeps. The stamped frame's start becomes the earlier of that planned start
+and the stamp less the least launch-to-stamp delay (section 12). Its end is
+that start plus its planned occupancy, and the frames planned after it are
+replayed from that end, each starting at the later of its floor and the
+previous end. This takes two cycles per frame and blocks new choices
+meanwhile.
 
 Starts and windows are in the schedule count, while a stamp is a time at
 the pins, which follow a launch by the fixed latency of the interface
-specification, section 12.3. The delay taken off is the least launch
-latency to the SFD instant less the stamp's 3 ns tolerance, so the replayed
-start is never earlier than the launch that would give the same SFD. It can
-be later by the spread of that latency and the stamp, at most 17 ns at 1G
-and 16 ns at 10G.
+specification, section 12.3. With the stamp's 3 ns tolerance a frame starts
+77 to 94 ns (1G) or 28 to 44 ns (10G) before its stamp, so the stamp less
+the least delay is never before the real start and at most 17 ns or 16 ns
+after it. The planned start is never before the real start either,
+because ``EPT_MAX`` is the latest presentation and the plan is never
+shorter than the wire. A held frame starts exactly at its planned start,
+which is therefore the earlier of the two, and the wire-free time after its
+stamp is its planned end. After an unheld frame it lies at most 17 ns (1G)
+or 16 ns (10G) after the real end, and never later than without the stamp.
+A planned start before the stamp less the longest delay shows a wire that
+ran later than its plan, and the stamp less the least delay is used then.
+
+The planned start and its compare with the stamp are registered every
+cycle from the head of the plan queue, so the replay's first end is one add
+from a register, as for the frames after it. This puts the choice of start
+two cycles behind the plan queue. A stamp is therefore taken one cycle later
+than its arrival would allow, and a replay waits until the head has been
+still for two cycles.
 
 A time step shifts ``wire_free`` and any start being handed off by
 ``time_step_delta`` in the step cycle. A step, ``tx_up`` low, a plan queue
@@ -518,6 +534,8 @@ held by it.
      - 8 frames
    * - least launch-to-stamp delay
      - 77 ns (1G), 28 ns (10G)
+   * - longest launch-to-stamp delay
+     - 94 ns (1G), 44 ns (10G)
 
 13 Deviations from the architecture
 ===================================
@@ -537,10 +555,13 @@ held by it.
 14 Not built and known weaknesses
 =================================
 
-* A stamp re-anchors the plan at its frame's latest possible start, up to
-  17 ns (1G) or 16 ns (10G) after the true one (section 10). A held frame
-  whose window opens less than that after the planned end of a stamped
-  frame can start after its open.
+* After the stamp of an unheld frame that started before its planned
+  start, the plan can restart up to 17 ns (1G) or 16 ns (10G) after the
+  frame's real start (section 10), never later than without the stamp.
+* A wire that runs later than the plan by less than the stamp's spread of
+  17 ns (1G) or 16 ns (10G) is not seen by a stamp, and the plan keeps the
+  planned start. The plan never runs behind the wire while ``EPT_MAX``
+  bounds the presentation and the occupancy bounds the wire time.
 * A frame in hand-off when a step arrives keeps its shifted start. If it is
   held, it is lq_egr's step discard that must drop it, or it launches while
   the restarted list keeps the gates closed.
@@ -624,17 +645,29 @@ monotonic count, a burst across the wrap, an average level that saturates,
 rates and burst written under traffic, and the enable cleared and set again
 with a due time pending. The testbench moves the monotonic count ahead in
 steps of 2^30 ns to stand for long idle times.
-Its MAC model starts every frame on a wire at -100 to +100 ppm and fails the
-test if any frame starts outside its window or ends after its close. It
-stamps each frame 77 to 94 ns (1G) or 28 to 43 ns (10G) after its start,
-the range of the launch latency to the SFD instant with the stamp's 3 ns
-either way.
-A last case holds a 1,333-byte class 0 frame that exactly fills its window
+Its egress model presents a frame at the figures of section 8 (2 to 11 ns
+after the first word on a 1G port), and every hand-off fails the test if
+the frame is presented more than 1 ns, the count's resolution, after its
+planned start. Its MAC model starts every frame on a wire at -100 to +100
+ppm and fails the test if any frame starts outside its window or ends after
+its close. It stamps each frame 77 to 94 ns (1G) or 28 to 43 ns (10G) after
+its start, the range of the launch latency to the SFD instant with the
+stamp's 3 ns either way.
+A further case holds a 1,333-byte class 0 frame that exactly fills its window
 on the 10G port and queues an 89-byte class 7 frame, once the first frame's
 stamp is in, for a window that opens 16 ns after the first frame's planned
 end. The second frame must be held and planned at its open. On the RTL that
 took the stamp less only the preamble, the case fails with the second frame
 planned 11 to 17 ns late, and the early-wire re-anchor case fails as well.
+In the stamp-anchor case every stamp of the port comes at the longest
+delay, 94 ns (1G) or 43 ns (10G), on the slowest transmit clock. A class
+7 window opens exactly at the planned end of the stamped frame, and its
+frame is queued once that stamp is in. The stamped frame is held for a
+window that it fills, or sent unheld right behind such a frame. On the 1G
+and the 10G port the class 7 frame must be held, planned at the open and
+start there, no more than 3 ns per planned frame after the stamped frame's
+real end. On the RTL that restarted the plan at the stamp less the least
+delay, all four fail with the class 7 frame 17 ns (1G) or 15 ns (10G) late.
 
 .. list-table:: Results
    :header-rows: 1
@@ -663,8 +696,8 @@ planned 11 to 17 ns late, and the early-wire re-anchor case fails as well.
      - pass
    * - ``tsel_select_sim``
      - the simulator, seed 114
-     - pass, 6,929 checks, 1 refused dequeue, 786 holds up to the end of
-       the random traffic
+     - pass, 9,153 checks, 4 refused dequeues, 777 holds up to the end of
+       the random traffic, 48 s of processor time
 
 The gate test simulates 3.4 ms. On the RTL before the base time check of
 section 6, ``gate_lists_sim`` fails with 45 errors. The five far requests
