@@ -1806,20 +1806,12 @@ on 10G, as the reference model document gives it in section 3.1.
        of the new lists' first three windows leave 89.9 to 93.2 ns (1G) and
        39.3 to 44.9 ns (10G) after their windows open
    * - ``top_sched_fill_sim``
-     - fails with 23 errors in 3,578 checks, every one a class 7 launch
-       behind a filling frame. 1G: 18 class 7 frames sent after the stamp,
-       worst 10.2 ns late (port 1, the given list), and 15 sent before the
-       launch, worst 10.2 ns late. 10G: 6 sent after the stamp, worst
-       9.8 ns late (port 8, the given list), and 5 sent before the launch,
-       within 2.4 ns. The filling frames leave within the band (1G 88.7 to
-       97.2 ns, 10G 38.4 to 46.3 ns after their windows open), 85 s of
-       processor time
+     - passes with 3,578 checks. Worst class 7 launch error 4.6 ns (1G,
+       sent before the launch) and 4.3 ns (1G, after the stamp), 3.4 ns
+       (10G, after the stamp) and -2.4 ns (10G, before the launch)
    * - ``top_sched_fill_reduced_sim``
-     - fails with 25 errors in 3,491 checks, all class 7 launches. 1G: 17
-       sent after the stamp, worst 11.6 ns late, and 14 sent before the
-       launch, worst 12.3 ns late. 10G: 6 sent after the stamp, worst
-       12.7 ns late (port 8), and 4 before the launch, within 3.9 ns. The
-       filling frames leave within the band, 75 s of processor time
+     - passes with 3,491 checks. Worst class 7 launch error 4.3 ns and
+       4.0 ns (1G), 3.9 ns and -2.5 ns (10G)
 
 Two more runs of ``sched_phase`` outside the list gave the results in the
 table below. Pooled over the three runs, the mean held launch lies
