@@ -44,34 +44,52 @@ every run is ``TEST PASSED`` or ``TEST FAILED``.
 Every test ends with the same check, in this order.
 
 1. The receive models and the host source are idle and the model expects no
-   more frames on any port, waiting at most 400 us.
-2. Every register whose value the model predicts (counters, table state,
-   read-write registers) is read over AXI4-Lite and compared with the
-   prediction.
-3. Each drop reason that the test sets out to cause has been counted both by
+   more frames on any port, waiting at most the test's drain bound (200 us
+   unless the test gives its own).
+2. The switch reaches a quiet point. ``LQ_BUF_FREE`` reads 16,362,
+   ``LQ_BUF_SHARED_USED`` and every ``LQ_BUF_Q_CHUNKS`` and ``LQ_OQ_DEPTH``
+   read 0, and then every transmit pin and ``m_axis`` is idle for 500 ns,
+   which no gap inside a frame lasts. Item 3 starts 1.5 us later, so that
+   the transmit counters of the last frame are due (interface
+   specification, section 15.1).
+3. No frame the model expects is missing, waiting at most twice the drain
+   bound, and every register whose value the model predicts (counters,
+   table state, read-write registers) is read over AXI4-Lite and compared
+   with the prediction.
+4. Each drop reason that the test sets out to cause has been counted both by
    the model and by the switch.
-4. No receive overflow was counted, and no transmit model saw a fault other
+5. No receive overflow was counted, and no transmit model saw a fault other
    than those a test planted while the model was quiet.
-5. ``LQ_BUF_FREE`` reads 16,362 once the switch is idle (every write engine
+6. ``LQ_BUF_FREE`` reads 16,362 once the switch is idle (every write engine
    holds two chunk numbers), so no chunk leaked.
-6. ``LQ_BUF_SHARED_USED``, every ``LQ_BUF_Q_CHUNKS`` and every
+7. ``LQ_BUF_SHARED_USED``, every ``LQ_BUF_Q_CHUNKS`` and every
    ``LQ_OQ_DEPTH`` read 0, because with every chunk free no queue can hold
    a charge or a frame (interface specification, section 8.1). The
    registers are read up to five times 1,000 core cycles apart, and each
    one still not 0 fails the test with its queue and value.
 
-When ``LQ_BUF_FREE`` reads its idle value and every transmit pin has been
-quiet for 500 ns, the model settles the outcomes it had left free, because
-no queue can then hold a frame. If that happens only at item 5, after the
-register comparison, the drop, copy drop and residence drop counters are
-compared with the model again.
+The quiet point of item 2 is awaited for the drain bound of item 1. When
+the first poll finds the buffer in use, the bound grows by twice the time
+the most loaded egress port needs to send the chunks charged to its queues,
+at 32 bytes a chunk and 8 ns a byte on a 1G port and on the host port,
+whose ``m_axis`` stalls, or 0.8 ns a byte on a 10G port. The drain bound of
+a scheduled test covers its gate cycles, and ``+quiet_us=N`` raises the
+bound to N us. A quiet point not reached within the bound fails the test
+with the free count and the number of registers still not 0. Frames that
+the model leaves optional and a long backlog therefore leave before any
+counter is compared.
 
-Item 5 also runs after the initialization. Item 6 does not, so that the
-instants of a test's traffic do not move. A test that returns
-without having run them since its last frame gets them from the testbench
-top, once its receive models are idle and the model expects no more frames.
-A test that must end with frames held would name its reason there. No test
-does so now.
+At the quiet point the model settles the outcomes it had left free, because
+no queue can then hold a frame. If the quiet point was missed and item 6
+later finds every chunk free and the transmit pins quiet, the drop, copy
+drop and residence drop counters are compared with the model again.
+
+Item 6 also runs after the initialization. Items 2 and 7 do not, so that
+the instants of a test's traffic do not move. A test that returns without
+having run items 6 and 7 since its last frame gets items 2, 6 and 7 from
+the testbench top, once its receive models are idle and the model expects
+no more frames. A test that must end with frames held would name its reason
+there. No test does so now.
 
 1.2 Resets
 ----------
@@ -956,7 +974,7 @@ results are given in the following table.
        +0.32), transmit 1G -2.443 to +1.500 ns (6,864, mean -0.55),
        transmit 10G -2.414 to +1.509 ns (1,716, mean -0.48), FIFO and
        ``m_axis`` stamps together. The run started before the idle check of
-       section 1.1 item 6 was added
+       section 1.1 item 7 was added
      - 1 h 40 min, 3,196 s
    * - ``top_sched_ppm_fast_long_sim``
      - not started for lack of time

@@ -274,6 +274,7 @@ class lq_scoreboard;
       total = 0;
       for (int port = 0; port < PORTS; port++) total += pending(port);
     end while (total != 0 && $realtime < limit);
+    if (total != 0) lq_tb_log::note(name, $sformatf("%0d frames still expected after %0.1f us", total, timeout / 1us));
   endtask
 
   // Nothing may still be owed, and every register the model predicts must

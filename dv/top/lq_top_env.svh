@@ -409,6 +409,11 @@ class lq_top_env;
     lq_tb_log::finish();
   endtask
 
+  localparam int  CHUNK_BYTES   = 32;
+  localparam real GMII_BYTE_NS  = 8.0;
+  localparam real XGMII_BYTE_NS = 0.8;
+  localparam int  QUIET_SAMPLES = 50;
+
   // Every chunk is back in the free list once the switch is idle. The model
   // learns from it that the chunks of dropped frames are free, because the
   // specification gives no time for that.
@@ -427,6 +432,7 @@ class lq_top_env;
       end
       repeat (FREE_POLL_CYCLES) @(posedge ctl.clk);
     end
+    lq_tb_log::note("tb", $sformatf("free count %0d after %0d polls", data, FREE_POLLS));
   endtask
 
   // A frame whose chunks are all read can still be on the wire, and the
@@ -435,16 +441,115 @@ class lq_top_env;
   // inside a frame lasts, within 50 us.
   task wait_tx_pins_idle(output bit quiet);
     int samples = 0;
-    for (int step = 0; step < 5000 && samples < 50; step++) begin
-      bit busy;
+    for (int step = 0; step < 5000 && samples < QUIET_SAMPLES; step++) begin
       #(10ns);
-      busy = host_sink.vif.tvalid === 1'b1;
-      for (int port = 0; port < GMII_PORTS; port++) busy |= gmii_tx[port].vif.valid !== 1'b0;
-      for (int port = 0; port < XGMII_PORTS; port++) busy |= xgmii_tx[port].vif.ctrl !== 8'hFF;
-      samples = busy ? 0 : samples + 1;
+      samples = tx_pins_busy() ? 0 : samples + 1;
     end
-    quiet = samples >= 50;
+    quiet = samples >= QUIET_SAMPLES;
     if (!quiet) lq_tb_log::note("tb", "transmit pins not idle 50 us after the buffer read idle");
+  endtask
+
+  function bit tx_pins_busy();
+    bit busy = host_sink.vif.tvalid === 1'b1;
+    for (int port = 0; port < GMII_PORTS; port++) busy |= gmii_tx[port].vif.valid !== 1'b0;
+    for (int port = 0; port < XGMII_PORTS; port++) busy |= xgmii_tx[port].vif.ctrl !== 8'hFF;
+    return busy;
+  endfunction
+
+  // ==========================================================================
+  // Quiet point
+  // ==========================================================================
+  // The bound is the test's own drain bound, which covers its gate cycles,
+  // plus twice the time the most loaded port takes to send the chunks
+  // charged to its queues when the wait finds them held. The host is given
+  // the 1G byte time because m_axis stalls. +quiet_us=N raises the bound to
+  // N us.
+  task quiet_bound(realtime timeout, output realtime bound);
+    bit [31:0] data;
+    real       longest_ns = 0;
+    int        quiet_us;
+    for (int port = 0; port < PORTS; port++) begin
+      real    byte_ns = port >= GMII_PORTS && port < ETH_PORTS ? XGMII_BYTE_NS : GMII_BYTE_NS;
+      longint chunks = 0;
+      for (int traffic_class = 0; traffic_class < 8; traffic_class++) begin
+        bus.read_reg(q_reg("LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS", port * 8 + traffic_class), data);
+        chunks += data;
+      end
+      if (chunks * CHUNK_BYTES * byte_ns > longest_ns) longest_ns = chunks * CHUNK_BYTES * byte_ns;
+    end
+    bound = timeout + 2.0 * longest_ns * 1ns;
+    if ($value$plusargs("quiet_us=%d", quiet_us) && quiet_us * 1us > bound) bound = quiet_us * 1us;
+  endtask
+
+  // Registers of LQ_BUF_SHARED_USED, LQ_BUF_Q_CHUNKS and LQ_OQ_DEPTH not 0
+  task count_held(output int held);
+    bit [31:0] data;
+    bus.read_reg("LQ_UNIT_BUF + LQ_BUF_SHARED_USED", data);
+    held = int'(data != 0);
+    for (int queue = 0; queue < PORTS * 8; queue++) begin
+      bus.read_reg(q_reg("LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS", queue), data);
+      held += int'(data != 0);
+      bus.read_reg(q_reg("LQ_UNIT_OQ + LQ_OQ_DEPTH", queue), data);
+      held += int'(data != 0);
+    end
+  endtask
+
+  // Waits for LQ_BUF_FREE at its idle value, no shared use, queue charge or
+  // queued frame, and then every transmit pin and m_axis idle for 500 ns.
+  // The model then settles the outcomes it had left free. A quiet point not
+  // reached within the bound fails the test.
+  task wait_quiet_point(string when, realtime timeout);
+    bit [31:0] free;
+    int        held = 0;
+    int        samples = 0;
+    int        delay = bus.max_delay;
+    bit        backlog_read = 0;
+    realtime   start = $realtime;
+    realtime   bound;
+    realtime   limit;
+
+    // no random bus delays while polling
+    bus.max_delay = 0;
+    bound         = timeout;
+    limit         = start + bound;
+    while (samples < QUIET_SAMPLES && $realtime < limit) begin
+      bus.read_reg("LQ_UNIT_BUF + LQ_BUF_FREE", free);
+      if (free == IDLE_FREE) count_held(held);
+      if (free != IDLE_FREE || held != 0) begin
+        if (!backlog_read) begin
+          quiet_bound(timeout, bound);
+          limit        = start + bound;
+          backlog_read = 1;
+        end
+        repeat (FREE_POLL_CYCLES) @(posedge ctl.clk);
+        continue;
+      end
+      while (samples < QUIET_SAMPLES && $realtime < limit) begin
+        #(10ns);
+        samples = tx_pins_busy() ? 0 : samples + 1;
+      end
+    end
+
+    if (samples < QUIET_SAMPLES) begin
+      bus.read_reg("LQ_UNIT_BUF + LQ_BUF_FREE", free);
+      count_held(held);
+      bus.max_delay = delay;
+      lq_tb_log::error("tb", $sformatf("no quiet point %s within %0.1f us: %0d of %0d chunks free, %0d %s, %s", when,
+                                       bound / 1us, free, IDLE_FREE, held, "queue registers not 0",
+                                       tx_pins_busy() ? "transmit pins busy" : "transmit pins idle"));
+      return;
+    end
+    bus.max_delay = delay;
+    board.sync();
+    lq_ref_buffer_idle();
+    buffer_settled = 1;
+    lq_tb_log::note("tb", $sformatf("quiet point %s after %0.3f us, bound %0.1f us", when, ($realtime - start) / 1us,
+                                    bound / 1us));
+
+    // The last frame's transmit counters are due 2 us after its FCS
+    // (interface specification, section 15.1), so the comparison waits out
+    // the rest of that time.
+    #(1500ns);
   endtask
 
   // Every chunk free, and with it no shared use, queue charge or queued
@@ -514,6 +619,7 @@ class lq_top_env;
       return;
     end
     wait_quiet();
+    wait_quiet_point("at the end of the test", 200us);
     check_free_idle("at the end of the test");
   endtask
 
@@ -677,11 +783,10 @@ class lq_top_env;
   // receive overflow unless expected, and the buffer back to all free.
   task end_check(bit [31:0] reasons = 0, bit allow_overflow = 0, realtime timeout = 200us);
     longint    total;
-    bit [31:0] data;
     bit        settled_early;
     wait_quiet(timeout);
     buffer_settled = 0;
-    wait_free_idle(data);
+    wait_quiet_point("before the register comparison", timeout);
     settled_early = buffer_settled;
     board.final_check(2 * timeout);
 
