@@ -552,10 +552,13 @@ verifiers or by reasoning.
        the chunks missing at earlier runs' end checks were most likely class
        0 frames still queued on port 7 (lq_buf as built, section 18).
    * - End check of the whole-switch tests
-     - The end check polls ``LQ_BUF_FREE`` for 4,000 cycles before and after
-       the register comparison and does not wait for queues whose frames the
-       model leaves free, so a long backlog on a port held at its threshold
-       can fail it with no buffer fault.
+     - The end check waits for a quiet point before the register comparison
+       (test plan, section 1.1) for the test's drain bound plus twice the
+       time the most loaded port needs to send the chunks charged to its
+       queues at line rate. A backlog behind gates that stay closed longer
+       than the test's drain bound can therefore miss the bound and fail the
+       test with no buffer fault, unless the test gives a drain bound that
+       covers its gate cycles or runs with ``+quiet_us=N``.
    * - Done-count sweep after reset
      - The buffer clears its multicast done counts in the background for
        16,384 core cycles after reset, one chunk in each read slot that no
