@@ -244,16 +244,14 @@ in ``dv/known_fail.list``.
        shortened through the time base (test plan, section 5.1);
        ``top_sched_line_10g_long_sim`` (the 1 ms run of review finding
        DR-12), stopped unfinished after 2,364 s on an earlier tree; and the
-       four ``top_sched_ppm_*`` long and full runs. Of these,
-       ``top_sched_ppm_slow_long_sim`` failed on the tree before ea7c987
-       (same RTL and testbench) with port 9 ``TX_OCTETS`` 822 bytes short
-       and 15,340 of 16,362 chunks free at its end check, all free 100 us
-       later, no frame lost and every launch within its band. The end check
-       of the top tests waits only for the frames that the model is sure
-       of (``drain``) and for at most 80 free-count polls
-       (``wait_free_idle``), and both return without an error when they
-       give up, so a test that ends with frames the model leaves optional
-       or a long backlog can compare while frames still leave. The short
+       four ``top_sched_ppm_*`` long and full runs. On commit 1c91f85,
+       whose end check waits for a quiet point before it compares registers
+       (test plan, section 1.1), ``top_sched_ppm_slow_long_sim`` (1,799 s)
+       and ``top_sched_ppm_fast_long_sim`` (1,941 s) pass (``make
+       test-long``, two at a time). The fast run still owed 36 frames when
+       its 200 us drain ended and reached the quiet point 245 us later.
+       Every held launch lay within its band, at worst 3.948 ns (1G) and
+       4.506 ns (10G) from nominal. The short
        ``top_sched_line_10g_sim`` passes but cannot show the 3.4 %
        egress shortfall of DR-12 within its 10 us, and it does not measure
        the line rate.

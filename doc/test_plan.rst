@@ -953,11 +953,14 @@ results are given in the following table.
      - not finished when stopped
      - over 1 h 36 min, 2,364 s
    * - ``top_sched_ppm_slow_long_sim``
-     - passes: 7 held launches on each port kind, 1G 95.694 to 98.831 ns
-       after window open (worst error 5.331 ns against 8.0 ns), 10G 40.685
-       to 45.703 ns (worst error 3.403 ns against 6.4 ns), 3,285 frames in
-       and 3,173 out, 2.44 ms simulated
-     - 1 h 29 min, 2,120 s
+     - passes on the tree with the quiet-point end check (section 1.1), run
+       two at a time on a machine loaded about twice over. The 7 held
+       launches on each port kind left 92.287 to 97.448 ns after window
+       open on 1G (worst error 3.948 ns against 93.5 ns, target 5.513 ns)
+       and 39.102 to 43.651 ns on 10G (worst error 3.198 ns against
+       42.3 ns, target 4.708 ns). The quiet point came 88 us after the
+       drain, 3,482 frames in and 3,167 out, 2.28 ms simulated
+     - 44 min, 1,799 s
    * - ``top_time_slew_long_sim``
      - passes: the +3 ns slew took 199,357 cycles (at least 196,611) and
        moved the mean ingress time error by -0.222 ns (1G) and -0.032 ns
@@ -977,8 +980,12 @@ results are given in the following table.
        section 1.1 item 7 was added
      - 1 h 40 min, 3,196 s
    * - ``top_sched_ppm_fast_long_sim``
-     - not started for lack of time
-     - see below
+     - passes with the slow run. The held launches left 92.201 to
+       96.535 ns after window open on 1G (worst error 3.035 ns) and 37.794
+       to 44.048 ns on 10G (worst error 4.506 ns). 36 frames were still
+       owed when the 200 us drain ended, and the quiet point came 245 us
+       after that, 3,444 frames in and 3,409 out, 2.51 ms simulated
+     - 48 min, 1,941 s
    * - ``top_sched_launch_long_sim``
      - passes with the flows bounded (section 10.1). The 555 held launches
        on 10G (90 of them class 7 frames right behind a frame of 1,000
@@ -1013,8 +1020,7 @@ time per core cycle, and full load about 0.93 s per simulated microsecond
 twice the processor time of the mix run, so these figures are lower
 bounds. On that basis ``top_psfp_meter_idle_sim``
 needs at least 20,000 s of processor time, ``top_time_accuracy_long_sim``
-about 3,000 s, ``top_time_slew_long_sim`` at least 1,000 s and
-``top_sched_ppm_fast_long_sim`` as much as the slow run. With a third of a
+about 3,000 s and ``top_time_slew_long_sim`` at least 1,000 s. With a third of a
 processor each, the wall time is about three times as long.
 
 Before selection preferred the heads that can start (section 11.1 of the
