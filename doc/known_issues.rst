@@ -250,8 +250,11 @@ in ``dv/known_fail.list``.
        and ``top_sched_ppm_fast_long_sim`` (1,941 s) pass (``make
        test-long``, two at a time). The fast run still owed 36 frames when
        its 200 us drain ended and reached the quiet point 245 us later.
-       Every held launch lay within its band, at worst 3.948 ns (1G) and
-       4.506 ns (10G) from nominal. The short
+       ``top_sched_ppm_slow_full_sim`` (311 s) and
+       ``top_sched_ppm_fast_full_sim`` (288 s) pass on the same commit and
+       found the buffer idle at once. Every held launch of the four runs
+       lay within its band, at worst 4.550 ns (1G) and 4.506 ns (10G) from
+       nominal. The short
        ``top_sched_line_10g_sim`` passes but cannot show the 3.4 %
        egress shortfall of DR-12 within its 10 us, and it does not measure
        the line rate.
