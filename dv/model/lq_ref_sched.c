@@ -252,6 +252,23 @@ static int list_mask(const gate_list_t *list, double ns, double *until) {
 
 static int list_valid(const gate_list_t *list) { return list->length > 0 && list->cycle > 0; }
 
+/* Whether a class has the same state in every entry that applies, so that
+ * its gate never changes while the list runs. */
+static int list_steady(const gate_list_t *list, int klass) {
+  double sum = 0;
+  int    first = -1;
+  for (int i = 0; i < list->length; i++) {
+    int state;
+    if (list->interval[i] == 0) continue;
+    state = (list->mask[i] >> klass) & 1;
+    if (first < 0) first = state;
+    else if (state != first) return 0;
+    sum += list->interval[i];
+    if (sum >= (double)list->cycle) break;
+  }
+  return 1;
+}
+
 /* ============================================================================
  * Segments of a port's timeline
  * ============================================================================
@@ -310,6 +327,10 @@ static int gate_state(const port_sched_t *port, int klass, int64_t ps, int64_t *
   }
   ns   = sched_of(ps);
   mask = list_mask(&port->lists[segment->list], ns, &entry_end);
+
+  /* A steady class keeps its state to the segment's end, so the window of a
+   * class that never closes is found in one step, not one per entry. */
+  if (list_steady(&port->lists[segment->list], klass)) return (mask >> klass) & 1 ? GATE_OPEN : GATE_CLOSED;
   {
     int64_t change = ps_of(entry_end, ps);
     if (change <= ps) change = ps + 1;
