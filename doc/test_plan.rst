@@ -554,8 +554,17 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - Both XGMII ports send 64- and 65-byte frames to each other at line
        rate with the deficit idle count for 10 us (1 ms in
        ``dv/tests_long.list``) while a list with every gate open runs on
-       both. No drop, and the last frame leaves within 3 us of its arrival.
-     - DR-12, line rate
+       both. At the start every GMII port adds six 64-byte frames,
+       alternately to each uplink, which leaves each uplink egress with a
+       backlog of about 1.9 us that the line-rate flow keeps. The egress
+       rate is measured over the longest run of frames that each entered at
+       least 1 us before the frame ahead of them left, as preamble, frame and
+       a 12-byte gap per frame against the time from the first SFD to the
+       last. It must reach 10 Gb/s less 100 ppm (transmit clock) and less
+       3 bytes over the run (deficit idle count), and the run must last the
+       flow time less 4 us. No drop, and the last frame leaves within 3 us
+       of its arrival.
+     - DR-12, section 11.1 line rate
    * - ``sched_ppm`` (``+lq_tx_ppm=-100`` and ``+100``)
      - Every transmit clock held at the ppm limit. Ports 1 and 9 carry
        back-to-back best-effort frames for 60 us (520 us in

@@ -993,8 +993,23 @@ class lq_top_sched extends lq_top_env;
   // ==========================================================================
   // Ports 8 and 9 send 64- and 65-byte frames to each other back to back
   // with the deficit idle count, while both egresses run a list that keeps
-  // every gate open. Egress must keep up: no drop, and the last frame leaves
-  // within 3 us of its arrival.
+  // every gate open. At the start every GMII port also sends six 64-byte
+  // frames, alternately to port 8 and 9, so that each uplink egress holds a
+  // backlog of 24 frames more, which traffic at line rate keeps. No drop,
+  // the egress rate is checked, and the last frame leaves within 3 us of its
+  // arrival.
+  localparam int  LINE_PRELOAD_FRAMES = 6;
+  localparam real LINE_WAIT_NS        = 1000.0;
+  localparam real LINE_SETTLE_NS      = 4000.0;
+  localparam real LINE_CLOCK_PPM      = 100.0;
+  localparam int  LINE_DEFICIT_BYTES  = 3;
+
+  lq_frame line_sent[int];
+
+  function void line_record(lq_frame frame);
+    line_sent[serial_of(frame, 14)] = frame;
+  endfunction
+
   task test_sched_line_10g(longint duration_ns);
     longint  cycle = 5000;
     longint  start;
@@ -1010,6 +1025,14 @@ class lq_top_sched extends lq_top_env;
     xgmii_rx[0].start_mode = START_DIC;
     xgmii_rx[1].start_mode = START_DIC;
 
+    // backlog from the GMII ports
+    for (int port = 0; port < GMII_PORTS; port++)
+      for (int count = 0; count < LINE_PRELOAD_FRAMES; count++) begin
+        lq_frame frame = make_frame(64, station(GMII_PORTS + (port + count) % 2), station(port));
+        line_record(frame);
+        send(port, frame);
+      end
+
     for (int side = 0; side < 2; side++) begin
       automatic int index = side;
       fork
@@ -1020,6 +1043,7 @@ class lq_top_sched extends lq_top_env;
           while (sched_now() < start + duration_ns) begin
             while (rx_backlog(source) > 2) #(30ns);
             last[index] = make_frame(64 + sent[index] % 2, station(destination), station(source));
+            line_record(last[index]);
             send(source, last[index]);
             sent[index]++;
           end
@@ -1039,7 +1063,90 @@ class lq_top_sched extends lq_top_env;
         lq_tb_log::note("tb", $sformatf("port %0d: last frame left %0.1f ns after its arrival", 9 - side,
                                         seen.sfd_time - last[side].end_time));
     end
+    for (int uplink = 0; uplink < XGMII_PORTS; uplink++)
+      check_line_rate(uplink, real'(duration_ns) - LINE_SETTLE_NS);
     end_check();
+  endtask
+
+  // Wire bytes of an uplink egress (preamble, frame and a 12-byte gap each)
+  // against the time from the SFD of one frame to that of a later one, over
+  // the longest run of frames that each had entered LINE_WAIT_NS before
+  // the frame ahead of it left. That is far more than the 120 core cycles
+  // of the interface specification, section 11.4, so every gap in the run
+  // is one the egress chose. Every Ethernet port sends at line rate while it
+  // has eligible frames (section 11.1), so the limit gives way only to a
+  // transmit clock 100 ppm slow and to the 3 bytes that the deficit idle
+  // count may still owe at the end of the run.
+  task check_line_rate(int uplink, real least_ns);
+    int      port = GMII_PORTS + uplink;
+    lq_frame egress [$];
+    lq_frame ingress [$];
+    realtime arrivals [$];
+    int      run_from = 0;
+    int      run_to = 0;
+    int      from = -1;
+    int      arrived = 0;
+    int      least_backlog = -1;
+    int      most_backlog = 0;
+    int      widest = 0;
+    real     bytes = 0;
+    real     gaps = 0;
+    real     span;
+    real     rate;
+    real     limit;
+
+    foreach (xgmii_tx[uplink].frames[i]) begin
+      int serial = serial_of(xgmii_tx[uplink].frames[i], 14);
+      if (!line_sent.exists(serial)) continue;
+      egress.push_back(xgmii_tx[uplink].frames[i]);
+      ingress.push_back(line_sent[serial]);
+      arrivals.push_back(line_sent[serial].end_time);
+    end
+    arrivals.sort();
+
+    // longest run of waiting frames
+    for (int i = 1; i < egress.size(); i++) begin
+      if (ingress[i].end_time + LINE_WAIT_NS > egress[i-1].sfd_time) begin
+        from = -1;
+        continue;
+      end
+      if (from < 0) from = i - 1;
+      if (i - from > run_to - run_from) begin
+        run_from = from;
+        run_to   = i;
+      end
+    end
+    if (run_to - run_from < 20) begin
+      lq_tb_log::error("tb", $sformatf("port %0d: only %0d frames ingress a row waited, too few to measure the rate", port,
+                                       run_to - run_from));
+      return;
+    end
+
+    // frames received and not yet sent at each SFD of the run, the least
+    // while frames still arrive
+    for (int i = run_from + 1; i <= run_to; i++) begin
+      int backlog;
+      while (arrived < arrivals.size() && arrivals[arrived] <= egress[i].sfd_time) arrived++;
+      backlog = arrived - i;
+      if (arrived < arrivals.size() && (least_backlog < 0 || backlog < least_backlog)) least_backlog = backlog;
+      if (backlog > most_backlog) most_backlog = backlog;
+      gaps += egress[i].gap_before;
+      if (egress[i].gap_before > widest) widest = egress[i].gap_before;
+    end
+
+    for (int i = run_from; i < run_to; i++) bytes += 8 + egress[i].data.size() + 4 + 12;
+    span  = egress[run_to].sfd_time - egress[run_from].sfd_time;
+    rate  = bytes * 8.0 / span;
+    limit = 10.0 * (1.0 - LINE_CLOCK_PPM * 1e-6) * bytes / (bytes + LINE_DEFICIT_BYTES);
+    lq_tb_log::note("tb", $sformatf(
+                    "port %0d: egress %.4f Gb/s (limit %.4f) over %0d waiting frames and %.3f us from %.1f ns, backlog %0d to %0d frames, mean gap %.3f bytes, widest %0d",
+                    port, rate, limit, run_to - run_from, span / 1000.0, egress[run_from].sfd_time, least_backlog,
+                    most_backlog, gaps / (run_to - run_from), widest));
+    void'(lq_tb_log::check(span >= least_ns, "tb", $sformatf(
+                           "port %0d: frames waited ingress a row for only %.3f us, at least %.3f us needed", port,
+                           span / 1000.0, least_ns / 1000.0)));
+    void'(lq_tb_log::check(rate >= limit, "tb", $sformatf("port %0d: egress %.4f Gb/s below %.4f Gb/s", port, rate,
+                                                         limit)));
   endtask
 
   // ==========================================================================
