@@ -1076,7 +1076,8 @@ class lq_top_sched extends lq_top_env;
   // is one the egress chose. Every Ethernet port sends at line rate while it
   // has eligible frames (section 11.1), so the limit gives way only to a
   // transmit clock 100 ppm slow and to the 3 bytes that the deficit idle
-  // count may still owe at the end of the run.
+  // count may still owe at the end of the run. The gaps are also summed in
+  // byte times of the port's own clock, which no clock offset can excuse.
   task check_line_rate(int uplink, real least_ns);
     int      port = GMII_PORTS + uplink;
     lq_frame egress [$];
@@ -1091,6 +1092,7 @@ class lq_top_sched extends lq_top_env;
     int      widest = 0;
     real     bytes = 0;
     real     gaps = 0;
+    int      excess;
     real     span;
     real     rate;
     real     limit;
@@ -1117,7 +1119,7 @@ class lq_top_sched extends lq_top_env;
       end
     end
     if (run_to - run_from < 20) begin
-      lq_tb_log::error("tb", $sformatf("port %0d: only %0d frames ingress a row waited, too few to measure the rate", port,
+      lq_tb_log::error("tb", $sformatf("port %0d: only %0d frames in a row waited, too few to measure the rate", port,
                                        run_to - run_from));
       return;
     end
@@ -1138,12 +1140,16 @@ class lq_top_sched extends lq_top_env;
     span  = egress[run_to].sfd_time - egress[run_from].sfd_time;
     rate  = bytes * 8.0 / span;
     limit = 10.0 * (1.0 - LINE_CLOCK_PPM * 1e-6) * bytes / (bytes + LINE_DEFICIT_BYTES);
+    excess = int'(gaps) - 12 * (run_to - run_from);
     lq_tb_log::note("tb", $sformatf(
-                    "port %0d: egress %.4f Gb/s (limit %.4f) over %0d waiting frames and %.3f us from %.1f ns, backlog %0d to %0d frames, mean gap %.3f bytes, widest %0d",
+                    "port %0d: egress %.4f Gb/s (limit %.4f) over %0d waiting frames and %.3f us from %.1f ns, backlog %0d to %0d frames, mean gap %.3f bytes, widest %0d, %0d idle bytes beyond 12 a gap",
                     port, rate, limit, run_to - run_from, span / 1000.0, egress[run_from].sfd_time, least_backlog,
-                    most_backlog, gaps / (run_to - run_from), widest));
+                    most_backlog, gaps / (run_to - run_from), widest, excess));
+    void'(lq_tb_log::check(excess <= LINE_DEFICIT_BYTES, "tb", $sformatf(
+                           "port %0d: %0d idle bytes beyond 12 a gap over %0d waiting frames, at most %0d allowed", port,
+                           excess, run_to - run_from, LINE_DEFICIT_BYTES)));
     void'(lq_tb_log::check(span >= least_ns, "tb", $sformatf(
-                           "port %0d: frames waited ingress a row for only %.3f us, at least %.3f us needed", port,
+                           "port %0d: frames waited in a row for only %.3f us, at least %.3f us needed", port,
                            span / 1000.0, least_ns / 1000.0)));
     void'(lq_tb_log::check(rate >= limit, "tb", $sformatf("port %0d: egress %.4f Gb/s below %.4f Gb/s", port, rate,
                                                          limit)));
