@@ -243,7 +243,8 @@ in ``dv/known_fail.list``.
        8.39 million core cycles (about 16,000 s of processor time) cannot be
        shortened through the time base (test plan, section 5.1);
        ``top_sched_line_10g_long_sim`` (the 1 ms run of review finding
-       DR-12), stopped unfinished after 2,364 s on an earlier tree; and the
+       DR-12), which passes with its egress rate check on a later tree
+       (test plan, section 5.1); and the
        four ``top_sched_ppm_*`` long and full runs. Of these,
        ``top_sched_ppm_slow_long_sim`` failed on the tree before ea7c987
        (same RTL and testbench) with port 9 ``TX_OCTETS`` 822 bytes short
@@ -253,10 +254,11 @@ in ``dv/known_fail.list``.
        of (``drain``) and for at most 80 free-count polls
        (``wait_free_idle``), and both return without an error when they
        give up, so a test that ends with frames the model leaves optional
-       or a long backlog can compare while frames still leave. The short
-       ``top_sched_line_10g_sim`` passes but cannot show the 3.4 %
-       egress shortfall of DR-12 within its 10 us, and it does not measure
-       the line rate.
+       or a long backlog can compare while frames still leave. The rate
+       check of the short ``top_sched_line_10g_sim`` spans about 8 us, so
+       its limit lies 0.04 % below line rate, against 0.01 % in the 1 ms
+       run. Both runs also allow at most 3 idle bytes beyond 12 a gap over
+       the measured frames, which no clock offset can hide.
    * - Mutants
      - Of the 42 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 37
        are killed by their tests and M18, M20, M24, M34 and M36 are proven

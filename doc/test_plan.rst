@@ -1731,8 +1731,12 @@ on 10G, as the reference model document gives it in section 3.1.
      - 26 held 1G launches at 89.3 to 96.6 ns, worst error 4.2 ns (70 at
        89.6 to 98.2 ns, worst error 4.7 ns, before the run was shortened)
    * - ``top_sched_line_10g_sim``
-     - 137 frames of 64 and 65 bytes each way in 10 us, no drop, last
-       frames left 265.0 and 266.8 ns after their arrival
+     - 136 frames of 64 and 65 bytes each way in 10 us and 24 from the GMII
+       ports to each uplink, no drop. Port 8 sends 9.9988 Gb/s against at
+       least 9.9961 Gb/s over 121 waiting frames (8.2 us), port 9 10.0003
+       Gb/s against 9.9958 Gb/s over 110 (7.4 us), with 2 and -1 idle bytes
+       beyond 12 a gap and backlogs of 21 to 29 frames. The last frames
+       left 1,870.6 and 1,932.3 ns after their arrival
    * - ``top_sched_ppm_slow_sim``
      - held launches at -100 ppm: 1G 88.6 to 96.0 ns (worst error 5.0 ns),
        10G 40.8 to 45.9 ns (worst error 3.6 ns)
