@@ -941,8 +941,12 @@ results are given in the following table.
        frames delivered, 8,218 frames in and 8,317 out
      - 1 h 16 min, over 1,620 s
    * - ``top_sched_line_10g_long_sim``
-     - not finished when stopped
-     - over 1 h 36 min, 2,364 s
+     - passes: over 14,756 waiting frames and 997.4 us, port 8 sends
+       10.0008 Gb/s and port 9 9.9992 Gb/s against at least 9.9990 Gb/s,
+       mean gap 12.000 bytes, widest 15, no idle byte beyond 12 a gap,
+       backlogs of 24 to 29 frames. 14,782 frames sent each way, no drop,
+       29,622 frames in and 29,702 out
+     - 23 min 8 s, 979 s, two runs sharing a machine loaded twice over
    * - ``top_sched_ppm_slow_long_sim``
      - passes: 7 held launches on each port kind, 1G 95.694 to 98.831 ns
        after window open (worst error 5.331 ns against 8.0 ns), 10G 40.685
