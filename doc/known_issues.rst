@@ -243,21 +243,22 @@ in ``dv/known_fail.list``.
        8.39 million core cycles (about 16,000 s of processor time) cannot be
        shortened through the time base (test plan, section 5.1);
        ``top_sched_line_10g_long_sim`` (the 1 ms run of review finding
-       DR-12), stopped unfinished after 2,364 s on an earlier tree; and the
-       four ``top_sched_ppm_*`` long and full runs. On commit 1c91f85,
-       whose end check waits for a quiet point before it compares registers
-       (test plan, section 1.1), ``top_sched_ppm_slow_long_sim`` (1,799 s)
-       and ``top_sched_ppm_fast_long_sim`` (1,941 s) pass (``make
-       test-long``, two at a time). The fast run still owed 36 frames when
-       its 200 us drain ended and reached the quiet point 245 us later.
+       DR-12), which passes with its egress rate check on a later tree
+       (test plan, section 5.1); and the four ``top_sched_ppm_*`` long and
+       full runs. On the tree whose end check waits for a quiet point
+       before it compares registers (test plan, section 1.1),
+       ``top_sched_ppm_slow_long_sim`` (1,799 s) and
+       ``top_sched_ppm_fast_long_sim`` (1,941 s) pass (``make test-long``,
+       two at a time). The fast run still owed 36 frames when its 200 us
+       drain ended and reached the quiet point 245 us later.
        ``top_sched_ppm_slow_full_sim`` (311 s) and
-       ``top_sched_ppm_fast_full_sim`` (288 s) pass on the same commit and
-       found the buffer idle at once. Every held launch of the four runs
-       lay within its band, at worst 4.550 ns (1G) and 4.506 ns (10G) from
-       nominal. The short
-       ``top_sched_line_10g_sim`` passes but cannot show the 3.4 %
-       egress shortfall of DR-12 within its 10 us, and it does not measure
-       the line rate.
+       ``top_sched_ppm_fast_full_sim`` (288 s) pass too. Every held launch
+       of the four runs lay within its band, at worst 4.550 ns (1G) and
+       4.506 ns (10G) from nominal. The rate check of the short
+       ``top_sched_line_10g_sim`` spans about 8 us, so its limit lies
+       0.04 % below line rate, against 0.01 % in the 1 ms run. Both runs
+       also allow at most 3 idle bytes beyond 12 a gap over the measured
+       frames, which no clock offset can hide.
    * - Mutants
      - Of the 42 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 37
        are killed by their tests and M18, M20, M24, M34 and M36 are proven

@@ -592,8 +592,17 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - Both XGMII ports send 64- and 65-byte frames to each other at line
        rate with the deficit idle count for 10 us (1 ms in
        ``dv/tests_long.list``) while a list with every gate open runs on
-       both. No drop, and the last frame leaves within 3 us of its arrival.
-     - DR-12, line rate
+       both. At the start every GMII port adds six 64-byte frames,
+       alternately to each uplink, which leaves each uplink egress with a
+       backlog of about 1.9 us that the line-rate flow keeps. The egress
+       rate is measured over the longest run of frames that each entered at
+       least 1 us before the frame ahead of them left, as preamble, frame and
+       a 12-byte gap per frame against the time from the first SFD to the
+       last. It must reach 10 Gb/s less 100 ppm (transmit clock) and less
+       3 bytes over the run (deficit idle count), and the run must last the
+       flow time less 4 us. No drop, and the last frame leaves within 3 us
+       of its arrival.
+     - DR-12, section 11.1 line rate
    * - ``sched_ppm`` (``+lq_tx_ppm=-100`` and ``+100``)
      - Every transmit clock held at the ppm limit. Ports 1 and 9 carry
        back-to-back best-effort frames for 60 us (520 us in
@@ -970,8 +979,12 @@ results are given in the following table.
        frames delivered, 8,218 frames in and 8,317 out
      - 1 h 16 min, over 1,620 s
    * - ``top_sched_line_10g_long_sim``
-     - not finished when stopped
-     - over 1 h 36 min, 2,364 s
+     - passes: over 14,756 waiting frames and 997.4 us, port 8 sends
+       10.0008 Gb/s and port 9 9.9992 Gb/s against at least 9.9990 Gb/s,
+       mean gap 12.000 bytes, widest 15, no idle byte beyond 12 a gap,
+       backlogs of 24 to 29 frames. 14,782 frames sent each way, no drop,
+       29,622 frames in and 29,702 out
+     - 23 min 8 s, 979 s, two runs sharing a machine loaded twice over
    * - ``top_sched_ppm_slow_long_sim``
      - passes on the tree with the quiet-point end check (section 1.1), run
        two at a time on a machine loaded about twice over. The 7 held
@@ -1768,8 +1781,12 @@ on 10G, as the reference model document gives it in section 3.1.
      - 26 held 1G launches at 89.3 to 96.6 ns, worst error 4.2 ns (70 at
        89.6 to 98.2 ns, worst error 4.7 ns, before the run was shortened)
    * - ``top_sched_line_10g_sim``
-     - 137 frames of 64 and 65 bytes each way in 10 us, no drop, last
-       frames left 265.0 and 266.8 ns after their arrival
+     - 136 frames of 64 and 65 bytes each way in 10 us and 24 from the GMII
+       ports to each uplink, no drop. Port 8 sends 9.9988 Gb/s against at
+       least 9.9961 Gb/s over 121 waiting frames (8.2 us), port 9 10.0003
+       Gb/s against 9.9958 Gb/s over 110 (7.4 us), with 2 and -1 idle bytes
+       beyond 12 a gap and backlogs of 21 to 29 frames. The last frames
+       left 1,870.6 and 1,932.3 ns after their arrival
    * - ``top_sched_ppm_slow_sim``
      - held launches at -100 ppm: 1G 88.6 to 96.0 ns (worst error 5.0 ns),
        10G 40.8 to 45.9 ns (worst error 3.6 ns)
