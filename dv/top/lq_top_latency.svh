@@ -151,17 +151,8 @@ class lq_top_latency extends lq_top_tests;
   endtask
 
   // ==========================================================================
-  // Every pair kind with aligned arrivals
+  // Posts by estimated lead
   // ==========================================================================
-  // Each round measures one frame from a port of the source kind to a port
-  // of the destination kind, gate open and the destination's queues empty.
-  // Every other port sends a frame to another egress port whose last byte
-  // reaches the pins in the same core cycles as that of the measured frame,
-  // so the measured frame meets the most contention at the header pipeline
-  // and at commit. Round r aims the measured last byte at calendar phase
-  // r mod 42. The other frames are 64 or 65 bytes, or with +aligned_mix any
-  // of the four sizes.
-  localparam int SIZES = 4;
   real host_lead[int];
 
   // Time from a post just after a receive clock edge to the frame's end.
@@ -198,6 +189,192 @@ class lq_top_latency extends lq_top_tests;
     end
   endtask
 
+  // ==========================================================================
+  // Every pair kind with aligned arrivals
+  // ==========================================================================
+  // Each round measures one frame from a port of the source kind to a port
+  // of the destination kind, gate open and the destination's queues empty.
+  // Every other port sends a frame to another egress port whose last byte
+  // reaches the pins in the same core cycle as that of the measured frame,
+  // so the measured frame meets the most contention at the header pipeline
+  // and at commit. The other frames are 64 or 65 bytes, or with +aligned_mix
+  // any of the four sizes.
+  //
+  // The receive models end a frame a fixed number of receive clocks after
+  // the clock edge it was posted on, so each round measures every clock and
+  // posts each frame on the edge that puts its end where it is wanted. The
+  // measured last byte is put at least a fifth of a cycle inside a core
+  // cycle of the round's phase, and the phases are taken in turn with a
+  // stride of PHASE_STRIDE. A host frame takes a number of core cycles that
+  // can depend on the calendar phase it starts in, so these are learned per
+  // length and start phase and each host frame starts in the cycle that
+  // puts its last beat nearest the wanted cycle. A host frame of 1,518 or
+  // 1,522 bytes ends in one calendar phase whatever its start, so a round
+  // that measures one takes that phase.
+  localparam int SIZES = 4;
+  localparam int CLOCK_EDGES = 64;
+  localparam int PHASE_STRIDE = 5;
+  localparam real EDGE_TOLERANCE_NS = 0.1;
+  localparam int HOST_TOLERANCE = 1;
+  localparam real PHASE_MARGIN = 0.2;
+  // Receive clock of each port, the core clock for the host, with one edge,
+  // the period and, for the core, the cycle count after that edge
+  realtime clock_edge    [PORTS];
+  real     clock_period  [PORTS];
+  longint  core_count;
+  int      clocks_pending;
+
+  // Core edges from the post of a host frame to its last beat, per length
+  // and calendar phase of the post cycle
+  int      host_cycles   [int] [int];
+  bit      host_steady   [int];
+
+  task wait_edge(int port);
+    if (port < GMII_PORTS) @(posedge ctl.gmii_rx_clk[port]);
+    else if (port < ETH_PORTS) @(posedge ctl.xgmii_rx_clk[port-GMII_PORTS]);
+    else @(posedge ctl.clk);
+  endtask
+
+  task measure_clock(int port);
+    realtime first;
+    wait_edge(port);
+    first = $realtime;
+    repeat (CLOCK_EDGES) wait_edge(port);
+    if (port == HOST) core_count = ctl.core_cycles + 1;
+    clock_edge[port]   = $realtime;
+    clock_period[port] = ($realtime - first) / CLOCK_EDGES;
+    clocks_pending--;
+  endtask
+
+  task measure_clocks();
+    clocks_pending = PORTS;
+    for (int port = 0; port < PORTS; port++) begin
+      automatic int index = port;
+      fork
+        measure_clock(index);
+      join_none
+    end
+    wait (clocks_pending == 0);
+  endtask
+
+  // Edge predictions from the last measurement
+  function realtime edge_after(int port, realtime when);
+    return clock_edge[port] + $ceil((when - clock_edge[port]) / clock_period[port]) * clock_period[port];
+  endfunction
+
+  function realtime edge_nearest(int port, realtime when);
+    return clock_edge[port] + $floor((when - clock_edge[port]) / clock_period[port] + 0.5) * clock_period[port];
+  endfunction
+
+  // core edge after which the cycle count is cycle
+  function realtime core_edge(longint cycle);
+    return clock_edge[HOST] + (cycle - core_count) * clock_period[HOST];
+  endfunction
+
+  function longint cycle_at(realtime when);
+    return core_count + longint'($floor((when - clock_edge[HOST]) / clock_period[HOST]));
+  endfunction
+
+  // Receive clocks from the post edge to the end of a frame of length bytes
+  // with FCS. A GMII frame ends one clock after its last byte. An XGMII
+  // frame ends with the last word the model fills, which holds the
+  // terminate only when it falls in lane 7.
+  function int end_edges(int port, int length);
+    if (port < GMII_PORTS) return length + 10;
+    return 2 + (length + 1) / 8;
+  endfunction
+
+  function longint phase_up(longint cycle, int phase);
+    return cycle + ((phase - cycle % CALENDAR_SLOTS) % CALENDAR_SLOTS + CALENDAR_SLOTS) % CALENDAR_SLOTS;
+  endfunction
+
+  // Lead of a host frame posted in the given phase, -1 when not known
+  function int host_lead_at(int length, int phase);
+    int any;
+    if (!host_cycles.exists(length)) return -1;
+    if (host_cycles[length].exists(phase)) return host_cycles[length][phase];
+    if (!host_steady[length] || !host_cycles[length].first(any)) return -1;
+    return host_cycles[length][any];
+  endfunction
+
+  function int host_lead_most(int length);
+    int most = 0;
+    for (int phase = 0; phase < CALENDAR_SLOTS; phase++)
+      if (host_lead_at(length, phase) > most) most = host_lead_at(length, phase);
+    return most;
+  endfunction
+
+  // Post cycle of a host frame whose last beat falls nearest cycle wanted,
+  // posted no earlier than first_post and ending no earlier than first_end.
+  function bit host_plan(int length, longint wanted, longint first_post, longint first_end, output longint post,
+                         output longint last);
+    bit found = 0;
+    for (int phase = 0; phase < CALENDAR_SLOTS; phase++) begin
+      int     lead = host_lead_at(length, phase);
+      longint lowest;
+      longint start;
+      longint base;
+      if (lead < 0) continue;
+      lowest = first_end - lead + 1 > first_post ? first_end - lead + 1 : first_post;
+      start  = phase_up(lowest, phase);
+      base   = wanted - lead + 1;
+      if (base > start) start += (base - start) / CALENDAR_SLOTS * CALENDAR_SLOTS;
+      if (base > start && base - start > start + CALENDAR_SLOTS - base) start += CALENDAR_SLOTS;
+      if (!found || (start + lead - 1 - wanted) ** 2 < (last - wanted) ** 2) begin
+        found = 1;
+        post  = start;
+        last  = start + lead - 1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Records the lead of a host frame posted after the core edge of cycle
+  // start, and returns the cycle of its last beat.
+  function longint host_learn(int length, longint start, lq_frame frame);
+    int lead = int'((frame.end_time - core_edge(start)) / clock_period[HOST]);
+    host_cycles[length][int'(start % CALENDAR_SLOTS)] = lead;
+    return start + lead - 1;
+  endfunction
+
+  // Posts a frame just after the predicted edge of its port's clock.
+  task post_on_edge(int port, lq_frame frame, realtime tick);
+    if (tick - clock_period[port] / 2 > $realtime) #(tick - clock_period[port] / 2 - $realtime);
+    wait_edge(port);
+    void'(lq_tb_log::check($realtime - tick <= EDGE_TOLERANCE_NS && tick - $realtime <= EDGE_TOLERANCE_NS, "tb",
+                           $sformatf("port %0d clock edge at %0.3f ns, predicted at %0.3f ns", port, $realtime, tick)));
+    #1ps;
+    send(port, frame);
+  endtask
+
+  // Two host frames of each length to the uplinks, posted in consecutive
+  // phases. The lead is taken as independent of the phase when both took
+  // the same, and every later host frame checks it.
+  task learn_host_leads(int lengths[$]);
+    foreach (lengths[i]) begin
+      int leads[2];
+      int bytes;
+      int phase = $urandom_range(CALENDAR_SLOTS - 1);
+      for (int step = 0; step < 2; step++) begin
+        lq_frame frame = make_frame(lengths[i], station(GMII_PORTS + step), station(HOST));
+        longint  start;
+        longint  last;
+        measure_clocks();
+        start = phase_up(cycle_at($realtime) + 4, phase + step);
+        post_on_edge(HOST, frame, core_edge(start));
+        wait (frame.end_time >= 0);
+        last        = host_learn(frame.data.size(), start, frame);
+        leads[step] = int'(last - start + 1);
+        bytes       = frame.data.size();
+        wait_rx_idle();
+        board.drain(50us);
+      end
+      host_steady[bytes] = leads[0] == leads[1];
+      lq_tb_log::note("tb", $sformatf("host frame of %0d bytes: last beat %0d and %0d core edges after posts in phases %0d and %0d",
+                                      bytes, leads[0], leads[1], phase, (phase + 1) % CALENDAR_SLOTS));
+    end
+  endtask
+
   task test_latency_aligned(int repeats);
     int      pairs[8][2] = '{
         '{KIND_1G, KIND_1G},
@@ -210,16 +387,19 @@ class lq_top_latency extends lq_top_tests;
         '{KIND_10G, KIND_HOST}
     };
     int      sizes[SIZES] = '{64, 65, 1518, 1522};
-    real     worst      [8];
-    int      worst_size [8];
-    int      worst_phase[8];
-    int      measured   [8];
-    bit      phase_seen [8] [CALENDAR_SLOTS];
-    bit      phase_all       [CALENDAR_SLOTS];
+    real     worst       [8];
+    int      worst_size  [8];
+    int      worst_phase [8];
+    int      measured    [8];
+    bit      phase_seen  [8] [CALENDAR_SLOTS];
+    bit      phase_all        [CALENDAR_SLOTS];
     real     worst_spread;
-    real     worst_host_offset;
+    int      worst_host_miss;
+    int      worst_host_offset;
     int      missing;
     int      round;
+    int      steered;
+    int      fixed;
     bit      mix = $test$plusargs("aligned_mix");
 
     power_up();
@@ -227,19 +407,26 @@ class lq_top_latency extends lq_top_tests;
     host_source.gap_percent = 0;
     vlan_all(11'h7FF);
     learn_ports(11'h7FF);
+    learn_host_leads('{64, 65, 1518, 1522});
 
-    round = 0;
+    round   = 0;
+    missing = CALENDAR_SLOTS;
     do begin
       int      k = (round / SIZES) % 8;
       int      size = sizes[round % SIZES];
       int      source = port_of(pairs[k][0], -1);
       int      destination = port_of(pairs[k][1], source);
       int      count_before = egress_count(destination);
-      lq_frame frames[PORTS];
-      real     longest;
-      int      start_cycle;
-      int      ahead;
-      realtime target;
+      lq_frame frames      [PORTS];
+      realtime edges       [PORTS];
+      realtime ends        [PORTS];
+      longint  host_start;
+      longint  host_last;
+      realtime longest;
+      realtime earliest;
+      int      aim;
+      longint  aim_cycle;
+      realtime aim_time;
       realtime first_end;
       realtime last_end;
       int      phase;
@@ -257,27 +444,77 @@ class lq_top_latency extends lq_top_tests;
         do other = $urandom_range(PORTS - 1); while (other == port || other == destination);
         frames[port] = make_frame(length, station(other), station(port));
       end
-      foreach (frames[port]) begin
-        real lead = lead_time(port, frames[port].data.size() + (port == HOST ? 0 : 4));
+
+      // latest end that still leaves time to post every frame
+      measure_clocks();
+      longest = 0;
+      for (int port = 0; port < PORTS; port++) begin
+        realtime lead = port == HOST ? (host_lead_most(frames[port].data.size()) + CALENDAR_SLOTS) *
+            clock_period[HOST] : end_edges(port, frames[port].data.size() + 4) * clock_period[port];
         if (lead > longest) longest = lead;
       end
+      earliest = $realtime + longest + 100ns;
 
-      // the core edge at which the measured last byte should enter
-      @(posedge ctl.clk);
-      start_cycle = int'(ctl.core_cycles % CALENDAR_SLOTS);
-      ahead       = int'((longest + 200.0) / CORE_PERIOD_NS);
-      ahead += ((round % CALENDAR_SLOTS) - (start_cycle + ahead) % CALENDAR_SLOTS + CALENDAR_SLOTS) % CALENDAR_SLOTS;
-      target = $realtime + ahead * CORE_PERIOD_NS + CORE_PERIOD_NS / 2;
+      // the measured frame's end, in the round's phase or the only one a host frame can take
+      aim = (PHASE_STRIDE * steered) % CALENDAR_SLOTS;
+      if (round >= 8 * SIZES * repeats)
+        for (int p = CALENDAR_SLOTS - 1; p >= 0; p--) if (!phase_all[p]) aim = p;
+      if (source == HOST) begin
+        if (!lq_tb_log::check(host_plan(frames[source].data.size(), phase_up(cycle_at(earliest), aim), cycle_at($realtime) + 4,
+                                        cycle_at(earliest), host_start, host_last), "tb",
+                              $sformatf("no start known for a %0d-byte host frame", size)))
+          break;
+        aim_cycle = host_last;
+        aim_time  = core_edge(aim_cycle) + clock_period[HOST] / 2;
+      end else begin
+        int      count = end_edges(source, frames[source].data.size() + 4);
+        realtime post_time = edge_after(source, earliest - count * clock_period[source]);
+        repeat (100 * CALENDAR_SLOTS) begin
+          realtime last = post_time + count * clock_period[source];
+          aim_cycle = cycle_at(last);
+          if (aim_cycle % CALENDAR_SLOTS == aim && last - core_edge(aim_cycle) >= PHASE_MARGIN * clock_period[HOST] &&
+              core_edge(aim_cycle + 1) - last >= PHASE_MARGIN * clock_period[HOST])
+            break;
+          post_time += clock_period[source];
+        end
+        edges[source] = post_time;
+        aim_time      = post_time + count * clock_period[source];
+      end
+      if (aim_cycle % CALENDAR_SLOTS == aim) steered++;
+      else begin
+        fixed++;
+        void'(lq_tb_log::check(source == HOST && !host_steady[frames[source].data.size()], "tb", $sformatf(
+                               "round %0d: measured last byte from port %0d planned in phase %0d, aimed at %0d",
+                               round, source, aim_cycle % CALENDAR_SLOTS, aim)));
+      end
+
+      // every other frame ending as close to it as its clock allows
       for (int port = 0; port < PORTS; port++) begin
-        automatic int index = port;
+        if (port == source) continue;
+        if (port == HOST)
+          void'(lq_tb_log::check(host_plan(frames[port].data.size(), aim_cycle, cycle_at($realtime) + 4, 0,
+                                           host_start, host_last), "tb",
+                                 $sformatf("no start known for a %0d-byte host frame", frames[port].data.size())));
+        else
+          edges[port] = edge_nearest(port, aim_time - end_edges(port, frames[port].data.size() + 4) *
+                                     clock_period[port]);
+      end
+      for (int port = 0; port < PORTS; port++) begin
+        automatic int      index = port;
+        automatic realtime post_time = port == HOST ? core_edge(host_start) : edges[port];
+        if (port != HOST) ends[port] = edges[port] + end_edges(port, frames[port].data.size() + 4) * clock_period[port];
         fork
-          post_aligned(index, frames[index], target);
+          post_on_edge(index, frames[index], post_time);
         join_none
       end
       #0;
 
+      // latency of the measured frame
       wait (frames[source].end_time >= 0);
       phase = int'(ctl.core_cycles % CALENDAR_SLOTS);
+      void'(lq_tb_log::check(phase == aim_cycle % CALENDAR_SLOTS, "tb", $sformatf(
+                             "round %0d: measured last byte from port %0d at phase %0d, aimed at %0d", round, source,
+                             phase, aim_cycle % CALENDAR_SLOTS)));
       limit = $realtime + 30us;
       while (egress_count(destination) == count_before && $realtime < limit) #(1ns);
       if (lq_tb_log::check(egress_count(destination) == count_before + 1, "tb", $sformatf(
@@ -297,21 +534,32 @@ class lq_top_latency extends lq_top_tests;
         end
       end
 
-      // how closely the last bytes met
+      // how closely every end met its aim
       foreach (frames[port]) while (frames[port].end_time < 0) #(10ns);
       first_end = frames[0].end_time;
       last_end  = frames[0].end_time;
-      for (int port = 1; port < ETH_PORTS; port++) begin
+      for (int port = 0; port < ETH_PORTS; port++) begin
+        void'(lq_tb_log::check(frames[port].end_time - ends[port] <= EDGE_TOLERANCE_NS &&
+                               ends[port] - frames[port].end_time <= EDGE_TOLERANCE_NS, "tb", $sformatf(
+                               "round %0d: port %0d frame ended at %0.3f ns, predicted at %0.3f ns", round, port,
+                               frames[port].end_time, ends[port])));
         if (frames[port].end_time < first_end) first_end = frames[port].end_time;
         if (frames[port].end_time > last_end) last_end = frames[port].end_time;
       end
       if ((last_end - first_end) / CORE_PERIOD_NS > worst_spread) worst_spread = (last_end - first_end) / CORE_PERIOD_NS;
       void'(lq_tb_log::check(last_end - first_end <= 4 * CORE_PERIOD_NS, "tb", $sformatf(
                              "Ethernet last bytes of round %0d spread over %0.1f ns", round, last_end - first_end)));
-      if ((frames[HOST].end_time - target) / CORE_PERIOD_NS > worst_host_offset ||
-          (target - frames[HOST].end_time) / CORE_PERIOD_NS > worst_host_offset)
-        worst_host_offset = (frames[HOST].end_time > target ? frames[HOST].end_time - target :
-                             target - frames[HOST].end_time) / CORE_PERIOD_NS;
+      begin
+        longint planned = host_last;
+        longint last = host_learn(frames[HOST].data.size(), host_start, frames[HOST]);
+        int     miss = int'(last > planned ? last - planned : planned - last);
+        int     offset = int'(last > aim_cycle ? last - aim_cycle : aim_cycle - last);
+        void'(lq_tb_log::check(miss <= HOST_TOLERANCE, "tb", $sformatf(
+                               "round %0d: %0d-byte host frame ended in cycle %0d, aimed at %0d", round,
+                               frames[HOST].data.size(), last, planned)));
+        if (miss > worst_host_miss) worst_host_miss = miss;
+        if (offset > worst_host_offset) worst_host_offset = offset;
+      end
 
       wait_rx_idle();
       board.drain(50us);
@@ -319,7 +567,7 @@ class lq_top_latency extends lq_top_tests;
       round++;
       missing = 0;
       foreach (phase_all[p]) missing += !phase_all[p];
-    end while (round < 8 * SIZES * repeats || (missing != 0 && round < 8 * SIZES * repeats + 84));
+    end while (round < 8 * SIZES * repeats || (missing != 0 && round < 8 * SIZES * repeats + CALENDAR_SLOTS));
 
     void'(lq_tb_log::check(missing == 0, "tb", $sformatf("%0d calendar phases never reached", missing)));
     if (missing == 0) lq_tb_log::reached("calendar_phases_aligned");
@@ -335,8 +583,8 @@ class lq_top_latency extends lq_top_tests;
                       measured[k], phases));
     end
     lq_tb_log::note("tb", $sformatf(
-                    "%0d rounds; Ethernet last bytes within %0.1f core cycles of each other, host last beat within %0.1f of the aim",
-                    round, worst_spread, worst_host_offset));
+                    "%0d rounds, %0d in the aimed phase and %0d in the phase of a long host frame; Ethernet last bytes within %0.1f core cycles of each other, host last beat within %0d cycles of its aim and %0d of the measured last byte",
+                    round, steered, fixed, worst_spread, worst_host_miss, worst_host_offset));
     end_check();
   endtask
 
