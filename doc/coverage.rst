@@ -330,8 +330,10 @@ lines (89.9 %) and branches (84.0 %), because its only Verilator run is
 ``rtl/buf/lq_buf.v``, ``rtl/time/lq_time_tsf.v`` and ``rtl/top/lq_top.v``
 carry no points. No exclusion was added. 47 of the 48 cover points were
 reached. ``calendar_phases_aligned`` is printed only by
-``top_latency_aligned_sim``, a known failure, so the report lists it as
-known.
+``top_latency_aligned_sim``, which was a known failure in that run, so the
+report listed it as known. That test now steers the measured last byte to
+each calendar phase in turn and reaches all 42 in 64 rounds (seed 804),
+which has not yet been through ``make coverage``.
 
 An earlier run, on a tree before the shortened tests, gave the processor
 times of the Verilator part in the following table. The machine carried a

@@ -55,10 +55,11 @@ complete.
        96.3 % of branches, with ``rtl/tsel`` the lowest unit (89.9 % and
        84.0 %, below the target on its own). 47 of the 48
        cover points were reached. ``calendar_phases_aligned`` is printed only
-       by ``top_latency_aligned_sim``, a known failure whose run reached 40
-       of the 42 calendar phases, and the report lists such a point as known
-       while every run of its tests is a known failure. Code that only the
-       reduced build elaborates is not counted.
+       by ``top_latency_aligned_sim``, which was a known failure on that
+       commit, and the report lists such a point as known while every run of
+       its tests is a known failure. The test now reaches all 42 phases, but
+       ``make coverage`` has not been run since. Code that only the reduced
+       build elaborates is not counted.
    * - Layout
      - ``make pnr`` lays out each unit on its own. ``lq_csr``,
        ``lq_mac_1g``, ``lq_mac_10g``, ``lq_parse``, ``lq_egr`` and ``lq_fwd``
@@ -117,8 +118,8 @@ in ``dv/known_fail.list``.
        120.6 (port 9 to 3 and 5). Every other pair kind stayed within the
        limit in those runs, at most 118.4 (host to 10G). In ``make test``,
        ``top_latency_aligned_sim`` (a frame on every other port ending in
-       the same core cycles, seed 804, 148 rounds) measures at most 118.6
-       (host to 10G) and 115.7 (10G to 1G). ``top_latency_pairs_b_sim``
+       the same core cycle, seed 804, 64 rounds over all 42 phases) measures
+       at most 119.9 (10G to 1G) and 118.6 (host to 10G). ``top_latency_pairs_b_sim``
        (``make test-long``, twelve frames per pair and size) measures at
        most 118.5 (host to 10G) and 116.5 (10G to 1G),
        ``top_latency_short_sim`` at most 113.2 and ``top_latency_sim`` 104.6
@@ -129,18 +130,6 @@ in ``dv/known_fail.list``.
        cycle while a 1G port is idle with its queues empty (about 4 core
        cycles), and a shorter path from the XGMII receive FIFO into the
        buffer (about 2).
-   * - ``top_latency_aligned_sim``
-     - Fails its stimulus check only: after 148 rounds with aligned arrivals
-       on every other port, 1 of the 42 calendar phases was never reached,
-       so the cover point ``calendar_phases_aligned`` is missed. Its worst
-       figures per pair kind (seed 804) are 1G to 1G 115.6, 1G to 10G 95.5,
-       10G to 1G 115.7, 10G to 10G 85.6, host to 1G 107.5, 1G to host 75.8,
-       host to 10G 118.6 and 10G to host 89.1, each within 120. The host
-       source is aimed at the same cycle from the time earlier host frames
-       of the same length took, and a host last beat missed its aim by up to
-       1,580.6 core cycles, so at least one round had no aligned host frame.
-       The run takes about 5 minutes of processor time. The long runs have
-       not been made.
    * - Uplink rate under full load
      - ``top_load_sweep_full_sim`` passes (section 5.1 of the test plan) on
        the selection rule of section 11.1 of the interface specification,
@@ -318,11 +307,13 @@ verifiers or by reasoning.
        testbench's egress model does not model the write wait itself.
    * - Latency under load
      - ``top_latency_aligned_sim`` measures every pair kind with a frame on
-       every other port ending in the same core cycles (section 3). The host
-       source is aimed at the same cycle from the time earlier host frames of
-       the same length took, so the first host frame of each length can end
-       far from it (up to 1,570 core cycles in the short run), and that round
-       has no aligned host arrival. The XGMII receive path takes 10.4 to 11.4
+       every other port ending in the same core cycle (section 3). A host
+       frame of 1,518 or 1,522 bytes takes about one calendar turn per
+       32-byte chunk after its first chunks and ends in one calendar phase
+       whatever its start (phase 3 on seed 804). A round that measures such
+       a frame therefore takes that phase, and such a frame sent among the
+       others with ``+aligned_mix`` ends up to 21 core cycles from the
+       measured last byte. The XGMII receive path takes 10.4 to 11.4
        core cycles from last byte to last word against 10 in the budget, and
        the other stage figures of the design document's probe table predate
        the 10-cycle commit.

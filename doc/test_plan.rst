@@ -202,12 +202,24 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
      - Every pair kind (1G, 10G and host, each direction) at 64, 65, 1,518
        and 1,522 bytes, gate open and the destination's queues empty, while
        every other port sends a frame to another egress port whose last byte
-       enters in the same core cycles (GMII and XGMII within four core cycles,
-       the host's last beat aimed at the same cycle). Round r aims the
-       measured last byte at calendar phase r mod 42, and rounds go on until
-       all 42 phases are reached. The other frames are 64 or 65 bytes, or
-       any of the four sizes with ``+aligned_mix``. Prints the worst latency
-       of each pair kind and fails above 120 core cycles.
+       enters in the same core cycle. Each round measures the receive clocks
+       and the core clock over 64 edges and posts every frame on the edge
+       that puts its end there. The measured last byte is aimed at least a
+       fifth of a cycle inside a cycle of the round's calendar phase, the
+       phases taken in turn with a stride of 5, and must land in that phase.
+       The core cycles a host frame takes are learned per length and start
+       phase from two frames of each length sent before the rounds. A host
+       frame of 1,518 or 1,522 bytes ends in one calendar phase whatever its
+       start, so a round that measures one takes that phase, and such a
+       frame among the others can end up to 21 cycles from the measured one.
+       The test fails if an Ethernet frame ends more than 0.1 ns from its
+       predicted time, a host last beat more than one core cycle from its
+       aimed cycle, or the Ethernet last bytes of a round spread over more
+       than four core cycles. It runs 32 rounds per ``+repeats`` (2 by
+       default), and up to 42 more aimed at missed phases, and fails if any
+       of the 42 phases is not reached. The other frames are 64 or 65 bytes,
+       or any of the four sizes with ``+aligned_mix``. Prints the worst
+       latency of each pair kind and fails above 120 core cycles.
      - latency target, DR-9
    * - ``pcap``
      - The size and PTP case frames from port 0 to port 1 with tags kept
@@ -815,11 +827,11 @@ README.
      - 105.7 core cycles over 112 frames
      - ``top_latency_sim``
    * - Worst latency with a frame on every other port ending in the same
-       core cycles, 64 to 1,522 bytes, 148 rounds over 40 of the 42 phases
-     - 1G to 1G 119.7, 1G to 10G 107.1, 10G to 1G 121.3 (fails), 10G to
-       10G 86.2, host to 1G 112.4, 1G to host 86.0, host to 10G 118.4, 10G
-       to host 90.1 core cycles; Ethernet last bytes within 2.9 core cycles
-       of each other
+       core cycle, 64 to 1,522 bytes, 64 rounds over all 42 phases
+     - 1G to 1G 110.4, 1G to 10G 99.3, 10G to 1G 119.9, 10G to 10G 82.7,
+       host to 1G 117.2, 1G to host 77.2, host to 10G 118.6 and 10G to
+       host 71.5 core cycles. Ethernet last bytes within 2.6 core cycles of
+       each other, every host last beat in its aimed cycle
      - ``top_latency_aligned_sim``
    * - Frames at full line rate on eight 1G ports, no drop
      - 2,056 in, 2,104 out
