@@ -204,13 +204,14 @@ class lq_top_latency extends lq_top_tests;
   // the clock edge it was posted on, so each round measures every clock and
   // posts each frame on the edge that puts its end where it is wanted. The
   // measured last byte is put at least a fifth of a cycle inside a core
-  // cycle of the round's phase, and the phases are taken in turn with a
-  // stride of PHASE_STRIDE. A host frame takes a number of core cycles that
-  // can depend on the calendar phase it starts in, so these are learned per
-  // length and start phase and each host frame starts in the cycle that
-  // puts its last beat nearest the wanted cycle. A host frame of 1,518 or
-  // 1,522 bytes ends in one calendar phase whatever its start, so a round
-  // that measures one takes that phase.
+  // cycle of the round's phase. The phases are taken in turn with a stride
+  // of PHASE_STRIDE, shifted by one after every 42 aimed rounds, so that
+  // each pair kind meets more phases in a long run. A host frame takes a
+  // number of core cycles that can depend on the calendar phase it starts
+  // in, so these are learned per length and start phase and each host
+  // frame starts in the cycle that puts its last beat nearest the wanted
+  // cycle. A host frame of 1,518 or 1,522 bytes ends in one calendar phase
+  // whatever its start, so a round that measures one takes that phase.
   localparam int SIZES = 4;
   localparam int CLOCK_EDGES = 64;
   localparam int PHASE_STRIDE = 5;
@@ -456,7 +457,7 @@ class lq_top_latency extends lq_top_tests;
       earliest = $realtime + longest + 100ns;
 
       // the measured frame's end, in the round's phase or the only one a host frame can take
-      aim = (PHASE_STRIDE * steered) % CALENDAR_SLOTS;
+      aim = (PHASE_STRIDE * steered + steered / CALENDAR_SLOTS) % CALENDAR_SLOTS;
       if (round >= 8 * SIZES * repeats)
         for (int p = CALENDAR_SLOTS - 1; p >= 0; p--) if (!phase_all[p]) aim = p;
       if (source == HOST) begin
