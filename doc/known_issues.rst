@@ -119,7 +119,7 @@ in ``dv/known_fail.list``.
        limit in those runs, at most 118.4 (host to 10G). In ``make test``,
        ``top_latency_aligned_sim`` (a frame on every other port ending in
        the same core cycle, seed 804, 64 rounds over all 42 phases) measures
-       at most 119.9 (10G to 1G) and 118.6 (host to 10G). ``top_latency_pairs_b_sim``
+       at most 119.9 (10G to 1G) and 117.5 (host to 10G). ``top_latency_pairs_b_sim``
        (``make test-long``, twelve frames per pair and size) measures at
        most 118.5 (host to 10G) and 116.5 (10G to 1G),
        ``top_latency_short_sim`` at most 113.2 and ``top_latency_sim`` 104.6

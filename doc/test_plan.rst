@@ -206,7 +206,8 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        and the core clock over 64 edges and posts every frame on the edge
        that puts its end there. The measured last byte is aimed at least a
        fifth of a cycle inside a cycle of the round's calendar phase, the
-       phases taken in turn with a stride of 5, and must land in that phase.
+       phases taken in turn with a stride of 5 and shifted by one after
+       every 42 aimed rounds, and must land in that phase.
        The core cycles a host frame takes are learned per length and start
        phase from two frames of each length sent before the rounds. A host
        frame of 1,518 or 1,522 bytes ends in one calendar phase whatever its
@@ -829,8 +830,8 @@ README.
    * - Worst latency with a frame on every other port ending in the same
        core cycle, 64 to 1,522 bytes, 64 rounds over all 42 phases
      - 1G to 1G 110.4, 1G to 10G 99.3, 10G to 1G 119.9, 10G to 10G 82.7,
-       host to 1G 117.2, 1G to host 77.2, host to 10G 118.6 and 10G to
-       host 71.5 core cycles. Ethernet last bytes within 2.6 core cycles of
+       host to 1G 116.9, 1G to host 81.5, host to 10G 117.5 and 10G to
+       host 83.4 core cycles. Ethernet last bytes within 2.6 core cycles of
        each other, every host last beat in its aimed cycle
      - ``top_latency_aligned_sim``
    * - Frames at full line rate on eight 1G ports, no drop

@@ -89,7 +89,7 @@ run and the four `sched_ppm` runs was made on commit ea7c987: 48 passed and
 | The same with random lengths in four 150 us rounds, each uplink offered 10.8 to 11.6 Gb/s | no drop or overflow, 831 class 7 frames delivered, uplink egress 9.9992 to 10.0010 Gb/s, no gap over 15 bytes, on commit 68e7d12 | `make test-long` (`top_load_mix_long_sim`) |
 | The same over 1.9 ms, every length from 64 to 1,522 bytes | no drop or overflow, 1,455 class 7 frames delivered, 10G egress 10.0009 and 9.9992 Gb/s against at least 9.9985, widest gap 15 bytes | `make test-long` (`top_load_sweep_full_sim`) |
 | Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 104.6 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 113.2 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
-| The same with a frame on every other port ending in the same core cycle, every pair kind, 64 to 1,522 bytes | at most 119.9 (10G to 1G) and 118.6 (host to 10G); all 42 calendar phases reached in 64 rounds | `make test` (`top_latency_aligned_sim`) |
+| The same with a frame on every other port ending in the same core cycle, every pair kind, 64 to 1,522 bytes | at most 119.9 (10G to 1G) and 117.5 (host to 10G); all 42 calendar phases reached in 64 rounds | `make test` (`top_latency_aligned_sim`) |
 | The same over 11 and twice 4 long rounds, seeds 806 to 808 | missed: seven frames over the limit, at most 122.6 (host to 1G) and 122.5 (10G to 1G), on commit ea7c987 | `make test-long` (`top_latency_aligned_long_a_sim`, `_b_sim`, `_c_sim`) |
 | Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7 (before the XGMII receive change); twelve, on commit 6f7af11: at most 116.5 (10G to 1G) and 118.5 (host to 10G), 17 to 31 of the 42 calendar phases per pair kind | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.41 to +1.94 ns over 210 frames, means -0.52 to +0.49 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
