@@ -852,3 +852,196 @@ module lq_buf_free_chk (
 endmodule
 
 bind lq_buf_free lq_buf_free_chk u_lq_buf_free_chk (.*);
+
+// ============================================================================
+// Shared pool and chunk references
+// ============================================================================
+// The charge unit's own counts must close: the room left in the shared pool,
+// the shared use, the reserves and the chunks held back make up the buffer.
+// Each chunk is released once per reference, and every reference made at
+// commit is released by the time all chunks are free again.
+module lq_buf_pool_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic signed [17:0] pool_left,
+    input logic        [15:0] used,
+    input logic        [1319:0] res_flat,
+    input logic        [1319:0] room_flat,
+    input logic        [1319:0] shared_flat,
+    input logic               charge_apply,
+    input logic               charge_pool,
+    input logic        [10:0] charge_total,
+    input logic               release_pool,
+    input logic        [87:0] release_hit,
+    input logic        [87:0] release_shared,
+    input logic        [14:0] free_count,
+    input logic        [21:0] hold_valid,
+    input logic               pop_valid,
+    input logic               push_valid,
+    input logic               rel_c,
+    input logic        [ 3:0] rel_count_c,
+    input logic               rel_d,
+    input logic               rel_multi_d,
+    input logic        [ 3:0] done_now,
+    input logic        [ 3:0] rel_count_d,
+    input logic        [ 3:0] rel_copies_d,
+    input logic               push_now,
+    input logic               enq_valid,
+    input logic        [129:0] enq_rec,
+    input logic               drop_valid,
+    input logic               cd_valid,
+    input logic        [ 6:0] cd_ccnt
+);
+
+  localparam int NQ = 88;
+  localparam int CW = 15;
+  localparam int NCHUNK = 16384;
+  localparam int HOLDBACK = 288;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Charge counts
+  // ==========================================================================
+  int reserved;
+  int shared_sum;
+  int pool_charged;
+
+  always_comb begin
+    reserved   = 0;
+    shared_sum = 0;
+    for (int q = 0; q < NQ; q++) begin
+      reserved   += int'(res_flat[q*CW+:CW]);
+      shared_sum += int'(shared_flat[q*CW+:CW]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pool_charged <= 0;
+    else
+      pool_charged <= pool_charged + ((charge_apply && charge_pool) ? int'(charge_total) : 0) -
+          int'(release_pool);
+  end
+
+  a_pool_total :
+  assert property (int'(pool_left) + int'(used) + reserved + HOLDBACK == NCHUNK)
+  else
+    $error(
+        "buf: assertion a_pool_total failed, %0d left, %0d used, %0d reserved",
+        pool_left,
+        used,
+        reserved
+    );
+
+  a_used_split :
+  assert property (int'(used) == shared_sum + pool_charged && pool_charged >= 0)
+  else
+    $error(
+        "buf: assertion a_used_split failed, %0d used, %0d shared in queues, %0d charged to dropped frames",
+        used,
+        shared_sum,
+        pool_charged
+    );
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < NQ; gq++) begin : g_queue
+      a_release_charged :
+      assert property (release_hit[gq] |->
+          release_shared[gq] || room_flat[gq*CW+:CW] < res_flat[gq*CW+:CW])
+      else $error("buf: assertion a_release_charged failed, queue %0d released below its charge", gq);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // References
+  // ==========================================================================
+  // A chunk of a committed frame has one reference per copy, refused copies
+  // included, and a chunk of a dropped frame one.
+  longint made;
+  longint freed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      made  <= 0;
+      freed <= 0;
+    end else begin
+      made <= made + (enq_valid ? longint'(enq_rec[32+:4]) * longint'(enq_rec[14+:7]) : 0) +
+          ((drop_valid && cd_valid) ? longint'(cd_ccnt) : 0);
+      freed <= freed + (rel_c ? longint'(rel_count_c) : 0);
+    end
+  end
+
+  a_refs_once :
+  assert property (rel_d && rel_multi_d |-> done_now + rel_count_d <= rel_copies_d)
+  else
+    $error(
+        "buf: assertion a_refs_once failed, %0d of %0d references released after %0d",
+        rel_count_d,
+        rel_copies_d,
+        done_now
+    );
+
+  a_refs_free_last :
+  assert property (rel_d |-> push_now == (!rel_multi_d || done_now + rel_count_d == rel_copies_d))
+  else $error("buf: assertion a_refs_free_last failed, chunk freed before or after its last reference");
+
+  a_refs_single :
+  assert property (rel_d && !rel_multi_d |-> rel_count_d == rel_copies_d)
+  else $error("buf: assertion a_refs_single failed, %0d of %0d references released at once", rel_count_d,
+              rel_copies_d);
+
+  a_refs_balance :
+  assert property (freed <= made)
+  else $error("buf: assertion a_refs_balance failed, %0d references released and %0d made", freed, made);
+
+  // every chunk free or a held number, nothing in flight
+  logic all_free;
+  assign all_free = int'(free_count) + $countones(hold_valid) == NCHUNK && !pop_valid && !push_valid &&
+      !rel_c && !rel_d;
+
+  a_refs_all_released :
+  assert property (all_free |-> freed == made)
+  else
+    $error(
+        "buf: assertion a_refs_all_released failed, %0d references made and %0d released with every chunk free",
+        made,
+        freed
+    );
+
+endmodule
+
+bind lq_buf lq_buf_pool_chk u_lq_buf_pool_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pool_left     (u_charge.pool_left_q),
+    .used          (u_charge.used_q),
+    .res_flat      (res_flat),
+    .room_flat     (room_flat),
+    .shared_flat   (shared_flat),
+    .charge_apply  (u_charge.e2_apply),
+    .charge_pool   (u_charge.e2_pool_q),
+    .charge_total  (u_charge.applied_total),
+    .release_pool  (u_charge.rel_pool),
+    .release_hit   (u_charge.rel_hit),
+    .release_shared(u_charge.rel_from_shared),
+    .free_count    (free_count),
+    .hold_valid    (hold_valid),
+    .pop_valid     (pop_valid),
+    .push_valid    (push_valid),
+    .rel_c         (rel_c),
+    .rel_count_c   (rel_count_c),
+    .rel_d         (u_free.rel_d_q),
+    .rel_multi_d   (u_free.rel_multi_d_q),
+    .done_now      (u_free.done_now),
+    .rel_count_d   (u_free.rel_count_d_q),
+    .rel_copies_d  (u_free.rel_copies_d_q),
+    .push_now      (u_free.push_now),
+    .enq_valid     (enq_valid),
+    .enq_rec       (enq_rec),
+    .drop_valid    (drop_valid),
+    .cd_valid      (cd_valid),
+    .cd_ccnt       (cd_ccnt)
+);

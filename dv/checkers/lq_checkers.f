@@ -17,5 +17,6 @@ dv/checkers/lq_time_chk.sv
 dv/checkers/lq_gate_chk.sv
 dv/checkers/lq_tsel_chk.sv
 dv/checkers/lq_egr_chk.sv
+dv/checkers/lq_release_chk.sv
 dv/checkers/lq_csr_chk.sv
 dv/checkers/lq_cal_mirror_chk.sv
