@@ -841,19 +841,21 @@ The buffer holds 16,384 chunks of 32 bytes. A frame occupies
 ceil(stored length / 32) chunks. Each queue has a reserved chunk count
 (``LQ_BUF_RES_CHUNK(q)``) and a reserved descriptor count
 (``LQ_BUF_RES_DESC(q)``), both reset to 0. The shared pool size S is
-16,384 less the sum of reserved chunks less 288 chunks held back for chunks
-that belong to no queue yet (the two numbers held by each of the eleven
-write engines and the chunks written before a frame's decision) and for
-chunks of dropped frames not yet free again. Software must keep the
-reserves at or below 16,384 - 288 - 1,024 in total, and must
-change a queue's reserves only while the queue is empty.
+16,384 less the sum of reserved chunks less 288 chunks held back. The
+chunks held back are never charged. They cover the chunks that belong to
+no queue yet, which are the two numbers held by each of the eleven write
+engines and the chunks written before a frame's decision, and the chunks of
+frames being dropped, which are charged to U without a check (section 8.3)
+and can take U past S. Software must keep the reserves at or below
+16,384 - 288 - 1,024 in total, and must change a queue's reserves only
+while the queue is empty.
 
 A charge of n chunks to a queue takes its unused reserve first and the rest
 as the queue's shared occupancy. A release gives back shared occupancy
 first. U is the sum of the shared occupancies of all queues, so a multicast
-frame counts once for every queue it is charged to, plus the chunks of frames
-that are being dropped and are not yet free again. The idle free count is
-16,362, because every write engine holds two chunk numbers.
+frame counts once for every queue it is charged to, plus the chunks of
+dropped frames that are charged to no queue. The idle free count is 16,362,
+because every write engine holds two chunk numbers.
 
 8.2 Decision
 ------------
@@ -891,10 +893,78 @@ shared pool cannot take a best-effort frame's remaining chunks, the frame is
 dropped at that point with reason PPD and counted in
 ``LQ_BUF_COPY_DROP(p, 2)`` for each admitted copy. A frame is never dropped
 after commit. A queue within its reserve never loses a frame to other
-traffic. Chunks of a dropped frame stay charged until they are back in the
-free list. Once no frame is being received or committed and no copy is held
-in a queue or waiting for removal, the chunks of every dropped frame are back
-in the free list within 2,400 core cycles.
+traffic.
+
+A frame with no admitted copy, or with a header pipeline reason (PORT_OFF,
+VLAN, NO_DEST, SGATE), is charged to no queue. Its stored chunks are charged
+to U once, between its last byte and its commit. The chunks of a frame cut
+by PPD that its queues have not taken are charged to U the same way.
+
+The chunks of a dropped frame, and those of a copy refused for its queue
+maximum SDU, stay charged until they are released. While traffic flows,
+every chunk of a frame dropped at commit is back in the free list within
+30,000 core cycles of the commit, unless a time step, or a transmit reset or
+transmit-enable clear of a 1G port, came in the 6,000 core cycles before the
+commit. Once no frame is being received or committed and no copy is held in
+a queue or waiting for removal, the chunks of every dropped frame are back in
+the free list within 2,400 core cycles.
+
+8.4 Release timing
+------------------
+
+A copy leaves its queue at its dequeue, the core cycle in which its queue
+answers selection (section 13.2). Its descriptor counts as free in the
+admission decisions by the second core cycle after the dequeue. Its chunks
+stay charged to its queue until the egress reads them. Each read releases
+one chunk, in frame order, and the queue's charge is one chunk lower from the
+next core cycle. The chunk returns to the free list two core cycles after the release
+of its last reference. No chunk of a copy is released before its dequeue.
+
+On an Ethernet port the dequeue comes before the copy's SFD at the pins by
+a lead within the bounds below. L is the largest ``LQ_TSEL_LEAD`` of the
+port written since the port's previous dequeue, the value at that dequeue
+included.
+
+.. list-table:: Lead of a dequeue over the copy's SFD
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Bound
+     - 1G port
+     - 10G port
+   * - Least
+     - 100 ns
+     - 75 ns
+   * - Most
+     - max(L, 2.4 us) + 17.2 us
+     - max(L, 0.6 us) + 2.2 us
+
+The most lead holds while the port's wire plan pairs with its egress stamps
+(section 11.1). A time step, a transmit reset or a transmit-enable clear
+ends the pairing for the copies not yet at the pins, and it resumes once the
+planned wire of the port has been free for 2,048 ns.
+
+While a copy is sent whole on an Ethernet port, the count of its released chunks stays within
+the bounds below. C is the copy's chunk count and b the count of its bytes
+past the SFD that have left the pins. A copy cut off at transmit (section
+11.5) has the rest of its chunks released as the egress discards them.
+
+.. list-table:: Released chunks of a copy being sent
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Bound
+     - 1G port
+     - 10G port
+   * - Least
+     - min(C, 1 + floor(b / 32))
+     - min(C, 1 + floor(b / 32))
+   * - Most
+     - 8 + floor(b / 32)
+     - 9 + floor(b / 32)
+
+Bound checkers assert the release bounds of sections 8.3 and 8.4 in every
+whole-switch test of ``make test``.
 
 9 Commit, drops and queues
 ==========================

@@ -402,16 +402,16 @@ verifiers or by reasoning.
        free between 0 and 1, so the check does not require exactly one of
        them.
    * - Specification gaps
-     - The interface specification does not yet state the following, so the
-       reference model leaves them free or assumes a bound of its own: the
-       time from a drop to its chunks being free again while traffic flows
-       (section 8.3 bounds it only once the buffer is quiet), how long before its
-       first byte a copy may leave its queue and when a sent copy's chunks
-       are released, whether the chunks of a frame dropped at commit count
-       in the 288 chunks held back or in the shared use of section 8.1,
-       whether a frame dropped by its stream gate is charged at all, how long
-       a host frame may take on ``s_axis`` (the model takes the longest 1G
-       frame), and how early a copy may leave its queue before its SFD.
+     - The interface specification does not state how long a host frame may
+       take on ``s_axis``, so the reference model takes the longest 1G
+       frame. The charging of dropped frames, the release times of their
+       chunks while traffic flows, the release of a sent copy's chunks and
+       the lead of a dequeue over the copy's SFD are stated in sections 8.1,
+       8.3 and 8.4. The least lead there (100 ns on a 1G port, 75 ns on a
+       10G port) lies below the 120 ns and 84 ns of section 13.6 for a frame
+       that finds the wire free. The least leads the bound checker saw were
+       120.8 ns (``top_regs_reset_xgmii_tx_sim``) and 104.9 ns
+       (``top_load_sweep_sim``).
    * - Reference model, shaper
      - A frame within about 0.9 us of its arrival is bounded only by that
        arrival. Frames after a wait for the wire or a gate get windows wider
@@ -546,11 +546,19 @@ verifiers or by reasoning.
        frame are free again within 2,400 core cycles of the buffer going
        quiet (interface specification, section 8.3). The bound is argued
        from 17 frames of 64 chunks, not proven, and the most a test has
-       reached is 11 frames (``buf_tb_drop_burst_sim``). Under load there is
-       no bound, because the discard walker takes only the slots its ports
-       leave unused. ``top_load_corner_long_sim`` passes on this tree, and
-       the chunks missing at earlier runs' end checks were most likely class
-       0 frames still queued on port 7 (lq_buf as built, section 18).
+       reached is 11 frames (``buf_tb_drop_burst_sim``). The bound of 30,000
+       core cycles while traffic flows is argued too. The discard walker
+       takes only the slots their owners leave unused, a 1G port at line
+       rate leaves about half of its slots unused and a 10G port about a
+       sixth, and only a port that discards its egress frames at the slot
+       rate (after a time step or a 1G transmit stop) uses all of its read
+       slots, for at most two frames of 64 chunks. lq_release_chk asserts
+       it, but in the runs the longest wait was 10 core cycles
+       (``top_load_corner_sim``, 92 commit drops), so no test loads the
+       walker near the bound. ``top_load_corner_long_sim`` passes on this
+       tree, and the chunks missing at earlier runs' end checks were most
+       likely class 0 frames still queued on port 7 (lq_buf as built,
+       section 18).
    * - End check of the whole-switch tests
      - The end check polls ``LQ_BUF_FREE`` for 4,000 cycles before and after
        the register comparison and does not wait for queues whose frames the
