@@ -916,9 +916,10 @@ A copy leaves its queue at its dequeue, the core cycle in which its queue
 answers selection (section 13.2). Its descriptor counts as free in the
 admission decisions by the second core cycle after the dequeue. Its chunks
 stay charged to its queue until the egress reads them. Each read releases
-one chunk, in frame order, and the queue's charge is one chunk lower from the
-next core cycle. The chunk returns to the free list two core cycles after the release
-of its last reference. No chunk of a copy is released before its dequeue.
+one chunk, in frame order, and the queue's charge is one chunk lower from
+the next core cycle. The chunk returns to the free list two core cycles
+after the release of its last reference. No chunk of a copy is released
+before its dequeue.
 
 On an Ethernet port the dequeue comes before the copy's SFD at the pins by
 a lead within the bounds below. L is the largest ``LQ_TSEL_LEAD`` of the
@@ -944,9 +945,9 @@ The most lead holds while the port's wire plan pairs with its egress stamps
 ends the pairing for the copies not yet at the pins, and it resumes once the
 planned wire of the port has been free for 2,048 ns.
 
-While a copy is sent whole on an Ethernet port, the count of its released chunks stays within
-the bounds below. C is the copy's chunk count and b the count of its bytes
-past the SFD that have left the pins. A copy cut off at transmit (section
+While a copy is sent whole on an Ethernet port, the count of its released
+chunks stays within the bounds below. C is the copy's chunk count and b the
+count of its bytes past the SFD that have left the pins. A copy cut off at transmit (section
 11.5) has the rest of its chunks released as the egress discards them.
 
 .. list-table:: Released chunks of a copy being sent
