@@ -410,8 +410,8 @@ verifiers or by reasoning.
        8.3 and 8.4. The least lead there (100 ns on a 1G port, 75 ns on a
        10G port) lies below the 120 ns and 84 ns of section 13.6 for a frame
        that finds the wire free. The least leads the bound checker saw were
-       120.8 ns (``top_regs_reset_xgmii_tx_sim``) and 104.9 ns
-       (``top_load_sweep_sim``).
+       120.8 ns (``top_regs_reset_xgmii_tx_sim``) and 100.2 ns
+       (``top_shaper_mix_vlt``).
    * - Reference model, shaper
      - A frame within about 0.9 us of its arrival is bounded only by that
        arrival. Frames after a wait for the wire or a gate get windows wider

@@ -13,6 +13,18 @@ master programs the switch, and the AXI4-Stream source and sink carry host
 frames with random stalls on both sides. The bound assertion checkers of
 ``dv/checkers`` are compiled into every run.
 
+``lq_release_chk`` follows each copy of an Ethernet port from its dequeue
+through the read engine and the egress to its SFD at the transmit pins, and
+asserts the release rules of the interface specification, sections 8.3 and
+8.4. It finds the SFD and counts the bytes after it at the pins themselves,
+so the leads are real time, not stamps. After a transmit reset or enable
+clear a port is not followed until its egress and its pins have been idle
+together for 400 core cycles, because frames already in the MAC may or may
+not reach the wire then. At the end of a run it prints for each port the
+SFDs it paired, the least lead, the least margin to the most lead and the
+most chunks released ahead of the bytes sent, and the longest release of a
+commit drop.
+
 Every input of the switch is driven by nonblocking assignment, and every
 output is read right after the rising edge, before the nonblocking updates
 of that edge. Counts that the testbench keeps on core edges change by
