@@ -876,6 +876,7 @@ module lq_buf_pool_chk (
     input logic        [87:0] release_shared,
     input logic        [14:0] free_count,
     input logic        [21:0] hold_valid,
+    input logic        [21:0] open_valid,
     input logic               pop_valid,
     input logic               push_valid,
     input logic               rel_c,
@@ -925,8 +926,11 @@ module lq_buf_pool_chk (
           int'(release_pool);
   end
 
+  // Reserves above the specification's limit wrap the pool count
+  localparam int RESERVE_LIMIT = NCHUNK - HOLDBACK - 1024;
+
   a_pool_total :
-  assert property (int'(pool_left) + int'(used) + reserved + HOLDBACK == NCHUNK)
+  assert property (reserved > RESERVE_LIMIT || int'(pool_left) + int'(used) + reserved + HOLDBACK == NCHUNK)
   else
     $error(
         "buf: assertion a_pool_total failed, %0d left, %0d used, %0d reserved",
@@ -997,10 +1001,11 @@ module lq_buf_pool_chk (
   assert property (freed <= made)
   else $error("buf: assertion a_refs_balance failed, %0d references released and %0d made", freed, made);
 
-  // every chunk free or a held number, nothing in flight
+  // Every chunk free or a held number, nothing in flight. A held number can
+  // still be an unwritten chunk of a committed frame, so no frame may be open.
   logic all_free;
-  assign all_free = int'(free_count) + $countones(hold_valid) == NCHUNK && !pop_valid && !push_valid &&
-      !rel_c && !rel_d;
+  assign all_free = int'(free_count) + $countones(hold_valid) == NCHUNK && open_valid == '0 &&
+      !pop_valid && !push_valid && !rel_c && !rel_d;
 
   a_refs_all_released :
   assert property (all_free |-> freed == made)
@@ -1029,6 +1034,7 @@ bind lq_buf lq_buf_pool_chk u_lq_buf_pool_chk (
     .release_shared(u_charge.rel_from_shared),
     .free_count    (free_count),
     .hold_valid    (hold_valid),
+    .open_valid    (open_valid),
     .pop_valid     (pop_valid),
     .push_valid    (push_valid),
     .rel_c         (rel_c),
