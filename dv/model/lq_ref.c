@@ -72,6 +72,9 @@
 #define RES_GRACE_PS 2000000              /* removal after the age passes the bound */
 #define TX_SEEN_PS   (10 * CORE_PS)       /* transmit reset assertion until selection stops */
 #define LEAD_PS      2000000              /* reset of LQ_TSEL_LEAD */
+#define FREE_PS      ((int64_t)(30000 * CORE_PS * (1.0 + PPM_TOL))) /* commit to every chunk of a dropped frame free */
+#define HAZARD_PS    ((int64_t)(6000 * CORE_PS * (1.0 + PPM_TOL)) + 64 * CORE_PS) /* events before that spoil it */
+#define DESC_FREE_PS (3 * CORE_PS)        /* dequeue to the descriptor free, one cycle of margin */
 #define WRITTEN_PS   600000               /* last byte to the last chunk written */
 #define TX_REPORT_PS 1000000              /* frame end at the pins until the model has it */
 #define HOST_OFF_PS  1000000              /* host transmit enable write until the egress sees it */
@@ -106,6 +109,8 @@ typedef struct copy {
   int           overtaken; /* passed out of order by a later copy, already reported */
   int64_t       sent_sfd;
   int64_t       order_lo;  /* earliest release from the queue order, valid for order_pass */
+  int64_t       order_sfd; /* earliest SFD from the queue order, valid for order_pass */
+  int           lead_ok;   /* sent with no time step or hold change since its commit */
   int           order_pass;
   int64_t       release_lo;
   int64_t       release_hi;
@@ -141,6 +146,8 @@ typedef struct frame {
   int       chunks;
   int       ppd;
   int       rx_drop;    /* dropped at commit for its receive status */
+  int       header_drop; /* dropped for PORT_OFF, VLAN or NO_DEST, or a runt of no header */
+  int64_t   drop_free_hi; /* latest instant its chunks can still be charged once dropped */
   int       unsure_set; /* destination lookup raced a table change */
   int       handle;
   int       psfp_drop;
@@ -218,6 +225,12 @@ static int          live_count;
 static int          live_capacity;
 static int64_t      tx_last_end[PORTS];
 static int64_t      tx_hold_changed[PORTS];
+static int64_t      lead_break_ps[PORTS]; /* last time step, set or hold change seen by the port */
+static int64_t      drop_hazard_ps;       /* last time step, set, 1G transmit reset or enable clear */
+static int64_t      step_seen_ps;         /* last time step or set */
+static frame_t    **dropping;             /* frames whose chunks may go to the shared use as dropped */
+static int          dropping_count;
+static int          dropping_capacity;
 static int64_t      host_off_since;
 static char         error_text[1024];
 static char         status_text[1024];
@@ -494,7 +507,7 @@ static int copy_optional(const copy_t *copy) {
 static void update_holds(void) {
   for (int queue = 0; queue < QUEUES; queue++) {
     int held = queue_held(queue);
-    if (queues[queue].held != held) tx_hold_changed[queue / CLASSES] = now_ps;
+    if (queues[queue].held != held) tx_hold_changed[queue / CLASSES] = lead_break_ps[queue / CLASSES] = now_ps;
     if (queues[queue].held && !held) {
       for (copy_t *copy = queues[queue].head; copy != NULL; copy = copy->next)
         if (copy->release_lo >= T_INF) copy->release_lo = now_ps;
@@ -710,7 +723,10 @@ typedef struct {
   int64_t chunks_hi[QUEUES];
   int64_t depth_lo[QUEUES];
   int64_t depth_hi[QUEUES];
+  int64_t dropped_hi; /* chunks of dropped frames in the shared use */
 } occupancy_t;
+
+static int frame_may_drop(const frame_t *frame);
 
 static void prune_live(void) {
   int kept = 0;
@@ -720,6 +736,14 @@ static void prune_live(void) {
     live[kept++] = copy;
   }
   live_count = kept;
+  kept = 0;
+  for (int i = 0; i < dropping_count; i++) {
+    frame_t *frame = dropping[i];
+    if (frame->drop_free_hi < now_ps - 100000000) continue;
+    if (frame->end < now_ps - 2000000 && !frame_may_drop(frame)) continue;
+    dropping[kept++] = frame;
+  }
+  dropping_count = kept;
 }
 
 /* A copy that surely exists and must leave before the copies committed
@@ -730,13 +754,40 @@ static int copy_sure_queued(const copy_t *copy) {
          copy->frame->ppd == TRI_NO && copy->frame->psfp_drop == TRI_NO && !copy_optional(copy);
 }
 
-/* Longest time from the dequeue of a frame to its SFD at the pins: a wait
- * for the window (the look-ahead) or for the wire (one longest frame), for
- * the last chunks to be written, then the read slot and fixed latency of
- * the interface specification, section 13.6. */
-static int64_t dequeue_lead_ps(int port) {
-  int64_t longest = (int64_t)((2047 + 24) * port_byte_ps(port) * (1.0 + PPM_TOL));
-  return lead_max_ps[port] + longest + WRITTEN_PS + (port < 8 ? 265000 : 124000);
+/* Most lead from dequeue to SFD of the admission rules. LQ_TSEL_LEAD is
+ * taken as the largest ever written, and the fixed part 200 ppm long. */
+static int64_t most_lead_ps(int port) {
+  if (port < 8) return max64(lead_max_ps[port], 2400000) + (int64_t)(17200000 * (1.0 + PPM_TOL));
+  return max64(lead_max_ps[port], 600000) + (int64_t)(2200000 * (1.0 + PPM_TOL));
+}
+
+static int64_t least_lead_ps(int port) { return port < 8 ? 100000 : 75000; }
+
+/* the lead holds only with no step, set or hold change since the commit */
+static int lead_holds(const copy_t *copy) {
+  int64_t since = copy->frame->commit_lo - 64 * CORE_PS;
+  return lead_break_ps[copy->port] < since && step_seen_ps < since;
+}
+
+static int64_t port_clock_ps(int port) { return port < 8 ? 8000 : 6400; }
+
+/* Chunks of a copy released at most by t, its SFD not before sfd_lo */
+static int64_t released_most(const copy_t *copy, int64_t sfd_lo, int64_t t) {
+  int64_t bytes = 0;
+  if (t > sfd_lo) bytes = (int64_t)((double)(t - sfd_lo) * (1.0 + PPM_TOL) / port_byte_ps(copy->port)) + 1;
+  return min64(copy->frame->chunks, (copy->port < 8 ? 8 : 9) + bytes / CHUNK_BYTES);
+}
+
+/* Chunks of a sent copy released at least by t. The recorded SFD is one
+ * port clock after the true one, so counting from it is safe. */
+static int64_t released_least(const copy_t *copy, int64_t t) {
+  if (t < copy->sent_sfd) return 0;
+  int64_t bytes = (int64_t)((double)(t - copy->sent_sfd) * (1.0 - PPM_TOL) / port_byte_ps(copy->port));
+  return min64(copy->frame->chunks, 1 + bytes / CHUNK_BYTES);
+}
+
+static int copy_seen(const copy_t *copy) {
+  return copy->fate == FATE_SENT && copy->sent_known && copy->port < ETH_PORTS;
 }
 
 static int64_t wire_ps(const copy_t *copy, int longest) {
@@ -747,15 +798,15 @@ static int64_t wire_ps(const copy_t *copy, int longest) {
   return (int64_t)(bytes * port_byte_ps(port) * (1.0 - PPM_TOL));
 }
 
-/* Earliest release of every sure copy still queued on an Ethernet port. A
- * copy not yet seen at the pins has not ended, and it starts only after the
- * sure copies committed well before it in its queue have been on the wire.
- * It is dequeued at most dequeue_lead_ps before its SFD, and its chunks are
- * not released before its dequeue. */
+/* Earliest SFD and release of every sure copy still queued on an Ethernet
+ * port. A copy not yet seen at the pins has not ended, and it starts only
+ * after the sure copies committed well before it in its queue have been on
+ * the wire. It is dequeued at most the most lead before its SFD, and its
+ * chunks are not released before its dequeue. */
 static void order_bounds(void) {
   order_pass++;
   for (int queue = 0; queue < HOST * CLASSES; queue++) {
-    int64_t lead   = dequeue_lead_ps(queue / CLASSES);
+    int64_t lead   = most_lead_ps(queue / CLASSES);
     int64_t ahead  = 0;
     int64_t first  = -1;
     copy_t *prefix = queues[queue].head;
@@ -769,25 +820,38 @@ static void order_bounds(void) {
       }
       int64_t start = now_ps - TX_REPORT_PS - wire_ps(copy, 1);
       if (first >= 0) start = max64(start, now_ps - TX_REPORT_PS - first + ahead);
-      copy->order_lo   = start - lead;
+      copy->order_sfd  = start;
+      copy->order_lo   = lead_holds(copy) ? start - lead : -T_INF;
       copy->order_pass = order_pass;
     }
   }
 }
 
+/* Residence removal, which frees a queued copy whole, no earlier than this */
+static int64_t residence_floor(const copy_t *copy) {
+  int64_t bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
+  if (bound == 0 || copy->fate != FATE_QUEUED) return T_INF;
+  return max64(copy->release_lo, copy->frame->sfd + bound - (int64_t)(bound * PPM_TOL) - 10000);
+}
+
+/* No chunk of the copy is released before this */
 static int64_t release_floor(const copy_t *copy) {
   int64_t floor = copy->release_lo;
-  int64_t bound = (int64_t)(reg(LQ_UNIT_OQ + LQ_OQ_BOUND(copy->queue)) & 0xFFFFFFu) * 64000;
   /* m_axis may stall a frame for any time, so a host copy has no floor */
-  if (copy->fate == FATE_SENT && copy->sent_known && copy->port != HOST)
-    floor = max64(floor, copy->sent_sfd - dequeue_lead_ps(copy->port));
+  if (copy_seen(copy) && copy->lead_ok)
+    floor = max64(floor, copy->sent_sfd - port_clock_ps(copy->port) - most_lead_ps(copy->port));
   else if (copy->order_pass == order_pass && copy_sure_queued(copy))
     floor = max64(floor, copy->order_lo);
+  return min64(floor, residence_floor(copy));
+}
 
-  /* a residence bound may remove it first */
-  if (bound != 0 && copy->fate == FATE_QUEUED)
-    floor = min64(floor, max64(copy->release_lo, copy->frame->sfd + bound - (int64_t)(bound * PPM_TOL) - 10000));
-  return floor;
+/* Earliest SFD of a copy whose chunks leave only as its bytes are sent, or
+ * -T_INF where the copy may be freed whole (host port, possible removal) */
+static int64_t sending_sfd_lo(const copy_t *copy, int64_t t) {
+  if (copy_seen(copy)) return copy->sent_sfd - 2 * port_clock_ps(copy->port);
+  if (copy->port >= ETH_PORTS || copy->order_pass != order_pass || !copy_sure_queued(copy)) return -T_INF;
+  if (residence_floor(copy) <= t) return -T_INF;
+  return copy->order_sfd - 2 * port_clock_ps(copy->port);
 }
 
 /* Chunks a frame can have written by t: none ahead of its bytes */
@@ -795,6 +859,31 @@ static int64_t written_chunks(const frame_t *frame, int64_t t) {
   if (t >= frame->end) return frame->chunks;
   int64_t bytes = (int64_t)((double)(t - frame->sfd) * (1.0 + PPM_TOL) / port_byte_ps(frame->port)) + 8;
   return min64(frame->chunks, max64(0, (bytes + CHUNK_BYTES - 1) / CHUNK_BYTES));
+}
+
+/* A frame that may be dropped at commit, for any reason */
+static int frame_may_drop(const frame_t *frame) {
+  if (frame->rx_drop || frame->header_drop || frame->psfp_drop != TRI_NO || frame->ppd != TRI_NO) return 1;
+  for (int i = 0; i < frame->copy_count; i++)
+    if (frame->copies[i]->adm == ADM_YES && !frame->copies[i]->over_sdu && !frame->copies[i]->charge_only) return 0;
+  return 1;
+}
+
+/* A copy whose charge, once it is dropped, is that of a frame dropped at
+ * commit. Copies removed from a queue later have no release bound. */
+static int copy_dropped_whole(const copy_t *copy) {
+  const frame_t *frame = copy->frame;
+  if (copy->fate == FATE_RESDROP || copy->fate == FATE_STEPDROP || copy->fate == FATE_TXLOST) return 0;
+  if (copy->charge_only || frame->psfp_drop == TRI_YES || frame->ppd == TRI_YES || copy->fate == FATE_GONE) return 1;
+  if (copy->fate != FATE_REFUSED) return 0;
+  for (int i = 0; i < frame->copy_count; i++)
+    if (frame->copies[i]->adm != ADM_NO && !frame->copies[i]->over_sdu) return 0;
+  return 1;
+}
+
+static int64_t release_hi_of(const copy_t *copy) {
+  if (copy_dropped_whole(copy)) return min64(copy->release_hi, copy->frame->drop_free_hi);
+  return copy->release_hi;
 }
 
 static void threshold_cap(int64_t t_lo, int64_t t_hi, const frame_t *exclude, occupancy_t *occupancy);
@@ -805,18 +894,37 @@ static void occupancy_at(int64_t t_lo, int64_t t_hi, const frame_t *exclude, occ
   for (int i = 0; i < live_count; i++) {
     copy_t *copy = live[i];
     if (copy->frame == exclude || copy->adm == ADM_NO) continue;
-    /* charging starts at the decision and is complete shortly after the last byte */
-    int maybe_held = copy->frame->decide_lo <= t_hi && copy->release_hi >= t_lo;
-    int sure_held  = copy->adm == ADM_YES && copy->frame->ppd == TRI_NO && copy->frame->psfp_drop == TRI_NO &&
-                    !copy->charge_only && !copy->overtaken && copy->frame->end + CHARGE_PS < t_lo && release_floor(copy) > t_hi;
-    if (maybe_held) {
-      occupancy->chunks_hi[copy->queue] += written_chunks(copy->frame, t_hi);
-      if (!copy->charge_only) occupancy->depth_hi[copy->queue]++;
+
+    /* upper: charged from the decision, released at least as the bytes leave */
+    if (copy->frame->decide_lo <= t_hi && release_hi_of(copy) >= t_lo) {
+      int64_t chunks = written_chunks(copy->frame, t_hi);
+      int     desc   = !copy->charge_only;
+      if (copy_seen(copy)) {
+        chunks = min64(chunks, copy->frame->chunks - released_least(copy, t_lo));
+        if (t_lo > copy->sent_sfd - least_lead_ps(copy->port) + DESC_FREE_PS) desc = 0;
+      }
+      occupancy->chunks_hi[copy->queue] += chunks;
+      occupancy->depth_hi[copy->queue] += desc;
     }
-    if (sure_held) {
+
+    /* lower: whole until its dequeue, then released at most as the bytes leave */
+    if (copy->adm != ADM_YES || copy->frame->ppd != TRI_NO || copy->frame->psfp_drop != TRI_NO ||
+        copy->charge_only || copy->overtaken || copy->frame->end + CHARGE_PS >= t_lo)
+      continue;
+    if (release_floor(copy) > t_hi) {
       occupancy->chunks_lo[copy->queue] += copy->frame->chunks;
       occupancy->depth_lo[copy->queue]++;
+    } else {
+      int64_t sfd_lo = sending_sfd_lo(copy, t_hi);
+      if (sfd_lo > -T_INF) occupancy->chunks_lo[copy->queue] += copy->frame->chunks - released_most(copy, sfd_lo, t_hi);
     }
+  }
+
+  /* chunks of dropped frames, in the shared use from the last byte */
+  for (int i = 0; i < dropping_count; i++) {
+    frame_t *frame = dropping[i];
+    if (frame == exclude || frame->end > t_hi || frame->drop_free_hi < t_lo || !frame_may_drop(frame)) continue;
+    occupancy->dropped_hi += frame->chunks;
   }
   threshold_cap(t_lo, t_hi, exclude, occupancy);
 }
@@ -951,6 +1059,17 @@ static void quiet_release(void) {
   if (quiet_from + QUIET_PS + RX_LONGEST_PS > now_ps) return;
   for (int i = 0; i < live_count; i++)
     if (live[i]->release_hi == WALKED) live[i]->release_hi = quiet_from + QUIET_PS;
+  for (int i = 0; i < dropping_count; i++)
+    if (dropping[i]->drop_free_hi == WALKED) dropping[i]->drop_free_hi = quiet_from + QUIET_PS;
+}
+
+/* A time step or set, or a transmit reset or enable clear of a 1G port,
+ * lifts the release bound of every dropped frame whose bound has not
+ * passed, because the rules keep the bound only clear of such events. */
+static void drop_hazard(void) {
+  drop_hazard_ps = now_ps;
+  for (int i = 0; i < dropping_count; i++)
+    if (dropping[i]->drop_free_hi >= now_ps - 64 * CORE_PS) dropping[i]->drop_free_hi = WALKED;
 }
 
 /* ============================================================================
@@ -963,7 +1082,7 @@ static void admit(frame_t *frame) {
 
   occupancy_at(frame->decide_lo, frame->decide_hi, frame, &occupancy);
   int64_t used_lo = shared_used(occupancy.chunks_lo);
-  int64_t used_hi = shared_used(occupancy.chunks_hi);
+  int64_t used_hi = shared_used(occupancy.chunks_hi) + occupancy.dropped_hi;
 
   for (int i = 0; i < frame->copy_count; i++) {
     copy_t *copy  = frame->copies[i];
@@ -1008,7 +1127,7 @@ static void admit(frame_t *frame) {
   /* partial packet discard at the last byte */
   occupancy_at(frame->end, frame->end + CHARGE_PS, frame, &occupancy);
   used_lo = shared_used(occupancy.chunks_lo);
-  used_hi = shared_used(occupancy.chunks_hi);
+  used_hi = shared_used(occupancy.chunks_hi) + occupancy.dropped_hi;
   int64_t grow_lo = 0;
   int64_t grow_hi = 0;
   int     any = 0;
@@ -1411,9 +1530,12 @@ void lq_ref_init(int psfp, int cbs) {
   for (int i = 0; i < frame_count; i++) free_frame(frames[i]);
   free(frames);
   free(live);
-  frames = NULL;
-  live   = NULL;
+  free(dropping);
+  frames   = NULL;
+  live     = NULL;
+  dropping = NULL;
   frame_count = frame_capacity = live_count = live_capacity = 0;
+  dropping_count = dropping_capacity = 0;
 
   has_psfp = psfp;
   has_cbs  = cbs;
@@ -1432,6 +1554,8 @@ void lq_ref_init(int psfp, int cbs) {
   memset(tx_lost_sure, 0, sizeof tx_lost_sure);
   memset(tx_last_end, 0, sizeof tx_last_end);
   memset(tx_hold_changed, 0, sizeof tx_hold_changed);
+  for (int port = 0; port < PORTS; port++) lead_break_ps[port] = -T_INF;
+  drop_hazard_ps = step_seen_ps = -T_INF;
   host_off_since = -1;
   now_ps = last_age_scan = 0;
   rx_busy_ps = pool_set_ps = 0;
@@ -1565,8 +1689,10 @@ void lq_ref_reg_write(int address_in, int data_in) {
     lead_max_ps[(address >> 8) & 0xFu] = max64(lead_max_ps[(address >> 8) & 0xFu], (int64_t)data * 1000);
   if (entry.kind == KIND_RW) {
     uint32_t old = regs[address >> 2];
-    if ((address & 0xF000u) == LQ_UNIT_MAC && (address & 0xFFu) == LQ_MAC_CTRL && (old & 2u) && !(data & 2u))
+    if ((address & 0xF000u) == LQ_UNIT_MAC && (address & 0xFFu) == LQ_MAC_CTRL && (old & 2u) && !(data & 2u)) {
       tx_disable_losses((int)((address & 0xFFFu) >> 8));
+      if (((address & 0xFFFu) >> 8) < 8) drop_hazard();
+    }
     if (address == LQ_HOST_CTRL && (old & 2u) && !(data & 2u)) host_disable_losses();
     if (address == LQ_HOST_CTRL && !(old & 2u) && (data & 2u)) host_off_since = -1;
     regs[address >> 2] = data & entry.mask;
@@ -1601,7 +1727,12 @@ void lq_ref_reg_write(int address_in, int data_in) {
       direct_table_command(address, data);
       return;
     case LQ_UNIT_TIME + LQ_TIME_CMD:
-      if (step) time_step_drops(step);
+      if (step) {
+        step_seen_ps = now_ps;
+        for (int port = 0; port < PORTS; port++) lead_break_ps[port] = now_ps;
+        drop_hazard();
+        time_step_drops(step);
+      }
       return;
     default:
       break;
@@ -1712,7 +1843,7 @@ static void expect_range(uint32_t address, int64_t *lo, int64_t *hi, uint32_t *m
     occupancy_at(now_ps, now_ps, NULL, &occupancy);
     if (address == LQ_UNIT_BUF + LQ_BUF_SHARED_USED) {
       *lo = shared_used(occupancy.chunks_lo);
-      *hi = shared_used(occupancy.chunks_hi);
+      *hi = shared_used(occupancy.chunks_hi) + occupancy.dropped_hi;
       return;
     }
     if (address >= LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(0) && address < LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(QUEUES)) {
@@ -1966,6 +2097,12 @@ static frame_t *new_frame(int port, const uint8_t *bytes, int stored_len, int64_
   int64_t header_end = sfd + (int64_t)min64(stored_len, 96) * port_byte_ps(port) + HEADER_PS;
   frame->decide_lo  = sfd + 14LL * port_byte_ps(port);
   frame->decide_hi  = min64(header_end, frame->commit_hi);
+  frame->drop_free_hi = drop_hazard_ps >= frame->commit_lo - HAZARD_PS ? WALKED : frame->commit_hi + FREE_PS;
+  if (dropping_count == dropping_capacity) {
+    dropping_capacity = dropping_capacity ? 2 * dropping_capacity : 1024;
+    dropping = (frame_t **)realloc(dropping, sizeof *dropping * (size_t)dropping_capacity);
+  }
+  dropping[dropping_count++] = frame;
   if (frame_count == frame_capacity) {
     frame_capacity = frame_capacity ? 2 * frame_capacity : 1024;
     frames = (frame_t **)realloc(frames, sizeof *frames * (size_t)frame_capacity);
@@ -2144,13 +2281,21 @@ static void charge_dropped(frame_t *frame, uint32_t set, int unsure) {
 static void charge_rx_dropped(int port, const uint8_t *bytes, int stored_len, int64_t sfd, int64_t end, int tuser) {
   int reason = 0;
   int unsure = 0;
-  if (stored_len < 18) return;
   frame_t *frame = new_frame(port, bytes, stored_len, sfd, end);
+  if (stored_len < 18) {
+    frame->header_drop = 1;
+    reconsider(frame);
+    return;
+  }
   int      direct = port == HOST && ((tuser >> 15) & 1);
   classify(frame);
   if (direct) frame->klass = (tuser >> 10) & 7;
   uint32_t set = destinations(frame, direct, tuser, &reason, &unsure);
-  if (reason) return;
+  if (reason) {
+    frame->header_drop = 1;
+    reconsider(frame);
+    return;
+  }
   frame->rx_drop    = 1;
   frame->unsure_set = unsure;
   charge_dropped(frame, set, unsure);
@@ -2239,6 +2384,8 @@ static void receive(int port, const uint8_t *bytes, int nbytes, int phy_error, i
   }
   if (reason) {
     drop_frame(port, reason);
+    frame->header_drop = 1;
+    reconsider(frame);
     return;
   }
 
@@ -2537,6 +2684,7 @@ static void take(copy_t *copy, int sent, int64_t end) {
   }
   copy->adm        = ADM_YES;
   copy->fate       = sent ? FATE_SENT : FATE_ABORTED;
+  copy->lead_ok    = lead_holds(copy);
   copy->release_hi = end;
   copy->res_optional = 0;
   copy->step_drop    = 0;
@@ -2759,7 +2907,8 @@ void lq_ref_tx_hold(int port, int hold) {
       }
     }
   }
-  if (tx_hold[port] != (hold != 0)) tx_hold_changed[port] = now_ps;
+  if (tx_hold[port] != (hold != 0)) tx_hold_changed[port] = lead_break_ps[port] = now_ps;
+  if (hold && !tx_hold[port] && port < 8) drop_hazard();
   tx_hold[port] = hold != 0;
   update_holds();
 }
@@ -2782,6 +2931,7 @@ void lq_ref_buffer_idle(void) {
     else if (copy->release_hi == WALKED && (copy->frame->ppd == TRI_YES || copy->frame->psfp_drop == TRI_YES))
       copy->release_hi = now_ps;
   }
+  for (int i = 0; i < dropping_count; i++) dropping[i]->drop_free_hi = min64(dropping[i]->drop_free_hi, now_ps);
 }
 
 void lq_ref_tx_losses(int port, int *cut, int *lost_sure, int *lost_free) {

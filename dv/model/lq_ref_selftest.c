@@ -471,6 +471,13 @@ static void case_reserve_threshold(void) {
   check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1, "one copy refused by the threshold");
   check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(0, LQ_REASON_THRESH), 1, "one THRESH drop");
 
+  /* the refused frame's chunks are in the shared use until 30,000 cycles
+   * after its commit */
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 15876 + 63), "refused frame's chunks may be in use");
+  wait_us(91);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 15876, "refused frame's chunks free");
+  check(!lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 15876 + 63), "and no longer in use");
+
   /* class 1: two frames inside the reserve, a third by the threshold
    * (0 < 128 x 94), a fourth admitted (63 < 128 x 31) but 15939 + 63 > 15970 */
   for (int i = 0; i < 4; i++) {
@@ -1219,7 +1226,7 @@ static void case_draining_order(void) {
 
   /* With k = -4, T = (1,096 - U) / 16. Copies 3 to 9 cannot have left yet,
    * because copies 0 to 2 need 36.9 us of wire and a copy leaves its
-   * queue at most 19.4 us before its SFD, so o >= 336 >= T: sure refusal. */
+   * queue at most 19.6 us before its SFD, so o >= 336 >= T: sure refusal. */
   reg_write(LQ_UNIT_BUF + LQ_BUF_DT_SHIFT, 0xC);
   frames[10] = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 110));
   rx_10g(8, &frames[10]);
@@ -1232,6 +1239,79 @@ static void case_draining_order(void) {
   }
   check_value(lq_ref_pending(3), 0, "drained");
   check_clean("draining order");
+}
+
+/* A 1G queue that drains at the pins: a copy releases at most 8 chunks
+ * ahead of its bytes, so its charge stays near the queue's own. */
+static void case_sending_release(void) {
+  const int stored = 1514; /* 48 chunks */
+  frame_t   frames[11];
+  char      text[64];
+
+  start();
+  vlan_write(1, 0x30F, 0x30F);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_BUF + LQ_BUF_RES_CHUNK(72), 15000);
+  wait_us(1);
+  for (int i = 0; i < 10; i++) {
+    frames[i] = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 400 + i));
+    rx_10g(8, &frames[i]);
+  }
+  for (int i = 0; i < 7; i++) {
+    snprintf(text, sizeof text, "draining frame %d", i);
+    tx_expect(3, &frames[i], text);
+  }
+
+  /* Copy 7 may be on the wire, copy 8 has at most 175 bytes past its SFD
+   * at the decision and copy 9 none, so o >= 0 + 35 + 40 = 75. With
+   * k = -4 that is at least (1,096 - 75) / 16 = 63: sure refusal. */
+  reg_write(LQ_UNIT_BUF + LQ_BUF_DT_SHIFT, 0xC);
+  frames[10] = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 410));
+  rx_10g(8, &frames[10]);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_COPY_DROP(3, 0), 1, "refused behind copies being sent");
+  check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(8, LQ_REASON_THRESH), 1, "THRESH drop predicted");
+  for (int i = 7; i < 10; i++) {
+    snprintf(text, sizeof text, "draining frame %d", i);
+    tx_expect(3, &frames[i], text);
+  }
+  check_value(lq_ref_pending(3), 0, "drained");
+  check_clean("sending release");
+}
+
+/* The chunks of a frame dropped at commit are free 30,000 cycles after its
+ * commit, unless a time step comes within 6,000 cycles before. */
+static void case_dropped_release(void) {
+  const int stored = 1514; /* 48 chunks */
+  frame_t   held = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 500));
+  frame_t   bad = with_fcs(make(MAC_B, MAC_A, 0, NULL, stored, 501));
+
+  start();
+  vlan_write(1, 0x00F, 0x00F);
+  mac_insert(MAC_B, 1, 0x2000 | 3);
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFE00);
+  wait_us(1);
+  rx(0, &held, 0);
+  bad.bytes[bad.length - 1] ^= 0xFF;
+  rx(0, &bad, 0);
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 96), "bad frame's chunks may be in use");
+  wait_us(90);
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 96), "still in use 90 us after its commit");
+  wait_us(1);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 48, "free 30,000 cycles after its commit");
+  check(!lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 96), "no longer in use");
+
+  /* a step just after the commit lifts the bound, and the held frame keeps
+   * the buffer from going quiet */
+  rx(0, &bad, 0);
+  reg_write(LQ_UNIT_TIME + LQ_TIME_CMD, 2);
+  wait_us(200);
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 96), "a step keeps the bad frame's chunks free");
+  reg_write(LQ_UNIT_GATE + LQ_GATE_PORT(3) + LQ_GATE_CTRL, 0xFF00);
+  tx_expect(3, &held, "held frame");
+  wait_us(30);
+  check_reg(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 0, "free after a quiet spell");
+  check(!lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 48), "none left after a quiet spell");
+  check_clean("dropped release");
 }
 
 static void case_dropped_charge(void) {
@@ -1282,7 +1362,8 @@ static void case_dropped_charge(void) {
   }
   tx_expect(3, &good, "good frame");
   check_reg(LQ_UNIT_BUF + LQ_BUF_DROP(2, LQ_REASON_PPD), 0, "no PPD once the frame was seen");
-  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 48), "bad frame's chunks not yet known free");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 48) == 0,
+        "bad frame's chunks free 30,000 cycles after its commit");
   wait_us(1);
   lq_ref_buffer_idle();
   wait_us(1);
@@ -1436,7 +1517,9 @@ static void case_threshold_cap(void) {
   }
   check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(24), 77), "class 0 may hold 77 chunks");
   check(!lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_Q_CHUNKS(24), 78), "class 0 cannot hold 78 chunks");
-  check(!lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 78), "nor can the shared pool");
+  check(lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 78 + 16), "the shared use may hold a refused frame");
+  wait_us(91);
+  check(!lq_ref_reg_check(LQ_UNIT_BUF + LQ_BUF_SHARED_USED, 78), "nor can the shared pool once it is free");
   check_clean("threshold cap");
 }
 
@@ -1452,6 +1535,8 @@ int main(void) {
   case_threshold_boundary();
   case_refused_or_discarded();
   case_draining_order();
+  case_sending_release();
+  case_dropped_release();
   case_dropped_charge();
   case_idle_settles();
   case_quiet_release();
