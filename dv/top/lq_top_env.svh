@@ -420,6 +420,7 @@ class lq_top_env;
         if (traffic) wait_tx_pins_idle(quiet);
         board.sync();
         if (quiet) begin
+          note_sure_refusals();
           lq_ref_buffer_idle();
           buffer_settled = 1;
         end
@@ -427,6 +428,17 @@ class lq_top_env;
       end
       repeat (FREE_POLL_CYCLES) @(posedge ctl.clk);
     end
+  endtask
+
+  // Threshold refusals the model is sure of before the idle buffer settles
+  // the free ones
+  task note_sure_refusals();
+    int sure;
+    int most;
+    lq_ref_copy_drops(0, sure, most);
+    if (most == 0) return;
+    lq_tb_log::note("tb", $sformatf("before the idle buffer: %0d THRESH drops sure, %0d of at most %0d copy refusals",
+                                    lq_ref_drops(lq_regs::get("LQ_REASON_THRESH")), sure, most));
   endtask
 
   // A frame whose chunks are all read can still be on the wire, and the
