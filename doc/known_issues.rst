@@ -380,27 +380,33 @@ verifiers or by reasoning.
        cycles counted in ``TX_ABORT``) is not modelled, and the tests cut
        frames mid-frame, so it does not arise.
    * - Reference model, admission
-     - Frames dropped at commit are charged in the upper bounds only, from
-       their decision. Their chunks count there until the buffer has been
-       quiet for 2,400 core cycles or reads idle, because the specification
-       gives no time to the free list while traffic flows. A frame's charge
-       before its last byte is bounded by its bytes at line rate, and a
-       queue's upper bound is capped by what its threshold can have
-       admitted. In ``top_load_corner_long_sim`` 598 of 668 class 0
-       decisions of port 7 were free for a time, none because of a dropped
-       frame: the queue's lower bound stays below the threshold because the
-       specification gives no bound from a copy's dequeue to its SFD. The
-       quiet release trusts the testbench's host source to keep a frame on
+     - Frames that may be dropped at commit count once in the upper bound of
+       U from their last byte, and their admitted copies in the upper bound
+       of each queue from their decision, until 30,000 core cycles after
+       their commit. A time step or set, or a transmit reset or enable clear
+       of a 1G port, from 6,000 cycles before the commit on lifts that
+       bound, and the chunks then count until the buffer has been quiet for
+       2,400 core cycles or reads idle. Copies refused by their queue
+       maximum SDU while the frame is kept elsewhere, removed by their
+       residence bound, discarded at a time step or lost at a transmit reset
+       are held in the same way, because no rule bounds their release. A
+       frame's charge before its last byte is bounded by its bytes at line
+       rate, and a queue's upper bound is capped by what its threshold can
+       have admitted. The lower bound of a draining queue follows the bytes
+       its copies can have sent, so the refusals of a queue that its own
+       refusals hold at the threshold are predicted. In
+       ``top_load_corner_long_sim`` (``make test-long``) all 587 THRESH
+       drops were sure before the buffer read idle. Admissions within a few
+       frames of T stay free until what leaves settles them. The quiet
+       release trusts the testbench's host source to keep a frame on
        ``s_axis`` no longer than the longest 1G frame, and the written-bytes
-       bound assumes each reported SFD time is the real SFD at the pins. Frames lost to a receive reset or an overflow are not
-       charged at all, because the model gets no bytes for them. The lower
-       bound of a draining 1G queue leaves out about 32 us of its wire, so a
-       queue that its own refusals hold at the threshold, as in
-       ``load_corner``, keeps its decisions free until what leaves settles
-       them. A copy overtaken at transmit that may have been refused by the
-       threshold or lost to partial packet discard leaves THRESH and PPD each
-       free between 0 and 1, so the check does not require exactly one of
-       them.
+       and release bounds assume each reported SFD time is within two port
+       clocks after the real SFD at the pins. Frames lost to a receive reset
+       or an overflow are not charged at all, because the model gets no
+       bytes for them. A copy overtaken at transmit that may have been
+       refused by the threshold or lost to partial packet discard leaves
+       THRESH and PPD each free between 0 and 1, so the check does not
+       require exactly one of them.
    * - Specification gaps
      - The interface specification does not yet state the following, so the
        reference model leaves them free or assumes a bound of its own: the

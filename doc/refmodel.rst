@@ -45,32 +45,44 @@ leave later. A lost, late or corrupted frame therefore gives one error, and
 the later frames of its queue are still checked. A frame that matches no
 copy is reported as unexpected and changes nothing.
 
-Occupancy is bounded from both sides. A copy surely holds its chunks once its
-frame's last byte is charged and while it cannot have been released. A copy in
-a queue whose port cannot send (transmit domain in reset, transmit disabled, or
-its class gate fixed closed) cannot be released, so tests that hold an egress
-port fill its queues with exact predictions. A copy in a draining queue of an
-Ethernet port is released no earlier than its dequeue, and it is dequeued at
-most the dequeue lead of section 3 before its SFD. A copy not yet seen at the
-pins has not ended, and it cannot start before the sure copies committed more
-than the order window ahead of it in its queue have been on the wire, so
-every copy behind the first few of a long queue is surely held. A copy seen
-on an Ethernet wire may be released from its SFD less the dequeue lead.
-Copies of the host port's queues may be released from their commit on,
-because ``m_axis`` may stall a frame for any time.
+Occupancy is bounded from both sides with the timing rules of the interface
+specification, section 8.4. A copy surely holds its chunks from its frame's
+last charge until its dequeue. A copy in a queue whose port cannot send
+(transmit domain in reset, transmit disabled, or its class gate fixed closed)
+is not dequeued, so tests that hold an egress port fill its queues with exact
+predictions. A copy of a draining Ethernet queue is dequeued at most the most
+lead before its SFD. From then on it has released at most 8 chunks (9 on a
+10G port) plus one for every 32 bytes past its SFD, and at least one chunk
+from its SFD plus one for every 32 bytes sent, so all of them once it has
+ended. Its descriptor is free two core cycles after its dequeue, which lies
+at least the least lead before its SFD. A copy not yet seen at the pins has
+not ended, and it cannot start before the sure copies committed more than the
+order window ahead of it in its queue have been on the wire. Its lower bound
+therefore follows the bytes it can have sent since its earliest SFD, and a
+long queue keeps all but a few chunks of each copy in its lower bound. The
+most lead is not used for a copy whose port saw a time step or set, or a
+change of its transmit hold, after the copy's commit, so such a copy of 8
+chunks or fewer may be released from its commit. Copies of the host port's queues may be released from their
+commit on, because ``m_axis`` may stall a frame for any time.
 
 Every frame is charged as it is written (interface specification, section
 8.3), so the upper bound of a frame's charge at an instant is the chunks of
 the bytes that can have arrived by then at its port's line rate, and all of
 its chunks from its last byte on. A frame dropped at commit for its receive
-status, or by its stream filter, stream gate or meter, is decided and
-charged in the same way. The specification gives no time from its commit to
-its chunks being free again while traffic flows, so its copies count in the
-upper bounds of occupancy from the decision on and never in the lower ones.
-An admission near a full pool that such a charge could refuse is therefore
-left free. The same holds for the chunks of a PPD frame and of copies
-refused by their queue maximum SDU, removed by their residence bound,
-discarded at a time step or lost at a transmit reset.
+status, or by its stream filter, stream gate or meter, is decided and charged
+to its admitted queues in the same way. Every frame that may be dropped at
+commit, also one refused by every queue or dropped in the header pipeline,
+counts once more in the upper bound of U from its last byte. Its chunks are
+free 30,000 core cycles after its commit (section 8.4), and the model takes
+them out of every upper bound then. A time step or set, or a transmit reset
+or enable clear of a 1G port, close to the commit lifts the bound (section 5
+gives the span), and the chunks then stay charged until the buffer is quiet. Dropped chunks never count in the lower bounds, because they may be
+free at once. The 288 chunks held back are part of S and never charged. The
+chunks of a PPD frame follow the same rules. Copies refused by their queue
+maximum SDU while the frame is kept elsewhere, removed by their residence
+bound, discarded at a time step or lost at a transmit reset stay charged
+until the buffer is quiet, because the rules give them no time. An admission
+near a full pool that such a charge could refuse is left free.
 
 The threshold itself bounds what a queue can hold. At the decision of the
 latest copy still charged to a queue, the queue held less than its reserve
@@ -84,14 +96,15 @@ in question was decided after the last change of ``LQ_BUF_DT_SHIFT`` or a
 reserve. It keeps copies whose admission is free from piling up in the
 upper bound of a queue that its own refusals hold at the threshold.
 
-Section 8.3 of the specification does bound the return once the buffer is
-quiet, and the model applies it. When no frame has been received or
-committed and no copy has been queued or sent for 2,400 core cycles, and a
-frame that began in that spell would have been reported by now, every
-dropped chunk is free from the end of the spell. When the testbench reads
-the idle free count with every transmit pin quiet for 500 ns, no queue can
-hold a frame, so the model also settles every free copy still in its queues
-as not queued, as a later frame of the queue would have done.
+Section 8.3 of the specification also bounds the return once the buffer is
+quiet, and the model applies it to every dropped chunk still charged. When no
+frame has been received or committed and no copy has been queued or sent for
+2,400 core cycles, and a frame that began in that spell would have been
+reported by now, every dropped chunk is free from the end of the spell. When
+the testbench reads the idle free count with every transmit pin quiet for
+500 ns, no queue can hold a frame, so the model also settles every free copy
+still in its queues as not queued, as a later frame of the queue would have
+done.
 
 The scoreboard class ``lq_scoreboard`` (``dv/tb/lq_scoreboard.svh``) wraps the
 DPI calls for the testbench. Its ``final_check`` task waits for every expected
@@ -228,9 +241,10 @@ The model predicts the functions in the table below.
    * - Admission
      - Reserved chunks, dynamic threshold, descriptors (reserved and the port
        pool), THRESH and DESC reasons, partial packet discard, charges as
-       the bytes are written, the charges of frames dropped at commit and
-       their return after a quiet spell, the threshold's cap on a queue's
-       charge, the order of draining queues. A
+       the bytes are written, releases as the bytes are sent, the charges of
+       frames dropped at commit and their return 30,000 cycles after commit
+       or after a quiet spell, the threshold's cap on a queue's charge, the
+       order of draining queues. A
        copy refused at its decision counts in ``LQ_BUF_COPY_DROP(p, 0)`` or
        ``(p, 1)`` also when its frame is then dropped for its receive
        status, SDU or METER. Where the stream gate may drop the frame, or
@@ -376,15 +390,12 @@ set of predicted ones.
      - Last byte to the last chunk charged. Before the last byte a frame
        has at most the chunks of its bytes at line rate (200 ppm fast)
        plus 8 bytes, and a host frame at most 8 bytes a core cycle.
-   * - Dropped chunks free
-     - 2,400 core cycles (200 ppm slow) after the buffer goes quiet,
-       unknown before
-     - Chunks of a frame dropped at commit (receive status, stream filter,
-       gate or meter) or by PPD, and of a copy dropped by its queue maximum
-       SDU, its residence bound, a time step or a transmit reset. The
-       spell begins at the latest commit (last byte plus the commit window)
-       of a frame in, receive loss or end of a sent copy, with no copy that
-       may be queued.
+   * - Quiet spell
+     - from the latest commit (last byte plus the commit window) of a frame
+       in, receive loss or end of a sent copy, with no copy that may be
+       queued
+     - Start of the 2,400 core cycles (200 ppm slow) of section 8.3 after
+       which every dropped chunk is free.
    * - Frame in progress
      - 2,055 byte times at 1G (200 ppm slow) and 1 us
      - Longest time from a frame's SFD to its report, on every port. A
@@ -393,13 +404,11 @@ set of predicted ones.
        because the specification does not bound a host frame's time on
        ``s_axis``. The testbench's source keeps within it (at most three
        idle cycles a beat).
-   * - Dequeue lead
-     - the largest ``LQ_TSEL_LEAD`` written (at least 2 us), one 2,071-byte
-       frame, 600 ns, and 265 ns (1G) or 124 ns (10G)
-     - Longest time from a copy's dequeue to its SFD: a wait for the
-       window, for the wire and for the last chunks, then the read slot and
-       fixed latency of section 13.6 of the interface specification. The
-       chunks of a sent copy are not released before its dequeue.
+   * - Dequeue rules
+     - 200 ppm on the fixed part of the most lead, two port clocks on the
+       recorded SFD, 64 core cycles around a step or a hold change
+     - Margins on the rules of section 8.4 of the interface specification.
+       ``LQ_TSEL_LEAD`` is taken as the largest value ever written.
    * - Transmit report
      - 1 us
      - Frame end at the transmit pins until the model has the frame.
@@ -600,22 +609,16 @@ compile switch of the model, so a different answer is a rebuild.
        from commit to a learned entry?
      - The windows of section 3.
      - constants
-   * - How long after a drop are the frame's chunks free again while
-       traffic flows?
-     - Unknown. They count in the upper bound of U until the buffer has
-       been quiet for 2,400 core cycles, as section 8.3 allows, or the
-       testbench has read it idle.
+   * - Which events lift the release bound of a dropped frame, those in
+       the 6,000 cycles before its commit or before the end of the bound?
+     - Both. Any such event from 6,000 cycles before the commit to the end
+       of the bound lifts it.
      - none
-   * - Do the chunks of a frame dropped at commit count in U, in the 288
-       chunks held back, or in both?
-     - In U, once for each queue the frame was admitted to, as for a
-       queued copy. Section 8.1 names them in both.
+   * - Do the chunks of an admitted frame dropped at commit leave its
+       queues when they go to U?
+     - Either. They stay in the upper bound of each admitted queue and
+       count once more in U until they are free.
      - none
-   * - When are the chunks of a sent copy released, and how long before
-       its SFD can a copy be dequeued while it waits for the wire?
-     - Not before its dequeue, which lies at most the dequeue lead of
-       section 3 before its SFD.
-     - constants
    * - Is a copy refused by admission counted in ``LQ_BUF_COPY_DROP`` when
        its frame is dropped at commit by its stream gate?
      - Either, because the gate's frame may never be decided. Section 8.2
@@ -712,7 +715,8 @@ listed below.
        read, insert into a full set, delete and lowest way, static entry kept
        by learning and flush.
    * - Reserve and threshold
-     - 256 frames to the threshold with k = 7, reserve admitting past the
+     - 256 frames to the threshold with k = 7, the refused frame's chunks
+       in U up to 30,000 cycles after its commit, reserve admitting past the
        threshold, PPD, a fill of the shared pool whose PPD is free while the
        dropped chunks may be charged, ordered drain.
    * - Descriptors
@@ -757,11 +761,19 @@ listed below.
      - Ten frames from an uplink into a 1G queue that drains, then k = -4:
        the next frame is surely refused, because copies 3 to 9 cannot have
        left yet, and the ten leave in order.
+   * - Sending release
+     - Ten frames from an uplink into a 1G queue, seven of them sent, then
+       k = -4: the next frame is surely refused, because the three copies
+       left have released at most 8 chunks each ahead of their bytes.
+   * - Dropped release
+     - A frame with a bad FCS next to a held frame is in U for 30,000
+       cycles after its commit and free after them. A second one followed
+       by a time step stays charged until the buffer is quiet.
    * - Dropped charge
      - A frame with a bad FCS next to a pool 88 chunks short of full makes
-       the PPD of a good frame from another port free, its chunks stay in
-       the shared use until the buffer reads idle, and the good frame seen
-       on the wire settles PPD to 0.
+       the PPD of a good frame from another port free, the good frame seen
+       on the wire settles PPD to 0, and the bad frame's chunks are free
+       once 30,000 cycles have passed.
    * - Idle settles
      - A frame whose refusal is free and that nothing follows is settled as
        refused, with its THRESH drop, once the buffer reads idle.
@@ -777,7 +789,8 @@ listed below.
    * - Threshold cap
      - Twenty 16-chunk frames into a 1G queue that drains unseen at
        k = -8: a charge of 77 chunks is accepted and one of 78 refused,
-       for the queue and for the shared use.
+       for the queue, and for the shared use once the refused frames'
+       chunks are free.
    * - Queue maximum SDU
      - A tagged flood to a port that removes the tag and one that keeps it:
        a copy at its limit sent, a copy one byte over refused, a frame with
@@ -895,16 +908,20 @@ on drained buckets instead. Stream gate windows are about 300 ns wide after
 a time set, so a frame within that distance of a segment boundary is free.
 Free outcomes are tracked one frame at a time. Two overlapping frames near a
 threshold may both be accepted as sent, although at most one of them can be
-admitted. The lower bound of a draining queue leaves out the copies within
-the dequeue lead and one frame of the wire, about 32 us on a 1G port. A queue
-that its own refusals hold at the threshold therefore keeps its decisions
-inside that band, and they are settled only by what leaves or by the idle
-buffer. The threshold's cap keeps such a queue's upper bound near T plus the
-frames being written (about 1,100 chunks at k = -4 in ``load_corner_long``),
-which is still above T, so those decisions stay free. The charges of frames
-dropped at commit play no part there. A decision left free between THRESH and PPD stays free even then. A free outcome settled later does not tighten the decisions made
-after it. A dropped copy whose reason stays free between THRESH and PPD is
-given zero to one of each, so the check does not require exactly one. The pending check covers only queues that drain, so a held queue is
+admitted. The lower bound of a draining Ethernet queue stays within about 8
+chunks a copy of its charge, because a copy releases its chunks only as its
+bytes leave. The threshold's cap keeps the upper bound of a queue that its
+own refusals hold at the threshold near T plus the frames being written, so
+its refusals are predicted and admissions close to T stay free until what
+leaves settles them. In ``top_load_corner_long_sim`` (``make test-long``)
+all 587 THRESH drops were predicted before the buffer read idle. A copy of 8
+chunks or fewer whose port saw a time step or a hold change after its
+commit, and the chunks of a frame dropped near a time step or a 1G transmit
+reset or enable clear, are bounded only by a quiet buffer. A decision left
+free between THRESH and PPD stays free even then. A free outcome settled
+later does not tighten the decisions made after it. A dropped copy whose
+reason stays free between THRESH and PPD is given zero to one of each, so
+the check does not require exactly one. The pending check covers only queues that drain, so a held queue is
 checked through ``LQ_OQ_DEPTH`` alone. A register operation and a learn
 request on one set are applied in the order the testbench reports them,
 although the specification leaves their order free. Inter-class order,
@@ -912,8 +929,6 @@ latency and the departure time of frames that are not held are outside the
 model. A change that
 replaces a pending one, and a step close to a change, are modelled only
 roughly (the running list is taken from the last change two cycles past).
-although the specification leaves their order free. Inter-class order and
-every timing (launch windows, latency) are outside the model.
 
 The idle-wire check of selection has wide exemptions, so it finds an idle
 wire only where no frame of the port may have been held and no shaper runs.
