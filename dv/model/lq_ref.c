@@ -75,6 +75,8 @@
 #define FREE_PS      ((int64_t)(30000 * CORE_PS * (1.0 + PPM_TOL))) /* commit to every chunk of a dropped frame free */
 #define HAZARD_PS    ((int64_t)(6000 * CORE_PS * (1.0 + PPM_TOL)) + 64 * CORE_PS) /* events before that spoil it */
 #define DESC_FREE_PS (3 * CORE_PS)        /* dequeue to the descriptor free, one cycle of margin */
+#define KEEP_PS      1000000000           /* released copies and frames kept this long for past windows */
+#define NARROW_PS    900000000            /* free admissions decided again up to this long after */
 #define WRITTEN_PS   600000               /* last byte to the last chunk written */
 #define TX_REPORT_PS 1000000              /* frame end at the pins until the model has it */
 #define HOST_OFF_PS  1000000              /* host transmit enable write until the egress sees it */
@@ -732,14 +734,14 @@ static void prune_live(void) {
   int kept = 0;
   for (int i = 0; i < live_count; i++) {
     copy_t *copy = live[i];
-    if (copy->release_hi < now_ps - 100000000) continue;
+    if (copy->release_hi < now_ps - KEEP_PS) continue;
     live[kept++] = copy;
   }
   live_count = kept;
   kept = 0;
   for (int i = 0; i < dropping_count; i++) {
     frame_t *frame = dropping[i];
-    if (frame->drop_free_hi < now_ps - 100000000) continue;
+    if (frame->drop_free_hi < now_ps - KEEP_PS) continue;
     if (frame->end < now_ps - 2000000 && !frame_may_drop(frame)) continue;
     dropping[kept++] = frame;
   }
@@ -2659,6 +2661,54 @@ static copy_t *resync(int port, const uint8_t *bytes, int nbytes) {
   return found;
 }
 
+/* A free admission of a copy still queued is decided again once copies seen
+ * at the pins, settled outcomes and time passed may have tightened its
+ * bounds. Only free outcomes are narrowed, and the frame's PPD is kept. The
+ * window stays well inside KEEP_PS, so no copy that it meets is pruned. */
+static void narrow_free(int queue) {
+  int budget = 64;
+  for (copy_t *copy = queues[queue].head; copy != NULL && budget > 0;) {
+    copy_t  *next  = copy->next;
+    frame_t *frame = copy->frame;
+    int      old_adm[PORTS];
+    int      old_mask[PORTS];
+    int      old_ppd = frame->ppd;
+    int      changed = 0;
+    if (copy->adm != ADM_MAYBE || copy->fate != FATE_QUEUED || copy->charge_only || copy->overtaken ||
+        frame->decide_lo < now_ps - NARROW_PS) {
+      copy = next;
+      continue;
+    }
+    budget--;
+    for (int k = 0; k < frame->copy_count; k++) {
+      old_adm[k]  = frame->copies[k]->adm;
+      old_mask[k] = frame->copies[k]->refuse_mask;
+    }
+    admit(frame);
+    frame->ppd = old_ppd;
+    for (int k = 0; k < frame->copy_count; k++) {
+      copy_t *other = frame->copies[k];
+      int     fresh = other->adm;
+      int     fresh_mask = other->refuse_mask;
+      other->adm         = old_adm[k];
+      other->refuse_mask = old_mask[k];
+      if (old_adm[k] != ADM_MAYBE || fresh == ADM_MAYBE || other->fate != FATE_QUEUED || other->charge_only ||
+          other->overtaken)
+        continue;
+      changed = 1;
+      other->adm = fresh;
+      if (fresh == ADM_NO) {
+        other->refuse_mask = fresh_mask;
+        other->fate        = FATE_GONE;
+        other->release_hi  = -T_INF;
+        queue_remove(other);
+      }
+    }
+    if (changed) frame_account(frame);
+    copy = next;
+  }
+}
+
 static void take(copy_t *copy, int sent, int64_t end) {
   queue_t *queue = &queues[copy->queue];
   frame_t *frame = copy->frame;
@@ -2700,6 +2750,7 @@ static void take(copy_t *copy, int sent, int64_t end) {
   }
   queue_remove(copy);
   frame_account(frame);
+  narrow_free(copy->queue);
 }
 
 /* ============================================================================
