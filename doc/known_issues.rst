@@ -393,11 +393,13 @@ verifiers or by reasoning.
        frame's charge before its last byte is bounded by its bytes at line
        rate, and a queue's upper bound is capped by what its threshold can
        have admitted. The lower bound of a draining queue follows the bytes
-       its copies can have sent, so the refusals of a queue that its own
-       refusals hold at the threshold are predicted. In
-       ``top_load_corner_long_sim`` (``make test-long``) all 587 THRESH
-       drops were sure before the buffer read idle. Admissions within a few
-       frames of T stay free until what leaves settles them. The quiet
+       its copies can have sent, and a free admission still queued is
+       decided again as copies of its queue leave. A queue that its own
+       refusals hold at the threshold still keeps part of its refusals free,
+       because a free outcome that is refused or settled later does not
+       tighten the decisions made after it. In ``top_load_corner_long_sim``
+       (``make test-long``) 380 of 587 THRESH drops were sure before the
+       buffer read idle, and the idle buffer settled the rest. The quiet
        release trusts the testbench's host source to keep a frame on
        ``s_axis`` no longer than the longest 1G frame, and the written-bytes
        and release bounds assume each reported SFD time is within two port

@@ -62,7 +62,9 @@ therefore follows the bytes it can have sent since its earliest SFD, and a
 long queue keeps all but a few chunks of each copy in its lower bound. The
 most lead is not used for a copy whose port saw a time step or set, or a
 change of its transmit hold, after the copy's commit, so such a copy of 8
-chunks or fewer may be released from its commit. Copies of the host port's queues may be released from their
+chunks or fewer may be released from its commit. A free admission of a copy
+still queued is decided again with these bounds whenever a copy of its queue
+leaves. Copies of the host port's queues may be released from their
 commit on, because ``m_axis`` may stall a frame for any time.
 
 Every frame is charged as it is written (interface specification, section
@@ -911,18 +913,21 @@ threshold may both be accepted as sent, although at most one of them can be
 admitted. The lower bound of a draining Ethernet queue stays within about 8
 chunks a copy of its charge, because a copy releases its chunks only as its
 bytes leave. The threshold's cap keeps the upper bound of a queue that its
-own refusals hold at the threshold near T plus the frames being written, so
-its refusals are predicted and admissions close to T stay free until what
-leaves settles them. In ``top_load_corner_long_sim`` (``make test-long``)
-all 587 THRESH drops were predicted before the buffer read idle. A copy of 8
-chunks or fewer whose port saw a time step or a hold change after its
-commit, and the chunks of a frame dropped near a time step or a 1G transmit
-reset or enable clear, are bounded only by a quiet buffer. A decision left
-free between THRESH and PPD stays free even then. A free outcome settled
-later does not tighten the decisions made after it. A dropped copy whose
-reason stays free between THRESH and PPD is given zero to one of each, so
-the check does not require exactly one. The pending check covers only queues that drain, so a held queue is
-checked through ``LQ_OQ_DEPTH`` alone. A register operation and a learn
+own refusals hold at the threshold near T plus the frames being written. A
+free admission of a copy still queued is decided again each time a copy of
+its queue leaves, for up to 900 us, but a free outcome that ends up refused
+or settled later does not tighten the decisions made after it. Such a queue
+therefore keeps part of its refusals free until the idle buffer settles
+them. In ``top_load_corner_long_sim`` (``make test-long``) 380 of the 587
+THRESH drops were sure before the buffer read idle, against 321 when free
+admissions were decided only once. A copy of 8 chunks or
+fewer whose port saw a time step or a hold change after its commit, and the
+chunks of a frame dropped near a time step or a 1G transmit reset or enable
+clear, are bounded only by a quiet buffer. A decision left free between
+THRESH and PPD stays free even then. A dropped copy whose reason stays free
+between THRESH and PPD is given zero to one of each, so the check does not
+require exactly one. The pending check covers only queues that drain, so a
+held queue is checked through ``LQ_OQ_DEPTH`` alone. A register operation and a learn
 request on one set are applied in the order the testbench reports them,
 although the specification leaves their order free. Inter-class order,
 latency and the departure time of frames that are not held are outside the
