@@ -401,7 +401,10 @@ verifiers or by reasoning.
        bytes for them. A copy overtaken at transmit that may have been
        refused by the threshold or lost to partial packet discard leaves
        THRESH and PPD each free between 0 and 1, so the check does not
-       require exactly one of them.
+       require exactly one of them. When a later frame turns an earlier sure
+       admission into a free one, the decisions already made on that sure
+       charge are not reopened, so a lower bound taken from it can be too
+       high. No run has shown a wrong prediction from this.
    * - Specification gaps
      - The interface specification does not state how long a host frame may
        take on ``s_axis``, so the reference model takes the longest 1G
@@ -412,7 +415,9 @@ verifiers or by reasoning.
        10G port) lies below the 120 ns and 84 ns of section 13.6 for a frame
        that finds the wire free. The least leads the bound checker saw were
        120.8 ns (``top_regs_reset_xgmii_tx_sim``) and 100.2 ns
-       (``top_shaper_mix_vlt``).
+       (``top_shaper_mix_vlt``). The 30,000-cycle bound of a commit drop
+       is reasoned from the walker's service, not derived in full, and the
+       longest wait any run showed was 10 cycles.
    * - Reference model, shaper
      - A frame within about 0.9 us of its arrival is bounded only by that
        arrival. Frames after a wait for the wire or a gate get windows wider
