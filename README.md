@@ -78,7 +78,9 @@ Each figure names the make target that measured it. Figures from
 development machine and are not part of continuous integration.
 The whole of `make test-long` but the meter idle run, the 1 ms 10G line
 run and the four `sched_ppm` runs was made on commit ea7c987: 48 passed and
-3 failed (`doc/known_issues.rst`, long runs).
+3 failed (`doc/known_issues.rst`, long runs). The 1 ms 10G line run and the
+four `sched_ppm` runs pass on the testbench of this tree, and two of the
+long aligned latency runs were repeated with its steered phases.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -87,15 +89,16 @@ run and the four `sched_ppm` runs was made on commit ea7c987: 48 passed and
 | Eight 1G ports at full line rate at once, 64 to 1,522 bytes | no frame lost or dropped (last run before its move to the long list) | `make test-long` (`top_line_rate_sim`) |
 | All eleven ports loaded at once, both directions, 25 us rounds | no drop or overflow, class 7 delivered, 10G egress 9.9994 to 10.0008 Gb/s | `make test` (`top_load_sweep_sim`, `top_load_mix_sim`) |
 | The same with random lengths in four 150 us rounds, each uplink offered 10.8 to 11.6 Gb/s | no drop or overflow, 831 class 7 frames delivered, uplink egress 9.9992 to 10.0010 Gb/s, no gap over 15 bytes, on commit 68e7d12 | `make test-long` (`top_load_mix_long_sim`) |
+| Both uplinks over 1 ms with best-effort queues never empty, limit 10 Gb/s less 100 ppm and 3 bytes | 10.0008 and 9.9992 Gb/s against 9.9990, mean gap 12.000 bytes, no idle byte beyond 12 a gap | `make test-long` (`top_sched_line_10g_long_sim`) |
 | The same over 1.9 ms, every length from 64 to 1,522 bytes | no drop or overflow, 1,455 class 7 frames delivered, 10G egress 10.0009 and 9.9992 Gb/s against at least 9.9985, widest gap 15 bytes | `make test-long` (`top_load_sweep_full_sim`) |
 | Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 104.6 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 113.2 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
 | The same with a frame on every other port ending in the same core cycle, every pair kind, 64 to 1,522 bytes | at most 119.9 (10G to 1G) and 117.5 (host to 10G); all 42 calendar phases reached in 64 rounds | `make test` (`top_latency_aligned_sim`) |
-| The same over 11 and twice 4 long rounds, seeds 806 to 808 | missed: seven frames over the limit, at most 122.6 (host to 1G) and 122.5 (10G to 1G), on commit ea7c987 | `make test-long` (`top_latency_aligned_long_a_sim`, `_b_sim`, `_c_sim`) |
+| The same over more rounds, seeds 806 to 808 | missed: frames over the limit, at most 124.1 (10G to 1G, seed 807) with the steered phases of this tree, 122.6 (host to 1G) on commit ea7c987 | `make test-long` (`top_latency_aligned_long_a_sim`, `_b_sim`, `_c_sim`) |
 | Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7 (before the XGMII receive change); twelve, on commit 6f7af11: at most 116.5 (10G to 1G) and 118.5 (host to 10G), 17 to 31 of the 42 calendar phases per pair kind | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.41 to +1.94 ns over 210 frames, means -0.52 to +0.49 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
 | The same over 10,010 frames, random clock phase, port clocks at ±100 ppm and swept | -2.46 to +2.27 ns over 20,020 stamps, means -0.55 to +0.32 ns | `make test-long` (`top_time_accuracy_long_sim`) |
 | Move of the mean ingress stamp error across a slew of +3 and -2 ns at the largest rate, 200 stamps per mean, limit 0.5 ns | at most 0.222 ns (standard error 0.094 ns); stamps -2.42 to +2.21 ns | `make test-long` (`top_time_slew_long_sim`) |
-| Held-frame SFD after window open, limit the spread of section 12.3 of the interface specification (5.513 ns on 1G, 4.708 ns on 10G with clock tolerance) around the fixed latency, tighter than the required port clock | worst error 5.058 ns (1G) and 4.458 ns (10G) over the `top_sched_*` runs, among them the launch runs of both builds with best-effort frames to 1,522 bytes on every port and the late window run; 5.316 ns (1G) after a change 3 s ahead, 3.035 ns (1G) and 4.506 ns (10G) over 2.51 ms at +100 ppm, 5.290 ns (1G) in the full change run, 5.195 ns (1G) and 4.519 ns (10G) with flows bounded at 24 owed frames over 1.24 ms | `make test` (`top_sched_*`), `make test-long` (`top_sched_far_sim`, `top_sched_ppm_fast_long_sim`, `top_sched_change_full_sim`, `top_sched_launch_long_sim`) |
+| Held-frame SFD after window open, limit the spread of section 12.3 of the interface specification (5.513 ns on 1G, 4.708 ns on 10G with clock tolerance) around the fixed latency, tighter than the required port clock | worst error 5.058 ns (1G) and 4.458 ns (10G) over the `top_sched_*` runs, among them the launch runs of both builds with best-effort frames to 1,522 bytes on every port and the late window run; class 7 frames behind a frame that exactly filled the window before theirs at most 4.6 ns (1G) and 3.9 ns (10G) in both builds; 5.316 ns (1G) after a change 3 s ahead, 3.035 ns (1G) and 4.506 ns (10G) over 2.51 ms at +100 ppm, 5.290 ns (1G) in the full change run, 5.195 ns (1G) and 4.519 ns (10G) with flows bounded at 24 owed frames over 1.24 ms | `make test` (`top_sched_*`, `top_sched_fill_sim`, `top_sched_fill_reduced_sim`), `make test-long` (`top_sched_far_sim`, `top_sched_ppm_fast_long_sim`, `top_sched_change_full_sim`, `top_sched_launch_long_sim`) |
 | Mean held launch at random window phases against the figures of section 12.3 | +0.071 ns (1G, bound 0.665 ns) and +0.082 ns (10G, bound 0.690 ns), 128 and 80 launches | `make test` (`top_sched_phase_sim`) |
 | Credit shaper rate against the average rate | 199.3 and 999.5 Mbit/s after the burst allowance against 200 and 1,000, 500.0 and 500.2 Mbit/s steady against 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_vlt`) |
 | Whole design at 333 MHz, ASAP7 slow corner | core clock -180.1 ps (default build, commit 3ddc7ed) and -236.0 ps (reduced build, commit 0c89701, the same RTL) by netlist timing before buffering: missed; port clocks at least 1,142.7 ps of slack | `make synth` |
