@@ -322,7 +322,11 @@ verifiers or by reasoning.
    * - Host receive pacing
      - ``s_axis_tready`` falls for about three cycles after every 32-byte
        chunk, so that no beat waits in the register slice for the host
-       port's write slot. The host port then accepts about 12 Gb/s.
+       port's write slot. Over a long frame the host port accepts one chunk
+       per calendar turn, 32 bytes in 42 core cycles (about 2.0 Gb/s): the
+       calibration frames of ``top_latency_aligned_sim`` took 1,901 to
+       1,942 core cycles for 1,514 bytes. The interface specification gives
+       no rate for the host port.
    * - Stream gates, short entries
      - An entry shorter than 1 us makes the state that frames within 2 us of
        it find free (interface specification, section 7.3). Two consecutive
