@@ -106,7 +106,7 @@ long aligned latency runs were repeated with its steered phases.
 | Unit layouts: setup and hold at WC and BC after routing, router DRC, every signal net routed, routed netlist equal to the RTL with the control rule of equivalence checking on | lq_csr, lq_mac_1g, lq_mac_10g, lq_parse, lq_egr and lq_fwd pass (the MAC units proved register by register, their clock crossings not signed off by equivalence checking; unrouted nets counted on the MAC and lq_csr runs); lq_psfp 490 DRC violations; lq_time, lq_buf, lq_oq, lq_gate and lq_tsel not finished | `make pnr` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8), chunk free list (8 chunks), calendar slot bus ownership (two ports, 64 chunks), gate walker segments, gate windows (two classes), selection fit (one 10G port) and held-frame launch (one port) proven unbounded, each unit alone; chunk free list at 16 chunks to 11 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only; chunk conservation at two ports and 64 chunks undecided, not in the list | `make formal` |
-| Line and branch coverage of `rtl/`, target 90 % | 97.0 % of lines and 96.4 % of branches over the Verilator runs of `make test` on commit b80789a (`rtl/tsel` 89.8 % and 83.9 %); 47 of 48 cover points reached, `calendar_phases_aligned` missed by the known failing `top_latency_aligned_sim` | `make coverage` |
+| Line and branch coverage of `rtl/`, target 90 % | 97.0 % of lines and 96.4 % of branches over the Verilator runs of `make test` on commit ec36deb; 48 of 48 cover points reached | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | 42 rows: 37 killed, M18, M20, M24, M34 and M36 proven equal, none waived | `make mutants` |
 
 The worst setup slack of every clock and the ten worst core paths of each
@@ -123,14 +123,19 @@ step and in all, and ends with the line `N passed, N failed`. The whole run
 must stay within 150 processor-minutes, so that it ends in about 80 minutes
 on two cores and within half an hour on eight.
 
-The last run of `.ci/run`, on a fresh clone of commit ea7c987 with an empty
-HOME on the eight-core development machine (shared at its start with other
-simulations), ended with 270 passed, 0 failed in 1,194 s of wall time and
-5,642 s (94.0 minutes) of processor time: packages 35 s and 38 s,
-`make lint test elab` 977 s and 5,144 s, `make coverage` 1 s (97.0 % of
-lines, 96.4 % of branches), `make mutants` 109 s and 315 s, `make formal`
-72 s and 144 s. The commits after ea7c987 change documents and rows of the
-long list only.
+The last run of `.ci/run`, on a fresh clone of commit ec36deb with an empty
+HOME on the eight-core development machine, ended with 273 passed, 0 failed
+in 3,071 s of wall time and 16,956 s (282.6 minutes) of processor time:
+packages 68 s and 72 s, `make lint test elab` 2,511 s and 15,545 s,
+`make coverage` 2 s (97.0 % of lines, 96.4 % of branches, 48 of 48 cover
+points), `make mutants` 313 s and 971 s, `make formal` 177 s and 366 s. The
+machine carried two layouts and other simulations for most of that run, at a
+load of 14 to 16, and on this virtual machine the processor time of a test
+grows with the load (`top_sched_fill_sim` took 85 s alone and 169 s at a
+load of 16). The run therefore does not show whether the tree meets the
+budget of 150 processor-minutes, which is listed in `doc/known_issues.rst`.
+The run before it, on commit ea7c987 at a light load, took 1,194 s and
+5,642 s (94.0 minutes). The commits after ec36deb change documents only.
 
 Two runs of `.ci/run` on fresh clones of commit 8b9b314, with an empty HOME,
 were made at the same time on the eight-core development machine: one on
