@@ -1947,7 +1947,9 @@ every signal net of two or more pins and the routed netlist proved equal to
 its RTL with the control rule on. The cell count holds the taps and
 the buffers of the flow, but not the fill cells. The area and utilisation
 include the macros (nine ``fakeram7_256x32`` of 3,160 um2 in all in
-``lq_parse``, ten ``fakeram7_2048x39`` of 33,870 um2 in ``lq_fwd``). The commit column gives the tree of each run. The RTL of ``lq_parse`` and
+``lq_parse``, ten ``fakeram7_2048x39`` of 33,870 um2 in ``lq_fwd``, and 112
+``fakeram7_256x34``, 72 ``fakeram7_256x32`` and ten ``fakeram7_2048x39`` of
+101,157 um2 in ``lq_oq``). The commit column gives the tree of each run. The RTL of ``lq_parse`` and
 ``lq_fwd`` on the current tree differs from commit 68e7d12 only by seven
 constants of the commit order hold added to ``lq_defs.vh``, which neither
 unit uses.
@@ -2039,9 +2041,21 @@ unit uses.
      - 0
      - 229,095
      - proved
+   * - ``lq_oq``
+     - e7c21de
+     - 327,435
+     - 139,860
+     - 55.6 %
+     - -162.8
+     - -343.7
+     - 904.6
+     - -205.7
+     - 0
+     - 3,406,704
+     - proved
 
-Every unit in the table meets every check. With several clocks the control
-rule needs every register of the RTL paired with one register of the
+Every unit in the table except ``lq_oq`` meets every check. With several
+clocks the control rule needs every register of the RTL paired with one register of the
 netlist, so the two MAC units are synthesized with every register kept and
 proved register by register (tools README, section 5.1). Keeping the
 registers adds 41 registers to ``lq_mac_1g`` and 47 to ``lq_mac_10g``, about
@@ -2095,7 +2109,48 @@ the table below gives the wall time of each step.
      - 687
      - 15.9
 
-The setup slack of ``lq_egr`` at WC is the narrowest of the table. Its worst
+``lq_oq`` is routed with no DRC violation and a wire on each of its 298,367
+signal nets, and its routed netlist is proved equal to the RTL, but it misses
+setup at WC and hold at both corners. At the end 10,888 endpoints miss hold
+(-395,569 ps in all) and 838 miss setup (-39,028 ps in all). Its clock
+tree serves 36,133 sinks at a latency of 520 to 920 ps at WC, with 400 ps of
+skew and 11 to 25 levels, from a clock pin that pin placement put near a
+corner of the 506 um die. The port delays are counted from the ideal clock
+edge, so an input of 60 ps minimum delay needs as much hold delay as the
+latency of its capturing register. Hold repair was stopped by its buffer
+limit during clock tree synthesis with hold still failing, and the flow
+inserted 114,347 repair buffers in all, so the 146,192 cells after
+synthesis grew to 327,435. The worst paths are listed below.
+
+.. list-table:: Worst paths of ``lq_oq``
+   :header-rows: 1
+
+   * - Check
+     - Slack (ps)
+     - Start
+     - End
+   * - Setup WC
+     - -162.8
+     - ``lock[32]``
+     - ``g_port[4].u_port.count_q[93]``
+   * - Hold WC
+     - -343.7
+     - ``deq_class[24]``
+     - ``g_port[8].u_port.pend_class_q[0]``
+   * - Hold BC
+     - -205.7
+     - ``lock[45]``
+     - ``g_port[5].u_port.out_rec_q[27]``
+
+The setup path carries 30 hold buffers of 974 ps in all, eight after the
+input, nine in the middle and 13 ahead of the register, because the same
+nets also lie on short paths from the inputs. The run gave synthesis and
+the router four threads on the shared machine and took 58 s
+for synthesis, 1,427 s for the layout and 83 s for the equivalence proof
+(26.1 minutes).
+
+The setup slack of ``lq_egr`` at WC is the narrowest among the units that
+pass. Its worst
 path runs from the input ``time_step_delta`` through the 64-bit addition to
 the launch times (``launch_time_q``) of ``lq_egr_port``. The input arrives
 at 40 % of the cycle by the unit constraints, so the adder has the rest.
@@ -2139,7 +2194,7 @@ about 3.4 cells per register.
        ``fakeregfile_128x64`` 2.7 um away, which the halo of 2 um allows,
        but the violations run along the upper half too, so the cause is
        not settled.
-   * - ``lq_buf``, ``lq_oq``, ``lq_gate``, ``lq_tsel``
+   * - ``lq_buf``, ``lq_gate``
      - about 100,000 to 350,000 each
      - Not run. On two threads these are expected to need a stop at global
        route (``LQ_STAGE_<run>`` in ``syn/units.mk``).

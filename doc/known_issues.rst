@@ -77,12 +77,17 @@ complete.
        ``rx_start_toggle_q`` (the OR of two synchronizer outputs) are not
        plain controls for that check. ``lq_psfp`` ends detailed route with
        490 DRC violations along the pin edge of one meter state RAM macro,
-       and its flow stops at the final report. ``lq_time`` stopped during
-       clock tree synthesis and ``lq_buf``, ``lq_oq``, ``lq_gate`` and
-       ``lq_tsel`` have not been laid out, so the switch has no complete
-       layout, and the commit order hold, the gate base compare and the
-       selection change have no layout. Their unit synthesis was run on
-       commit ea7c987: ``lq_buf`` has 138,710 cells and 64
+       and its flow stops at the final report. ``lq_oq`` (``make
+       pnr-lq_oq``) is routed with no DRC violation and proved equal to the
+       RTL, but misses setup at WC by 162.8 ps and hold by 343.7 ps at WC
+       and 205.7 ps at BC, with 10,888 endpoints missing hold. Its clock
+       tree has a latency of 520 to 920 ps at WC, while the unit
+       constraints count a minimum input delay of 60 ps from the ideal
+       clock edge. ``lq_time`` stopped during clock tree synthesis and
+       ``lq_buf``, ``lq_gate`` and ``lq_tsel`` have not been laid out, so
+       the switch has no complete layout, and the commit order hold, the
+       gate base compare and the selection change have no layout. Their
+       unit synthesis was run on commit ea7c987: ``lq_buf`` has 138,710 cells and 64
        ``fakeram7_256x256`` buffer macros and misses the 3.0 ns clock by
        49 ps by the estimate of synthesis, on a path of the commit order
        hold (``pcm_hold`` to ``pcm_late``), ``lq_oq`` has 146,192 cells and
