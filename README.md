@@ -103,7 +103,7 @@ long aligned latency runs were repeated with its steered phases.
 | Credit shaper rate against the average rate | 199.3 and 999.5 Mbit/s after the burst allowance against 200 and 1,000, 500.0 and 500.2 Mbit/s steady against 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_vlt`) |
 | Whole design at 333 MHz, ASAP7 slow corner | core clock -180.1 ps (default build, commit 3ddc7ed) and -236.0 ps (reduced build, commit 0c89701, the same RTL) by netlist timing before buffering: missed; port clocks at least 1,142.7 ps of slack | `make synth` |
 | Init done after the core reset (`LQ_STATUS[0]`) | 4,103 to 4,154 core cycles in every test, against 16,418 before the buffer's done-count sweep moved to the background | `make test` |
-| Unit layouts: setup and hold at WC and BC after routing, router DRC, every signal net routed, routed netlist equal to the RTL with the control rule of equivalence checking on | lq_csr, lq_mac_1g, lq_mac_10g, lq_parse, lq_egr and lq_fwd pass (the MAC units proved register by register, their clock crossings not signed off by equivalence checking; unrouted nets counted on the MAC and lq_csr runs); lq_psfp 490 DRC violations; lq_time, lq_buf, lq_oq, lq_gate and lq_tsel not finished | `make pnr` |
+| Unit layouts: setup and hold at WC and BC after routing, router DRC, every signal net routed, routed netlist equal to the RTL with the control rule of equivalence checking on | lq_csr, lq_mac_1g, lq_mac_10g, lq_parse, lq_egr and lq_fwd pass (the MAC units proved register by register, their clock crossings not signed off by equivalence checking; unrouted nets counted on the MAC and lq_csr runs); lq_psfp 490 DRC violations; lq_oq routed with no DRC violation and proved, but missing setup by 162.8 ps (WC) and hold by 343.7 ps (WC) and 205.7 ps (BC) on commit e7c21de; lq_time, lq_buf, lq_gate and lq_tsel not finished | `make pnr` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8), chunk free list (8 chunks), calendar slot bus ownership (two ports, 64 chunks), gate walker segments, gate windows (two classes), selection fit (one 10G port) and held-frame launch (one port) proven unbounded, each unit alone; chunk free list at 16 chunks to 11 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only; chunk conservation at two ports and 64 chunks undecided, not in the list | `make formal` |
 | Line and branch coverage of `rtl/`, target 90 % | 97.0 % of lines and 96.4 % of branches over the Verilator runs of `make test` on commit ec36deb; 48 of 48 cover points reached | `make coverage` |
