@@ -946,11 +946,11 @@ int64_t lq_ref_sched_count(int64_t ps) { return floor_ns(sched_of(ps)); }
 
 /* Planned wire occupancy of a frame of egress_len stored bytes after tag
  * edits, in ps: preamble and SFD, the length but at least 60, FCS and gap,
- * lengthened by 100 ppm, plus the deficit idle count on XGMII. */
+ * lengthened by 200 ppm, plus the deficit idle count on XGMII. */
 int64_t lq_ref_sched_occupancy(int port, int egress_len) {
   int64_t bytes = 8 + (egress_len < 60 ? 60 : egress_len) + 4 + 12;
-  if (port < 8) return bytes * 8000 + bytes * 8000 / 10000;
-  return bytes * 800 + bytes * 800 / 10000 + 3 * 800;
+  if (port < 8) return bytes * 8000 + bytes * 8000 / 5000;
+  return bytes * 800 + bytes * 800 / 5000 + 3 * 800;
 }
 
 /* Open and close instants of the window of a class at or after from_ps,

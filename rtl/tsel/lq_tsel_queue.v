@@ -38,12 +38,15 @@ module lq_tsel_queue #(
   // Per-kind constants
   // ==========================================================================
   // Occupancy is bytes x ns-per-byte in 16 fractional bits, rounded up:
-  // 8.0008 and 0.80008 ns are 8 and 0.8 ns at +100 ppm, XGMII adds 3 bytes
+  // 8.0016 and 0.80016 ns are 8 and 0.8 ns at +200 ppm, XGMII adds 3 bytes
   // of DIC, and the host stream moves 8 bytes per 3.003 ns core cycle plus
   // one idle cycle per frame. The overhead and the round-up are folded into
-  // one constant so that the head path is a multiply and an add.
-  localparam [19:0] NS_PER_BYTE = (KIND == LQ_KIND_1G) ? 20'd524341 :
-                                  (KIND == LQ_KIND_10G) ? 20'd52435 : 20'd24601;
+  // one constant so that the head path is a multiply and an add. The
+  // margin is 200 ppm because a transmit clock 100 ppm slow and a core clock
+  // 100 ppm fast make the wire that much longer in the schedule count, and
+  // the plan after a stamp is sound only while it is never shorter.
+  localparam [19:0] NS_PER_BYTE = (KIND == LQ_KIND_1G) ? 20'd524393 :
+                                  (KIND == LQ_KIND_10G) ? 20'd52440 : 20'd24601;
   localparam [11:0] OVERHEAD = (KIND == LQ_KIND_1G) ? 12'd24 :
                                (KIND == LQ_KIND_10G) ? 12'd27 : 12'd8;
   localparam [31:0] OCC_ADD = {20'd0, OVERHEAD} * {12'd0, NS_PER_BYTE} + 32'd65535;
