@@ -1272,8 +1272,11 @@ holds the frame's wire occupancy from its start time, ending at or before the
 window's close. The earlier window is used when the frame fits both. The wire occupancy of a
 frame is preamble and SFD (8 bytes), its egress length after tag edits but
 at least 60, the FCS (4) and the gap (12), planned at 8 ns per byte on a 1G
-port and 0.8 ns per byte on a 10G port, lengthened by 100 ppm, plus 3 bytes
-on a 10G port for the deficit idle count. The start time is the latest of
+port and 0.8 ns per byte on a 10G port, lengthened by 200 ppm, plus 3 bytes
+on a 10G port for the deficit idle count. The 200 ppm cover a transmit clock
+100 ppm slow while the core clock, and with it the schedule count at the
+reset addend, runs 100 ppm fast (section 2), so the planned occupancy is
+never shorter than the frame's time on the wire. The start time is the latest of
 the earliest time the egress can present the frame, the time the wire
 becomes free and the window's open time. A frame that exactly fills the
 rest of its window is eligible.
@@ -1306,14 +1309,18 @@ The wire-free time is advanced by each selected frame's planned occupancy
 and set again from every egress SFD stamp. The stamped frame is then taken
 to have started at the earlier of its planned start and the stamp less the
 least launch-to-stamp delay, 77 ns on a 1G port and 28 ns on a 10G port
-(sections 12.1 and 12.3). Neither lies before its real start.
-A held frame starts exactly at its planned start, so after its stamp the
-wire-free time is its planned end. After an unheld frame it lies at most
-17 ns (1G) or 16 ns (10G) after the real end, and never later than the plan
-without the stamp. When the planned start lies before the stamp less the
-longest delay (94 ns and 44 ns), the wire ran later than planned and the
-stamp alone is used, so a transmit clock slower than nominal can never
-carry a frame past its gate's close.
+(sections 12.1 and 12.3), and the frames planned after it are planned again
+from there. Neither time lies before its real start. A held frame starts
+exactly at its planned start, an unheld frame no later than the later of its
+latest presentation and the real end of the frame before it, and no frame
+stays on the wire longer than its occupancy, so no planned start lies before
+the real one.
+The stamp less the least delay lies at most 17 ns (1G) or 16 ns (10G) after
+the real start. The wire-free time after a stamp is therefore never earlier
+than the real end of the wire, and never later than the plan without the
+stamp. A planned start before the stamp less the longest delay (94 ns and
+44 ns) shows a wire that started later than planned, and the stamp alone is
+used then.
 
 IEEE 802.1Q counts transmission overruns, frames still on the wire when
 their gate closes. The switch has no such counter, because the fit check

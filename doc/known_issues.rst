@@ -524,11 +524,15 @@ verifiers or by reasoning.
        (10G) after the real start, though never later than the plan without
        the stamp. A held frame whose window opens at such a frame's real end,
        before its planned end, can then start after its open. The rule
-       relies on the planned start bounding the real one, which
-       ``tsel_select_sim`` checks at every hand-off against its egress
-       model. A wire that runs later than its plan by less than the stamp's
-       spread (17 ns and 16 ns) is not seen by a stamp. An exact plan after
-       an unheld frame needs the egress or the MAC to report its real start.
+       relies on the planned start never lying before the real one, which
+       holds because the occupancy is planned 200 ppm long, the largest
+       difference section 2 of the interface specification allows between a
+       transmit clock and the schedule count. A time base that software
+       steers to run more than 100 ppm from nominal is outside that bound. The margin costs a 1G window 2.4 ns per
+       1,500-byte frame at nominal clocks, so a frame that would really end
+       just before its gate closes can be refused and wait for the next
+       window. An exact plan after an unheld frame needs the egress or the
+       MAC to report its real start.
    * - Reference model, held launches
      - The model's idle-wire check skips ports with held frames, and its
        held-launch check covers only frames after more than a gap of idle
