@@ -72,7 +72,7 @@ The findings of both reviews are listed in the table below.
        overruns its gate and the scheduled SFD is late.
      - high
      - The wire-free time is set again from every egress SFD stamp, and
-       frames not yet stamped are planned at +100 ppm plus 3 bytes of deficit
+       frames not yet stamped are planned at +200 ppm plus 3 bytes of deficit
        idle count.
      - ``tsel_select_*`` (re-anchor on an egress stamp). ``top_sched_ppm_slow_sim`` and ``top_sched_ppm_fast_sim`` run both limits: no frame overruns its gate and every held launch lies within one port clock of the fixed latency of section 12.3 of the specification. Both pass. Of the 520 us runs of ``dv/tests_long.list``, ``top_sched_ppm_slow_long_sim`` passes (2.44 ms simulated, worst launch errors 5.3 ns on 1G and 3.4 ns on 10G), and ``top_sched_ppm_fast_long_sim`` was not run.
    * - DR-6

@@ -1271,12 +1271,14 @@ its class (section 10.4) opens within ``LQ_TSEL_LEAD`` ns (reset 2,000) and
 holds the frame's wire occupancy from its start time, ending at or before the
 window's close. The earlier window is used when the frame fits both. The wire occupancy of a
 frame is preamble and SFD (8 bytes), its egress length after tag edits but
-at least 60, the FCS (4) and the gap (12), planned at 8 ns per byte on a 1G
-port and 0.8 ns per byte on a 10G port, lengthened by 200 ppm, plus 3 bytes
-on a 10G port for the deficit idle count. The 200 ppm cover a transmit clock
-100 ppm slow while the core clock, and with it the schedule count at the
-reset addend, runs 100 ppm fast (section 2), so the planned occupancy is
-never shorter than the frame's time on the wire. The start time is the latest of
+at least 60, the FCS (4) and the gap (12), plus 3 bytes on a 10G port for
+the deficit idle count. It is planned at 524,393 / 65,536 ns per byte on a
+1G port and 52,440 / 65,536 ns per byte on a 10G port, which are 8 ns and
+0.8 ns lengthened by 200 ppm and rounded up, and the sum is rounded up to
+the nanosecond. The 200 ppm cover a transmit clock 100 ppm slow while the
+core clock, and with it the schedule count at the reset addend, runs
+100 ppm fast (section 2), so the planned occupancy is never shorter than the
+frame's time on the wire. The start time is the latest of
 the earliest time the egress can present the frame, the time the wire
 becomes free and the window's open time. A frame that exactly fills the
 rest of its window is eligible.

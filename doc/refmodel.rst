@@ -676,13 +676,9 @@ compile switch of the model, so a different answer is a rebuild.
      - It may. Every head that may be held is a free discard.
      - none
    * - How is the planned occupancy rounded to the count's nanoseconds?
-     - Not at all. The design rounds the time of a byte up to 2^-16 ns
-       (lq_gate and lq_tsel unit document, section 8), which makes the
-       occupancy of a frame up to 5.3 ps (1G) or 24 ps (10G) longer than
-       the model's figure. The windows of fixed length in the directed
-       tests leave at least 0.18 ns over the model's figure. A window of the
-       model's figure rounded up to the nanosecond can leave less, and the
-       design then refuses the frame.
+     - As the design rounds it: the byte times of section 11.1 in 2^-16 ns,
+       the sum rounded up to the nanosecond. The model's figure is that
+       of the design.
      - none
    * - Which frames can a clear of the transmit enable discard?
      - Up to two that selection had handed to the egress. The model cannot

@@ -945,12 +945,21 @@ int64_t lq_ref_sched_ps_of(int64_t count_ns, int64_t near_ps) { return ps_of((do
 int64_t lq_ref_sched_count(int64_t ps) { return floor_ns(sched_of(ps)); }
 
 /* Planned wire occupancy of a frame of egress_len stored bytes after tag
- * edits, in ps: preamble and SFD, the length but at least 60, FCS and gap,
- * lengthened by 200 ppm, plus the deficit idle count on XGMII. */
+ * edits, in ps: preamble and SFD, the length but at least 60, FCS, gap and
+ * on XGMII the deficit idle count, at the byte times of section 11.1 in
+ * 2^-16 ns, rounded up to the nanosecond. */
+#define OCC_1G_PER_BYTE   524393
+#define OCC_10G_PER_BYTE  52440
+
 int64_t lq_ref_sched_occupancy(int port, int egress_len) {
   int64_t bytes = 8 + (egress_len < 60 ? 60 : egress_len) + 4 + 12;
-  if (port < 8) return bytes * 8000 + bytes * 8000 / 5000;
-  return bytes * 800 + bytes * 800 / 5000 + 3 * 800;
+  int64_t scaled;
+  if (port < 8) {
+    scaled = bytes * OCC_1G_PER_BYTE;
+  } else {
+    scaled = (bytes + 3) * OCC_10G_PER_BYTE;
+  }
+  return (scaled + 65535) / 65536 * 1000;
 }
 
 /* Open and close instants of the window of a class at or after from_ps,

@@ -194,9 +194,11 @@ static void case_gate_states(void) {
   open_ps = lq_ref_sched_window(1, 7, ps_at(BASE_NS + 21500), &close_ps);
   check_near(open_ps, ps_at(BASE_NS + 25000), 50, "next class 7 window opens");
   check_near(close_ps, ps_at(BASE_NS + 26000), 50, "and closes 1 us later");
-  check_value(lq_ref_sched_occupancy(1, 96), 960192, "1G occupancy of 96 stored bytes");
-  check_value(lq_ref_sched_occupancy(8, 96), 98419, "10G occupancy of 96 stored bytes");
-  check_value(lq_ref_sched_occupancy(1, 40), 672134, "1G occupancy of a short frame");
+  /* 120 bytes at 8.0016 ns are 960.19 ns, 123 at 0.80016 ns are 98.42 ns
+   * and 84 at 8.0016 ns are 672.13 ns, each rounded up */
+  check_value(lq_ref_sched_occupancy(1, 96), 961000, "1G occupancy of 96 stored bytes");
+  check_value(lq_ref_sched_occupancy(8, 96), 99000, "10G occupancy of 96 stored bytes");
+  check_value(lq_ref_sched_occupancy(1, 40), 673000, "1G occupancy of a short frame");
 }
 
 /* A change at BASE_NS + 62,500 to (0x40 2,000, 0x01 1,000) with a 1 us
