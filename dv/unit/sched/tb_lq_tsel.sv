@@ -119,11 +119,11 @@ module tb_lq_tsel;
     ))
       0: begin
         bytes = e + 24;
-        k = 524341;  // ceil(8 ns x 1.0001 x 65536)
+        k = 524393;  // ceil(8 ns x 1.0002 x 65536)
       end
       1: begin
         bytes = e + 24 + 3;
-        k = 52435;  // ceil(0.8 ns x 1.0001 x 65536)
+        k = 52440;  // ceil(0.8 ns x 1.0002 x 65536)
       end
       default: begin
         bytes = ((e + 7) / 8) * 8 + 8;
@@ -153,6 +153,7 @@ module tb_lq_tsel;
   int unsigned drops;
   int unsigned naks;
   int unsigned acks;
+  bit          remove_at_choice;
   bit          pop_pending[NP];
   int          pop_class  [NP];
   bit          handed     [int];
@@ -212,6 +213,12 @@ module tb_lq_tsel;
             deq_nak[p] <= 1'b1;
             naks++;
           end
+        end
+        // the chosen head removed in the cycle of the choice
+        if (p == P10G && remove_at_choice && dut.g_port[P10G].u_port.choose) begin
+          void'(queue_q[p][dut.g_port[P10G].u_port.pick].pop_front());
+          remove_at_choice = 0;
+          drops++;
         end
         // residence removal of unlocked heads
         for (int c = 0; c < 8; c++) begin
@@ -311,6 +318,9 @@ module tb_lq_tsel;
     int     id;
     longint start;
     longint stop;
+    longint start_ps;
+    longint stop_ps;
+    longint wire_ps;
     longint sfd;
     longint stamp;
     longint ready;
@@ -318,7 +328,7 @@ module tb_lq_tsel;
     bit     hold;
   } wire_t;
 
-  longint      wire_free  [NP];
+  longint      wire_free_ps[NP];
   int          ppm        [NP];
   longint      extra_delay[NP];
   int          staged     [NP];
@@ -327,7 +337,9 @@ module tb_lq_tsel;
   int unsigned holds;
   int unsigned stamps;
 
-  function automatic longint wire_ns(int p, int elen);
+  // Wire time in ps. Start and end are kept in ps, so that a train on a
+  // drifting clock does not gain a rounding step per frame.
+  function automatic longint wire_ps(int p, int elen);
     real bytes, rate;
     automatic int e = (elen < 60) ? 60 : elen;
     case (kind_of(
@@ -335,15 +347,15 @@ module tb_lq_tsel;
     ))
       0: begin
         bytes = e + 24;
-        rate  = 8.0;
+        rate  = 8000.0;
       end
       1: begin
         bytes = e + 24 + $urandom_range(0, 3);
-        rate  = 0.8;
+        rate  = 800.0;
       end
       default: begin
         bytes = ((e + 7) / 8) * 8 + 8;
-        rate  = 3.003 / 8.0;
+        rate  = 3003.0 / 8.0;
       end
     endcase
     return longint'($ceil(bytes * rate * (1.0 + ppm[p] * 1.0e-6)));
@@ -374,15 +386,19 @@ module tb_lq_tsel;
     endcase
   endfunction
 
-  // The stamp lies 77 to 94 ns (1G) or 28 to 43 ns (10G) after the start:
-  // the launch to SFD latency with the port clock phase, and the stamp's own
-  // 3 ns either way. A nonzero stamp_fixed gives every stamp of the port
-  // that delay.
+  // The stamp, a whole ns, lies 77 to 94 ns (1G) or 28 to 44 ns (10G) after
+  // the real start: the launch to SFD latency with the port clock phase, and
+  // the stamp's own 3 ns either way. A nonzero stamp_fixed gives every stamp
+  // of the port that delay, rounded down.
   longint stamp_fixed[NP];
 
-  function automatic longint stamp_ns(int p);
-    if (stamp_fixed[p] != 0) return stamp_fixed[p];
-    return (kind_of(p) == 0) ? $urandom_range(77, 94) : $urandom_range(28, 43);
+  function automatic longint stamp_at(int p, longint start_ps);
+    automatic longint lo = (kind_of(p) == 0) ? 77 : 28;
+    automatic longint hi = (kind_of(p) == 0) ? 94 : 44;
+    if (stamp_fixed[p] != 0) return (start_ps + stamp_fixed[p] * 1000) / 1000;
+    lo = (start_ps + lo * 1000 + 999) / 1000;
+    hi = (start_ps + hi * 1000) / 1000;
+    return lo + $urandom_range(0, int'(hi - lo));
   endfunction
 
   function automatic longint pre_ns(int p);
@@ -422,11 +438,14 @@ module tb_lq_tsel;
             holds++;
             present = longint'(sel_start[p*64+:64]) > present ? longint'(sel_start[p*64+:64]) : present;
           end
-          w.start = present > wire_free[p] ? present : wire_free[p];
-          w.stop = w.start + wire_ns(p, w.elen);
+          w.start_ps = (present * 1000 > wire_free_ps[p]) ? present * 1000 : wire_free_ps[p];
+          w.wire_ps = wire_ps(p, w.elen);
+          w.stop_ps = w.start_ps + w.wire_ps;
+          w.start = (w.start_ps + 999) / 1000;
+          w.stop = (w.stop_ps + 999) / 1000;
           w.sfd = w.start + pre_ns(p);
-          w.stamp = w.start + stamp_ns(p);
-          wire_free[p] = w.stop;
+          w.stamp = stamp_at(p, w.start_ps);
+          wire_free_ps[p] = w.stop_ps;
           // no byte outside the window, nothing overruns the close
           if (lq_tb_log::check(
                   window_at(
@@ -454,6 +473,79 @@ module tb_lq_tsel;
     end
   end
 
+  // ==========================================================================
+  // Wire-free time after each stamp
+  // ==========================================================================
+  // While replay_check is set for a port, the end that the port replays for
+  // each stamped frame must lie from the frame's real end to the stamp's
+  // spread plus the occupancy's margin over that frame's wire later. The
+  // wire-free time after the replay must not lie before the real end of any
+  // frame handed to the wire. At replay_check 1 the stamp pairing must hold
+  // throughout. At 2 a lost pairing, which two stamps close together cause,
+  // drops the stamps seen so far, because the port drops them too.
+  typedef struct {
+    bit     first;
+    bit     last;
+    longint w_end;
+    bit     resync;
+  } replay_t;
+
+  int      replay_check[NP];
+  int      pairings_lost;
+  wire_t   stamped     [NP][$];
+  replay_t replay_now  [NP];
+  int      replays;
+
+  function automatic replay_t replay_sample(logic [1:0] state, logic keep, logic [2:0] index,
+                                            logic [2:0] write, logic [63:0] w_end, logic resync);
+    replay_t r;
+    r.first  = (state == 2'd1) && keep;
+    r.last   = (state == 2'd1) && (index == write);
+    r.w_end  = longint'(w_end);
+    r.resync = resync;
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    replay_now[P1G] <= replay_sample(
+        dut.g_port[P1G].u_port.w_state_q, dut.g_port[P1G].u_port.w_keep_q,
+        dut.g_port[P1G].u_port.w_idx_q, dut.g_port[P1G].u_port.fifo_wr_q,
+        dut.g_port[P1G].u_port.w_end_q, dut.g_port[P1G].u_port.resync_q);
+    replay_now[P10G] <= replay_sample(
+        dut.g_port[P10G].u_port.w_state_q, dut.g_port[P10G].u_port.w_keep_q,
+        dut.g_port[P10G].u_port.w_idx_q, dut.g_port[P10G].u_port.fifo_wr_q,
+        dut.g_port[P10G].u_port.w_end_q, dut.g_port[P10G].u_port.resync_q);
+  end
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      automatic replay_t r = replay_now[p];
+      if (replay_check[p] == 0) continue;
+      if (r.resync && replay_check[p] == 2) begin
+        if (stamped[p].size() > 0) pairings_lost++;
+        stamped[p].delete();
+        continue;
+      end
+      void'(lq_tb_log::check(!r.resync, "replay", $sformatf("port %0d lost the stamp pairing", p)));
+      if (r.first && lq_tb_log::check(stamped[p].size() > 0, "replay",
+                                      $sformatf("port %0d replayed without a stamp", p))) begin
+        automatic wire_t  w      = stamped[p].pop_front();
+        automatic longint spread = (kind_of(p) == 0) ? 17000 : 16000;
+        automatic longint margin = occ_plan(p, w.elen) * 1000 - w.wire_ps;
+        replays++;
+        void'(lq_tb_log::check(
+            r.w_end * 1000 >= w.stop_ps && r.w_end * 1000 <= w.stop_ps + spread + margin, "replay",
+            $sformatf("port %0d frame %0d: replayed end %0d ps, real end %0d ps, allowed %0d ps later",
+                      p, w.id, r.w_end * 1000, w.stop_ps, spread + margin)));
+      end
+      if (r.last)
+        void'(lq_tb_log::check(
+            r.w_end * 1000 >= wire_free_ps[p], "replay",
+            $sformatf("port %0d wire-free time %0d ps after a replay, wire busy until %0d ps",
+                      p, r.w_end * 1000, wire_free_ps[p])));
+    end
+  end
+
   // SFD stamps, two cycles after the stamp point
   always @(posedge clk) begin
     tx_stamp_valid <= '0;
@@ -464,6 +556,7 @@ module tb_lq_tsel;
           tx_stamp_valid[p] <= 1'b1;
           tx_stamp[p*110+:110] <= '0;
           tx_stamp[p*110+LQ_STAMP_MONO_LSB+:32] <= time_mono - 32'(now() - w.stamp);
+          if (replay_check[p] != 0) stamped[p].push_back(w);
           stamps++;
         end
       end
@@ -1059,7 +1152,9 @@ module tb_lq_tsel;
     drop_rate = 0.002;
     for (int pi = 0; pi < 3; pi++) begin
       automatic int p = (pi == 0) ? P1G : (pi == 1) ? P10G : PH;
-      ppm[p] = (p == PH) ? 0 : $urandom_range(0, 200) - 100;
+      ppm[p] = (p == PH) ? 0 : $urandom_range(0, 400) - 200;
+      replay_check[p] = (p == PH) ? 0 : 2;
+      stamped[p].delete();
       always_open[p][0] = 1;
       for (int c = 1; c < 8; c++) begin
         automatic longint t = now() + $urandom_range(0, 3000);
@@ -1080,9 +1175,31 @@ module tb_lq_tsel;
     end
     run_ns(300000);
     drop_rate = 0.0;
-    $display("acks %0d naks %0d drops %0d stamps %0d holds %0d", acks, naks, drops, stamps, holds);
-    void'(lq_tb_log::check(naks > 0, "coverage", "no dequeue refused"));
-    void'(lq_tb_log::check(stamps > 100, "coverage", "few stamps"));
+    replay_check[P1G] = 0;
+    replay_check[P10G] = 0;
+    $display("acks %0d naks %0d drops %0d stamps %0d holds %0d replays %0d pairings lost %0d", acks,
+             naks, drops, stamps, holds, replays, pairings_lost);
+    void'(lq_tb_log::check(stamps > 100 && replays > 100, "coverage", "few stamps or replays"));
+    clear_all();
+    run_ns(3000);
+
+    // A head removed in the cycle of its choice: the dequeue is refused and
+    // the port chooses the next head
+    begin
+      automatic int unsigned naks_before = naks;
+      always_open[P10G][0] = 1;
+      for (int n = 0; n < 3; n++) push_frame(P10G, 0, 60);
+      id = queue_q[P10G][0][1].id;
+      sent.delete();
+      remove_at_choice = 1;
+      run_ns(2000);
+      void'(lq_tb_log::check(
+          !remove_at_choice && naks == naks_before + 1 && sent.size() == 2 && sent[0].id == id,
+          "refusal",
+          $sformatf("%0d refusals, %0d of 2 frames sent after a removal at the choice",
+                    naks - naks_before, sent.size())));
+      remove_at_choice = 0;
+    end
     clear_all();
     run_ns(3000);
 
@@ -1512,9 +1629,10 @@ module tb_lq_tsel;
     // queued once that stamp is in. It must be held, planned at the open,
     // and find the wire free there. The stamped frame is held for a class 1
     // window that it fills (k = 0) or sent unheld right behind such a frame
-    // (k = 1), on the slowest transmit clock. The class 7 frame may start
-    // after the real end only by the occupancy's margin over the wire, up to
-    // 3 ns per frame.
+    // (k = 1), on a wire 200 ppm long in the schedule count, the slowest
+    // that the clock limits allow. The class 7 frame may start after the
+    // real end only by the occupancy's margin over the wire, up to 3 ns per
+    // frame.
     for (int pi = 0; pi < 2; pi++) begin
       for (int k = 0; k < 2; k++) begin
         automatic int p = (pi == 0) ? P1G : P10G;
@@ -1523,8 +1641,8 @@ module tb_lq_tsel;
         automatic longint open7;
         run_ns(3000);
         sent.delete();
-        ppm[p] = 100;
-        stamp_fixed[p] = (kind_of(p) == 0) ? 94 : 43;
+        ppm[p] = 200;
+        stamp_fixed[p] = (kind_of(p) == 0) ? 94 : 44;
         t0 = now() + 1500;
         occ = occ_plan(p, elen);
         windows[p][1].push_back('{t0, t0 + occ});
@@ -1554,6 +1672,82 @@ module tb_lq_tsel;
                         sent[k].stamp - sent[k].start)));
         end
         stamp_fixed[p] = 0;
+        ppm[p] = 0;
+        clear_all();
+      end
+    end
+    run_ns(3000);
+
+    // ------------------------------------------------------------------------
+    // Train on a drifting wire: a class 5 frame is held for its window's
+    // open, and a back-to-back train of unheld class 5 frames follows it on
+    // a wire 200 ppm longer (s = 0) or shorter (s = 1) than nominal in the
+    // schedule count, the limits of a transmit clock and a core clock each
+    // 100 ppm off. Stamps come at the real start plus any delay of the
+    // launch-to-stamp range. The window is n occupancies at +100 ppm long,
+    // so on the long wire the last frame would end after the close and must
+    // be refused. A class 7 frame held for the window that opens at that
+    // close must launch there. Every replay is checked as above.
+    // ------------------------------------------------------------------------
+    for (int pi = 0; pi < 2; pi++) begin
+      for (int s = 0; s < 2; s++) begin
+        automatic int p = (pi == 0) ? P1G : P10G;
+        automatic int n = $urandom_range(8, 12);
+        automatic int elen = $urandom_range(1446, 1518);
+        automatic longint bytes = elen + ((p == P1G) ? 24 : 27);
+        automatic longint close5;
+        automatic int sent5 = 0;
+        automatic int late5 = 0;
+        automatic int held5 = 0;
+        automatic int gaps5 = 0;
+        run_ns(3000);
+        sent.delete();
+        ppm[p] = (s == 0) ? 200 : -200;
+        replay_check[p] = 1;
+        stamped[p].delete();
+        replays = 0;
+        // 524,341 and 52,435 / 65,536 ns per byte are 8 and 0.8 ns at +100 ppm
+        occ = (bytes * ((p == P1G) ? 524341 : 52435) + 65535) / 65536;
+        t0 = now() + 1500;
+        close5 = t0 + n * occ;
+        windows[p][5].push_back('{t0, close5});
+        windows[p][7].push_back('{close5, close5 + 2000});
+        push_frame(p, 5, elen);
+        run_ns(t0 + 10 - now());
+        for (int i = 1; i < n; i++) push_frame(p, 5, elen);
+        push_frame(p, 7, 150);
+        id = queue_q[p][7][0].id;
+        run_ns(close5 + 3000 - now());
+        foreach (sent[i]) begin
+          if (sent[i].c != 5) continue;
+          sent5++;
+          held5 += sent[i].hold;
+          if (i > 0 && sent[i].start_ps != sent[i-1].stop_ps) gaps5++;
+          if (sent[i].stop_ps > close5 * 1000) late5++;
+        end
+        void'(lq_tb_log::check(
+            late5 == 0 && sent5 >= n - 1 && (sent5 == n - 1 || p != P1G || s != 0), "drift",
+            $sformatf("port %0d at %0d ppm: %0d of %0d frames of %0d bytes sent, %0d past the close",
+                      p, ppm[p], sent5, n, elen, late5)));
+        void'(lq_tb_log::check(
+            held5 == 1 && sent.size() > 0 && sent[0].hold && gaps5 == 0, "drift",
+            $sformatf("port %0d at %0d ppm: %0d class 5 frames held, %0d gaps in the train",
+                      p, ppm[p], held5, gaps5)));
+        if (lq_tb_log::check(sent_index(id) >= 0, "drift",
+                             $sformatf("port %0d at %0d ppm: class 7 frame not sent", p, ppm[p]))) begin
+          automatic wire_t w = sent[sent_index(id)];
+          void'(lq_tb_log::check(
+              w.hold && w.planned == close5 && w.start_ps == close5 * 1000, "drift",
+              $sformatf("port %0d at %0d ppm: class 7 hold %0d, planned %0d, started %0d ps, open %0d",
+                        p, ppm[p], w.hold, w.planned, w.start_ps, close5)));
+        end
+        void'(lq_tb_log::check(
+            stamped[p].size() == 0 && replays == sent.size(), "drift",
+            $sformatf("port %0d at %0d ppm: %0d replays for %0d frames, %0d stamps left",
+                      p, ppm[p], replays, sent.size(), stamped[p].size())));
+        $display("drift: port %0d at %0d ppm, %0d of %0d frames of %0d bytes sent, %0d replays",
+                 p, ppm[p], sent5, n, elen, replays);
+        replay_check[p] = 0;
         ppm[p] = 0;
         clear_all();
       end
