@@ -287,10 +287,10 @@ product is rounded up to a whole ns.
      - ns per byte
    * - 1G (0 to 7)
      - ``max(ELEN, 60) + 24``
-     - 524,341 / 65,536 (8 ns at +100 ppm)
+     - 524,393 / 65,536 (8 ns at +200 ppm)
    * - 10G (8, 9)
      - ``max(ELEN, 60) + 27`` (3 bytes of DIC)
-     - 52,435 / 65,536 (0.8 ns at +100 ppm)
+     - 52,440 / 65,536 (0.8 ns at +200 ppm)
    * - host (10)
      - ``max(ELEN, 60)`` rounded up to 8, plus 8 (one idle beat)
      - 24,601 / 65,536 (64 bits per 3.003 ns core cycle)
@@ -421,7 +421,8 @@ because the presentation budget counts from the choice, so lq_egr must keep
 ``wire_free`` is the planned end (including the gap) of the last chosen
 frame. On an acknowledged choice it becomes the frame's planned end, and the
 frame is queued in an eight-entry plan queue with its floor, its start time
-if it is held and ``EPT_MAX`` otherwise.
+if it is held and ``EPT_MAX`` (plus the write wait of a pending head)
+otherwise.
 
 On every transmit SFD stamp the stamp's monotonic count is turned into the
 schedule count as ``time_sched - (time_mono - stamp_mono)``. The oldest
@@ -438,15 +439,31 @@ Starts and windows are in the schedule count, while a stamp is a time at
 the pins, which follow a launch by the fixed latency of the interface
 specification, section 12.3. With the stamp's 3 ns tolerance a frame starts
 77 to 94 ns (1G) or 28 to 44 ns (10G) before its stamp, so the stamp less
-the least delay is never before the real start and at most 17 ns or 16 ns
-after it. The planned start is never before the real start either,
-because ``EPT_MAX`` is the latest presentation and the plan is never
-shorter than the wire. A held frame starts exactly at its planned start,
-which is therefore the earlier of the two, and the wire-free time after its
-stamp is its planned end. After an unheld frame it lies at most 17 ns (1G)
-or 16 ns (10G) after the real end, and never later than without the stamp.
-A planned start before the stamp less the longest delay shows a wire that
-ran later than its plan, and the stamp less the least delay is used then.
+the least delay is never before the real start and at most the stamp's
+spread, 17 ns (1G) or 16 ns (10G), after it.
+
+The planned start is never before the real start either, because the plan
+is never shorter than the wire. The schedule count advances by the addend
+in every core cycle, so at the reset addend a core clock 100 ppm fast and a
+transmit clock 100 ppm slow make the wire 200 ppm longer in the schedule
+count than nominal. The occupancy of section 8 is lengthened by 200 ppm to
+cover this, and on a 10G port its 3 extra bytes cover the deficit idle
+count, which lengthens a gap by at most 3 bytes. A held frame starts at its
+planned start. An unheld frame starts at the later of its presentation,
+which its floor bounds (section 8), and the real end of the frame before
+it, which the planned end of that frame bounds. Along the plan queue every planned start
+therefore lies at or after the real start.
+
+The replayed start of a stamped frame is thus never before its real start
+and at most the stamp's spread after it, and for a held frame it is the
+planned start. The wire-free time after the stamp is never before the
+stamped frame's real end, and at most the stamp's spread plus the
+occupancy's margin over the frame's wire time after it. That margin is 0 to
+400 ppm of the wire time, the round-up to a whole ns, and on a 10G port the
+part of the 3 bytes that the frame's gap did not use. A planned start
+before the stamp less the longest delay shows a wire that ran later than
+its plan, and the stamp less the least delay is used then. In every other
+case the wire-free time is never later than without the stamp.
 
 The planned start and its compare with the stamp are registered every
 cycle from the head of the plan queue, so the replay's first end is one add
@@ -460,7 +477,9 @@ A time step shifts ``wire_free`` and any start being handed off by
 overflow or two stamps waiting at once clear the plan queue and suspend the
 pairing of stamps until the plan has ended at least 2,048 ns before now and
 no frame is in flight. Until then the plan is only advanced by planned
-occupancies. The host port has no stamps and is planned only.
+occupancies. The host port has no stamps and is planned only. Its stream
+is counted in core cycles, which the schedule count follows exactly at the
+reset addend, so its occupancy has no ppm margin.
 
 11 Credit shaper
 ================
@@ -561,7 +580,13 @@ held by it.
 * A wire that runs later than the plan by less than the stamp's spread of
   17 ns (1G) or 16 ns (10G) is not seen by a stamp, and the plan keeps the
   planned start. The plan never runs behind the wire while ``EPT_MAX``
-  bounds the presentation and the occupancy bounds the wire time.
+  bounds the presentation and the occupancy bounds the wire time. The
+  occupancy bounds it while the schedule count runs at most 100 ppm faster
+  than real time, which holds at the reset addend and for a count that
+  follows a grandmaster within 100 ppm. A slew or a larger raise of the
+  addend shortens the plan against the wire by the excess. The host port's
+  plan is counted in core cycles, so any addend above the reset value
+  shortens it by the whole raise.
 * A frame in hand-off when a step arrives keeps its shifted start. If it is
   held, it is lq_egr's step discard that must drop it, or it launches while
   the restarted list keeps the gates closed.
@@ -622,8 +647,10 @@ three ports, the hold rule, two frames held for one 10G window with the
 first still marked by its write engine (the second must be planned from the
 first's end, not from that end plus the write wait), re-anchoring with a
 late and an early wire, no choice while ``tx_up`` is low, the shaper
-against a dual-bucket model, and random traffic on three ports with
-residence removals racing the dequeues.
+against a dual-bucket model, random traffic on three ports with residence
+removals racing the dequeues, and a head removed in the cycle of its
+choice, whose dequeue is refused and after which the port sends the next
+head.
 A further case gives a class 5 head the write mark of its port kind, on a 10G
 and a 1G port with class 0 frames waiting: class 0 must leave while the
 mark stands, class 5 next once it clears (one class 0 frame already chosen
@@ -648,11 +675,17 @@ steps of 2^30 ns to stand for long idle times.
 Its egress model presents a frame at the figures of section 8 (2 to 11 ns
 after the first word on a 1G port), and every hand-off fails the test if
 the frame is presented more than 1 ns, the count's resolution, after its
-planned start. Its MAC model starts every frame on a wire at -100 to +100
-ppm and fails the test if any frame starts outside its window or ends after
-its close. It stamps each frame 77 to 94 ns (1G) or 28 to 43 ns (10G) after
-its start, the range of the launch latency to the SFD instant with the
-stamp's 3 ns either way.
+planned start. Its MAC model keeps starts and ends in ps on a wire that
+runs up to 200 ppm faster or slower than nominal in the schedule count
+(random within that range in the random traffic), and fails the test if any
+frame starts outside its window or ends after its close. It stamps each
+frame at a whole ns 77 to 94 ns (1G) or 28 to 44 ns (10G) after its real
+start, the range of the launch latency to the SFD instant with the stamp's
+3 ns either way. In the random traffic and the drift case below, every
+replay of the 1G and the 10G port is checked: the replayed end of the
+stamped frame must lie from its real end to the stamp's spread plus the
+occupancy's margin over its wire time later, and the wire-free time after
+the replay must not lie before the real end of any frame on the wire.
 A further case holds a 1,333-byte class 0 frame that exactly fills its window
 on the 10G port and queues an 89-byte class 7 frame, once the first frame's
 stamp is in, for a window that opens 16 ns after the first frame's planned
@@ -660,14 +693,34 @@ end. The second frame must be held and planned at its open. On the RTL that
 took the stamp less only the preamble, the case fails with the second frame
 planned 11 to 17 ns late, and the early-wire re-anchor case fails as well.
 In the stamp-anchor case every stamp of the port comes at the longest
-delay, 94 ns (1G) or 43 ns (10G), on the slowest transmit clock. A class
+delay, 94 ns (1G) or 44 ns (10G), on a wire 200 ppm long. A class
 7 window opens exactly at the planned end of the stamped frame, and its
 frame is queued once that stamp is in. The stamped frame is held for a
 window that it fills, or sent unheld right behind such a frame. On the 1G
 and the 10G port the class 7 frame must be held, planned at the open and
 start there, no more than 3 ns per planned frame after the stamped frame's
 real end. On the RTL that restarted the plan at the stamp less the least
-delay, all four fail with the class 7 frame 17 ns (1G) or 15 ns (10G) late.
+delay, all four fail with the class 7 frame planned 12 to 17 ns late.
+In the drift case a class 5 frame is held for its window's open and 7 to 11
+more follow it back to back, unheld, on a 1G and on a 10G port, with the
+wire 200 ppm longer than nominal in the schedule count and again 200 ppm
+shorter. The frames carry 1,446 to 1,518 bytes after tag edits, and the
+window is as many occupancies at +100 ppm long as there are frames, so on
+the long wire the last 1G frame would end after the close and must be
+refused. A class 7 frame for the window that opens at that close must be
+held, planned at the open and start there. Besides the replay checks above,
+only the first class 5 frame may be held, the train must have no gap, and
+all but the last class 5 frame must be sent (exactly those on the long 1G
+wire). On the RTL with the occupancy at +100 ppm, and the testbench's
+occupancy set to match, seeds 114 and 1 to 6 all fail the long 1G run. The
+replayed end lies up to 4.1 ns before the real end and the wire-free time
+up to 4.6 ns before the end of the wire, and in five seeds the last frame
+is sent and ends 4 or 5 ns after the close, with the class 7 frame planned
+up to 20 ns after its open or starting 3.4 ns late. The stamp-anchor case
+fails there too, with its 1G class 1 frame ending 1 ns after the close. The
+runs on the short wire and on the 10G port pass there in the seeds that
+reach them, because the short wire and a 10G frame's 3 bytes of idle count
+keep the plan long.
 
 .. list-table:: Results
    :header-rows: 1
@@ -696,8 +749,12 @@ delay, all four fail with the class 7 frame 17 ns (1G) or 15 ns (10G) late.
      - pass
    * - ``tsel_select_sim``
      - the simulator, seed 114
-     - pass, 9,153 checks, 4 refused dequeues, 777 holds up to the end of
-       the random traffic, 48 s of processor time
+     - pass, 351,877 checks, 777 holds and 509 checked replays up to the
+       end of the random traffic, no refused dequeue there and one in the
+       removal at the choice, 29 s of processor time
+   * - ``tb_lq_tsel``, outside ``make test``
+     - Verilator, seed 114, without coverage
+     - pass, 351,986 checks, 485 checked replays in the random traffic
 
 The gate test simulates 3.4 ms. On the RTL before the base time check of
 section 6, ``gate_lists_sim`` fails with 45 errors. The five far requests
