@@ -527,8 +527,14 @@ verifiers or by reasoning.
        relies on the planned start never lying before the real one, which
        holds because the occupancy is planned 200 ppm long, the largest
        difference section 2 of the interface specification allows between a
-       transmit clock and the schedule count. A time base that software
-       steers to run more than 100 ppm from nominal is outside that bound. The margin costs a 1G window 2.4 ns per
+       transmit clock and the schedule count. ``tsel_select_sim`` checks
+       every replay against a wire 200 ppm longer and shorter than nominal.
+       A time base that software steers, by its addend or a slew, to run
+       more than 100 ppm fast is outside that bound, and the plan then falls
+       behind the wire again along a train. The host port's plan has no
+       stamps and only the 17 ppm round-up of its byte time as margin, so an
+       addend raised above its reset value makes it shorter than the
+       stream. The margin costs a 1G window 2.4 ns per
        1,500-byte frame at nominal clocks, so a frame that would really end
        just before its gate closes can be refused and wait for the next
        window. An exact plan after an unheld frame needs the egress or the
