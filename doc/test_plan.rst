@@ -563,6 +563,35 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        runs at least two rounds and as many as fit in 60 us
        (``+span_ns=N``).
      - fit rule, launch target
+   * - ``sched_fill_ppm``, both builds
+     - The run holds the core clock 100 ppm fast and every transmit clock
+       100 ppm slow, then the reverse, and runs one train on every Ethernet
+       port at each pair. Port 1 (1G, fed from port 8) runs 4,375 ns
+       closed, a class 5 window of 131,758 ns, a class 7 window of 1,661 ns
+       and 2,097 ns closed. The class 5 window is eleven times the
+       occupancy of a 1,477-byte tagged frame planned 100 ppm long, rounded
+       up to the nanosecond, and eleven such frames and then a 150-byte
+       class 7 frame arrive back to back from the start of the closed
+       entry. Every other 1G port runs a drawn list fed from port 8 or 9,
+       one 10G port a list fed from a 1G port and the other a list fed from
+       that 10G port. A drawn list holds a train of 8 to 12 frames of 1,450
+       to 1,522 bytes of a drawn class, in a window of the train's length
+       times each frame's occupancy rounded up, at the occupancy of section
+       11.1 of the interface specification or planned 100 ppm long. A
+       class 7 window follows, and later in the cycle a second window of
+       the train's class. The egress ports keep the tag. Every first frame
+       is held, and every frame is in at least 1 us before its planned
+       start. A frame whose planned end, back to back from the open, lies
+       at or before the close must leave in the window. A frame that would
+       end after the close even from the real end of the frame before it,
+       back to back on the wire from the open, must be refused and leave in
+       the later window, the first of them on time for its open. Either is
+       accepted in between. Every class 7 SFD must lie within the launch
+       band of its window open plus the launch latency, and the bytes of
+       every frame, planned from its SFD less the latency, inside its
+       window within the spread. Counts and the worst class 7 error per
+       port kind and clock pair are reported.
+     - fit rule at clock offsets, launch target
    * - ``sched_change``
      - Lists A (10 us) and B (7 us) alternate on port 3: a change cut in
        mid-cycle, a change 1 us before the end of a running cycle and one
@@ -1745,9 +1774,10 @@ window open plus the launch latency. ``sched_late_window`` runs a short
 class 7 window 1 ns below an 809-byte frame's occupancy followed by a late
 one on ports 8, 9 and 1, and checks each SFD against the second window. The
 model leaves out a held frame that follows another after no more than a
-gap, so ``sched_fill`` checks its class 7 frames itself. ``sched_fit_*`` also polls
-``LQ_GATE_STATUS`` through a cycle and compares the gate states with the
-model wherever the model's state is the same over the whole read.
+gap, so ``sched_fill`` and ``sched_fill_ppm`` check their class 7 frames
+themselves. ``sched_fit_*`` also polls ``LQ_GATE_STATUS`` through a cycle
+and compares the gate states with the model wherever the model's state is
+the same over the whole read.
 
 In ``sched_change`` the best-effort flow sends its next frame only while
 fewer than four frames are owed at its egress port, so the gated egress
@@ -1878,6 +1908,22 @@ on 10G, as the reference model document gives it in section 3.1.
    * - ``top_sched_fill_reduced_sim``
      - passes with 3,491 checks. Worst class 7 launch error 4.3 ns and
        4.0 ns (1G), 3.9 ns and -2.5 ns (10G)
+   * - ``top_sched_fill_ppm_sim``
+     - passes with 5,034 checks in 83 s of processor time. With the core
+       clock fast and the transmit clocks slow, port 1 sends ten of its
+       eleven frames in the window and the eleventh at the next cycle's
+       open, four drawn 1G trains sized at 100 ppm each leave their last
+       frame for the later window, and every other train fits whole (69 1G
+       and 24 10G frames in their windows, 5 refused, every one that could
+       not fit). Worst class 7 launch error 2.9 ns (1G) and -3.0 ns (10G).
+       The other way, 81 1G and 20 10G frames leave in their windows, four
+       of them beyond the plan, and the worst class 7 error is 3.9 ns (1G)
+       and -3.4 ns (10G)
+   * - ``top_sched_fill_ppm_reduced_sim``
+     - passes with 4,933 checks in 79 s. Core fast: 71 1G and 19 10G frames
+       in their windows, 5 refused, worst class 7 error 3.6 ns (1G) and
+       -0.3 ns (10G). Core slow: 78 1G and 19 10G frames, five beyond the
+       plan, worst class 7 error 3.5 ns (1G) and -1.7 ns (10G)
 
 Two more runs of ``sched_phase`` outside the list gave the results in the
 table below. Pooled over the three runs, the mean held launch lies

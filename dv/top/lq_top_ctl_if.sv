@@ -23,6 +23,12 @@ interface lq_top_ctl_if (
   logic       irq;
   int         clock_plan;
 
+  // Offsets that a test fixes on the core clock and on every transmit
+  // clock, taken at each change of offsets_asked
+  real        core_ppm;
+  real        tx_ppm;
+  int         offsets_asked;
+
   // Core edges since the core reset, and the schedule count the tests
   // expect. The environment changes both by nonblocking assignment, so a
   // process woken by a core edge reads the value from before that edge, as
@@ -41,6 +47,7 @@ interface lq_top_ctl_if (
     xgmii_tx_rst_n = '1;
     evt_in         = '0;
     clock_plan     = -1;
+    offsets_asked  = 0;
     schedule_ns    = 0;
     #10ps;
     rst_n          = 1'b0;

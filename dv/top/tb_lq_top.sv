@@ -137,6 +137,17 @@ module tb_lq_top;
     end
   end
 
+  // Offsets fixed by a test during its run
+  always @(ctl.offsets_asked) u_core_clock.set_offset(ctl.core_ppm);
+
+  for (genvar g = 0; g < GMII_PORTS; g++) begin : g_gmii_offset
+    always @(ctl.offsets_asked) g_gmii_clock[g].u_tx_clock.set_offset(ctl.tx_ppm);
+  end
+
+  for (genvar g = 0; g < XGMII_PORTS; g++) begin : g_xgmii_offset
+    always @(ctl.offsets_asked) g_xgmii_clock[g].u_tx_clock.set_offset(ctl.tx_ppm);
+  end
+
   wire                   rst_n = ctl.rst_n;
   wire [ GMII_PORTS-1:0] gmii_rx_rst_n = ctl.gmii_rx_rst_n;
   wire [ GMII_PORTS-1:0] gmii_tx_rst_n = ctl.gmii_tx_rst_n;
