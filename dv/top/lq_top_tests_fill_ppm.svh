@@ -143,11 +143,12 @@
     return plan;
   endfunction
 
-  function void train_cycle(ref train_plan_t plan);
-    if (plan.given) return;
+  function train_plan_t train_cycle(train_plan_t plan);
+    if (plan.given) return plan;
     plan.cycle = plan.closed_first + plan.window + plan.window_7 + plan.closed_middle + plan.window_late +
         plan.closed_last;
     plan.later = plan.closed_first + plan.window + plan.window_7 + plan.closed_middle;
+    return plan;
   endfunction
 
   // ==========================================================================
@@ -202,7 +203,7 @@
                                "port %0d: first frame enters %0d ns after the cycle start", port,
                                train_plans[port].arrival - start)));
       else if (need - start > train_plans[port].closed_first) train_plans[port].closed_first = need - start;
-      train_cycle(train_plans[port]);
+      train_plans[port] = train_cycle(train_plans[port]);
       free_at[source] = from + train_plans[port].frames * ingress_ns(source, train_plans[port].length) +
           ingress_ns(source, train_plans[port].length_7) + TRAIN_ARRIVAL_GAP_NS;
     end
@@ -233,7 +234,9 @@
     lq_frame seen[$];
     seen = port < GMII_PORTS ? gmii_tx[port].frames : xgmii_tx[port-GMII_PORTS].frames;
     for (int i = seen.size() - 1; i >= 0; i--)
-      if (seen[i].data.size() >= 22 && seen[i].data[18+:4] == sent.data[18+:4]) return seen[i];
+      if (seen[i].data.size() >= 22 && seen[i].data[18] == sent.data[18] && seen[i].data[19] == sent.data[19] &&
+          seen[i].data[20] == sent.data[20] && seen[i].data[21] == sent.data[21])
+        return seen[i];
     return null;
   endfunction
 
