@@ -471,7 +471,7 @@
     end_check();
 
     foreach (offsets[phase]) begin
-      string pair = $sformatf("core %0.0f ppm, transmit %0.0f ppm", offsets[phase][0], offsets[phase][1]);
+      string pair = $sformatf("core period %0.0f ppm, transmit period %0.0f ppm", offsets[phase][0], offsets[phase][1]);
       for (int kind = 0; kind < 2; kind++) begin
         string what = $sformatf("%s, %s", pair, kind == 0 ? "1G" : "10G");
         real   spread = lq_ref_sched_launch_spread(kind) / 1000.0;
