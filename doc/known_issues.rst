@@ -539,6 +539,21 @@ verifiers or by reasoning.
        just before its gate closes can be refused and wait for the next
        window. An exact plan after an unheld frame needs the egress or the
        MAC to report its real start.
+   * - Wire plan, other limits
+     - Found by reading the design, not run. After a time step on a port
+       idle for more than 2,048 ns, with ``LQ_TSEL_LEAD`` above about
+       7.2 us, a held frame chosen within the first microsecond enters the
+       plan and is then discarded with reason TIME_STEP without a stamp.
+       Each later stamp then pairs with the frame before its own, and the
+       plan runs up to one frame later than the wire until the next resync,
+       so held frames can start after their open. Holding the pairing off
+       for 334 core cycles after every step would close it.
+       ``STAMP_LAG`` and ``STAMP_LATEST`` assume ``LQ_TIME_COMP_TX_*`` at
+       reset, so software that raises them by a few ns moves the restart by
+       as much, and a held frame behind a busy wire can start that much
+       late. Frames discarded after a step or a transmit-enable clear keep
+       their occupancy in the wire-free time, which only delays the next
+       frames.
    * - Reference model, held launches
      - The model's idle-wire check skips ports with held frames, and its
        held-launch check covers only frames after more than a gap of idle
