@@ -37,19 +37,26 @@ module lq_tsel_queue #(
   // ==========================================================================
   // Per-kind constants
   // ==========================================================================
-  // Occupancy is bytes x ns-per-byte in 16 fractional bits, rounded up:
-  // 8.0016 and 0.80016 ns are 8 and 0.8 ns at +200 ppm, XGMII adds 3 bytes
-  // of DIC, and the host stream moves 8 bytes per 3.003 ns core cycle plus
-  // one idle cycle per frame. The overhead and the round-up are folded into
-  // one constant so that the head path is a multiply and an add. The
-  // margin is 200 ppm because a transmit clock 100 ppm slow and a core clock
-  // 100 ppm fast make the wire that much longer in the schedule count, and
-  // the plan after a stamp is sound only while it is never shorter.
-  localparam [19:0] NS_PER_BYTE = (KIND == LQ_KIND_1G) ? 20'd524393 :
-                                  (KIND == LQ_KIND_10G) ? 20'd52440 : 20'd24601;
+  // Occupancy is units x ns-per-unit in 16 fractional bits, rounded up. A
+  // unit is a byte on a MAC port and a chunk on the host port. 8.0016 and
+  // 0.80016 ns are 8 and 0.8 ns at +200 ppm, and XGMII adds 3 bytes of DIC.
+  // The overhead and the round-up are folded into one constant so that the
+  // head path is a multiply and an add. The margin is 200 ppm because a
+  // transmit clock 100 ppm slow and a core clock 100 ppm fast make the wire
+  // that much longer in the schedule count, and the plan after a stamp is
+  // sound only while it is never shorter.
+  //
+  // The host port reads one chunk in its one read slot per calendar turn,
+  // so a frame holds the port for a turn of 42 core cycles per chunk, and
+  // the next frame's first chunk is read a turn after the last one. The
+  // constant is a turn at the reset addend (3.003003 ns per cycle). A tag
+  // removal makes the stored frame 4 bytes longer than ELEN, so the chunk
+  // count is taken from ELEN + 4.
+  localparam [23:0] NS_PER_UNIT = (KIND == LQ_KIND_1G) ? 24'd524393 :
+                                  (KIND == LQ_KIND_10G) ? 24'd52440 : 24'd8265802;
   localparam [11:0] OVERHEAD = (KIND == LQ_KIND_1G) ? 12'd24 :
-                               (KIND == LQ_KIND_10G) ? 12'd27 : 12'd8;
-  localparam [31:0] OCC_ADD = {20'd0, OVERHEAD} * {12'd0, NS_PER_BYTE} + 32'd65535;
+                               (KIND == LQ_KIND_10G) ? 12'd27 : 12'd0;
+  localparam [31:0] OCC_ADD = {20'd0, OVERHEAD} * {8'd0, NS_PER_UNIT} + 32'd65535;
   localparam [31:0] REL_MAX = 32'h7FFF_FFFF;
 
   localparam [32:0] OCC_LATE_ADD = {1'b0, OCC_ADD} + {1'b0, WRITE_WAIT, 16'd0};
@@ -162,12 +169,12 @@ module lq_tsel_queue #(
   // Head path: occupancy
   // ==========================================================================
   wire [10:0] elen_min = (head_elen < 11'd60) ? 11'd60 : head_elen;
-  wire [11:0] elen_host = ({1'b0, elen_min} + 12'd7) & 12'hFF8;
-  wire [11:0] pay_bytes = (KIND == LQ_KIND_HOST) ? elen_host : {1'b0, elen_min};
+  wire [11:0] host_chunks = ({1'b0, elen_min} + 12'd35) >> 5;
+  wire [11:0] pay_units = (KIND == LQ_KIND_HOST) ? host_chunks : {1'b0, elen_min};
   // the low half is the fraction, already rounded up into the high half
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] occ_full = {20'd0, pay_bytes} * {12'd0, NS_PER_BYTE} + OCC_ADD;
-  wire [32:0] occ_late_full = {1'b0, {20'd0, pay_bytes} * {12'd0, NS_PER_BYTE}} + OCC_LATE_ADD;
+  wire [31:0] occ_full = {20'd0, pay_units} * {8'd0, NS_PER_UNIT} + OCC_ADD;
+  wire [32:0] occ_late_full = {1'b0, {20'd0, pay_units} * {8'd0, NS_PER_UNIT}} + OCC_LATE_ADD;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg h1_valid;

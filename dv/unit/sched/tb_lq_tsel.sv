@@ -126,8 +126,8 @@ module tb_lq_tsel;
         k = 52440;  // ceil(0.8 ns x 1.0002 x 65536)
       end
       default: begin
-        bytes = ((e + 7) / 8) * 8 + 8;
-        k = 24601;  // ceil(3.003 ns / 8 x 65536)
+        bytes = (e + 4 + 31) / 32;  // chunks of ELEN + 4 bytes
+        k = 8265802;  // ceil(42 x 3.003003 ns x 65536)
       end
     endcase
     return (bytes * k + 65535) / 65536;
@@ -349,16 +349,36 @@ module tb_lq_tsel;
         bytes = e + 24;
         rate  = 8000.0;
       end
-      1: begin
+      default: begin
         bytes = e + 24 + $urandom_range(0, 3);
         rate  = 800.0;
       end
-      default: begin
-        bytes = ((e + 7) / 8) * 8 + 8;
-        rate  = 3003.0 / 8.0;
-      end
     endcase
     return longint'($ceil(bytes * rate * (1.0 + ppm[p] * 1.0e-6)));
+  endfunction
+
+  // Host stream in ps of the count, one core cycle being 3,003.003 ps. The
+  // egress reads one chunk per calendar turn of 42 cycles, the stored frame
+  // is taken 4 bytes longer than ELEN (a tag removal), and each chunk's
+  // first beat leaves a turn after the one before. The stream ends with
+  // the last chunk's beats, at least 8 in all, one per cycle. The next
+  // frame's first chunk is read a turn after this frame's last one.
+  localparam real HOST_CYCLE_PS = 3003.003003;
+
+  function automatic int host_chunks(int elen);
+    return (elen + 4 + 31) / 32;
+  endfunction
+
+  function automatic longint host_stream_ps(int elen);
+    automatic int chunks = host_chunks(elen);
+    automatic int beats = (elen < 60) ? 8 : (elen + 7) / 8;
+    automatic int tail = beats - 4 * (chunks - 1);
+    if (tail < 1) tail = 1;
+    return longint'($ceil(((chunks - 1) * 42 + tail) * HOST_CYCLE_PS));
+  endfunction
+
+  function automatic longint host_turns_ps(int elen);
+    return longint'($ceil(host_chunks(elen) * 42 * HOST_CYCLE_PS));
   endfunction
 
   // Egress model: a frame handed off in cycle h is read in the port's first
@@ -439,13 +459,13 @@ module tb_lq_tsel;
             present = longint'(sel_start[p*64+:64]) > present ? longint'(sel_start[p*64+:64]) : present;
           end
           w.start_ps = (present * 1000 > wire_free_ps[p]) ? present * 1000 : wire_free_ps[p];
-          w.wire_ps = wire_ps(p, w.elen);
+          w.wire_ps = (p == PH) ? host_stream_ps(w.elen) : wire_ps(p, w.elen);
           w.stop_ps = w.start_ps + w.wire_ps;
           w.start = (w.start_ps + 999) / 1000;
           w.stop = (w.stop_ps + 999) / 1000;
           w.sfd = w.start + pre_ns(p);
           w.stamp = stamp_at(p, w.start_ps);
-          wire_free_ps[p] = w.stop_ps;
+          wire_free_ps[p] = (p == PH) ? w.start_ps + host_turns_ps(w.elen) : w.stop_ps;
           // no byte outside the window, nothing overruns the close
           if (lq_tb_log::check(
                   window_at(
@@ -834,6 +854,59 @@ module tb_lq_tsel;
         end
         clear_all();
       end
+    end
+
+    // ------------------------------------------------------------------------
+    // Host stream: a window of the occupancy holds a frame, one a calendar
+    // turn (126 ns) shorter refuses it, and two frames held for one window
+    // of both occupancies follow one another
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < 2; k++) begin
+      automatic int elen = (k == 0) ? 1000 : $urandom_range(60, 1500);
+      for (int shorter = 0; shorter < 2; shorter++) begin
+        run_ns(3000);
+        sent.delete();
+        t0  = now() + 1200;
+        occ = occ_plan(PH, elen);
+        windows[PH][7].push_back('{t0, t0 + occ - ((shorter == 1) ? 126 : 0)});
+        push_frame(PH, 7, elen);
+        id = queue_q[PH][7][0].id;
+        run_ns(1200 + occ + 500);
+        if (shorter == 0) begin
+          if (lq_tb_log::check(sent_index(id) >= 0, "host fill",
+                               $sformatf("%0d-byte frame in a window of its occupancy (%0d ns) not sent",
+                                         elen, occ)))
+            void'(lq_tb_log::check(
+                sent[sent_index(id)].hold && sent[sent_index(id)].start == t0, "host fill",
+                $sformatf("%0d-byte frame: hold %0d, start %0d, open %0d", elen,
+                          sent[sent_index(id)].hold, sent[sent_index(id)].start, t0)));
+        end else begin
+          void'(lq_tb_log::check(sent_index(id) < 0, "host fill",
+                                 $sformatf("%0d-byte frame sent in a window of %0d ns", elen, occ - 126)));
+        end
+        clear_all();
+      end
+    end
+
+    begin
+      automatic int elen_a = $urandom_range(60, 1500);
+      automatic int elen_b = $urandom_range(60, 1500);
+      run_ns(3000);
+      sent.delete();
+      t0 = now() + 1500;
+      windows[PH][7].push_back('{t0, t0 + occ_plan(PH, elen_a) + occ_plan(PH, elen_b)});
+      push_frame(PH, 7, elen_a);
+      push_frame(PH, 7, elen_b);
+      run_ns(t0 - now() + occ_plan(PH, elen_a) + occ_plan(PH, elen_b) + 500);
+      if (lq_tb_log::check(sent.size() == 2, "host train",
+                           $sformatf("%0d of 2 frames (%0d, %0d bytes) sent", sent.size(), elen_a, elen_b)))
+        void'(lq_tb_log::check(
+            sent[0].hold && sent[1].hold && sent[0].planned == t0 &&
+            sent[1].planned == t0 + occ_plan(PH, elen_a), "host train",
+            $sformatf("holds %0d %0d, planned %0d and %0d, open %0d, first occupancy %0d ns",
+                      sent[0].hold, sent[1].hold, sent[0].planned, sent[1].planned, t0,
+                      occ_plan(PH, elen_a))));
+      clear_all();
     end
 
     // ------------------------------------------------------------------------
