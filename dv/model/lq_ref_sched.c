@@ -947,17 +947,23 @@ int64_t lq_ref_sched_count(int64_t ps) { return floor_ns(sched_of(ps)); }
 /* Planned wire occupancy of a frame of egress_len stored bytes after tag
  * edits, in ps: preamble and SFD, the length but at least 60, FCS, gap and
  * on XGMII the deficit idle count, at the byte times of section 11.1 in
- * 2^-16 ns, rounded up to the nanosecond. */
+ * 2^-16 ns, rounded up to the nanosecond. The host port counts calendar
+ * turns of 42 core cycles, one per 32-byte chunk of the length but at least
+ * 60, plus the 4 bytes of a removed tag. */
 #define OCC_1G_PER_BYTE   524393
 #define OCC_10G_PER_BYTE  52440
+#define OCC_HOST_PER_TURN 8265802
 
 int64_t lq_ref_sched_occupancy(int port, int egress_len) {
-  int64_t bytes = 8 + (egress_len < 60 ? 60 : egress_len) + 4 + 12;
+  int64_t length = egress_len < 60 ? 60 : egress_len;
+  int64_t bytes  = 8 + length + 4 + 12;
   int64_t scaled;
   if (port < 8) {
     scaled = bytes * OCC_1G_PER_BYTE;
-  } else {
+  } else if (port < HOST) {
     scaled = (bytes + 3) * OCC_10G_PER_BYTE;
+  } else {
+    scaled = (length + 4 + 31) / 32 * OCC_HOST_PER_TURN;
   }
   return (scaled + 65535) / 65536 * 1000;
 }

@@ -199,6 +199,14 @@ static void case_gate_states(void) {
   check_value(lq_ref_sched_occupancy(1, 96), 961000, "1G occupancy of 96 stored bytes");
   check_value(lq_ref_sched_occupancy(8, 96), 99000, "10G occupancy of 96 stored bytes");
   check_value(lq_ref_sched_occupancy(1, 40), 673000, "1G occupancy of a short frame");
+  /* The host port counts turns of 42 x 3.003003 ns = 126.126126 ns (8,265,802
+   * x 2^-16 ns), one per chunk of the length plus 4. 1,000 bytes are 32
+   * chunks, 4,036.04 ns. 92 bytes are 3 chunks, 378.38 ns, and 93 bytes 4
+   * chunks, 504.50 ns. A short frame counts as 60 bytes, 2 chunks, 252.25 ns. */
+  check_value(lq_ref_sched_occupancy(10, 1000), 4037000, "host occupancy of 1,000 stored bytes");
+  check_value(lq_ref_sched_occupancy(10, 92), 379000, "host occupancy of 92 stored bytes");
+  check_value(lq_ref_sched_occupancy(10, 93), 505000, "host occupancy of 93 stored bytes");
+  check_value(lq_ref_sched_occupancy(10, 40), 253000, "host occupancy of a short frame");
 }
 
 /* A change at BASE_NS + 62,500 to (0x40 2,000, 0x01 1,000) with a 1 us
