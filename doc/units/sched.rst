@@ -276,26 +276,30 @@ its class's two windows (current, then next) is valid, opens at most
 where every time is taken relative to the time at which the queue's pipeline
 sampled its inputs. The current window is used when the head fits it,
 otherwise the next. The occupancy of a frame of ``ELEN`` bytes after tag edit
-is planned with the constants below, each rounded up to 2^-16 ns, and the
-product is rounded up to a whole ns.
+is a count of bytes or chunks times the time of one, given below in ns
+rounded up to 2^-16 ns, and the product is rounded up to a whole ns.
 
 .. list-table:: Occupancy
    :header-rows: 1
 
    * - Port
-     - Bytes
-     - ns per byte
+     - Count
+     - ns per count
    * - 1G (0 to 7)
-     - ``max(ELEN, 60) + 24``
+     - ``max(ELEN, 60) + 24`` bytes
      - 524,393 / 65,536 (8 ns at +200 ppm)
    * - 10G (8, 9)
-     - ``max(ELEN, 60) + 27`` (3 bytes of DIC)
+     - ``max(ELEN, 60) + 27`` bytes (3 bytes of DIC)
      - 52,440 / 65,536 (0.8 ns at +200 ppm)
    * - host (10)
-     - ``max(ELEN, 60)`` rounded up to 8, plus 8 (one idle beat)
-     - 24,601 / 65,536 (64 bits per 3.003 ns core cycle)
+     - ``ceil((max(ELEN, 60) + 4) / 32)`` chunks
+     - 8,265,802 / 65,536 (one calendar turn, 42 core cycles of 3.003003 ns)
 
-The 24 bytes are preamble and SFD (8), FCS (4) and gap (12).
+The 24 bytes are preamble and SFD (8), FCS (4) and gap (12). The host port
+has one read slot per calendar turn (slot 41) and its egress holds two
+chunks, so a host frame leaves at one 32-byte chunk per turn. A tag removal
+makes the stored frame 4 bytes longer than ``ELEN``, and the chunk count is
+taken from that length.
 
 Two presentation times bound the point at which the egress can present a
 chosen frame, measured as the start time that a held frame launched at that
@@ -359,7 +363,8 @@ credit as soon as the transmit FIFO takes a chunk and a chunk's wire time
 126.1 ns). The last chunk of the frame ahead is therefore read about 24
 words of wire time before that frame ends (the transmit FIFO and the MAC's
 prefetch queue), and the first chunks of the next frame in the next slots,
-well before a start at ``wire_free``.
+well before a start at ``wire_free``. On the host port the reads set the
+pace instead, and the occupancy counts them (section 10).
 
 A chosen frame is held (``sel_hold``) exactly when its window opens later
 than ``EPT_MAX`` (plus the write wait for a pending head), so it is in the
@@ -477,9 +482,22 @@ A time step shifts ``wire_free`` and any start being handed off by
 overflow or two stamps waiting at once clear the plan queue and suspend the
 pairing of stamps until the plan has ended at least 2,048 ns before now and
 no frame is in flight. Until then the plan is only advanced by planned
-occupancies. The host port has no stamps and is planned only. Its stream
-is counted in core cycles, which the schedule count follows exactly at the
-reset addend, so its occupancy has no ppm margin.
+occupancies.
+
+The host port has no stamps and is planned only. Its plan counts the read
+slots of the calendar, one per turn of 42 core cycles, which the schedule
+count follows exactly at the reset addend, so its occupancy has no ppm
+margin. A host frame's first chunk is read in the first host slot that its
+presentation allows (section 8, with the write wait of a pending head), or
+a turn after the last chunk of the frame ahead, whichever is later, and
+each further chunk a turn after the one before. The occupancy of the frame
+ahead covers that frame's turns, so along the plan every host frame's
+first chunk is read before its planned start. With ``m_axis_tready``
+high, its last beat then leaves a few cycles after its last chunk is read
+and before its planned end, and the next frame's first chunk can be read a
+turn after that chunk. A held host frame starts exactly at its planned
+start. A host that holds ``m_axis_tready`` low stretches the stream beyond
+the plan (section 14).
 
 11 Credit shaper
 ================
@@ -584,9 +602,15 @@ held by it.
   occupancy bounds it while the schedule count runs at most 100 ppm faster
   than real time, which holds at the reset addend and for a count that
   follows a grandmaster within 100 ppm. A slew or a larger raise of the
-  addend shortens the plan against the wire by the excess. The host port's
-  plan is counted in core cycles, so any addend above the reset value
-  shortens it by the whole raise.
+  addend shortens the plan against the wire by the excess.
+* The host port's plan counts the read slots of the calendar, so it is the
+  stream with ``m_axis_tready`` high. A host that holds ``m_axis_tready`` low
+  (interface specification, section 14.2) stretches the stream beyond any
+  plan. A gated host class can then send after its gate has closed, and a
+  frame held behind it starts late. The plan also assumes that the host
+  reader is granted every read slot in which it has a written chunk and a
+  credit, and it is counted in core cycles at the reset addend, so any
+  addend above that value shortens it by the whole raise.
 * A frame in hand-off when a step arrives keeps its shifted start. If it is
   held, it is lq_egr's step discard that must drop it, or it launches while
   the restarted list keeps the gates closed.
@@ -650,7 +674,11 @@ late and an early wire, no choice while ``tx_up`` is low, the shaper
 against a dual-bucket model, random traffic on three ports with residence
 removals racing the dequeues, and a head removed in the cycle of its
 choice, whose dequeue is refused and after which the port sends the next
-head.
+head. On the host port a held frame of 1,000 bytes and one of a drawn
+length are each sent at the open of a window of their occupancy and
+refused from one a calendar turn (126 ns) shorter, and two held host frames
+of drawn lengths in one window of both occupancies must be planned at the
+open and at the first one's planned end.
 A further case gives a class 5 head the write mark of its port kind, on a 10G
 and a 1G port with class 0 frames waiting: class 0 must leave while the
 mark stands, class 5 next once it clears (one class 0 frame already chosen
@@ -678,7 +706,14 @@ the frame is presented more than 1 ns, the count's resolution, after its
 planned start. Its MAC model keeps starts and ends in ps on a wire that
 runs up to 200 ppm faster or slower than nominal in the schedule count
 (random within that range in the random traffic), and fails the test if any
-frame starts outside its window or ends after its close. It stamps each
+frame starts outside its window or ends after its close. The host stream
+is modelled by read turns instead. The stored frame is taken as ``ELEN +
+4`` bytes, each chunk's first beat leaves a turn (42 cycles of 3.003003 ns)
+after the one before, the last chunk's beats follow one per cycle, at least
+8 beats in all, and the next frame starts no earlier than a turn per chunk
+after the first beat of the frame ahead. A copy of the design that plans
+the host at 8 bytes per core cycle fails the host cases and the random
+traffic. It stamps each
 frame at a whole ns 77 to 94 ns (1G) or 28 to 44 ns (10G) after its real
 start, the range of the launch latency to the SFD instant with the stamp's
 3 ns either way. In the random traffic and the drift case below, every
