@@ -1278,7 +1278,13 @@ the deficit idle count. It is planned at 524,393 / 65,536 ns per byte on a
 the nanosecond. The 200 ppm cover a transmit clock 100 ppm slow while the
 core clock, and with it the schedule count at the reset addend, runs
 100 ppm fast (section 2), so the planned occupancy is never shorter than the
-frame's time on the wire. The start time is the latest of
+frame's time on the wire. The host port reads one 32-byte chunk of a frame
+in each calendar turn of 42 core cycles, so its occupancy is counted in
+turns: ceil((max(ELEN, 60) + 4) / 32) chunks at 8,265,802 / 65,536 ns each
+(a turn at the reset addend, rounded up), the sum rounded up to the
+nanosecond, where ELEN is the egress length and the 4 bytes cover a tag
+removed at the egress. It bounds the stream on ``m_axis`` only while the
+host keeps ``m_axis_tready`` high. The start time is the latest of
 the earliest time the egress can present the frame, the time the wire
 becomes free and the window's open time. A frame that exactly fills the
 rest of its window is eligible.

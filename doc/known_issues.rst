@@ -531,10 +531,11 @@ verifiers or by reasoning.
        every replay against a wire 200 ppm longer and shorter than nominal.
        A time base that software steers, by its addend or a slew, to run
        more than 100 ppm fast is outside that bound, and the plan then falls
-       behind the wire again along a train. The host port's plan has no
-       stamps and only the 17 ppm round-up of its byte time as margin, so an
-       addend raised above its reset value makes it shorter than the
-       stream. The margin costs a 1G window 2.4 ns per
+       behind the wire again along a train. The host port's plan counts
+       calendar turns at the reset addend and has no stamps, so an addend
+       raised above its reset value shortens it by the whole raise, and a
+       host that holds ``m_axis_tready`` low stretches the stream beyond any
+       plan. The margin costs a 1G window 2.4 ns per
        1,500-byte frame at nominal clocks, so a frame that would really end
        just before its gate closes can be refused and wait for the next
        window. An exact plan after an unheld frame needs the egress or the
