@@ -1281,7 +1281,7 @@ core clock, and with it the schedule count at the reset addend, runs
 frame's time on the wire. The host port reads one 32-byte chunk of a frame
 in each calendar turn of 42 core cycles, so its occupancy is counted in
 turns: ceil((max(ELEN, 60) + 4) / 32) chunks at 8,265,802 / 65,536 ns each
-(a turn at the reset addend, rounded up), the sum rounded up to the
+(a turn at the reset addend, rounded up), the product rounded up to the
 nanosecond, where ELEN is the egress length and the 4 bytes cover a tag
 removed at the egress. It bounds the stream on ``m_axis`` only while the
 host keeps ``m_axis_tready`` high. The start time is the latest of
