@@ -592,6 +592,32 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        window within the spread. Counts and the worst class 7 error per
        port kind and clock pair are reported.
      - fit rule at clock offsets, launch target
+   * - ``sched_host_gate``, both builds
+     - Port 10 runs six rounds with ``m_axis_tready`` high throughout. Each
+       round installs a list of all gates closed, a window of a drawn class
+       that the planned occupancy of the reference model fills exactly for
+       one frame or a train of two to four frames of one length, a class 7
+       window from that window's close and all closed. The rounds hold a
+       single frame of 1,522 bytes, a single 1,000-byte frame, a train of
+       1,000-byte frames and trains and a single frame of drawn lengths
+       from 64 to 1,522 bytes. Three rounds, and the train of 1,000-byte
+       frames when drawn, add a frame of a drawn length beyond those the
+       window was sized for. The frames come in one after
+       another from a 1G and a 10G port, each at least 1.5 us before its
+       window and the class 7 frame at least 1 us before its own, which is
+       checked. A frame whose planned end, back to back from the open, lies
+       at or before the close must leave in the window, and every other
+       one must be refused and leave in the next cycle's window. Every beat
+       of a gated frame must lie inside its window delayed by the host
+       launch latency, within its spread. The first frame of each window
+       and the class 7 frame must have their first beat within that spread
+       of window open plus the latency. The specification gives no latency
+       for the host port, so the test takes 0 to 9.009 ns from the start
+       time to the first accepted beat: the first core edge at or after the
+       start and two core cycles to ``m_axis`` that section 8 of the unit
+       document of lq_gate and lq_tsel gives. Beats after the close and the
+       worst errors are reported.
+     - fit rule and gate on the host port, launch target
    * - ``sched_change``
      - Lists A (10 us) and B (7 us) alternate on port 3: a change cut in
        mid-cycle, a change 1 us before the end of a running cycle and one
@@ -1775,7 +1801,9 @@ class 7 window 1 ns below an 809-byte frame's occupancy followed by a late
 one on ports 8, 9 and 1, and checks each SFD against the second window. The
 model leaves out a held frame that follows another after no more than a
 gap, so ``sched_fill`` and ``sched_fill_ppm`` check their class 7 frames
-themselves. ``sched_fit_*`` also polls ``LQ_GATE_STATUS`` through a cycle
+themselves. The model has no gate check on the host port, and
+``sched_host_gate`` checks every beat on ``m_axis`` against its window
+itself. ``sched_fit_*`` also polls ``LQ_GATE_STATUS`` through a cycle
 and compares the gate states with the model wherever the model's state is
 the same over the whole read.
 

@@ -747,6 +747,7 @@ class lq_top_latency extends lq_top_tests;
   `include "lq_top_tests_held.svh"
   `include "lq_top_tests_fill.svh"
   `include "lq_top_tests_fill_ppm.svh"
+  `include "lq_top_tests_host_gate.svh"
 
   task run_test(string name);
     int value;
@@ -761,6 +762,7 @@ class lq_top_latency extends lq_top_tests;
       "sched_late_window":  test_sched_late_window();
       "sched_fill":         test_sched_fill();
       "sched_fill_ppm":     test_sched_fill_ppm();
+      "sched_host_gate":    test_sched_host_gate();
       default:              super.run_test(name);
     endcase
   endtask
