@@ -595,28 +595,27 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
    * - ``sched_host_gate``, both builds
      - Port 10 runs six rounds with ``m_axis_tready`` high throughout. Each
        round installs a list of all gates closed, a window of a drawn class
-       that the planned occupancy of the reference model fills exactly for
-       one frame or a train of two to four frames of one length, a class 7
-       window from that window's close and all closed. The rounds hold a
-       single frame of 1,522 bytes, a single 1,000-byte frame, a train of
-       1,000-byte frames and trains and a single frame of drawn lengths
-       from 64 to 1,522 bytes. Three rounds, and the train of 1,000-byte
-       frames when drawn, add a frame of a drawn length beyond those the
-       window was sized for. The frames come in one after
-       another from a 1G and a 10G port, each at least 1.5 us before its
-       window and the class 7 frame at least 1 us before its own, which is
-       checked. A frame whose planned end, back to back from the open, lies
-       at or before the close must leave in the window, and every other
-       one must be refused and leave in the next cycle's window. Every beat
-       of a gated frame must lie inside its window delayed by the host
-       launch latency, within its spread. The first frame of each window
-       and the class 7 frame must have their first beat within that spread
-       of window open plus the latency. The specification gives no latency
-       for the host port, so the test takes 0 to 9.009 ns from the start
-       time to the first accepted beat: the first core edge at or after the
-       start and two core cycles to ``m_axis`` that section 8 of the unit
-       document of lq_gate and lq_tsel gives. Beats after the close and the
-       worst errors are reported.
+       that the planned occupancy of the reference model fills exactly for one
+       frame or a train of two to four frames of one length, a class 7 window
+       from that window's close and all closed. The rounds hold a single frame
+       of 1,522 bytes, a single 1,000-byte frame, a train of 1,000-byte frames
+       and trains and a single frame of drawn lengths from 64 to 1,522 bytes.
+       Three rounds, and the train of 1,000-byte frames when drawn, add a
+       frame beyond those the window was sized for, of a drawn length that the
+       window alone would hold. The frames come in one after another from a 1G
+       and a 10G port, each at least 1.5 us before its window and the class 7
+       frame at least 1 us before its own, which is checked. A frame whose
+       planned end, back to back from the open, lies at or before the close
+       must leave in the window, and every other one must be refused and leave
+       in the next cycle's window. Every beat of a gated frame must lie inside
+       its window delayed by the host launch latency, within its spread. The
+       first frame of each window and the class 7 frame must have their first
+       beat within that spread of window open plus the latency. The
+       specification gives no latency for the host port, so the test takes 0
+       to 9.009 ns from the start time to the first accepted beat: the first
+       core edge at or after the start and two core cycles to ``m_axis`` that
+       section 8 of the unit document of lq_gate and lq_tsel gives. Beats
+       after the close and the worst errors are reported.
      - fit rule and gate on the host port, launch target
    * - ``sched_change``
      - Lists A (10 us) and B (7 us) alternate on port 3: a change cut in
@@ -1952,6 +1951,19 @@ on 10G, as the reference model document gives it in section 3.1.
        in their windows, 5 refused, worst class 7 error 3.6 ns (1G) and
        -0.3 ns (10G). Core slow: 78 1G and 19 10G frames, five beyond the
        plan, worst class 7 error 3.5 ns (1G) and -1.7 ns (10G)
+   * - ``top_sched_host_gate_sim``
+     - passes with 3,470 checks in 80 s of processor time. 12 gated frames
+       leave in their windows and the 4 frames too many leave at the next
+       window's open. No beat lies after a close at ``m_axis``, and every
+       last beat lies at least 261.0 ns before it. The first beats of the
+       10 held frames and the 6 class 7 frames lie 6.2 to 8.8 ns after
+       their windows open, a worst error of 4.3 ns against 4.5 ns of the
+       host band
+   * - ``top_sched_host_gate_reduced_sim``
+     - passes with 3,411 checks in 77 s. 13 gated frames in their windows,
+       4 refused and sent at the next open, every last beat at least
+       272.8 ns before its close, first beats 6.0 to 8.9 ns after window
+       open (worst error 4.4 ns)
 
 Two more runs of ``sched_phase`` outside the list gave the results in the
 table below. Pooled over the three runs, the mean held launch lies

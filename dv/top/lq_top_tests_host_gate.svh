@@ -152,17 +152,23 @@
     int         trains[HOST_ROUNDS] = '{1, 1, 0, 0, 0, 1};
     int         extras[HOST_ROUNDS] = '{0, 1, 0, 1, -1, 1};
     int         lengths[HOST_ROUNDS] = '{1522, 1000, 0, 0, 1000, 0};
+    int         longest = 64;
     do plan.klass = draw_range(0, 6); while (plan.klass == previous);
-    plan.length   = lengths[round] > 0 ? lengths[round] : draw_range(64, 1522);
-    plan.frames   = trains[round] == 1 ? 1 : draw_range(2, 4);
-    plan.extra    = extras[round] >= 0 ? extras[round] : draw_range(0, 1);
+    plan.length = lengths[round] > 0 ? lengths[round] : draw_range(64, 1522);
+    plan.frames = trains[round] == 1 ? 1 : draw_range(2, 4);
+    plan.extra  = extras[round] >= 0 ? extras[round] : draw_range(0, 1);
+    plan.window = plan.frames * ceil_ns(host_occupancy(plan.length));
+
+    // A frame that fits no window of its class would block its queue, so
+    // the frame too many is never longer than the window holds.
+    for (int length = 64; length <= 1522; length++)
+      if (ceil_ns(host_occupancy(length)) <= plan.window) longest = length;
     for (int k = 0; k < plan.frames + plan.extra; k++) begin
-      plan.lengths[k] = k < plan.frames ? plan.length : draw_range(64, 1522);
+      plan.lengths[k] = k < plan.frames ? plan.length : draw_range(64, longest);
       plan.sources[k] = (k + round) % 2 == 0 ? source_10g : source_1g;
     end
     plan.length_7    = draw_range(64, 300);
     plan.source_7    = (plan.frames + plan.extra + round) % 2 == 0 ? source_10g : source_1g;
-    plan.window      = plan.frames * ceil_ns(host_occupancy(plan.length));
     plan.window_7    = ceil_ns(host_occupancy(plan.length_7)) + draw_range(0, 1000);
     plan.closed_last = draw_range(100, 3000);
     return plan;
