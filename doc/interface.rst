@@ -1514,7 +1514,10 @@ it one port clock later. On a 10G port the SFD instant of section 12.1 lies
 
 The fixed latency of section 11.3 is therefore 85.5 ns on a 1G port and
 30.3 ns on a 10G port (to the word holding the SFD), with a spread of
-±5.5 ns and ±4.7 ns, within one port clock. The design document's budget
+±5.5 ns and ±4.7 ns, within one port clock. On the host port the first
+beat of a held frame is accepted on ``m_axis`` 0 to 9 ns (three core
+cycles) after its start time while ``m_axis_tready`` is high, so its fixed
+latency is 4.5 ns with a spread of ±4.5 ns. The design document's budget
 section gives these figures with the make target that measured them.
 
 12.4 Timestamp FIFOs

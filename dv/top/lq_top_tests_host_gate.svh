@@ -18,14 +18,9 @@
   localparam longint HOST_CHANGE_AHEAD_NS = 45000;
   localparam longint HOST_POST_GAP_NS = 200;
 
-  // The specification gives the host port no fixed launch latency, so the
-  // band below is taken from the design documents. A held host frame is
-  // sent from the first core edge at or after its start time (one core
-  // cycle, as the launch crossing of the interface specification, section
-  // 12.3), and its first beat is accepted on m_axis 0 to 6 ns (two core
-  // cycles) after its first word reaches the host stream (unit document of
-  // lq_gate and lq_tsel, section 8). The band is 0 to three core cycles,
-  // widened by the 3 ps of the launch crossing rounding.
+  // Host launch band of the interface specification, section 12.3: 0 to
+  // three core cycles from the start time to the first beat, widened by
+  // the 3 ps of the launch crossing rounding
   localparam longint HOST_LAUNCH_PS = 4505;
   localparam longint HOST_SPREAD_PS = 4505 + 3;
 
