@@ -103,6 +103,7 @@ design rounds it.
 | The same over 10,010 frames, random clock phase, port clocks at ±100 ppm and swept | -2.46 to +2.27 ns over 20,020 stamps, means -0.55 to +0.32 ns | `make test-long` (`top_time_accuracy_long_sim`) |
 | Move of the mean ingress stamp error across a slew of +3 and -2 ns at the largest rate, 200 stamps per mean, limit 0.5 ns | at most 0.222 ns (standard error 0.094 ns); stamps -2.42 to +2.21 ns | `make test-long` (`top_time_slew_long_sim`) |
 | Held-frame SFD after window open, limit the spread of section 12.3 of the interface specification (5.513 ns on 1G, 4.708 ns on 10G with clock tolerance) around the fixed latency, tighter than the required port clock | worst error 5.396 ns (1G, a frame that filled its window in the reduced build) and 4.458 ns (10G) over the `top_sched_*` runs, among them the launch runs of both builds with best-effort frames to 1,522 bytes on every port and the late window run; class 7 frames behind a frame that exactly filled the window before theirs at most 4.6 ns (1G) and 3.9 ns (10G) in both builds; behind trains of 8 to 12 frames that fill the window before theirs, with the core and the transmit clocks 100 ppm off nominal in opposite directions, at most 3.864 ns (1G) and 3.443 ns (10G) in both builds, with every train frame that would really end after its close refused; 5.316 ns (1G) after a change 3 s ahead, 3.035 ns (1G) and 4.506 ns (10G) over 2.51 ms at +100 ppm, 5.290 ns (1G) in the full change run, 5.255 ns (1G) and 4.519 ns (10G) with flows bounded at 24 owed frames over 1.24 ms | `make test` (`top_sched_*`, `top_sched_fill_sim`, `top_sched_fill_reduced_sim`, `top_sched_fill_ppm_sim`, `top_sched_fill_ppm_reduced_sim`), `make test-long` (`top_sched_far_sim`, `top_sched_ppm_fast_long_sim`, `top_sched_change_full_sim`, `top_sched_launch_long_sim`) |
+| Host port windows that held frames exactly fill, `m_axis_tready` high | no beat after a close (least margin 261 ns), frames refused where the plan says they do not fit, first beats 6.0 to 8.9 ns after the open against the band of 0 to 9 ns of section 12.3, in both builds | `make test` (`top_sched_host_gate_sim`, `top_sched_host_gate_reduced_sim`) |
 | Mean held launch at random window phases against the figures of section 12.3 | +0.071 ns (1G, bound 0.665 ns) and +0.082 ns (10G, bound 0.690 ns), 128 and 80 launches | `make test` (`top_sched_phase_sim`) |
 | Credit shaper rate against the average rate | 199.3 and 999.5 Mbit/s after the burst allowance against 200 and 1,000, 500.0 and 500.2 Mbit/s steady against 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_vlt`) |
 | Whole design at 333 MHz, ASAP7 slow corner | core clock -180.1 ps (default build, commit 3ddc7ed) and -236.0 ps (reduced build, commit 0c89701, the same RTL) by netlist timing before buffering: missed; port clocks at least 1,142.7 ps of slack | `make synth` |
