@@ -746,6 +746,7 @@ class lq_top_latency extends lq_top_tests;
 
   `include "lq_top_tests_held.svh"
   `include "lq_top_tests_fill.svh"
+  `include "lq_top_tests_train.svh"
 
   task run_test(string name);
     int value;
@@ -759,6 +760,7 @@ class lq_top_latency extends lq_top_tests;
       "gate_past":          test_gate_past();
       "sched_late_window":  test_sched_late_window();
       "sched_fill":         test_sched_fill();
+      "sched_train":        test_sched_train();
       default:              super.run_test(name);
     endcase
   endtask

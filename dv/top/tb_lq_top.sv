@@ -35,6 +35,15 @@ module tb_lq_top;
       .clk(clk)
   );
 
+  // +lq_core_ppm=N holds the core clock at N ppm
+  initial begin
+    real ppm;
+    if ($value$plusargs("lq_core_ppm=%f", ppm)) begin
+      #1ns;
+      u_core_clock.set_offset(ppm);
+    end
+  end
+
   // +lq_tx_ppm=N holds every transmit clock at N ppm
   for (genvar g = 0; g < GMII_PORTS; g++) begin : g_gmii_clock
     lq_clock_gen #(
