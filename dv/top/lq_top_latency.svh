@@ -748,6 +748,7 @@ class lq_top_latency extends lq_top_tests;
   `include "lq_top_tests_fill.svh"
   `include "lq_top_tests_fill_ppm.svh"
   `include "lq_top_tests_host_gate.svh"
+  `include "lq_top_tests_train.svh"
 
   task run_test(string name);
     int value;
@@ -763,6 +764,7 @@ class lq_top_latency extends lq_top_tests;
       "sched_fill":         test_sched_fill();
       "sched_fill_ppm":     test_sched_fill_ppm();
       "sched_host_gate":    test_sched_host_gate();
+      "sched_train":        test_sched_train();
       default:              super.run_test(name);
     endcase
   endtask
