@@ -610,11 +610,9 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        in the next cycle's window. Every beat of a gated frame must lie inside
        its window delayed by the host launch latency, within its spread. The
        first frame of each window and the class 7 frame must have their first
-       beat within that spread of window open plus the latency. The
-       specification gives no latency for the host port, so the test takes 0
-       to 9.009 ns from the start time to the first accepted beat: the first
-       core edge at or after the start and two core cycles to ``m_axis`` that
-       section 8 of the unit document of lq_gate and lq_tsel gives. Beats
+       beat within that spread of window open plus the latency. The host
+       launch band is 0 to 9 ns from the start time to the first accepted
+       beat (interface specification, section 12.3), widened by 3 ps. Beats
        after the close and the worst errors are reported.
      - fit rule and gate on the host port, launch target
    * - ``sched_train``
