@@ -43,7 +43,7 @@
   int       train_class         [ETH_PORTS][$];
   longint   train_open          [ETH_PORTS][$];
   longint   train_close         [ETH_PORTS][$];
-  bit       train_held          [ETH_PORTS][$];
+  bit       sweep_held          [ETH_PORTS][$];
 
   // every round of a port, times from the cycle start
   int       round_kind          [ETH_PORTS][$];
@@ -57,7 +57,7 @@
   // gate list of each port
   bit [7:0] train_masks         [ETH_PORTS][$];
   longint   train_ivls          [ETH_PORTS][$];
-  longint   train_cycle         [ETH_PORTS];
+  longint   sweep_cycle         [ETH_PORTS];
   longint   train_start         [ETH_PORTS];
   int       train_source        [ETH_PORTS];
 
@@ -76,10 +76,10 @@
   int       train_result_count  [2][4];
   longint   train_result_worst  [2][4];
   int       train_result_port   [2][4];
-  int       train_refused       [2];
+  int       sweep_refused       [2];
   int       train_widest_gap    [2];
 
-  function longint train_occupancy(int port, int length);
+  function longint sweep_occupancy(int port, int length);
     return lq_ref_sched_occupancy(port, egress_length(length));
   endfunction
 
@@ -103,7 +103,7 @@
   function void train_entry(int port, bit [7:0] mask, longint interval);
     train_masks[port].push_back(mask);
     train_ivls[port].push_back(interval);
-    train_cycle[port] += interval;
+    sweep_cycle[port] += interval;
   endfunction
 
   int train_draft_lengths[$];
@@ -147,7 +147,7 @@
       lq_tb_log::error("tb", $sformatf("port %0d: a round of %0d frames was drawn", port, train_draft_lengths.size()));
       return;
     end
-    while (train_occupancy(port, train_draft_lengths[$]) + train_occupancy(port, train_draft_lengths[$-1]) <
+    while (sweep_occupancy(port, train_draft_lengths[$]) + sweep_occupancy(port, train_draft_lengths[$-1]) <
            (port < GMII_PORTS ? TRAIN_TAIL_1G_NS : TRAIN_TAIL_10G_NS) * 1000) begin
       train_draft_lengths[$]   = train_draw_length(residue, 1200);
       train_draft_lengths[$-1] = train_draw_length(residue, 1200);
@@ -161,7 +161,7 @@
   function void train_plan(int port, int source, bit shared, int kinds[$], longint span);
     int round = 0;
     train_source[port] = source;
-    train_cycle[port]  = 0;
+    sweep_cycle[port]  = 0;
     do begin
       int     kind = kinds[round % kinds.size()];
       int     lengths[$];
@@ -176,7 +176,7 @@
       round_kind[port].push_back(kind);
       round_first[port].push_back(train_length[port].size());
       round_frames[port].push_back(lengths.size());
-      round_post[port].push_back(train_cycle[port]);
+      round_post[port].push_back(sweep_cycle[port]);
       begin
         longint bytes = shared ? TRAIN_SHARED_BYTES : 0;
         foreach (lengths[i]) bytes += lengths[i] + 20;
@@ -186,26 +186,26 @@
         longint occupancy = 0;
         int     first = i;
         while (i < lengths.size() && classes[i] == classes[first]) begin
-          occupancy += train_occupancy(port, lengths[i]);
+          occupancy += sweep_occupancy(port, lengths[i]);
           train_length[port].push_back(lengths[i]);
           train_class[port].push_back(classes[i]);
-          train_held[port].push_back(i == first);
+          sweep_held[port].push_back(i == first);
           i++;
         end
         for (int k = first; k < i; k++) begin
-          train_open[port].push_back(train_cycle[port]);
-          train_close[port].push_back(train_cycle[port] + (occupancy + 999) / 1000 + train_slack_ns);
+          train_open[port].push_back(sweep_cycle[port]);
+          train_close[port].push_back(sweep_cycle[port] + (occupancy + 999) / 1000 + train_slack_ns);
         end
         train_entry(port, 8'(1 << classes[first]), (occupancy + 999) / 1000 + train_slack_ns);
       end
-      window_7 = (train_occupancy(port, length_7) + 999) / 1000 + draw_range(100, 1000);
-      round_open_7[port].push_back(train_cycle[port]);
+      window_7 = (sweep_occupancy(port, length_7) + 999) / 1000 + draw_range(100, 1000);
+      round_open_7[port].push_back(sweep_cycle[port]);
       round_window_7[port].push_back(window_7);
       round_length_7[port].push_back(length_7);
       train_entry(port, 8'h80, window_7);
       train_entry(port, 8'h00, draw_range(100, 3000));
       round++;
-    end while (train_cycle[port] < span);
+    end while (sweep_cycle[port] < span);
   endfunction
 
   // ==========================================================================
@@ -284,7 +284,7 @@
       fork
         begin
           wait_count(train_start[port] + round_open_7[port][index] + round_window_7[port][index] + 300);
-          train_check(port, index, frames, held);
+          sweep_check(port, index, frames, held);
         end
       join_none
     end
@@ -304,7 +304,7 @@
 
   // Every frame of the round in its window at the pins, the held ones on
   // time, the class 7 frame on time, and the stimulus as planned.
-  task train_check(int port, int round, lq_frame frames[$], lq_frame held);
+  task sweep_check(int port, int round, lq_frame frames[$], lq_frame held);
     int      kind = port < GMII_PORTS ? 0 : 1;
     int      first = round_first[port][round];
     longint  spread_ps = lq_ref_sched_launch_spread(kind);
@@ -334,8 +334,8 @@
       if (frame == null || frame.sfd_time > count_time_of(close) + 200.0) begin
         longint planned = 0;
         for (int k = first; k < first + frames.size(); k++)
-          if (train_open[port][k] == train_open[port][index]) planned += train_occupancy(port, train_length[port][k]);
-        train_refused[kind]++;
+          if (train_open[port][k] == train_open[port][index]) planned += sweep_occupancy(port, train_length[port][k]);
+        sweep_refused[kind]++;
         lq_tb_log::error("tb", $sformatf(
                          "%s: frame %0d of %0d (%0d bytes, class %0d) did not leave in its window of %0d ns, %0.3f ns longer than the planned occupancies of its frames (%s)",
                          what, i, frames.size(), train_length[port][index], train_class[port][index],
@@ -356,13 +356,13 @@
       void'(lq_tb_log::check(tail_ps <= spread_ps, "tb", $sformatf(
                              "%s: frame %0d of %0d bytes ends %0.3f ns after its window close plus the launch latency",
                              what, i, frame.data.size() + 4, tail_ps / 1000.0)));
-      if (train_held[port][index]) begin
+      if (sweep_held[port][index]) begin
         longint planned = 0;
         longint rounded = 0;
         int     frames_in = 0;
         for (int k = index; k < first + frames.size() && train_open[port][k] == train_open[port][index]; k++) begin
-          planned += train_occupancy(port, train_length[port][k]);
-          rounded += (train_occupancy(port, train_length[port][k]) + 999) / 1000 * 1000;
+          planned += sweep_occupancy(port, train_length[port][k]);
+          rounded += (sweep_occupancy(port, train_length[port][k]) + 999) / 1000 * 1000;
           frames_in++;
         end
         lq_tb_log::note("tb", $sformatf(
@@ -461,7 +461,7 @@
         wait_not_busy(gate_reg(port, "LIST_STATUS"), status);
       end
       reg_write(gate_reg(port, "ADMIN_LEN"), train_masks[port].size());
-      reg_write(gate_reg(port, "ADMIN_CYCLE"), 32'(train_cycle[port]));
+      reg_write(gate_reg(port, "ADMIN_CYCLE"), 32'(sweep_cycle[port]));
       reg_write(gate_reg(port, "ADMIN_EXT"), 0);
     end
     foreach (ports[i]) begin
@@ -476,7 +476,7 @@
       gate_enable(port);
       lq_tb_log::note("tb", $sformatf("port %0d from %0d: %0d rounds, %0d frames, %0d entries, cycle %0d ns", port,
                                       sources[i], round_kind[port].size(), train_length[port].size(),
-                                      train_masks[port].size(), train_cycle[port]));
+                                      train_masks[port].size(), sweep_cycle[port]));
     end
 
     foreach (ports[i]) begin
@@ -501,7 +501,7 @@
     // A frame refused from its window leaves in the next cycle.
     begin
       longint longest = 0;
-      foreach (ports[i]) if (train_cycle[ports[i]] > longest) longest = train_cycle[ports[i]];
+      foreach (ports[i]) if (sweep_cycle[ports[i]] > longest) longest = sweep_cycle[ports[i]];
       end_check(.timeout((longest + 100000) * 1ns));
     end
 
@@ -517,7 +517,7 @@
                                         train_result_port[kind][what], spread));
       end
       lq_tb_log::note("tb", $sformatf("%s: %0d frames refused from their windows, widest gap before an unheld frame %0d byte times",
-                                      kind == 0 ? "1G" : "10G", train_refused[kind], train_widest_gap[kind]));
+                                      kind == 0 ? "1G" : "10G", sweep_refused[kind], train_widest_gap[kind]));
     end
     lq_tb_log::note("tb", $sformatf("trains in deficit mode: deficit idle count up to %0d bytes, %0d frames started at 3",
                                     train_deficit_most, train_deficit_full));
