@@ -555,6 +555,15 @@ verifiers or by reasoning.
        late. Frames discarded after a step or a transmit-enable clear keep
        their occupancy in the wire-free time, which only delays the next
        frames.
+   * - Gap after a held frame
+     - In ``sched_train`` (``top_sched_train_sim`` and the nine
+       ``top_sched_train_core_*_sim`` runs) the first unheld frame after a
+       held 10G frame of a train often leaves after a gap of 16 to 24 byte
+       times, against the 9 to 15 of the deficit idle count, and a 1G one
+       now and then after 13. No launch or gate check of those runs failed.
+       Whether the frame waits for its data or for the transmitter, and
+       whether its planned start (then its latest presentation) always
+       covers the wait, has not been examined.
    * - Reference model, held launches
      - The model's idle-wire check skips ports with held frames, and its
        held-launch check covers only frames after more than a gap of idle
