@@ -1124,10 +1124,9 @@ results are given in the following table.
        after that, 3,444 frames in and 3,409 out, 2.51 ms simulated
      - 48 min, 1,941 s
    * - ``top_sched_train_core_*_sim``, nine runs
-     - three pass and six fail, every failure a 1G train whose last frame
-       did not leave in the window it fills. No launch, class 7 or gate
-       error. The figures are in section 10.2
-     - 2 to 3 min, 119 to 195 s each
+     - all pass, every train whole in the window it fills, no launch,
+       class 7 or gate error. The figures are in section 10.2
+     - 2 min, 116 to 128 s each
    * - ``top_sched_launch_long_sim``
      - passes with the flows bounded (section 10.1). The 555 held launches
        on 10G (90 of them class 7 frames right behind a frame of 1,000
@@ -1963,11 +1962,10 @@ on 10G, as the reference model document gives it in section 3.1.
        sent before the launch) and 4.3 ns (1G, after the stamp), 3.4 ns
        (10G, after the stamp) and -2.4 ns (10G, before the launch)
    * - ``top_sched_train_sim``
-     - fails with 2 errors in 4,011 checks: of the two 1G trains (12 and 17
-       frames, windows 0.610 and 0.988 ns over their occupancies) each lost
-       its last frame to a later window. Worst class 7 launch error 1.987 ns
-       after 1G trains, -3.042 ns after 1G chains, -3.399 ns after 10G
-       trains, held first frames -4.023 ns (1G) and 4.134 ns (10G)
+     - passes with 4,015 checks, no frame refused from the window it
+       fills. Worst class 7 launch error 1.940 ns after 1G trains,
+       -3.042 ns after 1G chains, 3.121 ns after 10G trains, held first
+       frames -4.023 ns (1G) and 4.535 ns (10G)
    * - ``top_sched_fill_reduced_sim``
      - passes with 3,491 checks. Worst class 7 launch error 4.3 ns and
        4.0 ns (1G), 3.9 ns and -2.5 ns (10G)
@@ -2004,13 +2002,13 @@ on 10G, as the reference model document gives it in section 3.1.
 The long list runs ``sched_train`` at the nine pairs of core and transmit
 clock offsets (``make test-long TESTS=top_sched_train_core_*_sim``, seeds
 831 to 839). The table below gives the worst launch error of each kind of
-held frame against window open plus the launch latency, and the 1G trains
-that lost their last frame. A clock at -100 ppm runs fast, so the wire
-lasts longest in the schedule count with the core at -100 ppm and the
-transmit clocks at +100 ppm. No 10G frame was refused, every class 7 SFD
-lay within one port clock, and no frame ended later than 92.0 ns (1G) or
-8.3 ns (10G) before its close plus the launch latency, where the 12-byte
-gap of an exactly filled window takes 96 ns and 9.6 ns.
+held frame against window open plus the launch latency, the frames refused
+from the window they fill and the widest gap before an unheld frame. A
+clock at -100 ppm runs fast, so the wire lasts longest in the schedule
+count with the core at -100 ppm and the transmit clocks at +100 ppm. Every
+class 7 SFD lay within one port clock, and no frame ended later than
+92.0 ns (1G) or 7.8 ns (10G) before its close plus the launch latency,
+where the 12-byte gap of an exactly filled window takes 96 ns and 9.6 ns.
 
 .. list-table:: Worst launch errors of sched_train by clock pair (ns)
    :header-rows: 1
@@ -2021,97 +2019,80 @@ gap of an exactly filled window takes 96 ns and 9.6 ns.
      - 1G held first frames
      - 10G class 7 after trains, chains
      - 10G held first frames
-     - 1G trains losing their last frame
-     - Errors
+     - Frames refused, 1G and 10G
+     - Widest gap before an unheld frame, 1G and 10G (bytes)
    * - -100, -100
-     - 3.912, -4.082
+     - 3.910, -4.082
      - 4.881
-     - -3.906, -2.979
-     - -3.905
-     - 2 of 8
-     - 2
+     - -3.516, -3.580
+     - -3.916
+     - 0, 0
+     - 12, 20
    * - -100, 0
-     - 3.487, 4.890
-     - 4.880
-     - -3.792, -2.802
+     - -4.958, 4.890
+     - -4.728
+     - -4.280, -3.529
      - -4.434
-     - 6 of 7
-     - 6
+     - 0, 0
+     - 12, 19
    * - -100, +100
-     - -3.261, 4.413
-     - -4.598
-     - 2.944, 3.639
-     - -3.793
-     - 8 of 8
-     - 8
+     - 2.863, -3.903
+     - -4.172
+     - -4.213, 2.668
+     - -4.210
+     - 0, 0
+     - 13, 23
    * - 0, -100
-     - -3.705, -3.716
+     - -4.667, -3.716
      - -4.892
-     - 3.442, -3.493
-     - 3.797
-     - 0 of 8
-     - 0
+     - -3.479, -1.619
+     - -4.139
+     - 0, 0
+     - 13, 21
    * - 0, 0
-     - 4.864, -5.102
-     - -5.136
-     - -3.169, -2.570
-     - -3.732
-     - 1 of 7
-     - 1
+     - 4.865, -5.102
+     - -5.102
+     - -4.169, -2.970
+     - -3.969
+     - 0, 0
+     - 12, 23
    * - 0, +100
-     - -2.831, 3.667
+     - 3.132, 3.667
      - 4.751
-     - -4.165, -3.294
-     - -3.737
-     - 6 of 8
-     - 6
+     - 3.292, 3.959
+     - 3.372
+     - 0, 0
+     - 12, 20
    * - +100, -100
-     - -3.253, -4.276
+     - -3.995, -4.276
      - -4.846
-     - -3.571, 3.450
-     - 4.253
-     - 0 of 8
-     - 0
+     - 2.633, 2.198
+     - -3.750
+     - 0, 0
+     - 13, 22
    * - +100, 0
-     - 4.673, -3.415
+     - 3.728, -3.415
      - 4.976
-     - 2.959, 2.905
-     - 4.106
-     - 0 of 7
-     - 0
+     - 3.869, 1.505
+     - 4.109
+     - 0, 0
+     - 13, 25
    * - +100, +100
-     - -5.260, 4.975
+     - 3.900, 4.975
      - -5.028
-     - -3.133, -3.554
-     - -4.135
-     - 0 of 8
-     - 0
+     - 4.074, 3.449
+     - 3.304
+     - 0, 0
+     - 13, 19
 
-The launch targets are 5.513 ns (1G) and 4.708 ns (10G). Each run held 7
-or 8 class 7 frames after 1G trains, 16 to 24 after 1G chains, 56 to 83
-held first frames on 1G, 13 or 14 class 7 frames after 10G trains, 4 or 5
-after 10G chains and 23 to 29 held first frames on 10G. Each refused frame
-left in a later window of its class, and the end check found every queue
-empty. The window of a failing train was 0.03 to 0.99 ns longer than the
-sum of the planned occupancies of its frames, and the refusals grow with
-the wire's length in the schedule count. Seed 833 at -100 and +100 ppm was
-run again with every filled window widened (``+train_slack_ns``): with 4 ns
-the same eight trains still lose their last frame, and with 16 and 32 ns
-none does. With 4 and 8 ns a train lost its last frame exactly when the
-widened window was shorter than the sum of its occupancies each rounded up
-to the nanosecond (8.420 ns against 9.420 ns refused, 8.456 ns against
-7.456 ns taken). They lose it also with the class 7 frames left out
-(``+train_no_class_7``), so the class 7 head does not take the wire from
-it. The design therefore plans a train as if each occupancy of section
-11.1 of the interface specification were rounded up to the nanosecond,
-and where no stamp pulls the plan in, a window that the section says the
-train fills exactly refuses its last frame.
-
-In 5 to 11 of the 13 or 14 10G trains of each run the first unheld frame
-left after a gap of 16 to 24 byte times, against the 9 to 15 of the
-deficit idle count, and in up to three of the 1G trains of a run a gap of
-13 byte times came before the first or second unheld frame. The deficit
-idle count reached 3 bytes in 12 to 18 frames of each run. These runs are
+The launch targets are 5.513 ns (1G) and 4.708 ns (10G). Every run passes.
+Each run held 7 or 8 class 7 frames after 1G trains, 16 to 24 after 1G
+chains, 56 to 83 held first frames on 1G, 13 or 14 class 7 frames after
+10G trains, 4 or 5 after 10G chains and 23 to 29 held first frames on 10G,
+and every train left whole in the window it fills. The first unheld frame
+after a held 10G frame often left after a gap of more than the 15 byte
+times that the deficit idle count allows (known issues, gap after a held
+frame). These runs are
 not in continuous integration. ``top_sched_train_sim`` of ``dv/tests.list``
 runs the pair at -100 and +100 ppm with rounds of 100 us.
 
