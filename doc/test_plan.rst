@@ -2007,7 +2007,7 @@ from the window they fill and the widest gap before an unheld frame. A
 clock at -100 ppm runs fast, so the wire lasts longest in the schedule
 count with the core at -100 ppm and the transmit clocks at +100 ppm. Every
 class 7 SFD lay within one port clock, and no frame ended later than
-92.0 ns (1G) or 7.8 ns (10G) before its close plus the launch latency,
+92.0 ns (1G) or 9.0 ns (10G) before its close plus the launch latency,
 where the 12-byte gap of an exactly filled window takes 96 ns and 9.6 ns.
 
 .. list-table:: Worst launch errors of sched_train by clock pair (ns)
