@@ -84,7 +84,8 @@ long aligned latency runs were repeated with its steered phases. The ten
 scheduling runs and the two load runs named in the held-frame and uplink
 rows were made again on commit 24c1a9b, whose design this tree keeps, and
 pass, with the reference model before its occupancy was rounded as the
-design rounds it.
+design rounds it. The nine `top_sched_train_core_*_sim` runs were made on
+this tree and pass.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -102,7 +103,7 @@ design rounds it.
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.41 to +1.94 ns over 210 frames, means -0.52 to +0.49 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
 | The same over 10,010 frames, random clock phase, port clocks at ±100 ppm and swept | -2.46 to +2.27 ns over 20,020 stamps, means -0.55 to +0.32 ns | `make test-long` (`top_time_accuracy_long_sim`) |
 | Move of the mean ingress stamp error across a slew of +3 and -2 ns at the largest rate, 200 stamps per mean, limit 0.5 ns | at most 0.222 ns (standard error 0.094 ns); stamps -2.42 to +2.21 ns | `make test-long` (`top_time_slew_long_sim`) |
-| Held-frame SFD after window open, limit the spread of section 12.3 of the interface specification (5.513 ns on 1G, 4.708 ns on 10G with clock tolerance) around the fixed latency, tighter than the required port clock | worst error 5.396 ns (1G, a frame that filled its window in the reduced build) and 4.458 ns (10G) over the `top_sched_*` runs, among them the launch runs of both builds with best-effort frames to 1,522 bytes on every port and the late window run; class 7 frames behind a frame that exactly filled the window before theirs at most 4.6 ns (1G) and 3.9 ns (10G) in both builds; behind trains of 8 to 12 frames that fill the window before theirs, with the core and the transmit clocks 100 ppm off nominal in opposite directions, at most 3.864 ns (1G) and 3.443 ns (10G) in both builds, with every train frame that would really end after its close refused; 5.316 ns (1G) after a change 3 s ahead, 3.035 ns (1G) and 4.506 ns (10G) over 2.51 ms at +100 ppm, 5.290 ns (1G) in the full change run, 5.255 ns (1G) and 4.519 ns (10G) with flows bounded at 24 owed frames over 1.24 ms | `make test` (`top_sched_*`, `top_sched_fill_sim`, `top_sched_fill_reduced_sim`, `top_sched_fill_ppm_sim`, `top_sched_fill_ppm_reduced_sim`), `make test-long` (`top_sched_far_sim`, `top_sched_ppm_fast_long_sim`, `top_sched_change_full_sim`, `top_sched_launch_long_sim`) |
+| Held-frame SFD after window open, limit the spread of section 12.3 of the interface specification (5.513 ns on 1G, 4.708 ns on 10G with clock tolerance) around the fixed latency, tighter than the required port clock | worst error 5.396 ns (1G, a frame that filled its window in the reduced build) and 4.458 ns (10G) over the `top_sched_*` runs, among them the launch runs of both builds with best-effort frames to 1,522 bytes on every port and the late window run; class 7 frames behind a frame that exactly filled the window before theirs at most 4.6 ns (1G) and 3.9 ns (10G) in both builds; behind trains of 8 to 12 frames that fill the window before theirs, with the core and the transmit clocks 100 ppm off nominal in opposite directions, at most 3.864 ns (1G) and 3.443 ns (10G) in both builds, with every train frame that would really end after its close refused; behind trains of 9 to 17 frames and chains of held frames that exactly fill their windows, at the nine pairs of core and transmit clocks at -100, 0 and +100 ppm, at most 5.102 ns (1G) and 4.434 ns (10G), every train whole in its window; 5.316 ns (1G) after a change 3 s ahead, 3.035 ns (1G) and 4.506 ns (10G) over 2.51 ms at +100 ppm, 5.290 ns (1G) in the full change run, 5.255 ns (1G) and 4.519 ns (10G) with flows bounded at 24 owed frames over 1.24 ms | `make test` (`top_sched_*`, `top_sched_fill_sim`, `top_sched_fill_reduced_sim`, `top_sched_fill_ppm_sim`, `top_sched_fill_ppm_reduced_sim`), `make test-long` (`top_sched_far_sim`, `top_sched_ppm_fast_long_sim`, `top_sched_change_full_sim`, `top_sched_launch_long_sim`, `top_sched_train_core_*_sim`) |
 | Host port windows that held frames exactly fill, `m_axis_tready` high | no beat after a close (least margin 261 ns), frames refused where the plan says they do not fit, first beats 6.0 to 8.9 ns after the open against the band of 0 to 9 ns of section 12.3, in both builds | `make test` (`top_sched_host_gate_sim`, `top_sched_host_gate_reduced_sim`) |
 | Mean held launch at random window phases against the figures of section 12.3 | +0.071 ns (1G, bound 0.665 ns) and +0.082 ns (10G, bound 0.690 ns), 128 and 80 launches | `make test` (`top_sched_phase_sim`) |
 | Credit shaper rate against the average rate | 199.3 and 999.5 Mbit/s after the burst allowance against 200 and 1,000, 500.0 and 500.2 Mbit/s steady against 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_vlt`) |
