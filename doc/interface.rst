@@ -1274,8 +1274,8 @@ frame is preamble and SFD (8 bytes), its egress length after tag edits but
 at least 60, the FCS (4) and the gap (12), plus 3 bytes on a 10G port for
 the deficit idle count. It is planned at 524,393 / 65,536 ns per byte on a
 1G port and 52,440 / 65,536 ns per byte on a 10G port, which are 8 ns and
-0.8 ns lengthened by 200 ppm and rounded up, and the sum is rounded up to
-the nanosecond. The 200 ppm cover a transmit clock 100 ppm slow while the
+0.8 ns lengthened by 200 ppm and rounded up, and the product is rounded up
+to the nanosecond. The 200 ppm cover a transmit clock 100 ppm slow while the
 core clock, and with it the schedule count at the reset addend, runs
 100 ppm fast (section 2), so the planned occupancy is never shorter than the
 frame's time on the wire. The host port reads one 32-byte chunk of a frame
@@ -1514,11 +1514,13 @@ it one port clock later. On a 10G port the SFD instant of section 12.1 lies
 
 The fixed latency of section 11.3 is therefore 85.5 ns on a 1G port and
 30.3 ns on a 10G port (to the word holding the SFD), with a spread of
-±5.5 ns and ±4.7 ns, within one port clock. On the host port the first
-beat of a held frame is accepted on ``m_axis`` 0 to 9 ns (three core
-cycles) after its start time while ``m_axis_tready`` is high, so its fixed
-latency is 4.5 ns with a spread of ±4.5 ns. The design document's budget
+±5.5 ns and ±4.7 ns, within one port clock. The design document's budget
 section gives these figures with the make target that measured them.
+
+On the host port the first beat of a held frame is accepted on ``m_axis``
+0 to 9 ns (three core cycles) after its start time while
+``m_axis_tready`` is high, so its fixed latency is 4.5 ns with a spread of
+±4.5 ns.
 
 12.4 Timestamp FIFOs
 --------------------
