@@ -535,7 +535,9 @@ verifiers or by reasoning.
        calendar turns at the reset addend and has no stamps, so an addend
        raised above its reset value shortens it by the whole raise, and a
        host that holds ``m_axis_tready`` low stretches the stream beyond any
-       plan. The margin costs a 1G window 2.4 ns per
+       plan. The host plan counts the chunks of ELEN + 4 bytes for every
+       frame, a turn more than the stored frame needs at a few lengths when
+       the tag is kept or inserted. The margin costs a 1G window 2.4 ns per
        1,500-byte frame at nominal clocks, so a frame that would really end
        just before its gate closes can be refused and wait for the next
        window. An exact plan after an unheld frame needs the egress or the
