@@ -218,15 +218,6 @@ in ``dv/known_fail.list``.
        build only) and two stream gate flags that miss by less than 32 ps.
        State decodes drive 76 to 137 pins unbuffered in these netlists, so
        layout would move the figures.
-   * - Processor budget of continuous integration
-     - The last ``.ci/run`` (commit ec36deb) took 16,956 s of processor time
-       against the budget of 9,000 s, on a machine loaded 14 to 16 deep by
-       other work, where the processor time of a test about doubles. The
-       same step list took 5,642 s on commit ea7c987 at a light load. The
-       tests added since then (``top_sched_fill_sim`` and its reduced twin,
-       the steered ``top_latency_aligned_sim``, the release checker and the
-       quiet-point end check) have not been timed on a quiet machine, so
-       the budget is not shown to hold.
    * - Long runs
      - Every run of ``dv/tests_long.list`` but seven was made on commit
        ea7c987 (``make test-long``, four at a time, 2,550 s wall, 810 s of

@@ -129,19 +129,14 @@ step and in all, and ends with the line `N passed, N failed`. The whole run
 must stay within 150 processor-minutes, so that it ends in about 80 minutes
 on two cores and within half an hour on eight.
 
-The last run of `.ci/run`, on a fresh clone of commit ec36deb with an empty
-HOME on the eight-core development machine, ended with 273 passed, 0 failed
-in 3,071 s of wall time and 16,956 s (282.6 minutes) of processor time:
-packages 68 s and 72 s, `make lint test elab` 2,511 s and 15,545 s,
-`make coverage` 2 s (97.0 % of lines, 96.4 % of branches, 48 of 48 cover
-points), `make mutants` 313 s and 971 s, `make formal` 177 s and 366 s. The
-machine carried two layouts and other simulations for most of that run, at a
-load of 14 to 16, and on this virtual machine the processor time of a test
-grows with the load (`top_sched_fill_sim` took 85 s alone and 169 s at a
-load of 16). The run therefore does not show whether the tree meets the
-budget of 150 processor-minutes, which is listed in `doc/known_issues.rst`.
-The run before it, on commit ea7c987 at a light load, took 1,194 s and
-5,642 s (94.0 minutes). The commits after ec36deb change documents only.
+The last run of `.ci/run`, on a fresh clone of commit 8afa757 with an empty
+HOME on the eight-core development machine with no other work running,
+ended with 278 passed, 0 failed in 1,091 s of wall time and 6,250 s (104.2
+minutes) of processor time: packages 2 s and 2 s, `make lint test elab`
+892 s and 5,733 s, `make coverage` 2 s (97.0 % of lines, 96.4 % of
+branches, 48 of 48 cover points), `make mutants` 122 s and 364 s,
+`make formal` 73 s and 150 s. The commits after 8afa757 change documents
+only.
 
 Two runs of `.ci/run` on fresh clones of commit 8b9b314, with an empty HOME,
 were made at the same time on the eight-core development machine: one on
@@ -158,8 +153,7 @@ Their figures are given in the following table.
 | Whole run | 1,818 s (30.3 minutes) | 8,728 s (145.5 minutes) | 4,343 s (72.4 minutes) | 8,392 s (139.9 minutes) |
 | Result | 257 passed, 0 failed | | 256 passed, 1 failed (packages) | |
 
-The six-core run meets the processor budget with 4.5 minutes to spare, so
-a test added to `make test` must be paid for by a cut elsewhere.
+The six-core run met the processor budget with 4.5 minutes to spare.
 The two-core run ended in 72.4 minutes. Its one failure is its package
 step: the six-core run, started in the same second, held the lock of the
 package lists, so the two-core install stopped at once. That run installed
