@@ -112,16 +112,16 @@ in ``dv/known_fail.list``.
      - State
    * - Latency with aligned arrivals
      - The limit is 120 core cycles from last ingress byte to egress SFD,
-       whatever the other ports carry, and the design misses it. The three
-       long aligned runs of ``make test-long`` on commit ea7c987 fail with
-       seven frames over the limit: ``top_latency_aligned_long_a_sim``
-       (seed 806) 120.2 (port 9 to 3, 65 bytes, phase 8), 122.5 (port 9 to
-       0, 64 bytes, phase 0) and 122.6 (host to port 4, 65 bytes, phase
-       10), ``top_latency_aligned_long_b_sim`` (seed 807) 120.9 (port 9 to
-       3, 1,518 bytes, phase 9) and ``top_latency_aligned_long_c_sim``
-       (seed 808) 121.3 (port 1 to 6, 1,522 bytes, phase 14), 120.7 and
-       120.6 (port 9 to 3 and 5). Every other pair kind stayed within the
-       limit in those runs, at most 118.4 (host to 10G). In ``make test``,
+       whatever the other ports carry, and the design misses it. With the
+       steered phases of this tree, ``make test-long`` on commit c835502
+       finds four frames over the limit: ``top_latency_aligned_long_a_sim``
+       (seed 806) 120.7 (port 9 to 7, 65 bytes, phase 17) and
+       ``top_latency_aligned_long_b_sim`` (seed 807) 124.1 (port 9 to 0,
+       64 bytes, phase 40), 120.8 (host to port 4, 64 bytes, phase 11) and
+       120.4 (port 9 to 1, 65 bytes, phase 5). ``top_latency_aligned_long_c_sim``
+       (seed 808) stays within it, at most 119.3 (host to 1G), and left the
+       known failures. Every other pair kind stayed within the limit in
+       those runs, at most 118.7 (host to 10G). In ``make test``,
        ``top_latency_aligned_sim`` (a frame on every other port ending in
        the same core cycle, seed 804, 64 rounds over all 42 phases) measures
        at most 119.9 (10G to 1G) and 117.5 (host to 10G). ``top_latency_pairs_b_sim``
@@ -219,36 +219,16 @@ in ``dv/known_fail.list``.
        State decodes drive 76 to 137 pins unbuffered in these netlists, so
        layout would move the figures.
    * - Long runs
-     - Every run of ``dv/tests_long.list`` but seven was made on commit
-       ea7c987 (``make test-long``, four at a time, 2,550 s wall, 810 s of
-       processor time for the models and 8,782 s for the tests): 48 passed
-       and 3 failed. Among the passes are ``top_time_accuracy_long_sim``
-       (841 s), ``top_time_slew_long_sim``, ``top_load_sweep_full_sim``,
-       ``top_load_mix_long_sim``, ``top_load_corner_long_sim``, both
-       ``top_sched_launch*_long_sim``, ``top_sched_far_sim``,
-       ``top_sched_change_full_sim``, ``top_sched_step_early_sim``, both
-       ``top_latency_pairs*_sim``, ``top_line_rate_sim`` and
-       ``top_vlan_tags_vlt``, whose earlier failure did not recur with seed
-       205, so its row left ``dv/known_fail.list``. The three
-       ``top_latency_aligned_long_*_sim`` fail with frames over the latency
-       limit (row above) and are in ``dv/known_fail.list``. Not run on
-       ea7c987: ``top_psfp_meter_idle_sim``, whose meters follow the
-       monotonic count, which no register steps, so its idle of at least
-       8.39 million core cycles (about 16,000 s of processor time) cannot be
-       shortened through the time base (test plan, section 5.1);
-       ``top_sched_line_10g_long_sim`` (the 1 ms run of review finding
-       DR-12), which passes with its egress rate check on a later tree
-       (test plan, section 5.1); and the four ``top_sched_ppm_*`` long and
-       full runs. On the tree whose end check waits for a quiet point
-       before it compares registers (test plan, section 1.1),
-       ``top_sched_ppm_slow_long_sim`` (1,799 s) and
-       ``top_sched_ppm_fast_long_sim`` (1,941 s) pass (``make test-long``,
-       two at a time). The fast run still owed 36 frames when its 200 us
-       drain ended and reached the quiet point 245 us later.
-       ``top_sched_ppm_slow_full_sim`` (311 s) and
-       ``top_sched_ppm_fast_full_sim`` (288 s) pass too. Every held launch
-       of the four runs lay within its band, at worst 4.550 ns (1G) and
-       4.506 ns (10G) from nominal. The rate check of the short
+     - Every run of ``dv/tests_long.list`` but ``top_psfp_meter_idle_sim``
+       was made on commit c835502 (``make test-long``, seven at a time,
+       1,825 s wall, 798 s of processor time for the models and 11,546 s for
+       the tests): 63 passed and 2 failed, ``top_latency_aligned_long_a_sim``
+       and ``top_latency_aligned_long_b_sim``, with frames over the latency
+       limit (row above), both in ``dv/known_fail.list``. The meter idle run
+       was not made: its meters follow the monotonic count, which no
+       register steps, so its idle of at least 8.39 million core cycles
+       (about 16,000 s of processor time) cannot be shortened through the
+       time base (test plan, section 5.1). The rate check of the short
        ``top_sched_line_10g_sim`` spans about 8 us, so its limit lies
        0.04 % below line rate, against 0.01 % in the 1 ms run. Both runs
        also allow at most 3 idle bytes beyond 12 a gap over the measured

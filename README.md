@@ -76,16 +76,11 @@ exclusive bus ownership of each calendar slot is proven at that size.
 Each figure names the make target that measured it. Figures from
 `make test-long`, `make synth` and `make model` were taken once on the
 development machine and are not part of continuous integration.
-The whole of `make test-long` but the meter idle run, the 1 ms 10G line
-run and the four `sched_ppm` runs was made on commit ea7c987: 48 passed and
-3 failed (`doc/known_issues.rst`, long runs). The 1 ms 10G line run and the
-four `sched_ppm` runs pass on the testbench of this tree, and two of the
-long aligned latency runs were repeated with its steered phases. The ten
-scheduling runs and the two load runs named in the held-frame and uplink
-rows were made again on commit 24c1a9b, whose design this tree keeps, and
-pass, with the reference model before its occupancy was rounded as the
-design rounds it. The nine `top_sched_train_core_*_sim` runs were made on
-this tree and pass.
+The whole of `make test-long` but the meter idle run was made on commit
+c835502: 63 passed and 2 failed, the two long aligned latency runs listed
+in `doc/known_issues.rst`. Rows of long runs that name no commit give the
+figures of an earlier run of the same test, which passes on this tree as
+well.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -98,7 +93,7 @@ this tree and pass.
 | The same over 1.9 ms, every length from 64 to 1,522 bytes | no drop or overflow, 1,455 class 7 frames delivered, 10G egress 10.0009 and 9.9992 Gb/s against at least 9.9985, widest gap 15 bytes | `make test-long` (`top_load_sweep_full_sim`) |
 | Worst latency, last ingress byte to egress SFD, gate open, queue empty, limit 120 core cycles | 1G to 1G 104.6 over all 42 calendar phases; every pair kind at 64 and 65 bytes at most 113.2 (10G to 1G) | `make test` (`top_latency_sim`, `top_latency_short_sim`) |
 | The same with a frame on every other port ending in the same core cycle, every pair kind, 64 to 1,522 bytes | at most 119.9 (10G to 1G) and 117.5 (host to 10G); all 42 calendar phases reached in 64 rounds | `make test` (`top_latency_aligned_sim`) |
-| The same over more rounds, seeds 806 to 808 | missed: frames over the limit, at most 124.1 (10G to 1G, seed 807) with the steered phases of this tree, 122.6 (host to 1G) on commit ea7c987 | `make test-long` (`top_latency_aligned_long_a_sim`, `_b_sim`, `_c_sim`) |
+| The same over more rounds, seeds 806 to 808 | missed for seeds 806 and 807: at most 120.7 (10G to 1G, seed 806) and 124.1 (10G to 1G, seed 807); seed 808 within the limit, at most 119.3 (host to 1G); on commit c835502 | `make test-long` (`top_latency_aligned_long_a_sim`, `_b_sim`, `_c_sim`) |
 | Worst latency, every pair kind, 64 to 1,522 bytes | one frame per pair and size: at most 117.7 (before the XGMII receive change); twelve, on commit 6f7af11: at most 116.5 (10G to 1G) and 118.5 (host to 10G), 17 to 31 of the 42 calendar phases per pair kind | `make test-long` (`top_latency_pairs_sim`, `top_latency_pairs_b_sim`) |
 | Timestamp error against the true SFD instant, limit ±3 ns | -2.41 to +1.94 ns over 210 frames, means -0.52 to +0.49 ns, 1G and 10G, receive and transmit | `make test` (`top_time_accuracy_sim`) |
 | The same over 10,010 frames, random clock phase, port clocks at ±100 ppm and swept | -2.46 to +2.27 ns over 20,020 stamps, means -0.55 to +0.32 ns | `make test-long` (`top_time_accuracy_long_sim`) |
@@ -135,8 +130,8 @@ ended with 278 passed, 0 failed in 1,091 s of wall time and 6,250 s (104.2
 minutes) of processor time: packages 2 s and 2 s, `make lint test elab`
 892 s and 5,733 s, `make coverage` 2 s (97.0 % of lines, 96.4 % of
 branches, 48 of 48 cover points), `make mutants` 122 s and 364 s,
-`make formal` 73 s and 150 s. The commits after 8afa757 change documents
-only.
+`make formal` 73 s and 150 s. The commits after 8afa757 change documents and the known
+failures of the long runs only.
 
 Two runs of `.ci/run` on fresh clones of commit 8b9b314, with an empty HOME,
 were made at the same time on the eight-core development machine: one on
