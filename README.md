@@ -130,8 +130,8 @@ ended with 278 passed, 0 failed in 1,091 s of wall time and 6,250 s (104.2
 minutes) of processor time: packages 2 s and 2 s, `make lint test elab`
 892 s and 5,733 s, `make coverage` 2 s (97.0 % of lines, 96.4 % of
 branches, 48 of 48 cover points), `make mutants` 122 s and 364 s,
-`make formal` 73 s and 150 s. The commits after 8afa757 change documents and the known
-failures of the long runs only.
+`make formal` 73 s and 150 s. The commits after 8afa757 change documents
+and the known failures of the long runs only.
 
 Two runs of `.ci/run` on fresh clones of commit 8b9b314, with an empty HOME,
 were made at the same time on the eight-core development machine: one on
