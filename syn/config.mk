@@ -31,7 +31,7 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 
 # The macros have no empty GDS views of their own
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(call lq_unit_halo,$(LQ_UNIT))
 
 # ----------------------------------------------------------------------------
 # Corners
@@ -48,10 +48,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  = $(call lq_unit_util,$(LQ_UNIT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
+export PLACE_DENSITY     = $(call lq_unit_density,$(LQ_UNIT))
 
 export PRE_FLOORPLAN_TCL  = $(LQ_REPO)/syn/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(LQ_REPO)/syn/floorplan_post.tcl
+
+# ----------------------------------------------------------------------------
+# Flow variables of one run
+# ----------------------------------------------------------------------------
+# LQ_FLOW_<run> in units.mk lists NAME=VALUE settings of the stock flow that
+# only that run needs.
+$(foreach setting,$(call lq_unit_flow,$(LQ_UNIT)),$(eval export $(setting)))
 
 # ----------------------------------------------------------------------------
 # Reports

@@ -2,9 +2,9 @@
 # units.mk : the units that are laid out, one run each
 # ============================================================================
 # Each run names its module, its parameters, the PHY clock period of an
-# lq_mac_port run, the core utilisation and the last flow stage. The
-# parameters are those of the default build. Runs without a stage go to the
-# finished layout.
+# lq_mac_port run, and where a run needs them its own floorplan settings and
+# flow variables. The parameters are those of the default build. Every run
+# goes to the finished layout.
 
 LQ_PNR_UNITS = lq_csr lq_mac_1g lq_mac_10g lq_fwd lq_psfp lq_egr lq_parse \
                lq_time lq_buf lq_oq lq_gate lq_tsel
@@ -27,8 +27,11 @@ LQ_PARAMS_lq_csr     = LQ_HAS_PSFP=1 LQ_HAS_CBS=1
 LQ_PHY_lq_mac_1g     = 8000
 LQ_PHY_lq_mac_10g    = 6400
 
-lq_unit_top    = $(or $(LQ_TOP_$(1)),$(1))
-lq_unit_params = $(LQ_PARAMS_$(1))
-lq_unit_phy    = $(LQ_PHY_$(1))
-lq_unit_util   = $(or $(LQ_UTIL_$(1)),50)
-lq_unit_stage  = $(LQ_STAGE_$(1))
+lq_unit_top     = $(or $(LQ_TOP_$(1)),$(1))
+lq_unit_params  = $(LQ_PARAMS_$(1))
+lq_unit_phy     = $(LQ_PHY_$(1))
+lq_unit_util    = $(or $(LQ_UTIL_$(1)),50)
+lq_unit_density = $(or $(LQ_DENSITY_$(1)),0.60)
+lq_unit_halo    = $(or $(LQ_HALO_$(1)),2 2)
+lq_unit_flow    = $(LQ_FLOW_$(1))
+lq_unit_stage   = $(LQ_STAGE_$(1))
