@@ -6,7 +6,8 @@ include syn/units.mk
 
 PNR_DIR        := $(BUILD)/pnr
 PNR_UNITS      ?= $(LQ_PNR_UNITS)
-PNR_CORES      ?= 2
+PNR_CORES      ?= 4
+PNR_JOBS       ?= 2
 PNR_EQ_WALL    ?= 1800
 PNR_ROUTER     ?= $(shell command -v laypnr)
 PNR_KEEP_REGS  ?= lq_mac_1g lq_mac_10g
@@ -20,10 +21,11 @@ SHELL          := /bin/bash
         $(addprefix pnr-synth-,$(LQ_PNR_UNITS)) $(addprefix pnr-flow-,$(LQ_PNR_UNITS)) \
         $(addprefix pnr-eq-,$(LQ_PNR_UNITS))
 
-# Every unit is tried, and the table fails on any unit that did not end.
+# Every unit is tried, PNR_JOBS at a time, and the table fails on any unit
+# that did not end.
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
 	$(MAKE) --no-print-directory pnr-table || status=1; exit $$status
 
 pnr-table:
