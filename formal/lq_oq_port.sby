@@ -28,6 +28,7 @@ connect -set out_valid dut.out_valid_q
 connect -set pop_valid dut.pop_valid_q
 connect -set pend_valid dut.pend_valid_q
 connect -set stack_count dut.stack_count_q
+connect -set res_drop dut.res_take
 cd ..
 prep -top lq_oq_port_formal
 check -assert

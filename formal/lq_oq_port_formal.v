@@ -44,7 +44,8 @@ module lq_oq_port_formal (
   wire                    disc_valid;
   wire [            27:0] disc_rec;
   wire [       NQ*12-1:0] depth;
-  wire [          NQ-1:0] res_drop;
+  wire [       NQ*32-1:0] drops;
+  wire                    drop_event;
 
   // Only the first two classes carry traffic. The other six stay empty and
   // unlocked, which leaves the shared RAM schedule and free list unchanged.
@@ -85,7 +86,8 @@ module lq_oq_port_formal (
       .rst_n     (rst_n),
       .now       (now),
       .bound     (bound),
-      .enq_valid (enq_valid),
+      .enq_offer (enq_valid),
+      .enq_select(1'b1),
       .enq_rec   (enq_rec),
       .head_valid(head_valid),
       .head_rec  (head_rec),
@@ -101,7 +103,8 @@ module lq_oq_port_formal (
       .disc_ready(disc_ready),
       .disc_rec  (disc_rec),
       .depth     (depth),
-      .res_drop  (res_drop)
+      .drops     (drops),
+      .drop_event(drop_event)
   );
 
   // Starts in reset
@@ -117,6 +120,7 @@ module lq_oq_port_formal (
   // Driven by the proof script from the flattened unit
   wire        alloc_ok;
   wire [11:0] free_count;
+  wire [NQ-1:0] res_drop;
   wire        out_valid;
   wire        pop_valid;
   wire        pend_valid;

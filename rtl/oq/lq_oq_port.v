@@ -10,7 +10,8 @@ module lq_oq_port #(
     input  wire             rst_n,
     input  wire [     23:0] now,
     input  wire [ 8*24-1:0] bound,
-    input  wire             enq_valid,
+    input  wire             enq_offer,
+    input  wire             enq_select,
     input  wire [    129:0] enq_rec,
     output wire [      7:0] head_valid,
     output wire [8*143-1:0] head_rec,
@@ -26,7 +27,8 @@ module lq_oq_port #(
     input  wire             disc_ready,
     output wire [     27:0] disc_rec,
     output wire [ 8*12-1:0] depth,
-    output wire [      7:0] res_drop
+    output wire [ 8*32-1:0] drops,
+    output wire             drop_event
 );
 
   `include "lq_defs.vh"
@@ -213,6 +215,7 @@ module lq_oq_port #(
   // ==========================================================================
   // RAM schedule: enqueue, fetch, residence push, discard pop
   // ==========================================================================
+  wire enq_valid = enq_offer && enq_select;
   wire enq_go = enq_valid;
   wire [NQ-1:0] fetch_pick = round_robin_pick(fetch_need, fetch_ptr_q);
   wire fetch_go = !enq_go && (fetch_need != {NQ{1'b0}});
@@ -532,11 +535,32 @@ module lq_oq_port #(
   end
 
   // ==========================================================================
+  // Residence drop counters
+  // ==========================================================================
+  reg [NQ*32-1:0] drops_q;
+  reg             drop_event_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_q      <= {(NQ * 32) {1'b0}};
+      drop_event_q <= 1'b0;
+    end else begin
+      for (q = 0; q < NQ; q = q + 1) begin
+        if (res_take[q]) begin
+          drops_q[q*32+:32] <= drops_q[q*32+:32] + 32'd1;
+        end
+      end
+      drop_event_q <= (res_take != {NQ{1'b0}});
+    end
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
   assign head_valid = head_valid_q;
   assign depth = count_q;
-  assign res_drop = res_take;
+  assign drops = drops_q;
+  assign drop_event = drop_event_q;
 
   genvar g;
   generate

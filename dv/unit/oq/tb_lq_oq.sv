@@ -81,9 +81,10 @@ module tb_lq_oq;
 
   // Observation points: removal pulses, free counts and the registered
   // residence comparison of the queues that the directed cases use
-  wire [87:0] res_drop = dut.res_drop;
+  wire [87:0] res_drop;
   logic [11:0] free_count[NP];
   for (genvar p = 0; p < NP; p++) begin : g_obs
+    assign res_drop[p*8+:8] = dut.g_port[p].u_port.res_take;
     assign free_count[p] = dut.g_port[p].u_port.free_count;
   end
   wire [23:0] dt8_age = dut.g_port[1].u_port.age_q[3*24+:24];
