@@ -7,19 +7,26 @@
 # goes to the finished layout.
 
 LQ_PNR_UNITS = lq_csr lq_mac_1g lq_mac_10g lq_fwd lq_psfp lq_egr lq_parse \
-               lq_time lq_buf lq_oq lq_gate lq_tsel
+               lq_time lq_buf lq_oq_1g lq_oq_10g lq_oq_host lq_oq_regs lq_gate \
+               lq_tsel
 
 # ----------------------------------------------------------------------------
 # Modules and parameters
 # ----------------------------------------------------------------------------
 LQ_TOP_lq_mac_1g     = lq_mac_port
 LQ_TOP_lq_mac_10g    = lq_mac_port
+LQ_TOP_lq_oq_1g      = lq_oq_port
+LQ_TOP_lq_oq_10g     = lq_oq_port
+LQ_TOP_lq_oq_host    = lq_oq_port
 LQ_PARAMS_lq_mac_1g  = KIND=0
 LQ_PARAMS_lq_mac_10g = KIND=1
 LQ_PARAMS_lq_parse   = LQ_HAS_PSFP=1
 LQ_PARAMS_lq_psfp    = LQ_HAS_PSFP=1
 LQ_PARAMS_lq_tsel    = LQ_HAS_CBS=1
 LQ_PARAMS_lq_csr     = LQ_HAS_PSFP=1 LQ_HAS_CBS=1
+LQ_PARAMS_lq_oq_1g   = PORT=0 DEPTH=1024
+LQ_PARAMS_lq_oq_10g  = PORT=8 DEPTH=2048
+LQ_PARAMS_lq_oq_host = PORT=10 DEPTH=1024
 
 # ----------------------------------------------------------------------------
 # PHY clocks
