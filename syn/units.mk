@@ -34,6 +34,13 @@ LQ_PARAMS_lq_oq_host = PORT=10 DEPTH=1024
 LQ_PHY_lq_mac_1g     = 8000
 LQ_PHY_lq_mac_10g    = 6400
 
+# ----------------------------------------------------------------------------
+# Floorplans
+# ----------------------------------------------------------------------------
+# lq_oq_regs has 6,150 ports and 1,620 um2 of cells. Its die is set by the
+# pins, which take every second track of the edge, not by the cells.
+LQ_UTIL_lq_oq_regs   = 5
+
 lq_unit_top     = $(or $(LQ_TOP_$(1)),$(1))
 lq_unit_params  = $(LQ_PARAMS_$(1))
 lq_unit_phy     = $(LQ_PHY_$(1))
