@@ -92,14 +92,9 @@ array outside the wrappers exceeds 4,096 bits.
      - lq_tsel
      - Shaper settings of the 88 queues, wired to every port's shaper at
        once.
-   * - ``drops_q``
-     - 2,816
-     - lq_oq
-     - Residence drop counters of the 88 queues, up to eleven increments in
-       one cycle.
    * - ``bound_q``
      - 2,112
-     - lq_oq
+     - lq_oq_regs
      - Residence bounds, compared with the eight heads of every port in
        every cycle.
    * - ``expc_q``, ``expe_q``, ``marked_q``
@@ -1640,8 +1635,10 @@ earlier runs, so they stay in the table.
        the latch request first. Both paths miss by less than 32 ps.
    * - residence drop counters of ``lq_oq`` (``drops_q``)
      - The removal decision reaches the 32-bit counters in the cycle it is
-       made, behind the selection lock. Register the drop pulses before the
-       counters and the interrupt cause.
+       made, behind the selection lock. Since commit cda65de each
+       ``lq_oq_port`` keeps the counters of its own queues (256 bits), so
+       the path stays within one port. If it fails again, register the drop
+       pulses before the counters.
 
 9.5 Results of the current tree
 -------------------------------
@@ -1861,8 +1858,12 @@ above the 40,000 cells up to which a block is laid out whole, so it is laid
 out unit by unit. Every run uses one flow configuration (``syn/config.mk``)
 and one constraint file (``syn/lq_unit.sdc``), and ``syn/units.mk`` lists
 the runs. ``lq_mac`` is ten copies of ``lq_mac_port``, so that module is laid
-out once for each port kind (``lq_mac_1g`` and ``lq_mac_10g``). Every unit
-takes the parameters of the default build.
+out once for each port kind (``lq_mac_1g`` and ``lq_mac_10g``). ``lq_oq``
+missed setup and hold when laid out whole (section 10.3), so it is laid out
+the same way, as ``lq_oq_port`` for the 1G ports (``lq_oq_1g``), the 10G
+ports (``lq_oq_10g``) and the host port (``lq_oq_host``), and as its
+register block (``lq_oq_regs``). Its top holds no logic of its own.
+Every unit takes the parameters of the default build.
 
 10.1 Flow
 ---------
@@ -1947,9 +1948,11 @@ every signal net of two or more pins and the routed netlist proved equal to
 its RTL with the control rule on. The cell count holds the taps and
 the buffers of the flow, but not the fill cells. The area and utilisation
 include the macros (nine ``fakeram7_256x32`` of 3,160 um2 in all in
-``lq_parse``, ten ``fakeram7_2048x39`` of 33,870 um2 in ``lq_fwd``, and 112
-``fakeram7_256x34``, 72 ``fakeram7_256x32`` and ten ``fakeram7_2048x39`` of
-101,157 um2 in ``lq_oq``). The commit column gives the tree of each run. The RTL of ``lq_parse`` and
+``lq_parse``, ten ``fakeram7_2048x39`` of 33,870 um2 in ``lq_fwd``, twelve
+``fakeram7_256x34`` and eight ``fakeram7_256x32`` of 7,310 um2 in
+``lq_oq_1g``, five ``fakeram7_2048x39`` of 16,935 um2 in ``lq_oq_10g``, and
+16 ``fakeram7_256x34`` and eight ``fakeram7_256x32`` of 8,810 um2 in
+``lq_oq_host``). The commit column gives the tree of each run. The RTL of ``lq_parse`` and
 ``lq_fwd`` on the current tree differs from commit 68e7d12 only by seven
 constants of the commit order hold added to ``lq_defs.vh``, which neither
 unit uses.
@@ -2041,27 +2044,64 @@ unit uses.
      - 0
      - 229,095
      - proved
-   * - ``lq_oq``
-     - e7c21de
-     - 327,435
-     - 139,860
-     - 55.6 %
-     - -162.8
-     - -343.7
-     - 904.6
-     - -205.7
+   * - ``lq_oq_1g``
+     - 58d0f33
+     - 25,372
+     - 10,368
+     - 55.4 %
+     - 96.3
+     - 45.9
+     - 1010.0
+     - 23.8
      - 0
-     - 3,406,704
+     - 148,001
+     - proved
+   * - ``lq_oq_10g``
+     - 58d0f33
+     - 28,620
+     - 19,936
+     - 52.7 %
+     - 45.5
+     - 45.0
+     - 973.1
+     - 16.0
+     - 0
+     - 143,875
+     - proved
+   * - ``lq_oq_host``
+     - 58d0f33
+     - 29,331
+     - 12,375
+     - 55.4 %
+     - 253.7
+     - 39.8
+     - 1088.0
+     - 20.1
+     - 0
+     - 177,787
+     - proved
+   * - ``lq_oq_regs``
+     - e667ef5
+     - 22,424
+     - 2,397
+     - 7.4 %
+     - 353.1
+     - 71.9
+     - 480.9
+     - 47.9
+     - 0
+     - 241,922
      - proved
 
-Every unit in the table except ``lq_oq`` meets every check. With several
+Every unit in the table meets every check. With several
 clocks the control rule needs every register of the RTL paired with one register of the
 netlist, so the two MAC units are synthesized with every register kept and
 proved register by register (tools README, section 5.1). Keeping the
 registers adds 41 registers to ``lq_mac_1g`` and 47 to ``lq_mac_10g``, about
 0.5 % of their cells after synthesis. Only the MAC runs counted nets without
 wires, and they found none, as did the ``lq_csr`` run of commit 9a97ee9,
-which took 1.3 minutes with two threads on a shared machine. The units of commit 68e7d12
+which took 1.3 minutes with two threads on a shared machine, and the four
+``lq_oq`` runs. The units of commit 68e7d12
 were run one at a time with two router threads on one core of a shared
 machine, and the table below gives their times from the start of synthesis
 to the end of the equivalence proof.
@@ -2109,10 +2149,11 @@ the table below gives the wall time of each step.
      - 687
      - 15.9
 
-``lq_oq`` is routed with no DRC violation and a wire on each of its 298,367
-signal nets, and its routed netlist is proved equal to the RTL, but it misses
-setup at WC and hold at both corners. At the end 10,888 endpoints miss hold
-(-395,569 ps in all) and 838 miss setup (-39,028 ps in all). Its clock
+``lq_oq`` was laid out whole up to commit e7c21de. It was routed with no DRC
+violation and a wire on each of its 298,367 signal nets, and its routed
+netlist was proved equal to the RTL, but it missed setup at WC and hold at
+both corners. At the end 10,888 endpoints missed hold
+(-395,569 ps in all) and 838 missed setup (-39,028 ps in all). Its clock
 tree serves 36,133 sinks at a latency of 520 to 920 ps at WC, with 400 ps of
 skew and 11 to 25 levels, from a clock pin that pin placement put near a
 corner of the 506 um die. The port delays are counted from the ideal clock
@@ -2120,9 +2161,9 @@ edge, so an input of 60 ps minimum delay needs as much hold delay as the
 latency of its capturing register. Hold repair was stopped by its buffer
 limit during clock tree synthesis with hold still failing, and the flow
 inserted 114,347 repair buffers in all, so the 146,192 cells after
-synthesis grew to 327,435. The worst paths are listed below.
+synthesis grew to 327,435. The worst paths of that run are listed below.
 
-.. list-table:: Worst paths of ``lq_oq``
+.. list-table:: Worst paths of ``lq_oq`` laid out whole (commit e7c21de)
    :header-rows: 1
 
    * - Check
@@ -2142,12 +2183,49 @@ synthesis grew to 327,435. The worst paths are listed below.
      - ``lock[45]``
      - ``g_port[5].u_port.out_rec_q[27]``
 
-The setup path carries 30 hold buffers of 974 ps in all, eight after the
+The setup path carried 30 hold buffers of 974 ps in all, eight after the
 input, nine in the middle and 13 ahead of the register, because the same
 nets also lie on short paths from the inputs. The run gave synthesis and
 the router four threads on the shared machine and took 58 s
 for synthesis, 1,427 s for the layout and 83 s for the equivalence proof
 (26.1 minutes).
+
+Laid out by its parts, ``lq_oq`` has no path longer than one port or the
+register block, and each die is at most 199 um wide. The residence drop
+counters moved from the top into each ``lq_oq_port`` for this, and the
+bounds, the time register and the register bus into ``lq_oq_regs``, with
+the same cycle behaviour (output queue unit document, section 10). The four
+runs gave synthesis and the router three threads each, one run at a time,
+on the shared machine, and the table below gives the wall time of each step.
+
+.. list-table:: Run times of the ``lq_oq`` runs
+   :header-rows: 1
+
+   * - Run
+     - Synthesis (s)
+     - Layout (s)
+     - Equivalence (s)
+     - Whole run (min)
+   * - ``lq_oq_1g``
+     - 5
+     - 142
+     - 9
+     - 2.6
+   * - ``lq_oq_10g``
+     - 4
+     - 150
+     - 14
+     - 2.8
+   * - ``lq_oq_host``
+     - 5
+     - 152
+     - 13
+     - 2.8
+   * - ``lq_oq_regs``
+     - 2
+     - 110
+     - 10
+     - 2.0
 
 The setup slack of ``lq_egr`` at WC is the narrowest among the units that
 pass. Its worst

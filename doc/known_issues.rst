@@ -62,8 +62,10 @@ complete.
        build elaborates is not counted.
    * - Layout
      - ``make pnr`` lays out each unit on its own. ``lq_csr``,
-       ``lq_mac_1g``, ``lq_mac_10g``, ``lq_parse``, ``lq_egr`` and ``lq_fwd``
-       meet setup and hold at both corners after routing, with no router DRC
+       ``lq_mac_1g``, ``lq_mac_10g``, ``lq_parse``, ``lq_egr``, ``lq_fwd``
+       and the four runs of ``lq_oq`` (``lq_oq_1g``, ``lq_oq_10g``,
+       ``lq_oq_host`` and ``lq_oq_regs``) meet setup and hold at both
+       corners after routing, with no router DRC
        violation and the routed netlist proved equal to the RTL with the
        control rule of equivalence checking on (design description, section
        10.3). The two MAC units are synthesized with every register kept and
@@ -77,13 +79,13 @@ complete.
        ``rx_start_toggle_q`` (the OR of two synchronizer outputs) are not
        plain controls for that check. ``lq_psfp`` ends detailed route with
        490 DRC violations along the pin edge of one meter state RAM macro,
-       and its flow stops at the final report. ``lq_oq`` (``make
-       pnr-lq_oq``) is routed with no DRC violation and proved equal to the
-       RTL, but misses setup at WC by 162.8 ps and hold by 343.7 ps at WC
-       and 205.7 ps at BC, with 10,888 endpoints missing hold. Its clock
-       tree has a latency of 520 to 920 ps at WC, while the unit
-       constraints count a minimum input delay of 60 ps from the ideal
-       clock edge. ``lq_time`` stopped during clock tree synthesis and
+       and its flow stops at the final report. ``lq_oq`` laid out whole
+       (commit e7c21de) missed setup and hold, with a clock tree latency of
+       520 to 920 ps at WC against inputs whose minimum delay of 60 ps
+       counts from the ideal clock edge, so it is now laid out as
+       ``lq_oq_port`` once per port kind and its register block. Ports 1
+       to 7 are not laid out themselves, because they differ from port 0
+       only in the ``UNTAG`` bit that they read. ``lq_time`` stopped during clock tree synthesis and
        ``lq_buf``, ``lq_gate`` and ``lq_tsel`` have not been laid out, so
        the switch has no complete layout, and the commit order hold, the
        gate base compare and the selection change have no layout. Their

@@ -14,8 +14,10 @@ all. Each keeps eight linked-list queues, one per class, in its own
 descriptor RAMs, shows the head of every queue to transmission selection
 every cycle, answers dequeues, and removes heads that have passed their
 queue's residence bound. Ports 8 and 9 have 2,048 descriptors, the others
-1,024. The top level holds the residence bounds, the residence drop counters
-and the register bus.
+1,024. Each port also counts the residence drops of its own queues. The
+register block (``lq_oq_regs``) holds the residence bounds, the registered
+time and the register bus, and ``lq_oq`` itself only connects the eleven
+ports to it.
 
 2 Storage
 =========
@@ -83,14 +85,16 @@ its own cycle, whether it matches or not.
 ---------------------
 
 Every cycle each queue computes the age of its head as the 24-bit modular
-difference between ``time_mono[29:6]`` (registered once at the top level) and
+difference between ``time_mono[29:6]`` (registered once in ``lq_oq_regs``) and
 the head's arrival. In the next cycle the age is compared with
 ``LQ_OQ_BOUND(q)``. Both stage results carry the head's descriptor number. A
 head is removed by residence when the registered result says expired, its
 number is still the head number, ``lock[q]`` is low and no dequeue names the
 queue in that cycle. A bound of 0 disables the queue's check. The head is
 counted in ``LQ_OQ_RES_DROPS(q)``, the RESIDENCE cause pulses one cycle later,
-and the descriptor, still allocated, goes to the port's discard list.
+and the descriptor, still allocated, goes to the port's discard list. The
+counter of the queue is kept in its port, which also registers whether any of
+its queues dropped a head. The cause is the OR of these eleven registers.
 
 One residence removal is made per port and cycle, chosen round-robin among the
 expired queues. A queue can lose a head by residence at most every third
@@ -267,3 +271,41 @@ equal to the model's counts. Planted faults (lock ignored, registered number
 ignored, dequeue not blocking removal, wrong bypass, lost pending free, short
 free-stack refill, wrong fetch link) were each caught, by the checker and,
 with the checker removed, by the testbench model.
+
+10 Layout
+=========
+
+The whole unit (146,192 cells after synthesis on commit e7c21de) missed
+setup and hold in its layout, so it is laid out as its parts, each as a run
+of ``syn/units.mk``. The runs are given in the following table.
+
+.. list-table:: Layout runs of lq_oq
+   :header-rows: 1
+   :widths: 16 16 26 42
+
+   * - Run
+     - Module
+     - Parameters
+     - RAM macros
+   * - ``lq_oq_1g``
+     - ``lq_oq_port``
+     - ``PORT=0``, ``DEPTH=1024``
+     - 12 ``fakeram7_256x34``, 8 ``fakeram7_256x32``
+   * - ``lq_oq_10g``
+     - ``lq_oq_port``
+     - ``PORT=8``, ``DEPTH=2048``
+     - 5 ``fakeram7_2048x39``
+   * - ``lq_oq_host``
+     - ``lq_oq_port``
+     - ``PORT=10``, ``DEPTH=1024``
+     - 16 ``fakeram7_256x34``, 8 ``fakeram7_256x32``
+   * - ``lq_oq_regs``
+     - ``lq_oq_regs``
+     - none
+     - none
+
+Ports 0 to 7 differ only in the ``UNTAG`` bit of the enqueue record that
+they read, so ``lq_oq_1g`` stands for all eight. ``lq_oq`` holds no logic
+of its own. The die of ``lq_oq_regs`` is sized by its 6,150 pins rather
+than by its cells, at 5 % utilisation. The results are given in section
+10.3 of the design description.
