@@ -1034,7 +1034,8 @@ several times those of an idle machine. The whole of ``make formal`` took
      - DEPTH 4, classes 0 and 1
      - abc bmc3
      - no failure in 8 cycles from reset (81 s), and in 10 cycles in a
-       separate run (7 min)
+       separate run (7 min). Run again in 8 cycles on commit cda65de,
+       after the drop counters moved into the port, with no failure (20 s)
 
 The buffer proofs below ran on the same shared machine at a load of about
 20 on 8 cores.

@@ -272,6 +272,12 @@ ignored, dequeue not blocking removal, wrong bypass, lost pending free, short
 free-stack refill, wrong fetch link) were each caught, by the checker and,
 with the checker removed, by the testbench model.
 
+On commit cda65de, which moved the drop counters into the ports and the
+registers into ``lq_oq_regs``, the unit tests ``oq_queues_sim`` and
+``oq_queues_b_vlt``, the top-level tests ``top_residence_sim`` and
+``top_load_mix_sim``, mutant M33 and the port proof were run and passed.
+The other tests were not run again on that commit.
+
 10 Layout
 =========
 
