@@ -1028,7 +1028,7 @@ bind lq_buf lq_buf_pool_chk u_lq_buf_pool_chk (
     .shared_flat   (shared_flat),
     .charge_apply  (u_charge.e2_apply),
     .charge_pool   (u_charge.e2_pool_q),
-    .charge_total  (u_charge.applied_total),
+    .charge_total  (u_charge.e2_total),
     .release_pool  (u_charge.rel_pool),
     .release_hit   (u_charge.rel_hit),
     .release_shared(u_charge.rel_from_shared),

@@ -243,51 +243,100 @@ module lq_buf_admit (
   // A descriptor is taken from the queue's reserve first and returned to the
   // port's shared count first, so dused stays the sum over the port's queues
   // of the descriptors held above their reserves.
+  //
+  // Every queue's next counts are formed both without and with a free from
+  // lq_oq, from registers alone, and the free input only picks. A free moves
+  // a port's shared count by at most one more descriptor, so dused is
+  // formed likewise. The keep attributes hold the picks behind the sums.
+  function [2*LQ_DESC_W+2:0] desc_step;
+    input take_now;
+    input [1:0] give_now;
+    input [LQ_DESC_W-1:0] room_now;
+    input [LQ_DESC_W-1:0] shared_now;
+    reg [LQ_DESC_W-1:0] room_next;
+    reg [LQ_DESC_W-1:0] shared_next;
+    reg up;
+    reg [1:0] down;
+    begin
+      room_next   = room_now;
+      shared_next = shared_now;
+      up          = 1'b0;
+      down        = 2'd0;
+      if (take_now && (give_now == 2'd0)) begin
+        if (room_now != {LQ_DESC_W{1'b0}}) begin
+          room_next = room_now - 1'b1;
+        end else begin
+          shared_next = shared_now + 1'b1;
+          up          = 1'b1;
+        end
+      end else if ((take_now && (give_now == 2'd2)) || (!take_now && (give_now == 2'd1))) begin
+        if (shared_now != {LQ_DESC_W{1'b0}}) begin
+          shared_next = shared_now - 1'b1;
+          down        = 2'd1;
+        end else begin
+          room_next = room_now + 1'b1;
+        end
+      end else if (!take_now && (give_now == 2'd2)) begin
+        if (shared_now > {{(LQ_DESC_W - 1) {1'b0}}, 1'b1}) begin
+          shared_next = shared_now - {{(LQ_DESC_W - 2) {1'b0}}, 2'd2};
+          down        = 2'd2;
+        end else if (shared_now != {LQ_DESC_W{1'b0}}) begin
+          shared_next = shared_now - 1'b1;
+          room_next   = room_now + 1'b1;
+          down        = 2'd1;
+        end else begin
+          room_next = room_now + {{(LQ_DESC_W - 2) {1'b0}}, 2'd2};
+        end
+      end
+      desc_step = {room_next, shared_next, up, down};
+    end
+  endfunction
+
   reg [NQ-1:0] take;
-  reg [1:0] give[0:NQ-1];
-  reg [LQ_DESC_W-1:0] droom_next[0:NQ-1];
-  reg [LQ_DESC_W-1:0] dshared_next[0:NQ-1];
+  reg [NQ-1:0] rel_give;
+  reg [NQ-1:0] free_give;
+  reg [NQ-1:0] freed_less;
+  (* keep *) reg [LQ_DESC_W-1:0] droom_idle[0:NQ-1];
+  (* keep *) reg [LQ_DESC_W-1:0] dshared_idle[0:NQ-1];
+  (* keep *) reg [LQ_DESC_W-1:0] droom_freed[0:NQ-1];
+  (* keep *) reg [LQ_DESC_W-1:0] dshared_freed[0:NQ-1];
+  reg idle_up;
+  reg freed_up;
+  reg [1:0] idle_down;
+  reg [1:0] freed_down;
   reg [2:0] port_shared_up[0:NP-1];
   reg [2:0] port_shared_down[0:NP-1];
+  reg [NP-1:0] port_freed_less;
+  (* keep *) reg [DPOOL_W-1:0] dused_idle[0:NP-1];
+  (* keep *) reg [DPOOL_W-1:0] dused_freed[0:NP-1];
   integer q;
   always @(*) begin
     for (p = 0; p < NP; p = p + 1) begin
       port_shared_up[p]   = 3'd0;
       port_shared_down[p] = 3'd0;
+      port_freed_less[p]  = 1'b0;
     end
     for (q = 0; q < NQ; q = q + 1) begin
       take[q] = d1_valid_q && admitted[q>>LQ_CLASS_W] && (d1_class_q == q[LQ_CLASS_W-1:0]);
-      give[q] = {1'b0, free_valid[q>>LQ_CLASS_W] &&
-                 (free_class[(q>>LQ_CLASS_W)*LQ_CLASS_W+:LQ_CLASS_W] == q[LQ_CLASS_W-1:0])} +
-                {1'b0, rel_valid && rel_mask[q>>LQ_CLASS_W] && (rel_class == q[LQ_CLASS_W-1:0])};
-      droom_next[q] = droom_q[q];
-      dshared_next[q] = dshared_q[q];
-      if (take[q] && (give[q] == 2'd0)) begin
-        if (droom_q[q] != {LQ_DESC_W{1'b0}}) begin
-          droom_next[q] = droom_q[q] - 1'b1;
-        end else begin
-          dshared_next[q] = dshared_q[q] + 1'b1;
-          port_shared_up[q>>LQ_CLASS_W] = port_shared_up[q>>LQ_CLASS_W] + 3'd1;
-        end
-      end else if ((take[q] && (give[q] == 2'd2)) || (!take[q] && (give[q] == 2'd1))) begin
-        if (dshared_q[q] != {LQ_DESC_W{1'b0}}) begin
-          dshared_next[q] = dshared_q[q] - 1'b1;
-          port_shared_down[q>>LQ_CLASS_W] = port_shared_down[q>>LQ_CLASS_W] + 3'd1;
-        end else begin
-          droom_next[q] = droom_q[q] + 1'b1;
-        end
-      end else if (!take[q] && (give[q] == 2'd2)) begin
-        if (dshared_q[q] > {{(LQ_DESC_W - 1) {1'b0}}, 1'b1}) begin
-          dshared_next[q] = dshared_q[q] - {{(LQ_DESC_W - 2) {1'b0}}, 2'd2};
-          port_shared_down[q>>LQ_CLASS_W] = port_shared_down[q>>LQ_CLASS_W] + 3'd2;
-        end else if (dshared_q[q] != {LQ_DESC_W{1'b0}}) begin
-          dshared_next[q] = dshared_q[q] - 1'b1;
-          droom_next[q] = droom_q[q] + 1'b1;
-          port_shared_down[q>>LQ_CLASS_W] = port_shared_down[q>>LQ_CLASS_W] + 3'd1;
-        end else begin
-          droom_next[q] = droom_q[q] + {{(LQ_DESC_W - 2) {1'b0}}, 2'd2};
-        end
-      end
+      rel_give[q] = rel_valid && rel_mask[q>>LQ_CLASS_W] && (rel_class == q[LQ_CLASS_W-1:0]);
+      free_give[q] = free_valid[q>>LQ_CLASS_W] &&
+          (free_class[(q>>LQ_CLASS_W)*LQ_CLASS_W+:LQ_CLASS_W] == q[LQ_CLASS_W-1:0]);
+
+      {droom_idle[q], dshared_idle[q], idle_up, idle_down} =
+          desc_step(take[q], {1'b0, rel_give[q]}, droom_q[q], dshared_q[q]);
+      {droom_freed[q], dshared_freed[q], freed_up, freed_down} =
+          desc_step(take[q], {1'b0, rel_give[q]} + 2'd1, droom_q[q], dshared_q[q]);
+      freed_less[q] = (idle_up != freed_up) || (idle_down != freed_down);
+
+      port_shared_up[q>>LQ_CLASS_W] = port_shared_up[q>>LQ_CLASS_W] + {2'd0, idle_up};
+      port_shared_down[q>>LQ_CLASS_W] = port_shared_down[q>>LQ_CLASS_W] + {1'b0, idle_down};
+      port_freed_less[q>>LQ_CLASS_W] = port_freed_less[q>>LQ_CLASS_W] ||
+          (free_give[q] && freed_less[q]);
+    end
+    for (p = 0; p < NP; p = p + 1) begin
+      dused_idle[p] = dused_q[p] + {{(DPOOL_W - 3) {1'b0}}, port_shared_up[p]} -
+          {{(DPOOL_W - 3) {1'b0}}, port_shared_down[p]};
+      dused_freed[p] = dused_idle[p] - 1'b1;
     end
   end
 
@@ -331,12 +380,11 @@ module lq_buf_admit (
       end
     end else begin
       for (q = 0; q < NQ; q = q + 1) begin
-        droom_q[q]   <= droom_next[q];
-        dshared_q[q] <= dshared_next[q];
+        droom_q[q]   <= free_give[q] ? droom_freed[q] : droom_idle[q];
+        dshared_q[q] <= free_give[q] ? dshared_freed[q] : dshared_idle[q];
       end
       for (p = 0; p < NP; p = p + 1) begin
-        dused_q[p] <= dused_q[p] + {{(DPOOL_W - 3) {1'b0}}, port_shared_up[p]} -
-            {{(DPOOL_W - 3) {1'b0}}, port_shared_down[p]};
+        dused_q[p] <= port_freed_less[p] ? dused_freed[p] : dused_idle[p];
       end
       if (cfg_valid) begin
         rdesc_q[cfg_queue] <= cfg_value;

@@ -269,10 +269,50 @@ module lq_buf_charge (
   end
 
   // ==========================================================================
+  // Next counts
+  // ==========================================================================
+  // Each count is formed both with and without the charge, from registers
+  // alone, so the partial packet discard check only picks the result. A
+  // charge reaches one class of each port, so the charged counts are formed
+  // once per port. The keep attributes stop synthesis from sharing one
+  // adder between the two results and putting the pick in front of it again.
+  (* keep *) reg [LQ_CNT_W-1:0] room_idle[0:NQ-1];
+  (* keep *) reg [LQ_CNT_W-1:0] shared_idle[0:NQ-1];
+  (* keep *) reg [LQ_CNT_W-1:0] room_charged[0:NP-1];
+  (* keep *) reg [LQ_CNT_W-1:0] shared_charged[0:NP-1];
+  reg [NQ-1:0] rel_to_room;
+  reg [LQ_QUEUE_W-1:0] charged_queue;
+  always @(*) begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      rel_to_room[q] = rel_hit[q] && !rel_from_shared[q];
+      room_idle[q] = room_q[q] + {{(LQ_CNT_W - 1) {1'b0}}, rel_to_room[q]};
+      shared_idle[q] = shared_q[q] - {{(LQ_CNT_W - 1) {1'b0}}, rel_from_shared[q]};
+    end
+    for (p = 0; p < NP; p = p + 1) begin
+      charged_queue = {p[LQ_PORT_W-1:0], e2_class_q};
+      room_charged[p] = room_q[charged_queue] -
+          {{(LQ_CNT_W - LQ_CCNT_W) {1'b0}}, e2_to_res_q[p]} +
+          {{(LQ_CNT_W - 1) {1'b0}}, rel_to_room[charged_queue]};
+      shared_charged[p] = shared_q[charged_queue] +
+          {{(LQ_CNT_W - LQ_CCNT_W) {1'b0}}, e2_to_sh_q[p]} -
+          {{(LQ_CNT_W - 1) {1'b0}}, rel_from_shared[charged_queue]};
+    end
+  end
+
+  (* keep *) wire [LQ_CNT_W:0] used_idle =
+      used_q - {{(LQ_CNT_W - 4) {1'b0}}, rel_shared_total};
+  (* keep *) wire [LQ_CNT_W:0] used_charged =
+      used_idle + {{(LQ_CNT_W + 1 - SUM_W) {1'b0}}, e2_total};
+  (* keep *) wire signed [POOL_W-1:0] pool_idle = pool_left_q + $signed(
+      {{(POOL_W - 5) {1'b0}}, rel_shared_total}
+  ) - (cfg_commit_q ? cfg_delta_q : {POOL_W{1'b0}});
+  (* keep *) wire signed [POOL_W-1:0] pool_charged = pool_idle - $signed(
+      {{(POOL_W - SUM_W) {1'b0}}, e2_total}
+  );
+
+  // ==========================================================================
   // State update
   // ==========================================================================
-  wire [SUM_W-1:0] applied_total = e2_apply ? e2_total : {SUM_W{1'b0}};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q       <= {NP{1'b0}};
@@ -330,20 +370,11 @@ module lq_buf_charge (
 
       // queue counts
       for (q = 0; q < NQ; q = q + 1) begin
-        room_q[q] <= room_q[q] -
-            (chg_hit[q] ? {{(LQ_CNT_W - LQ_CCNT_W) {1'b0}}, e2_to_res_q[q >> LQ_CLASS_W]} : {LQ_CNT_W{1'b0}}) +
-            {{(LQ_CNT_W - 1) {1'b0}}, rel_hit[q] && !rel_from_shared[q]};
-        shared_q[q] <= shared_q[q] +
-            (chg_hit[q] ? {{(LQ_CNT_W - LQ_CCNT_W) {1'b0}}, e2_to_sh_q[q >> LQ_CLASS_W]} : {LQ_CNT_W{1'b0}}) -
-            {{(LQ_CNT_W - 1) {1'b0}}, rel_from_shared[q]};
+        room_q[q]   <= chg_hit[q] ? room_charged[q>>LQ_CLASS_W] : room_idle[q];
+        shared_q[q] <= chg_hit[q] ? shared_charged[q>>LQ_CLASS_W] : shared_idle[q];
       end
-      used_q <= used_q + {{(LQ_CNT_W + 1 - SUM_W) {1'b0}}, applied_total} -
-          {{(LQ_CNT_W - 4) {1'b0}}, rel_shared_total};
-      pool_left_q <= pool_left_q - $signed(
-          {{(POOL_W - SUM_W) {1'b0}}, applied_total}
-      ) + $signed(
-          {{(POOL_W - 5) {1'b0}}, rel_shared_total}
-      ) - (cfg_commit_q ? cfg_delta_q : {POOL_W{1'b0}});
+      used_q      <= e2_apply ? used_charged : used_idle;
+      pool_left_q <= e2_apply ? pool_charged : pool_idle;
 
       // A reserve write moves the reserve by the difference; a queue using
       // more reserve than the new value keeps it until it drains.

@@ -179,9 +179,10 @@ module lq_buf_commit (
   wire [2*LQ_N1G-1:0] slow_dbl = {slow_req, slow_req} & ~({{LQ_N1G{1'b0}}, slow_rr_q} - 1'b1);
   wire [2*LQ_N1G-1:0] slow_hot = slow_dbl & ~(slow_dbl - 1'b1);
   wire [LQ_N1G-1:0] slow_pick = slow_hot[LQ_N1G-1:0] | slow_hot[2*LQ_N1G-1:LQ_N1G];
-  wire [NP-1:0] pick = (!room || pcm_hold) ? {NP{1'b0}} :
+  wire [NP-1:0] pick_open = !room ? {NP{1'b0}} :
       (fast_req != 3'd0) ? {fast_pick, {LQ_N1G{1'b0}}} : {3'd0, slow_pick};
-  wire pick_any = (pick != {NP{1'b0}});
+  wire [NP-1:0] pick = pcm_hold ? {NP{1'b0}} : pick_open;
+  wire pick_any = !pcm_hold && (pick_open != {NP{1'b0}});
 
   assign cm_pop = pick;
 
@@ -229,6 +230,7 @@ module lq_buf_commit (
   // status, truncated write, header reason, maximum SDU
   reg [LQ_DROP_W-1:0] head_pre    [0:NP-1];
   reg [       NP-1:0] head_pcm;
+  reg [       NP-1:0] head_late;
   reg [ LQ_LEN_W-1:0] head_maxsdu;
   reg [LQ_DROP_W-1:0] head_drop;
   always @(*) begin
@@ -249,6 +251,7 @@ module lq_buf_commit (
       end else begin
         head_pre[p] = LQ_DROP_NONE;
       end
+      head_late[p] = (head_drop == LQ_DROP_THRESH) || (head_drop == LQ_DROP_DESC) || cm_ppd[p];
       head_pcm[p] = (cm_info[p*LQ_BINFO_W+LQ_BINFO_METV_BIT] ||
                      cm_info[p*LQ_BINFO_W+LQ_BINFO_FILTV_BIT]) &&
           ((head_pre[p] == LQ_DROP_NONE) || (head_pre[p] == LQ_DROP_SDU) ||
@@ -256,7 +259,23 @@ module lq_buf_commit (
     end
   end
 
-  // picked fields
+  // Picked fields. They are selected by the pick before the policing hold
+  // and cleared by the hold last, so the hold input only passes one gate on
+  // its way to the policing request.
+  reg [ LQ_PORT_W-1:0] open_port;
+  reg [LQ_CHUNK_W-1:0] open_first;
+  reg [ LQ_CCNT_W-1:0] open_ccnt;
+  reg [  LQ_LEN_W-1:0] open_len;
+  reg [ LQ_RXST_W-1:0] open_status;
+  reg                  open_ppd;
+  reg [LQ_PMASK_W-1:0] open_mask;
+  reg [ LQ_DROP_W-1:0] open_drop;
+  reg [LQ_CLASS_W-1:0] open_class;
+  reg [ LQ_CCNT_W-1:0] open_charged;
+  reg [LQ_BINFO_W-1:0] open_info;
+  reg [ LQ_DROP_W-1:0] open_pre;
+  reg                  open_pcm;
+  reg                  open_late;
   reg [ LQ_PORT_W-1:0] sel_port;
   reg [LQ_CHUNK_W-1:0] sel_first;
   reg [ LQ_CCNT_W-1:0] sel_ccnt;
@@ -271,36 +290,54 @@ module lq_buf_commit (
   reg [ LQ_DROP_W-1:0] sel_pre;
   reg                  sel_pcm;
   always @(*) begin
-    sel_port    = {LQ_PORT_W{1'b0}};
-    sel_first   = {LQ_CHUNK_W{1'b0}};
-    sel_ccnt    = {LQ_CCNT_W{1'b0}};
-    sel_len     = {LQ_LEN_W{1'b0}};
-    sel_status  = {LQ_RXST_W{1'b0}};
-    sel_ppd     = 1'b0;
-    sel_mask    = {LQ_PMASK_W{1'b0}};
-    sel_drop    = {LQ_DROP_W{1'b0}};
-    sel_class   = {LQ_CLASS_W{1'b0}};
-    sel_charged = {LQ_CCNT_W{1'b0}};
-    sel_info    = {LQ_BINFO_W{1'b0}};
-    sel_pre     = {LQ_DROP_W{1'b0}};
-    sel_pcm     = 1'b0;
+    open_port    = {LQ_PORT_W{1'b0}};
+    open_first   = {LQ_CHUNK_W{1'b0}};
+    open_ccnt    = {LQ_CCNT_W{1'b0}};
+    open_len     = {LQ_LEN_W{1'b0}};
+    open_status  = {LQ_RXST_W{1'b0}};
+    open_ppd     = 1'b0;
+    open_mask    = {LQ_PMASK_W{1'b0}};
+    open_drop    = {LQ_DROP_W{1'b0}};
+    open_class   = {LQ_CLASS_W{1'b0}};
+    open_charged = {LQ_CCNT_W{1'b0}};
+    open_info    = {LQ_BINFO_W{1'b0}};
+    open_pre     = {LQ_DROP_W{1'b0}};
+    open_pcm     = 1'b0;
+    open_late    = 1'b0;
     for (p = 0; p < NP; p = p + 1) begin
-      if (pick[p]) begin
-        sel_pre     = sel_pre | head_pre[p];
-        sel_pcm     = sel_pcm | head_pcm[p];
-        sel_port    = sel_port | p[LQ_PORT_W-1:0];
-        sel_first   = sel_first | cm_first[p*LQ_CHUNK_W+:LQ_CHUNK_W];
-        sel_ccnt    = sel_ccnt | cm_ccnt[p*LQ_CCNT_W+:LQ_CCNT_W];
-        sel_len     = sel_len | cm_len[p*LQ_LEN_W+:LQ_LEN_W];
-        sel_status  = sel_status | cm_status[p*LQ_RXST_W+:LQ_RXST_W];
-        sel_ppd     = sel_ppd | cm_ppd[p];
-        sel_mask    = sel_mask | cm_mask[p*LQ_PMASK_W+:LQ_PMASK_W];
-        sel_drop    = sel_drop | cm_drop[p*LQ_DROP_W+:LQ_DROP_W];
-        sel_class   = sel_class | cm_class[p*LQ_CLASS_W+:LQ_CLASS_W];
-        sel_charged = sel_charged | cm_charged[p*LQ_CCNT_W+:LQ_CCNT_W];
-        sel_info    = sel_info | cm_info[p*LQ_BINFO_W+:LQ_BINFO_W];
+      if (pick_open[p]) begin
+        open_pre     = open_pre | head_pre[p];
+        open_pcm     = open_pcm | head_pcm[p];
+        open_late    = open_late | head_late[p];
+        open_port    = open_port | p[LQ_PORT_W-1:0];
+        open_first   = open_first | cm_first[p*LQ_CHUNK_W+:LQ_CHUNK_W];
+        open_ccnt    = open_ccnt | cm_ccnt[p*LQ_CCNT_W+:LQ_CCNT_W];
+        open_len     = open_len | cm_len[p*LQ_LEN_W+:LQ_LEN_W];
+        open_status  = open_status | cm_status[p*LQ_RXST_W+:LQ_RXST_W];
+        open_ppd     = open_ppd | cm_ppd[p];
+        open_mask    = open_mask | cm_mask[p*LQ_PMASK_W+:LQ_PMASK_W];
+        open_drop    = open_drop | cm_drop[p*LQ_DROP_W+:LQ_DROP_W];
+        open_class   = open_class | cm_class[p*LQ_CLASS_W+:LQ_CLASS_W];
+        open_charged = open_charged | cm_charged[p*LQ_CCNT_W+:LQ_CCNT_W];
+        open_info    = open_info | cm_info[p*LQ_BINFO_W+:LQ_BINFO_W];
       end
     end
+  end
+
+  always @(*) begin
+    sel_port    = pcm_hold ? {LQ_PORT_W{1'b0}} : open_port;
+    sel_first   = pcm_hold ? {LQ_CHUNK_W{1'b0}} : open_first;
+    sel_ccnt    = pcm_hold ? {LQ_CCNT_W{1'b0}} : open_ccnt;
+    sel_len     = pcm_hold ? {LQ_LEN_W{1'b0}} : open_len;
+    sel_status  = pcm_hold ? {LQ_RXST_W{1'b0}} : open_status;
+    sel_ppd     = !pcm_hold && open_ppd;
+    sel_mask    = pcm_hold ? {LQ_PMASK_W{1'b0}} : open_mask;
+    sel_drop    = pcm_hold ? {LQ_DROP_W{1'b0}} : open_drop;
+    sel_class   = pcm_hold ? {LQ_CLASS_W{1'b0}} : open_class;
+    sel_charged = pcm_hold ? {LQ_CCNT_W{1'b0}} : open_charged;
+    sel_info    = pcm_hold ? {LQ_BINFO_W{1'b0}} : open_info;
+    sel_pre     = pcm_hold ? {LQ_DROP_W{1'b0}} : open_pre;
+    sel_pcm     = !pcm_hold && open_pcm;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -435,7 +472,7 @@ module lq_buf_commit (
   assign pcm_len    = sel_len;
   assign pcm_drop   = sel_pre;
   assign pcm_dei    = sel_info[LQ_BINFO_DEI_BIT];
-  assign pcm_late   = (sel_drop == LQ_DROP_THRESH) || (sel_drop == LQ_DROP_DESC) || sel_ppd;
+  assign pcm_late   = !pcm_hold && open_late;
 
   // ==========================================================================
   // Final decision, LQ_PSFP_CM_LAT cycles after the pick

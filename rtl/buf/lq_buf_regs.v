@@ -340,7 +340,13 @@ module lq_buf_regs (
       end
     end
   end
-  wire [LQ_CNT_W-1:0] qch_value = qch_res - qch_room + qch_shared;
+
+  // A queue's chunk count is sampled in the table read and summed in the
+  // next step, so the sum does not follow the table select.
+  reg [LQ_CNT_W-1:0] qch_res_q;
+  reg [LQ_CNT_W-1:0] qch_room_q;
+  reg [LQ_CNT_W-1:0] qch_shared_q;
+  wire [LQ_CNT_W-1:0] qch_value = qch_res_q - qch_room_q + qch_shared_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,6 +365,9 @@ module lq_buf_regs (
       cfg_queue       <= {LQ_QUEUE_W{1'b0}};
       cfg_value       <= {LQ_CNT_W{1'b0}};
       table_q         <= 32'd0;
+      qch_res_q       <= {LQ_CNT_W{1'b0}};
+      qch_room_q      <= {LQ_CNT_W{1'b0}};
+      qch_shared_q    <= {LQ_CNT_W{1'b0}};
     end else begin
       rb_ack          <= 1'b0;
       rb_err          <= 1'b0;
@@ -375,13 +384,14 @@ module lq_buf_regs (
         case (step_q)
           2'd0: begin
             // table read, registered before the answer
-            table_q <= 32'd0;
+            table_q      <= 32'd0;
+            qch_res_q    <= qch_res;
+            qch_room_q   <= qch_room;
+            qch_shared_q <= qch_shared;
             if (hit_res) begin
               table_q[LQ_CNT_W-1:0] <= res_value;
             end else if (hit_rdesc) begin
               table_q[LQ_DESC_W-1:0] <= rdesc_value;
-            end else if (hit_qch) begin
-              table_q[LQ_CNT_W-1:0] <= qch_value;
             end else if (hit_maxsdu) begin
               table_q[LQ_LEN_W-1:0] <= max_sdu_value;
             end else if (hit_copy) begin
@@ -399,6 +409,8 @@ module lq_buf_regs (
           2'd1: begin
             if (csr_read_q) begin
               table_q <= cnt_rdata;
+            end else if (hit_qch) begin
+              table_q[LQ_CNT_W-1:0] <= qch_value;
             end
           end
           default: begin
