@@ -151,15 +151,22 @@ module lq_egr_launch_formal (
   wire        next_drop;
   wire        head_valid;
   wire [63:0] head_start;
-  wire [63:0] head_launch;
+  wire [31:0] head_launch_low;
+  wire [31:0] head_launch_high;
+  wire        head_launch_up;
   wire        head_hold;
   wire        head_drop;
   wire        head_started;
   wire        head_take;
   wire [ 8:0] out_index;
   wire [ 1:0] launch_valid;
-  wire [63:0] launch_time0;
-  wire [63:0] launch_time1;
+  wire [31:0] launch_low0;
+  wire [31:0] launch_low1;
+  wire [31:0] launch_high0;
+  wire [31:0] launch_high1;
+  wire [31:0] launch_alt0;
+  wire [31:0] launch_alt1;
+  wire [ 1:0] launch_up;
   wire        launch_rd;
   wire        launch_wr;
   wire [ 2:0] launch_gap;
@@ -243,6 +250,11 @@ module lq_egr_launch_formal (
   // ==========================================================================
   // Properties
   // ==========================================================================
+  // launch times as the halves and carries give them
+  wire [63:0] head_launch = {head_launch_up ? head_start[63:32] : head_launch_high,
+                             head_launch_low};
+  wire [63:0] launch_time0 = {launch_up[0] ? launch_alt0 : launch_high0, launch_low0};
+  wire [63:0] launch_time1 = {launch_up[1] ? launch_alt1 : launch_high1, launch_low1};
   wire [63:0] launch_head = launch_rd ? launch_time1 : launch_time0;
   wire [63:0] launch_tail = launch_rd ? launch_time0 : launch_time1;
 

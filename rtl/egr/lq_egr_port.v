@@ -115,7 +115,9 @@ module lq_egr_port #(
   reg                  head_valid_q;
   reg  [LQ_DREC_W-1:0] head_rec_q;
   reg  [63:0]          head_start_q;
-  reg  [63:0]          head_launch_q;
+  reg  [31:0]          head_launch_low_q;
+  reg  [31:0]          head_launch_high_q;
+  reg                  head_launch_up_q;
   reg                  head_hold_q;
   reg                  head_drop_q;
   reg                  head_started_q;
@@ -326,32 +328,43 @@ module lq_egr_port #(
   assign head_done_s0 = head_valid_q & (out_index_q == out_words_s0) &
                         (src_count_q >= src_words_s0);
 
+  // The launch time, the start less the lead, is kept as its low half, the
+  // carry out of that half and the start's high half less one. The carry
+  // picks the high half where the launch time is used, so no carry runs
+  // over 32 bits.
+  wire [32:0]          launch_low_s0 = {1'b0, next_start_q[31:0]} +
+                                       {1'b0, 32'd0 - LAUNCH_LEAD[31:0]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q    <= 1'b0;
-      head_rec_q      <= {LQ_DREC_W{1'b0}};
-      head_start_q    <= 64'd0;
-      head_launch_q   <= 64'd0;
-      head_hold_q     <= 1'b0;
-      head_drop_q     <= 1'b0;
-      head_started_q  <= 1'b0;
-      head_in_mac_q   <= 1'b0;
-      src_a_q         <= 64'd0;
-      src_b_q         <= 64'd0;
-      src_count_q     <= 9'd0;
-      out_index_q     <= 9'd0;
+      head_valid_q       <= 1'b0;
+      head_rec_q         <= {LQ_DREC_W{1'b0}};
+      head_start_q       <= 64'd0;
+      head_launch_low_q  <= 32'd0;
+      head_launch_high_q <= 32'd0;
+      head_launch_up_q   <= 1'b0;
+      head_hold_q        <= 1'b0;
+      head_drop_q        <= 1'b0;
+      head_started_q     <= 1'b0;
+      head_in_mac_q      <= 1'b0;
+      src_a_q            <= 64'd0;
+      src_b_q            <= 64'd0;
+      src_count_q        <= 9'd0;
+      out_index_q        <= 9'd0;
     end else begin
       if (head_take_s0) begin
-        head_valid_q    <= 1'b1;
-        head_rec_q      <= next_rec_q;
-        head_start_q    <= next_start_q;
-        head_launch_q   <= next_start_q - LAUNCH_LEAD;
-        head_hold_q     <= next_hold_q;
-        head_drop_q     <= ~tx_up | next_drop_q | next_step_s0;
-        head_started_q  <= 1'b0;
-        head_in_mac_q   <= 1'b0;
-        src_count_q     <= 9'd0;
-        out_index_q     <= 9'd0;
+        head_valid_q       <= 1'b1;
+        head_rec_q         <= next_rec_q;
+        head_start_q       <= next_start_q;
+        head_launch_low_q  <= launch_low_s0[31:0];
+        head_launch_high_q <= next_start_q[63:32] - 32'd1;
+        head_launch_up_q   <= launch_low_s0[32];
+        head_hold_q        <= next_hold_q;
+        head_drop_q        <= ~tx_up | next_drop_q | next_step_s0;
+        head_started_q     <= 1'b0;
+        head_in_mac_q      <= 1'b0;
+        src_count_q        <= 9'd0;
+        out_index_q        <= 9'd0;
       end else begin
         if (head_done_s0) begin
           head_valid_q <= 1'b0;
@@ -406,22 +419,52 @@ module lq_egr_port #(
   generate
     if (HOST == 0) begin : g_launch
       reg  [ 1:0] launch_valid_q;
-      reg  [63:0] launch_time_q  [0:1];
+      reg  [31:0] launch_low_q   [0:1];
+      reg  [31:0] launch_high_q  [0:1];
+      reg  [31:0] launch_alt_q   [0:1];
+      reg  [ 1:0] launch_up_q;
       reg         launch_rd_q;
       reg         launch_wr_q;
       reg  [ 2:0] launch_gap_q;
 
+      // A queued launch time is kept as its low half, two candidates for its
+      // high half (the second one more) and the carry out of the low half
+      // that picks between them. A step adds its delta to the low half and
+      // to the picked high half, once plain and once with a carry in, so no
+      // add in the queue runs over 32 bits and the due test only selects.
+      // The carry in rides on a constant low bit, so that the two high sums
+      // do not share an adder.
+      wire [31:0] high_now0 = launch_up_q[0] ? launch_alt_q[0] : launch_high_q[0];
+      wire [31:0] high_now1 = launch_up_q[1] ? launch_alt_q[1] : launch_high_q[1];
+      wire [32:0] step_low0 = {1'b0, launch_low_q[0]} + {1'b0, time_step_delta[31:0]};
+      wire [32:0] step_low1 = {1'b0, launch_low_q[1]} + {1'b0, time_step_delta[31:0]};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [32:0] step_alt0 = {high_now0, 1'b1} + {time_step_delta[63:32], 1'b1};
+      wire [32:0] step_alt1 = {high_now1, 1'b1} + {time_step_delta[63:32], 1'b1};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      wire [63:0] launch_head = {launch_up_q[launch_rd_q] ? launch_alt_q[launch_rd_q] :
+                                                            launch_high_q[launch_rd_q],
+                                 launch_low_q[launch_rd_q]};
+
+      // A held frame never sends its first word in a step cycle, so a push
+      // never meets a step.
       wire        launch_push = mac_take_s0 & head_hold_q & (out_index_q == 9'd0);
       // The MAC needs launch pulses seven cycles apart, so a late launch
       // that meets the next one's start keeps that spacing
       wire        launch_due = launch_valid_q[launch_rd_q] & (launch_gap_q == 3'd0) &
-                               ($signed(time_sched - launch_time_q[launch_rd_q]) >= 0);
+                               ($signed(time_sched - launch_head) >= 0);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           launch_valid_q   <= 2'b00;
-          launch_time_q[0] <= 64'd0;
-          launch_time_q[1] <= 64'd0;
+          launch_low_q[0]  <= 32'd0;
+          launch_low_q[1]  <= 32'd0;
+          launch_high_q[0] <= 32'd0;
+          launch_high_q[1] <= 32'd0;
+          launch_alt_q[0]  <= 32'd0;
+          launch_alt_q[1]  <= 32'd0;
+          launch_up_q      <= 2'b00;
           launch_rd_q      <= 1'b0;
           launch_wr_q      <= 1'b0;
           launch_gap_q     <= 3'd0;
@@ -432,8 +475,13 @@ module lq_egr_port #(
           launch_gap_q   <= 3'd0;
         end else begin
           if (time_step) begin
-            launch_time_q[0] <= launch_time_q[0] + time_step_delta;
-            launch_time_q[1] <= launch_time_q[1] + time_step_delta;
+            launch_low_q[0]  <= step_low0[31:0];
+            launch_low_q[1]  <= step_low1[31:0];
+            launch_high_q[0] <= high_now0 + time_step_delta[63:32];
+            launch_high_q[1] <= high_now1 + time_step_delta[63:32];
+            launch_alt_q[0]  <= step_alt0[32:1];
+            launch_alt_q[1]  <= step_alt1[32:1];
+            launch_up_q      <= {step_low1[32], step_low0[32]};
           end
           if (launch_due & ~time_step) begin
             launch_valid_q[launch_rd_q] <= 1'b0;
@@ -444,7 +492,10 @@ module lq_egr_port #(
           end
           if (launch_push) begin
             launch_valid_q[launch_wr_q] <= 1'b1;
-            launch_time_q[launch_wr_q]  <= head_launch_q + (time_step ? time_step_delta : 64'd0);
+            launch_low_q[launch_wr_q]   <= head_launch_low_q;
+            launch_high_q[launch_wr_q]  <= head_launch_high_q;
+            launch_alt_q[launch_wr_q]   <= head_start_q[63:32];
+            launch_up_q[launch_wr_q]    <= head_launch_up_q;
             launch_wr_q                 <= ~launch_wr_q;
           end
         end
@@ -456,7 +507,9 @@ module lq_egr_port #(
       // the host port launches nothing, so steps do not concern it here
       /* verilator lint_off UNUSEDSIGNAL */
       wire [LQ_SCHED_W-1:0] unused_delta = time_step_delta;
-      wire [63:0] unused_launch = head_launch_q;
+      wire [31:0] unused_launch_low  = head_launch_low_q;
+      wire [31:0] unused_launch_high = head_launch_high_q;
+      wire        unused_launch_up   = head_launch_up_q;
       wire unused_path = tx_path_up;
       /* verilator lint_on UNUSEDSIGNAL */
       assign tx_launch      = 1'b0;

@@ -178,6 +178,7 @@ module lq_time_base (
   reg  [ 4:0] seq_bit_q;
   reg         op_set_q;
   reg         op_back_q;
+  reg         op_carry_q;
   reg  [47:0] op_sec_q;
   reg  [29:0] op_ns_q;
   reg  [47:0] snap_sec_q;
@@ -209,8 +210,7 @@ module lq_time_base (
 
   wire        seq_start = (seq_state_q == SEQ_IDLE) & (cmd_step | cmd_set);
   wire        seq_apply = (seq_state_q == SEQ_APPLY);
-  wire        ns_carry = (op_ns_q >= NS_PER_SEC_30);
-  wire [47:0] op_sec_norm = ns_carry ? op_sec_q + 48'd1 : op_sec_q;
+  wire [47:0] op_sec_norm = op_carry_q ? op_sec_q + 48'd1 : op_sec_q;
   // The sum lies below 10^9 whenever it is used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] ns_diff_fixed = ns_diff_q + NS_PER_SEC;
@@ -278,6 +278,7 @@ module lq_time_base (
       seq_bit_q     <= 5'd0;
       op_set_q      <= 1'b0;
       op_back_q     <= 1'b0;
+      op_carry_q    <= 1'b0;
       op_sec_q      <= 48'd0;
       op_ns_q       <= 30'd0;
       snap_sec_q    <= 48'd0;
@@ -302,14 +303,18 @@ module lq_time_base (
       more2_carry_q <= 1'b0;
       ns_diff_q     <= 32'd0;
       off_sec_q     <= 48'd0;
-      off_sec1_q    <= 48'd0;
-      off_sec2_q    <= 48'd0;
+      off_sec1_q    <= 48'd1;
+      off_sec2_q    <= 48'd2;
       off_ns_q      <= 30'd0;
       off_sched_q   <= 64'd0;
       step_off_q    <= 64'd0;
     end else begin
       addend_trim_q <= 32'd0;
       step_off_q    <= 64'd0;
+      off_sec_q     <= 48'd0;
+      off_sec1_q    <= 48'd1;
+      off_sec2_q    <= 48'd2;
+      off_ns_q      <= 30'd0;
 
       case (seq_state_q)
         SEQ_IDLE: begin
@@ -317,6 +322,7 @@ module lq_time_base (
             seq_state_q  <= SEQ_NORM;
             op_set_q     <= cmd_set;
             op_back_q    <= set_back & ~cmd_set;
+            op_carry_q   <= (set_ns >= NS_PER_SEC_30);
             op_sec_q     <= set_sec;
             op_ns_q      <= set_ns;
             snap_sec_q   <= sec_q;
@@ -328,7 +334,7 @@ module lq_time_base (
 
         // operand nanoseconds of 10^9 or more carry one second
         SEQ_NORM: begin
-          if (ns_carry) begin
+          if (op_carry_q) begin
             op_ns_q <= op_ns_q - NS_PER_SEC_30;
           end
           op_sec_q    <= op_sec_norm;
@@ -377,7 +383,10 @@ module lq_time_base (
         end
 
         // The seconds offset plus one and plus two are kept beside it for
-        // the wrap candidates of the apply cycle.
+        // the wrap candidates of the apply cycle. The offsets hold their
+        // values in the apply cycle only and those of a plain count in every
+        // other, so that the increment registers take them without a select
+        // on the widely loaded state decode.
         SEQ_FINAL: begin
           off_sched_q[63:32] <= off_high;
           step_off_q <= {off_high, off_sched_q[31:0]};
@@ -426,8 +435,7 @@ module lq_time_base (
   // ==========================================================================
   // Increment registers
   // ==========================================================================
-  wire [31:0] step_ns = seq_apply ? {2'b00, off_ns_q} : 32'd0;
-  wire [31:0] inc_ns_base = {23'd0, addend_eff_q[40:32]} + step_ns;
+  wire [31:0] inc_ns_base = {23'd0, addend_eff_q[40:32]} + {2'b00, off_ns_q};
 
   // The reset values are those of a zero addend, so that no wrap and no PPS
   // cause is seen in the first cycle after reset.
@@ -457,9 +465,9 @@ module lq_time_base (
       lim1_up_q   <= LIM_ONE - 33'sd1 - $signed({1'b0, inc_ns_base});
       lim2_q      <= LIM_TWO - $signed({1'b0, inc_ns_base});
       lim2_up_q   <= LIM_TWO - 33'sd1 - $signed({1'b0, inc_ns_base});
-      inc_sec0_q  <= seq_apply ? off_sec_q : 48'd0;
-      inc_sec1_q  <= seq_apply ? off_sec1_q : 48'd1;
-      inc_sec2_q  <= seq_apply ? off_sec2_q : 48'd2;
+      inc_sec0_q  <= off_sec_q;
+      inc_sec1_q  <= off_sec1_q;
+      inc_sec2_q  <= off_sec2_q;
       inc_sched_q <= {55'd0, addend_eff_q[40:32]} + step_off_q;
       inc_mono_q  <= addend_eff_q[40:32];
       inc_step_q  <= seq_apply;
@@ -506,40 +514,69 @@ module lq_time_base (
   // Bounded slew
   // ==========================================================================
   // The remaining offset is kept in units of 2^-32 ns and drained by at most
-  // slew_rate per cycle through the addend fraction.
-  reg [63:0] slew_rem_q;
-  reg slew_busy_q;
-  reg slew_done_q;
+  // slew_rate per cycle through the addend fraction. Its sign is fixed for a
+  // run, so it is held as a sign and a magnitude word that only shrinks: the
+  // offset itself when positive, its complement when negative. The word is
+  // cut into 16, 24 and 24 bits, and the borrow out of each part is taken
+  // from the next part a cycle later, so no carry runs past 24 bits in a
+  // cycle. Whether the word exceeds the rate is decided by equality tests
+  // on the parts with their borrows and a 16-bit compare.
+  reg        slew_neg_q;
+  reg [15:0] slew_low_q;
+  reg [23:0] slew_mid_q;
+  reg [23:0] slew_high_q;
+  reg        slew_low_borrow_q;
+  reg        slew_mid_borrow_q;
+  reg        slew_busy_q;
+  reg        slew_done_q;
 
-  // Both limited results are formed in parallel, and whether the offset
-  // exceeds the rate is decided by compares on its bits, so only the select
-  // waits for the 64-bit add.
-  wire rem_neg = slew_rem_q[63];
-  wire [63:0] rem_less_rate = slew_rem_q - {48'd0, slew_rate};
-  wire [63:0] rem_more_rate = slew_rem_q + {48'd0, slew_rate};
-  wire [16:0] rate_room = 17'h10000 - {1'b0, slew_rate};
-  wire rem_pos_big = (slew_rem_q[62:16] != 47'd0) | (slew_rem_q[15:0] > slew_rate);
-  wire rem_neg_big = (slew_rem_q[62:16] != {47{1'b1}}) | ({1'b0, slew_rem_q[15:0]} < rate_room);
-  wire rem_big = rem_neg ? rem_neg_big : rem_pos_big;
+  wire [63:0] slew_load = {slew_ns, 32'd0} ^ {64{slew_ns[31]}};
+  wire        rem_upper_zero = (slew_high_q == {23'd0, slew_mid_borrow_q}) &
+                               (slew_mid_q == {23'd0, slew_low_borrow_q});
+  wire        rem_low_over = slew_neg_q ? (slew_low_q >= slew_rate) : (slew_low_q > slew_rate);
+  wire        rem_big = ~rem_upper_zero | rem_low_over;
+  wire        rem_zero = ~slew_neg_q & rem_upper_zero & (slew_low_q == 16'd0);
+  wire [16:0] low_less_rate = {1'b0, slew_low_q} - {1'b0, slew_rate};
   wire [16:0] rate_pos = {1'b0, slew_rate};
   wire [16:0] rate_neg = 17'd0 - rate_pos;
-  wire [16:0] adj_next = rem_big ? (rem_neg ? rate_neg : rate_pos) : slew_rem_q[16:0];
-  wire [63:0] rem_next = rem_big ? (rem_neg ? rem_more_rate : rem_less_rate) : 64'd0;
-  wire rem_zero = (slew_rem_q == 64'd0);
+  wire [16:0] rem_last = {slew_neg_q, slew_low_q ^ {16{slew_neg_q}}};
+  wire [16:0] adj_next = rem_big ? (slew_neg_q ? rate_neg : rate_pos) : rem_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slew_rem_q  <= 64'd0;
-      slew_adj_q  <= 17'sd0;
-      slew_busy_q <= 1'b0;
-      slew_done_q <= 1'b0;
+      slew_neg_q        <= 1'b0;
+      slew_low_q        <= 16'd0;
+      slew_mid_q        <= 24'd0;
+      slew_high_q       <= 24'd0;
+      slew_low_borrow_q <= 1'b0;
+      slew_mid_borrow_q <= 1'b0;
+      slew_adj_q        <= 17'sd0;
+      slew_busy_q       <= 1'b0;
+      slew_done_q       <= 1'b0;
     end else begin
       if (cmd_slew) begin
-        slew_rem_q <= {slew_ns, 32'd0};
-        slew_adj_q <= 17'sd0;
+        slew_neg_q        <= slew_ns[31];
+        slew_low_q        <= slew_load[15:0];
+        slew_mid_q        <= slew_load[39:16];
+        slew_high_q       <= slew_load[63:40];
+        slew_low_borrow_q <= 1'b0;
+        slew_mid_borrow_q <= 1'b0;
+        slew_adj_q        <= 17'sd0;
+      end else if (rem_big) begin
+        slew_low_q        <= low_less_rate[15:0];
+        slew_low_borrow_q <= low_less_rate[16];
+        slew_mid_q        <= slew_mid_q - {23'd0, slew_low_borrow_q};
+        slew_mid_borrow_q <= slew_low_borrow_q & (slew_mid_q == 24'd0);
+        slew_high_q       <= slew_high_q - {23'd0, slew_mid_borrow_q};
+        slew_adj_q        <= adj_next;
       end else begin
-        slew_rem_q <= rem_next;
-        slew_adj_q <= adj_next;
+        slew_neg_q        <= 1'b0;
+        slew_low_q        <= 16'd0;
+        slew_mid_q        <= 24'd0;
+        slew_high_q       <= 24'd0;
+        slew_low_borrow_q <= 1'b0;
+        slew_mid_borrow_q <= 1'b0;
+        slew_adj_q        <= adj_next;
       end
       slew_busy_q <= cmd_slew ? (slew_ns != 32'd0) : ~rem_zero;
       slew_done_q <= slew_busy_q & rem_zero & ~cmd_slew;
