@@ -1399,6 +1399,32 @@ shaper update of the specification, and a step or set still applies in the
      - The old reserve is registered in the request cycle and the difference
        in the next, and the write lands in the third.
      - one, not visible at the registers
+   * - slew remainder of ``lq_time_base`` (``slew_rem_q``)
+     - The remainder is held as its sign and a word that only shrinks (the
+       remainder, or its complement when negative), in parts of 16, 24 and
+       24 bits. The borrow out of a part is taken from the next part a cycle
+       later, and the limit is decided by equality tests on the parts and a
+       16-bit compare with the rate.
+     - none
+   * - increments of ``lq_time_base`` (``inc_ns0_q`` to ``inc_ns2_q``, the
+       wrap limits and ``inc_sec0_q`` to ``inc_sec2_q``)
+     - The sequencer's offsets hold their values in the apply cycle only and
+       those of a plain count in every other cycle, so the increments take
+       them without a select on the sequencer state.
+     - none
+   * - seconds operand of the step sequencer (``op_sec_q``, ``mul_word_q``)
+     - The test of the operand's nanoseconds against 10^9 is registered with
+       the operand, so it no longer comes before the 48-bit increment.
+     - none
+   * - launch time of ``lq_egr_port`` (``head_launch_q``, the launch queue)
+     - The start less the lead is taken into the head context as a low half
+       with its carry and a high half less one. A queued launch time is kept
+       as its low half, two candidates for its high half (the second one
+       more) and the carry that picks between them. A step adds its delta to
+       the low half and to the picked high half, once plain and once with a
+       carry in, and a push only copies. A held frame never sends its first
+       word in a step cycle, so the push no longer adds the delta.
+     - none
 
 9.3 Results
 -----------
@@ -1592,28 +1618,20 @@ earlier runs, so they stay in the table.
        head entry of ``lq_gate_fetch`` (``head_ivl``, ``head_last``) must
        come from a register instead of the ``fb_rd_q`` select, so that the
        end and piece compares on ``room_q`` start at a flop.
-   * - slew remainder of ``lq_time_base`` (``slew_rem_q``)
-     - The select between the remainder less and plus the rate was merged
-       into one 64-bit adder behind the limit compare. The direction of a
-       slew is fixed for its run, so the remainder can be kept with its next
-       value formed a cycle ahead, leaving only a select in the loop.
-   * - launch time of ``lq_egr_port`` (``head_launch_q`` from
-       ``next_start_q``)
-     - Form the start less the launch lead as a registered value a cycle
-       after the next context is loaded, in two 32-bit halves, so that the
-       hand-over to the head context only copies it.
    * - bucket size of ``lq_tsel_shaper`` (``b_prod_lo_q``, ``b_prod_hi_q``)
      - Take the 16 x 32 product in 8-bit quarters of the interval
        difference, as the length products are, with one more stage. The
        bucket of a class is then written one cycle later after a register
        write.
-   * - seconds of ``lq_time_base`` (``sec_q`` from ``inc_ns2_q``, and
-       ``inc_ns2_q`` from the sequencer state)
+   * - seconds of ``lq_time_base`` (``sec_q`` from ``inc_ns2_q`` and
+       ``frac_carry_q``)
      - Synthesis found that each registered wrap limit is the negative of
        its increment and built the compare from the increment as an add
-       again. The limits must be formed so that they cannot be merged with
-       the increments, or the wrap decided a cycle ahead from the next
-       count.
+       again, and it moves the wrap select in front of the seconds add. The
+       limits must be formed so that they cannot be merged with the
+       increments, or the wrap decided a cycle ahead from the next count.
+       The increments themselves no longer wait for the sequencer state
+       (section 9.2).
    * - coupling credit of ``lq_psfp_meter`` (``credit_m3`` from
        ``full_ns_m2``), default build only
      - The 30 x 32 product of ``full_ns_m2`` and the ratio from the

@@ -210,14 +210,17 @@ in ``dv/known_fail.list``.
        formed as a registered 32-bit low half and carry, and the head entry
        of ``lq_gate_fetch`` (``head_ivl``, ``head_last``) taken from a
        register instead of the ``fb_rd_q`` select before the ``room_q``
-       compares. The other paths left are the slew remainder of
-       ``lq_time_base`` (``slew_rem_q``, -205.6 ps), the meter's full-time
-       flags (``full_pos_m2``, -199.8 ps, and ``full_sat_m2``), the launch
-       time of ``lq_egr_port`` (``head_launch_q``), the dividend of
+       compares. The other paths left are the meter's full-time flags
+       (``full_pos_m2``, -199.8 ps, and ``full_sat_m2``), the dividend of
        ``lq_gate_rem``, the seconds of ``lq_time_base`` (``sec_q``, reduced
        build only) and two stream gate flags that miss by less than 32 ps.
        State decodes drive 76 to 137 pins unbuffered in these netlists, so
-       layout would move the figures.
+       layout would move the figures. The slew remainder of ``lq_time_base``
+       (``slew_rem_q``, -205.6 ps in that run), its step operand
+       (``op_sec_q``, ``mul_word_q``) and the launch time of ``lq_egr_port``
+       (``head_launch_q``) were changed later (design description, section
+       9.2) and meet the clock in unit synthesis, but ``make synth`` has not
+       been run on that RTL.
    * - Long runs
      - Every run of ``dv/tests_long.list`` but ``top_psfp_meter_idle_sim``
        was made on commit c835502 (``make test-long``, seven at a time,

@@ -71,7 +71,13 @@ can be in the transmit FIFO completely, with its context free for the next
 frame, long before its start, and the next held frame can begin before that
 launch. Pulses are kept at least seven cycles apart, as the MAC requires,
 so a launch that is late for any reason can push the next one back by a few
-cycles. A time step shifts the queued starts by the step. Only a falling
+cycles. A time step shifts the queued starts by the step. The launch time
+is formed in 32-bit halves when the frame enters the head context, and the
+queue keeps each one as its low half, two candidates for its high half (the
+second one more) and the low half's carry, which picks between them. A step
+adds its delta to the low half and to the picked high half, once plain and
+once with a carry in, so the queue holds no carry chain over 32 bits and
+its due test only selects before the compare with the schedule count. Only a falling
 ``tx_path_up`` (transmit domain down) empties the queue, because the MAC
 then loses its FIFO. While only the transmit enable is clear (``tx_up``
 low, ``tx_path_up`` high) the MAC keeps the frames already in its FIFO, a

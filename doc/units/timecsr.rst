@@ -110,6 +110,14 @@ offset remains, and SLEW_DONE is raised when it reaches zero. A slew of 0 ns
 raises no cause, and a ``SLEW_RATE`` of 0 never ends. The monotonic count uses
 the same effective addend, so durations follow the slewed rate.
 
+The remaining offset keeps its sign for the whole run, so it is held as that
+sign and a word that only shrinks: the offset itself when positive, its
+complement when negative. The word is cut into parts of 16, 24 and 24 bits,
+and the borrow out of each part is taken from the next part one cycle later.
+Whether the offset exceeds the rate is decided by equality tests on the
+parts and their borrows and a 16-bit compare, so no cycle holds a carry
+chain over 24 bits.
+
 1.5 Pulse per second
 --------------------
 
