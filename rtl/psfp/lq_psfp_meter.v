@@ -80,19 +80,21 @@ module lq_psfp_meter (
   // ==========================================================================
   // Pipeline registers
   // ==========================================================================
-  // request R, state read M1, products and credit M2, colour M3, state
-  // write M4, written row kept one more cycle in M5
+  // request R with both RAM reads, state and length products M1, bucket
+  // tests and credit product M2, colour M3, state write M4, written row kept
+  // one more cycle in M5
   reg                  valid_m1;
   reg                  metered_m1;
   reg  [       MW-1:0] meter_m1;
   reg  [         10:0] len_m1;
+  (* keep *)
+  reg  [         10:0] len_e_m1;
   reg                  dei_m1;
   reg  [         31:0] time_m1;
 
   reg                  valid_m2;
   reg                  metered_m2;
   reg  [       MW-1:0] meter_m2;
-  reg  [         10:0] len_m2;
   reg                  dei_m2;
   reg  [         31:0] time_m2;
   reg                  full_pos_m2;
@@ -102,6 +104,14 @@ module lq_psfp_meter (
   reg                  exp_c_m2;
   reg                  exp_e_m2;
   reg                  marked_m2;
+  reg  [          4:0] cfg_m2;
+  reg                  zero_c_m2;
+  reg                  zero_e_m2;
+  reg  [         45:0] tol_c_m2;
+  reg  [         45:0] tol_e_m2;
+  reg  [         31:0] ratio_m2;
+  reg  [       PW-1:0] prod_c_m2;
+  reg  [       PW-1:0] prod_e_m2;
 
   reg                  valid_m3;
   reg                  metered_m3;
@@ -109,15 +119,18 @@ module lq_psfp_meter (
   reg                  dei_m3;
   reg  [         31:0] time_m3;
   reg  [          4:0] cfg_m3;
-  reg                  zero_c_m3;
-  reg                  zero_e_m3;
-  reg  [       PW-1:0] prod_c_m3;
-  reg  [       PW-1:0] prod_e_m3;
-  reg  [       DW-1:0] deficit_c_m3;
+  reg                  conform_c_m3;
+  reg                  room_e_m3;
+  reg  [         47:0] need_e_m3;
   reg  [       DW-1:0] deficit_e_m3;
-  reg  [         47:0] head_c_m3;
-  reg  [         47:0] head_e_m3;
-  reg  [      CRW-1:0] credit_m3;
+  reg  [         47:0] base_c_m3;
+  reg  [         47:0] green_c_m3;
+  reg  [         47:0] base_e_m3;
+  reg  [         47:0] yellow_e_m3;
+  reg  [         47:0] now_yellow_m3;
+  reg                  credit_on_m3;
+  reg                  credit_sat_m3;
+  reg  [         61:0] credit_prod_m3;
   reg                  marked_m3;
   reg                  exp_c_m3;
   reg  [       TW-1:0] tatc_m3;
@@ -140,8 +153,10 @@ module lq_psfp_meter (
   // ==========================================================================
   // Configuration RAM
   // ==========================================================================
+  // Read in the request cycle with the state RAM, so that the length
+  // products can be formed in M1.
   wire                 apply = (cmd_state_q == LQ_MCMD_APPLY);
-  wire                 cfg_read = valid_m1 && metered_m1;
+  wire                 cfg_read = req_valid && req_metered;
 
   reg                  ram_en;
   reg                  ram_we;
@@ -152,7 +167,7 @@ module lq_psfp_meter (
   always @(*) begin
     ram_en = 1'b0;
     ram_we = 1'b0;
-    ram_addr = meter_m1;
+    ram_addr = req_meter;
     ram_wdata = {
       calc_ratio, calc_tol_e, calc_tol_c, calc_inc_e, calc_inc_c, cfg_q, ebs_q, eir_q, cbs_q, cir_q
     };
@@ -229,10 +244,14 @@ module lq_psfp_meter (
   // The RAM read misses the rows of the frames two to four cycles ahead on
   // the same meter. Three ahead writes in this cycle and four ahead wrote in
   // the cycle of the read, so their rows come from M4 and M5 here. Two ahead
-  // is still deciding, so its row is taken from M4 in stage M2.
+  // is still deciding, so its new row is loaded into M2 at the end of this
+  // cycle.
   wire write_ok_m3;
   wire write_c_m3;
+  wire write_e_m3;
+  wire set_marked_m3;
   wire green_m3;
+  wire [SW-1:0] row_m3;
   wire ahead_m3 = write_ok_m3 && (meter_m3 == meter_m1);
   wire near_m4 = write_m4 && (meter_m4 == meter_m1);
   wire near_m5 = write_m5 && (meter_m5 == meter_m1);
@@ -263,73 +282,89 @@ module lq_psfp_meter (
   end
 
   // The credit needs the full time before the frame two ahead has its
-  // colour, so both of its possible writes are rebuilt from its own
-  // registers and picked by its colour at the end of the cycle.
+  // colour, so the committed TAT is taken from each value that frame can
+  // write, and the difference is picked by its colour at the end of the
+  // cycle. Here and in M2 and M3 the arms of such a late choice are kept
+  // apart, because synthesis would otherwise share one adder behind the
+  // choice.
   wire [TW-1:0] now_m1 = {time_m1, {FW{1'b0}}};
   wire [TW-1:0] tatc_m1 = row_m1[LQ_MSTATE_TATC_LSB+:TW];
-  wire [TW-1:0] gap_m1 = {time_m1 - time_m3, {FW{1'b0}}};
-  wire [TW-1:0] full_kept_m1 = now_m1 - (ahead_m3 ? tatc_m3 : tatc_m1);
-  wire [TW-1:0] full_reset_m1 = gap_m1 - {{(TW - DW) {1'b0}}, deficit_c_m3};
-  wire [TW-1:0] full_green_m1 = full_reset_m1 - {{(TW - PW) {1'b0}}, prod_c_m3};
+  (* keep *) wire [TW-1:0] full_row_m1 = now_m1 - tatc_m1;
+  (* keep *) wire [TW-1:0] full_kept_m1 = now_m1 - tatc_m3;
+  (* keep *) wire [TW-1:0] full_reset_m1 = now_m1 - base_c_m3;
+  (* keep *) wire [TW-1:0] full_green_m1 = now_m1 - green_c_m3;
 
   reg [TW-1:0] full_m1;
+  reg full_live_m1;
   reg full_exp_m1;
   always @(*) begin
-    full_m1     = full_kept_m1;
-    full_exp_m1 = ahead_m3 ? exp_c_m3 : exp_c_m1;
+    full_m1      = full_row_m1;
+    full_live_m1 = (now_m1 != tatc_m1);
+    full_exp_m1  = exp_c_m1;
     if (ahead_m3 && write_c_m3) begin
-      full_m1     = green_m3 ? full_green_m1 : full_reset_m1;
-      full_exp_m1 = 1'b0;
+      full_m1      = green_m3 ? full_green_m1 : full_reset_m1;
+      full_live_m1 = green_m3 ? (now_m1 != green_c_m3) : (now_m1 != base_c_m3);
+      full_exp_m1  = 1'b0;
+    end else if (ahead_m3) begin
+      full_m1      = full_kept_m1;
+      full_live_m1 = (now_m1 != tatc_m3);
+      full_exp_m1  = exp_c_m3;
     end
   end
 
-  wire full_pos_m1 = !full_m1[TW-1] && (full_m1 != {TW{1'b0}});
+  wire full_pos_m1 = !full_m1[TW-1] && full_live_m1;
+
+  // Configuration and length products. Each product has its own copy of
+  // the length, kept apart, to halve the fan-out of the length bits.
+  wire [4:0] cfg_m1 = ram_rdata[LQ_MROW_CFG_LSB+:LQ_MTR_CFG_W];
+  wire [31:0] inc_c_m1 = ram_rdata[LQ_MROW_INCC_LSB+:LQ_MTR_INC_W];
+  wire [31:0] inc_e_m1 = ram_rdata[LQ_MROW_INCE_LSB+:LQ_MTR_INC_W];
+  wire [45:0] tol_c_m1 = ram_rdata[LQ_MROW_TOLC_LSB+:LQ_MTR_TOL_W];
+  wire [45:0] tol_e_m1 = ram_rdata[LQ_MROW_TOLE_LSB+:LQ_MTR_TOL_W];
+  wire [31:0] ratio_m1 = ram_rdata[LQ_MROW_RATIO_LSB+:LQ_MTR_RATIO_W];
+  wire [PW-1:0] prod_c_m1 = len_m1 * inc_c_m1;
+  wire [PW-1:0] prod_e_m1 = len_e_m1 * inc_e_m1;
 
   // ==========================================================================
-  // Stage M2: configuration, length products, deficits, coupling credit
+  // Stage M2: deficits, bucket tests, new TATs, coupling credit product
   // ==========================================================================
-  wire near_m2 = write_m4 && (meter_m4 == meter_m2);
-  wire [SW-1:0] row_fresh_m2 = near_m2 ? row_m4 : row_m2;
-  wire exp_c_fresh_m2 = (near_m2 && write_c_m4) ? 1'b0 : exp_c_m2;
-  wire exp_e_fresh_m2 = (near_m2 && write_e_m4) ? 1'b0 : exp_e_m2;
-  wire marked_fresh_m2 = marked_m2 || (near_m2 && set_marked_m4);
-  wire [TW-1:0] tatc_m2 = row_fresh_m2[LQ_MSTATE_TATC_LSB+:TW];
-  wire [TW-1:0] tate_m2 = row_fresh_m2[LQ_MSTATE_TATE_LSB+:TW];
-
-  wire [4:0] cfg_m2 = ram_rdata[LQ_MROW_CFG_LSB+:LQ_MTR_CFG_W];
-  wire [31:0] inc_c_m2 = ram_rdata[LQ_MROW_INCC_LSB+:LQ_MTR_INC_W];
-  wire [31:0] inc_e_m2 = ram_rdata[LQ_MROW_INCE_LSB+:LQ_MTR_INC_W];
-  wire [45:0] tol_c_m2 = ram_rdata[LQ_MROW_TOLC_LSB+:LQ_MTR_TOL_W];
-  wire [45:0] tol_e_m2 = ram_rdata[LQ_MROW_TOLE_LSB+:LQ_MTR_TOL_W];
-  wire [31:0] ratio_m2 = ram_rdata[LQ_MROW_RATIO_LSB+:LQ_MTR_RATIO_W];
-  wire zero_c_m2 = (inc_c_m2 == 32'd0);
-  wire zero_e_m2 = (inc_e_m2 == 32'd0);
-  wire [PW-1:0] prod_c_m2 = len_m2 * inc_c_m2;
-  wire [PW-1:0] prod_e_m2 = len_m2 * inc_e_m2;
+  wire [TW-1:0] tatc_m2 = row_m2[LQ_MSTATE_TATC_LSB+:TW];
+  wire [TW-1:0] tate_m2 = row_m2[LQ_MSTATE_TATE_LSB+:TW];
 
   wire [TW-1:0] now_m2 = {time_m2, {FW{1'b0}}};
   wire [TW-1:0] ahead_c_m2 = tatc_m2 - now_m2;
   wire [TW-1:0] ahead_e_m2 = tate_m2 - now_m2;
+  wire [TW-1:0] prod_c_wide_m2 = {{(TW - PW) {1'b0}}, prod_c_m2};
+  wire [TW-1:0] prod_e_wide_m2 = {{(TW - PW) {1'b0}}, prod_e_m2};
 
   // a TAT behind the count, or expired, is a full bucket
-  wire [DW-1:0] deficit_c_m2 = (exp_c_fresh_m2 || ahead_c_m2[TW-1]) ? {DW{1'b0}} :
-                                                                       ahead_c_m2[DW-1:0];
-  wire [DW-1:0] deficit_e_m2 = (exp_e_fresh_m2 || ahead_e_m2[TW-1]) ? {DW{1'b0}} :
-                                                                       ahead_e_m2[DW-1:0];
-  wire [47:0] head_c_m2 = {2'b00, tol_c_m2} - {{(48 - PW) {1'b0}}, prod_c_m2};
-  wire [47:0] head_e_m2 = {2'b00, tol_e_m2} - {{(48 - PW) {1'b0}}, prod_e_m2};
+  wire idle_c_m2 = exp_c_m2 || ahead_c_m2[TW-1];
+  wire idle_e_m2 = exp_e_m2 || ahead_e_m2[TW-1];
+  wire [DW-1:0] deficit_c_m2 = idle_c_m2 ? {DW{1'b0}} : ahead_c_m2[DW-1:0];
+  wire [DW-1:0] deficit_e_m2 = idle_e_m2 ? {DW{1'b0}} : ahead_e_m2[DW-1:0];
+  wire [47:0] head_c_m2 = {2'b00, tol_c_m2} - prod_c_wide_m2;
+  wire conform_c_m2 = !zero_c_m2 && !head_c_m2[47] && (head_c_m2[DW-1:0] >= deficit_c_m2);
+
+  // t + D, with and without the length product
+  (* keep *) wire [TW-1:0] now_green_m2 = now_m2 + prod_c_wide_m2;
+  (* keep *) wire [TW-1:0] tatc_green_m2 = tatc_m2 + prod_c_wide_m2;
+  (* keep *) wire [TW-1:0] now_yellow_m2 = now_m2 + prod_e_wide_m2;
+  (* keep *) wire [TW-1:0] tate_yellow_m2 = tate_m2 + prod_e_wide_m2;
+  wire [TW-1:0] base_c_m2 = idle_c_m2 ? now_m2 : tatc_m2;
+  wire [TW-1:0] green_c_m2 = idle_c_m2 ? now_green_m2 : tatc_green_m2;
+  wire [TW-1:0] base_e_m2 = idle_e_m2 ? now_m2 : tate_m2;
+  wire [TW-1:0] yellow_e_m2 = idle_e_m2 ? now_yellow_m2 : tate_yellow_m2;
+
+  // The excess bucket conforms when its deficit less its headroom is no
+  // more than the credit. That difference is formed here from the TAT
+  // itself, beside the deficit, so that M3 only compares it with the
+  // product.
+  wire room_e_m2 = !zero_e_m2 && ({2'b00, tol_e_m2} >= prod_e_wide_m2);
+  (* keep *) wire [47:0] need_busy_m2 = tate_m2 - now_m2 - {2'b00, tol_e_m2} + prod_e_wide_m2;
+  (* keep *) wire [47:0] need_idle_m2 = prod_e_wide_m2 - {2'b00, tol_e_m2};
+  wire [47:0] need_e_m2 = idle_e_m2 ? need_idle_m2 : need_busy_m2;
 
   wire [61:0] credit_prod_m2 = full_ns_m2 * ratio_m2;
-  reg [CRW-1:0] credit_m2;
-  always @(*) begin
-    if (!full_pos_m2 || (ratio_m2 == 32'd0)) begin
-      credit_m2 = {CRW{1'b0}};
-    end else if (full_sat_m2 || (credit_prod_m2[61:CRW-1] != {(62 - CRW + 1) {1'b0}})) begin
-      credit_m2 = CREDIT_CAP;
-    end else begin
-      credit_m2 = {1'b0, credit_prod_m2[CRW-2:0]};
-    end
-  end
 
   // ==========================================================================
   // Stage M3: colour and the new row
@@ -340,26 +375,37 @@ module lq_psfp_meter (
   wire marked_red_m3 = cfg_m3[LQ_MTR_CFGB_MARKALL] && marked_m3;
   wire arrive_yellow_m3 = cfg_m3[LQ_MTR_CFGB_AWARE] && dei_m3;
 
-  wire conform_c_m3 = !zero_c_m3 && !head_c_m3[47] && (head_c_m3[DW-1:0] >= deficit_c_m3);
+  // Credit C: 0 without a full time or ratio, else the product capped at
+  // 2^46. The compares with the product stand for compares with C.
+  wire credit_cap_m3 = credit_sat_m3 || (credit_prod_m3[61:CRW-1] != {(62 - CRW + 1) {1'b0}});
+  wire [CRW-1:0] credit_m3 = !credit_on_m3 ? {CRW{1'b0}} :
+                             credit_cap_m3 ? CREDIT_CAP : {1'b0, credit_prod_m3[CRW-2:0]};
+  wire need_none_m3 = need_e_m3[47] || (need_e_m3 == 48'd0);
+  wire need_cap_m3 = need_e_m3[47] || !need_e_m3[DW-1] || (need_e_m3[DW-2:0] == {(DW - 1) {1'b0}});
+  wire need_met_m3 = need_none_m3 || (credit_on_m3 && need_cap_m3 &&
+                     (credit_sat_m3 || ({{(62 - DW) {1'b0}}, need_e_m3[DW-1:0]} <= credit_prod_m3)));
+  wire short_e_m3 = coupled_m3 && credit_on_m3 && !deficit_e_m3[DW-1] &&
+                    (credit_sat_m3 || ({{(62 - DW) {1'b0}}, deficit_e_m3} < credit_prod_m3));
 
-  wire [47:0] reduced_e_m3 = {1'b0, deficit_e_m3} - {1'b0, credit_m3};
-  wire [DW-1:0] deficit_eff_m3 = !coupled_m3 ? deficit_e_m3 :
-                                 reduced_e_m3[47] ? {DW{1'b0}} : reduced_e_m3[DW-1:0];
-  wire conform_e_m3 = !zero_e_m3 && !head_e_m3[47] && (head_e_m3[DW-1:0] >= deficit_eff_m3);
+  wire conform_e_m3 = room_e_m3 && (coupled_m3 ? need_met_m3 : need_none_m3);
 
   assign green_m3 = enabled_m3 && !marked_red_m3 && !arrive_yellow_m3 && conform_c_m3;
   wire yellow_m3 = enabled_m3 && !marked_red_m3 && !green_m3 && conform_e_m3;
   wire red_m3 = enabled_m3 && !green_m3 && !yellow_m3;
   assign write_ok_m3 = enabled_m3;
   assign write_c_m3  = green_m3 || (yellow_m3 && coupled_m3);
-  wire write_e_m3 = yellow_m3 || (green_m3 && coupled_m3);
-  wire set_marked_m3 = red_m3 && cfg_m3[LQ_MTR_CFGB_MARKALL];
+  assign write_e_m3 = yellow_m3 || (green_m3 && coupled_m3);
+  assign set_marked_m3 = red_m3 && cfg_m3[LQ_MTR_CFGB_MARKALL];
   wire drop_m3 = red_m3 || (yellow_m3 && cfg_m3[LQ_MTR_CFGB_DROPY]);
 
-  wire [TW-1:0] tatc_new_m3 = now_m3 + {{(TW - DW) {1'b0}}, deficit_c_m3} +
-                              (green_m3 ? {{(TW - PW) {1'b0}}, prod_c_m3} : {TW{1'b0}});
-  wire [TW-1:0] tate_new_m3 = now_m3 + {{(TW - DW) {1'b0}}, deficit_eff_m3} +
-                              (yellow_m3 ? {{(TW - PW) {1'b0}}, prod_e_m3} : {TW{1'b0}});
+  // With coupling the excess deficit is max(0, De - C). When C covers it
+  // the new TAT starts from t.
+  wire [TW-1:0] credit_wide_m3 = coupled_m3 ? {{(TW - CRW) {1'b0}}, credit_m3} : {TW{1'b0}};
+  (* keep *) wire [TW-1:0] base_e_less_m3 = base_e_m3 - credit_wide_m3;
+  (* keep *) wire [TW-1:0] yellow_e_less_m3 = yellow_e_m3 - credit_wide_m3;
+  wire [TW-1:0] tatc_new_m3 = green_m3 ? green_c_m3 : base_c_m3;
+  wire [TW-1:0] tate_new_m3 = short_e_m3 ? (yellow_m3 ? now_yellow_m3 : now_m3) :
+                              yellow_m3 ? yellow_e_less_m3 : base_e_less_m3;
 
   // Counts are read, raised and written back whole with the row, so a
   // count is lost only if a row is, and the bypass covers every row.
@@ -367,7 +413,7 @@ module lq_psfp_meter (
   wire [CW-1:0] yellow_next_m3 = yellow_count_m3 + {{(CW - 1) {1'b0}}, yellow_m3};
   wire [CW-1:0] red_next_m3 = red_count_m3 + {{(CW - 1) {1'b0}}, red_m3};
 
-  wire [SW-1:0] row_m3 = {
+  assign row_m3 = {
     red_next_m3,
     yellow_next_m3,
     green_next_m3,
@@ -444,43 +490,54 @@ module lq_psfp_meter (
     metered_m1      <= req_metered;
     meter_m1        <= req_meter;
     len_m1          <= req_len;
+    len_e_m1        <= req_len;
     dei_m1          <= req_dei;
     time_m1         <= time_mono;
 
     metered_m2      <= metered_m1;
     meter_m2        <= meter_m1;
-    len_m2          <= len_m1;
     dei_m2          <= dei_m1;
     time_m2         <= time_m1;
     full_pos_m2     <= full_exp_m1 || full_pos_m1;
     full_sat_m2     <= full_exp_m1 || (full_pos_m1 && full_m1[TW-2]);
     full_ns_m2      <= full_m1[FW+:LQ_MTR_DELTA_W];
-    row_m2          <= row_m1;
-    exp_c_m2        <= exp_c_m1;
-    exp_e_m2        <= exp_e_m1;
-    marked_m2       <= marked_m1;
+    row_m2          <= ahead_m3 ? row_m3 : row_m1;
+    exp_c_m2        <= (ahead_m3 && write_c_m3) ? 1'b0 : exp_c_m1;
+    exp_e_m2        <= (ahead_m3 && write_e_m3) ? 1'b0 : exp_e_m1;
+    marked_m2       <= marked_m1 || (ahead_m3 && set_marked_m3);
+    cfg_m2          <= cfg_m1;
+    zero_c_m2       <= (inc_c_m1 == 32'd0);
+    zero_e_m2       <= (inc_e_m1 == 32'd0);
+    tol_c_m2        <= tol_c_m1;
+    tol_e_m2        <= tol_e_m1;
+    ratio_m2        <= ratio_m1;
+    prod_c_m2       <= prod_c_m1;
+    prod_e_m2       <= prod_e_m1;
 
     metered_m3      <= metered_m2;
     meter_m3        <= meter_m2;
     dei_m3          <= dei_m2;
     time_m3         <= time_m2;
     cfg_m3          <= cfg_m2;
-    zero_c_m3       <= zero_c_m2;
-    zero_e_m3       <= zero_e_m2;
-    prod_c_m3       <= prod_c_m2;
-    prod_e_m3       <= prod_e_m2;
-    deficit_c_m3    <= deficit_c_m2;
+    conform_c_m3    <= conform_c_m2;
+    room_e_m3       <= room_e_m2;
+    need_e_m3       <= need_e_m2;
     deficit_e_m3    <= deficit_e_m2;
-    head_c_m3       <= head_c_m2;
-    head_e_m3       <= head_e_m2;
-    credit_m3       <= credit_m2;
-    marked_m3       <= marked_fresh_m2;
-    exp_c_m3        <= exp_c_fresh_m2;
+    base_c_m3       <= base_c_m2;
+    green_c_m3      <= green_c_m2;
+    base_e_m3       <= base_e_m2;
+    yellow_e_m3     <= yellow_e_m2;
+    now_yellow_m3   <= now_yellow_m2;
+    credit_on_m3    <= full_pos_m2 && (ratio_m2 != 32'd0);
+    credit_sat_m3   <= full_sat_m2;
+    credit_prod_m3  <= credit_prod_m2;
+    marked_m3       <= marked_m2;
+    exp_c_m3        <= exp_c_m2;
     tatc_m3         <= tatc_m2;
     tate_m3         <= tate_m2;
-    green_count_m3  <= row_fresh_m2[LQ_MSTATE_GREEN_LSB+:CW];
-    yellow_count_m3 <= row_fresh_m2[LQ_MSTATE_YELLOW_LSB+:CW];
-    red_count_m3    <= row_fresh_m2[LQ_MSTATE_RED_LSB+:CW];
+    green_count_m3  <= row_m2[LQ_MSTATE_GREEN_LSB+:CW];
+    yellow_count_m3 <= row_m2[LQ_MSTATE_YELLOW_LSB+:CW];
+    red_count_m3    <= row_m2[LQ_MSTATE_RED_LSB+:CW];
 
     meter_m4        <= meter_m3;
     row_m4          <= row_m3;
@@ -673,9 +730,9 @@ module lq_psfp_meter (
     endcase
   end
 
-  // fields above the meter widths are not stored
+  // fields above the meter widths, and the fraction of the full time
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_meter = ^{rb_wdata[31:24]};
+  wire unused_meter = ^{rb_wdata[31:24], full_m1[FW-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

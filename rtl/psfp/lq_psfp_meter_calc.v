@@ -20,8 +20,10 @@ module lq_psfp_meter_calc (
 
   `include "lq_meter.vh"
 
+  // The multiplier holds for one step past the burst's bits, so that the
+  // tolerance is capped from a register.
   localparam integer DIV_STEPS = 40;
-  localparam integer MUL_STEPS = LQ_MTR_BURST_W;
+  localparam integer MUL_STEPS = LQ_MTR_BURST_W + 1;
 
   // ==========================================================================
   // Effective rates
@@ -42,8 +44,7 @@ module lq_psfp_meter_calc (
   reg [38:0] quot_q;
   reg [23:0] divisor_q;
   reg [55:0] acc_q;
-  reg [55:0] mcand_q;
-  reg [23:0] mplier_q;
+  reg [31:0] mcand_q;
 
   wire [24:0] rem_shift = {rem_q, dividend_q[39]};
   wire rem_ge = (rem_shift >= {1'b0, divisor_q});
@@ -54,7 +55,11 @@ module lq_psfp_meter_calc (
   wire unused_rem = rem_diff[24];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [39:0] quot_next = {quot_q[38:0], rem_ge};
-  wire [55:0] acc_next = mplier_q[0] ? (acc_q + mcand_q) : acc_q;
+
+  // The burst starts in the low bits of the accumulator and leaves them one
+  // bit a step as the product comes in at the top, so the adder is 33 bits.
+  wire [32:0] acc_top = {1'b0, acc_q[55:24]} + (acc_q[0] ? {1'b0, mcand_q} : 33'd0);
+  wire [55:0] acc_next = {acc_top, acc_q[23:1]};
 
   wire div_phase = (phase_q == LQ_MCALC_DIV_C) || (phase_q == LQ_MCALC_DIV_E) ||
                    (phase_q == LQ_MCALC_DIV_P);
@@ -63,7 +68,7 @@ module lq_psfp_meter_calc (
 
   // A zero divisor gives a zero result, which stands for a rate of 0
   wire [39:0] quot_final = (divisor_q == 24'd0) ? 40'd0 : quot_next;
-  wire [45:0] tol_final = (acc_next[55:46] != 10'd0) ? {46{1'b1}} : acc_next[45:0];
+  wire [45:0] tol_final = (acc_q[55:46] != 10'd0) ? {46{1'b1}} : acc_q[45:0];
 
   // ==========================================================================
   // Phase sequence
@@ -77,8 +82,7 @@ module lq_psfp_meter_calc (
       quot_q     <= 39'd0;
       divisor_q  <= 24'd0;
       acc_q      <= 56'd0;
-      mcand_q    <= 56'd0;
-      mplier_q   <= 24'd0;
+      mcand_q    <= 32'd0;
       done       <= 1'b0;
       inc_c      <= 32'd0;
       inc_e      <= 32'd0;
@@ -95,10 +99,8 @@ module lq_psfp_meter_calc (
           dividend_q <= {dividend_q[38:0], 1'b0};
           rem_q      <= rem_next;
           quot_q     <= quot_next[38:0];
-        end else begin
-          acc_q    <= acc_next;
-          mcand_q  <= {mcand_q[54:0], 1'b0};
-          mplier_q <= {1'b0, mplier_q[23:1]};
+        end else if (!last_step) begin
+          acc_q <= acc_next;
         end
       end
 
@@ -137,18 +139,16 @@ module lq_psfp_meter_calc (
           if (last_step) begin
             ratio    <= (quot_final[39:32] != 8'd0) ? 32'hFFFF_FFFF : quot_final[31:0];
             phase_q  <= LQ_MCALC_MUL_C;
-            acc_q    <= 56'd0;
-            mcand_q  <= {24'd0, inc_c};
-            mplier_q <= cbs;
+            acc_q    <= {32'd0, cbs};
+            mcand_q  <= inc_c;
           end
         end
         LQ_MCALC_MUL_C: begin
           if (last_step) begin
             tol_c    <= tol_final;
             phase_q  <= LQ_MCALC_MUL_E;
-            acc_q    <= 56'd0;
-            mcand_q  <= {24'd0, inc_e};
-            mplier_q <= ebs;
+            acc_q    <= {32'd0, ebs};
+            mcand_q  <= inc_e;
           end
         end
         LQ_MCALC_MUL_E: begin

@@ -541,6 +541,12 @@ module lq_psfp_sgate (
     end
   end
 
+  // The engine reads its gate's from-step flag at least three cycles after
+  // it picks the gate, and never in the cycle after a time step, which
+  // sends it back to idle. So the flag is taken from the register and the
+  // command that clears it, without the engine results and the time step.
+  wire from_step_clear = sg_op_go && sg_op_change_q && (sg_op_gate_q == eng_gate);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_q          <= {NG{7'h02}};
@@ -560,7 +566,7 @@ module lq_psfp_sgate (
       latch_q         <= latch_n;
       pend_q          <= pend_n;
       from_step_q     <= from_step_n;
-      eng_from_step_q <= from_step_n[eng_gate];
+      eng_from_step_q <= from_step_clear ? 1'b0 : from_step_q[eng_gate];
       armed_q         <= armed_n;
       switch_wait_q   <= switch_wait_n;
       restart_q       <= restart_n;

@@ -458,10 +458,10 @@ module tb_lq_meter_pipe;
   always @(posedge clk) begin
     if (rst_n && dut.valid_m1 && dut.metered_m1) begin
       if (dut.ahead_m3 && dut.write_c_m3) bypass_cases++;
+      if (dut.ahead_m3) ahead_cases[2]++;
       if (dut.near_m4) ahead_cases[3]++;
       if (dut.near_m5) ahead_cases[4]++;
     end
-    if (rst_n && dut.valid_m2 && dut.metered_m2 && dut.near_m2) ahead_cases[2]++;
   end
 
   // ==========================================================================
