@@ -22,6 +22,15 @@ LQ_PARAMS_lq_tsel    = LQ_HAS_CBS=1
 LQ_PARAMS_lq_csr     = LQ_HAS_PSFP=1 LQ_HAS_CBS=1
 
 # ----------------------------------------------------------------------------
+# Floorplans
+# ----------------------------------------------------------------------------
+# The macros of lq_psfp are set with their pins between M5 tracks, as
+# syn/macro_pins.tcl describes. The meter state's register files may face
+# each other with their pin edges, so the halo across those edges is wide.
+LQ_HALO_lq_psfp      = 8 3
+LQ_FLOW_lq_psfp      = POST_MACRO_PLACE_TCL=$(LQ_REPO)/syn/macro_pins.tcl
+
+# ----------------------------------------------------------------------------
 # PHY clocks
 # ----------------------------------------------------------------------------
 LQ_PHY_lq_mac_1g     = 8000
