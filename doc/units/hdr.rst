@@ -484,14 +484,16 @@ to the meter unit, which reports whether it owns them.
 -------------------------------
 
 The meter unit answers every commit request in exactly four cycles through
-its stages request (R), state read (M1), products (M2) and colour (M3), and
-writes the meter's state in M4. A metered request (filter meter enable set,
-no drop reason yet) reads its meter's state row in R and its configuration
-row in M1. M1 takes the state and forms the committed bucket's full time. M2
-forms the length products L x Ic and L x Ie, both deficits, both headrooms
-(tolerance less length product) and the coupling credit (full time x ratio,
-30 x 32 bits). M3 colours the frame, builds the new state row and registers
-the answer, and M4 writes the row back.
+its stages request (R), state read (M1), bucket tests (M2) and colour (M3),
+and writes the meter's state in M4. A metered request (filter meter enable
+set, no drop reason yet) reads its meter's state row and its configuration
+row in R. M1 takes the state, forms the committed bucket's full time and the
+length products L x Ic and L x Ie. M2 forms both deficits, the committed
+bucket's test, the TATs a green or yellow frame would write, the excess
+bucket's need (deficit less headroom, the credit it needs to conform) and the
+coupling product (full time x ratio, 30 x 32 bits). M3 caps the credit,
+compares it with the need, colours the frame, builds the new state row and
+registers the answer, and M4 writes the row back.
 
 The state row of a meter holds both TATs and the three counters, 192 bits,
 in one ``lq_ram_1r1w`` of 256 rows (six 128 x 64 register files on the
@@ -508,22 +510,27 @@ three and four cycles ahead on the same meter (four ahead writes in the cycle
 of the read, which returns an undefined word). The table lists where each
 frame takes its state from instead.
 
-=============  ==========================  ===============================
-Frame ahead    Row and flags               Committed full time in M1
-=============  ==========================  ===============================
-2 cycles       M4 register, in stage M2    rebuilt from its M3 registers
-3 cycles       M4 register, in stage M1    from the M4 row
-4 cycles       M5 register, in stage M1    from the M5 row
-5 or more      state RAM and flags         from the RAM row
-=============  ==========================  ===============================
+=============  ==============================  ===========================
+Frame ahead    Row and flags                   Committed full time in M1
+=============  ==============================  ===========================
+2 cycles       its new row, loaded into M2     from its M3 registers
+3 cycles       M4 register, in stage M1        from the M4 row
+4 cycles       M5 register, in stage M1        from the M5 row
+5 or more      state RAM and flags             from the RAM row
+=============  ==============================  ===========================
 
 Only the coupling credit needs the committed TAT before the frame two ahead
-has its colour. M1 then forms both full times that frame can leave (time gap
-less its deficit, and less its length product as well when green) and the
-one it leaves without a write, and picks one by its colour at the end of the
-cycle. The bound checker keeps a shadow of the RAM from its write port and
-compares the row every frame sees in M3 with it, and compares the full time
-formed in M1 with the row seen in M2.
+has its colour. That frame's M2 has formed both committed TATs it can write
+(t + Dc, and t + Dc + L x Ic when green), so M1 subtracts each of them, and
+the TAT it keeps without a write, from the count in parallel and picks one
+difference by its colour at the end of the cycle. The same colour loads the
+frame's new row and flags into M2 of the frame two behind. Where a late
+choice picks between two sums (the full times in M1, the TATs and the need in
+M2, the excess TAT less the credit in M3), the sums carry the keep attribute,
+because synthesis would otherwise share one adder behind the choice. The
+bound checker keeps a shadow of the RAM from its write port and compares the
+row every frame sees in M3 with it, and compares the full time formed in M1
+with the row seen in M2.
 
 A background sweep reads one meter in every cycle in which neither a metered
 request nor a counter read uses the read port, and in the next cycle marks a
@@ -541,7 +548,10 @@ cycles.
 A command (``LQ_MTR_CMD`` or ``LQ_MTR_CNT_ADDR``) is carried out by a small
 state machine. A meter write first runs the shift-subtract engine
 (``lq_psfp_meter_calc``): three 40-step divisions (Ic, Ie, ratio) and two
-24-step shift-add products (the tolerances), 175 cycles in all. The unit then
+24-step shift-add products (the tolerances), 177 cycles in all. The product
+enters the accumulator at the top while the burst leaves it at the bottom,
+so its adder is 33 bits wide, and the tolerance is capped from the
+accumulator in one more cycle after each product. The unit then
 raises ``cm_hold``, which stops commit arbitration, waits until no request is
 in its stages R to M4, and carries out the command in one cycle: a write
 stores the configuration row and marks both TATs expired and the marked flag
