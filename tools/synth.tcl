@@ -58,7 +58,13 @@ read_sdc $sdc
 # ----------------------------------------------------------------------------
 # Build and reports
 # ----------------------------------------------------------------------------
+# The build aims at every clock less LQ_SYNTH_MARGIN ps (250 by default),
+# room for what layout adds. The margin is taken off again before the
+# reports, which time the netlist at the constraints as given.
+set margin [expr {[info exists ::env(LQ_SYNTH_MARGIN)] ? $::env(LQ_SYNTH_MARGIN) : 250}]
+set_clock_uncertainty -setup $margin [all_clocks]
 synthesize
+unset_clock_uncertainty -setup [all_clocks]
 
 report_results                          > $out_dir/results.txt
 report_estimate -path_count 4           > $out_dir/estimate.txt
