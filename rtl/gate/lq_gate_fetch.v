@@ -41,8 +41,6 @@ module lq_gate_fetch (
   reg [2:0] fb_last_q;
   reg [7:0] fb_mask_q[0:2];
   reg [31:0] fb_ivl_q[0:2];
-  reg [1:0] fb_rd_q;
-  reg [1:0] fb_wr_q;
   reg [1:0] fb_cnt_q;
 
   wire [ENTRY_W-1:0] bank_rdata[0:1];
@@ -82,12 +80,15 @@ module lq_gate_fetch (
   // ==========================================================================
   // Reads ahead and entry FIFO
   // ==========================================================================
+  // The FIFO shifts on every pop, so its head always sits in entry 0 and
+  // reaches the walker's compares straight from a register.
+  wire [1:0] fb_wr = fb_cnt_q - {1'b0, pop};
+
   assign head_valid = (fb_cnt_q != 2'd0);
-  // The read pointer counts 0 to 2, so bit 1 alone selects entry 2
-  assign head_gen   = fb_rd_q[1] ? fb_gen_q[2] : fb_gen_q[{1'b0, fb_rd_q[0]}];
-  assign head_last  = fb_rd_q[1] ? fb_last_q[2] : fb_last_q[{1'b0, fb_rd_q[0]}];
-  assign head_mask  = fb_rd_q[1] ? fb_mask_q[2] : fb_mask_q[{1'b0, fb_rd_q[0]}];
-  assign head_ivl   = fb_rd_q[1] ? fb_ivl_q[2] : fb_ivl_q[{1'b0, fb_rd_q[0]}];
+  assign head_gen   = fb_gen_q[0];
+  assign head_last  = fb_last_q[0];
+  assign head_mask  = fb_mask_q[0];
+  assign head_ivl   = fb_ivl_q[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,8 +108,6 @@ module lq_gate_fetch (
       fb_ivl_q[0]  <= 32'd0;
       fb_ivl_q[1]  <= 32'd0;
       fb_ivl_q[2]  <= 32'd0;
-      fb_rd_q      <= 2'd0;
-      fb_wr_q      <= 2'd0;
       fb_cnt_q     <= 2'd0;
     end else begin
       a_q <= issue;
@@ -120,15 +119,33 @@ module lq_gate_fetch (
         a_bank_q     <= oper_sel;
       end
 
-      if (a_q) begin
-        fb_gen_q[fb_wr_q]  <= a_gen_q;
-        fb_last_q[fb_wr_q] <= a_last_q;
-        fb_mask_q[fb_wr_q] <= bank_rdata[a_bank_q][7:0];
-        fb_ivl_q[fb_wr_q]  <= bank_rdata[a_bank_q][ENTRY_W-1:8];
-        fb_wr_q            <= (fb_wr_q == 2'd2) ? 2'd0 : fb_wr_q + 2'd1;
+      if (a_q && fb_wr == 2'd0) begin
+        fb_gen_q[0]  <= a_gen_q;
+        fb_last_q[0] <= a_last_q;
+        fb_mask_q[0] <= bank_rdata[a_bank_q][7:0];
+        fb_ivl_q[0]  <= bank_rdata[a_bank_q][ENTRY_W-1:8];
+      end else if (pop) begin
+        fb_gen_q[0]  <= fb_gen_q[1];
+        fb_last_q[0] <= fb_last_q[1];
+        fb_mask_q[0] <= fb_mask_q[1];
+        fb_ivl_q[0]  <= fb_ivl_q[1];
       end
-      if (pop) begin
-        fb_rd_q <= (fb_rd_q == 2'd2) ? 2'd0 : fb_rd_q + 2'd1;
+      if (a_q && fb_wr == 2'd1) begin
+        fb_gen_q[1]  <= a_gen_q;
+        fb_last_q[1] <= a_last_q;
+        fb_mask_q[1] <= bank_rdata[a_bank_q][7:0];
+        fb_ivl_q[1]  <= bank_rdata[a_bank_q][ENTRY_W-1:8];
+      end else if (pop) begin
+        fb_gen_q[1]  <= fb_gen_q[2];
+        fb_last_q[1] <= fb_last_q[2];
+        fb_mask_q[1] <= fb_mask_q[2];
+        fb_ivl_q[1]  <= fb_ivl_q[2];
+      end
+      if (a_q && fb_wr == 2'd2) begin
+        fb_gen_q[2]  <= a_gen_q;
+        fb_last_q[2] <= a_last_q;
+        fb_mask_q[2] <= bank_rdata[a_bank_q][7:0];
+        fb_ivl_q[2]  <= bank_rdata[a_bank_q][ENTRY_W-1:8];
       end
       fb_cnt_q <= fb_cnt_q + {1'b0, a_q} - {1'b0, pop};
     end

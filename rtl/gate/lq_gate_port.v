@@ -76,6 +76,22 @@ module lq_gate_port #(
     end
   endfunction
 
+  // Difference of two times, both upper halves formed and the lower borrow
+  // choosing one, so no carry ripples through all 64 bits
+  function automatic [63:0] sched_diff;
+    input [63:0] a;
+    input [63:0] b;
+    reg [32:0] low;
+    reg [31:0] high;
+    reg [31:0] high_borrow;
+    begin
+      low         = {1'b0, a[31:0]} - {1'b0, b[31:0]};
+      high        = a[63:32] - b[63:32];
+      high_borrow = a[63:32] + ~b[63:32];
+      sched_diff  = {low[32] ? high_borrow : high, low[31:0]};
+    end
+  endfunction
+
   // A lead outside -2^62 to 2^62 - 1 ns, from its two top bits
   function automatic lead_far;
     input [1:0] lead_top;
@@ -471,7 +487,7 @@ module lq_gate_port #(
         end
 
         P_ADJ1: begin
-          dm_q      <= s_time_q - cycle_start;
+          dm_q      <= sched_diff(s_time_q, cycle_start);
           p_state_q <= P_ADJ2;
         end
 

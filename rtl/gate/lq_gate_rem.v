@@ -66,6 +66,17 @@ module lq_gate_rem #(
     end
   end
 
+  // Time less base, and time plus the cycle remainder, each with both upper
+  // halves formed and the lower carry choosing one. The increment is kept, so
+  // that synthesis does not fold it into a carry chain behind the lower sum.
+  wire [32:0] diff_low = {1'b0, time_q[31:0]} - {1'b0, base_q[31:0]};
+  wire [31:0] diff_high = time_q[63:32] - base_q[63:32];
+  wire [31:0] diff_high_borrow = time_q[63:32] + ~base_q[63:32];
+  wire [63:0] diff = {diff_low[32] ? diff_high_borrow : diff_high, diff_low[31:0]};
+  wire [32:0] sum_low = {1'b0, time_q[31:0]} + {1'b0, add_q};
+  (* keep *) wire [31:0] sum_high_up = time_q[63:32] + 32'd1;
+  wire [63:0] sum = {sum_low[32] ? sum_high_up : time_q[63:32], sum_low[31:0]};
+
   // Restoring remainder step
   wire [32:0] rem_shift = {rem_q[31:0], dividend_q[63]};
   wire [33:0] rem_diff = {1'b0, rem_shift} - {2'b00, cycle_q};
@@ -102,7 +113,7 @@ module lq_gate_rem #(
         end
 
         ST_DIFF: begin
-          dividend_q <= time_q - base_q;
+          dividend_q <= diff;
           rem_q      <= 33'd0;
           count_q    <= 7'd0;
           state_q    <= ST_STEP;
@@ -130,7 +141,7 @@ module lq_gate_rem #(
         end
 
         ST_ADD: begin
-          result        <= time_q + {32'd0, add_q};
+          result        <= sum;
           done[owner_q] <= 1'b1;
           state_q       <= ST_IDLE;
         end

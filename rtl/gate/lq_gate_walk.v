@@ -88,6 +88,22 @@ module lq_gate_walk #(
     end
   endfunction
 
+  // Difference of two times, both upper halves formed and the lower borrow
+  // choosing one, so no carry ripples through all 64 bits
+  function automatic [63:0] time_sub;
+    input [63:0] a;
+    input [63:0] b;
+    reg [32:0] low;
+    reg [31:0] high;
+    reg [31:0] high_borrow;
+    begin
+      low         = {1'b0, a[31:0]} - {1'b0, b[31:0]};
+      high        = a[63:32] - b[63:32];
+      high_borrow = a[63:32] + ~b[63:32];
+      time_sub    = {low[32] ? high_borrow : high, low[31:0]};
+    end
+  endfunction
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -181,10 +197,15 @@ module lq_gate_walk #(
   wire [31:0] end_raw = st_off_q + fb_ivl;
   wire [31:0] room_left = room_q - fb_ivl;
   wire end_cut = (fb_ivl >= room_q);
-  // A cut never ends the cycle before the pieces already emitted
-  wire [31:0] cut_len = (cut_offset[31:0] < pos_q) ? pos_q : cut_offset[31:0];
-  wire [31:0] cut_room = cut_len - st_off_q;
-  wire [31:0] oper_room = oper_cycle_q - st_off_q;
+  // A cut never ends the cycle before the pieces already emitted. Inside a
+  // cycle split_q equals pos_q - st_off_q, so it is the room of a cut at
+  // pos_q. Both subtractions are kept, so that synthesis does not merge them
+  // into one behind the compares that choose the cut.
+  wire cut_at_pos = (cut_offset[31:0] < pos_q);
+  wire [31:0] cut_len = cut_at_pos ? pos_q : cut_offset[31:0];
+  (* keep *) wire [31:0] cut_room_raw = cut_offset[31:0] - st_off_q;
+  (* keep *) wire [31:0] oper_room = oper_cycle_q - st_off_q;
+  wire [31:0] cut_room = cut_at_pos ? split_q : cut_room_raw;
   wire cycle_fin = fb_last || end_cut;
   wire [31:0] seg_stop = cycle_fin ? st_len_q : end_raw;
   wire seg_emit = cycle_fin ? (st_len_q != pos_q) : (fb_ivl != split_q);
@@ -194,9 +215,18 @@ module lq_gate_walk #(
   // request can be placed beyond it at a fixed lead. Both compares are
   // against the piece limit from the entry start and run in parallel. The
   // limit has a carry bit, so a cycle ending near 2^32 ns never wraps it.
+  // The piece ends at the lesser of room and interval, or at the room for the
+  // last entry, so the cut waits for neither end_cut nor a select.
   wire piece_room = {1'b0, room_q} > piece_lim_q;
   wire piece_ivl = {1'b0, fb_ivl} > piece_lim_q;
-  wire piece_cut = cycle_fin ? piece_room : piece_ivl;
+  wire piece_cut = piece_room && (fb_last || piece_ivl);
+
+  // Cycle end, the upper half chosen by the lower carry. The increment is
+  // kept, so that synthesis does not fold it into a carry chain behind the
+  // lower sum.
+  wire [32:0] bnd_low = {1'b0, st_cyc_q[31:0]} + {1'b0, st_len_q};
+  (* keep *) wire [31:0] bnd_high_up = st_cyc_q[63:32] + 32'd1;
+  wire [63:0] bnd = {bnd_low[32] ? bnd_high_up : st_cyc_q[63:32], bnd_low[31:0]};
 
   wire dlt_le0 = st_dlt_q[63] || (st_dlt_q == 64'd0);
   wire dlt_lt_cycle = (st_dlt_q[63:32] == 32'd0) && (st_dlt_q[31:0] < oper_cycle_q);
@@ -370,14 +400,14 @@ module lq_gate_walk #(
         end
 
         C_BND1: begin
-          st_b_q    <= st_cyc_q + {32'd0, st_len_q};
+          st_b_q    <= bnd;
           c_state_q <= C_BND2;
         end
 
         C_BND2: begin
           if (!freeze) begin
             if (change_ready) begin
-              st_dlt_q  <= change_start - st_b_q;
+              st_dlt_q  <= time_sub(change_start, st_b_q);
               c_state_q <= C_BND3;
             end else begin
               st_cyc_q    <= st_b_q;
