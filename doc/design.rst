@@ -1395,6 +1395,28 @@ shaper update of the specification, and a step or set still applies in the
      - The old reserve is registered in the request cycle and the difference
        in the next, and the write lands in the third.
      - one, not visible at the registers
+   * - gate walker of ``lq_gate_walk`` and ``lq_gate_port`` (``room_q``,
+       ``piece_end_q``, ``st_b_q``, ``st_dlt_q``, ``dm_q``) and the
+       cycle-start engine of ``lq_gate_rem`` (``dividend_q``, ``result``)
+     - The entry queue of ``lq_gate_fetch`` shifts at every pop, so its head
+       is a register and the compares on ``room_q`` start at a flop. The
+       piece cut is decided from the room and interval compares alone. The
+       64-bit cycle end (``st_b_q``), the change time less the cycle end
+       (``st_dlt_q``), the change's offset in the current cycle (``dm_q``),
+       the dividend and the result form both upper halves beside the lower
+       one, and the lower carry picks one. A cut at the pieces already emitted takes its room from
+       ``split_q``, which equals ``pos_q`` less ``st_off_q`` inside a cycle.
+     - none
+
+Synthesis built a carry select written in the RTL as one chain (section
+9.1), so the increments of the upper halves and the two room subtractions of
+a cut are kept nets (attribute ``keep``). With these changes
+``make synth-unit UNIT=lq_gate`` on commit 8c2ebe9 gives a worst
+setup slack of 179.7 ps between the unit's registers, at ``piece_end_q``,
+against -270.8 ps on commit 04aba96 at ``room_q``. ``st_b_q``, ``st_dlt_q``
+and ``dm_q`` have at least 530.3 ps, ``dividend_q`` 415.2 ps, and
+``room_q`` and ``result`` are not among the 1,000 worst endpoints (607.0 ps
+and more). ``make synth`` has not been run on this tree.
 
 9.3 Results
 -----------
@@ -1580,14 +1602,6 @@ earlier runs, so they stay in the table.
        and from ``w_start_q``, picked by ``w_state_q``) become one by loading
        ``anchor_q`` into ``w_start_q`` first. The replay compare of
        ``w_start_q`` can then use the sign of a registered difference.
-   * - walker arithmetic of ``lq_gate_port`` (``room_q``, ``dm_q``,
-       ``st_b_q``, ``st_dlt_q``) and the dividend of ``lq_gate_rem``
-     - Split each 64-bit add and subtract of the restart and segment
-       arithmetic into registered 32-bit halves, and take the room's
-       operand from a register rather than through the state decode. The
-       head entry of ``lq_gate_fetch`` (``head_ivl``, ``head_last``) must
-       come from a register instead of the ``fb_rd_q`` select, so that the
-       end and piece compares on ``room_q`` start at a flop.
    * - slew remainder of ``lq_time_base`` (``slew_rem_q``)
      - The select between the remainder less and plus the rate was merged
        into one 64-bit adder behind the limit compare. The direction of a
@@ -1864,6 +1878,10 @@ missed setup and hold when laid out whole (section 10.3), so it is laid out
 the same way, as ``lq_oq_port`` for the 1G ports (``lq_oq_1g``), the 10G
 ports (``lq_oq_10g``) and the host port (``lq_oq_host``), and as its
 register block (``lq_oq_regs``). Its top holds no logic of its own.
+``lq_gate`` has 22,955 ports, which need a die perimeter of 2,204 um at
+the default pin spacing, so it is laid out as ``lq_gate_port``, which its eleven
+ports share without parameters, and as its cycle-start engine
+(``lq_gate_rem``). Its top lies in no run (section 10.3).
 Every unit takes the parameters of the default build.
 
 10.1 Flow
@@ -2093,6 +2111,30 @@ unit uses.
      - 0
      - 241,922
      - proved
+   * - ``lq_gate_port``
+     - 8c2ebe9
+     - 30,545
+     - 4,874
+     - 55.7 %
+     - 232.5
+     - 73.7
+     - 1028.0
+     - 16.8
+     - 0
+     - 181,464
+     - proved
+   * - ``lq_gate_rem``
+     - 8c2ebe9
+     - 5,064
+     - 572
+     - 28.7 %
+     - 640.7
+     - 34.4
+     - 1321.0
+     - 35.1
+     - 0
+     - 25,659
+     - proved
 
 Every unit in the table meets every check. With several
 clocks the control rule needs every register of the RTL paired with one register of the
@@ -2101,8 +2143,8 @@ proved register by register (tools README, section 5.1). Keeping the
 registers adds 41 registers to ``lq_mac_1g`` and 47 to ``lq_mac_10g``, about
 0.5 % of their cells after synthesis. Only the MAC runs counted nets without
 wires, and they found none, as did the ``lq_csr`` run of commit 9a97ee9,
-which took 1.3 minutes with two threads on a shared machine, and the four
-``lq_oq`` runs. The units of commit 68e7d12
+which took 1.3 minutes with two threads on a shared machine, the four
+``lq_oq`` runs and the two ``lq_gate`` runs. The units of commit 68e7d12
 were run one at a time with two router threads on one core of a shared
 machine, and the table below gives their times from the start of synthesis
 to the end of the equivalence proof.
@@ -2228,6 +2270,36 @@ on the shared machine, and the table below gives the wall time of each step.
      - 10
      - 2.0
 
+Laid out by its parts, ``lq_gate`` has no path longer than one port or
+the engine. The die of ``lq_gate_port`` is 98 um wide at the default
+utilisation of 50 %. ``lq_gate_rem`` has 1,859 ports on 400 um2 of cells
+after synthesis, so its die is set to 20 % utilisation (49 um wide) to give
+the pins room on the edge. The top of ``lq_gate`` holds the register answer,
+the read-data OR of the eleven ports, the port decode and the two interrupt
+causes, about 230 cells of the unit synthesis netlist, 37 of them
+registers. That logic is in no run. Both runs gave synthesis and the router
+three threads each, one run at a time, on the shared machine, and the table
+below gives the wall time of each step.
+
+.. list-table:: Run times of the ``lq_gate`` runs
+   :header-rows: 1
+
+   * - Run
+     - Synthesis (s)
+     - Layout (s)
+     - Equivalence (s)
+     - Whole run (min)
+   * - ``lq_gate_port``
+     - 7
+     - 159
+     - 14
+     - 3.0
+   * - ``lq_gate_rem``
+     - 2
+     - 67
+     - 6
+     - 1.2
+
 The setup slack of ``lq_egr`` at WC is the narrowest among the units that
 pass. Its worst
 path runs from the input ``time_step_delta`` through the 64-bit addition to
@@ -2273,9 +2345,9 @@ about 3.4 cells per register.
        ``fakeregfile_128x64`` 2.7 um away, which the halo of 2 um allows,
        but the violations run along the upper half too, so the cause is
        not settled.
-   * - ``lq_buf``, ``lq_gate``
-     - about 100,000 to 350,000 each
-     - Not run. On two threads these are expected to need a stop at global
+   * - ``lq_buf``
+     - about 100,000 to 350,000
+     - Not run. On two threads it is expected to need a stop at global
        route (``LQ_STAGE_<run>`` in ``syn/units.mk``).
 
 The synthesized netlist of the whole switch has not been run in the

@@ -62,9 +62,10 @@ complete.
        build elaborates is not counted.
    * - Layout
      - ``make pnr`` lays out each unit on its own. ``lq_csr``,
-       ``lq_mac_1g``, ``lq_mac_10g``, ``lq_parse``, ``lq_egr``, ``lq_fwd``
-       and the four runs of ``lq_oq`` (``lq_oq_1g``, ``lq_oq_10g``,
-       ``lq_oq_host`` and ``lq_oq_regs``) meet setup and hold at both
+       ``lq_mac_1g``, ``lq_mac_10g``, ``lq_parse``, ``lq_egr``, ``lq_fwd``,
+       the four runs of ``lq_oq`` (``lq_oq_1g``, ``lq_oq_10g``,
+       ``lq_oq_host`` and ``lq_oq_regs``) and the two runs of ``lq_gate``
+       (``lq_gate_port`` and ``lq_gate_rem``) meet setup and hold at both
        corners after routing, with no router DRC
        violation and the routed netlist proved equal to the RTL with the
        control rule of equivalence checking on (design description, section
@@ -85,17 +86,22 @@ complete.
        counts from the ideal clock edge, so it is now laid out as
        ``lq_oq_port`` once per port kind and its register block. Ports 1
        to 7 are not laid out themselves, because they differ from port 0
-       only in the ``UNTAG`` bit that they read. ``lq_time`` stopped during clock tree synthesis and
-       ``lq_buf``, ``lq_gate`` and ``lq_tsel`` have not been laid out, so
-       the switch has no complete layout, and the commit order hold, the
-       gate base compare and the selection change have no layout. Their
+       only in the ``UNTAG`` bit that they read. ``lq_gate`` has 22,955
+       ports, more than the edge of a die at 50 % utilisation holds, so it
+       is laid out as ``lq_gate_port``, which its eleven ports share without
+       parameters, and its cycle-start engine ``lq_gate_rem``. Its own top
+       lies in no run. It holds the register answer, the read-data OR of
+       the eleven ports, the port decode and the two interrupt causes, about
+       230 cells of the unit synthesis netlist, 37 of them registers.
+       ``lq_time`` stopped during clock tree
+       synthesis and ``lq_buf`` and ``lq_tsel`` have not been laid out, so
+       the switch has no complete layout, and the commit order hold and the
+       selection change have no layout. Their
        unit synthesis was run on commit ea7c987: ``lq_buf`` has 138,710 cells and 64
        ``fakeram7_256x256`` buffer macros and misses the 3.0 ns clock by
        49 ps by the estimate of synthesis, on a path of the commit order
-       hold (``pcm_hold`` to ``pcm_late``), ``lq_oq`` has 146,192 cells and
-       meets it by 8 ps, and ``lq_gate`` has 253,197 cells, six times the
-       size given in section 10 of the design description for a unit laid
-       out whole, and meets it by 0 ps. Hold repair adds about a quarter of the cells of
+       hold (``pcm_hold`` to ``pcm_late``), and ``lq_oq`` has 146,192 cells
+       and meets it by 8 ps. Hold repair adds about a quarter of the cells of
        ``lq_parse`` and ``lq_egr``, because the unit constraints time input
        hold against the clock edge at the port. The whole-switch netlist has
        not been run in the simulator (``make gls``).
@@ -208,16 +214,17 @@ in ``dv/known_fail.list``.
        selects an adder operand. The gate walker of ``lq_gate_walk`` and
        ``lq_gate_port`` (``room_q`` at -195.4 ps, ``st_b_q`` at -186.5 ps,
        ``st_dlt_q`` and ``dm_q``, together -14,866 ps of the reduced
-       build's total) needs ``st_b_q``, ``st_dlt_q`` and ``dm_q`` each
-       formed as a registered 32-bit low half and carry, and the head entry
-       of ``lq_gate_fetch`` (``head_ivl``, ``head_last``) taken from a
-       register instead of the ``fb_rd_q`` select before the ``room_q``
-       compares. The other paths left are the slew remainder of
-       ``lq_time_base`` (``slew_rem_q``, -205.6 ps), the meter's full-time
-       flags (``full_pos_m2``, -199.8 ps, and ``full_sat_m2``), the launch
-       time of ``lq_egr_port`` (``head_launch_q``), the dividend of
-       ``lq_gate_rem``, the seconds of ``lq_time_base`` (``sec_q``, reduced
-       build only) and two stream gate flags that miss by less than 32 ps.
+       build's total) and the dividend and result of ``lq_gate_rem`` have
+       since been changed (design description, section 9.2). The unit
+       synthesis of ``lq_gate`` (``make synth-unit UNIT=lq_gate``, commit
+       8c2ebe9) gives them at least 179.7 ps of slack, against -270.8 ps
+       before, but ``make synth`` has not been run since. The other paths
+       left are the slew remainder of ``lq_time_base`` (``slew_rem_q``,
+       -205.6 ps), the meter's full-time flags (``full_pos_m2``, -199.8 ps,
+       and ``full_sat_m2``), the launch time of ``lq_egr_port``
+       (``head_launch_q``), the seconds of ``lq_time_base`` (``sec_q``,
+       reduced build only) and two stream gate flags that miss by less than
+       32 ps.
        State decodes drive 76 to 137 pins unbuffered in these netlists, so
        layout would move the figures.
    * - Long runs

@@ -91,7 +91,9 @@ count. The entry read, the offset arithmetic within the cycle (one 33-bit add
 and compare), the conversion to absolute times (two 64-bit adds) and the
 window update are separate pipeline stages. At every cycle end the walker
 restarts its reads at entry 0, which costs three cycles per list cycle, and
-spends three cycles on the next cycle start.
+spends three cycles on the next cycle start. The queue shifts at every pop,
+so its head is always the same register and the compares on the room left
+in the cycle start at a flop.
 
 A segment longer than ``PIECE`` (512 ns) is emitted as pieces of ``PIECE``
 and a last piece of the rest, one piece a cycle, and so is the final state
