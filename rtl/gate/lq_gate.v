@@ -18,19 +18,17 @@ module lq_gate (
     input  wire             rb_wr,
     input  wire [     11:0] rb_addr,
     input  wire [     31:0] rb_wdata,
-    output reg              rb_ack,
-    output reg              rb_err,
-    output reg  [     31:0] rb_rdata,
-    output reg  [     15:0] irq_evt
+    output wire             rb_ack,
+    output wire             rb_err,
+    output wire [     31:0] rb_rdata,
+    output wire [     15:0] irq_evt
 );
 
   `include "lq_defs.vh"
 
   localparam integer NP = LQ_NPORT;
 
-  wire [      4:0] rb_port = rb_addr[11:7];
-  wire             rb_hole = (rb_port >= NP[4:0]);
-
+  wire [   NP-1:0] port_req;
   wire [   NP-1:0] port_ack;
   wire [   NP-1:0] port_err;
   wire [NP*32-1:0] port_rdata;
@@ -56,7 +54,7 @@ module lq_gate (
           .rst_n     (rst_n),
           .time_sched(time_sched),
           .time_step (time_step),
-          .rb_req    (rb_req && (rb_port == p[4:0])),
+          .rb_req    (port_req[p]),
           .rb_wr     (rb_wr),
           .rb_addr   (rb_addr[6:0]),
           .rb_wdata  (rb_wdata),
@@ -101,35 +99,23 @@ module lq_gate (
   );
 
   // ==========================================================================
-  // Register answer and interrupt causes
+  // Register decode, answer and interrupts
   // ==========================================================================
-  reg            hole_q;
-  reg     [31:0] port_rdata_or;
-  integer        k;
-
-  always @(*) begin
-    port_rdata_or = 32'd0;
-    for (k = 0; k < NP; k = k + 1) begin
-      port_rdata_or = port_rdata_or | port_rdata[k*32+:32];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hole_q   <= 1'b0;
-      rb_ack   <= 1'b0;
-      rb_err   <= 1'b0;
-      rb_rdata <= 32'd0;
-      irq_evt  <= 16'd0;
-    end else begin
-      hole_q                       <= rb_req && rb_hole;
-      rb_ack                       <= (|port_ack) || hole_q;
-      rb_err                       <= (|(port_ack & port_err)) || hole_q;
-      rb_rdata                     <= port_rdata_or;
-      irq_evt                      <= 16'd0;
-      irq_evt[LQ_IRQB_GATE_SWITCH] <= |port_switch;
-      irq_evt[LQ_IRQB_GATE_ERROR]  <= |port_error;
-    end
-  end
+  lq_gate_reply u_reply (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rb_req     (rb_req),
+      .rb_port    (rb_addr[11:7]),
+      .port_req   (port_req),
+      .port_ack   (port_ack),
+      .port_err   (port_err),
+      .port_rdata (port_rdata),
+      .port_switch(port_switch),
+      .port_error (port_error),
+      .rb_ack     (rb_ack),
+      .rb_err     (rb_err),
+      .rb_rdata   (rb_rdata),
+      .irq_evt    (irq_evt)
+  );
 
 endmodule
