@@ -8,7 +8,7 @@
 
 LQ_PNR_UNITS = lq_csr lq_mac_1g lq_mac_10g lq_fwd lq_psfp lq_egr lq_parse \
                lq_time lq_buf lq_oq_1g lq_oq_10g lq_oq_host lq_oq_regs \
-               lq_gate_port lq_gate_rem lq_tsel
+               lq_gate_port lq_gate_rem lq_gate_reply lq_tsel
 
 # ----------------------------------------------------------------------------
 # Modules and parameters
@@ -49,9 +49,10 @@ LQ_PHY_lq_mac_10g    = 6400
 # lq_oq_regs has 6,150 ports and 1,620 um2 of cells. Its die is set by the
 # pins, which take every second track of the edge, not by the cells.
 LQ_UTIL_lq_oq_regs   = 5
-# lq_gate_rem has 1,859 ports on 400 um2 of cells, so its die too is sized
-# by the pin edge.
+# lq_gate_rem has 1,859 ports on 400 um2 of cells and lq_gate_reply 465 on
+# 31 um2, so their dies too are sized by the pin edge.
 LQ_UTIL_lq_gate_rem  = 20
+LQ_UTIL_lq_gate_reply = 5
 
 lq_unit_top     = $(or $(LQ_TOP_$(1)),$(1))
 lq_unit_params  = $(LQ_PARAMS_$(1))
