@@ -140,6 +140,9 @@ difference. ``gate_state[q]`` is the operational gate state now.
 (schedule count at which the preamble starts on the wire) and ``sel_hold``
 (the frame waits for its launch, because its window opens later than the
 frame could be presented).
+``sel_start`` is the start planned at the choice. A time step between the
+choice and the hand-off does not move it, and lq_egr discards every held
+frame handed to it in that time.
 
 10 Frame reads (lq_egr and lq_buf)
 ==================================

@@ -414,7 +414,10 @@ The cycle after the choice ``deq_valid`` names the class and descriptor, and
 ``lock`` of that queue is high in this cycle and the answer cycle. In the
 cycle of ``deq_ack`` the frame is offered on ``sel_valid`` with the record
 captured at the choice, and on ``deq_nak`` the port goes back to choosing
-after 7 cycles.
+after 7 cycles. ``sel_start`` is the planned start from a register. A time
+step after the choice does not move it, because lq_egr uses the start of
+held frames only and discards every held frame offered within a
+microsecond of a step or while such an offer waits.
 A head that changed between the choice and the dequeue is caught by the
 descriptor check in lq_oq. A choice is made only while ``sel_ready`` is high,
 because the presentation budget counts from the choice, so lq_egr must keep
@@ -470,16 +473,32 @@ before the stamp less the longest delay shows a wire that ran later than
 its plan, and the stamp less the least delay is used then. In every other
 case the wire-free time is never later than without the stamp.
 
-The planned start and its compare with the stamp are registered every
-cycle from the head of the plan queue, so the replay's first end is one add
-from a register, as for the frames after it. This puts the choice of start
-two cycles behind the plan queue. A stamp is therefore taken one cycle later
-than its arrival would allow, and a replay waits until the head has been
-still for two cycles.
+The head of the plan queue is copied into a register as it is written or
+popped, and the planned start and its compare with the stamp are registered
+every cycle from that copy. The replay's start register holds the chosen
+start whenever no replay runs, and its occupancy register the head's
+occupancy, so the replay's first end is the same add of two registers as
+for the frames after it. This puts the choice of start two cycles behind
+the plan queue. A stamp is therefore taken one cycle later than its arrival
+would allow, and a replay waits until the head has been still for two
+cycles.
 
-A time step shifts ``wire_free`` and any start being handed off by
-``time_step_delta`` in the step cycle. A step, ``tx_up`` low, a plan queue
-overflow or two stamps waiting at once clear the plan queue and suspend the
+No sum of the plan carries over more than 32 bits in one cycle. The planned
+times of a choice add the relative start, floor or end to the lower half of
+the sampled time, and the carry picks the upper half or that half plus one,
+both registered with the sample. Each start of the replay likewise carries
+its upper half plus one, so that the carry of the lower add picks the upper
+half of its end. ``wire_free`` and the step sums are kept as two halves
+whose lower carry joins the upper half a cycle later.
+
+A time step reaches ``wire_free`` in the cycle after the step and its carry
+one cycle later. An acknowledged choice sets ``wire_free`` to the frame's
+planned end and adds the steps since the choice in the same way. The
+settle count keeps the next choice at least 7 cycles away, and stamp
+pairing does not resume while a step is still being added.
+
+A step, ``tx_up`` low, a plan queue overflow or two stamps waiting at once
+clear the plan queue and suspend the
 pairing of stamps until the plan has ended at least 2,048 ns before now and
 no frame is in flight. Until then the plan is only advanced by planned
 occupancies.

@@ -145,11 +145,13 @@ module lq_tsel_port #(
   localparam [1:0] W_CMP = 2'd1;
   localparam [1:0] W_ADD = 2'd2;
 
+  // The sign of a - b, written as a compare of the lower 63 bits so that it
+  // is built as a comparator and not as a subtract
   function automatic sched_before;
     input [63:0] a;
     input [63:0] b;
     begin
-      sched_before = $signed(a - b) < 64'sd0;
+      sched_before = a[63] ^ b[63] ^ (a[62:0] < b[62:0]);
     end
   endfunction
 
@@ -259,6 +261,7 @@ module lq_tsel_port #(
   reg  [63:0] now_d1;
   reg  [63:0] now_d2;
   reg  [63:0] now_d3;
+  reg  [31:0] now_hi_inc_d3;
 
   // ==========================================================================
   // Choice
@@ -274,9 +277,12 @@ module lq_tsel_port #(
   reg  [15:0] ch_occ_q;
   reg  [15:0] ch_late_q;
   reg  [63:0] ch_now_q;
+  reg  [31:0] ch_now_hi_inc_q;
   reg  [63:0] floor_abs_q;
-  reg  [63:0] end_abs_q;
+  reg  [31:0] end_low_q;
+  reg         end_carry_q;
   reg  [63:0] step_acc_q;
+  reg         step_acc_carry_q;
 
   reg  [ 1:0] w_state_q;
 
@@ -315,17 +321,26 @@ module lq_tsel_port #(
   wire choose = (t_state_q == T_IDLE) && (settle_q == 4'd0) && tx_up && sel_ready &&
                 (w_state_q == W_IDLE) && !stamp_pend_q && (ready_q != 8'd0) && !time_step;
 
-  wire [63:0] acc_now = step_acc_q + (time_step ? time_step_delta : 64'd0);
-
   // The offer goes out in the cycle of the dequeue answer, so the egress
-  // issues its read request one cycle earlier than from a register
+  // issues its read request one cycle earlier than from a register. The
+  // start is offered as planned, without the steps since the choice. The
+  // egress uses the start of held frames only, and it discards every held
+  // frame offered within a microsecond of a step or while such an offer
+  // waits.
   reg [63:0] start_q;
   reg hold_q;
   wire offer_now = (t_state_q == T_ANS) && deq_ack;
 
   assign sel_valid = offer_now || (t_state_q == T_HAND);
-  assign sel_start = (t_state_q == T_ANS) ? start_q + acc_now : start_q;
+  assign sel_start = start_q;
   assign sel_hold  = (t_state_q == T_ANS) ? ch_hold_q : hold_q;
+
+  // Steps since the choice, for the wire-free time of the answer, as two
+  // halves with the lower half's carry taken into the upper half a cycle
+  // later
+  wire [63:0] acc_delta = (time_step && t_state_q != T_IDLE) ? time_step_delta : 64'd0;
+  wire [32:0] acc_low = {1'b0, step_acc_q[31:0]} + {1'b0, acc_delta[31:0]};
+  wire [31:0] acc_high = step_acc_q[63:32] + acc_delta[63:32] + {31'd0, step_acc_carry_q};
 
   assign deq_valid = (t_state_q == T_DEQ);
   assign deq_class = ch_class_q;
@@ -336,6 +351,22 @@ module lq_tsel_port #(
       assign lock[c] = ((t_state_q == T_DEQ) || (t_state_q == T_ANS)) && (ch_class_q == c);
     end
   endgenerate
+
+  // ==========================================================================
+  // Planned times of the choice
+  // ==========================================================================
+  // Each sum is a 32-bit add on the lower half, and the carry picks the upper
+  // half of the sampled time or that half plus one, registered with it. The
+  // fit start is at most 2^31 - 1, so the end's lower sum carries at most
+  // once. The end's carry is registered and picks its upper half on the
+  // answer.
+  wire [32:0] start_low = {1'b0, ch_now_q[31:0]} + {1'b0, ch_start_rel_q};
+  wire [32:0] floor_low = {1'b0, ch_now_q[31:0]} + {1'b0, ch_floor_rel_q};
+  wire [32:0] end_low = {1'b0, ch_now_q[31:0]} + {1'b0, ch_fit_rel_q} + {17'd0, ch_occ_q} +
+                        {17'd0, ch_hold_q ? 16'd0 : ch_late_q};
+  wire [31:0] start_high = start_low[32] ? ch_now_hi_inc_q : ch_now_q[63:32];
+  wire [31:0] floor_high = floor_low[32] ? ch_now_hi_inc_q : ch_now_q[63:32];
+  wire [63:0] end_abs = {end_carry_q ? ch_now_hi_inc_q : ch_now_q[63:32], end_low_q};
 
   // ==========================================================================
   // Credit shaper
@@ -377,80 +408,175 @@ module lq_tsel_port #(
   reg [3:0] fifo_cnt_q;
   reg [2:0] w_idx_q;
   reg [63:0] w_end_q;
+  reg [31:0] w_end_inc_q;
   reg [63:0] w_start_q;
+  reg [31:0] w_start_inc_q;
+  reg [15:0] w_occ_q;
+  reg [63:0] w_floor_q;
   reg [63:0] last_end_q;
+  reg [63:0] head_floor_q;
   reg [63:0] head_start_q;
-  reg [63:0] anchor_q;
+  reg [31:0] head_start_inc_q;
   reg [1:0] head_moved_q;
   reg w_keep_q;
 
   reg stamp_r1_q;
   reg stamp_r2_q;
   reg [31:0] stamp_age_q;
-  reg [63:0] stamp_now_q;
+  reg [63:0] stamp_lag_now_q;
+  reg [63:0] stamp_latest_now_q;
   reg [63:0] stamp_end_q;
+  reg [31:0] stamp_end_inc_q;
   reg [63:0] stamp_low_q;
 
-  wire quiet = !sched_before(time_sched, wire_free_q + QUIET);
+  // ==========================================================================
+  // Wire-free time and steps
+  // ==========================================================================
+  // wire_free_q and the step not yet added to it (wire_step_q) are kept as
+  // two halves with the lower half's carry taken into the upper half a
+  // cycle later. A step reaches wire_free_q in the next cycle and its carry
+  // one cycle after that. The answer takes the steps since the choice from
+  // step_acc_q. Until then the settle count holds off the choice, and
+  // pairing may not resume.
+  reg wire_free_carry_q;
+  reg [63:0] wire_step_q;
+  reg wire_step_carry_q;
+  reg wire_step_pend_q;
+  reg step_seen_q;
+
+  wire [63:0] wire_add = wire_step_pend_q ? wire_step_q : 64'd0;
+  wire wire_add_carry = wire_step_pend_q && wire_step_carry_q;
+  wire [32:0] wire_low = {1'b0, wire_free_q[31:0]} + {1'b0, wire_add[31:0]};
+  wire [31:0] wire_high = wire_free_q[63:32] + wire_add[63:32] + {31'd0, wire_add_carry} +
+                          {31'd0, wire_free_carry_q};
+
+  wire [63:0] step_delta = time_step ? time_step_delta : 64'd0;
+  wire [63:0] step_base = wire_step_pend_q ? 64'd0 : wire_step_q;
+  wire step_base_carry = !wire_step_pend_q && wire_step_carry_q;
+  wire [32:0] step_low = {1'b0, step_base[31:0]} + {1'b0, step_delta[31:0]};
+  wire [31:0] step_high = step_base[63:32] + step_delta[63:32] + {31'd0, step_base_carry};
+
+  wire quiet = !wire_step_pend_q && !wire_free_carry_q &&
+               !sched_before(time_sched, wire_free_q + QUIET);
+
+  // ==========================================================================
+  // Plan queue head and replay operands
+  // ==========================================================================
   wire ack_push = (t_state_q == T_ANS) && deq_ack && !resync_q && !time_step;
   wire fifo_full = (fifo_cnt_q == FIFO_DEPTH[3:0]);
+  wire lose_plan = resync_q || !tx_up || time_step;
 
   // The anchor follows the plan queue's head two cycles late
   wire w_go = (w_state_q == W_IDLE) && stamp_pend_q && (t_state_q == T_IDLE || t_state_q == T_HAND) &&
               !resync_q && (head_moved_q == 2'b00) && (fifo_cnt_q != 4'd0);
   wire head_moved = w_go || ((w_state_q == W_CMP) && w_keep_q) || (ack_push && fifo_cnt_q == 4'd0) ||
-                    resync_q || !tx_up || time_step;
+                    lose_plan;
+
+  // Head after this cycle's push and pop, copied so that the planned start
+  // is one compare from registers
+  wire [2:0] head_rd = lose_plan ? 3'd0 : (w_go ? fifo_rd_q + 3'd1 : fifo_rd_q);
+  wire head_push = ack_push && !fifo_full && (fifo_wr_q == head_rd);
+  wire head_late = sched_before(last_end_q, head_floor_q);
+
+  // Both increments are formed before the compare picks one, and the pick is
+  // written as gates, because a select of two sums is built as one adder
+  // behind the select
+  wire [31:0] head_floor_inc = head_floor_q[63:32] + 32'd1;
+  wire [31:0] last_end_inc = last_end_q[63:32] + 32'd1;
+  wire [31:0] head_start_inc = ({32{head_late}} & head_floor_inc) | ({32{!head_late}} & last_end_inc);
+
+  // The stamped frame is replayed from the earlier of its planned start and
+  // the stamp less STAMP_LAG. Neither lies before its real start, and a held
+  // frame starts exactly at its plan. A planned start before the stamp less
+  // STAMP_LATEST shows a late wire, and the stamp alone is used then.
+  wire anchor_plan = sched_before(head_start_q, stamp_end_q) && !sched_before(head_start_q, stamp_low_q);
+  wire [63:0] anchor = anchor_plan ? head_start_q : stamp_end_q;
+  wire [31:0] anchor_inc = anchor_plan ? head_start_inc_q : stamp_end_inc_q;
+
+  // Each replay start carries its upper half plus one, so that the end's
+  // upper half is picked by the carry of a 32-bit add
+  wire [2:0] w_idx_next = (w_state_q == W_IDLE) ? fifo_rd_q + 3'd1 :
+                          w_idx_q + 3'd1;
+  wire w_last = (w_idx_q == fifo_wr_q);
+  wire w_wait = sched_before(w_end_q, w_floor_q);
+  wire [63:0] w_next_start = w_wait ? w_floor_q : w_end_q;
+  wire [31:0] w_next_start_inc = w_wait ? w_floor_q[63:32] + 32'd1 : w_end_inc_q;
+  // The occupancy has 16 bits, so the lower half carries out only when its
+  // own carry meets bits 31 to 16 all set, which is found without the
+  // increment chain
+  wire [16:0] w_end_occ = {1'b0, w_start_q[15:0]} + {1'b0, w_occ_q};
+  wire [15:0] w_end_mid = w_start_q[31:16] + {15'd0, w_end_occ[16]};
+  wire w_end_carry = w_end_occ[16] && (&w_start_q[31:16]);
+
+  // Stamp less the least delay, its upper half plus one alongside
+  wire [32:0] stamp_end_low = {1'b0, stamp_lag_now_q[31:0]} - {1'b0, stamp_age_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wire_free_q    <= 64'd0;
-      p1_dwire       <= 64'd0;
-      p2_base        <= 32'd0;
-      p1_ept_min     <= {EPT_W{1'b0}};
-      p1_ept_max     <= {EPT_W{1'b0}};
-      p2_ept_min     <= {EPT_W{1'b0}};
-      ept_max_d2     <= {EPT_W{1'b0}};
-      ept_max_d3     <= {EPT_W{1'b0}};
-      now_d1         <= 64'd0;
-      now_d2         <= 64'd0;
-      now_d3         <= 64'd0;
-      t_state_q      <= T_IDLE;
-      settle_q       <= SETTLE_STEP;
-      ch_class_q     <= 3'd0;
-      ch_desc_q      <= 11'd0;
-      ch_hold_q      <= 1'b0;
-      ch_start_rel_q <= 32'd0;
-      ch_floor_rel_q <= 32'd0;
-      ch_fit_rel_q   <= 32'd0;
-      ch_occ_q       <= 16'd0;
-      ch_late_q      <= 16'd0;
-      ch_now_q       <= 64'd0;
-      floor_abs_q    <= 64'd0;
-      end_abs_q      <= 64'd0;
-      step_acc_q     <= 64'd0;
-      sel_rec        <= {LQ_DREC_W{1'b0}};
-      start_q        <= 64'd0;
-      hold_q         <= 1'b0;
-      w_state_q      <= W_IDLE;
-      fifo_rd_q      <= 3'd0;
-      fifo_wr_q      <= 3'd0;
-      fifo_cnt_q     <= 4'd0;
-      w_idx_q        <= 3'd0;
-      w_end_q        <= 64'd0;
-      w_start_q      <= 64'd0;
-      last_end_q     <= 64'd0;
-      head_start_q   <= 64'd0;
-      anchor_q       <= 64'd0;
-      head_moved_q   <= 2'b11;
-      w_keep_q       <= 1'b0;
-      stamp_r1_q     <= 1'b0;
-      stamp_r2_q     <= 1'b0;
-      stamp_age_q    <= 32'd0;
-      stamp_now_q    <= 64'd0;
-      stamp_end_q    <= 64'd0;
-      stamp_low_q    <= 64'd0;
-      stamp_pend_q   <= 1'b0;
-      resync_q       <= 1'b1;
+      wire_free_q        <= 64'd0;
+      p1_dwire           <= 64'd0;
+      p2_base            <= 32'd0;
+      p1_ept_min         <= {EPT_W{1'b0}};
+      p1_ept_max         <= {EPT_W{1'b0}};
+      p2_ept_min         <= {EPT_W{1'b0}};
+      ept_max_d2         <= {EPT_W{1'b0}};
+      ept_max_d3         <= {EPT_W{1'b0}};
+      now_d1             <= 64'd0;
+      now_d2             <= 64'd0;
+      now_d3             <= 64'd0;
+      now_hi_inc_d3      <= 32'd1;
+      t_state_q          <= T_IDLE;
+      settle_q           <= SETTLE_STEP;
+      ch_class_q         <= 3'd0;
+      ch_desc_q          <= 11'd0;
+      ch_hold_q          <= 1'b0;
+      ch_start_rel_q     <= 32'd0;
+      ch_floor_rel_q     <= 32'd0;
+      ch_fit_rel_q       <= 32'd0;
+      ch_occ_q           <= 16'd0;
+      ch_late_q          <= 16'd0;
+      ch_now_q           <= 64'd0;
+      ch_now_hi_inc_q    <= 32'd1;
+      floor_abs_q        <= 64'd0;
+      end_low_q          <= 32'd0;
+      end_carry_q        <= 1'b0;
+      step_acc_q         <= 64'd0;
+      step_acc_carry_q   <= 1'b0;
+      sel_rec            <= {LQ_DREC_W{1'b0}};
+      start_q            <= 64'd0;
+      hold_q             <= 1'b0;
+      w_state_q          <= W_IDLE;
+      fifo_rd_q          <= 3'd0;
+      fifo_wr_q          <= 3'd0;
+      fifo_cnt_q         <= 4'd0;
+      w_idx_q            <= 3'd0;
+      w_end_q            <= 64'd0;
+      w_end_inc_q        <= 32'd1;
+      w_start_q          <= 64'd0;
+      w_start_inc_q      <= 32'd1;
+      w_occ_q            <= 16'd0;
+      w_floor_q          <= 64'd0;
+      last_end_q         <= 64'd0;
+      head_floor_q       <= 64'd0;
+      head_start_q       <= 64'd0;
+      head_start_inc_q   <= 32'd1;
+      head_moved_q       <= 2'b11;
+      w_keep_q           <= 1'b0;
+      stamp_r1_q         <= 1'b0;
+      stamp_r2_q         <= 1'b0;
+      stamp_age_q        <= 32'd0;
+      stamp_lag_now_q    <= 64'd0;
+      stamp_latest_now_q <= 64'd0;
+      stamp_end_q        <= 64'd0;
+      stamp_end_inc_q    <= 32'd1;
+      stamp_low_q        <= 64'd0;
+      stamp_pend_q       <= 1'b0;
+      resync_q           <= 1'b1;
+      wire_free_carry_q  <= 1'b0;
+      wire_step_q        <= 64'd0;
+      wire_step_carry_q  <= 1'b0;
+      wire_step_pend_q   <= 1'b0;
+      step_seen_q        <= 1'b0;
     end else begin
       // ----------------------------------------------------------------------
       // Base of the fit start: presentation or wire, whichever is later
@@ -465,9 +591,22 @@ module lq_tsel_port #(
       now_d1 <= time_sched;
       now_d2 <= now_d1;
       now_d3 <= now_d2;
+      now_hi_inc_d3 <= now_d2[63:32] + 32'd1;
 
       if (settle_q != 4'd0) begin
         settle_q <= settle_q - 4'd1;
+      end
+
+      // Every cycle moves the pending carries up and adds this cycle's step
+      {wire_free_carry_q, wire_free_q[31:0]} <= wire_low;
+      wire_free_q[63:32]                     <= wire_high;
+      {wire_step_carry_q, wire_step_q[31:0]} <= step_low;
+      wire_step_q[63:32]                     <= step_high;
+      {step_acc_carry_q, step_acc_q[31:0]}   <= acc_low;
+      step_acc_q[63:32]                      <= acc_high;
+      wire_step_pend_q                       <= time_step;
+      if (time_step && t_state_q != T_IDLE) begin
+        step_seen_q <= 1'b1;
       end
 
       // ----------------------------------------------------------------------
@@ -489,27 +628,33 @@ module lq_tsel_port #(
             ch_fit_rel_q <= q_fit[pick*32+:32];
             ch_occ_q <= q_occ[pick*16+:16];
             ch_now_q <= now_d3;
+            ch_now_hi_inc_q <= now_hi_inc_d3;
             sel_rec <= head_rec[pick*LQ_DREC_W+:LQ_DREC_W];
             step_acc_q <= 64'd0;
+            step_acc_carry_q <= 1'b0;
+            step_seen_q <= 1'b0;
             t_state_q <= T_DEQ;
           end
         end
 
         T_DEQ: begin
-          start_q     <= ch_now_q + {32'd0, ch_start_rel_q};
-          floor_abs_q <= ch_now_q + {32'd0, ch_floor_rel_q};
           // A held frame starts at its fit start whether or not it was
           // written at the choice, so its planned end takes no write wait
-          end_abs_q   <= ch_now_q + {32'd0, ch_fit_rel_q} + {48'd0, ch_occ_q} +
-                         {48'd0, ch_hold_q ? 16'd0 : ch_late_q};
+          start_q     <= {start_high, start_low[31:0]};
+          floor_abs_q <= {floor_high, floor_low[31:0]};
+          end_low_q   <= end_low[31:0];
+          end_carry_q <= end_low[32];
           t_state_q   <= T_ANS;
         end
 
         T_ANS: begin
           if (deq_ack) begin
             hold_q      <= ch_hold_q;
-            start_q     <= start_q + acc_now;
-            wire_free_q <= end_abs_q + acc_now;
+            wire_free_q       <= end_abs;
+            wire_free_carry_q <= 1'b0;
+            wire_step_q       <= {acc_high, acc_low[31:0]};
+            wire_step_carry_q <= acc_low[32];
+            wire_step_pend_q  <= step_seen_q || time_step;
             settle_q    <= SETTLE_PLAN;
             t_state_q   <= sel_ready ? T_IDLE : T_HAND;
           end else if (deq_nak) begin
@@ -525,20 +670,19 @@ module lq_tsel_port #(
         end
       endcase
 
-      if (time_step && t_state_q != T_IDLE) begin
-        step_acc_q <= step_acc_q + time_step_delta;
-      end
-
       // ----------------------------------------------------------------------
       // Stamp in the schedule count, time_sched - (time_mono - stamp_mono)
       // ----------------------------------------------------------------------
       stamp_r1_q  <= HAS_STAMP && stamp_valid;
       stamp_r2_q  <= stamp_r1_q;
       stamp_age_q <= time_mono - stamp_mono;
-      stamp_now_q <= time_sched;
+      stamp_lag_now_q <= time_sched - {48'd0, STAMP_LAG};
+      stamp_latest_now_q <= time_sched - {48'd0, STAMP_LATEST};
       if (stamp_r1_q) begin
-        stamp_end_q <= stamp_now_q - {32'd0, stamp_age_q} - {48'd0, STAMP_LAG};
-        stamp_low_q <= stamp_now_q - {32'd0, stamp_age_q} - {48'd0, STAMP_LATEST};
+        stamp_end_q[31:0]  <= stamp_end_low[31:0];
+        stamp_end_q[63:32] <= stamp_end_low[32] ? stamp_lag_now_q[63:32] - 32'd1 : stamp_lag_now_q[63:32];
+        stamp_end_inc_q    <= stamp_end_low[32] ? stamp_lag_now_q[63:32] : stamp_lag_now_q[63:32] + 32'd1;
+        stamp_low_q        <= stamp_latest_now_q - {32'd0, stamp_age_q};
       end
       // The anchor takes a cycle more than the stamp
       if (stamp_r2_q) begin
@@ -552,20 +696,29 @@ module lq_tsel_port #(
       // ----------------------------------------------------------------------
       // Re-anchor by replaying the unstamped frames from the stamped one's end
       // ----------------------------------------------------------------------
-      // The stamped frame is replayed from the earlier of its planned start
-      // and the stamp less STAMP_LAG. Neither lies before its real start, and
-      // a held frame starts exactly at its plan. A planned start before the
-      // stamp less STAMP_LATEST shows a late wire, and the stamp alone is
-      // used then.
-      head_start_q <= sched_before(
-          last_end_q, fifo_floor_q[fifo_rd_q]
-      ) ? fifo_floor_q[fifo_rd_q] : last_end_q;
-      anchor_q <= (sched_before(
-          head_start_q, stamp_end_q
-      ) && !sched_before(
-          head_start_q, stamp_low_q
-      )) ? head_start_q : stamp_end_q;
+      head_floor_q <= head_push ? floor_abs_q : fifo_floor_q[head_rd];
+      head_start_q <= head_late ? head_floor_q : last_end_q;
+      head_start_inc_q <= head_start_inc;
       head_moved_q <= {head_moved_q[0], head_moved};
+
+      // Both replay adds take w_start_q and w_occ_q. Outside a replay they
+      // hold the anchor and the head's occupancy, which are current once the
+      // head has been still for two cycles.
+      if (w_state_q == W_CMP && !w_last) begin
+        w_start_q     <= w_next_start;
+        w_start_inc_q <= w_next_start_inc;
+        w_occ_q       <= fifo_occ_q[w_idx_q];
+      end else begin
+        w_start_q     <= anchor;
+        w_start_inc_q <= anchor_inc;
+        w_occ_q       <= fifo_occ_q[fifo_rd_q];
+      end
+      if (w_go || w_state_q == W_ADD) begin
+        w_end_q     <= {w_end_carry ? w_start_inc_q : w_start_q[63:32], w_end_mid, w_end_occ[15:0]};
+        w_end_inc_q <= w_end_carry ? w_start_inc_q + 32'd1 : w_start_inc_q;
+        w_idx_q     <= w_idx_next;
+        w_floor_q   <= fifo_floor_q[w_idx_next];
+      end
 
       case (w_state_q)
         W_IDLE: begin
@@ -576,8 +729,6 @@ module lq_tsel_port #(
             stamp_pend_q <= 1'b0;
           end
           if (w_go) begin
-            w_end_q    <= anchor_q + {48'd0, fifo_occ_q[fifo_rd_q]};
-            w_idx_q    <= fifo_rd_q + 3'd1;
             w_keep_q   <= 1'b1;
             fifo_rd_q  <= fifo_rd_q + 3'd1;
             fifo_cnt_q <= fifo_cnt_q - 4'd1;
@@ -590,21 +741,20 @@ module lq_tsel_port #(
             last_end_q <= w_end_q;
             w_keep_q   <= 1'b0;
           end
-          if (w_idx_q == fifo_wr_q) begin
-            wire_free_q <= w_end_q;
-            settle_q    <= SETTLE_PLAN;
-            w_state_q   <= W_IDLE;
+          if (w_last) begin
+            // a step in this cycle keeps the old end and its own delta
+            if (!time_step) begin
+              wire_free_q       <= w_end_q;
+              wire_free_carry_q <= 1'b0;
+            end
+            settle_q  <= SETTLE_PLAN;
+            w_state_q <= W_IDLE;
           end else begin
-            w_start_q <= sched_before(
-                w_end_q, fifo_floor_q[w_idx_q]
-            ) ? fifo_floor_q[w_idx_q] : w_end_q;
             w_state_q <= W_ADD;
           end
         end
 
         default: begin
-          w_end_q   <= w_start_q + {48'd0, fifo_occ_q[w_idx_q]};
-          w_idx_q   <= w_idx_q + 3'd1;
           w_state_q <= W_CMP;
         end
       endcase
@@ -616,7 +766,8 @@ module lq_tsel_port #(
         if (fifo_full) begin
           resync_q <= 1'b1;
         end else begin
-          fifo_floor_q[fifo_wr_q] <= floor_abs_q + acc_now;
+          // No step has come since the choice, or the pairing would be off
+          fifo_floor_q[fifo_wr_q] <= floor_abs_q;
           fifo_occ_q[fifo_wr_q]   <= ch_occ_q;
           fifo_wr_q               <= fifo_wr_q + 3'd1;
           fifo_cnt_q              <= fifo_cnt_q + 4'd1;
@@ -631,7 +782,7 @@ module lq_tsel_port #(
       // ----------------------------------------------------------------------
       // Losing the plan: time step, transmit down, FIFO overrun
       // ----------------------------------------------------------------------
-      if (resync_q || !tx_up || time_step) begin
+      if (lose_plan) begin
         fifo_rd_q  <= 3'd0;
         fifo_wr_q  <= 3'd0;
         fifo_cnt_q <= 4'd0;
@@ -649,12 +800,6 @@ module lq_tsel_port #(
       end
       if (time_step) begin
         settle_q <= SETTLE_STEP;
-        if (!(t_state_q == T_ANS && deq_ack)) begin
-          wire_free_q <= wire_free_q + time_step_delta;
-        end
-        if (t_state_q == T_HAND) begin
-          start_q <= start_q + time_step_delta;
-        end
       end
     end
   end
