@@ -534,14 +534,18 @@ drain by the time since the last departure, never below 0, and rise by
 
 with the bucket size ``B = M x (TA - TP)`` (0 when ``TP >= TA``), computed in
 hardware for one class per cycle from ``TSEL_SH_M`` (saturated at 65,535
-bytes) and the two intervals. The peak bucket has no tolerance, so
+bytes) and the two intervals, in three stages: the saturated burst and the
+interval difference, the product in four 16 x 8 parts of the difference,
+and their sum. The peak bucket has no tolerance, so
 consecutive frames keep the peak spacing. A queue is blocked from the
 acknowledge until its new due time is written, 7 cycles later. The update
 runs in seven stages: the length products in 8-bit quarters with the level
 read, the drain and the product halves, the lower 24 bits of both level
 sums, their upper 24 bits with the saturation and the lower excess over the
 bucket, the upper excess, the wait, and the due time with the wait's
-round-up as a carry in.
+round-up as a carry in. The drain stage registers the drained level as it
+is and a flag where it would fall below 0, and the level sums read the
+level as 0 under that flag.
 
 Levels, departure times and due times are in 32-bit monotonic ns. As in
 section 3.2.4 of the same book, a background sweep visits one queue per

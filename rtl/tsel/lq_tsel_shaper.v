@@ -51,8 +51,7 @@ module lq_tsel_shaper (
   reg b_valid_p_q;
   reg [15:0] b_burst_q;
   reg [31:0] b_diff_q;
-  reg [31:0] b_prod_lo_q;
-  reg [31:0] b_prod_hi_q;
+  reg [23:0] b_part_q[0:3];
   wire [31:0] ta_sel = rate_avg[b_idx_q*32+:32];
   wire [31:0] tp_sel = rate_peak[b_idx_q*32+:32];
   wire [31:0] burst_sel = burst[b_idx_q*32+:32];
@@ -84,24 +83,29 @@ module lq_tsel_shaper (
   reg [1:0] d_avg_carry_q;
   reg [1:0] d_peak_carry_q;
   reg d_over_borrow_q;
+  reg d_avg_empty_q;
+  reg d_peak_empty_q;
 
   // Drain: the elapsed time has no fraction, so the level's fraction stays
-  // and a negative upper difference empties the bucket.
+  // and a negative upper difference empties the bucket. The drained level
+  // is registered as it is, and a flag empties it where the sums read it.
   wire [32:0] avg_drain = {1'b0, d_avg_q[47:16]} - {1'b0, d_elapsed_q};
   wire [32:0] peak_drain = {1'b0, d_peak_q[47:16]} - {1'b0, d_elapsed_q};
+  wire [LVL_W-1:0] avg_level = d_avg_empty_q ? {LVL_W{1'b0}} : d_avg_q;
+  wire [LVL_W-1:0] peak_level = d_peak_empty_q ? {LVL_W{1'b0}} : d_peak_q;
 
   // Level sums and the excess over the bucket take their lower and upper 24
   // bits in consecutive stages with a registered carry. The lower excess is
   // formed beside the upper sum for both outcomes of the saturation.
   // The charge L x T is the two 28-bit halves of the product, the upper one
   // 16 bits up, and joins the level as two rows.
-  wire [25:0] avg_low = {2'b00, d_avg_q[23:0]} + {2'b00, d_avg_lo_q[23:0]} +
+  wire [25:0] avg_low = {2'b00, avg_level[23:0]} + {2'b00, d_avg_lo_q[23:0]} +
       {2'b00, d_avg_hi_q[7:0], 16'd0};
-  wire [25:0] peak_low = {2'b00, d_peak_q[23:0]} + {2'b00, d_peak_lo_q[23:0]} +
+  wire [25:0] peak_low = {2'b00, peak_level[23:0]} + {2'b00, d_peak_lo_q[23:0]} +
       {2'b00, d_peak_hi_q[7:0], 16'd0};
-  wire [24:0] avg_high = {1'b0, d_avg_q[47:24]} + {21'd0, d_avg_lo_q[27:24]} +
+  wire [24:0] avg_high = {1'b0, avg_level[47:24]} + {21'd0, d_avg_lo_q[27:24]} +
       {5'd0, d_avg_hi_q[27:8]} + {23'd0, d_avg_carry_q};
-  wire [24:0] peak_high = {1'b0, d_peak_q[47:24]} + {21'd0, d_peak_lo_q[27:24]} +
+  wire [24:0] peak_high = {1'b0, peak_level[47:24]} + {21'd0, d_peak_lo_q[27:24]} +
       {5'd0, d_peak_hi_q[27:8]} + {23'd0, d_peak_carry_q};
   wire avg_full = avg_high[24] | avg_high[23];
   wire peak_full = peak_high[24] | peak_high[23];
@@ -134,8 +138,9 @@ module lq_tsel_shaper (
       b_valid_p_q <= 1'b0;
       b_burst_q   <= 16'd0;
       b_diff_q    <= 32'd0;
-      b_prod_lo_q <= 32'd0;
-      b_prod_hi_q <= 32'd0;
+      for (k = 0; k < 4; k = k + 1) begin
+        b_part_q[k] <= 24'd0;
+      end
       stage_q     <= 7'd0;
       d_class_q   <= 3'd0;
       d_bytes_q   <= 12'd0;
@@ -162,13 +167,15 @@ module lq_tsel_shaper (
       d_avg_carry_q   <= 2'd0;
       d_peak_carry_q  <= 2'd0;
       d_over_borrow_q <= 1'b0;
+      d_avg_empty_q   <= 1'b0;
+      d_peak_empty_q  <= 1'b0;
       sweep_q         <= 3'd0;
     end else begin
       // ----------------------------------------------------------------------
       // Bucket size
       // ----------------------------------------------------------------------
       // A peak interval at or above the average one leaves no burst. The
-      // 16 x 32 product is taken as two 16 x 16 halves in one cycle and
+      // 16 x 32 product is taken as four 16 x 8 parts in one cycle and
       // summed in the next.
       b_idx_q     <= b_idx_q + 3'd1;
       b_idx_d_q   <= b_idx_q;
@@ -177,10 +184,12 @@ module lq_tsel_shaper (
       b_valid_p_q <= b_valid_q;
       b_burst_q   <= (burst_sel[31:16] != 16'd0) ? 16'hFFFF : burst_sel[15:0];
       b_diff_q    <= (ta_sel > tp_sel) ? ta_sel - tp_sel : 32'd0;
-      b_prod_lo_q <= b_burst_q * b_diff_q[15:0];
-      b_prod_hi_q <= b_burst_q * b_diff_q[31:16];
+      for (k = 0; k < 4; k = k + 1) begin
+        b_part_q[k] <= b_burst_q * b_diff_q[k*8+:8];
+      end
       if (b_valid_p_q) begin
-        bucket_q[b_idx_p_q] <= {16'd0, b_prod_lo_q} + {b_prod_hi_q, 16'd0};
+        bucket_q[b_idx_p_q] <= {24'd0, b_part_q[0]} + {16'd0, b_part_q[1], 8'd0} +
+            {8'd0, b_part_q[2], 16'd0} + {b_part_q[3], 24'd0};
       end
 
       // ----------------------------------------------------------------------
@@ -215,9 +224,10 @@ module lq_tsel_shaper (
         d_avg_hi_q <= {8'd0, d_avg_part_q[2]} + {d_avg_part_q[3], 8'd0};
         d_peak_lo_q <= {8'd0, d_peak_part_q[0]} + {d_peak_part_q[1], 8'd0};
         d_peak_hi_q <= {8'd0, d_peak_part_q[2]} + {d_peak_part_q[3], 8'd0};
-        d_avg_q <= (d_fresh_q || avg_drain[32]) ? {LVL_W{1'b0}} : {avg_drain[31:0], d_avg_q[15:0]};
-        d_peak_q <= (d_fresh_q || peak_drain[32]) ? {LVL_W{1'b0}} :
-            {peak_drain[31:0], d_peak_q[15:0]};
+        d_avg_q <= {avg_drain[31:0], d_avg_q[15:0]};
+        d_peak_q <= {peak_drain[31:0], d_peak_q[15:0]};
+        d_avg_empty_q <= d_fresh_q || avg_drain[32];
+        d_peak_empty_q <= d_fresh_q || peak_drain[32];
         d_bucket_q <= bucket_q[d_class_q];
       end
       if (stage_q[2]) begin
