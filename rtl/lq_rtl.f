@@ -106,6 +106,7 @@ rtl/gate/lq_gate.v
 rtl/tsel/lq_tsel_queue.v
 rtl/tsel/lq_tsel_shaper.v
 rtl/tsel/lq_tsel_port.v
+rtl/tsel/lq_tsel_regs.v
 rtl/tsel/lq_tsel.v
 
 // ----------------------------------------------------------------------------

@@ -34,7 +34,9 @@ The units are split into these modules.
    * - ``lq_gate_rem``
      - shared cycle-start engine, one quotient bit per cycle
    * - ``lq_tsel``
-     - eleven ports, registers
+     - eleven ports
+   * - ``lq_tsel_regs``
+     - registers, calendar position copy, written-up-to marks
    * - ``lq_tsel_port``
      - strict priority, dequeue handshake, hand-off, wire plan and re-anchor
    * - ``lq_tsel_queue``
@@ -388,12 +390,12 @@ written far enough for the egress: on a 10G port no open mark of lq_buf
 names its first chunk (the whole frame is written), on a 1G or host port no
 engine holds its first chunk as an unwritten number (chunk 0 is written).
 lq_buf publishes the two held numbers and the two open marks of each write
-engine. lq_tsel registers them once and gives each port the set its kind
-needs. Each port compares every head's first chunk with the two marks of
-the head's ingress port, and the queue registers the result in its head
-stage, so a write is seen two cycles after it happens. Both sets only lose
-members of queued frames, so a late compare can only keep a head waiting a
-cycle longer. This keeps a head that is still being written (a short host
+engine. lq_tsel registers them once (in ``lq_tsel_regs``) and gives each
+port the set its kind needs. Each port compares every head's first chunk
+with the two marks of the head's ingress port, and the queue registers the
+result in its head stage, so a write is seen two cycles after it happens.
+Both sets only lose members of queued frames, so a late compare can only
+keep a head waiting a cycle longer. This keeps a head that is still being written (a short host
 frame just committed, for example) from taking the wire while a lower class
 frame is ready, which cost line rate on a 10G port, because a 10G egress
 starts a frame only once it is whole. The same flag makes a head pending for

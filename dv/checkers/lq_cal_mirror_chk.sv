@@ -17,6 +17,6 @@ endmodule
 bind lq_top lq_cal_mirror_chk u_cal_mirror_chk (
     .clk      (clk),
     .rst_n    (core_rst_n),
-    .tsel_slot(u_tsel.cal_slot_q),
+    .tsel_slot(u_tsel.cal_slot),
     .buf_slot (u_buf.u_cal.ahead_slot_q)
 );

@@ -42,132 +42,67 @@ module lq_tsel #(
     input  wire              rb_wr,
     input  wire [      11:0] rb_addr,
     input  wire [      31:0] rb_wdata,
-    output reg               rb_ack,
-    output reg               rb_err,
-    output reg  [      31:0] rb_rdata
+    output wire              rb_ack,
+    output wire              rb_err,
+    output wire [      31:0] rb_rdata
 );
 
   `include "lq_defs.vh"
-  `include "lq_regs.vh"
 
   localparam integer NP = LQ_NPORT;
-  localparam integer SH_COUNT = NP * 8;
 
   // The PTP fields of the stamps are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10*110-1:0] stamp_all = tx_stamp;
   /* verilator lint_on UNUSEDSIGNAL */
-  localparam [31:0] LEAD_RESET = 32'd2000;
 
   // ==========================================================================
-  // Registers
+  // Registers, calendar position and written-up-to marks
   // ==========================================================================
-  // Without the shaper its control and rate registers answer as unmapped
-  reg [31:0] lead_q[0:NP-1];
-  reg [7:0] sh_en_q[0:NP-1];
-  reg [31:0] sh_avg_q[0:NP*8-1];
-  reg [31:0] sh_peak_q[0:NP*8-1];
-  reg [31:0] sh_burst_q[0:NP*8-1];
+  wire [          NP*32-1:0] lead;
+  wire [           NP*8-1:0] shaper_enable;
+  wire [        NP*8*32-1:0] shaper_avg;
+  wire [        NP*8*32-1:0] shaper_peak;
+  wire [        NP*8*32-1:0] shaper_burst;
+  wire [  LQ_CAL_SLOT_W-1:0] cal_slot;
+  wire [           2*NP-1:0] held_valid;
+  wire [2*NP*LQ_CHUNK_W-1:0] held_chunk;
+  wire [           2*NP-1:0] open_valid;
+  wire [2*NP*LQ_CHUNK_W-1:0] open_first;
 
-  wire [3:0] rb_port = rb_addr[11:8];
-  wire [7:0] rb_off = rb_addr[7:0];
-  wire port_ok = (rb_port < NP[3:0]);
-  wire hit_lead = port_ok && (rb_off == LQ_TSEL_LEAD[7:0]);
-  wire hit_ctrl = port_ok && (LQ_HAS_CBS != 0) && (rb_off == LQ_TSEL_CTRL[7:0]);
-  wire [2:0] sh_class = rb_off[6:4] - 3'd1;
-  wire [6:0] sh_index = {rb_port, sh_class};
-  wire        hit_sh = port_ok && (LQ_HAS_CBS != 0) && (rb_off >= 8'h10) && (rb_off < 8'h90) &&
-                       (rb_off[3:0] == 4'h0 || rb_off[3:0] == 4'h4 || rb_off[3:0] == 4'h8);
-  integer k;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (k = 0; k < NP; k = k + 1) begin
-        lead_q[k]  <= LEAD_RESET;
-        sh_en_q[k] <= 8'd0;
-      end
-      for (k = 0; k < NP * 8; k = k + 1) begin
-        sh_avg_q[k]   <= 32'd0;
-        sh_peak_q[k]  <= 32'd0;
-        sh_burst_q[k] <= 32'd0;
-      end
-      rb_ack   <= 1'b0;
-      rb_err   <= 1'b0;
-      rb_rdata <= 32'd0;
-    end else begin
-      rb_ack   <= rb_req;
-      rb_err   <= rb_req && !(hit_lead || hit_ctrl || hit_sh);
-      rb_rdata <= 32'd0;
-      if (rb_req && rb_wr) begin
-        if (hit_lead) lead_q[rb_port] <= rb_wdata;
-        if (hit_ctrl) sh_en_q[rb_port] <= rb_wdata[7:0];
-        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TA[3:0]) sh_avg_q[sh_index] <= rb_wdata;
-        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TP[3:0]) sh_peak_q[sh_index] <= rb_wdata;
-        if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_M[3:0]) sh_burst_q[sh_index] <= rb_wdata;
-      end
-      // The port field can name ports 11 to 15. Every hit already requires
-      // port_ok, and the range checks are repeated around the reads to keep
-      // the indexes visibly inside the arrays.
-      if (rb_req && !rb_wr) begin
-        if (rb_port < NP[3:0]) begin
-          if (hit_lead) rb_rdata <= lead_q[rb_port];
-          if (hit_ctrl) rb_rdata <= {24'd0, sh_en_q[rb_port]};
-        end
-        if (sh_index < SH_COUNT[6:0]) begin
-          if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TA[3:0]) rb_rdata <= sh_avg_q[sh_index];
-          if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_TP[3:0]) rb_rdata <= sh_peak_q[sh_index];
-          if (hit_sh && rb_off[3:0] == LQ_TSEL_SH_M[3:0]) rb_rdata <= sh_burst_q[sh_index];
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Calendar position
-  // ==========================================================================
-  // A copy of the buffer's slot counter, which also starts at reset and steps
-  // in every cycle of cal_run, so it runs three slots ahead of the bus
-  localparam [LQ_CAL_SLOT_W-1:0] LAST_SLOT = LQ_CAL_SLOTS[LQ_CAL_SLOT_W-1:0] - 1'b1;
-
-  reg [LQ_CAL_SLOT_W-1:0] cal_slot_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_slot_q <= {LQ_CAL_SLOT_W{1'b0}};
-    end else if (cal_run) begin
-      cal_slot_q <= (cal_slot_q == LAST_SLOT) ? {LQ_CAL_SLOT_W{1'b0}} : cal_slot_q + 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Written-up-to marks
-  // ==========================================================================
-  // A 10G egress needs the whole frame written, so it looks at the open
-  // marks, a 1G or host egress only at chunk 0, so at the held numbers
-  reg [           2*NP-1:0] held_valid_q;
-  reg [2*NP*LQ_CHUNK_W-1:0] held_chunk_q;
-  reg [           2*NP-1:0] open_valid_q;
-  reg [2*NP*LQ_CHUNK_W-1:0] open_first_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_valid_q <= {(2 * NP) {1'b0}};
-      held_chunk_q <= {(2 * NP * LQ_CHUNK_W) {1'b0}};
-      open_valid_q <= {(2 * NP) {1'b0}};
-      open_first_q <= {(2 * NP * LQ_CHUNK_W) {1'b0}};
-    end else begin
-      held_valid_q <= mark_held_valid;
-      held_chunk_q <= mark_held_chunk;
-      open_valid_q <= mark_open_valid;
-      open_first_q <= mark_open_first;
-    end
-  end
+  lq_tsel_regs #(
+      .LQ_HAS_CBS(LQ_HAS_CBS)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rb_req         (rb_req),
+      .rb_wr          (rb_wr),
+      .rb_addr        (rb_addr),
+      .rb_wdata       (rb_wdata),
+      .rb_ack         (rb_ack),
+      .rb_err         (rb_err),
+      .rb_rdata       (rb_rdata),
+      .lead           (lead),
+      .shaper_enable  (shaper_enable),
+      .shaper_avg     (shaper_avg),
+      .shaper_peak    (shaper_peak),
+      .shaper_burst   (shaper_burst),
+      .cal_run        (cal_run),
+      .cal_slot       (cal_slot),
+      .mark_held_valid(mark_held_valid),
+      .mark_held_chunk(mark_held_chunk),
+      .mark_open_valid(mark_open_valid),
+      .mark_open_first(mark_open_first),
+      .held_valid     (held_valid),
+      .held_chunk     (held_chunk),
+      .open_valid     (open_valid),
+      .open_first     (open_first)
+  );
 
   // ==========================================================================
   // Ports
   // ==========================================================================
   genvar p;
-  genvar c;
   generate
     for (p = 0; p < NP; p = p + 1) begin : g_port
       wire        stamp_valid;
@@ -184,19 +119,11 @@ module lq_tsel #(
         assign up          = 1'b1;
       end
 
-      wire [255:0] sh_avg;
-      wire [255:0] sh_peak;
-      wire [255:0] sh_burst;
-
+      // A 10G egress needs the whole frame written, so it looks at the open
+      // marks, a 1G or host egress only at chunk 0, so at the held numbers
       wire is_fast = (p == LQ_PORT_10G0) || (p == LQ_PORT_10G0 + 1);
-      wire [2*NP-1:0] mark_valid = is_fast ? open_valid_q : held_valid_q;
-      wire [2*NP*LQ_CHUNK_W-1:0] mark_chunk = is_fast ? open_first_q : held_chunk_q;
-
-      for (c = 0; c < 8; c = c + 1) begin : g_class
-        assign sh_avg[c*32+:32]   = sh_avg_q[p*8+c];
-        assign sh_peak[c*32+:32]  = sh_peak_q[p*8+c];
-        assign sh_burst[c*32+:32] = sh_burst_q[p*8+c];
-      end
+      wire [2*NP-1:0] mark_valid = is_fast ? open_valid : held_valid;
+      wire [2*NP*LQ_CHUNK_W-1:0] mark_chunk = is_fast ? open_first : held_chunk;
 
       lq_tsel_port #(
           .PORT   (p),
@@ -225,7 +152,7 @@ module lq_tsel #(
           .stamp_valid    (stamp_valid),
           .stamp_mono     (stamp_mono),
           .tx_up          (up),
-          .cal_slot       (cal_slot_q),
+          .cal_slot       (cal_slot),
           .mark_valid     (mark_valid),
           .mark_chunk     (mark_chunk),
           .sel_valid      (sel_valid[p]),
@@ -233,11 +160,11 @@ module lq_tsel #(
           .sel_rec        (sel_rec[p*LQ_DREC_W+:LQ_DREC_W]),
           .sel_start      (sel_start[p*64+:64]),
           .sel_hold       (sel_hold[p]),
-          .lead           (lead_q[p]),
-          .shaper_enable  (sh_en_q[p]),
-          .shaper_avg     (sh_avg),
-          .shaper_peak    (sh_peak),
-          .shaper_burst   (sh_burst)
+          .lead           (lead[p*32+:32]),
+          .shaper_enable  (shaper_enable[p*8+:8]),
+          .shaper_avg     (shaper_avg[p*256+:256]),
+          .shaper_peak    (shaper_peak[p*256+:256]),
+          .shaper_burst   (shaper_burst[p*256+:256])
       );
     end
   endgenerate

@@ -1,15 +1,16 @@
 # ============================================================================
 # M36.ys : selection register read decode, equal to the design
 # ============================================================================
-# gate: rtl/tsel/lq_tsel.v
+# gate: rtl/tsel/lq_tsel_regs.v
 # The mutant also loads the read data in idle cycles and in write answers.
 # The register bus takes that data only with the answer to a read, which
 # the pair shows as read_view, so the read data register itself is left
-# unmatched. The per-port selection is the same module in both copies and
-# stays a black box. One step of unrolling reaches the read that an answer
-# follows.
-read_verilog -sv -I @ROOT@/rtl/include -lib @ROOT@/rtl/tsel/lq_tsel_port.v
-read_verilog -sv -I @ROOT@/rtl/include @ROOT@/rtl/tsel/lq_tsel.v @GATE@/lq_tsel.v @ROOT@/dv/mutants/equiv/M36_pair.sv
+# unmatched. The register block is compared on its own, because lq_tsel
+# passes its outputs straight to the ports and the bus. One step of
+# unrolling reaches the read that an answer follows.
+read_verilog -sv -I @ROOT@/rtl/include @ROOT@/rtl/tsel/lq_tsel_regs.v
+read_verilog -sv -I @ROOT@/rtl/include @GATE@/lq_tsel_regs.v
+read_verilog -sv @ROOT@/dv/mutants/equiv/M36_pair.sv
 hierarchy -check
 proc
 flatten

@@ -7,6 +7,7 @@
 rtl/tsel/lq_tsel_queue.v
 rtl/tsel/lq_tsel_shaper.v
 rtl/tsel/lq_tsel_port.v
+rtl/tsel/lq_tsel_regs.v
 rtl/tsel/lq_tsel.v
 dv/checkers/lq_tsel_chk.sv
 dv/unit/sched/tb_lq_tsel.sv
