@@ -7,19 +7,40 @@
 # goes to the finished layout.
 
 LQ_PNR_UNITS = lq_csr lq_mac_1g lq_mac_10g lq_fwd lq_psfp lq_egr lq_parse \
-               lq_time lq_buf lq_oq lq_gate lq_tsel
+               lq_time lq_buf lq_oq lq_gate lq_tsel_1g lq_tsel_10g lq_tsel_host \
+               lq_tsel_regs
 
 # ----------------------------------------------------------------------------
 # Modules and parameters
 # ----------------------------------------------------------------------------
-LQ_TOP_lq_mac_1g     = lq_mac_port
-LQ_TOP_lq_mac_10g    = lq_mac_port
-LQ_PARAMS_lq_mac_1g  = KIND=0
-LQ_PARAMS_lq_mac_10g = KIND=1
-LQ_PARAMS_lq_parse   = LQ_HAS_PSFP=1
-LQ_PARAMS_lq_psfp    = LQ_HAS_PSFP=1
-LQ_PARAMS_lq_tsel    = LQ_HAS_CBS=1
-LQ_PARAMS_lq_csr     = LQ_HAS_PSFP=1 LQ_HAS_CBS=1
+LQ_TOP_lq_mac_1g       = lq_mac_port
+LQ_TOP_lq_mac_10g      = lq_mac_port
+LQ_PARAMS_lq_mac_1g    = KIND=0
+LQ_PARAMS_lq_mac_10g   = KIND=1
+LQ_PARAMS_lq_parse     = LQ_HAS_PSFP=1
+LQ_PARAMS_lq_psfp      = LQ_HAS_PSFP=1
+LQ_PARAMS_lq_csr       = LQ_HAS_PSFP=1 LQ_HAS_CBS=1
+
+# lq_tsel is laid out as one port of each kind and its register block
+LQ_TOP_lq_tsel_1g      = lq_tsel_port
+LQ_TOP_lq_tsel_10g     = lq_tsel_port
+LQ_TOP_lq_tsel_host    = lq_tsel_port
+LQ_TOP_lq_tsel_regs    = lq_tsel_regs
+LQ_PARAMS_lq_tsel_1g   = PORT=0 HAS_CBS=1
+LQ_PARAMS_lq_tsel_10g  = PORT=8 HAS_CBS=1
+LQ_PARAMS_lq_tsel_host = PORT=10 HAS_CBS=1
+LQ_PARAMS_lq_tsel_regs = LQ_HAS_CBS=1
+
+# ----------------------------------------------------------------------------
+# Floorplans
+# ----------------------------------------------------------------------------
+# The pin count sets the die of these runs. A port has some 4,800 pins and
+# the register block some 10,300, and the pin placer takes every second
+# track of the die's edge, about 10.4 pins per um.
+LQ_UTIL_lq_tsel_1g     = 35
+LQ_UTIL_lq_tsel_10g    = 35
+LQ_UTIL_lq_tsel_host   = 35
+LQ_UTIL_lq_tsel_regs   = 6
 
 # ----------------------------------------------------------------------------
 # PHY clocks
