@@ -42,6 +42,14 @@ LQ_UTIL_lq_tsel_10g    = 35
 LQ_UTIL_lq_tsel_host   = 35
 LQ_UTIL_lq_tsel_regs   = 6
 
+# Hold repair pads the inputs that a port registers after a wide add. With
+# no setup margin it takes the shared tail of the add's long path down to
+# zero slack before detailed routing, and the 1G port then missed setup by
+# 20.9 ps after routing. A margin keeps its buffers off that tail.
+LQ_FLOW_lq_tsel_1g     = SETUP_SLACK_MARGIN=100
+LQ_FLOW_lq_tsel_10g    = SETUP_SLACK_MARGIN=100
+LQ_FLOW_lq_tsel_host   = SETUP_SLACK_MARGIN=100
+
 # ----------------------------------------------------------------------------
 # PHY clocks
 # ----------------------------------------------------------------------------
