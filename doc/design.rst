@@ -1399,6 +1399,24 @@ shaper update of the specification, and a step or set still applies in the
      - The old reserve is registered in the request cycle and the difference
        in the next, and the write lands in the third.
      - one, not visible at the registers
+   * - wire plan of ``lq_tsel_port`` (``end_abs_q``, ``floor_abs_q``,
+       ``start_q``, ``wire_free_q``, ``w_end_q``, ``head_start_q``)
+     - The planned times of a choice add to the lower half of the sampled
+       time, and the carry picks the upper half or its registered
+       increment. ``wire_free_q`` and the step sums are kept in halves with
+       a registered carry, and a step reaches ``wire_free_q`` a cycle after
+       it. The replay's two adds take the same registers, which hold the
+       anchor and the head's occupancy while it is idle. The plan queue's
+       head is copied into a register. ``sel_start`` leaves the steps since
+       the choice out, because the egress discards every held frame offered
+       within a microsecond of a step.
+     - none
+   * - drain and bucket size of ``lq_tsel_shaper`` (``d_peak_q``,
+       ``b_prod_lo_q``, ``b_prod_hi_q``)
+     - The drained level is registered with an empty flag that the level
+       sums apply. The bucket product is taken in four 16 x 8 parts of the
+       interval difference and summed in the next stage.
+     - none
 
 9.3 Results
 -----------
@@ -1562,9 +1580,11 @@ line for each endpoint register, with the register that starts the path.
 
 The core clock still misses in both builds. The paths left and the change
 each needs are given in the table below. The changes follow the rules of
-section 9.1 and are not yet made. The bucket size of the shaper and the drop
-counters of ``lq_oq`` met the clock in the runs of section 9.5 but failed in
-earlier runs, so they stay in the table.
+section 9.1 and are not yet made. The drop counters of ``lq_oq`` met the
+clock in the runs of section 9.5 but failed in earlier runs, so they stay in
+the table. The wire plan of ``lq_tsel_port`` and the drain and bucket size
+of ``lq_tsel_shaper`` have been changed since (section 9.2), and section 9.6
+gives their figures.
 
 .. list-table:: Core paths left
    :header-rows: 1
@@ -1572,18 +1592,6 @@ earlier runs, so they stay in the table.
 
    * - Path
      - Change needed
-   * - wire plan of ``lq_tsel_port`` (``w_end_q``, ``end_abs_q``,
-       ``wire_free_q``, ``start_q``, ``floor_abs_q``, ``fifo_floor_q``) and
-       the start time it offers to ``lq_egr_port`` (``next_start_q``)
-     - Form each 64-bit schedule-count sum as a 32-bit add of the relative
-       part with the upper half taken a cycle later from a registered carry,
-       sum the fit start, occupancy and write wait in their own cycle, and
-       add a time step's delta in a cycle of its own instead of through
-       ``acc_now``, so that no state decode or step select feeds a 64-bit
-       adder. The replay's two adds into ``w_end_q`` (from ``anchor_q``
-       and from ``w_start_q``, picked by ``w_state_q``) become one by loading
-       ``anchor_q`` into ``w_start_q`` first. The replay compare of
-       ``w_start_q`` can then use the sign of a registered difference.
    * - walker arithmetic of ``lq_gate_port`` (``room_q``, ``dm_q``,
        ``st_b_q``, ``st_dlt_q``) and the dividend of ``lq_gate_rem``
      - Split each 64-bit add and subtract of the restart and segment
@@ -1602,11 +1610,6 @@ earlier runs, so they stay in the table.
      - Form the start less the launch lead as a registered value a cycle
        after the next context is loaded, in two 32-bit halves, so that the
        hand-over to the head context only copies it.
-   * - bucket size of ``lq_tsel_shaper`` (``b_prod_lo_q``, ``b_prod_hi_q``)
-     - Take the 16 x 32 product in 8-bit quarters of the interval
-       difference, as the length products are, with one more stage. The
-       bucket of a class is then written one cycle later after a register
-       write.
    * - seconds of ``lq_time_base`` (``sec_q`` from ``inc_ns2_q``, and
        ``inc_ns2_q`` from the sequencer state)
      - Synthesis found that each registered wrap limit is the negative of
@@ -1853,6 +1856,52 @@ this timing does not count, and the changes of section 9.4 remove both
 causes.
 
 
+9.6 Unit synthesis of the selection
+-----------------------------------
+
+The selection was synthesized alone after the changes of its wire plan and
+shaper (section 9.2), by ``make synth-unit UNIT=lq_tsel`` on commit a877fef
+with ``UNIT_PARAMS="LQ_HAS_CBS=1"`` (default build) and ``"LQ_HAS_CBS=0"``
+(reduced build). Only paths between the unit's own registers are timed in
+such a run. The worst core slack of each build and of the changed registers
+is given in the table below, in ps. A register not among the 1,000 worst
+endpoints is given as above the slack of the last of them. ``make synth``
+of the whole switch has not been run on this tree.
+
+.. list-table:: Core setup slack of lq_tsel alone, commit a877fef (``make synth-unit``)
+   :header-rows: 1
+
+   * - Registers
+     - Default
+     - Reduced
+   * - worst of the unit (``p1_dwire``)
+     - 135.1
+     - 212.4
+   * - ``end_low_q``, ``end_carry_q`` (was ``end_abs_q``)
+     - 243.9
+     - 306.3
+   * - ``w_start_q``
+     - 201.7
+     - 370.8
+   * - bucket parts of the shaper (``b_part_q``)
+     - 212.5
+     - no shaper
+   * - ``floor_abs_q``, ``start_q``, ``w_end_q``, ``wire_free_q``,
+       ``head_start_q``, ``d_peak_q``
+     - above 382.9
+     - above 496.9
+
+The same run on commit 04aba96 gave -361.1 ps in the default build, at
+``wire_free_q``. The default build has 516,352 cells, of which 114,993 are
+registers, and the reduced build 349,347 cells with 78,530 registers. The
+layout estimate of synthesis meets the clock by 26 ps and 17 ps.
+
+On the same RTL ``tsel_select_sim``, the 22 ``top_sched_*`` tests, the four
+``top_shaper_*`` tests and ``top_regs_map_sim`` in both builds pass
+(``make test``), as do the selection fit and held-frame launch proofs with
+their covers (``make formal``) and the mutants M36 to M39. The rest of
+``make test``, the long runs and ``make coverage`` were not run.
+
 10 Layout
 =========
 
@@ -1861,8 +1910,12 @@ above the 40,000 cells up to which a block is laid out whole, so it is laid
 out unit by unit. Every run uses one flow configuration (``syn/config.mk``)
 and one constraint file (``syn/lq_unit.sdc``), and ``syn/units.mk`` lists
 the runs. ``lq_mac`` is ten copies of ``lq_mac_port``, so that module is laid
-out once for each port kind (``lq_mac_1g`` and ``lq_mac_10g``). Every unit
-takes the parameters of the default build.
+out once for each port kind (``lq_mac_1g`` and ``lq_mac_10g``). In the same
+way ``lq_tsel`` is laid out as ``lq_tsel_port`` for ports 0, 8 and 10
+(``lq_tsel_1g``, ``lq_tsel_10g`` and ``lq_tsel_host``) and as its register
+block ``lq_tsel_regs``, because the whole unit has some 40,000 pins. Ports
+of one kind differ only in the constant tables of their calendar position.
+Every unit takes the parameters of the default build.
 
 10.1 Flow
 ---------
@@ -2041,6 +2094,54 @@ unit uses.
      - 0
      - 229,095
      - proved
+   * - ``lq_tsel_1g``
+     - a3dbd47
+     - 82,345
+     - 10,747
+     - 47.4 %
+     - 95.7
+     - 44.8
+     - 402.1
+     - 23.5
+     - 0
+     - 372,729
+     - proved
+   * - ``lq_tsel_10g``
+     - a3dbd47
+     - 81,164
+     - 10,369
+     - 45.6 %
+     - 94.2
+     - 37.1
+     - 540.1
+     - 23.8
+     - 0
+     - 369,430
+     - proved
+   * - ``lq_tsel_host``
+     - a3dbd47
+     - 67,576
+     - 8,840
+     - 45.0 %
+     - 120.8
+     - 40.5
+     - 399.2
+     - 27.2
+     - 0
+     - 324,242
+     - proved
+   * - ``lq_tsel_regs``
+     - ae0051f
+     - 77,933
+     - 9,104
+     - 9.5 %
+     - 532.2
+     - 101.3
+     - 1203.0
+     - 47.7
+     - 0
+     - 523,969
+     - proved
    * - ``lq_oq``
      - e7c21de
      - 327,435
@@ -2054,7 +2155,19 @@ unit uses.
      - 3,406,704
      - proved
 
-Every unit in the table except ``lq_oq`` meets every check. With several
+Every unit in the table except ``lq_oq`` meets every check. The runs of
+``lq_tsel`` give hold repair a setup margin of 100 ps (``syn/units.mk``).
+Without it the 1G port missed setup at WC by 20.9 ps after routing, on the
+subtract of ``time_sched`` into the window registers of ``lq_tsel_queue``,
+whose tail hold repair had padded for the short paths from ``win_open``.
+With the margin the worst setup path of the 1G port is still that subtract,
+that of the 10G port the step sum ``wire_step_q`` from the input
+``time_step``, and that of the host port the shaper's interval difference
+(``b_diff_q``) from ``shaper_avg``. Each port run took about 3 minutes with
+three router threads and the register block 4 minutes. The die of
+``lq_tsel_regs`` is sized for its 10,300 pins at 6 % utilisation. Its
+33,298 cells after synthesis grow by 9,204 tap and end cells and 18,988
+hold buffers. Every signal net of the four runs has a wire. With several
 clocks the control rule needs every register of the RTL paired with one register of the
 netlist, so the two MAC units are synthesized with every register kept and
 proved register by register (tools README, section 5.1). Keeping the

@@ -83,10 +83,15 @@ complete.
        and 205.7 ps at BC, with 10,888 endpoints missing hold. Its clock
        tree has a latency of 520 to 920 ps at WC, while the unit
        constraints count a minimum input delay of 60 ps from the ideal
-       clock edge. ``lq_time`` stopped during clock tree synthesis and
-       ``lq_buf``, ``lq_gate`` and ``lq_tsel`` have not been laid out, so
-       the switch has no complete layout, and the commit order hold, the
-       gate base compare and the selection change have no layout. Their
+       clock edge. ``lq_tsel`` is laid out as ``lq_tsel_port`` once for each
+       port kind (ports 0, 8 and 10) and as its register block
+       ``lq_tsel_regs``, and the four runs meet every check (design
+       description, section 10.3). The other eight ports differ from the
+       port of their kind only in the constant tables of the calendar and
+       were not laid out themselves. ``lq_time`` stopped during clock tree
+       synthesis and ``lq_buf`` and ``lq_gate`` have not been laid out, so
+       the switch has no complete layout, and the commit order hold and the
+       gate base compare have no layout. Their
        unit synthesis was run on commit ea7c987: ``lq_buf`` has 138,710 cells and 64
        ``fakeram7_256x256`` buffer macros and misses the 3.0 ns clock by
        49 ps by the estimate of synthesis, on a path of the commit order
@@ -198,12 +203,13 @@ in ``dv/known_fail.list``.
        test on bits 61 to 46 in a stage of their own, which lengthens the
        meter pipeline and its bypass by one stage. The wire plan of
        ``lq_tsel_port`` (``w_end_q`` at -280.9 ps, ``wire_free_q`` at
-       -249.6 ps, ``end_abs_q``, ``start_q``, ``floor_abs_q`` and the
-       ``next_start_q`` it offers to ``lq_egr_port``) needs each 64-bit sum
-       split into a registered 32-bit low half and carry, with ``acc_now``
-       and the replay's first start (``anchor_q``) loaded into ``w_start_q``
-       first, so that neither the ``t_state_q`` nor the ``w_state_q`` decode
-       selects an adder operand. The gate walker of ``lq_gate_walk`` and
+       -249.6 ps, ``end_abs_q``, ``start_q``, ``floor_abs_q``) and the
+       drain and bucket size of ``lq_tsel_shaper`` have since been split
+       into 32-bit halves and shorter stages (design description, section
+       9.2). ``make synth-unit UNIT=lq_tsel`` on commit a877fef gives a
+       worst core slack of 135.1 ps for the default build and 212.4 ps for
+       the reduced build between the unit's own registers, but ``make
+       synth`` has not been run on that tree. The gate walker of ``lq_gate_walk`` and
        ``lq_gate_port`` (``room_q`` at -195.4 ps, ``st_b_q`` at -186.5 ps,
        ``st_dlt_q`` and ``dm_q``, together -14,866 ps of the reduced
        build's total) needs ``st_b_q``, ``st_dlt_q`` and ``dm_q`` each
