@@ -206,12 +206,13 @@ in ``dv/known_fail.list``.
        test on bits 61 to 46 in a stage of their own, which lengthens the
        meter pipeline and its bypass by one stage. The wire plan of
        ``lq_tsel_port`` (``w_end_q`` at -280.9 ps, ``wire_free_q`` at
-       -249.6 ps, ``end_abs_q``, ``start_q``, ``floor_abs_q`` and the
-       ``next_start_q`` it offers to ``lq_egr_port``) needs each 64-bit sum
-       split into a registered 32-bit low half and carry, with ``acc_now``
-       and the replay's first start (``anchor_q``) loaded into ``w_start_q``
-       first, so that neither the ``t_state_q`` nor the ``w_state_q`` decode
-       selects an adder operand. The gate walker of ``lq_gate_walk`` and
+       -249.6 ps, ``end_abs_q``, ``start_q``, ``floor_abs_q``) and the
+       drain and bucket size of ``lq_tsel_shaper`` have since been split
+       into 32-bit halves and shorter stages (design description, section
+       9.2). ``make synth-unit UNIT=lq_tsel`` on commit a877fef gives a
+       worst core slack of 135.1 ps for the default build and 212.4 ps for
+       the reduced build between the unit's own registers, but ``make
+       synth`` has not been run on that tree. The gate walker of ``lq_gate_walk`` and
        ``lq_gate_port`` (``room_q`` at -195.4 ps, ``st_b_q`` at -186.5 ps,
        ``st_dlt_q`` and ``dm_q``, together -14,866 ps of the reduced
        build's total) and the dividend and result of ``lq_gate_rem`` have

@@ -34,7 +34,9 @@ The units are split into these modules.
    * - ``lq_gate_rem``
      - shared cycle-start engine, one quotient bit per cycle
    * - ``lq_tsel``
-     - eleven ports, registers
+     - eleven ports
+   * - ``lq_tsel_regs``
+     - registers, calendar position copy, written-up-to marks
    * - ``lq_tsel_port``
      - strict priority, dequeue handshake, hand-off, wire plan and re-anchor
    * - ``lq_tsel_queue``
@@ -390,12 +392,12 @@ written far enough for the egress: on a 10G port no open mark of lq_buf
 names its first chunk (the whole frame is written), on a 1G or host port no
 engine holds its first chunk as an unwritten number (chunk 0 is written).
 lq_buf publishes the two held numbers and the two open marks of each write
-engine. lq_tsel registers them once and gives each port the set its kind
-needs. Each port compares every head's first chunk with the two marks of
-the head's ingress port, and the queue registers the result in its head
-stage, so a write is seen two cycles after it happens. Both sets only lose
-members of queued frames, so a late compare can only keep a head waiting a
-cycle longer. This keeps a head that is still being written (a short host
+engine. lq_tsel registers them once (in ``lq_tsel_regs``) and gives each
+port the set its kind needs. Each port compares every head's first chunk
+with the two marks of the head's ingress port, and the queue registers the
+result in its head stage, so a write is seen two cycles after it happens.
+Both sets only lose members of queued frames, so a late compare can only
+keep a head waiting a cycle longer. This keeps a head that is still being written (a short host
 frame just committed, for example) from taking the wire while a lower class
 frame is ready, which cost line rate on a 10G port, because a 10G egress
 starts a frame only once it is whole. The same flag makes a head pending for
@@ -416,7 +418,10 @@ The cycle after the choice ``deq_valid`` names the class and descriptor, and
 ``lock`` of that queue is high in this cycle and the answer cycle. In the
 cycle of ``deq_ack`` the frame is offered on ``sel_valid`` with the record
 captured at the choice, and on ``deq_nak`` the port goes back to choosing
-after 7 cycles.
+after 7 cycles. ``sel_start`` is the planned start from a register. A time
+step after the choice does not move it, because lq_egr uses the start of
+held frames only and discards every held frame offered within a
+microsecond of a step or while such an offer waits.
 A head that changed between the choice and the dequeue is caught by the
 descriptor check in lq_oq. A choice is made only while ``sel_ready`` is high,
 because the presentation budget counts from the choice, so lq_egr must keep
@@ -472,16 +477,32 @@ before the stamp less the longest delay shows a wire that ran later than
 its plan, and the stamp less the least delay is used then. In every other
 case the wire-free time is never later than without the stamp.
 
-The planned start and its compare with the stamp are registered every
-cycle from the head of the plan queue, so the replay's first end is one add
-from a register, as for the frames after it. This puts the choice of start
-two cycles behind the plan queue. A stamp is therefore taken one cycle later
-than its arrival would allow, and a replay waits until the head has been
-still for two cycles.
+The head of the plan queue is copied into a register as it is written or
+popped, and the planned start and its compare with the stamp are registered
+every cycle from that copy. The replay's start register holds the chosen
+start whenever no replay runs, and its occupancy register the head's
+occupancy, so the replay's first end is the same add of two registers as
+for the frames after it. This puts the choice of start two cycles behind
+the plan queue. A stamp is therefore taken one cycle later than its arrival
+would allow, and a replay waits until the head has been still for two
+cycles.
 
-A time step shifts ``wire_free`` and any start being handed off by
-``time_step_delta`` in the step cycle. A step, ``tx_up`` low, a plan queue
-overflow or two stamps waiting at once clear the plan queue and suspend the
+No sum of the plan carries over more than 32 bits in one cycle. The planned
+times of a choice add the relative start, floor or end to the lower half of
+the sampled time, and the carry picks the upper half or that half plus one,
+both registered with the sample. Each start of the replay likewise carries
+its upper half plus one, so that the carry of the lower add picks the upper
+half of its end. ``wire_free`` and the step sums are kept as two halves
+whose lower carry joins the upper half a cycle later.
+
+A time step reaches ``wire_free`` in the cycle after the step and its carry
+one cycle later. An acknowledged choice sets ``wire_free`` to the frame's
+planned end and adds the steps since the choice in the same way. The
+settle count keeps the next choice at least 7 cycles away, and stamp
+pairing does not resume while a step is still being added.
+
+A step, ``tx_up`` low, a plan queue overflow or two stamps waiting at once
+clear the plan queue and suspend the
 pairing of stamps until the plan has ended at least 2,048 ns before now and
 no frame is in flight. Until then the plan is only advanced by planned
 occupancies.
@@ -517,14 +538,18 @@ drain by the time since the last departure, never below 0, and rise by
 
 with the bucket size ``B = M x (TA - TP)`` (0 when ``TP >= TA``), computed in
 hardware for one class per cycle from ``TSEL_SH_M`` (saturated at 65,535
-bytes) and the two intervals. The peak bucket has no tolerance, so
+bytes) and the two intervals, in three stages: the saturated burst and the
+interval difference, the product in four 16 x 8 parts of the difference,
+and their sum. The peak bucket has no tolerance, so
 consecutive frames keep the peak spacing. A queue is blocked from the
 acknowledge until its new due time is written, 7 cycles later. The update
 runs in seven stages: the length products in 8-bit quarters with the level
 read, the drain and the product halves, the lower 24 bits of both level
 sums, their upper 24 bits with the saturation and the lower excess over the
 bucket, the upper excess, the wait, and the due time with the wait's
-round-up as a carry in.
+round-up as a carry in. The drain stage registers the drained level as it
+is and a flag where it would fall below 0, and the level sums read the
+level as 0 under that flag.
 
 Levels, departure times and due times are in 32-bit monotonic ns. As in
 section 3.2.4 of the same book, a background sweep visits one queue per
