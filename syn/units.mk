@@ -73,6 +73,15 @@ LQ_FLOW_lq_tsel_10g    = SETUP_SLACK_MARGIN=100
 LQ_FLOW_lq_tsel_host   = SETUP_SLACK_MARGIN=100
 
 # ----------------------------------------------------------------------------
+# Floorplans
+# ----------------------------------------------------------------------------
+# lq_buf places its RAM macros and its read return and clock pins by its own
+# scripts, with the core sized for them.
+LQ_UTIL_lq_buf       = 60
+LQ_FLOW_lq_buf       = MACRO_PLACEMENT_TCL=$(LQ_REPO)/syn/lq_buf_macros.tcl \
+                       IO_CONSTRAINTS=$(LQ_REPO)/syn/lq_buf_pins.tcl
+
+# ----------------------------------------------------------------------------
 # PHY clocks
 # ----------------------------------------------------------------------------
 LQ_PHY_lq_mac_1g       = 8000
