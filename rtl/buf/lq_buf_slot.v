@@ -342,8 +342,9 @@ module lq_buf_slot (
   // Access stage: packet and link RAMs
   // ==========================================================================
   lq_ram_1p #(
-      .DEPTH(CHUNKS),
-      .WIDTH(DATA_W)
+      .DEPTH    (CHUNKS),
+      .WIDTH    (DATA_W),
+      .MUX_GROUP(8)
   ) u_packet_ram (
       .clk  (clk),
       .rst_n(rst_n),

@@ -12,11 +12,16 @@
 // counting each tile's own area plus TILE_OVERHEAD square microns for its
 // halo and routing. Without the define, every size is a flop array, as
 // simulation needs.
+//
+// MUX_GROUP above 1 builds the read mux of a macro array in two levels, first
+// within each group of that many consecutive rows and then across the groups,
+// so that a layout can place each first level beside its group of macros.
 
 module lq_ram_1p #(
     parameter integer DEPTH  = 256,
     parameter integer WIDTH  = 32,
-    parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter integer MUX_GROUP = 0
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -235,7 +240,29 @@ module lq_ram_1p #(
           end
         end
 
-        assign selected_rdata = mux_rdata[row_select_q];
+        localparam integer GROUP_W = (MUX_GROUP > 1) ? $clog2(MUX_GROUP) : 1;
+        localparam integer GROUPED = ((MUX_GROUP > 1) && ((1 << GROUP_W) == MUX_GROUP) &&
+            (MUX_ROWS > MUX_GROUP)) ? 1 : 0;
+
+        if (GROUPED != 0) begin : g_grouped
+          // Synthesis keeps the group results, so it cannot flatten the two
+          // levels into one mux whose cells sit anywhere.
+          localparam integer GROUPS = MUX_ROWS / MUX_GROUP;
+          (* keep *) wire [PADDED_WIDTH-1:0] group_rdata[0:GROUPS-1];
+
+          genvar group;
+          for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+            localparam integer FIRST = group * MUX_GROUP;
+            localparam [ROW_W-1:0] FIRST_ROW = FIRST[ROW_W-1:0];
+            wire [ROW_W-1:0] member = FIRST_ROW |
+                {{(ROW_W - GROUP_W) {1'b0}}, row_select_q[GROUP_W-1:0]};
+            assign group_rdata[group] = mux_rdata[member];
+          end
+
+          assign selected_rdata = group_rdata[row_select_q[ROW_W-1:GROUP_W]];
+        end else begin : g_flat
+          assign selected_rdata = mux_rdata[row_select_q];
+        end
       end else begin : g_single_row
         assign selected_rdata = row_rdata[0];
       end
