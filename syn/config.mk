@@ -60,6 +60,12 @@ export POST_FLOORPLAN_TCL = $(LQ_REPO)/syn/floorplan_post.tcl
 # only that run needs.
 $(foreach setting,$(call lq_unit_flow,$(LQ_UNIT)),$(eval export $(setting)))
 
+# LQ_PINS_<run> holds further options of the pin placement, which may
+# contain spaces.
+ifneq ($(strip $(call lq_unit_pins,$(LQ_UNIT))),)
+export PLACE_PINS_ARGS = $(call lq_unit_pins,$(LQ_UNIT))
+endif
+
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------

@@ -72,14 +72,17 @@ LQ_FLOW_lq_tsel_1g     = SETUP_SLACK_MARGIN=100
 LQ_FLOW_lq_tsel_10g    = SETUP_SLACK_MARGIN=100
 LQ_FLOW_lq_tsel_host   = SETUP_SLACK_MARGIN=100
 
-# ----------------------------------------------------------------------------
-# Floorplans
-# ----------------------------------------------------------------------------
-# lq_buf places its RAM macros and its read return and clock pins by its own
-# scripts, with the core sized for them.
-LQ_UTIL_lq_buf       = 60
-LQ_FLOW_lq_buf       = MACRO_PLACEMENT_TCL=$(LQ_REPO)/syn/lq_buf_macros.tcl \
-                       IO_CONSTRAINTS=$(LQ_REPO)/syn/lq_buf_pins.tcl
+# lq_buf places its RAM macros in columns and its clock pin by its own
+# scripts, with the core sized for the columns and their channels. Its
+# macros are then set with their pins between M5 tracks, as for lq_psfp.
+# Its other pins keep to the top and bottom edges, because wires from the
+# left and right edges would have to cross the macro columns, where only M5
+# to M7 are free.
+LQ_UTIL_lq_buf         = 55
+LQ_FLOW_lq_buf         = MACRO_PLACEMENT_TCL=$(LQ_REPO)/syn/lq_buf_macros.tcl \
+                         POST_MACRO_PLACE_TCL=$(LQ_REPO)/syn/macro_pins.tcl \
+                         IO_CONSTRAINTS=$(LQ_REPO)/syn/lq_buf_pins.tcl
+LQ_PINS_lq_buf         = -exclude left:* -exclude right:*
 
 # ----------------------------------------------------------------------------
 # PHY clocks
@@ -94,4 +97,5 @@ lq_unit_util    = $(or $(LQ_UTIL_$(1)),50)
 lq_unit_density = $(or $(LQ_DENSITY_$(1)),0.60)
 lq_unit_halo    = $(or $(LQ_HALO_$(1)),2 2)
 lq_unit_flow    = $(LQ_FLOW_$(1))
+lq_unit_pins    = $(LQ_PINS_$(1))
 lq_unit_stage   = $(LQ_STAGE_$(1))
