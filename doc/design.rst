@@ -1433,6 +1433,26 @@ shaper update of the specification, and a step or set still applies in the
        one, and the lower carry picks one. A cut at the pieces already emitted takes its room from
        ``split_q``, which equals ``pos_q`` less ``st_off_q`` inside a cycle.
      - none
+   * - queue counts of ``lq_buf_charge`` (``room_q``, ``shared_q``,
+       ``used_q``, ``pool_left_q``)
+     - Each count is formed from registers both with and without the
+       charge, the charged room and shared count once per port, and the
+       partial packet discard check only picks the result.
+     - none
+   * - descriptor counts of ``lq_buf_admit`` (``dused_q``, ``droom_q``,
+       ``dshared_q``)
+     - Each count is formed both with and without a free from ``lq_oq``,
+       and the free inputs only pick, because they arrive late at the unit.
+     - none
+   * - policing request of ``lq_buf_commit`` (``pcm_hold`` to the
+       ``pcm_*`` outputs)
+     - The picked head's fields are selected before the policing hold and
+       cleared behind it.
+     - none
+   * - queue chunk count of ``lq_buf_regs`` (``table_q``)
+     - The reserve, room and shared count of the queue are sampled in the
+       table read and summed in the next step of the access.
+     - none, the answer keeps its cycle
 
 Synthesis built a carry select written in the RTL as one chain (section
 9.1), so the increments of the upper halves and the two room subtractions of
@@ -2486,9 +2506,15 @@ about 3.4 cells per register.
        but the violations run along the upper half too, so the cause is
        not settled.
    * - ``lq_buf``
-     - about 100,000 to 350,000
-     - Not run. On two threads it is expected to need a stop at global
-       route (``LQ_STAGE_<run>`` in ``syn/units.mk``).
+     - 152,191 after synthesis, 334,951 after layout
+     - Laid out whole on commit 029e15a (``make pnr-lq_buf``), with its
+       macros in columns (buffer unit document, section 17.1). Routed with
+       no DRC violation and no unrouted net and proved equal to the RTL,
+       but setup at WC misses by 331.8 ps at 543 endpoints and hold at BC
+       by 13.3 ps at one. The setup misses are the read return
+       ``rd_data``, the policing request and inputs behind hold buffers,
+       with a clock latency of 670 ps. The earlier floorplans ended global
+       route with congestion.
 
 The synthesized netlist of the whole switch has not been run in the
 simulator. ``make gls`` runs the bring-up test and the reset test from

@@ -94,9 +94,11 @@ complete.
        the eleven ports, the port decode and the two interrupt causes, about
        230 cells of the unit synthesis netlist, 37 of them registers.
        ``lq_time`` stopped during clock tree
-       synthesis and ``lq_buf`` and ``lq_tsel`` have not been laid out, so
-       the switch has no complete layout, and the commit order hold and the
-       selection change have no layout. Their
+       synthesis, ``lq_tsel`` has not been laid out, and ``lq_buf`` is
+       routed and proved but misses setup at WC by 331.8 ps (543
+       endpoints, the read return among them) and hold at BC by 13.3 ps,
+       with a clock latency of 670 ps on its 717 um core. The switch has no
+       complete layout, and the selection change has no layout. Their
        unit synthesis was run on commit ea7c987: ``lq_buf`` has 138,710 cells and 64
        ``fakeram7_256x256`` buffer macros and misses the 3.0 ns clock by
        49 ps by the estimate of synthesis, on a path of the commit order

@@ -808,14 +808,136 @@ periods exercise the rule.
 
 Synthesis of ``lq_buf`` alone (``make synth-unit UNIT=lq_buf``) at the slow
 corner (RVT, SS libraries) with the 3,000 ps core clock of the top-level
-constraints and the RAMs built from fakeram7 macros gives 137,559 cells,
-27,992 of them flops. The constraints name the ports of ``lq_top``, so only
-paths between the unit's own registers are timed. The period is met by the
-tool's layout estimate with 73 ps to spare, while the netlist timing of the
-run shows -23.4 ps at 18 bits of ``room_q`` in ``lq_buf_charge``. No register
-of ``lq_buf_commit`` is among the 1,000 worst endpoints, whose slack reaches
-229 ps. The order hold of section 9.1 accounts for about 3,900 cells and 307
-flops. No latch, loop or multiple driver is reported.
+constraints and the RAMs built from fakeram7 macros gives the figures of the
+table below, on commit 36fc9bd and before it. The constraints name the
+ports of ``lq_top``, so only paths between the unit's own registers are
+timed. Slacks are in ps, by static timing of the netlist before buffering.
+
+.. list-table:: Unit synthesis (``make synth-unit UNIT=lq_buf``)
+   :header-rows: 1
+
+   * - Tree
+     - Cells
+     - Flops
+     - Worst slack
+     - Worst register
+     - Layout estimate
+   * - 32739c2
+     - 137,559
+     - 27,992
+     - -23.4
+     - ``u_charge.room_q``
+     - met by 73
+   * - 36fc9bd
+     - 150,534
+     - 28,038
+     - 298.7
+     - ``u_charge.pool_left_q``
+     - met by 35
+
+On the older tree the partial packet discard check picked the operand of the
+15-bit adder of every queue's room and shared count. The counts are now
+formed with and without the charge and the check picks the result, which
+costs about 13,000 cells. The shared count reached 337.5 ps and the room
+446.3 ps. The layout synthesis of the unit (``make pnr-synth-lq_buf``),
+which times the ports with the unit constraints, gave a worst slack of 86.0
+ps on the same tree, on the walker's ``disc_valid`` to ``disc_ready``,
+against -155.1 ps from ``free_class`` to ``u_admit.dused_q`` on commit
+04aba96. The order hold of section 9.1 accounts for about 3,900 cells and
+307 flops. No latch, loop or multiple driver is reported. With the two-level
+read mux of section 17.1 (commit 36a5307) the unit synthesis gives a worst
+slack of 304.6 ps and the layout synthesis 106.0 ps, at ``pcm_filter[6]``.
+``make synth`` of the whole switch was not run on these trees.
+
+17.1 Layout
+-----------
+
+The packet RAM is 64 ``fakeram7_256x256`` macros, each with its 256 read
+and 256 write data pins on M4 along one 84 um edge. Its read mux is built
+in two levels (``lq_ram_1p`` parameter ``MUX_GROUP``, 8 here): each group
+of eight consecutive rows is selected first, and the eight group results
+are then selected by the upper row bits. The group results are kept nets,
+so synthesis does not merge the levels. The read data still leaves the
+unit in the cycle after the access.
+
+The floorplan (``syn/lq_buf_macros.tcl``) sets the macros in columns, as
+in the table below, from left to right. Every column has a channel on its
+pin side. The drop counter RAM lies at the top of the band. The clock pin
+is at the middle of the bottom edge (``syn/lq_buf_pins.tcl``), and the
+other pins are placed on the top and bottom edges only.
+
+.. list-table:: Columns of the lq_buf floorplan
+   :header-rows: 1
+
+   * - Columns
+     - Macros
+     - Pin side
+     - Channel (um)
+   * - 3
+     - ``fakeram7_2048x39`` of the free FIFO, link and done-count RAMs,
+       four to a column
+     - right
+     - 10
+   * - 4
+     - ``fakeram7_256x256``, one read mux group of eight rows to a column
+     - right
+     - 22
+   * - band
+     - standard cells, about 83 um wide
+     - 
+     - 
+   * - 4
+     - ``fakeram7_256x256``, one read mux group to a column
+     - left
+     - 22
+   * - 3
+     - ``fakeram7_2048x39``
+     - left
+     - 10
+
+``make pnr-lq_buf`` on commit 029e15a routed this floorplan with no DRC
+violation and a wire on every one of its 280,487 signal nets, and the
+routed netlist was proved equal to the RTL with the control rule on. The
+run took 29.1 minutes with three router threads. It ran on the same
+RTL, constraints and layout settings before the branch was moved onto the
+newer tree, which changed no file of ``lq_buf``. Timing misses, as the
+table below gives, with slacks in ps after extraction. The clock tree
+reaches the registers and macros after 650 to 670 ps at WC, on a core of
+717 um, and the port delays count from the ideal clock edge.
+
+.. list-table:: Layout of lq_buf on commit 029e15a (``make pnr-lq_buf``)
+   :header-rows: 1
+
+   * - Check
+     - Worst slack
+     - Failing endpoints
+     - Worst path
+   * - setup WC
+     - -331.8
+     - 543
+     - ``rst_n`` to ``pend_ccnt_q`` of a read engine, through two chains
+       of hold buffers
+   * - hold WC
+     - 8.3
+     - 0
+     - 
+   * - setup BC
+     - 267.2
+     - 0
+     - 
+   * - hold BC
+     - -13.3
+     - 1
+     - ``stage_data_q`` of a write engine, register to register
+
+The setup misses at WC fall in three groups: all 256 bits of ``rd_data``
+(down to -231.1 ps), from a packet macro through both mux levels to the pin,
+the policing request ``pcm_*``, ``disc_ready`` and ``irq_evt`` (down to
+-110.2 ps), and 250 registers of the read and write engines and the walker
+that take inputs or ``rst_n`` behind the hold buffers (down to -331.8 ps).
+The first two start at a register or macro that sees the clock 670 ps late,
+and the third carries hold delay for that latency at BC, which costs about
+twice as much at WC.
 
 18 Flood of one port
 ====================
