@@ -11,7 +11,8 @@
 module lq_ram_1p #(
     parameter integer DEPTH  = 256,
     parameter integer WIDTH  = 32,
-    parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter integer MUX_GROUP = 0
 ) (
     input  wire              clk,
     input  wire              rst_n,
