@@ -56,12 +56,15 @@ $(addprefix pnr-synth-,$(LQ_PNR_UNITS)): pnr-synth-%:
 # Layout of one unit
 # ----------------------------------------------------------------------------
 # The stock flow runs in the unit's folder, on laypnr, from the netlist
-# above. LQ_STAGE_<unit> of syn/units.mk stops a large unit early.
+# above. LQ_STAGE_<unit> of syn/units.mk stops a large unit early. The flow
+# gets no flags of the make above it: its stages write some files beside
+# their targets, so it must run one step at a time and stop at the first
+# error, whatever -j and -k make pnr itself runs with.
 $(addprefix pnr-flow-,$(LQ_PNR_UNITS)): pnr-flow-%:
 	@test -x "$(PNR_ROUTER)" || { echo "FAIL   pnr $*: laypnr not found"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/flow && mkdir -p $(PNR_DIR)/$*/flow
 	@start=$$(date +%s); cd $(PNR_DIR)/$*/flow && \
-	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  LQ_REPO=$(CURDIR) LQ_UNIT=$* LQ_UNIT_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(call lq_unit_top,$*).v) \
 	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) WORK_HOME=. \
 	  $(or $(call lq_unit_stage,$*),finish) > flow.log 2>&1 \
