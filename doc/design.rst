@@ -1453,16 +1453,6 @@ shaper update of the specification, and a step or set still applies in the
      - The reserve, room and shared count of the queue are sampled in the
        table read and summed in the next step of the access.
      - none, the answer keeps its cycle
-
-Synthesis built a carry select written in the RTL as one chain (section
-9.1), so the increments of the upper halves and the two room subtractions of
-a cut are kept nets (attribute ``keep``). With these changes
-``make synth-unit UNIT=lq_gate`` on commit 8c2ebe9 gives a worst
-setup slack of 179.7 ps between the unit's registers, at ``piece_end_q``,
-against -270.8 ps on commit 04aba96 at ``room_q``. ``st_b_q``, ``st_dlt_q``
-and ``dm_q`` have at least 530.3 ps, ``dividend_q`` 415.2 ps, and
-``room_q`` and ``result`` are not among the 1,000 worst endpoints (607.0 ps
-and more). ``make synth`` has not been run on this tree.
    * - wire plan of ``lq_tsel_port`` (``end_abs_q``, ``floor_abs_q``,
        ``start_q``, ``wire_free_q``, ``w_end_q``, ``head_start_q``)
      - The planned times of a choice add to the lower half of the sampled
@@ -1482,497 +1472,124 @@ and more). ``make synth`` has not been run on this tree.
        interval difference and summed in the next stage.
      - none
 
+Synthesis built a carry select written in the RTL as one chain (section
+9.1), so the increments of the upper halves and the two room subtractions of
+a cut are kept nets (attribute ``keep``). With these changes
+``make synth-unit UNIT=lq_gate`` on commit 8c2ebe9 gives a worst
+setup slack of 179.7 ps between the unit's registers, at ``piece_end_q``,
+against -270.8 ps on commit 04aba96 at ``room_q``. ``st_b_q``, ``st_dlt_q``
+and ``dm_q`` have at least 530.3 ps, ``dividend_q`` 415.2 ps, and
+``room_q`` and ``result`` are not among the 1,000 worst endpoints (607.0 ps
+and more). Section 9.3 gives the figures of ``make synth``.
+
 9.3 Results
 -----------
 
-The worst setup slack of every clock is given in the table below, in ps,
-after the changes of section 9.2 (after) and before them (before), both by
-``make synth`` at the slow corner. Both were taken before the flow meter
-state moved into a RAM and before the commit stage sent its policing request
-from the pick. Section 9.5 gives the figures of the current tree. The
-changes of section 9.2 were measured together, in one run of each build.
-The per-clock reports of the default build before the changes were stopped
-unfinished, and the last XGMII clock of the reduced build had not been
-reported then.
+``make synth`` was run once on commit 892f3b2, which holds the RTL of this
+tree. The build aims at every clock less a margin of 250 ps, room for what
+layout adds, and the reports time the netlist without that margin, at the
+constraints as given (tools README, section 4). The worst setup slack of
+every clock is given in the table below, in ps, at the slow corner, by
+static timing of the netlist before buffering. No endpoint of either build
+has negative slack.
 
-.. list-table:: Worst setup slack
+.. list-table:: Worst setup slack, commit 892f3b2 (``make synth``)
    :header-rows: 1
 
    * - Clock
      - Period
-     - Default, before
-     - Default, after
-     - Reduced, before
-     - Reduced, after
-   * - ``clk`` (core)
-     - 3,000
-     - -262.8
-     - -300.7
-     - -406.1
-     - -213.8
-   * - ``gmii_rx_clk_0`` to ``_7``
-     - 8,000
-     - not reported
-     - 3,970.0
-     - 3,970.0
-     - 3,970.0
-   * - ``gmii_tx_clk_0`` to ``_7``
-     - 8,000
-     - not reported
-     - 3,884.1
-     - 3,884.1
-     - 3,884.1
-   * - ``xgmii_rx_clk_0``
-     - 6,400
-     - not reported
-     - 2,064.2
-     - 2,129.9
-     - 2,125.3
-   * - ``xgmii_tx_clk_0``
-     - 6,400
-     - not reported
-     - 2,619.5
-     - 2,150.0
-     - 2,342.5
-   * - ``xgmii_rx_clk_1``
-     - 6,400
-     - not reported
-     - 2,292.2
-     - 2,075.4
-     - 2,326.4
-   * - ``xgmii_tx_clk_1``
-     - 6,400
-     - not reported
-     - 2,262.3
-     - not reported
-     - 2,242.7
-
-The core clock's total negative slack fell from -83,645 ps to -25,693 ps in
-the default build, with 389 failing endpoints left, and from
--108,431 ps to -19,715 ps in the reduced build, with 309 left. The window
-room of ``lq_tsel_queue``, the shaper's level sums, excess and length
-products, the time base sequencer and the reserve write no longer fail. The
-worst slack of the default build is lower than before, at the launch time
-of ``lq_egr_port``, which this pass did not change and which measured
--71.9 ps before. Synthesis builds the same RTL differently when the rest of
-the design changes, so a path near the limit can move by some 200 ps
-between runs. The shaper's bucket-size products (``b_prod_lo_q``,
-``b_prod_hi_q``) met the clock before and now fail, although they were not
-changed.
-
-The ten worst core paths of each build are given in the tables below, one
-line for each endpoint register, with the register that starts the path.
-
-.. list-table:: Ten worst core paths, default build (``make synth``)
-   :header-rows: 1
-   :widths: 12 44 44
-
-   * - Slack (ps)
-     - From
-     - To
-   * - -300.7
-     - ``u_egr.g_port[9].u_port.next_start_q``
-     - ``u_egr.g_port[9].u_port.head_launch_q``
-   * - -284.0
-     - ``u_tsel.g_port[6].u_port.t_state_q``
-     - ``u_tsel.g_port[6].u_port.wire_free_q``
-   * - -174.7
-     - ``u_tsel.g_port[10].u_port.g_shaper.u_shaper.b_burst_q``
-     - ``u_tsel.g_port[10].u_port.g_shaper.u_shaper.b_prod_lo_q``
-   * - -170.6
-     - ``u_time.u_base.slew_rem_q``
-     - ``u_time.u_base.slew_rem_q``
-   * - -168.1
-     - ``u_tsel.g_port[7].u_port.w_state_q``
-     - ``u_tsel.g_port[7].u_port.w_end_q``
-   * - -167.5
-     - ``u_tsel.g_port[10].u_port.g_shaper.u_shaper.b_burst_q``
-     - ``u_tsel.g_port[10].u_port.g_shaper.u_shaper.b_prod_hi_q``
-   * - -147.2
-     - ``u_gate.g_port[9].u_port.st_b_q``
-     - ``u_gate.g_port[9].u_port.st_dlt_q``
-   * - -147.2
-     - ``u_tsel.g_port[3].u_port.ch_start_rel_q``
-     - ``u_tsel.g_port[3].u_port.end_abs_q``
-   * - -139.1
-     - ``u_tsel.g_port[8].u_port.ch_now_q``
-     - ``u_tsel.g_port[8].u_port.end_abs_q``
-   * - -137.4
-     - ``u_gate.g_port[8].u_port.st_cyc_q``
-     - ``u_gate.g_port[8].u_port.dm_q``
-
-.. list-table:: Ten worst core paths, reduced build (``make synth``)
-   :header-rows: 1
-   :widths: 12 44 44
-
-   * - Slack (ps)
-     - From
-     - To
-   * - -213.8
-     - ``u_tsel.g_port[0].u_port.w_state_q``
-     - ``u_tsel.g_port[0].u_port.w_end_q``
-   * - -190.5
-     - ``u_tsel.g_port[5].u_port.ch_now_q``
-     - ``u_tsel.g_port[5].u_port.end_abs_q``
-   * - -184.1
-     - ``u_tsel.g_port[2].u_port.ch_now_q``
-     - ``u_tsel.g_port[2].u_port.end_abs_q``
-   * - -175.1
-     - ``u_tsel.g_port[0].u_port.t_state_q``
-     - ``u_tsel.g_port[0].u_port.wire_free_q``
-   * - -172.2
-     - ``u_tsel.g_port[2].u_port.w_state_q``
-     - ``u_tsel.g_port[2].u_port.w_end_q``
-   * - -172.0
-     - ``u_gate.g_port[3].u_port.p_state_q``
-     - ``u_gate.g_port[3].u_port.room_q``
-   * - -170.5
-     - ``u_gate.g_port[8].u_port.p_state_q``
-     - ``u_gate.g_port[8].u_port.room_q``
-   * - -159.6
-     - ``u_gate.g_port[0].u_port.st_cyc_q``
-     - ``u_gate.g_port[0].u_port.dm_q``
-   * - -154.7
-     - ``u_gate.g_port[8].u_port.s_time_q``
-     - ``u_gate.g_port[8].u_port.dm_q``
-   * - -153.7
-     - ``u_gate.g_port[7].u_port.st_len_q``
-     - ``u_gate.g_port[7].u_port.st_b_q``
-
-9.4 Paths left
---------------
-
-The core clock still misses in both builds. The paths left and the change
-each needs are given in the table below. The changes follow the rules of
-section 9.1 and are not yet made. The drop counters of ``lq_oq`` met the
-clock in the runs of section 9.5 but failed in earlier runs, so they stay in
-the table. The wire plan of ``lq_tsel_port`` and the drain and bucket size
-of ``lq_tsel_shaper`` have been changed since (section 9.2), and section 9.6
-gives their figures.
-
-.. list-table:: Core paths left
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Path
-     - Change needed
-     - Synthesis found that each registered wrap limit is the negative of
-       its increment and built the compare from the increment as an add
-       again, and it moves the wrap select in front of the seconds add. The
-       limits must be formed so that they cannot be merged with the
-       increments, or the wrap decided a cycle ahead from the next count.
-       The increments themselves no longer wait for the sequencer state
-       (section 9.2).
-   * - coupling credit of ``lq_psfp_meter`` (``credit_m3`` from
-       ``full_ns_m2``), default build only
-     - The 30 x 32 product of ``full_ns_m2`` and the ratio from the
-       configuration RAM, its cap test on bits 61 to 46 and the select all
-       sit in stage M2. Register the product as two 30 x 16 halves of the
-       ratio and add them and test the cap in a stage of their own before
-       M3, which lengthens the meter pipeline and its bypass of the frames
-       ahead by one stage.
-   * - full-time flags of ``lq_psfp_meter`` (``full_pos_m2``,
-       ``full_sat_m2``), default build only
-     - Compare the meter index of each frame ahead (``meter_m3``,
-       ``meter_m4``, ``meter_m5`` against ``meter_m1``) a cycle earlier
-       against ``req_meter`` and register the matches, so that only the
-       arrival time select and the 48-bit subtract of ``full_kept_m1`` come
-       before the sign and zero tests. The full time rebuilt from the frame
-       two ahead reaches the same tests through two 48-bit subtracts in
-       series (``deficit_c_m3``, then ``prod_c_m3``), which should become
-       one carry-save subtract.
-   * - stream gates of ``lq_psfp_sgate`` (``eng_from_step_q``,
-       ``latch_q``), default build only
-     - The from-step flag is picked by the engine's gate index out of
-       ``next_row``, and the invalid-receive latch is set in the cycle that
-       ``s2_bypass_q`` picks and evaluates the row. Register the index and
-       the latch request first. Both paths miss by less than 32 ps.
-   * - residence drop counters of ``lq_oq`` (``drops_q``)
-     - The removal decision reaches the 32-bit counters in the cycle it is
-       made, behind the selection lock. Since commit cda65de each
-       ``lq_oq_port`` keeps the counters of its own queues (256 bits), so
-       the path stays within one port. If it fails again, register the drop
-       pulses before the counters.
-
-9.5 Results of the current tree
--------------------------------
-
-``make synth`` was run on the tree of commit 68e7d12, once for each build,
-with the libraries and constraints given at the start of this section. That
-tree holds the flow meter state in a one-read one-write RAM, the policing
-request of the commit stage driven from the pick, the background sweep of
-the chunk free list's done counts, the size parameters that the proofs give
-the buffer slot pipeline and the selection port, and the gate walker's rule
-that a cycle start that may already be scanned is never extended. The setup
-slack of every clock is given in the table below, in ps, at the slow corner,
-by static timing of the netlist before buffering. The total negative slack
-and the count of failing endpoints are summed over every endpoint of
-negative slack in ``failing_endpoints.txt``. No port clock has a failing
-endpoint.
-
-.. list-table:: Setup slack, commit 68e7d12 (``make synth``)
-   :header-rows: 1
-
-   * - Clock
-     - Period
-     - Default, worst
-     - Default, total
-     - Default, failing
-     - Reduced, worst
-     - Reduced, total
-     - Reduced, failing
-   * - ``clk`` (core)
-     - 3,000
-     - -280.2
-     - -23,100.4
-     - 340
-     - -280.9
-     - -30,544.2
-     - 417
-   * - ``gmii_rx_clk_0`` to ``_7``
-     - 8,000
-     - 3,970.0
-     - 0
-     - 0
-     - 3,970.0
-     - 0
-     - 0
-   * - ``gmii_tx_clk_0`` to ``_7``
-     - 8,000
-     - 3,884.1
-     - 0
-     - 0
-     - 3,884.1
-     - 0
-     - 0
-   * - ``xgmii_rx_clk_0``
-     - 6,400
-     - 926.9
-     - 0
-     - 0
-     - 1,052.2
-     - 0
-     - 0
-   * - ``xgmii_tx_clk_0``
-     - 6,400
-     - 2,332.0
-     - 0
-     - 0
-     - 2,087.8
-     - 0
-     - 0
-   * - ``xgmii_rx_clk_1``
-     - 6,400
-     - 1,167.9
-     - 0
-     - 0
-     - 1,271.6
-     - 0
-     - 0
-   * - ``xgmii_tx_clk_1``
-     - 6,400
-     - 2,355.9
-     - 0
-     - 0
-     - 2,220.3
-     - 0
-     - 0
-
-The default build has 1,555,200 cells, of which 349,232 are registers, in
-668,446 um2, and the reduced build 1,329,518 cells, of which 299,495 are
-registers, in 611,839 um2. The failing endpoints lie in 71 registers of the
-default build and 81 of the reduced build. Each run took about 26 to 27
-minutes of wall time and 671 to 782 s of processor time on one core shared
-with other work.
-
-Against the default build of commit 003eb09, the worst core slack rose from
--457.8 ps to -280.2 ps, the total from -39,469 ps to -23,100 ps and the
-failing endpoints fell from 428 to 340. The wire plan of ``lq_tsel_port``
-gained about 200 ps (``wire_free_q`` at -249.6 ps), although its logic is
-unchanged, which is the movement between runs described in section 9.3. The
-worst path is now the coupling credit of the flow meter (``credit_m3``),
-whose 30 x 32 product of ``full_ns_m2`` and the ratio read from the
-configuration RAM is saturated and selected in the same cycle (-243.7 ps on
-commit 003eb09). The full-time flags of the meter's first stage fail too
-(``full_pos_m2`` at -199.8 ps, ``full_sat_m2`` at -82.3 ps). Their path
-starts at a register of the commit stage because synthesis merged the meter
-index of stage M1 with the equal bits of ``st_info`` in ``lq_buf_commit``
-(bit 140 of ``st_info[0]`` is bit 4 of the meter index). The reduced build
-has no meter, and its worst path is the replay of the wire plan
-(``w_end_q``, -280.9 ps), against -213.8 ps on the tree of section 9.3. Its
-total negative slack grew from -19,715 ps to -30,544 ps. Of that total,
--14,866 ps lie in the gate ports and -12,437 ps in the wire plans and launch
-times of the selection and egress ports. In the default build the same
-groups hold -8,504 ps and -6,850 ps, and the flow meter and stream gate
--6,800 ps.
-
-The layout estimate of synthesis (Tools of the flow, section 4) misses the
-core clock by 102 ps in the default build and 164 ps in the reduced build.
-Its latest path in both runs goes from the schedule time of ``lq_time_base``
-(``sched_q``) to the window registers of ``lq_tsel_queue`` (``w1_dopen``,
-``w1_dclose``), whose static slack is positive (40.7 ps at the worst bit of
-the reduced build). The estimate counts wires, a clock tree and the buffers
-of the schedule time's fan-out to the 88 queues, which static timing leaves
-out.
-
-The ten worst core paths of each build are given in the tables below, one
-line for each endpoint register, with the register that starts the path of
-its worst bit. In the default build the ten worst endpoints are nine bits of
-``credit_m3`` and bit 63 of ``wire_free_q``.
-
-.. list-table:: Ten worst core paths, default build, commit 68e7d12 (``make synth``)
-   :header-rows: 1
-   :widths: 12 44 44
-
-   * - Slack (ps)
-     - From
-     - To
-   * - -280.2
-     - ``u_psfp.g_psfp.u_meter.full_ns_m2``
-     - ``u_psfp.g_psfp.u_meter.credit_m3``
-   * - -249.6
-     - ``u_tsel.g_port[4].u_port.t_state_q``
-     - ``u_tsel.g_port[4].u_port.wire_free_q``
-   * - -199.8
-     - ``u_buf.u_commit.st_info[0]`` (meter index)
-     - ``u_psfp.g_psfp.u_meter.full_pos_m2``
-   * - -195.4
-     - ``u_tsel.g_port[8].u_port.ch_now_q``
-     - ``u_tsel.g_port[8].u_port.end_abs_q``
-   * - -195.4
-     - ``u_gate.g_port[10].u_port.u_walk.u_fetch.fb_rd_q``
-     - ``u_gate.g_port[10].u_port.u_walk.room_q``
-   * - -175.4
-     - ``u_time.u_base.slew_rem_q``
-     - ``u_time.u_base.slew_rem_q``
-   * - -166.0
-     - ``u_gate.g_port[10].u_port.u_walk.st_b_q``
-     - ``u_gate.g_port[10].u_port.u_walk.st_dlt_q``
-   * - -161.8
-     - ``u_gate.g_port[3].u_port.u_walk.u_fetch.fb_rd_q``
-     - ``u_gate.g_port[3].u_port.u_walk.room_q``
-   * - -137.9
-     - ``u_gate.g_port[6].u_port.u_walk.st_cyc_q``
-     - ``u_gate.g_port[6].u_port.dm_q``
-   * - -137.2
-     - ``u_tsel.g_port[3].u_port.ch_now_q``
-     - ``u_tsel.g_port[3].u_port.end_abs_q``
-
-.. list-table:: Ten worst core paths, reduced build, commit 68e7d12 (``make synth``)
-   :header-rows: 1
-   :widths: 12 44 44
-
-   * - Slack (ps)
-     - From
-     - To
-   * - -280.9
-     - ``u_tsel.g_port[8].u_port.w_state_q``
-     - ``u_tsel.g_port[8].u_port.w_end_q``
-   * - -205.6
-     - ``u_time.u_base.slew_rem_q``
-     - ``u_time.u_base.slew_rem_q``
-   * - -186.5
-     - ``u_gate.g_port[7].u_port.u_walk.st_len_q``
-     - ``u_gate.g_port[7].u_port.u_walk.st_b_q``
-   * - -181.8
-     - ``u_tsel.g_port[3].u_port.ch_late_q``
-     - ``u_tsel.g_port[3].u_port.end_abs_q``
-   * - -180.9
-     - ``u_gate.g_port[9].u_port.u_walk.st_cyc_q``
-     - ``u_gate.g_port[9].u_port.u_walk.st_b_q``
-   * - -174.7
-     - ``u_tsel.g_port[2].u_port.ch_late_q``
-     - ``u_tsel.g_port[2].u_port.end_abs_q``
-   * - -161.7
-     - ``u_tsel.g_port[7].u_port.ch_late_q``
-     - ``u_tsel.g_port[7].u_port.end_abs_q``
-   * - -152.9
-     - ``u_gate.g_port[2].u_port.u_walk.st_cyc_q``
-     - ``u_gate.g_port[2].u_port.dm_q``
-   * - -150.6
-     - ``u_tsel.g_port[3].u_port.t_state_q``
-     - ``u_tsel.g_port[3].u_port.wire_free_q``
-   * - -149.7
-     - ``u_tsel.g_port[7].u_port.t_state_q``
-     - ``u_tsel.g_port[7].u_port.start_q``
-
-The netlist paths show two causes that recur. A state decode drives 76 to
-137 select pins without buffers, so about 900 to 1,000 ps pass before the
-first full adder (``t_state_q``, ``w_state_q``), and the 64-bit add behind
-it is built as a ripple of full adders. Layout will buffer such nets, which
-this timing does not count, and the changes of section 9.4 remove both
-causes.
-
-
-9.6 Unit synthesis of the selection
------------------------------------
-
-The selection was synthesized alone after the changes of its wire plan and
-shaper (section 9.2), by ``make synth-unit UNIT=lq_tsel`` on commit a877fef
-with ``UNIT_PARAMS="LQ_HAS_CBS=1"`` (default build) and ``"LQ_HAS_CBS=0"``
-(reduced build). Only paths between the unit's own registers are timed in
-such a run. The worst core slack of each build and of the changed registers
-is given in the table below, in ps. A register not among the 1,000 worst
-endpoints is given as above the slack of the last of them. ``make synth``
-of the whole switch has not been run on this tree.
-
-.. list-table:: Core setup slack of lq_tsel alone, commit a877fef (``make synth-unit``)
-   :header-rows: 1
-
-   * - Registers
      - Default
      - Reduced
-   * - worst of the unit (``p1_dwire``)
-     - 135.1
-     - 212.4
-   * - ``end_low_q``, ``end_carry_q`` (was ``end_abs_q``)
-     - 243.9
-     - 306.3
-   * - ``w_start_q``
-     - 201.7
-     - 370.8
-   * - bucket parts of the shaper (``b_part_q``)
-     - 212.5
-     - no shaper
-   * - ``floor_abs_q``, ``start_q``, ``w_end_q``, ``wire_free_q``,
-       ``head_start_q``, ``d_peak_q``
-     - above 382.9
-     - above 496.9
+   * - ``clk`` (core)
+     - 3,000
+     - 19.7
+     - 162.1
+   * - ``gmii_rx_clk_0`` to ``_7``
+     - 8,000
+     - 3,970.0
+     - 3,970.0
+   * - ``gmii_tx_clk_0`` to ``_7``
+     - 8,000
+     - 3,884.1
+     - 3,884.1
+   * - ``xgmii_rx_clk_0``
+     - 6,400
+     - 950.3
+     - 1,327.0
+   * - ``xgmii_tx_clk_0``
+     - 6,400
+     - 1,845.3
+     - 2,407.9
+   * - ``xgmii_rx_clk_1``
+     - 6,400
+     - 1,207.3
+     - 1,298.9
+   * - ``xgmii_tx_clk_1``
+     - 6,400
+     - 2,494.3
+     - 2,593.2
 
-The same run on commit 04aba96 gave -361.1 ps in the default build, at
-``wire_free_q``. The default build has 516,352 cells, of which 114,993 are
-registers, and the reduced build 349,347 cells with 78,530 registers. The
-layout estimate of synthesis meets the clock by 26 ps and 17 ps.
-
-On the same RTL ``tsel_select_sim``, the 22 ``top_sched_*`` tests, the four
-``top_shaper_*`` tests and ``top_regs_map_sim`` in both builds pass
-(``make test``), as do the selection fit and held-frame launch proofs with
-their covers (``make formal``) and the mutants M36 to M39. The rest of
-``make test``, the long runs and ``make coverage`` were not run.
+The default build has 1,589,699 cells (358,174 registers, 674,251 um2) and
+the reduced build 1,352,401 cells (307,844 registers, 616,487 um2). The
+worst core endpoints of the default build are the full-time flags of the
+meter (``full_sat_m2`` at 19.7 ps and ``full_pos_m2`` at 35.0 ps, from the
+commit stage's ``st_info``) and the bucket difference of the credit shaper
+(``b_diff_q``, 30.8 ps). The figures move from run to run of one RTL by some
+tens of ps, and by up to 150 ps for a single product between registers,
+because synthesis builds each sum and product to its own estimate of the
+layout, which the netlist timing before buffering reads later. A run of an
+earlier tree of the same units (all but the gate register block, the read
+mux grouping of the packet RAM and the hold-repair margin of the selection
+runs) gave 50.5 ps and 70.6 ps.
 
 10 Layout
 =========
 
-The switch synthesizes to about 1.5 million cells (``make synth``), far
+The switch synthesizes to about 1.6 million cells (``make synth``), far
 above the 40,000 cells up to which a block is laid out whole, so it is laid
 out unit by unit. Every run uses one flow configuration (``syn/config.mk``)
 and one constraint file (``syn/lq_unit.sdc``), and ``syn/units.mk`` lists
-the runs. ``lq_mac`` is ten copies of ``lq_mac_port``, so that module is laid
-out once for each port kind (``lq_mac_1g`` and ``lq_mac_10g``). ``lq_oq``
-missed setup and hold when laid out whole (section 10.3), so it is laid out
-the same way, as ``lq_oq_port`` for the 1G ports (``lq_oq_1g``), the 10G
-ports (``lq_oq_10g``) and the host port (``lq_oq_host``), and as its
-register block (``lq_oq_regs``). Its top holds no logic of its own.
-``lq_gate`` has 22,955 ports, which need a die perimeter of 2,204 um at
-the default pin spacing, so it is laid out as ``lq_gate_port``, which its eleven
-ports share without parameters, and as its cycle-start engine
-(``lq_gate_rem``). Its top lies in no run (section 10.3).
-out once for each port kind (``lq_mac_1g`` and ``lq_mac_10g``). In the same
-way ``lq_tsel`` is laid out as ``lq_tsel_port`` for ports 0, 8 and 10
-(``lq_tsel_1g``, ``lq_tsel_10g`` and ``lq_tsel_host``) and as its register
-block ``lq_tsel_regs``, because the whole unit has some 40,000 pins. Ports
-of one kind differ only in the constant tables of their calendar position.
-Every unit takes the parameters of the default build.
+the runs. A unit whose logic sits in repeated per-port modules is laid out
+as one run of that module for each port kind, beside runs of its other
+modules, and its own top holds only wiring. The table below gives the runs
+of each unit. Ports of one kind differ only in constants (the calendar
+tables of ``lq_tsel_port``, the ``UNTAG`` bit that an ``lq_oq_port`` reads),
+so ports 1 to 7 and 9 are not laid out themselves. Every run takes the
+parameters of the default build.
+
+.. list-table:: Layout runs of each unit
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Unit
+     - Runs
+     - Why split
+   * - ``lq_csr``, ``lq_fwd``, ``lq_psfp``, ``lq_egr``, ``lq_parse``,
+       ``lq_time``, ``lq_buf``
+     - one run each, the whole unit
+     - 
+   * - ``lq_mac``
+     - ``lq_mac_1g`` and ``lq_mac_10g`` (``lq_mac_port``, ``KIND`` 0 and 1)
+     - ten copies of one port module
+   * - ``lq_oq``
+     - ``lq_oq_1g``, ``lq_oq_10g`` and ``lq_oq_host`` (``lq_oq_port``,
+       ``PORT`` 0, 8 and 10) and ``lq_oq_regs``
+     - laid out whole it missed setup and hold, with a clock tree latency of
+       520 to 920 ps at WC on a 506 um die against inputs whose minimum
+       delay counts from the ideal clock edge
+   * - ``lq_gate``
+     - ``lq_gate_port``, ``lq_gate_rem`` and ``lq_gate_reply``
+     - 22,955 ports, which need a die perimeter of 2,204 um
+   * - ``lq_tsel``
+     - ``lq_tsel_1g``, ``lq_tsel_10g`` and ``lq_tsel_host``
+       (``lq_tsel_port``, ``PORT`` 0, 8 and 10) and ``lq_tsel_regs``
+     - 576,449 cells and 39,985 ports
+
+A run whose die is set by its pins rather than its cells gets a lower core
+utilisation in ``syn/units.mk`` (``lq_oq_regs`` 5 %, ``lq_gate_rem`` 20 %,
+``lq_gate_reply`` 5 %, ``lq_tsel_regs`` 6 %, the ``lq_tsel_port`` runs
+35 %). The pin placer takes every second track of the die's edge, about
+10.4 pins per um.
 
 10.1 Flow
 ---------
@@ -1986,6 +1603,19 @@ proved equal to the unit's RTL. The tools of each step are given in the
 tools README. The corners below are timed for setup and hold in every step
 after synthesis. The macros have one Liberty view, which serves at both
 corners.
+
+A few runs set their own floorplan and flow variables in ``syn/units.mk``.
+The macros of ``lq_psfp`` and ``lq_buf`` are moved by less than half a track
+after macro placement (``syn/macro_pins.tcl``), so that their M4 pins lie
+between M5 tracks. Otherwise the router dropped vias onto the pins too close
+to the macros' own M4 supply straps, which gave 490 DRC violations in
+``lq_psfp``. ``lq_psfp`` also widens the halo across facing pin edges to
+8 um. ``lq_buf`` places its 64 packet RAM macros in eight columns, four on
+each side of a band of standard cells that their pins face, and its other
+macros in columns at the outer edges (``syn/lq_buf_macros.tcl``), with the
+clock pin at the middle of the bottom edge (``syn/lq_buf_pins.tcl``) and the
+other pins on the top and bottom edges. The ``lq_tsel_port`` runs give hold
+repair a setup margin of 100 ps (``SETUP_SLACK_MARGIN``).
 
 .. list-table:: Corners
    :header-rows: 1
@@ -2049,27 +1679,31 @@ buffers it. The floorplan's repair therefore leaves it untimed
 10.3 Results
 ------------
 
-The results of each unit are given in the table below, as printed by
-``make pnr-table`` from the reports of ``make pnr``. Slacks are in ps at the
-end of the flow, after extraction of the routed wires, and a unit passes
-with no negative slack at either corner, no router DRC violation, a wire on
-every signal net of two or more pins and the routed netlist proved equal to
-its RTL with the control rule on. The cell count holds the taps and
-the buffers of the flow, but not the fill cells. The area and utilisation
-include the macros (nine ``fakeram7_256x32`` of 3,160 um2 in all in
-``lq_parse``, ten ``fakeram7_2048x39`` of 33,870 um2 in ``lq_fwd``, twelve
-``fakeram7_256x34`` and eight ``fakeram7_256x32`` of 7,310 um2 in
-``lq_oq_1g``, five ``fakeram7_2048x39`` of 16,935 um2 in ``lq_oq_10g``, and
-16 ``fakeram7_256x34`` and eight ``fakeram7_256x32`` of 8,810 um2 in
-``lq_oq_host``). The commit column gives the tree of each run. The RTL of ``lq_parse`` and
-``lq_fwd`` on the current tree differs from commit 68e7d12 only by seven
-constants of the commit order hold added to ``lq_defs.vh``, which neither
-unit uses.
+The results of each run are given in the table below, as printed by
+``make pnr-table`` from the reports of ``make pnr`` or of ``make
+pnr-<run>``. Slacks are in ps at the end of the flow, after extraction of
+the routed wires. A run passes with no negative slack at either corner, no
+router DRC violation, a wire on every signal net of two or more pins and the
+routed netlist proved equal to its RTL with the control rule on. Every run
+in the table has no DRC violation and no net without a wire, and every
+routed netlist is proved. The cell count holds the taps and the buffers of
+the flow, but not the fill cells, and the area includes the macros.
+
+The commit column names the tree of each run. The runs of commit 2e800b6
+come from one ``make pnr`` of a clean checkout with the default settings.
+The other runs were made one at a time with ``make pnr-<run>``, two or three
+router threads, on trees whose RTL and settings of that run are those of
+this tree, with two exceptions that do not change any netlist of these
+runs (``lq_parse`` was run on commit 68e7d12, whose RTL of the unit differs
+from this tree only in constants that it does not use): the read mux grouping of ``lq_ram_1p`` (``MUX_GROUP``, used only by
+the packet RAM of ``lq_buf``) and the flow call of ``tools/pnr.mk``, which
+changed after them. No run other than the four of commit 2e800b6 was
+laid out again on this tree.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
 
-   * - Unit
+   * - Run
      - Commit
      - Cells
      - Area (um2)
@@ -2082,7 +1716,7 @@ unit uses.
      - Wire (um)
      - Equivalence
    * - ``lq_csr``
-     - 9a97ee9
+     - 2e800b6
      - 5,725
      - 714
      - 64.2 %
@@ -2094,7 +1728,7 @@ unit uses.
      - 17,619
      - proved
    * - ``lq_mac_1g``
-     - 6ba1596
+     - 2e800b6
      - 24,326
      - 3,515
      - 54.2 %
@@ -2106,7 +1740,7 @@ unit uses.
      - 79,832
      - proved
    * - ``lq_mac_10g``
-     - 6ba1596
+     - 2e800b6
      - 28,345
      - 4,088
      - 54.0 %
@@ -2117,6 +1751,42 @@ unit uses.
      - 0
      - 96,403
      - proved
+   * - ``lq_fwd``
+     - 2e800b6
+     - 43,663
+     - 38,968
+     - 51.5 %
+     - 260.3
+     - 79.6
+     - 1,097.0
+     - 21.5
+     - 0
+     - 229,095
+     - proved
+   * - ``lq_psfp``
+     - 43ec388
+     - 79,334
+     - 26,666
+     - 54.6 %
+     - 7.5
+     - 6.9
+     - 347.2
+     - 19.7
+     - 0
+     - 520,121
+     - proved
+   * - ``lq_egr``
+     - 826250c
+     - 95,679
+     - 12,427
+     - 63.9 %
+     - 16.9
+     - 63.8
+     - 328.1
+     - 31.6
+     - 0
+     - 398,515
+     - proved
    * - ``lq_parse``
      - 68e7d12
      - 90,523
@@ -2124,44 +1794,119 @@ unit uses.
      - 61.9 %
      - 387.5
      - 29.0
-     - 1138.0
+     - 1,138.0
      - 17.6
      - 0
      - 490,845
      - proved
-   * - ``lq_egr``
-     - ea7c987
-     - 90,909
-     - 11,781
-     - 62.5 %
-     - 43.5
-     - 19.6
-     - 331.4
-     - 14.9
+   * - ``lq_time``
+     - 826250c
+     - 131,025
+     - 20,722
+     - 56.0 %
+     - 404.9
+     - 54.1
+     - 1,162.0
+     - 16.6
      - 0
-     - 379,241
+     - 649,065
      - proved
-   * - ``lq_fwd``
-     - 68e7d12
-     - 43,663
-     - 38,968
-     - 51.5 %
-     - 260.3
-     - 79.6
-     - 1097.0
-     - 21.5
+   * - ``lq_buf``
+     - 029e15a
+     - 334,951
+     - 295,067
+     - 57.4 %
+     - -331.8
+     - 8.3
+     - 267.2
+     - -13.3
      - 0
-     - 229,095
+     - 6,022,387
      - proved
    * - ``lq_oq_1g``
-     - 58d0f33
+     - e667ef5
      - 25,372
      - 10,368
      - 55.4 %
      - 96.3
      - 45.9
-     - 1010.0
+     - 1,010.0
      - 23.8
+     - 0
+     - 148,001
+     - proved
+   * - ``lq_oq_10g``
+     - e667ef5
+     - 28,620
+     - 19,936
+     - 52.7 %
+     - 45.5
+     - 45.0
+     - 973.1
+     - 16.0
+     - 0
+     - 143,875
+     - proved
+   * - ``lq_oq_host``
+     - e667ef5
+     - 29,331
+     - 12,375
+     - 55.4 %
+     - 253.7
+     - 39.8
+     - 1,088.0
+     - 20.1
+     - 0
+     - 177,787
+     - proved
+   * - ``lq_oq_regs``
+     - e667ef5
+     - 22,424
+     - 2,397
+     - 7.4 %
+     - 353.1
+     - 71.9
+     - 480.9
+     - 47.9
+     - 0
+     - 241,922
+     - proved
+   * - ``lq_gate_port``
+     - 8c2ebe9
+     - 30,545
+     - 4,874
+     - 55.7 %
+     - 232.5
+     - 73.7
+     - 1,028.0
+     - 16.8
+     - 0
+     - 181,464
+     - proved
+   * - ``lq_gate_rem``
+     - 8c2ebe9
+     - 5,064
+     - 572
+     - 28.7 %
+     - 640.7
+     - 34.4
+     - 1,321.0
+     - 35.1
+     - 0
+     - 25,659
+     - proved
+   * - ``lq_gate_reply``
+     - b7f523a
+     - 861
+     - 69
+     - 11.4 %
+     - 412.7
+     - 49.3
+     - 509.2
+     - 50.0
+     - 0
+     - 2,192
+     - proved
    * - ``lq_tsel_1g``
      - a3dbd47
      - 82,345
@@ -2205,321 +1950,35 @@ unit uses.
      - 9.5 %
      - 532.2
      - 101.3
-     - 1203.0
+     - 1,203.0
      - 47.7
      - 0
      - 523,969
      - proved
-   * - ``lq_oq``
-     - e7c21de
-     - 327,435
-     - 139,860
-     - 55.6 %
-     - -162.8
-     - -343.7
-     - 904.6
-     - -205.7
-     - 0
-     - 148,001
-     - proved
-   * - ``lq_oq_10g``
-     - 58d0f33
-     - 28,620
-     - 19,936
-     - 52.7 %
-     - 45.5
-     - 45.0
-     - 973.1
-     - 16.0
-     - 0
-     - 143,875
-     - proved
-   * - ``lq_oq_host``
-     - 58d0f33
-     - 29,331
-     - 12,375
-     - 55.4 %
-     - 253.7
-     - 39.8
-     - 1088.0
-     - 20.1
-     - 0
-     - 177,787
-     - proved
-   * - ``lq_oq_regs``
-     - e667ef5
-     - 22,424
-     - 2,397
-     - 7.4 %
-     - 353.1
-     - 71.9
-     - 480.9
-     - 47.9
-     - 0
-     - 241,922
-     - proved
-   * - ``lq_gate_port``
-     - 8c2ebe9
-     - 30,545
-     - 4,874
-     - 55.7 %
-     - 232.5
-     - 73.7
-     - 1028.0
-     - 16.8
-     - 0
-     - 181,464
-     - proved
-   * - ``lq_gate_rem``
-     - 8c2ebe9
-     - 5,064
-     - 572
-     - 28.7 %
-     - 640.7
-     - 34.4
-     - 1321.0
-     - 35.1
-     - 0
-     - 25,659
-     - proved
 
-Every unit in the table meets every check. With several
-Every unit in the table except ``lq_oq`` meets every check. The runs of
-``lq_tsel`` give hold repair a setup margin of 100 ps (``syn/units.mk``).
-Without it the 1G port missed setup at WC by 20.9 ps after routing, on the
-subtract of ``time_sched`` into the window registers of ``lq_tsel_queue``,
-whose tail hold repair had padded for the short paths from ``win_open``.
-With the margin the worst setup path of the 1G port is still that subtract,
-that of the 10G port the step sum ``wire_step_q`` from the input
-``time_step``, and that of the host port the shaper's interval difference
-(``b_diff_q``) from ``shaper_avg``. Each port run took about 3 minutes with
-three router threads and the register block 4 minutes. The die of
-``lq_tsel_regs`` is sized for its 10,300 pins at 6 % utilisation. Its
-33,298 cells after synthesis grow by 9,204 tap and end cells and 18,988
-hold buffers. Every signal net of the four runs has a wire. With several
-clocks the control rule needs every register of the RTL paired with one register of the
-netlist, so the two MAC units are synthesized with every register kept and
-proved register by register (tools README, section 5.1). Keeping the
-registers adds 41 registers to ``lq_mac_1g`` and 47 to ``lq_mac_10g``, about
-0.5 % of their cells after synthesis. Only the MAC runs counted nets without
-wires, and they found none, as did the ``lq_csr`` run of commit 9a97ee9,
-which took 1.3 minutes with two threads on a shared machine, the four
-``lq_oq`` runs and the two ``lq_gate`` runs. The units of commit 68e7d12
-were run one at a time with two router threads on one core of a shared
-machine, and the table below gives their times from the start of synthesis
-to the end of the equivalence proof.
+Every run but ``lq_buf`` meets every check. ``lq_buf`` misses setup at WC
+(543 endpoints) and hold at BC (one register path), so ``make pnr`` fails.
+Its clock tree reaches the registers of its 717 um core 650 to 680 ps after
+the clock pin, while the port delays of the unit constraints count from the
+ideal clock edge. The read return (``rd_data``) misses by up to 231.1 ps
+from a packet macro through both levels of the read mux to its pin, the
+policing request outputs by up to 110.2 ps, and 250 registers of the read
+and write engines and the walker by up to 331.8 ps behind the hold buffers
+of their input and reset paths. It is the best of three floorplans: macros
+placed by the flow (global route overflow on 26 % of the die), rows of
+macros with facing pin edges, and the columns of ``syn/lq_buf_macros.tcl``
+(overflow on 0.2 %). The known issues give the changes that were tried.
 
-.. list-table:: Run times on one core
-   :header-rows: 1
+The setup slack of ``lq_psfp`` (7.5 ps) and ``lq_egr`` (16.9 ps) at WC is
+the narrowest among the runs that pass. The worst path of ``lq_egr`` runs
+from the input ``time_step_delta`` through the 64-bit addition to the launch
+times, which the unit constraints give 60 % of the cycle.
 
-   * - Unit
-     - Synthesis (cells)
-     - Layout (min)
-     - Whole run (min)
-   * - ``lq_parse``
-     - 56,060
-     - 12.0
-     - 14.3
-   * - ``lq_egr``
-     - 61,592
-     - 13.8
-     - 17.9
-   * - ``lq_fwd``
-     - 27,193
-     - 7.6
-     - 8.7
-
-The two MAC runs gave synthesis and the router two threads each, on a
-shared machine of eight cores that other jobs loaded at the same time, and
-the table below gives the wall time of each step.
-
-.. list-table:: Run times of the MAC units on commit 6ba1596
-   :header-rows: 1
-
-   * - Unit
-     - Synthesis (s)
-     - Layout (s)
-     - Equivalence (s)
-     - Whole run (min)
-   * - ``lq_mac_1g``
-     - 10
-     - 85
-     - 6
-     - 1.7
-   * - ``lq_mac_10g``
-     - 6
-     - 259
-     - 687
-     - 15.9
-
-``lq_oq`` was laid out whole up to commit e7c21de. It was routed with no DRC
-violation and a wire on each of its 298,367 signal nets, and its routed
-netlist was proved equal to the RTL, but it missed setup at WC and hold at
-both corners. At the end 10,888 endpoints missed hold
-(-395,569 ps in all) and 838 missed setup (-39,028 ps in all). Its clock
-tree serves 36,133 sinks at a latency of 520 to 920 ps at WC, with 400 ps of
-skew and 11 to 25 levels, from a clock pin that pin placement put near a
-corner of the 506 um die. The port delays are counted from the ideal clock
-edge, so an input of 60 ps minimum delay needs as much hold delay as the
-latency of its capturing register. Hold repair was stopped by its buffer
-limit during clock tree synthesis with hold still failing, and the flow
-inserted 114,347 repair buffers in all, so the 146,192 cells after
-synthesis grew to 327,435. The worst paths of that run are listed below.
-
-.. list-table:: Worst paths of ``lq_oq`` laid out whole (commit e7c21de)
-   :header-rows: 1
-
-   * - Check
-     - Slack (ps)
-     - Start
-     - End
-   * - Setup WC
-     - -162.8
-     - ``lock[32]``
-     - ``g_port[4].u_port.count_q[93]``
-   * - Hold WC
-     - -343.7
-     - ``deq_class[24]``
-     - ``g_port[8].u_port.pend_class_q[0]``
-   * - Hold BC
-     - -205.7
-     - ``lock[45]``
-     - ``g_port[5].u_port.out_rec_q[27]``
-
-The setup path carried 30 hold buffers of 974 ps in all, eight after the
-input, nine in the middle and 13 ahead of the register, because the same
-nets also lie on short paths from the inputs. The run gave synthesis and
-the router four threads on the shared machine and took 58 s
-for synthesis, 1,427 s for the layout and 83 s for the equivalence proof
-(26.1 minutes).
-
-Laid out by its parts, ``lq_oq`` has no path longer than one port or the
-register block, and each die is at most 199 um wide. The residence drop
-counters moved from the top into each ``lq_oq_port`` for this, and the
-bounds, the time register and the register bus into ``lq_oq_regs``, with
-the same cycle behaviour (output queue unit document, section 10). The four
-runs gave synthesis and the router three threads each, one run at a time,
-on the shared machine, and the table below gives the wall time of each step.
-
-.. list-table:: Run times of the ``lq_oq`` runs
-   :header-rows: 1
-
-   * - Run
-     - Synthesis (s)
-     - Layout (s)
-     - Equivalence (s)
-     - Whole run (min)
-   * - ``lq_oq_1g``
-     - 5
-     - 142
-     - 9
-     - 2.6
-   * - ``lq_oq_10g``
-     - 4
-     - 150
-     - 14
-     - 2.8
-   * - ``lq_oq_host``
-     - 5
-     - 152
-     - 13
-     - 2.8
-   * - ``lq_oq_regs``
-     - 2
-     - 110
-     - 10
-     - 2.0
-
-Laid out by its parts, ``lq_gate`` has no path longer than one port or
-the engine. The die of ``lq_gate_port`` is 98 um wide at the default
-utilisation of 50 %. ``lq_gate_rem`` has 1,859 ports on 400 um2 of cells
-after synthesis, so its die is set to 20 % utilisation (49 um wide) to give
-the pins room on the edge. The top of ``lq_gate`` holds the register answer,
-the read-data OR of the eleven ports, the port decode and the two interrupt
-causes, about 230 cells of the unit synthesis netlist, 37 of them
-registers. That logic is in no run. Both runs gave synthesis and the router
-three threads each, one run at a time, on the shared machine, and the table
-below gives the wall time of each step.
-
-.. list-table:: Run times of the ``lq_gate`` runs
-   :header-rows: 1
-
-   * - Run
-     - Synthesis (s)
-     - Layout (s)
-     - Equivalence (s)
-     - Whole run (min)
-   * - ``lq_gate_port``
-     - 7
-     - 159
-     - 14
-     - 3.0
-   * - ``lq_gate_rem``
-     - 2
-     - 67
-     - 6
-     - 1.2
-
-The setup slack of ``lq_egr`` at WC is the narrowest among the units that
-pass. Its worst
-path runs from the input ``time_step_delta`` through the 64-bit addition to
-the launch times (``launch_time_q``) of ``lq_egr_port``. The input arrives
-at 40 % of the cycle by the unit constraints, so the adder has the rest.
-Before repair, synthesis gave this path -226 ps.
-
-Hold repair adds many buffers to the units that register wide inputs
-directly. It inserted 25,023 hold buffers in ``lq_parse`` and 19,057 in
-``lq_egr``, about a quarter of their cells, against fewer than 800 in each
-``lq_mac_port`` run. The unit constraints give an input a minimum delay of
-60 ps from the clock edge at the port, while the capturing registers see the
-clock after the clock tree (about 150 ps at BC in ``lq_parse``). In the
-switch the driving register sees a similar tree, so most of these buffers
-are likely not needed there.
-
-The other units were not finished, as the table below gives. Their
-synthesized sizes come from the unit synthesis (``lq_time``) or from the
-registers of each unit in the whole-switch netlist of ``make synth``, at
-about 3.4 cells per register.
-
-.. list-table:: Units not finished
-   :header-rows: 1
-   :widths: 20 20 60
-
-   * - Unit
-     - Size (cells)
-     - State
-   * - ``lq_time``
-     - 102,313 after synthesis
-     - Placed, with a worst setup slack of 197.5 ps at placement, and
-       stopped during clock tree synthesis when the time ran out. Not routed
-       and not proved.
-   * - ``lq_psfp``
-     - 46,985 after synthesis
-     - Routed with 490 DRC violations, 482 of them on M4, M5 and V5 along the
-       pin edge (x = 91.4 um, y = 20 to 52 um) of one ``fakeregfile_128x64``
-       of the meter state RAM (``g_psfp.u_meter.u_state_ram``, row 0,
-       column 1). The flow stopped at its final report, whose extraction
-       refused the layout because 16 nets touch another net's metal. Not
-       timed after routing and not proved. The likely cause is the macro
-       placement. The lower half of that pin edge faces another
-       ``fakeregfile_128x64`` 2.7 um away, which the halo of 2 um allows,
-       but the violations run along the upper half too, so the cause is
-       not settled.
-   * - ``lq_buf``
-     - 152,191 after synthesis, 334,951 after layout
-     - Laid out whole on commit 029e15a (``make pnr-lq_buf``), with its
-       macros in columns (buffer unit document, section 17.1). Routed with
-       no DRC violation and no unrouted net and proved equal to the RTL,
-       but setup at WC misses by 331.8 ps at 543 endpoints and hold at BC
-       by 13.3 ps at one. The setup misses are the read return
-       ``rd_data``, the policing request and inputs behind hold buffers,
-       with a clock latency of 670 ps. The earlier floorplans ended global
-       route with congestion.
-
-The synthesized netlist of the whole switch has not been run in the
-simulator. ``make gls`` runs the bring-up test and the reset test from
-unknown values (``dv/gls/tb_gls_reset.sv``) on it, but neither was run, for
-lack of time.
+Hold repair adds many buffers to the runs that register wide inputs
+directly, because the unit constraints give an input a minimum delay of
+60 ps from the clock edge at the port while the capturing registers see the
+clock after the clock tree. In the switch the driving register sees a
+similar tree, so most of these buffers are likely not needed there.
 
 10.4 Limits of the checks
 -------------------------
@@ -2548,5 +2007,8 @@ The points below limit what the layout results show.
   on a best-effort basis and signs off no clock crossing, so the crossings
   of the MAC units are not signed off by the equivalence proof.
 - The unit port delays are shares of the core cycle, not the delays of the
-  neighbouring units' layouts, so a path between two units is not timed as
-  a whole.
+  neighbouring units' layouts, so a path between two units or two runs is
+  not timed as a whole.
+- Ports 1 to 7 and 9 of ``lq_oq`` and ``lq_tsel`` are not laid out
+  themselves, because they differ from the port of their kind only in
+  constants.

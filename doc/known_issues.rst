@@ -61,52 +61,28 @@ complete.
        ``make coverage`` has not been run since. Code that only the reduced
        build elaborates is not counted.
    * - Layout
-     - ``make pnr`` lays out each unit on its own. ``lq_csr``,
-       ``lq_mac_1g``, ``lq_mac_10g``, ``lq_parse``, ``lq_egr``, ``lq_fwd``,
-       the four runs of ``lq_oq`` (``lq_oq_1g``, ``lq_oq_10g``,
-       ``lq_oq_host`` and ``lq_oq_regs``) and the two runs of ``lq_gate``
-       (``lq_gate_port`` and ``lq_gate_rem``) meet setup and hold at both
-       corners after routing, with no router DRC
-       violation and the routed netlist proved equal to the RTL with the
-       control rule of equivalence checking on (design description, section
-       10.3). The two MAC units are synthesized with every register kept and
-       proved register by register against a copy of the cell library whose
-       flip-flop state is the stored value. The pass line of that check calls
-       its control rule a best-effort guard, so the clock crossings of the
-       MAC units are not signed off by equivalence checking, and a planted
-       swap of two register data pins ended without an answer rather than
-       as a difference (tools README, section 5.1). Clears from
-       ``lq_rst_sync`` (``stage_q & rst_in_n``) and the clear of
-       ``rx_start_toggle_q`` (the OR of two synchronizer outputs) are not
-       plain controls for that check. ``lq_psfp`` ends detailed route with
-       490 DRC violations along the pin edge of one meter state RAM macro,
-       and its flow stops at the final report. ``lq_oq`` laid out whole
-       (commit e7c21de) missed setup and hold, with a clock tree latency of
-       520 to 920 ps at WC against inputs whose minimum delay of 60 ps
-       counts from the ideal clock edge, so it is now laid out as
-       ``lq_oq_port`` once per port kind and its register block. Ports 1
-       to 7 are not laid out themselves, because they differ from port 0
-       only in the ``UNTAG`` bit that they read. ``lq_gate`` has 22,955
-       ports, more than the edge of a die at 50 % utilisation holds, so it
-       is laid out as ``lq_gate_port``, which its eleven ports share without
-       parameters, and its cycle-start engine ``lq_gate_rem``. Its own top
-       lies in no run. It holds the register answer, the read-data OR of
-       the eleven ports, the port decode and the two interrupt causes, about
-       230 cells of the unit synthesis netlist, 37 of them registers.
-       ``lq_time`` stopped during clock tree
-       synthesis, ``lq_tsel`` has not been laid out, and ``lq_buf`` is
-       routed and proved but misses setup at WC by 331.8 ps (543
-       endpoints, the read return among them) and hold at BC by 13.3 ps,
-       with a clock latency of 670 ps on its 717 um core. The switch has no
-       complete layout, and the selection change has no layout. Their
-       unit synthesis was run on commit ea7c987: ``lq_buf`` has 138,710 cells and 64
-       ``fakeram7_256x256`` buffer macros and misses the 3.0 ns clock by
-       49 ps by the estimate of synthesis, on a path of the commit order
-       hold (``pcm_hold`` to ``pcm_late``), and ``lq_oq`` has 146,192 cells
-       and meets it by 8 ps. Hold repair adds about a quarter of the cells of
-       ``lq_parse`` and ``lq_egr``, because the unit constraints time input
-       hold against the clock edge at the port. The whole-switch netlist has
-       not been run in the simulator (``make gls``).
+     - ``make pnr`` lays out every unit, whole or by the runs of section 10
+       of the design description, 20 runs in all. Every run but ``lq_buf``
+       met setup and hold at WC and BC after routing, with no router DRC
+       violation, no signal net without a wire and the routed netlist
+       proved equal to the RTL with the control rule of equivalence
+       checking on, in the runs listed in section 10.3 of the design
+       description, which names the commit and the target of each.
+       ``lq_buf`` misses (section 3). The two MAC units are synthesized
+       with every register kept and proved register by register against a
+       copy of the cell library whose flip-flop state is the stored value.
+       The pass line of that check calls its control rule a best-effort
+       guard, so the clock crossings of the MAC units are not signed off by
+       equivalence checking, and a planted swap of two register data pins
+       ended without an answer rather than as a difference (tools README,
+       section 5.1). Clears from ``lq_rst_sync`` (``stage_q & rst_in_n``)
+       and the clear of ``rx_start_toggle_q`` (the OR of two synchronizer
+       outputs) are not plain controls for that check. Ports 1 to 7 and 9 of
+       ``lq_oq`` and ``lq_tsel`` are not laid out themselves, because they
+       differ from the port of their kind only in constants. Paths between
+       runs are timed only against the port delays of the unit constraints,
+       never as a whole. The whole-switch netlist has not been run in the
+       simulator (``make gls``).
 
 3 Failing tests and missed targets
 ==================================
@@ -179,62 +155,25 @@ in ``dv/known_fail.list``.
        cannot be reached at the top level. The reference model ignores the
        expiry sweep, as section 13.5 of the interface specification allows,
        and only the unit testbench covers expiry and the wrap.
-   * - Synthesis timing of the core clock
-     - Missed after a third pipelining pass. On this tree ``make synth``
-       (commits 3ddc7ed and 0c89701, the same RTL) gives a worst setup slack
-       on the core clock of -180.1 ps for the default build and -236.0 ps
-       for the reduced build, by static timing of the netlist before
-       buffering, with every port clock at least 1,142.7 ps of slack. The
-       worst registers of both builds are in the wire plan of
-       ``lq_tsel_port`` (``w_end_q``, ``end_abs_q``, ``wire_free_q``) and the
-       gate walker (``room_q``, ``st_b_q``, ``st_dlt_q``, ``dm_q``), then the
-       remainder engine's ``dividend_q`` and the meter's ``head_c_m3``
-       (-125.6 ps). The meter's coupling credit (``credit_m3``), whose RTL is
-       unchanged, is not among the 1,000 worst endpoints of the default
-       build in this run. None of the registers of the commit order hold or
-       of the gate base compare is among them. The rest of this row gives
-       the runs of commit 68e7d12. There ``make synth`` gave a worst setup slack on the core clock of
-       -280.2 ps (total -23,100 ps, 340 failing endpoints in 71 registers)
-       for the default build and -280.9 ps (total -30,544 ps, 417 endpoints
-       in 81 registers) for the reduced build, by static timing of the
-       netlist before buffering. The layout estimate of synthesis misses the
-       clock by 102 ps and 164 ps. Every port clock has at least 926.9 ps of
-       slack in both builds. The design description gives the ten worst
-       paths of each build in section 9.5 and the change each path group
-       needs in section 9.4. The coupling credit of ``lq_psfp_meter``
-       (``credit_m3`` from ``full_ns_m2``, -280.2 ps, default build only)
-       needs its 30 x 32 product with the ratio from the configuration RAM
-       registered as two 30 x 16 halves in M2, with their add and the cap
-       test on bits 61 to 46 in a stage of their own, which lengthens the
-       meter pipeline and its bypass by one stage. The wire plan of
-       ``lq_tsel_port`` (``w_end_q`` at -280.9 ps, ``wire_free_q`` at
-       -249.6 ps, ``end_abs_q``, ``start_q``, ``floor_abs_q``) and the
-       drain and bucket size of ``lq_tsel_shaper`` have since been split
-       into 32-bit halves and shorter stages (design description, section
-       9.2). ``make synth-unit UNIT=lq_tsel`` on commit a877fef gives a
-       worst core slack of 135.1 ps for the default build and 212.4 ps for
-       the reduced build between the unit's own registers, but ``make
-       synth`` has not been run on that tree. The gate walker of ``lq_gate_walk`` and
-       ``lq_gate_port`` (``room_q`` at -195.4 ps, ``st_b_q`` at -186.5 ps,
-       ``st_dlt_q`` and ``dm_q``, together -14,866 ps of the reduced
-       build's total) and the dividend and result of ``lq_gate_rem`` have
-       since been changed (design description, section 9.2). The unit
-       synthesis of ``lq_gate`` (``make synth-unit UNIT=lq_gate``, commit
-       8c2ebe9) gives them at least 179.7 ps of slack, against -270.8 ps
-       before, but ``make synth`` has not been run since. The other paths
-       left are the slew remainder of ``lq_time_base`` (``slew_rem_q``,
-       -205.6 ps), the meter's full-time flags (``full_pos_m2``, -199.8 ps,
-       and ``full_sat_m2``), the launch time of ``lq_egr_port``
-       (``head_launch_q``), the seconds of ``lq_time_base`` (``sec_q``,
-       reduced build only) and two stream gate flags that miss by less than
-       32 ps.
-       State decodes drive 76 to 137 pins unbuffered in these netlists, so
-       layout would move the figures. The slew remainder of ``lq_time_base``
-       (``slew_rem_q``, -205.6 ps in that run), its step operand
-       (``op_sec_q``, ``mul_word_q``) and the launch time of ``lq_egr_port``
-       (``head_launch_q``) were changed later (design description, section
-       9.2) and meet the clock in unit synthesis, but ``make synth`` has not
-       been run on that RTL.
+   * - Layout of ``lq_buf``
+     - ``make pnr-lq_buf`` routes the unit with no DRC violation, a wire on
+       every signal net and the routed netlist proved equal to the RTL, but
+       misses setup at WC by 331.8 ps (543 endpoints) and hold at BC by
+       13.3 ps (one register path in a write engine), the best of three
+       floorplans (design description, section 10.3). The clock tree reaches
+       the registers of its 717 um core 650 to 680 ps after the clock pin,
+       while the unit constraints count every port delay from the ideal
+       clock edge. The read return (``rd_data``, down to -231.1 ps) runs
+       from a packet macro through both mux levels to its pin, the policing
+       request outputs miss by up to 110.2 ps, and 250 registers of the read
+       and write engines and the walker miss by up to 331.8 ps behind chains
+       of hold buffers on their input and reset paths. Clock tree settings,
+       a packet RAM access a cycle early with a register behind the read
+       mux, and pins split by bus between the top and bottom edges were
+       tried and did not help. A cure needs the write data driven from
+       registers loaded a cycle early in each write engine, so that the read
+       mux can be registered without moving the access, or a smaller die
+       per run. So ``make pnr`` fails.
    * - Long runs
      - Every run of ``dv/tests_long.list`` but ``top_psfp_meter_idle_sim``
        was made on commit c835502 (``make test-long``, seven at a time,
@@ -275,6 +214,33 @@ verifiers or by reasoning.
 
    * - Area
      - Weakness
+   * - Synthesis slack
+     - ``make synth`` meets the core clock by 19.7 ps in the default build
+       and 162.1 ps in the reduced build (commit 892f3b2). Its figures move
+       by tens of ps from one RTL change to the next, and by up to 150 ps for
+       a single product between registers, because synthesis builds each sum
+       to its own layout estimate, which the netlist timing before buffering
+       reads later. The build aims 250 ps inside the clock to leave room
+       for this. A small change elsewhere can therefore turn the default
+       build's figure negative again. The worst endpoints are the meter's
+       full-time flags and the credit shaper's bucket difference.
+   * - Layouts near their limits
+     - Several runs pass with little room: ``lq_psfp`` had 7.5 ps of setup at
+       WC, ``lq_egr`` 16.9 ps, and the ``lq_tsel_port`` runs pass only with
+       a hold-repair setup margin of 100 ps, without which the 1G port missed
+       setup by 20.9 ps. Hold repair reached its buffer limit during clock
+       tree synthesis in the ``lq_tsel_port`` runs and still met hold at the
+       end. The dies of ``lq_oq_regs``, ``lq_gate_rem``, ``lq_gate_reply``,
+       ``lq_tsel_regs`` and the ``lq_tsel_port`` runs are sized by their
+       pins, so their utilisation is set low in ``syn/units.mk``.
+   * - Held spacing check after a step
+     - The start that ``lq_tsel_port`` offers for a held frame no longer
+       includes a time step that falls between the choice and the hand-off.
+       The egress drops every held frame offered within 1 us of a step, so
+       the ports see no change, but the checker ``a_held_spacing`` of
+       ``dv/checkers/lq_egr_chk.sv`` shifts the last held start by each step
+       and could fire on such a frame, which the egress drops. No test has
+       met this case.
    * - Gate look-ahead
      - The launch target holds after a closed gap down to 1 ns only while
        every window and closed gap of the port's list lasts at least 80 ns.
@@ -353,13 +319,6 @@ verifiers or by reasoning.
        the design document again. The other latency figures of section 3
        were measured before the meter state moved into RAM and not run
        again.
-   * - Flow meter timing
-     - ``make synth`` on commit 68e7d12 (default build, netlist timing before
-       buffering) misses the core clock in the meter by up to 280.2 ps, at
-       the coupling credit's 30 x 32 product and cap in M2 (``credit_m3``),
-       which is the worst path of the build. The full-time flags of M1
-       (``full_pos_m2`` at -199.8 ps, ``full_sat_m2`` at -82.3 ps) fail too.
-       The state RAM maps onto six fakeregfile_128x64 macros.
    * - Receive start toggle reset
      - ``rx_start_toggle_q`` of ``lq_mac_port`` is reset by the OR of two
        reset synchronizers of the receive clock, which synthesis flags as a

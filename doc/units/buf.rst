@@ -847,7 +847,8 @@ against -155.1 ps from ``free_class`` to ``u_admit.dused_q`` on commit
 307 flops. No latch, loop or multiple driver is reported. With the two-level
 read mux of section 17.1 (commit 36a5307) the unit synthesis gives a worst
 slack of 304.6 ps and the layout synthesis 106.0 ps, at ``pcm_filter[6]``.
-``make synth`` of the whole switch was not run on these trees.
+``make synth`` of the whole switch on commit 892f3b2 meets the core clock in
+both builds (design description, section 9.3).
 
 17.1 Layout
 -----------

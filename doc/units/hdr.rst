@@ -598,12 +598,6 @@ drop and answers every register access with ``rb_err``. Both raise
 * The stream gate rows without a sweep (next, walk and evaluation rows) are
   not cleared at reset. Nothing reads them before a change or restart has
   written them.
-* The meter stages miss the core clock in whole-design synthesis (``make
-  synth``, default build, netlist timing before buffering): the rebuilt
-  full time in M1, which waits for the colour of the frame two ahead, by
-  175.6 ps, the 30 x 32 coupling product in M2 by 156.8 ps, the headroom
-  after the 11 x 32 length product by 114.3 ps and the new row in M3 by
-  87.3 ps.
 * The header FIFOs overflow under sustained runts beyond the rate of
   section 2.2 (asserted, not handled).
 

@@ -61,12 +61,12 @@ What is built and tested, unit by unit and through the whole switch:
 - AXI4-Lite registers with interrupts, and the AXI4-Stream host port.
 
 Some of these fail tests or miss targets. `doc/known_issues.rst` lists every
-failing test, missed target and open point, among them the core clock timing
-of synthesis, the proofs, coverage and layout.
+failing test, missed target and open point, among them the layout of
+`lq_buf`, the proofs and coverage.
 
 This tree is not a release. A release needs the layout of every unit
-(`make pnr`, which passes for six of its twelve runs), the core clock met in
-both builds, the latency limit measured on every port pair at every
+(`make pnr`, which passes for 19 of its 20 runs and fails on `lq_buf`), the
+netlist test of `make gls`, the latency limit measured on every port pair at every
 calendar phase, every held launch within its band under full load, and the
 proofs of the three invariants at two ports and 64 chunks, of which only the
 exclusive bus ownership of each calendar slot is proven at that size.
@@ -102,18 +102,16 @@ well.
 | Host port windows that held frames exactly fill, `m_axis_tready` high | no beat after a close (least margin 261 ns), frames refused where the plan says they do not fit, first beats 6.0 to 8.9 ns after the open against the band of 0 to 9 ns of section 12.3, in both builds | `make test` (`top_sched_host_gate_sim`, `top_sched_host_gate_reduced_sim`) |
 | Mean held launch at random window phases against the figures of section 12.3 | +0.071 ns (1G, bound 0.665 ns) and +0.082 ns (10G, bound 0.690 ns), 128 and 80 launches | `make test` (`top_sched_phase_sim`) |
 | Credit shaper rate against the average rate | 199.3 and 999.5 Mbit/s after the burst allowance against 200 and 1,000, 500.0 and 500.2 Mbit/s steady against 500; every shaped frame within its predicted window | `make test` (`top_shaper_mix_vlt`) |
-| Whole design at 333 MHz, ASAP7 slow corner | core clock -180.1 ps (default build, commit 3ddc7ed) and -236.0 ps (reduced build, commit 0c89701, the same RTL) by netlist timing before buffering: missed; port clocks at least 1,142.7 ps of slack | `make synth` |
+| Whole design at 333 MHz, ASAP7 slow corner, netlist timing before buffering | core clock met by 19.7 ps (default build) and 162.1 ps (reduced build) on commit 892f3b2, every port clock at least 950.3 ps of slack | `make synth` |
 | Init done after the core reset (`LQ_STATUS[0]`) | 4,103 to 4,154 core cycles in every test, against 16,418 before the buffer's done-count sweep moved to the background | `make test` |
-| Unit layouts: setup and hold at WC and BC after routing, router DRC, every signal net routed, routed netlist equal to the RTL with the control rule of equivalence checking on | lq_csr, lq_mac_1g, lq_mac_10g, lq_parse, lq_egr and lq_fwd pass (the MAC units proved register by register, their clock crossings not signed off by equivalence checking; unrouted nets counted on the MAC and lq_csr runs); lq_psfp 490 DRC violations; lq_oq routed with no DRC violation and proved, but missing setup by 162.8 ps (WC) and hold by 343.7 ps (WC) and 205.7 ps (BC) on commit e7c21de; lq_time, lq_buf, lq_gate and lq_tsel not finished | `make pnr` |
+| Unit layouts: setup and hold at WC and BC after routing, router DRC, every signal net routed, routed netlist equal to the RTL with the control rule of equivalence checking on | 19 of 20 runs pass, among them the split runs of `lq_oq`, `lq_gate` and `lq_tsel` (the MAC units proved register by register, their clock crossings not signed off by equivalence checking); `lq_buf` routed with no DRC violation and proved, but missing setup at WC by 331.8 ps and hold at BC by 13.3 ps; the commit of each run is in section 10.3 of the design description | `make pnr` |
 | Buffer protocol models | message model 1,759,156 states, pipeline model 417,374 states, no violation; the models leave out the queue maximum SDU | `make model` |
 | Proofs | pulse crossing, descriptor free list (8), chunk free list (8 chunks), calendar slot bus ownership (two ports, 64 chunks), gate walker segments, gate windows (two classes), selection fit (one 10G port) and held-frame launch (one port) proven unbounded, each unit alone; chunk free list at 16 chunks to 11 cycles, queue lists to 8 cycles and dual-clock FIFO to 40 steps only; chunk conservation at two ports and 64 chunks undecided, not in the list | `make formal` |
 | Line and branch coverage of `rtl/`, target 90 % | 97.0 % of lines and 96.4 % of branches over the Verilator runs of `make test` on commit ec36deb; 48 of 48 cover points reached | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | 42 rows: 37 killed, M18, M20, M24, M34 and M36 proven equal, none waived | `make mutants` |
 
-The worst setup slack of every clock and the ten worst core paths of each
-build of the earlier `make synth` runs (commit 68e7d12) are in section 9.5
-of the design description, and the worst registers of the runs above in
-`doc/known_issues.rst`.
+The worst setup slack of every clock of `make synth` is in section 9.3 of
+the design description, and the layout of every run in section 10.3.
 
 ## Continuous integration
 
@@ -190,7 +188,8 @@ whole-switch tests on Verilator, the runs of more than a thousand frames
 flood, the back-to-back meter and the two XGMII bursts), the full frame-size
 sweeps and the millisecond runs. `make model` runs the Murphi models and
 `make synth` the whole-design synthesis, both outside continuous
-integration. After the test command, `.ci/run` runs `make coverage`,
+integration, as does `make pnr`, which lays out the runs of `syn/units.mk`
+two at a time (section 10 of the design description). After the test command, `.ci/run` runs `make coverage`,
 `make mutants` (the mutant table) and `make formal` (the proofs), and it
 prints the wall and processor time of every step.
 Constraints are in `syn/`. The tool commands live in `tools/`.
