@@ -1690,15 +1690,20 @@ routed netlist is proved. The cell count holds the taps and the buffers of
 the flow, but not the fill cells, and the area includes the macros.
 
 The commit column names the tree of each run. The runs of commit 2e800b6
-come from one ``make pnr`` of a clean checkout with the default settings.
-The other runs were made one at a time with ``make pnr-<run>``, two or three
-router threads, on trees whose RTL and settings of that run are those of
-this tree, with two exceptions that do not change any netlist of these
-runs (``lq_parse`` was run on commit 68e7d12, whose RTL of the unit differs
-from this tree only in constants that it does not use): the read mux grouping of ``lq_ram_1p`` (``MUX_GROUP``, used only by
-the packet RAM of ``lq_buf``) and the flow call of ``tools/pnr.mk``, which
-changed after them. No run other than the four of commit 2e800b6 was
-laid out again on this tree.
+come from ``make pnr`` on a clean checkout of that commit, first with the
+default settings for ``lq_csr``, ``lq_mac_1g``, ``lq_mac_10g`` and
+``lq_fwd``, then with ``PNR_CORES=3`` for the other runs, of which
+``lq_tsel_1g``, ``lq_tsel_10g``, ``lq_tsel_host``, ``lq_psfp`` and
+``lq_time`` ended before the run was stopped to free the machine. Each of
+these five gave the same cells, slacks and wire length as its earlier run
+with ``make pnr-<run>``.
+The other runs were made one at a time with ``make pnr-<run>`` and two or
+three router threads, on trees whose RTL and settings of that run are those
+of this tree, and were not laid out again on this tree. Two later changes
+leave their netlists as they were: the read mux grouping of ``lq_ram_1p``
+(``MUX_GROUP``, used only by the packet RAM of ``lq_buf``) and the flow call
+of ``tools/pnr.mk``. ``lq_parse`` was run on commit 68e7d12, whose RTL of the
+unit differs from this tree only in constants that the unit does not use.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -1764,7 +1769,7 @@ laid out again on this tree.
      - 229,095
      - proved
    * - ``lq_psfp``
-     - 43ec388
+     - 2e800b6
      - 79,334
      - 26,666
      - 54.6 %
@@ -1800,7 +1805,7 @@ laid out again on this tree.
      - 490,845
      - proved
    * - ``lq_time``
-     - 826250c
+     - 2e800b6
      - 131,025
      - 20,722
      - 56.0 %
@@ -1908,7 +1913,7 @@ laid out again on this tree.
      - 2,192
      - proved
    * - ``lq_tsel_1g``
-     - a3dbd47
+     - 2e800b6
      - 82,345
      - 10,747
      - 47.4 %
@@ -1920,7 +1925,7 @@ laid out again on this tree.
      - 372,729
      - proved
    * - ``lq_tsel_10g``
-     - a3dbd47
+     - 2e800b6
      - 81,164
      - 10,369
      - 45.6 %
@@ -1932,7 +1937,7 @@ laid out again on this tree.
      - 369,430
      - proved
    * - ``lq_tsel_host``
-     - a3dbd47
+     - 2e800b6
      - 67,576
      - 8,840
      - 45.0 %
