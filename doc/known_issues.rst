@@ -174,6 +174,16 @@ in ``dv/known_fail.list``.
        registers loaded a cycle early in each write engine, so that the read
        mux can be registered without moving the access, or a smaller die
        per run. So ``make pnr`` fails.
+   * - Processor budget of continuous integration
+     - ``.ci/run`` on commit 1e1807d passed (278 passed, 0 failed) but took
+       18,429 s (307.2 minutes) of processor time on the eight-core
+       development machine with no other work running, against the budget
+       of 150 minutes. An earlier run of the same script on commit 8afa757
+       took 6,250 s. The proofs, whose RTL barely changed, took 417 s of
+       processor time against 150 s then, and single tests ran two to three
+       times longer than before in every run of this session, so a slower
+       machine is the likely cause, but a slower simulation of the changed
+       RTL has not been ruled out. Not examined further.
    * - Long runs
      - Every run of ``dv/tests_long.list`` but ``top_psfp_meter_idle_sim``
        was made on commit c835502 (``make test-long``, seven at a time,
