@@ -77,8 +77,17 @@ module lq_egr_port_chk (
   // before its first word never starts. The assertions read ports and
   // registers only, because Verilator sampled a wire assigned from them
   // one cycle late.
+  //
+  // Selection offers a held start as planned at the choice, and a step
+  // does not move it. The egress discards every held offer taken in a step
+  // cycle, in the STEP_WINDOW cycles after one, or after it waited in such
+  // a cycle, so only the other held offers are kept. A kept held start lies
+  // a minimum frame after the last kept one, moved by every step since.
+  // The checker tracks the window and the waiting offer itself, from the
+  // hand-off and time_step, and does not read the port's own copies.
   localparam logic [63:0] LAUNCH_LEAD  = 64'd3;
   localparam logic [63:0] HELD_SPACING = 64'd64;
+  localparam int          STEP_WINDOW  = 333;
 
   function automatic logic at_or_before(logic [63:0] a, logic [63:0] b);
     return $signed(b - a) >= 0;
@@ -95,6 +104,8 @@ module lq_egr_port_chk (
   logic        head_begun;
   logic        held_seen;
   logic [63:0] held_last;
+  int          step_window;
+  logic        offer_stepped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,8 +132,6 @@ module lq_egr_port_chk (
       head_held    <= 1'b0;
       head_stepped <= 1'b0;
       head_begun   <= 1'b0;
-      held_seen    <= 1'b0;
-      held_last    <= '0;
     end else begin
       if (sel_valid && sel_ready) begin
         next_held    <= sel_hold;
@@ -138,12 +147,33 @@ module lq_egr_port_chk (
         if (time_step) head_stepped <= 1'b1;
         if (tx_valid && tx_ready && tx_up && tx_sof) head_begun <= 1'b1;
       end
-      if (sel_valid && sel_ready && sel_hold) begin
-        held_seen <= 1'b1;
-        held_last <= sel_start;
-      end else if (time_step) begin
-        held_last <= held_last + time_step_delta;
-      end
+    end
+  end
+
+  // step window and offers that waited in it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_window   <= 0;
+      offer_stepped <= 1'b0;
+    end else begin
+      if (time_step) step_window <= STEP_WINDOW;
+      else if (step_window != 0) step_window <= step_window - 1;
+      if (sel_valid && sel_ready) offer_stepped <= 1'b0;
+      else if (sel_valid && (time_step || step_window != 0)) offer_stepped <= 1'b1;
+    end
+  end
+
+  // last kept held start, in the current time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_seen <= 1'b0;
+      held_last <= '0;
+    end else if (sel_valid && sel_ready && sel_hold && !time_step && step_window == 0 &&
+                 !offer_stepped) begin
+      held_seen <= 1'b1;
+      held_last <= sel_start;
+    end else if (time_step) begin
+      held_last <= held_last + time_step_delta;
     end
   end
 
@@ -158,11 +188,11 @@ module lq_egr_port_chk (
     tx_valid && tx_ready && tx_up && tx_sof && !head_begun && head_held |->
     !head_stepped && !time_step);
 
-  // what the launch proof takes from selection: held starts a minimum
-  // frame apart
+  // what the launch proof takes from selection: kept held starts a
+  // minimum frame apart
   a_held_spacing: assert property (@(posedge clk) disable iff (!rst_n)
-    sel_valid && sel_ready && sel_hold && held_seen |->
-    at_or_before(held_last + (time_step ? time_step_delta : 64'd0) + HELD_SPACING, sel_start));
+    sel_valid && sel_ready && sel_hold && !time_step && step_window == 0 && !offer_stepped &&
+    held_seen |-> at_or_before(held_last + HELD_SPACING, sel_start));
 
   a_sel_known: assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({sel_ready, rreq_valid, tx_valid, rd_credit}));
