@@ -5,7 +5,6 @@
 module lq_tsel_chk (
     input logic         clk,
     input logic         rst_n,
-    input logic         time_step,
     input logic         tx_up,
     input logic [  7:0] lock,
     input logic         deq_valid,
@@ -71,7 +70,7 @@ module lq_tsel_chk (
       deq_desc
   ));
   a_handoff_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || time_step)
+  assert property (@(posedge clk) disable iff (!rst_n)
       sel_valid && !sel_ready |=> sel_valid && $stable(
       sel_rec
   ) && $stable(
@@ -185,7 +184,6 @@ endmodule
 bind lq_tsel_port lq_tsel_chk u_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .time_step(time_step),
     .tx_up    (tx_up),
     .lock     (lock),
     .deq_valid(deq_valid),
