@@ -130,10 +130,10 @@ module lq_egr_launch_formal (
     end
     // transmit enable only with the transmit domain up
     assume (!tx_up || tx_path_up);
-    // an offer waits unchanged, its start moved by a step
+    // an offer waits unchanged
     if (offer_wait_q) begin
       assume (sel_valid && sel_rec == offer_rec_q && sel_hold == offer_hold_q &&
-              sel_start == offer_start_q + step_add);
+              sel_start == offer_start_q);
     end
     // two chunk places
     if (chunks_q == 2'd2) begin
