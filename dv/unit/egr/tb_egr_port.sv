@@ -113,25 +113,33 @@ module tb_egr_port;
   // --------------------------------------------------------------------------
   // With +steps the run makes STEPS time steps of up to 3 us either way.
   // Events are stamped with the value of cycles at the clock edge that
-  // samples them: the first edge that sees a frame offered, the edge that
-  // takes it, the edge that samples time_step high, the edge that takes its
-  // first word and the edge of its launch. A held frame
-  // offered at or before a step whose first word the MAC had not taken
-  // before the step cycle must be discarded and counted on step_drop. Every
-  // other frame must leave, and a launch already owed moves with the step.
-  // No held frame is offered in the 400 cycles after a step, because
-  // selection holds none while the restarted gates stay closed.
-  localparam integer STEPS      = 10;
-  localparam integer STEP_QUIET = 400;
-  localparam integer STEP_SPAN  = 8;
-  localparam integer STEP_ZONE  = 10;
+  // samples them: the edge after a frame's choice, the first edge that sees
+  // it offered, the edge that takes it, the edge that samples time_step
+  // high, the edge that takes its first word and the edge of its launch.
+  // Selection offers the start planned at the choice, and a step does not
+  // move it. A held frame is discarded and counted once on step_drop when
+  // the MAC had not taken its first word before a step cycle and it was
+  // offered no later than STEP_WINDOW cycles (1 us) after that step cycle.
+  // This covers frames in a context, offers waiting across the step and
+  // offers made in the window. Every other frame must leave, and a launch
+  // already owed moves with the step. In the random run no held frame is
+  // chosen in the 400 cycles after a step, because selection holds none
+  // while the restarted gates stay closed.
+  localparam integer STEPS       = 10;
+  localparam integer STEP_QUIET  = 400;
+  localparam integer STEP_SPAN   = 8;
+  localparam integer STEP_ZONE   = 10;
+  localparam integer STEP_WINDOW = 333;
   int           step_from[STEPS] = '{20, 45, 100, 125, 180, 205, 260, 285, 335, 372};
   bit           step_mode = 1'b0;
+  bit           handoff_mode = 1'b0;
   int           step_index = 0;
   int           step_cycle[$];
+  longint       step_delta[$];
   int           last_step = -STEP_QUIET;
   longint       step_shift = 0;
   longint       last_start = 0;
+  int           choice_cycle[FRAMES];
   int           offer_cycle[FRAMES];
   int           hand_cycle[FRAMES];
   int           first_cycle[FRAMES];
@@ -140,16 +148,27 @@ module tb_egr_port;
   int           step_lost = 0;
   int           step_drops = 0;
 
-  // seen is the first-word stamp, or -1 for a frame that never started
-  function automatic bit step_discards(int n, int seen);
-    if (!frame_held[n]) return 1'b0;
+  // first step that discards frame n, or -1; seen is the first-word stamp,
+  // or -1 for a frame that never started
+  function automatic int discard_step(int n, int seen);
+    if (!frame_held[n]) return -1;
     foreach (step_cycle[i]) begin
-      if (offer_cycle[n] <= step_cycle[i] && (seen < 0 || seen >= step_cycle[i])) return 1'b1;
+      if (offer_cycle[n] <= step_cycle[i] + STEP_WINDOW && (seen < 0 || seen >= step_cycle[i])) return i;
     end
-    return 1'b0;
+    return -1;
   endfunction
 
-  function automatic void build(int n);
+  function automatic bit step_discards(int n, int seen);
+    return discard_step(n, seen) >= 0;
+  endfunction
+
+  // scripted frames of +step_handoff
+  bit           script_held = 1'b0;
+  longint       script_lead = 0;
+  longint       script_gap = 100;
+  int           script_len = 0;
+
+  task automatic build(int n);
     int len = 60 + $urandom_range(0, 200);
     int edit = $urandom_range(0, 2);
     int ntags = (edit == 1) ? 0 : (edit == 2) ? $urandom_range(1, 2) : $urandom_range(0, 2);
@@ -158,6 +177,8 @@ module tb_egr_port;
     int elen;
     int out_tags;
     bit drop_eligible;
+    logic [LQ_DREC_W-1:0] rec;
+    if (handoff_mode && script_len > 0) len = script_len;
     if (len < 18 + 4 * ntags) len = 18 + 4 * ntags;
     src_bytes[n] = {};
     for (int i = 0; i < len; i++) src_bytes[n].push_back(8'($urandom));
@@ -186,27 +207,38 @@ module tb_egr_port;
     if (drop_eligible && out_tags == 2) de_double_tagged++;
     elen = exp_bytes[n].size();
     frame_len[n] = len;
-    sel_rec = '0;
-    sel_rec[LQ_DREC_LEN_LSB+:LQ_LEN_W] = LQ_LEN_W'(len);
-    sel_rec[LQ_DREC_ELEN_LSB+:LQ_LEN_W] = LQ_LEN_W'(elen);
-    sel_rec[LQ_DREC_CCNT_LSB+:LQ_CCNT_W] = LQ_CCNT_W'((len + 31) / 32);
-    sel_rec[LQ_DREC_EDIT_LSB+:LQ_EDIT_W] = LQ_EDIT_W'(edit);
-    sel_rec[LQ_DREC_NTAGS_LSB+:2] = 2'(ntags);
-    sel_rec[LQ_DREC_VID_LSB+:LQ_VID_W] = vid;
-    sel_rec[LQ_DREC_PCP_LSB+:3] = pcp;
-    sel_rec[LQ_DREC_DE_BIT] = drop_eligible;
-    sel_rec[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W] = LQ_CHUNK_W'(n);
+    rec = '0;
+    rec[LQ_DREC_LEN_LSB+:LQ_LEN_W] = LQ_LEN_W'(len);
+    rec[LQ_DREC_ELEN_LSB+:LQ_LEN_W] = LQ_LEN_W'(elen);
+    rec[LQ_DREC_CCNT_LSB+:LQ_CCNT_W] = LQ_CCNT_W'((len + 31) / 32);
+    rec[LQ_DREC_EDIT_LSB+:LQ_EDIT_W] = LQ_EDIT_W'(edit);
+    rec[LQ_DREC_NTAGS_LSB+:2] = 2'(ntags);
+    rec[LQ_DREC_VID_LSB+:LQ_VID_W] = vid;
+    rec[LQ_DREC_PCP_LSB+:3] = pcp;
+    rec[LQ_DREC_DE_BIT] = drop_eligible;
+    rec[LQ_DREC_FIRST_LSB+:LQ_CHUNK_W] = LQ_CHUNK_W'(n);
     // A third of the frames are held (half with steps, as the quiet time
     // after each step holds none), to a start up to 600 ns ahead. Start
-    // times rise from frame to frame, as selection plans them.
+    // times rise from frame to frame, as selection plans them. The scripted
+    // run sets hold, lead and spacing itself.
     frame_held[n]  = ($urandom_range(0, step_mode ? 1 : 2) == 0) && (cycles - last_step >= STEP_QUIET);
     frame_start[n] = longint'(time_sched) + step_shift + longint'($urandom_range(0, 600));
-    if (n > 0 && frame_start[n] < last_start + 100) frame_start[n] = last_start + 100;
-    last_start     = frame_start[n];
-    offer_cycle[n] = cycles + 1;
-    sel_hold       = frame_held[n];
-    sel_start      = frame_start[n];
-  endfunction
+    if (handoff_mode) begin
+      frame_held[n]  = script_held;
+      frame_start[n] = longint'(time_sched) + step_shift + script_lead;
+    end
+    if (n > 0 && frame_start[n] < last_start + (handoff_mode ? script_gap : 100))
+      frame_start[n] = last_start + (handoff_mode ? script_gap : 100);
+    last_start      = frame_start[n];
+    choice_cycle[n] = cycles + 1;
+    offer_cycle[n]  = cycles + 1;
+
+    // The record changes at the edge of a hand-off in the scripted run, so
+    // it is driven like a register to keep that edge's sample.
+    sel_rec   <= rec;
+    sel_hold  <= frame_held[n];
+    sel_start <= frame_start[n];
+  endtask
 
   // read engine model: chunks of accepted requests, in order, under credit
   int req_q[$];
@@ -449,37 +481,36 @@ module tb_egr_port;
     return found;
   endfunction
 
-  initial begin
-    step_mode = $test$plusargs("steps");
-    foreach (first_cycle[n]) begin
-      first_cycle[n]  = -1;
-      launch_cycle[n] = -1;
+  // --------------------------------------------------------------------------
+  // driver
+  // --------------------------------------------------------------------------
+  bit handed = 1'b0;
+
+  // one clock: step and hand-off bookkeeping
+  task automatic tick();
+    @(posedge clk);
+    step_shift = 0;
+    handed     = 1'b0;
+    if (step_request) begin
+      step_request <= 1'b0;
+      step_shift = longint'(step_request_delta);
+      step_cycle.push_back(cycles + 1);
+      step_delta.push_back(step_shift);
+      last_step = cycles;
+      last_start += step_shift;
     end
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    if (sel_valid && sel_ready) begin
+      hand_cycle[sent] = cycles;
+      sent++;
+      handed = 1'b1;
+      sel_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic random_run();
     while (sent < FRAMES) begin
-      @(posedge clk);
-
-      // An offer still waiting reaches the step cycle, and selection
-      // would give it a start in the new count there
-      step_shift = 0;
-      if (step_request) begin
-        step_request <= 1'b0;
-        step_shift = longint'(step_request_delta);
-        step_cycle.push_back(cycles + 1);
-        last_step = cycles;
-        last_start += step_shift;
-        if (sel_valid && !sel_ready) begin
-          frame_start[sent] += step_shift;
-          sel_start <= sel_start + step_request_delta;
-        end
-      end
-
-      if (sel_valid && sel_ready) begin
-        hand_cycle[sent] = cycles;
-        sent++;
-        sel_valid <= 1'b0;
-      end else if (!sel_valid && tx_up && sent < FRAMES) begin
+      tick();
+      if (!handed && !sel_valid && tx_up && sent < FRAMES) begin
         build(sent);
         sel_valid <= 1'b1;
       end
@@ -493,10 +524,297 @@ module tb_egr_port;
       end
     end
     wait (checked == FRAMES);
-    repeat (20) @(posedge clk);
+  endtask
 
-    // the last held start can lie some way past the last word
-    for (int i = 0; i < 1000 && launch_q.size() != 0; i++) @(posedge clk);
+  // --------------------------------------------------------------------------
+  // scripted steps around hand-offs (+step_handoff)
+  // --------------------------------------------------------------------------
+  // Each phase starts with the port idle and ends with an unheld frame
+  // that resolves every frame before it. intent is the fate the phase plans
+  // for each frame (1 discarded, 0 kept). The rule above, applied to the
+  // stamps seen, must give the same fate, the port must show it, and
+  // step_drop must count the planned discards of the phase.
+  int intent[FRAMES];
+  int phase_first = 0;
+  int phase_drops = 0;
+  int phases = 0;
+
+  task automatic give_up(string what);
+    $display("ERROR %s", what);
+    errors++;
+    $display("%0d frames sent, %0d checked, %0d errors", sent, checked, errors);
+    $display("TEST FAILED");
+    $finish;
+  endtask
+
+  task automatic tick_to(int stamp);
+    while (cycles < stamp) tick();
+  endtask
+
+  // the choice of frame sent, offered later with offer
+  task automatic choose(bit held, longint lead, longint gap, int len, int fate);
+    script_held = held;
+    script_lead = lead;
+    script_gap  = gap;
+    script_len  = len;
+    build(sent);
+    intent[sent] = fate;
+  endtask
+
+  task automatic offer();
+    sel_valid <= 1'b1;
+    offer_cycle[sent] = cycles + 1;
+  endtask
+
+  task automatic taken(int limit);
+    int n = sent;
+    for (int i = 0; i < limit && sent == n; i++) tick();
+    if (sent == n) give_up($sformatf("frame %0d not taken in %0d cycles", n, limit));
+  endtask
+
+  // requested now, seen by the port at the second edge from here
+  task automatic step_now(longint delta);
+    step_request       <= 1'b1;
+    step_request_delta <= 64'(delta);
+    tick();
+  endtask
+
+  // a phase starts clear of the last step's window
+  task automatic phase_begin();
+    if (step_cycle.size() != 0) tick_to(step_cycle[$] + STEP_WINDOW + 10);
+    phase_first = sent;
+    phase_drops = step_drops;
+  endtask
+
+  task automatic phase_end(string name);
+    int want = 0;
+    choose(1'b0, 0, 100, 0, 0);
+    offer();
+    taken(1000);
+    for (int i = 0; i < 2000 && (checked < sent || launch_q.size() != 0); i++) tick();
+    if (checked < sent || launch_q.size() != 0)
+      give_up($sformatf("%s: %0d of %0d frames resolved, %0d launches owed", name, checked, sent, launch_q.size()));
+    repeat (4) tick();
+    for (int n = phase_first; n < sent; n++) want += int'(intent[n] == 1);
+    if (step_drops - phase_drops != want) begin
+      $display("ERROR %s: %0d step drops counted, %0d held frames discarded", name, step_drops - phase_drops, want);
+      errors++;
+    end
+    phases++;
+  endtask
+
+  // A held frame being sent, one in the next context and one offer
+  // waiting when the step comes. The first has its launch still owed, so it
+  // is kept and its launch moves, and the other two are discarded.
+  task automatic phase_in_flight(longint delta);
+    int head;
+    phase_begin();
+    head = sent;
+    choose(1'b1, 300, 100, 250, 0);
+    offer();
+    taken(50);
+    choose(1'b1, 300, 400, 0, 1);
+    offer();
+    taken(50);
+    choose(1'b1, 300, 400, 0, 1);
+    offer();
+    for (int i = 0; i < 300 && first_cycle[head] < 0; i++) tick();
+    if (first_cycle[head] < 0) give_up($sformatf("held frame %0d never started", head));
+    step_now(delta);
+    taken(600);
+    phase_end("in flight");
+  endtask
+
+  // The step comes between a held frame's choice and its hand-off, with the
+  // held frame before it in the head context and not begun. A held frame
+  // chosen after the step is offered in the window. All three are
+  // discarded.
+  task automatic phase_choice(longint delta);
+    int step;
+    phase_begin();
+    choose(1'b1, 1500, 100, 0, 1);
+    offer();
+    taken(50);
+    choose(1'b1, 0, 70, 0, 1);
+    step_now(delta);
+    step = step_cycle[$];
+    tick_to(step + 7);
+    offer();
+    taken(50);
+    choose(1'b1, 300, 100, 0, 1);
+    offer();
+    taken(600);
+    phase_end("choice");
+  endtask
+
+  // After a step with the port idle: an unheld frame taken in the window
+  // leaves, a held offer taken at the window's last cycle is discarded and
+  // the held offer right after the window is kept.
+  task automatic phase_window(longint delta);
+    int step;
+    phase_begin();
+    step_now(delta);
+    step = step_cycle[$];
+    tick_to(step + 49);
+    choose(1'b0, 0, 100, 0, 0);
+    offer();
+    taken(100);
+    tick_to(step + STEP_WINDOW - 1);
+    choose(1'b1, 300, 100, 0, 1);
+    offer();
+    taken(600);
+    choose(1'b1, 300, 100, 0, 0);
+    offer();
+    taken(600);
+    phase_end("window");
+  endtask
+
+  // A second step inside the first one's window: a held offer made just
+  // after the first window ends lies in the second and is discarded, and
+  // one made just after the second window ends is kept.
+  task automatic phase_nested(longint first, longint second);
+    int step;
+    phase_begin();
+    step_now(first);
+    step = step_cycle[$];
+    tick_to(step + 148);
+    step_now(second);
+    tick_to(step + STEP_WINDOW);
+    choose(1'b1, 300, 100, 0, 1);
+    offer();
+    taken(100);
+    step = step_cycle[$];
+    tick_to(step + STEP_WINDOW);
+    choose(1'b1, 300, 100, 0, 0);
+    offer();
+    taken(600);
+    phase_end("nested");
+  endtask
+
+  // Forward steps are larger than the backward ones, so the count stays
+  // above its start
+  function automatic longint forward();
+    return longint'($urandom_range(2000, 3000));
+  endfunction
+
+  function automatic longint backward();
+    return -longint'($urandom_range(1500, 2000));
+  endfunction
+
+  task automatic handoff_run();
+    cut_index = CUTS;
+    repeat (20) tick();
+    phase_in_flight(forward());
+    phase_in_flight(backward());
+    phase_choice(forward());
+    phase_choice(backward());
+    phase_window(forward());
+    phase_window(backward());
+    phase_nested(forward(), backward());
+    phase_nested(backward(), forward());
+  endtask
+
+  // --------------------------------------------------------------------------
+  // cases reached in the scripted run
+  // --------------------------------------------------------------------------
+  localparam integer CASES         = 9;
+  localparam integer CASE_LAUNCHED = 0;
+  localparam integer CASE_CONTEXT  = 1;
+  localparam integer CASE_WAITING  = 2;
+  localparam integer CASE_CHOSEN   = 3;
+  localparam integer CASE_WINDOW   = 4;
+  localparam integer CASE_LAST     = 5;
+  localparam integer CASE_AFTER    = 6;
+  localparam integer CASE_NESTED   = 7;
+  localparam integer CASE_PLAIN    = 8;
+  string case_name[CASES] = '{
+      "launched held frame kept, launch moved",
+      "held frame in a context discarded",
+      "held offer waiting across the step discarded",
+      "held frame chosen before the step and offered after it discarded",
+      "held frame chosen after the step and offered in the window discarded",
+      "held hand-off at the last cycle of the window discarded",
+      "held offer in the first cycle after the window kept",
+      "held offer after one window and in the next step's discarded",
+      "unheld frame taken in the window kept"};
+
+  task automatic handoff_checks();
+    int reached[2][CASES];
+    int planned = 0;
+    int launched_held = 0;
+    foreach (reached[d, c]) reached[d][c] = 0;
+    for (int n = 0; n < sent; n++) begin
+      automatic int i = discard_step(n, first_cycle[n]);
+      automatic bit dropped = (i >= 0);
+      if (intent[n] >= 0) planned++;
+      if (intent[n] >= 0 && dropped != intent[n]) begin
+        $display("ERROR frame %0d planned %s, the stamps seen (choice %0d offer %0d taken %0d first word %0d) give it %s",
+                 n, intent[n] ? "discarded" : "kept", choice_cycle[n], offer_cycle[n], hand_cycle[n],
+                 first_cycle[n], dropped ? "discarded" : "kept");
+        errors++;
+      end
+      if (dropped != step_lost_frame[n]) begin
+        $display("ERROR frame %0d %s, expected %s", n, step_lost_frame[n] ? "discarded" : "not discarded",
+                 dropped ? "discarded" : "kept");
+        errors++;
+      end
+      if (frame_held[n] && first_cycle[n] >= 0) launched_held++;
+      if (dropped) begin
+        automatic int step = step_cycle[i];
+        automatic int d = int'(step_delta[i] < 0);
+        if (hand_cycle[n] < step) reached[d][CASE_CONTEXT]++;
+        else if (offer_cycle[n] < step) reached[d][CASE_WAITING]++;
+        else if (choice_cycle[n] < step) reached[d][CASE_CHOSEN]++;
+        else reached[d][CASE_WINDOW]++;
+        if (hand_cycle[n] == step + STEP_WINDOW) reached[d][CASE_LAST]++;
+        if (i > 0 && step - step_cycle[i-1] <= STEP_WINDOW && offer_cycle[n] > step_cycle[i-1] + STEP_WINDOW)
+          reached[d][CASE_NESTED]++;
+      end
+      foreach (step_cycle[k]) begin
+        automatic int step = step_cycle[k];
+        automatic int d = int'(step_delta[k] < 0);
+        if (frame_held[n] && !dropped && first_cycle[n] >= 0 && first_cycle[n] < step && launch_cycle[n] > step)
+          reached[d][CASE_LAUNCHED]++;
+        if (frame_held[n] && !dropped && first_cycle[n] >= 0 && choice_cycle[n] > step &&
+            offer_cycle[n] == step + STEP_WINDOW + 1)
+          reached[d][CASE_AFTER]++;
+        if (!frame_held[n] && first_cycle[n] >= 0 && hand_cycle[n] >= step && hand_cycle[n] <= step + STEP_WINDOW)
+          reached[d][CASE_PLAIN]++;
+      end
+    end
+    for (int c = 0; c < CASES; c++) begin
+      $display("forward %0d, backward %0d: %s", reached[0][c], reached[1][c], case_name[c]);
+      if (reached[0][c] == 0 || reached[1][c] == 0) begin
+        $display("ERROR case not reached in both directions: %s", case_name[c]);
+        errors++;
+      end
+    end
+    if (phases != 8 || step_cycle.size() != 10 || planned != sent) begin
+      $display("ERROR %0d of 8 phases, %0d of 10 steps, %0d of %0d frames planned", phases, step_cycle.size(),
+               planned, sent);
+      errors++;
+    end
+    if (step_drops != step_lost || step_lost == 0) begin
+      $display("ERROR %0d frames discarded by steps, %0d counted on step_drop", step_lost, step_drops);
+      errors++;
+    end
+    if (launches != launched_held || launch_q.size() != 0) begin
+      $display("ERROR %0d launches for %0d held frames started, %0d still waiting", launches, launched_held,
+               launch_q.size());
+      errors++;
+    end
+    if (lost != 0 || aborts != 0) begin
+      $display("ERROR %0d frames lost, %0d counted as cut off, with no cut-off made", lost, aborts);
+      errors++;
+    end
+    $display("%0d frames in %0d phases, %0d steps, %0d discarded, %0d launches",
+             sent, phases, step_cycle.size(), step_lost, launches);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // random run checks
+  // --------------------------------------------------------------------------
+  task automatic random_checks();
     if (cut_index != CUTS) begin
       $display("ERROR %0d of %0d cut-offs made", cut_index, CUTS);
       errors++;
@@ -505,21 +823,12 @@ module tb_egr_port;
       $display("ERROR %0d frames lost, %0d counted as cut off", lost, aborts);
       errors++;
     end
-    if (credits != LQ_RD_CREDITS) begin
-      $display("ERROR credits %0d at the end", credits);
-      errors++;
-    end
     if (launch_q.size() != 0 || launches < FRAMES / 5) begin
       $display("ERROR %0d launches, %0d still waiting", launches, launch_q.size());
       errors++;
     end
     if (enable_launches == 0) begin
       $display("ERROR no launch came while only the enable was clear");
-      errors++;
-    end
-    if (ts_records != started || ts_ptp_cut != 0) begin
-      $display("ERROR %0d timestamp records for %0d frames started, %0d with PTP", ts_records, started,
-               ts_ptp_cut);
       errors++;
     end
     if (step_mode) begin
@@ -568,6 +877,36 @@ module tb_egr_port;
     $display("%0d frames checked, %0d lost in %0d cut-offs, %0d launches (%0d with the enable clear), %0d errors",
              checked, lost, cut_index, launches, enable_launches, errors);
     $display("%0d drop-eligible frames with two tags", de_double_tagged);
+  endtask
+
+  initial begin
+    step_mode    = $test$plusargs("steps");
+    handoff_mode = $test$plusargs("step_handoff");
+    foreach (first_cycle[n]) begin
+      first_cycle[n]  = -1;
+      launch_cycle[n] = -1;
+      hand_cycle[n]   = -1;
+      intent[n]       = -1;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    if (handoff_mode) handoff_run();
+    else random_run();
+    repeat (20) @(posedge clk);
+
+    // the last held start can lie some way past the last word
+    for (int i = 0; i < 1000 && launch_q.size() != 0; i++) @(posedge clk);
+    if (credits != LQ_RD_CREDITS) begin
+      $display("ERROR credits %0d at the end", credits);
+      errors++;
+    end
+    if (ts_records != started || ts_ptp_cut != 0) begin
+      $display("ERROR %0d timestamp records for %0d frames started, %0d with PTP", ts_records, started,
+               ts_ptp_cut);
+      errors++;
+    end
+    if (handoff_mode) handoff_checks();
+    else random_checks();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
