@@ -749,6 +749,7 @@ class lq_top_latency extends lq_top_tests;
   `include "lq_top_tests_fill_ppm.svh"
   `include "lq_top_tests_host_gate.svh"
   `include "lq_top_tests_train.svh"
+  `include "lq_top_tests_step_handoff.svh"
 
   task run_test(string name);
     int value;
@@ -765,6 +766,7 @@ class lq_top_latency extends lq_top_tests;
       "sched_fill_ppm":     test_sched_fill_ppm();
       "sched_host_gate":    test_sched_host_gate();
       "sched_train":        test_sched_train();
+      "sched_step_handoff": test_sched_step_handoff();
       default:              super.run_test(name);
     endcase
   endtask
