@@ -278,9 +278,11 @@
     handoff_lists();
     handoff_plain();
     foreach (offsets[round]) handoff_step(round, offsets[round], aims[round]);
-    end_check(32'd1 << lq_regs::get("LQ_REASON_TIME_STEP"));
+    end_check();
 
-    // totals against the counters, read again after the end check
+    // Totals against the counters, read again after the end check. The end
+    // check's drop reasons read LQ_BUF_DROP, which does not count TIME_STEP,
+    // so the model's count is compared here.
     for (int port = 0; port < ETH_PORTS; port++) begin
       reg_read($sformatf("LQ_UNIT_EGR + LQ_EGR_PORT(%0d) + LQ_EGR_STEP_DROPS", port), data);
       void'(lq_tb_log::check(data == 32'(handoff_gone[port]), "tb", $sformatf(
@@ -293,8 +295,12 @@
                              "port %0d: frame %s, discarded by a step, left later", handoff_lost_port[i],
                              handoff_lost[i].name)));
     lq_tb_log::note("tb", $sformatf(
-                    "%0d frames discarded by steps; two in flight discarded on %0d port steps forward and %0d backward",
-                    total, handoff_pairs[0], handoff_pairs[1]));
+                    "%0d frames discarded by steps, model %0d; two in flight discarded on %0d port steps forward and %0d backward",
+                    total, lq_ref_drops(int'(lq_regs::get("LQ_REASON_TIME_STEP"))), handoff_pairs[0], handoff_pairs[1]));
+    void'(lq_tb_log::check(lq_ref_drops(int'(lq_regs::get("LQ_REASON_TIME_STEP"))) == total, "tb", $sformatf(
+                           "the model settled %0d time step drops, %0d frames were discarded",
+                           lq_ref_drops(int'(lq_regs::get("LQ_REASON_TIME_STEP"))), total)));
+    if (total > 0 && lq_ref_drops(int'(lq_regs::get("LQ_REASON_TIME_STEP"))) > 0) lq_tb_log::reached("drop_TIME_STEP");
     void'(lq_tb_log::check(handoff_sure[0] > 0 && handoff_sure[1] > 0, "tb",
                            "no step in one direction was written after a first choice"));
     void'(lq_tb_log::check(handoff_pairs[0] > 0 && handoff_pairs[1] > 0, "tb",
