@@ -145,9 +145,9 @@ module lq_egr_port #(
 
   // A time step discards every held frame that has not started. A held
   // frame chosen before the step can still be on its way from selection, so
-  // held frames taken in the next microsecond are discarded too. No frame is
-  // held in that time for any other reason, because every running gate list
-  // keeps its gates closed for longer than that after a step.
+  // held frames taken in the next microsecond are discarded too. A held
+  // frame chosen after the step for the restarted list falls in that time
+  // only when the hold lead of selection is about 7 us or more.
   localparam [8:0] STEP_WINDOW = 9'd333;
 
   reg  [8:0] step_window_q;
