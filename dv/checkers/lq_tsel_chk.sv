@@ -14,7 +14,7 @@ module lq_tsel_chk (
     input logic         deq_nak,
     input logic         sel_valid,
     input logic         sel_ready,
-    input logic [141:0] sel_rec,
+    input logic [142:0] sel_rec,
     input logic [ 63:0] sel_start,
     input logic         sel_hold,
     input logic [  3:0] fifo_cnt,
