@@ -1248,10 +1248,11 @@ The harness inputs are free except for the rules below.
      - ``a_answer_next``, ``a_answer_asked``
    * - ``lq_egr_port``
      - The schedule count advances 2 to 4 ns a cycle plus the step, an offer
-       waits unchanged with its start moved by a step, at most two chunks
-       are held, ``tx_up`` implies ``tx_path_up``, and no third launch is
-       owed. Selection keeps held starts at least a minimum frame apart,
-       which keeps the launch queue from filling, but this is not proven.
+       waits unchanged, also across a step, at most two chunks are held,
+       ``tx_up`` implies ``tx_path_up``, and no third launch is owed.
+       Selection keeps the held starts that the egress keeps after a step at
+       least a minimum frame apart, which keeps the launch queue from
+       filling, but this is not proven.
      - ``a_credit_bound``, ``a_launch_room``, ``a_held_spacing``
 
 Sizes, engines and times are given in the table below. Each proof is
@@ -1262,7 +1263,9 @@ a load of about 25 on 8 cores for the window and launch harnesses. A later
 run of the window and launch rows through ``formal/run_formal.py``, the
 runner of ``make formal``, with two jobs passed them in 36 s, 4 s, 9 s and
 3 s (proof and cover of each harness in turn). The selection rows took
-47 s and 31 s through the same runner.
+47 s and 31 s through the same runner. The launch rows of the table come
+from a run of its present environment, in which a waiting offer keeps its
+start across a step, at a load of about 14 on 8 cores.
 
 .. list-table:: Gate and start rule results
    :header-rows: 1
@@ -1283,7 +1286,7 @@ runner of ``make formal``, with two jobs passed them in 36 s, 4 s, 9 s and
    * - ``lq_egr_launch.sby``
      - one Ethernet port (``HOST`` = 0)
      - smtbmc boolector, k-induction, depth 2
-     - proven, unbounded (19 s, 8 s of processor time)
+     - proven, unbounded (16 s, 8 s of processor time)
    * - ``lq_gate_win.sby``, cover
      - as the proof
      - smtbmc boolector, 12 steps
@@ -1300,7 +1303,7 @@ runner of ``make formal``, with two jobs passed them in 36 s, 4 s, 9 s and
      - as the proof
      - smtbmc boolector, 20 steps
      - a launch exactly at its time, a launch with two owed, and a held
-       first word with one owed, reached in 5 to 7 steps (5 s)
+       first word with one owed, reached in 4 to 6 steps (6 s)
 
 The proofs leave out the following, which rest on the unit tests and the
 top-level tests only:

@@ -243,14 +243,39 @@ verifiers or by reasoning.
        end. The dies of ``lq_oq_regs``, ``lq_gate_rem``, ``lq_gate_reply``,
        ``lq_tsel_regs`` and the ``lq_tsel_port`` runs are sized by their
        pins, so their utilisation is set low in ``syn/units.mk``.
-   * - Held spacing check after a step
-     - The start that ``lq_tsel_port`` offers for a held frame no longer
-       includes a time step that falls between the choice and the hand-off.
-       The egress drops every held frame offered within 1 us of a step, so
-       the ports see no change, but the checker ``a_held_spacing`` of
-       ``dv/checkers/lq_egr_chk.sv`` shifts the last held start by each step
-       and could fire on such a frame, which the egress drops. No test has
-       met this case.
+   * - Time step window and a long hold lead
+     - The egress discards every held frame taken in the 333 core cycles
+       (1 us) after a time step, so that a frame chosen before the step is
+       dropped. Selection can choose a held frame for the restarted list
+       within that time when ``LQ_TSEL_LEAD`` is about 7.2 us or more, which
+       section 3 of the selection unit document allows, and that frame is
+       then dropped and counted in ``LQ_EGR_STEP_DROPS``, against section
+       11.3 of the interface specification. Found by reading the selection
+       and egress RTL and shown in one simulation outside the suite (port 5,
+       a step of +13,000 ns, lead 15,000 ns: the frame chosen 83 cycles
+       after the step with the restart as its start, discarded, never sent;
+       at the reset lead of 2,000 ns it leaves). No test of ``make test``
+       sets such a lead, and the case is not mended.
+   * - Held first word at a step
+     - A held frame's first word offered to the MAC while ``tx_ready`` is
+       low is withdrawn when a time step in the next cycle discards the
+       frame. The checker ``a_tx_stable`` does not allow that, and
+       ``egr_port_steps_sim`` fails on it with seed 104, which is not a seed
+       of the suite (Verilator passes that seed). Whether the transmit
+       stream may withdraw such a word is not yet stated in the unit port
+       document, so neither the checker nor the egress is changed.
+   * - Step tests of selection
+     - The selection testbench (``tb_lq_tsel``) ties ``time_step`` low, so
+       selection's handling of a step (settle count, plan loss, the start
+       offered in the old time) is tested only through the egress port
+       testbench's model of selection and the whole-switch tests.
+   * - Aim of the hand-off step test
+     - ``top_sched_step_handoff_sim`` and its reduced-build row time their
+       steps to land between a held frame's choice and its hand-off, which
+       the pins do not show. The timing was found on this design with a
+       probe of the hand-off outside the suite. A change of the step's
+       landing or of the hand-off timing can make the test miss the case and
+       still pass.
    * - Gate look-ahead
      - The launch target holds after a closed gap down to 1 ns only while
        every window and closed gap of the port's list lasts at least 80 ns.
@@ -693,7 +718,11 @@ verifiers or by reasoning.
        longest frames after their window opens. Only the model's self-test
        produces such a discard, and the rule widens the step-drop ranges of
        busy runs. The model's hold look-ahead is a fixed 2,000 ns, not the
-       value written to ``LQ_TSEL_LEAD``.
+       value written to ``LQ_TSEL_LEAD``. When a step discards every frame of
+       a queue and no frame follows, the model still expects those frames at
+       the next step, and the end check's reason list does not count
+       TIME_STEP drops, so ``sched_step_handoff`` keeps three frames in every
+       queue and compares the step drops with the model itself.
    * - Launch band
      - The reference model checks every launch against the spread of section
        12.3 of the interface specification (5.5 ns on 1G, 4.7 ns on 10G),

@@ -657,6 +657,21 @@ tests are named in ``dv/known_fail.list`` and the known issues document.
        class 7 frame leaves in the first window of the restarted list, and
        the captured schedule count matches the testbench's count.
      - DR-6, time step
+   * - ``sched_step_handoff``
+     - Every Ethernet port runs a list with class 7 closed for 4,000 ns and
+       open for 3,000 ns, and the ports send each other, in pairs, three
+       class 7 frames during the closed entry, so that two or three held
+       frames of each port are in flight. Nine ports open their windows one
+       core cycle apart, and port 4 160 ns later. One cycle runs without a
+       step, then six steps (+58,018, -27,289, +5,000, -61,111, +1,000,003
+       and -5,000 ns) are written to land between the first held frame's
+       choice and its hand-off. After each step the first frames of a port
+       up to two are discarded, in queue order, and their count is the rise
+       of ``LQ_EGR_STEP_DROPS``, a first frame chosen before the step is
+       among them, and every other frame leaves once, in order, in the
+       first window of the restarted list. The step drops equal the
+       model's, and TIME_STEP is raised. Both builds.
+     - time step during hand-off
    * - ``sched_far``
      - The count starts 67 us below 2^32 ns. A change requested 3 s ahead
        stays pending while the old list runs, and takes effect after a set
@@ -1888,6 +1903,13 @@ on 10G, as the reference model document gives it in section 3.1.
        count captured within 1 ns of the testbench's count. It passes again
        (3,524 checks) with the model's check that the wire does not idle
        while a head could start.
+   * - ``top_sched_step_handoff_sim``
+     - pass, 85 frames discarded by the six steps, two at once on 33
+       port-steps, as counted and as the model predicts, worst launch
+       error 5.000 ns (1G) and 4.264 ns (10G), 142 s of processor time
+   * - ``top_sched_step_handoff_reduced_sim``
+     - pass, 85 frames discarded, worst launch error 5.245 ns (1G) and
+       4.049 ns (10G), 135 s of processor time
    * - ``top_sched_change_sim``
      - 26 held 1G launches at 89.3 to 96.6 ns, worst error 4.2 ns (70 at
        89.6 to 98.2 ns, worst error 4.7 ns, before the run was shortened)

@@ -174,19 +174,36 @@ frame before it.
 
 ``egr_port_steps_vlt`` and ``egr_port_steps_sim`` (``+steps``) add ten time
 steps of 30 to 3,000 ns, alternately forward and back, to the same kind of
-run. Half of the frames are held, and none in the 400 cycles after a step. Each step waits in
+run. Half of the frames are held, and none in the 400 cycles after a step.
+The driver offers each start as planned and does not move it at a step, as
+selection does. Each step waits in
 turn for a held frame that has not begun, a launch still owed, a frame that
 is not held and has not begun, and a held frame still offered. The
-testbench expects every held frame offered at or before a step cycle whose
-first word the MAC had not taken before that cycle to be discarded and
-counted once on ``step_drop``, and every other frame to leave intact, with
-any launch already owed moved by the step. Each of these four cases must
+testbench expects every held frame offered no later than 333 cycles after a
+step cycle whose first word the MAC had not taken before that cycle to be
+discarded and counted once on ``step_drop``, and every other frame to leave
+intact, with any launch already owed moved by the step. Each of these four cases must
 occur at least once. Copies of the design that discard a frame that is not
 held, keep a held frame in the next context, drop the 1 us window, discard
 a held frame whose first word has gone out, or leave the owed launches
 unmoved fail ``egr_port_steps_sim``, while ``egr_port_edits_sim`` passes on
 all five because it makes no step. Each run takes under a second of
 processor time.
+
+``egr_port_step_handoff_vlt`` and ``egr_port_step_handoff_sim``
+(``+step_handoff``) run eight scripted phases of about 3,700 cycles in all,
+each once after a forward and once after a backward step. With a held frame
+being sent and its launch owed, one in the next context and one offer
+waiting, a step keeps the first, with its launch moved, and discards the
+other two. A step between a held frame's choice and its hand-off discards
+it. After a step an unheld frame taken in the window is kept, a held frame
+taken 333 cycles after the step is discarded and one offered 334 cycles
+after it is kept. A second step 150 cycles after the first restarts the
+window. The testbench gives every frame its fate from the cycles of its
+choice, offer, hand-off and first word, checks it against the fate that the
+phase planned and against the port, and checks the ``step_drop`` count of
+each phase, the launches against a queue moved by every step, and every
+byte. Each of nine cases must occur in both directions.
 
 ``egr_host_aborts_sim`` runs lq_egr with every port idle and pulses
 ``host_discard`` 248 times, singly, in back-to-back runs of up to 12 and

@@ -638,9 +638,9 @@ held by it.
   reader is granted every read slot in which it has a written chunk and a
   credit, and it is counted in core cycles at the reset addend, so any
   addend above that value shortens it by the whole raise.
-* A frame in hand-off when a step arrives keeps its shifted start. If it is
-  held, it is lq_egr's step discard that must drop it, or it launches while
-  the restarted list keeps the gates closed.
+* A frame chosen before a step is offered with its start in the old time.
+  If it is held, it is lq_egr's step discard that must drop it, or it
+  launches while the restarted list keeps the gates closed.
 * A new change request after the walker has finished a cycle that it cut
   for the replaced request, or has emitted the extension, leaves that cycle
   cut or extended.
