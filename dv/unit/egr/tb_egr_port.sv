@@ -43,13 +43,17 @@ module tb_egr_port;
   wire [19:0]               ts_info;
   wire [1:0]                step_drop;
   wire                      cut_off;
+  longint                   start_ns = 1000;
+  bit                       count_loaded = 1'b0;
 
   always #1.5 clk = ~clk;
 
   // A requested step moves the count in the cycle in which time_step is
-  // high, as the time base does
+  // high, as the time base does. The count starts at +start_ns.
   always @(posedge clk) begin
-    time_sched      <= time_sched + 64'd3 + (step_request ? step_request_delta : 64'd0);
+    time_sched      <= (count_loaded ? time_sched : 64'(start_ns)) + 64'd3 +
+                       (step_request ? step_request_delta : 64'd0);
+    count_loaded    <= 1'b1;
     time_step       <= step_request;
     time_step_delta <= step_request ? step_request_delta : 64'd0;
   end
@@ -163,6 +167,7 @@ module tb_egr_port;
   endfunction
 
   // scripted frames of +step_handoff
+  bit           mac_slow = 1'b0;
   bit           script_held = 1'b0;
   longint       script_lead = 0;
   longint       script_gap = 100;
@@ -248,7 +253,7 @@ module tb_egr_port;
   always @(posedge clk) begin
     cycles <= cycles + 1;
     rreq_ready <= ($urandom_range(0, 3) != 0);
-    tx_ready   <= ($urandom_range(0, 4) != 0);
+    tx_ready   <= ($urandom_range(0, 4) != 0) && (!mac_slow || (cycles % 4) == 0);
     rd_valid   <= 1'b0;
     if (rd_credit) credits = credits + 1;
     if (rreq_valid && rreq_ready) req_q.push_back(int'(rreq_rec[LQ_RREQ_FIRST_LSB+:LQ_CHUNK_W]));
@@ -321,7 +326,20 @@ module tb_egr_port;
   int     launches = 0;
   int     enable_launches = 0;
 
+  // owed launches at each step, and whether all of them cross a 2^32 ns
+  // boundary with it
+  int     step_owed[$];
+  bit     step_cross[$];
+
   always @(posedge clk) begin
+    if (rst_n && time_step) begin
+      automatic bit carried = (launch_q.size() != 0);
+      foreach (launch_q[i]) begin
+        if ((launch_q[i] >>> 32) == ((launch_q[i] + longint'(time_step_delta)) >>> 32)) carried = 1'b0;
+      end
+      step_owed.push_back(launch_q.size());
+      step_cross.push_back(carried);
+    end
     if (!tx_path_up) begin
       launch_q.delete();
       first_at.delete();
@@ -691,6 +709,76 @@ module tb_egr_port;
     phase_end("nested");
   endtask
 
+  // With the port idle, a held offer made so that it is taken in the step
+  // cycle itself, with no other step in the window. It is discarded.
+  task automatic phase_take_at_step(longint delta);
+    phase_begin();
+    choose(1'b1, 300, 100, 0, 1);
+    step_now(delta);
+    offer();
+    taken(50);
+    phase_end("take at step");
+  endtask
+
+  // A 1,500-byte frame ahead on a slow MAC and a frame in the next context
+  // keep a held offer waiting from before the step until well after its
+  // window. It is discarded when taken and never reaches the MAC.
+  task automatic phase_late(longint delta);
+    int step;
+    phase_begin();
+    mac_slow = 1'b1;
+    choose(1'b0, 0, 100, 1500, 0);
+    offer();
+    taken(50);
+    choose(1'b0, 0, 100, 0, 0);
+    offer();
+    taken(100);
+    choose(1'b1, 300, 100, 0, 1);
+    offer();
+    repeat (4) tick();
+    step_now(delta);
+    step = step_cycle[$];
+    taken(4000);
+    if (hand_cycle[sent-1] <= step + STEP_WINDOW)
+      give_up($sformatf("late offer %0d taken at %0d, step at %0d", sent - 1, hand_cycle[sent-1], step));
+    mac_slow = 1'b0;
+    phase_end("late");
+  endtask
+
+  // Two short held frames 64 ns apart: the step comes after the second
+  // one's first word and before the first one's launch, so both entries of
+  // the launch queue are owed and both launches move. wrap picks a delta
+  // that carries both starts over a 2^32 ns boundary (up when delta is
+  // positive, down otherwise), and delta is taken as it is when wrap is
+  // clear.
+  task automatic phase_launches(bit wrap, longint delta);
+    int first;
+    int second;
+    longint boundary;
+    phase_begin();
+    first = sent;
+    choose(1'b1, 300, 100, 20, 0);
+    offer();
+    taken(50);
+    second = sent;
+    choose(1'b1, 300, 64, 20, 0);
+    offer();
+    taken(50);
+    for (int i = 0; i < 300 && first_cycle[second] < 0; i++) tick();
+    if (first_cycle[second] < 0) give_up($sformatf("held frame %0d never started", second));
+    if (wrap && delta > 0) begin
+      boundary = ((frame_start[second] >>> 32) + 1) <<< 32;
+      delta    = boundary - frame_start[first] + delta;
+    end else if (wrap) begin
+      boundary = (frame_start[first] >>> 32) <<< 32;
+      delta    = boundary - frame_start[second] + delta;
+    end
+    $display("step of %0d ns at count %0d, launches owed at %0d and %0d", delta, time_sched, frame_start[first],
+             frame_start[second]);
+    step_now(delta);
+    phase_end(wrap ? "launches across a boundary" : "launches");
+  endtask
+
   // Forward steps are larger than the backward ones, so the count stays
   // above its start
   function automatic longint forward();
@@ -712,12 +800,20 @@ module tb_egr_port;
     phase_window(backward());
     phase_nested(forward(), backward());
     phase_nested(backward(), forward());
+    phase_take_at_step(forward());
+    phase_take_at_step(backward());
+    phase_late(forward());
+    phase_late(backward());
+    phase_launches(1'b1, longint'($urandom_range(300, 1500)));
+    phase_launches(1'b1, -longint'($urandom_range(300, 1500)));
+    phase_launches(1'b0, (longint'(1) <<< 32) + forward());
+    phase_launches(1'b0, -(longint'(1) <<< 32) + backward());
   endtask
 
   // --------------------------------------------------------------------------
   // cases reached in the scripted run
   // --------------------------------------------------------------------------
-  localparam integer CASES         = 9;
+  localparam integer CASES         = 14;
   localparam integer CASE_LAUNCHED = 0;
   localparam integer CASE_CONTEXT  = 1;
   localparam integer CASE_WAITING  = 2;
@@ -727,6 +823,13 @@ module tb_egr_port;
   localparam integer CASE_AFTER    = 6;
   localparam integer CASE_NESTED   = 7;
   localparam integer CASE_PLAIN    = 8;
+  localparam integer CASE_AT_STEP  = 9;
+  localparam integer CASE_LATE     = 10;
+  localparam integer CASE_OWED     = 11;
+  localparam integer CASE_CROSS    = 12;
+  localparam integer CASE_LARGE    = 13;
+  localparam integer PHASES        = 16;
+  localparam integer STEP_COUNT    = 18;
   string case_name[CASES] = '{
       "launched held frame kept, launch moved",
       "held frame in a context discarded",
@@ -736,7 +839,12 @@ module tb_egr_port;
       "held hand-off at the last cycle of the window discarded",
       "held offer in the first cycle after the window kept",
       "held offer after one window and in the next step's discarded",
-      "unheld frame taken in the window kept"};
+      "unheld frame taken in the window kept",
+      "held offer taken in the step cycle with no step before it discarded",
+      "held offer waiting from the step until after its window discarded",
+      "two held launches owed across the step, both moved",
+      "two owed launches carried over a 2^32 ns boundary",
+      "step of 2^32 ns or more with two launches owed"};
 
   task automatic handoff_checks();
     int reached[2][CASES];
@@ -769,6 +877,9 @@ module tb_egr_port;
         if (hand_cycle[n] == step + STEP_WINDOW) reached[d][CASE_LAST]++;
         if (i > 0 && step - step_cycle[i-1] <= STEP_WINDOW && offer_cycle[n] > step_cycle[i-1] + STEP_WINDOW)
           reached[d][CASE_NESTED]++;
+        if (hand_cycle[n] == step && (i == 0 || step_cycle[i-1] + STEP_WINDOW < step))
+          reached[d][CASE_AT_STEP]++;
+        if (offer_cycle[n] <= step && hand_cycle[n] > step + STEP_WINDOW) reached[d][CASE_LATE]++;
       end
       foreach (step_cycle[k]) begin
         automatic int step = step_cycle[k];
@@ -782,6 +893,17 @@ module tb_egr_port;
           reached[d][CASE_PLAIN]++;
       end
     end
+    if (step_owed.size() != step_cycle.size()) begin
+      $display("ERROR %0d steps seen by the launch model, %0d made", step_owed.size(), step_cycle.size());
+      errors++;
+    end
+    foreach (step_owed[k]) begin
+      automatic int d = int'(step_delta[k] < 0);
+      automatic longint size = (step_delta[k] < 0) ? -step_delta[k] : step_delta[k];
+      if (step_owed[k] == 2) reached[d][CASE_OWED]++;
+      if (step_owed[k] == 2 && step_cross[k]) reached[d][CASE_CROSS]++;
+      if (step_owed[k] == 2 && size >= (longint'(1) <<< 32)) reached[d][CASE_LARGE]++;
+    end
     for (int c = 0; c < CASES; c++) begin
       $display("forward %0d, backward %0d: %s", reached[0][c], reached[1][c], case_name[c]);
       if (reached[0][c] == 0 || reached[1][c] == 0) begin
@@ -789,9 +911,9 @@ module tb_egr_port;
         errors++;
       end
     end
-    if (phases != 8 || step_cycle.size() != 10 || planned != sent) begin
-      $display("ERROR %0d of 8 phases, %0d of 10 steps, %0d of %0d frames planned", phases, step_cycle.size(),
-               planned, sent);
+    if (phases != PHASES || step_cycle.size() != STEP_COUNT || planned != sent) begin
+      $display("ERROR %0d of %0d phases, %0d of %0d steps, %0d of %0d frames planned", phases, PHASES,
+               step_cycle.size(), STEP_COUNT, planned, sent);
       errors++;
     end
     if (step_drops != step_lost || step_lost == 0) begin
@@ -807,8 +929,8 @@ module tb_egr_port;
       $display("ERROR %0d frames lost, %0d counted as cut off, with no cut-off made", lost, aborts);
       errors++;
     end
-    $display("%0d frames in %0d phases, %0d steps, %0d discarded, %0d launches",
-             sent, phases, step_cycle.size(), step_lost, launches);
+    $display("%0d frames in %0d phases, %0d steps, %0d discarded, %0d launches, count from %0d to %0d",
+             sent, phases, step_cycle.size(), step_lost, launches, start_ns, time_sched);
   endtask
 
   // --------------------------------------------------------------------------
@@ -836,6 +958,8 @@ module tb_egr_port;
       automatic int drop_offer = 0;
       automatic int kept_launched = 0;
       automatic int kept_plain = 0;
+      automatic int owed_steps = 0;
+      automatic int carried_steps = 0;
       // each frame against the first step after its offer
       for (int n = 0; n < FRAMES; n++) begin
         automatic int step = -1;
@@ -854,6 +978,12 @@ module tb_egr_port;
       end
       $display("%0d steps: %0d held frames discarded in a context, %0d as a waiting offer, %0d launched kept, %0d not held kept",
                step_cycle.size(), drop_context, drop_offer, kept_launched, kept_plain);
+      foreach (step_owed[k]) begin
+        owed_steps += int'(step_owed[k] != 0);
+        carried_steps += int'(step_cross[k]);
+      end
+      $display("%0d steps with launches owed, %0d of them carrying every one over a 2^32 ns boundary", owed_steps,
+               carried_steps);
       if (step_cycle.size() != STEPS) begin
         $display("ERROR %0d of %0d time steps made", step_cycle.size(), STEPS);
         errors++;
@@ -876,12 +1006,14 @@ module tb_egr_port;
     end
     $display("%0d frames checked, %0d lost in %0d cut-offs, %0d launches (%0d with the enable clear), %0d errors",
              checked, lost, cut_index, launches, enable_launches, errors);
-    $display("%0d drop-eligible frames with two tags", de_double_tagged);
+    $display("%0d drop-eligible frames with two tags, count from %0d to %0d", de_double_tagged, start_ns,
+             time_sched);
   endtask
 
   initial begin
     step_mode    = $test$plusargs("steps");
     handoff_mode = $test$plusargs("step_handoff");
+    void'($value$plusargs("start_ns=%d", start_ns));
     foreach (first_cycle[n]) begin
       first_cycle[n]  = -1;
       launch_cycle[n] = -1;
