@@ -175,15 +175,17 @@ in ``dv/known_fail.list``.
        mux can be registered without moving the access, or a smaller die
        per run. So ``make pnr`` fails.
    * - Processor budget of continuous integration
-     - ``.ci/run`` on commit 1e1807d passed (278 passed, 0 failed) but took
-       18,429 s (307.2 minutes) of processor time on the eight-core
-       development machine with no other work running, against the budget
-       of 150 minutes. An earlier run of the same script on commit 8afa757
-       took 6,250 s. The proofs, whose RTL barely changed, took 417 s of
-       processor time against 150 s then, and single tests ran two to three
-       times longer than before in every run of this session, so a slower
-       machine is the likely cause, but a slower simulation of the changed
-       RTL has not been ruled out. Not examined further.
+     - ``.ci/run`` passes (278 passed, 0 failed on commit 31909f9) but takes
+       about 18,400 to 19,400 s (307 to 323 minutes) of processor time on
+       the eight-core development machine, against the budget of 150
+       minutes. The tests take nearly all of it (18,342 s, of which the
+       95 whole-switch rows take most, 150 to 415 s each). An earlier run
+       of the same script on commit 8afa757 took 6,250 s, but three
+       whole-switch tests and two proofs of that commit, run again beside
+       those of this tree on the same machine, took 577 s and 20 s against
+       515 s and 24 s, so the tree's simulation has not slowed and the
+       machine now runs the suite about three times slower. The suite is
+       not cut down to the budget.
    * - Long runs
      - Every run of ``dv/tests_long.list`` but ``top_psfp_meter_idle_sim``
        was made on commit c835502 (``make test-long``, seven at a time,
