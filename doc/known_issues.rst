@@ -262,8 +262,8 @@ verifiers or by reasoning.
      - A held frame's first word offered to the MAC while ``tx_ready`` is
        low is withdrawn when a time step in the next cycle discards the
        frame. The checker ``a_tx_stable`` does not allow that, and
-       ``egr_port_steps_sim`` fails on it with seed 104, which is not a seed
-       of the suite (Verilator passes that seed). Whether the transmit
+       ``egr_port_steps_sim`` fails on it with seeds 104 and 724, which are
+       not seeds of the suite (Verilator passes both). Whether the transmit
        stream may withdraw such a word is not yet stated in the unit port
        document, so neither the checker nor the egress is changed.
    * - Step tests of selection

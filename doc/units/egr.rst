@@ -183,12 +183,9 @@ testbench expects every held frame offered no later than 333 cycles after a
 step cycle whose first word the MAC had not taken before that cycle to be
 discarded and counted once on ``step_drop``, and every other frame to leave
 intact, with any launch already owed moved by the step. Each of these four cases must
-occur at least once. Copies of the design that discard a frame that is not
-held, keep a held frame in the next context, drop the 1 us window, discard
-a held frame whose first word has gone out, or leave the owed launches
-unmoved fail ``egr_port_steps_sim``, while ``egr_port_edits_sim`` passes on
-all five because it makes no step. Each run takes under a second of
-processor time.
+occur at least once. Each run takes under a second of
+processor time. ``egr_port_steps_wrap_sim`` runs the same from a schedule
+count 23,000 ns below 2^32 ns.
 
 ``egr_port_step_handoff_vlt`` and ``egr_port_step_handoff_sim``
 (``+step_handoff``) run eight scripted phases of about 3,700 cycles in all,
@@ -203,7 +200,127 @@ window. The testbench gives every frame its fate from the cycles of its
 choice, offer, hand-off and first word, checks it against the fate that the
 phase planned and against the port, and checks the ``step_drop`` count of
 each phase, the launches against a queue moved by every step, and every
-byte. Each of nine cases must occur in both directions.
+byte. Eight more phases take a held offer in the step cycle itself, keep a
+held offer waiting behind a 1,500-byte frame on a slow MAC from before a
+step until well after its window (it is discarded), and step while two
+held launches are owed, across a 2^32 ns boundary and by more than 2^32 ns.
+Each of fourteen cases must occur in both directions.
+``egr_port_step_handoff_wrap_sim`` runs the same from 29,000 ns below
+2^32 ns.
+
+The table below gives deliberate test bugs, each a one-line change applied
+to a copy of ``lq_egr_port.v`` and run against the four step rows of the
+simulator (``egr_port_`` left out of their names) and against
+``top_sched_step_handoff_sim``. K marks a failed run. An unchanged copy
+passes all five.
+
+.. list-table:: Deliberate test bugs of the step discard
+   :header-rows: 1
+   :widths: 7 33 12 12 12 12 12
+
+   * - Bug
+     - Change
+     - ``step_handoff``
+     - ``step_handoff_wrap``
+     - ``steps``
+     - ``steps_wrap``
+     - whole switch
+   * - P01
+     - ``STEP_WINDOW`` 333 to 3 cycles
+     - K
+     - K
+     - pass
+     - pass
+     - pass
+   * - P02
+     - ``STEP_WINDOW`` 333 to 450 cycles
+     - K
+     - K
+     - K
+     - K
+     - pass
+   * - P14
+     - ``STEP_WINDOW`` 333 to 332 cycles
+     - K
+     - K
+     - pass
+     - pass
+     - pass
+   * - P15
+     - ``STEP_WINDOW`` 333 to 334 cycles
+     - K
+     - K
+     - pass
+     - pass
+     - pass
+   * - P03
+     - the step cycle itself not taken as recent
+     - K
+     - K
+     - pass
+     - pass
+     - K
+   * - P04
+     - an offer waiting in the window never marked
+     - K
+     - K
+     - pass
+     - pass
+     - pass
+   * - P05
+     - a held offer taken in the window not discarded
+     - K
+     - K
+     - K
+     - K
+     - K
+   * - P06
+     - a step never discards the next context
+     - K
+     - K
+     - K
+     - K
+     - K
+   * - P07
+     - a step never discards a head that has not begun
+     - K
+     - K
+     - K
+     - K
+     - K
+   * - P08
+     - lower half of the first owed launch not moved by a step
+     - K
+     - K
+     - K
+     - pass
+     - pass
+   * - P09
+     - upper half of the second owed launch not moved by a step
+     - K
+     - K
+     - pass
+     - pass
+     - pass
+   * - P12
+     - carried upper half of the second owed launch not moved by a step
+     - K
+     - K
+     - pass
+     - pass
+     - pass
+   * - P13
+     - carries of the owed launches not moved by a step
+     - K
+     - K
+     - K
+     - pass
+     - pass
+
+The whole-switch test also failed on two bugs of ``lq_tsel_port.v``: a
+choice allowed in a step cycle, and no settle count after a step. It does
+not tell the 1 us window from two cycles and owes no launch at its steps,
+which the unit rows cover.
 
 ``egr_host_aborts_sim`` runs lq_egr with every port idle and pulses
 ``host_discard`` 248 times, singly, in back-to-back runs of up to 12 and
