@@ -175,10 +175,10 @@ in ``dv/known_fail.list``.
        mux can be registered without moving the access, or a smaller die
        per run. So ``make pnr`` fails.
    * - Processor budget of continuous integration
-     - ``.ci/run`` passes (278 passed, 0 failed on commit 31909f9) but takes
-       about 18,400 to 19,400 s (307 to 323 minutes) of processor time on
-       the eight-core development machine, against the budget of 150
-       minutes. The tests take nearly all of it (18,342 s, of which the
+     - ``.ci/run`` passes (283 passed, 0 failed on commit 85cf9a9) but takes
+       14,803 to 19,400 s (247 to 323 minutes) of processor time on the
+       eight-core development machine, depending on its other load, against
+       the budget of 150 minutes. The tests take nearly all of it (18,342 s, of which the
        95 whole-switch rows take most, 150 to 415 s each). An earlier run
        of the same script on commit 8afa757 took 6,250 s, but three
        whole-switch tests and two proofs of that commit, run again beside
@@ -200,7 +200,16 @@ in ``dv/known_fail.list``.
        ``top_sched_line_10g_sim`` spans about 8 us, so its limit lies
        0.04 % below line rate, against 0.01 % in the 1 ms run. Both runs
        also allow at most 3 idle bytes beyond 12 a gap over the measured
-       frames, which no clock offset can hide.
+       frames, which no clock offset can hide. With the present checkers of
+       the egress and selection, the 22 long rows that run gate lists, time
+       steps or held launches were run again on commit b7f0b29 and passed
+       (the nine train rows, ``top_sched_step_early_sim``,
+       ``top_sched_far_sim``, the change, ppm full, launch, 10G line,
+       stream gate, gate write, rollover and ``top_time_accuracy_300_sim``
+       rows). ``top_time_slew_long_sim``, ``top_sched_ppm_slow_long_sim``,
+       ``top_sched_ppm_fast_long_sim``, ``top_time_accuracy_long_sim`` and
+       the rows without gate lists, steps or held launches were not run
+       again.
    * - Mutants
      - Of the 42 mutants of ``dv/mutants/mutants.tsv`` (``make mutants``), 37
        are killed by their tests and M18, M20, M24, M34 and M36 are proven

@@ -122,14 +122,14 @@ step and in all, and ends with the line `N passed, N failed`. The whole run
 must stay within 150 processor-minutes, so that it ends in about 80 minutes
 on two cores and within half an hour on eight.
 
-The last run of `.ci/run`, on a fresh clone of commit 1e1807d with an empty
-HOME on the eight-core development machine with no other work running,
-ended with 278 passed, 0 failed in 2,867 s of wall time and 18,429 s (307.2
-minutes) of processor time: packages 3 s and 4 s, `make lint test elab`
-2,383 s and 17,157 s, `make coverage` 2 s (97.2 % of lines, 96.4 % of
-branches, 48 of 48 cover points), `make mutants` 276 s and 849 s,
-`make formal` 203 s and 417 s. That is more than twice the 150-minute
-budget, which this tree therefore misses (`doc/known_issues.rst`).
+The last run of `.ci/run`, on a fresh clone of commit 85cf9a9 with an empty
+HOME on the eight-core development machine, beside one other simulation
+job, ended with 283 passed, 0 failed in about 2,390 s of wall time and
+14,803 s (246.7 minutes) of processor time: packages 4 s and 4 s,
+`make lint test elab` 2,011 s and 13,787 s, `make coverage` 1 s (97.2 % of
+lines, 96.4 % of branches, 48 of 48 cover points), `make mutants` 206 s and
+687 s, `make formal` 166 s and 323 s. That is over the 150-minute budget,
+which this tree therefore misses (`doc/known_issues.rst`).
 
 Two runs of `.ci/run` on fresh clones of commit 8b9b314, with an empty HOME,
 were made at the same time on the eight-core development machine: one on
